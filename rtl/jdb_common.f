@@ -1,0 +1,8 @@
+rtl/jdb_pkg.sv
+rtl/jdb_ram_sp.sv
+rtl/jdb_rf_1r1w.sv
+rtl/jdb_fifo.sv
+rtl/jdb_cmult.sv
+rtl/jdb_cordic_rot.sv
+rtl/jdb_cordic_vec.sv
+rtl/jdb_recip.sv

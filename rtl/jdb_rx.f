@@ -1,0 +1,22 @@
+-f rtl/jdb_common.f
+rtl/jdb_halfband.sv
+rtl/jdb_resampler.sv
+rtl/jdb_derotator.sv
+rtl/jdb_acq.sv
+rtl/jdb_window.sv
+rtl/jdb_fft_inbuf.sv
+rtl/jdb_fft_sched.sv
+rtl/jdb_fft.sv
+rtl/jdb_reorder.sv
+rtl/jdb_map.sv
+rtl/jdb_cp_track.sv
+rtl/jdb_pilot_lock.sv
+rtl/jdb_loop.sv
+rtl/jdb_eq_derot.sv
+rtl/jdb_chest.sv
+rtl/jdb_eq.sv
+rtl/jdb_out.sv
+rtl/jdb_chan_ctrl.sv
+rtl/jdb_regs.sv
+rtl/jdb_channel.sv
+rtl/jdb_rx_top.sv
