@@ -85,6 +85,7 @@ module jdb_channel
   logic wr_last;
   frame_tag_t wr_tag;
   logic inbuf_room;
+  fft_mode_e next_mode;
   logic window_drop;
 
   // Map
@@ -142,6 +143,7 @@ module jdb_channel
   logic pl_lock;
   logic pl_loss;
   logic signed [31:0] nco_freq;
+  logic nco_step;
   logic nco_adj_valid;
   turn32_t nco_adj;
   logic [31:0] res_step;
@@ -218,6 +220,7 @@ module jdb_channel
     .i_valid           (res_valid),
     .i_sample          (res_sample),
     .i_freq            (nco_freq),
+    .i_freq_step       (nco_step),
     .i_phase_adj_valid (nco_adj_valid),
     .i_phase_adj       (nco_adj),
     .o_valid           (rot_valid),
@@ -261,7 +264,8 @@ module jdb_channel
     .o_wr_first    (wr_first),
     .o_wr_last     (wr_last),
     .o_wr_tag      (wr_tag),
-    .o_window_drop (window_drop)
+    .o_window_drop (window_drop),
+    .o_next_mode   (next_mode)
   );
 
   jdb_fft_inbuf u_inbuf (
@@ -272,6 +276,7 @@ module jdb_channel
     .i_wr_first    (wr_first),
     .i_wr_last     (wr_last),
     .i_wr_tag      (wr_tag),
+    .i_next_mode   (next_mode),
     .o_room        (inbuf_room),
     .o_frame_ready (o_frame_ready),
     .o_head_tag    (o_head_tag),
@@ -421,6 +426,7 @@ module jdb_channel
     .i_int_corr        (int_corr),
     .i_fit             (fit),
     .o_nco_freq        (nco_freq),
+    .o_nco_step        (nco_step),
     .o_nco_adj_valid   (nco_adj_valid),
     .o_nco_adj         (nco_adj),
     .o_res_step        (res_step),

@@ -9,6 +9,7 @@ module jdb_fft_inbuf
   input  logic i_wr_first,
   input  logic i_wr_last,
   input  frame_tag_t i_wr_tag,
+  input  fft_mode_e i_next_mode,
   output logic o_room,
   output logic o_frame_ready,
   output frame_tag_t o_head_tag,

@@ -14,6 +14,7 @@ module jdb_loop
   input  logic signed [4:0] i_int_corr,
   input  fit_t i_fit,
   output logic signed [31:0] o_nco_freq,
+  output logic o_nco_step,
   output logic o_nco_adj_valid,
   output turn32_t o_nco_adj,
   output logic [31:0] o_res_step,
@@ -25,6 +26,7 @@ module jdb_loop
 );
 
   assign o_nco_freq = '0;
+  assign o_nco_step = '0;
   assign o_nco_adj_valid = '0;
   assign o_nco_adj = '0;
   assign o_res_step = '0;

@@ -24,7 +24,8 @@ module jdb_window
   output logic o_wr_first,
   output logic o_wr_last,
   output frame_tag_t o_wr_tag,
-  output logic o_window_drop
+  output logic o_window_drop,
+  output fft_mode_e o_next_mode
 );
 
   assign o_sym_start = '0;
@@ -36,5 +37,6 @@ module jdb_window
   assign o_wr_last = '0;
   assign o_wr_tag = '0;
   assign o_window_drop = '0;
+  assign o_next_mode = FFT_4K;
 
 endmodule
