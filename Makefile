@@ -1,0 +1,52 @@
+# Jindabyne-OFDM build and test entry points
+
+SHELL := /bin/bash
+export TMPDIR := /tmp
+
+BUILD ?= build
+RTL_F := rtl/jdb_rx.f
+TOP := jdb_rx_top
+BUILDS := 1 2
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+
+.PHONY: all lint elab test synth clean
+
+all: lint elab test
+
+# Verilator -Wall and slang on the small (1) and large (2) builds
+lint:
+	@for n in $(BUILDS); do \
+	  echo "lint: verilator NUM_CHANNELS=$$n"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f $(RTL_F) \
+	    --top-module $(TOP) -GNUM_CHANNELS=$$n || exit 1; \
+	  echo "lint: slang NUM_CHANNELS=$$n"; \
+	  $(SLANG) --quiet --top $(TOP) -G NUM_CHANNELS=$$n -f $(RTL_F) || exit 1; \
+	done
+
+# Yosys elaboration of both builds, failing on latches, loops and bad nets
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for n in $(BUILDS); do \
+	  echo "elab: yosys NUM_CHANNELS=$$n"; \
+	  sed -e "s|@N@|$$n|g" syn/elab.ys > $(BUILD)/elab/elab_$$n.ys; \
+	  $(YOSYS) -q -l $(BUILD)/elab/elab_$$n.log -s $(BUILD)/elab/elab_$$n.ys \
+	    || { tail -20 $(BUILD)/elab/elab_$$n.log; exit 1; }; \
+	done
+
+-include $(wildcard dv/unit/*/test.mk)
+-include dv/tests.mk
+
+UNIT_TESTS = $(sort $(patsubst dv/unit/%/test.mk,test-%,$(wildcard dv/unit/*/test.mk)))
+
+# Unit tests, then the top-level set; the closing line counts both
+test:
+	@$(PYTHON) scripts/run_tests.py $(UNIT_TESTS) dv-test
+
+synth:
+	@$(MAKE) -C syn synth
+
+clean:
+	rm -rf $(BUILD)

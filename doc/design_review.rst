@@ -1,0 +1,119 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only the requirements and the architecture description. They worked concrete cases through it and reported the faults they could show. A second reading of the same plan later added the cases R16 to R21. Each row gives the failing case, its severity, the fix now in the design, and the test or run that covers it. A covering test named here that is still on the known-issues list in the verification plan does not yet show the fix working.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Spacing 128, shift 1. The window numbers symbols from its own count, so unless acquisition starts on a pattern boundary every expected scattered pilot is a data cell, and the estimator divides data by pilot references.
+     - Serious
+     - After lock, pass 2 sums energy per residue class modulo the spacing, takes the boosted class, confirms its shift on the next symbol and sets the map's pattern phase.
+     - ``sp_phase_random`` (several seeds)
+   * - R2
+     - Carrier offset +0.49 subcarrier wraps to an integer offset of +1. Symbols already in flight still read +1 and each asks for another correction, so the offset oscillates.
+     - Serious
+     - The NCO generation travels in the frame tag. Pilot lock applies one correction per generation and reads older symbols with the correction subtracted.
+     - ``int_offset_edge`` (±0.49 and ±0.5 subcarrier, correction counter read back)
+   * - R3
+     - A commit applies at symbol S while S-1 and S-2 are still in the FFT or a symbol bank. Firmware then rewrites the old bank, now the shadow, and S-2 leaves under a half-changed exclusion mask.
+     - Serious
+     - Per-bank in-flight counts. The commit stays pending and the shadow refuses writes until the old bank's count is zero.
+     - ``commit_shadow_busy``
+   * - R4
+     - A commit inserts a continuous pilot low in the list, and the tracker compares every later pilot with another subcarrier's channel. A change of CP LFSR does the same.
+     - Serious
+     - Pilot references are read from the estimator store at the pilot's own subcarrier. List entries carry reference bits expanded by the map. Entries without a valid estimate get zero weight.
+     - ``commit_cp_list_locked``
+   * - R5
+     - Loss of lock and relock within a pattern period, power-up with random RAM, a symbol-number wrap or a long output stall leave entries that look young but were measured against another reference.
+     - Serious
+     - A valid bit per entry. The store is swept on reset, loss of lock and mode change, and pass 2 invalidates aged entries as it passes.
+     - ``relock_after_fade``, ``reset_under_traffic``, unit test ``test-chest``
+   * - R6
+     - A CW interferer 25 dB above data, four bins from a continuous pilot inside an exclusion band, wins the trial at +4.
+     - Serious
+     - Continuous pilots with any excluded subcarrier within ±8 are left out of every trial.
+     - ``interferer_beside_cp``
+   * - R7
+     - An input underrun after cut-through start lets the FFT overtake the writer. The padded frame keeps a matching tag and pass 1 kicks both loops with a smeared spectrum.
+     - Serious
+     - Cut flag in the frame tag. The bank is freed without passes, the loops skip the symbol and the drop is counted.
+     - ``input_gap_cut``
+   * - R8
+     - 8K, 1,024 prefix, clock offset stepping from +10 to -10 ppm. Drift changes by 0.184 sample per symbol and a fit against the state at lock passes its one-sample range.
+     - Serious
+     - Incremental detector against the prediction from the previous symbol, with unwrapped accumulators.
+     - ``clock_step_8k`` (long run, ``make test-long``)
+   * - R9
+     - 8K with echoes to 950 samples and one exclusion band. Held or mirrored edge values cost 1.8e-6 to 8.6e-6 of signal power against a total allowance of 3.86e-6.
+     - Serious
+     - One-sided coefficient sets chosen by distance from the edge, exact for delays up to the prefix, as banked tables.
+     - ``e2e_4k_cp192`` (MER), ``mer_8k`` (long run)
+   * - R10
+     - Writing bin k at address k outputs the upper half of the band first.
+     - Minor
+     - Subcarrier k is FFT bin (k + N/2) mod N.
+     - ``e2e_4k_cp192`` (order check against the model)
+   * - R11
+     - A commit pending across the search, or across a symbol-number wrap.
+     - Minor
+     - Modular comparison within half the range, a cancel bit, and a commit pending during search applies at the first windowed symbol with the late flag.
+     - ``commit_rules``
+   * - R12
+     - Many channel resets within one FFT latency could bring a stale frame's epoch back.
+     - Minor
+     - A channel reset marks that channel's tag-FIFO entries for discard.
+     - ``reset_burst_isolation``
+   * - R13
+     - The acquisition budget was optimistic. The worst case, 4K beside 8K with an integer offset of ±1, is about P + 15.4 symbols.
+     - Minor
+     - Corrected budget with bounded search and confirmation counts.
+     - ``e2e_4k_cp192`` (acquisition time reported and checked)
+   * - R14
+     - A 2,000-symbol run at 8K with the 1,024 prefix is 37 million cycles, too long for every landing.
+     - Minor
+     - Short top-level tests in CI with small invented pilot periods, long runs under their own target.
+     - Cycle counts printed by every top-level test
+   * - R15
+     - Acquisition memory was understated.
+     - Minor
+     - Corrected to about 280 kbit per channel with 24-bit samples.
+     - Memory table in the design description
+   * - R16
+     - A 4K channel loses lock at symbol 500 while 501 and 502 are still in flight. The sweep ends before 502 reaches pass 2, which writes its pilots back as valid, and the channel relocks three samples away with stale entries in the store.
+     - Serious
+     - Loss of lock bumps the epoch, so every frame in flight is freed as stale without passes. The sweep waits until the running pass ends.
+     - ``relock_after_fade``
+   * - R17
+     - W = 8 with subcarriers 1000 and 1006 excluded leaves a segment of five bins. The one-sided set for bin 1003 reads past bin 1005, into the excluded bin and the next segment.
+     - Serious
+     - Segments shorter than 2W + 1 bypass smoothing and use each bin's own time-averaged estimate. The minimum is given in the estimator description.
+     - Unit test ``test-chest`` (five-bin segment), ``short_segment``
+   * - R18
+     - The 2:1 rate change has no low-pass filter before it, so input at 108.8 MHz lands on the subcarrier at -96 MHz and white input noise doubles the in-band noise, about 3 dB of MER.
+     - Serious
+     - A half-band low-pass filter at 409.6 Msps ahead of the Farrow, passing ±96 MHz and stopping beyond ±108.8 MHz. Its residual folding has its own entry in the MER budget.
+     - Unit test ``test-resampler`` (stopband check), ``e2e_4k_cp192`` (MER)
+   * - R19
+     - A channel reset clears the in-flight counts while one of its frames is in the FFT. The frame is later discarded and counted down, so the count goes to -1 and the next commit never applies.
+     - Serious
+     - Frames discarded by a channel reset never count down. An assertion checks that a count never goes below zero.
+     - ``commit_after_reset``
+   * - R20
+     - Firmware cancels a commit that has just applied while the old bank still has symbols in flight. The cancel ends the write refusal and the old bank is rewritten under pass 2 of symbol 99.
+     - Serious
+     - Cancel acts only before the commit applies. After that it is ignored, the status shows the commit applied, and the shadow stays locked until the old bank's count is zero.
+     - ``cancel_after_apply``
+   * - R21
+     - A channel reset while the consumer holds TREADY low withdraws an offered beat, which the AXI4-Stream protocol forbids.
+     - Serious
+     - The final output register is outside the channel reset. It holds an offered beat until it is accepted and then presents nothing more. Only the global reset clears it.
+     - ``reset_under_traffic`` (TREADY held low across the reset)

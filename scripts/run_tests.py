@@ -1,0 +1,83 @@
+#!/usr/bin/env python3
+"""Run make test targets and print one closing count line."""
+
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+KNOWN_FILE = Path("dv/known_failures.txt")
+TARGET_TIMEOUT_S = 1200
+RESULT_LINE = re.compile(r"^(PASS|FAIL|XFAIL|XPASS)\s+([\w.\-]+)")
+
+
+def load_known():
+    known = {}
+    if KNOWN_FILE.exists():
+        for line in KNOWN_FILE.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def run_target(target):
+    start = time.monotonic()
+    try:
+        proc = subprocess.run(
+            ["make", "--no-print-directory", target],
+            stdout=subprocess.PIPE,
+            stderr=subprocess.STDOUT,
+            text=True,
+            timeout=TARGET_TIMEOUT_S,
+        )
+        output, code = proc.stdout, proc.returncode
+    except subprocess.TimeoutExpired as err:
+        partial = err.stdout or b""
+        if isinstance(partial, bytes):
+            partial = partial.decode(errors="replace")
+        output = partial + f"\ntimed out after {TARGET_TIMEOUT_S} s\n"
+        code = -1
+    return output, code, time.monotonic() - start
+
+
+def main(targets):
+    known = load_known()
+    passed = failed = 0
+    for target in targets:
+        output, code, seconds = run_target(target)
+        sys.stdout.write(output)
+        results = [m.groups() for m in map(RESULT_LINE.match, output.splitlines()) if m]
+        named = [r for r in results if r[1] != target]
+
+        if named:
+            # a runner that reports its own tests: count those, and its exit code as well
+            for verdict, name in named:
+                if verdict in ("PASS", "XPASS"):
+                    passed += 1
+                elif verdict == "XFAIL" and name in known:
+                    continue
+                else:
+                    failed += 1
+            if code != 0 and not any(v == "FAIL" for v, _ in named):
+                print(f"FAIL {target}: exited with {code}")
+                failed += 1
+            continue
+
+        if code == 0:
+            print(f"PASS {target} ({seconds:.0f} s)")
+            passed += 1
+        elif target in known:
+            print(f"XFAIL {target}: {known[target]}")
+        else:
+            print(f"FAIL {target}: exited with {code} ({seconds:.0f} s)")
+            failed += 1
+
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1:]))

@@ -1,0 +1,31 @@
+# OpenROAD flow configuration for jdb_rx_top on ASAP7
+export PLATFORM = asap7
+export DESIGN_NAME = jdb_rx_top
+export DESIGN_NICKNAME = jdb_rx_$(JDB_CHANNELS)ch
+
+JDB_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+JDB_CHANNELS ?= 2
+
+export VERILOG_FILES = $(addprefix $(JDB_ROOT)/,$(shell sed -e '/^-f/d' $(JDB_ROOT)/rtl/jdb_common.f) $(shell sed -e '/^-f/d' $(JDB_ROOT)/rtl/jdb_rx.f))
+export VERILOG_DEFINES = -D SYNTHESIS -D JDB_ASAP7_MACROS
+export VERILOG_TOP_PARAMS = NUM_CHANNELS $(JDB_CHANNELS)
+export SDC_FILE = $(JDB_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+
+JDB_MACROS = fakeram7_2048x39 fakeram7_256x32
+export ADDITIONAL_LEFS = $(foreach m,$(JDB_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(JDB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+export ADDER_MAP_FILE :=
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.5

@@ -1,0 +1,12 @@
+# One clock at the 409.6 MHz sample rate; ASAP7 works in picoseconds
+set clk_period 2441
+create_clock -name core_clock -period $clk_period [get_ports i_clk]
+
+# I/O budget as a share of the period, with separate hold-side minima
+set io_max [expr {$clk_period * 0.25}]
+set io_min [expr {$clk_period * 0.02}]
+set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
+set_input_delay -max $io_max -clock core_clock $data_inputs
+set_input_delay -min $io_min -clock core_clock $data_inputs
+set_output_delay -max $io_max -clock core_clock [all_outputs]
+set_output_delay -min $io_min -clock core_clock [all_outputs]
