@@ -1,21 +1,726 @@
-// Placeholder with the final ports, replaced by the unit's logic
+// Blind acquisition of FFT size, prefix length, symbol boundary and fractional carrier offset.
+// The correlator gives both lags' prefix correlations P and the window energy R for every
+// sample, and a sample qualifies when |P|/R clears the threshold. The blind pass watches
+// where each lag's metric rises, snaps the spacing of two rises less N to the nearest
+// candidate prefix, and the refine pass then correlates over the prefix less the roll-off
+// and takes the running maximum of |P|^2 - R^2 over whole symbols to place the boundary.
+// The carrier offset is the angle of P at that maximum.
 module jdb_acq
   import jdb_pkg::*;
-(
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  logic i_valid,
-  input  iq16_t i_sample,
-  input  chan_state_e i_state,
-  input  live_cfg_t i_live,
-  input  bank_cfg_t i_cfg,
-  output logic o_found,
-  output acq_result_t o_result,
-  output logic o_mismatch
+#(
+    parameter int BLIND_WINDOW = 128,
+    parameter int MIN_WINDOW = 32,
+    parameter int SNAP_TOL = 32,
+    parameter int REFINE_TOL = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_valid,
+    input iq16_t i_sample,
+    input chan_state_e i_state,
+    input live_cfg_t i_live,
+    input bank_cfg_t i_cfg,
+    output logic o_found,
+    output acq_result_t o_result,
+    output logic o_mismatch
 );
 
-  assign o_found = '0;
-  assign o_result = '0;
-  assign o_mismatch = '0;
+  localparam int SUM_W = 26;
+  localparam int RED_SHIFT = 10;
+  localparam int RED_W = 16;
+  localparam int SQ_W = 2 * RED_W;
+  localparam int ANGLE_IN_W = 18;
+  localparam int WIN_MAX = 1024;
+  localparam int PERIOD_W = IDX_W + 1;
+  localparam int CAND_IDX_W = $clog2(CAND_MAX);
+  localparam int SNAP_W = PREFIX_W + 1;
+  localparam int HOLD_W = IDX_W;
+  localparam int HITS_W = 4;
+  localparam int EXP_W = 6;
+  localparam int MAG_PROD_W = 2 * ANGLE_IN_W;
+  localparam int METRIC_W = 16;
+  localparam int LAGS = 2;
+  localparam int METRIC_LEFT = METRIC_W + (SUM_W - ANGLE_IN_W) - (ANGLE_IN_W - 1);
+  localparam int SCALED_W = MAG_PROD_W + METRIC_LEFT;
+
+  typedef enum logic [2:0] {
+    ACQ_IDLE = 3'd0,
+    ACQ_BLIND = 3'd1,
+    ACQ_REFINE_START = 3'd2,
+    ACQ_REFINE = 3'd3,
+    ACQ_REPORT = 3'd4,
+    ACQ_METRIC = 3'd5,
+    ACQ_FOUND = 3'd6
+  } acq_state_e;
+
+  typedef enum logic [1:0] {
+    EVAL_IDLE   = 2'd0,
+    EVAL_OFFSET = 2'd1,
+    EVAL_CHECK  = 2'd2
+  } eval_state_e;
+
+  acq_state_e state_r;
+  acq_state_e state_nxt;
+  logic searching;
+  sample_count_t count_r;
+
+  // Correlator
+  logic corr_restart;
+  logic [PREFIX_W-1:0] window_r;
+  logic c_valid;
+  sample_count_t c_count;
+  logic c_full4;
+  logic c_full8;
+  logic signed [SUM_W-1:0] c_p4_re;
+  logic signed [SUM_W-1:0] c_p4_im;
+  logic signed [SUM_W-1:0] c_p8_re;
+  logic signed [SUM_W-1:0] c_p8_im;
+  logic [SUM_W-1:0] c_energy;
+
+  // Metric pipeline
+  fft_mode_e lag_r;
+  logic signed [RED_W-1:0] red_p4_re;
+  logic signed [RED_W-1:0] red_p4_im;
+  logic signed [RED_W-1:0] red_p8_re;
+  logic signed [RED_W-1:0] red_p8_im;
+  logic [3:0] q_valid_r;
+  sample_count_t q_count_r[4];
+  logic [3:0][LAGS-1:0] q_full_r;
+  logic signed [SUM_W-1:0] q_p_re_r[4];
+  logic signed [SUM_W-1:0] q_p_im_r[4];
+  logic [SUM_W-1:0] q_energy_r[4];
+  logic [SQ_W-1:0] q_sq_re_r[LAGS];
+  logic [SQ_W-1:0] q_sq_im_r[LAGS];
+  logic [SQ_W-1:0] q_scaled_r;
+  logic [SQ_W-1:0] q_rsq_r[3];
+  logic [SQ_W-1:0] q_psq2_r[LAGS];
+  logic [RED_W-1:0] q_level_r;
+  logic [SQ_W-1:0] q_psq3_r[LAGS];
+  logic [SQ_W-1:0] q_tsq_r;
+  logic [LAGS-1:0] m_qual_r;
+  logic signed [SQ_W:0] m_score_r;
+  logic m_valid;
+  sample_count_t m_count;
+  logic signed [SUM_W-1:0] m_p_re;
+  logic signed [SUM_W-1:0] m_p_im;
+  logic [SUM_W-1:0] m_energy;
+  logic m_full_sel;
+  logic m_qual_sel;
+
+  // Blind rise detection and snapping, per lag
+  logic [LAGS-1:0] qual_prev_r;
+  logic [LAGS-1:0] have_rise_r;
+  logic [HOLD_W-1:0] hold_r[LAGS];
+  sample_count_t rise_r[LAGS];
+  logic [LAGS-1:0] rise;
+  logic [LAGS-1:0] spacing_valid_r;
+  sample_count_t spacing_r[LAGS];
+  logic [LAGS-1:0] snap_busy_r;
+  logic [LAGS-1:0] snap_range_r;
+  logic [SNAP_W-1:0] snap_offset_r[LAGS];
+  logic [CAND_IDX_W:0] snap_idx_r[LAGS];
+  logic [SNAP_W-1:0] snap_err_r[LAGS];
+  logic [PREFIX_W-1:0] snap_best_r[LAGS];
+  logic [LAGS-1:0] snap_done_r;
+  sample_count_t snap_spacing[LAGS];
+  logic [SNAP_W-1:0] snap_cand[LAGS];
+  logic [SNAP_W-1:0] snap_error[LAGS];
+  logic [LAGS-1:0] snap_live;
+  logic [LAGS-1:0] snap_ok;
+  logic blind_hit;
+  fft_mode_e blind_mode;
+  logic [PREFIX_W-1:0] blind_prefix;
+
+  // Refine
+  fft_mode_e mode_r;
+  logic [PREFIX_W-1:0] prefix_r;
+  logic [PERIOD_W-1:0] period_r;
+  logic [PREFIX_W:0] clean_len;
+  logic [PREFIX_W-1:0] refine_window;
+  logic fresh_r;
+  logic seg_open_r;
+  logic seg_end_valid_r;
+  sample_count_t seg_end_r;
+  logic seg_last;
+  logic best_any_r;
+  logic best_qual_r;
+  logic signed [SQ_W:0] best_score_r;
+  sample_count_t best_count_r;
+  logic signed [SUM_W-1:0] best_p_re_r;
+  logic signed [SUM_W-1:0] best_p_im_r;
+  logic [SUM_W-1:0] best_energy_r;
+  logic take_best;
+
+  // Peak evaluation
+  eval_state_e eval_r;
+  logic peak_qual_r;
+  sample_count_t peak_count_r;
+  logic signed [SUM_W-1:0] peak_p_re_r;
+  logic signed [SUM_W-1:0] peak_p_im_r;
+  logic [SUM_W-1:0] peak_energy_r;
+  sample_count_t ref_count_r;
+  sample_count_t peak_offset_r;
+  sample_count_t deviation;
+  logic [HITS_W-1:0] hits_r;
+  logic [HITS_W-1:0] confirm_need;
+  logic eval_fail;
+  logic eval_accept;
+
+  // Report
+  logic report_start_r;
+  logic cordic_valid;
+  logic [ANGLE_IN_W-1:0] cordic_mag;
+  logic signed [15:0] cordic_angle;
+  logic recip_valid;
+  logic [ANGLE_IN_W-1:0] recip_mant;
+  logic [EXP_W-1:0] recip_shift;
+  logic recip_zero;
+  logic [ANGLE_IN_W-1:0] recip_mant_r;
+  logic [EXP_W-1:0] recip_shift_r;
+  logic recip_zero_r;
+  logic metric_step_r;
+  logic [MAG_PROD_W-1:0] mag_prod_r;
+  logic [METRIC_W-1:0] metric;
+  logic [SCALED_W-1:0] scaled;
+  acq_result_t result_r;
+  sample_count_t boundary_r;
+
+  function automatic logic [PERIOD_W-1:0] symbol_len(input fft_mode_e mode,
+                                                     input logic [PREFIX_W-1:0] prefix);
+    return ((mode == FFT_8K) ? PERIOD_W'(N_MAX) : PERIOD_W'(N_MIN)) + PERIOD_W'(prefix);
+  endfunction
+
+  function automatic sample_count_t lag_len(input int lag);
+    return (lag == 1) ? sample_count_t'(N_MAX) : sample_count_t'(N_MIN);
+  endfunction
+
+  // Sample count, shared in meaning with the window
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else if (i_valid) begin
+      count_r <= count_r + 1'b1;
+    end
+  end
+
+  assign searching = (i_state == CH_SEARCH);
+
+  jdb_acq_corr #(
+      .SUM_W  (SUM_W),
+      .WIN_MAX(WIN_MAX)
+  ) u_corr (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_run    (searching),
+      .i_restart(corr_restart),
+      .i_window (window_r),
+      .i_valid  (i_valid),
+      .i_sample (i_sample),
+      .i_count  (count_r),
+      .o_valid  (c_valid),
+      .o_count  (c_count),
+      .o_full4  (c_full4),
+      .o_full8  (c_full8),
+      .o_p4_re  (c_p4_re),
+      .o_p4_im  (c_p4_im),
+      .o_p8_re  (c_p8_re),
+      .o_p8_im  (c_p8_im),
+      .o_energy (c_energy)
+  );
+
+  // Metric: |P|^2 against (threshold R)^2 on sums scaled down by 2^10
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      q_valid_r <= '0;
+    end else begin
+      q_valid_r <= {q_valid_r[2:0], c_valid};
+    end
+  end
+
+  assign red_p4_re = RED_W'(c_p4_re >>> RED_SHIFT);
+  assign red_p4_im = RED_W'(c_p4_im >>> RED_SHIFT);
+  assign red_p8_re = RED_W'(c_p8_re >>> RED_SHIFT);
+  assign red_p8_im = RED_W'(c_p8_im >>> RED_SHIFT);
+
+  always_ff @(posedge i_clk) begin
+    // Square
+    if (c_valid) begin
+      q_sq_re_r[0] <= SQ_W'(SQ_W'(red_p4_re) * SQ_W'(red_p4_re));
+      q_sq_im_r[0] <= SQ_W'(SQ_W'(red_p4_im) * SQ_W'(red_p4_im));
+      q_sq_re_r[1] <= SQ_W'(SQ_W'(red_p8_re) * SQ_W'(red_p8_re));
+      q_sq_im_r[1] <= SQ_W'(SQ_W'(red_p8_im) * SQ_W'(red_p8_im));
+      q_scaled_r <= SQ_W'(i_live.acq_threshold) * SQ_W'(c_energy[SUM_W-1:RED_SHIFT]);
+      q_rsq_r[0] <= SQ_W'(c_energy[SUM_W-1:RED_SHIFT]) * SQ_W'(c_energy[SUM_W-1:RED_SHIFT]);
+      q_count_r[0] <= c_count;
+      q_full_r[0] <= {c_full8, c_full4};
+      q_p_re_r[0] <= (lag_r == FFT_8K) ? c_p8_re : c_p4_re;
+      q_p_im_r[0] <= (lag_r == FFT_8K) ? c_p8_im : c_p4_im;
+      q_energy_r[0] <= c_energy;
+    end
+
+    // Sum of squares
+    if (q_valid_r[0]) begin
+      for (int g = 0; g < LAGS; g++) begin
+        q_psq2_r[g] <= q_sq_re_r[g] + q_sq_im_r[g];
+      end
+      q_level_r <= q_scaled_r[SQ_W-1:RED_W];
+    end
+
+    // Threshold level squared
+    if (q_valid_r[1]) begin
+      q_psq3_r <= q_psq2_r;
+      q_tsq_r  <= SQ_W'(q_level_r) * SQ_W'(q_level_r);
+    end
+
+    // Compare
+    if (q_valid_r[2]) begin
+      for (int g = 0; g < LAGS; g++) begin
+        m_qual_r[g] <= q_full_r[2][g] && (q_psq3_r[g] >= q_tsq_r);
+      end
+      m_score_r <= (SQ_W + 1)'((lag_r == FFT_8K) ? q_psq3_r[1] : q_psq3_r[0])
+          - (SQ_W + 1)'(q_rsq_r[2]);
+    end
+
+    for (int s = 1; s < 3; s++) begin
+      if (q_valid_r[s-1]) begin
+        q_rsq_r[s] <= q_rsq_r[s-1];
+      end
+    end
+
+    for (int s = 1; s < 4; s++) begin
+      if (q_valid_r[s-1]) begin
+        q_count_r[s]  <= q_count_r[s-1];
+        q_full_r[s]   <= q_full_r[s-1];
+        q_p_re_r[s]   <= q_p_re_r[s-1];
+        q_p_im_r[s]   <= q_p_im_r[s-1];
+        q_energy_r[s] <= q_energy_r[s-1];
+      end
+    end
+  end
+
+  assign m_valid = q_valid_r[3];
+  assign m_count = q_count_r[3];
+  assign m_p_re = q_p_re_r[3];
+  assign m_p_im = q_p_im_r[3];
+  assign m_energy = q_energy_r[3];
+  assign m_full_sel = (lag_r == FFT_8K) ? q_full_r[3][1] : q_full_r[3][0];
+  assign m_qual_sel = (lag_r == FFT_8K) ? m_qual_r[1] : m_qual_r[0];
+
+  // Blind pass: rises of each lag's metric
+  // After a rise the lag waits half a symbol, so the ragged edge of one peak counts once.
+  always_comb begin
+    for (int g = 0; g < LAGS; g++) begin
+      rise[g] = m_valid && m_qual_r[g] && !qual_prev_r[g] && (hold_r[g] == '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (state_r != ACQ_BLIND)) begin
+      qual_prev_r <= '0;
+      have_rise_r <= '0;
+      spacing_valid_r <= '0;
+      for (int g = 0; g < LAGS; g++) begin
+        hold_r[g] <= '0;
+      end
+    end else begin
+      spacing_valid_r <= '0;
+      if (m_valid) begin
+        qual_prev_r <= m_qual_r;
+        for (int g = 0; g < LAGS; g++) begin
+          if (rise[g]) begin
+            hold_r[g] <= HOLD_W'(lag_len(g) >> 1);
+            have_rise_r[g] <= 1'b1;
+            spacing_valid_r[g] <= have_rise_r[g];
+          end else if (hold_r[g] != '0) begin
+            hold_r[g] <= hold_r[g] - 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int g = 0; g < LAGS; g++) begin
+      if (rise[g]) begin
+        rise_r[g] <= m_count;
+        spacing_r[g] <= m_count - rise_r[g];
+      end
+    end
+  end
+
+  // Snap the spacing less N to the nearest candidate, one candidate per cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (state_r != ACQ_BLIND)) begin
+      snap_busy_r <= '0;
+      snap_done_r <= '0;
+    end else begin
+      snap_done_r <= '0;
+      for (int g = 0; g < LAGS; g++) begin
+        if (spacing_valid_r[g]) begin
+          snap_busy_r[g] <= 1'b1;
+        end else if (snap_busy_r[g] && !snap_live[g]) begin
+          snap_busy_r[g] <= 1'b0;
+          snap_done_r[g] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < LAGS; g++) begin
+      snap_spacing[g] = spacing_r[g] - lag_len(g);
+      snap_cand[g] = SNAP_W'(i_live.cand_prefix[snap_idx_r[g][CAND_IDX_W-1:0]]);
+      snap_error[g] = (snap_offset_r[g] >= snap_cand[g]) ? snap_offset_r[g] - snap_cand[g]
+          : snap_cand[g] - snap_offset_r[g];
+      snap_live[g] = snap_busy_r[g] && (snap_idx_r[g] < (CAND_IDX_W + 1)'(i_live.cand_count))
+          && (snap_idx_r[g] < (CAND_IDX_W + 1)'(CAND_MAX));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int g = 0; g < LAGS; g++) begin
+      if (spacing_valid_r[g]) begin
+        snap_offset_r[g] <= SNAP_W'(snap_spacing[g]);
+        snap_range_r[g] <= (snap_spacing[g] < sample_count_t'(1 << (SNAP_W - 1)));
+        snap_idx_r[g] <= '0;
+        snap_err_r[g] <= '1;
+        snap_best_r[g] <= '0;
+      end else if (snap_busy_r[g]) begin
+        snap_idx_r[g] <= snap_idx_r[g] + 1'b1;
+        if (snap_live[g] && (snap_error[g] < snap_err_r[g])) begin
+          snap_err_r[g]  <= snap_error[g];
+          snap_best_r[g] <= snap_cand[g][PREFIX_W-1:0];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < LAGS; g++) begin
+      snap_ok[g] = snap_done_r[g] && snap_range_r[g] && (snap_err_r[g] <= SNAP_W'(SNAP_TOL));
+    end
+    blind_hit = |snap_ok;
+    blind_mode = snap_ok[0] ? FFT_4K : FFT_8K;
+    blind_prefix = snap_ok[0] ? snap_best_r[0] : snap_best_r[1];
+  end
+
+  // Refine window: the prefix less the roll-off, at least MIN_WINDOW, even
+  assign clean_len = {1'b0, prefix_r} - {1'b0, i_cfg.rolloff};
+
+  always_comb begin
+    if (clean_len[PREFIX_W] || (clean_len < (PREFIX_W + 1)'(MIN_WINDOW))) begin
+      refine_window = PREFIX_W'(MIN_WINDOW);
+    end else if (clean_len > (PREFIX_W + 1)'(WIN_MAX)) begin
+      refine_window = PREFIX_W'(WIN_MAX);
+    end else begin
+      refine_window = {clean_len[PREFIX_W-1:1], 1'b0};
+    end
+  end
+
+  // Search state
+  always_comb begin
+    state_nxt = state_r;
+    corr_restart = 1'b0;
+    case (state_r)
+      ACQ_IDLE: begin
+        corr_restart = 1'b1;
+        state_nxt = i_live.blind ? ACQ_BLIND : ACQ_REFINE_START;
+      end
+      ACQ_BLIND: begin
+        if (blind_hit) begin
+          state_nxt = ACQ_REFINE_START;
+        end
+      end
+      ACQ_REFINE_START: begin
+        corr_restart = 1'b1;
+        state_nxt = ACQ_REFINE;
+      end
+      ACQ_REFINE: begin
+        if (eval_fail) begin
+          state_nxt = ACQ_IDLE;
+        end else if (eval_accept) begin
+          state_nxt = ACQ_REPORT;
+        end
+      end
+      ACQ_REPORT: begin
+        if (cordic_valid) begin
+          state_nxt = ACQ_METRIC;
+        end
+      end
+      ACQ_METRIC: begin
+        if (metric_step_r) begin
+          state_nxt = ACQ_FOUND;
+        end
+      end
+      ACQ_FOUND: begin
+        state_nxt = ACQ_IDLE;
+      end
+      default: begin
+        state_nxt = ACQ_IDLE;
+      end
+    endcase
+    if (!searching) begin
+      state_nxt = ACQ_IDLE;
+      corr_restart = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ACQ_IDLE;
+      window_r <= PREFIX_W'(BLIND_WINDOW);
+      lag_r <= FFT_4K;
+      mode_r <= FFT_4K;
+      prefix_r <= '0;
+    end else begin
+      state_r <= state_nxt;
+      if (state_r == ACQ_IDLE) begin
+        window_r <= PREFIX_W'(BLIND_WINDOW);
+        mode_r <= i_cfg.mode;
+        prefix_r <= i_cfg.prefix;
+        lag_r <= i_cfg.mode;
+      end
+      if ((state_r == ACQ_BLIND) && blind_hit) begin
+        mode_r <= blind_mode;
+        prefix_r <= blind_prefix;
+        lag_r <= blind_mode;
+      end
+      if (state_r == ACQ_REFINE_START) begin
+        window_r <= refine_window;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    period_r <= symbol_len(mode_r, prefix_r);
+  end
+
+  // Refine pass: running maximum over a segment of samples
+  // The score |P|^2 - R^2 is flat in the sample energy, which |P| alone is not, so short
+  // windows still peak at the end of the clean prefix.
+  // The first segment is one symbol long. Later ones end REFINE_TOL samples after the next
+  // expected peak, which is all the confirmation needs.
+  assign seg_last  = seg_end_valid_r && (m_count == seg_end_r);
+  assign take_best = !best_any_r || (m_score_r > best_score_r);
+
+  // Samples summed before the restart drain first, so a segment opens only after a sample
+  // of the new, still partial window has passed.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (state_r != ACQ_REFINE)) begin
+      fresh_r <= 1'b0;
+      seg_open_r <= 1'b0;
+      seg_end_valid_r <= 1'b0;
+      best_any_r <= 1'b0;
+    end else begin
+      if (m_valid && !m_full_sel) begin
+        fresh_r <= 1'b1;
+      end
+      if (m_valid && m_full_sel && fresh_r) begin
+        if (!seg_open_r) begin
+          seg_open_r <= 1'b1;
+          seg_end_valid_r <= 1'b1;
+        end
+        best_any_r <= !seg_last;
+      end
+      if (m_valid && seg_last) begin
+        seg_end_valid_r <= 1'b0;
+      end
+      if (eval_r == EVAL_CHECK) begin
+        seg_end_valid_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((state_r == ACQ_REFINE) && m_valid && m_full_sel && fresh_r && !seg_open_r) begin
+      seg_end_r <= m_count + sample_count_t'(period_r) - 1'b1;
+    end else if (eval_r == EVAL_CHECK) begin
+      seg_end_r <= peak_count_r + sample_count_t'(period_r) + sample_count_t'(REFINE_TOL);
+    end
+    if (m_valid && m_full_sel && fresh_r && take_best) begin
+      best_score_r  <= m_score_r;
+      best_qual_r   <= m_qual_sel;
+      best_count_r  <= m_count;
+      best_p_re_r   <= m_p_re;
+      best_p_im_r   <= m_p_im;
+      best_energy_r <= m_energy;
+    end
+  end
+
+  // Segment peak: qualified, and one symbol after the last one when confirming
+  assign confirm_need = (i_live.acq_confirm == '0) ? HITS_W'(1) : HITS_W'(i_live.acq_confirm);
+  assign deviation = peak_offset_r - sample_count_t'(period_r);
+  assign eval_fail = (eval_r == EVAL_CHECK) && !peak_qual_r;
+  assign eval_accept = (eval_r == EVAL_CHECK) && peak_qual_r
+      && ((hits_r + 1'b1) >= confirm_need)
+      && ((hits_r == '0)
+          || (deviation + sample_count_t'(REFINE_TOL) <= sample_count_t'(2 * REFINE_TOL)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (state_r != ACQ_REFINE)) begin
+      eval_r <= EVAL_IDLE;
+      hits_r <= '0;
+    end else begin
+      case (eval_r)
+        EVAL_IDLE: begin
+          if (m_valid && seg_last) begin
+            eval_r <= EVAL_OFFSET;
+          end
+        end
+        EVAL_OFFSET: begin
+          eval_r <= EVAL_CHECK;
+        end
+        EVAL_CHECK: begin
+          eval_r <= EVAL_IDLE;
+          if ((hits_r != '0)
+              && (deviation + sample_count_t'(REFINE_TOL) <= sample_count_t'(2 * REFINE_TOL))) begin
+            hits_r <= hits_r + 1'b1;
+          end else begin
+            hits_r <= HITS_W'(1);
+          end
+        end
+        default: begin
+          eval_r <= EVAL_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (m_valid && seg_last) begin
+      peak_qual_r   <= take_best ? m_qual_sel : best_qual_r;
+      peak_count_r  <= take_best ? m_count : best_count_r;
+      peak_p_re_r   <= take_best ? m_p_re : best_p_re_r;
+      peak_p_im_r   <= take_best ? m_p_im : best_p_im_r;
+      peak_energy_r <= take_best ? m_energy : best_energy_r;
+    end
+    if (eval_r == EVAL_OFFSET) begin
+      peak_offset_r <= peak_count_r - ref_count_r;
+    end
+    if (eval_r == EVAL_CHECK) begin
+      ref_count_r <= peak_count_r;
+    end
+  end
+
+  // Report: angle and magnitude of P, reciprocal of R
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      report_start_r <= 1'b0;
+    end else begin
+      report_start_r <= eval_accept && (state_r == ACQ_REFINE) && searching;
+    end
+  end
+
+  jdb_cordic_vec #(
+      .WIDTH  (ANGLE_IN_W),
+      .ANGLE_W(16),
+      .ITER   (16)
+  ) u_angle (
+      .i_clk  (i_clk),
+      .i_valid(report_start_r),
+      .i_re   (ANGLE_IN_W'(peak_p_re_r >>> (SUM_W - ANGLE_IN_W))),
+      .i_im   (ANGLE_IN_W'(peak_p_im_r >>> (SUM_W - ANGLE_IN_W))),
+      .o_valid(cordic_valid),
+      .o_mag  (cordic_mag),
+      .o_angle(cordic_angle)
+  );
+
+  jdb_recip #(
+      .IN_W (32),
+      .OUT_W(ANGLE_IN_W)
+  ) u_recip (
+      .i_clk  (i_clk),
+      .i_valid(report_start_r),
+      .i_x    (32'(peak_energy_r)),
+      .o_valid(recip_valid),
+      .o_mant (recip_mant),
+      .o_shift(recip_shift),
+      .o_zero (recip_zero)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (recip_valid) begin
+      recip_mant_r  <= recip_mant;
+      recip_shift_r <= recip_shift;
+      recip_zero_r  <= recip_zero;
+    end
+    if (report_start_r) begin
+      boundary_r <= peak_count_r + 1'b1;
+    end
+  end
+
+  // Metric |P|/R in units of 2^-16: mag 2^(SUM_W-18) mant 2^-17 2^-shift 2^16
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      metric_step_r <= 1'b0;
+    end else begin
+      metric_step_r <= cordic_valid && (state_r == ACQ_REPORT);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cordic_valid) begin
+      mag_prod_r <= MAG_PROD_W'(cordic_mag) * MAG_PROD_W'(recip_mant_r);
+    end
+  end
+
+  assign scaled = ({mag_prod_r, METRIC_LEFT'(0)}) >> recip_shift_r;
+
+  always_comb begin
+    if (recip_zero_r) begin
+      metric = '0;
+    end else if (|scaled[SCALED_W-1:METRIC_W]) begin
+      metric = '1;
+    end else begin
+      metric = scaled[METRIC_W-1:0];
+    end
+  end
+
+  // Result
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_found <= 1'b0;
+      o_mismatch <= 1'b0;
+      result_r <= '0;
+    end else begin
+      o_found <= 1'b0;
+      o_mismatch <= 1'b0;
+      if ((state_r == ACQ_METRIC) && metric_step_r && searching) begin
+        o_found <= 1'b1;
+        o_mismatch <= (mode_r != i_cfg.mode) || (prefix_r != i_cfg.prefix);
+        result_r.mode <= mode_r;
+        result_r.prefix <= prefix_r;
+        result_r.boundary <= boundary_r;
+        result_r.cfo_angle <= cordic_angle;
+        result_r.metric <= metric;
+      end
+    end
+  end
+
+  assign o_result = result_r;
+
+  // Only the search settings of the live and bank configuration are used here, and the
+  // threshold product keeps its upper half
+  logic unused_ok;
+  assign unused_ok = &{1'b0, i_live, i_cfg, q_scaled_r[RED_W-1:0]};
+
+`ifndef SYNTHESIS
+  a_found_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_found |=> !o_found);
+
+  a_mismatch_with_found :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mismatch |-> o_found);
+
+  a_found_in_search :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_found |-> $past(searching));
+
+  a_window_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    window_r >= PREFIX_W'(MIN_WINDOW) && window_r <= PREFIX_W'(WIN_MAX) && !window_r[0]);
+
+  a_recip_before_cordic :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cordic_valid |-> !recip_valid);
+`endif
 
 endmodule

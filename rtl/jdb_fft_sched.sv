@@ -1,32 +1,183 @@
-// Placeholder with the final ports, replaced by the unit's logic
+// Frame admission for the shared FFT. The FFT takes a stream of 4,096-sample blocks and a
+// frame may start only at a block boundary, so a few cycles before each boundary we admit
+// one ready frame round-robin, unless an 8K frame still has its second block to send. The
+// admitted channel's read starts early enough that its first sample meets block position 0,
+// and its samples are forwarded as they come. A channel reset during the frame turns the
+// rest of it into zeros with the cut flag, so the FFT never waits for a channel.
 module jdb_fft_sched
   import jdb_pkg::*;
 #(
-  parameter int NUM_CHANNELS = 2
+    parameter int NUM_CHANNELS = 2
 ) (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  logic [NUM_CHANNELS-1:0] i_chan_active,
-  input  logic [NUM_CHANNELS-1:0] i_frame_ready,
-  input  frame_tag_t [NUM_CHANNELS-1:0] i_head_tag,
-  output logic [NUM_CHANNELS-1:0] o_rd_start,
-  input  logic [NUM_CHANNELS-1:0] i_rd_valid,
-  input  iq16_t [NUM_CHANNELS-1:0] i_rd_sample,
-  input  logic [NUM_CHANNELS-1:0] i_rd_cut,
-  input  logic [NUM_CHANNELS-1:0] i_bank_avail,
-  input  logic [IDX_W-2:0] i_fft_in_count,
-  output logic o_fft_valid,
-  output logic o_fft_first,
-  output iq16_t o_fft_sample,
-  output frame_tag_t o_fft_tag,
-  output logic o_fft_cut
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic [NUM_CHANNELS-1:0] i_chan_active,
+    input logic [NUM_CHANNELS-1:0] i_frame_ready,
+    input frame_tag_t [NUM_CHANNELS-1:0] i_head_tag,
+    output logic [NUM_CHANNELS-1:0] o_rd_start,
+    input logic [NUM_CHANNELS-1:0] i_rd_valid,
+    input iq16_t [NUM_CHANNELS-1:0] i_rd_sample,
+    input logic [NUM_CHANNELS-1:0] i_rd_cut,
+    input logic [NUM_CHANNELS-1:0] i_bank_avail,
+    input logic [IDX_W-2:0] i_fft_in_count,
+    output logic o_fft_valid,
+    output logic o_fft_first,
+    output iq16_t o_fft_sample,
+    output frame_tag_t o_fft_tag,
+    output logic o_fft_cut
 );
 
-  assign o_rd_start = '0;
-  assign o_fft_valid = '0;
-  assign o_fft_first = '0;
-  assign o_fft_sample = '0;
-  assign o_fft_tag = '0;
-  assign o_fft_cut = '0;
+  localparam int CH_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+  localparam int POS_W = IDX_W - 1;
+  localparam logic [POS_W-1:0] DECIDE_POS = POS_W'(FFT_BLOCK - INBUF_RD_LATENCY - 1);
+  localparam logic [POS_W-1:0] LAST_POS = POS_W'(FFT_BLOCK - 1);
+
+  typedef logic [CH_W-1:0] chan_t;
+
+  // Admission
+  logic decide;
+  logic boundary;
+  logic [NUM_CHANNELS-1:0] eligible;
+  logic grant_any;
+  chan_t grant_chan;
+  chan_t last_chan_r;
+  logic pend_r;
+  chan_t pend_chan_r;
+  frame_tag_t pend_tag_r;
+  logic pend_drop_r;
+
+  // Feeding
+  logic feed_r;
+  logic first_r;
+  logic second_block_r;
+  chan_t feed_chan_r;
+  frame_tag_t feed_tag_r;
+  logic feed_drop_r;
+  logic feed_gone;
+  logic feed_cut;
+
+  assign decide   = (i_fft_in_count == DECIDE_POS);
+  assign boundary = (i_fft_in_count == LAST_POS);
+
+  // Round-robin pick, starting after the last channel granted
+  assign eligible = i_chan_active & i_frame_ready & i_bank_avail;
+
+  always_comb begin
+    int candidate;
+    grant_any  = 1'b0;
+    grant_chan = last_chan_r;
+    for (int step = 1; step <= NUM_CHANNELS; step++) begin
+      candidate = int'(last_chan_r) + step;
+      if (candidate >= NUM_CHANNELS) begin
+        candidate = candidate - NUM_CHANNELS;
+      end
+      if (!grant_any && eligible[candidate]) begin
+        grant_any  = 1'b1;
+        grant_chan = chan_t'(candidate);
+      end
+    end
+  end
+
+  // Admit a frame ahead of the boundary
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_rd_start <= '0;
+      pend_r <= 1'b0;
+      pend_drop_r <= 1'b0;
+      last_chan_r <= '0;
+    end else begin
+      o_rd_start <= '0;
+      if (decide && !(feed_r && second_block_r) && grant_any) begin
+        o_rd_start[grant_chan] <= 1'b1;
+        pend_r <= 1'b1;
+        pend_drop_r <= 1'b0;
+        last_chan_r <= grant_chan;
+      end else if (boundary) begin
+        pend_r <= 1'b0;
+      end else if (pend_r && !i_chan_active[pend_chan_r]) begin
+        pend_drop_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (decide && grant_any) begin
+      pend_chan_r <= grant_chan;
+      pend_tag_r  <= i_head_tag[grant_chan];
+    end
+  end
+
+  // Frame in the FFT input
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      feed_r <= 1'b0;
+      first_r <= 1'b0;
+      second_block_r <= 1'b0;
+      feed_drop_r <= 1'b0;
+    end else begin
+      first_r <= 1'b0;
+      if (feed_gone) begin
+        feed_drop_r <= 1'b1;
+      end
+      if (boundary) begin
+        if (feed_r && second_block_r) begin
+          second_block_r <= 1'b0;
+        end else if (pend_r) begin
+          feed_r <= 1'b1;
+          first_r <= 1'b1;
+          second_block_r <= (pend_tag_r.mode == FFT_8K);
+          feed_drop_r <= pend_drop_r || !i_chan_active[pend_chan_r];
+        end else begin
+          feed_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (boundary && pend_r && !(feed_r && second_block_r)) begin
+      feed_chan_r <= pend_chan_r;
+      feed_tag_r  <= pend_tag_r;
+    end
+  end
+
+  // Forward the samples
+  // A channel that leaves reset or loses its read data mid-frame is padded with zeros.
+  assign feed_gone = feed_r && (!i_chan_active[feed_chan_r] || !i_rd_valid[feed_chan_r]);
+  assign feed_cut = feed_drop_r || feed_gone || i_rd_cut[feed_chan_r];
+
+  assign o_fft_valid = feed_r;
+  assign o_fft_first = first_r;
+  assign o_fft_tag = feed_tag_r;
+  assign o_fft_cut = feed_r && feed_cut;
+  assign o_fft_sample = (feed_r && !feed_cut) ? i_rd_sample[feed_chan_r] : '0;
+
+`ifndef SYNTHESIS
+  a_block_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> i_fft_in_count == POS_W'($past(
+      i_fft_in_count
+  ) + 1'b1));
+
+  a_one_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rd_start));
+
+  a_start_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |o_rd_start |-> |($past(
+      eligible
+  ) & o_rd_start));
+
+  a_first_at_block_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fft_first |-> i_fft_in_count == '0);
+
+  a_read_arrives :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fft_first && !feed_drop_r && i_chan_active[feed_chan_r] |-> i_rd_valid[feed_chan_r]);
+
+  a_no_start_in_second_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    |o_rd_start |-> !(feed_r && second_block_r));
+`endif
 
 endmodule

@@ -2,6 +2,7 @@
 rtl/jdb_halfband.sv
 rtl/jdb_resampler.sv
 rtl/jdb_derotator.sv
+rtl/jdb_acq_corr.sv
 rtl/jdb_acq.sv
 rtl/jdb_window.sv
 rtl/jdb_fft_inbuf.sv

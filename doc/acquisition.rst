@@ -1,0 +1,177 @@
+Acquisition, window and FFT input
+=================================
+
+Each channel finds its symbols with a prefix autocorrelation (``jdb_acq``), cuts FFT windows at a fixed schedule (``jdb_window``) and buffers them (``jdb_fft_inbuf``) until the shared scheduler (``jdb_fft_sched``) feeds them to the FFT. All four work on the derotator output, and all positions are sample counts: the number of derotator output samples since the channel reset, 24 bits wide and wrapping. The first sample after a channel reset has count 0. The acquisition and the window keep their own counters of the same stream, so their counts agree.
+
+Correlator
+----------
+
+While the channel is in search, every sample is rounded to 12-bit I and Q (divided by 16, rounded, clipped to ±2,047) and written to two cascaded delay lines of 4,096 samples. Each line is a single-port RAM of 2,048 words holding two samples, read once and rewritten once per pair, so one pair can complete every second cycle. For every sample we form
+
+* ``p4[n] = x[n] conj(x[n-4096])`` and ``p8[n] = x[n] conj(x[n-8192])``, rounded to 16 bits (product divided by 2^8),
+* ``e[n] = |x[n]|^2``, rounded the same way,
+
+and sum each over a moving window of the last W samples. The term leaving the window is read back from a product delay line (512 words of two samples). The sums ``P4``, ``P8`` and ``R`` are 26 bits wide. W is even and lies between 32 and 1,024.
+
+A window is full once W samples have entered it since the last restart and the lag's delay line held real samples for all of them. For lag 4,096 that needs 4,096 + W samples of search, for lag 8,192 it needs 8,192 + W. Outside search the correlator is idle and its delay lines refill on the next entry.
+
+Metric and threshold
+--------------------
+
+A sample qualifies for a lag when that lag's window is full and
+
+   |P| / R  >=  acq_threshold / 2^16.
+
+The comparison is made without a divide on the sums scaled by 2^-10: ``P' = P >> 10`` and ``R' = R >> 10`` (16 bits each), and the sample qualifies when ``|P'|^2 >= floor(acq_threshold R' / 2^16)^2``. The scaling suits inputs near -15 dBFS RMS. At much lower levels the scaled sums lose resolution.
+
+The reported metric is |P|/R at the accepted peak in units of 2^-16, saturated at 65,535. It comes from the vectoring CORDIC's magnitude of ``P >> 8`` and the reciprocal of R.
+
+Blind search
+------------
+
+With ``blind`` set, the window is 128 samples and both lags are watched at once. A rise is a qualifying sample after a non-qualifying one. After a rise, the lag ignores rises for N/2 samples (2,048 or 4,096), so the ragged edge of one peak counts once. The spacing between two successive rises of a lag, less the lag, is compared with each of the first ``cand_count`` entries of ``cand_prefix`` (one per cycle), and the nearest is taken if it lies within 32 samples. The first lag to snap sets the mode and prefix. Lag 4,096 wins if both snap in the same cycle.
+
+With ``blind`` clear, the search skips this step and takes the mode and prefix from the bank configuration that the next symbol will use.
+
+Boundary placement
+------------------
+
+The correlator then restarts with the refine window
+
+   W = L - rolloff, clamped to 32 when the roll-off leaves fewer than 32 samples, to 1,024 at most, and rounded down to even.
+
+With this window the correlation is complete exactly when the window ends on a symbol's last sample. We take the running maximum of the score ``|P'|^2 - R'^2`` over a segment of samples. The score stays flat where the sample energy changes, which |P| alone does not, so short windows still peak at the end of the clean prefix. The first segment starts at the first full-window sample and is N + L samples long. Each later segment ends 4 samples after the expected next peak, which is the last peak plus N + L.
+
+A segment peak must qualify, or the search restarts from the beginning. A peak within ±4 samples of the expected position is consistent. The search is accepted once ``acq_confirm`` consecutive peaks are consistent (the first peak counts as one, and 0 is taken as 1). On acceptance, ``o_found`` pulses with:
+
+.. list-table:: Acquisition result
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``mode``, ``prefix``
+     - found, or programmed with blind search off
+   * - ``boundary``
+     - count of the peak sample plus one, the first sample of the next symbol's prefix
+   * - ``cfo_angle``
+     - angle of P at the peak, a full turn being 2^16, so the fractional carrier offset is ``cfo_angle / 2^16`` subcarriers
+   * - ``metric``
+     - |P|/R at the peak, in units of 2^-16
+
+``o_mismatch`` pulses with ``o_found`` when the mode or prefix differs from the bank configuration that the next symbol will use. The channel then stays in search and the acquisition searches again.
+
+A late boundary would put the window into the next symbol, and an early one only moves it deeper into the prefix. Because the roll-off tapers the start of the prefix, the top of the peak is nearly flat there and the estimate tends to come out early. The unit test accepts a boundary at most 4 samples late and at most a quarter of the clean prefix (L - rolloff) early.
+
+Search time
+-----------
+
+The search needs the fill (N + 128 samples), two rises (up to two symbols), the refine window and ``acq_confirm`` segments. With ``acq_confirm`` = 1 that is at most about 4.1 symbols for every mode and prefix, and each further confirmation adds one symbol. The unit test measured 2.0 to 4.0 symbols over its six cases.
+
+.. list-table:: Acquisition unit test (``make test-frontend``)
+   :header-rows: 1
+
+   * - Mode, L, roll-off, offset
+     - Search
+     - Found after (symbols)
+     - Boundary error
+     - Angle error (of 2^16)
+   * - 4K, 192, 0, +0.10
+     - blind
+     - 4.00
+     - 0
+     - 155
+   * - 8K, 1,024, 128, -0.30
+     - blind
+     - 3.68
+     - -5
+     - -31
+   * - 4K, 512, 64, +0.45
+     - blind
+     - 3.14
+     - -9
+     - 67
+   * - 8K, 192, 192, -0.05
+     - blind
+     - 3.00
+     - 0
+     - -341
+   * - 4K, 256, 0, +0.20
+     - programmed
+     - 2.00
+     - 3
+     - 9
+   * - 8K, 768, 256, 0.00
+     - blind
+     - 3.21
+     - -30
+     - 20
+
+The stimulus is Gaussian symbol bodies at 20 dB SNR with a raised-cosine taper over the roll-off, and samples arrive about every second cycle with occasional back-to-back pairs.
+
+Window schedule
+---------------
+
+When ``o_found`` arrives in search, the window takes the found mode N and prefix L and the backoff B of the bank that the next symbol will use. The first window starts at
+
+   boundary + L - B + w (N + L)
+
+for the first w whose start is later than the count of the next sample to arrive. The window then takes N consecutive samples, and every later window starts N + L samples after the one before. The schedule never moves again, because the resampler absorbs all clock drift. It is dropped when the channel returns to search, and a new ``o_found`` in search replaces it.
+
+Windows are placed only outside search. A start that falls in search, or while the previous window is still writing, passes unused and gets no symbol number. Symbol numbers start at 0 after a channel reset and grow by one for every window, dropped ones included. ``o_next_symbol`` is the number of the next window and ``o_next_mode`` its size (4K before any acquisition).
+
+At a window's first sample the window samples ``i_next_bank``, that bank's configuration and ``i_inbuf_room``. Without room, the whole window is dropped: ``o_window_drop`` pulses and nothing is written. Otherwise ``o_sym_start`` pulses with the tag and N samples are written with ``o_wr_first`` on the first and ``o_wr_last`` on the last.
+
+.. list-table:: Frame tag set by the window
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``channel``
+     - the ``CHANNEL`` parameter
+   * - ``epoch``
+     - ``i_epoch`` at the first sample
+   * - ``symbol``
+     - the window's symbol number
+   * - ``mode``
+     - the found mode
+   * - ``scale``, ``backoff``
+     - from the sampled bank
+   * - ``cfg_bank``
+     - the sampled ``i_next_bank``
+   * - ``nco_gen``
+     - ``i_nco_gen`` at the first sample
+   * - ``cut``
+     - 0
+
+FFT input buffer
+----------------
+
+Each channel's input buffer is a circular buffer of 10,240 samples (8,192 + 2,048) in one single-port RAM of 5,120 words, two 32-bit samples per word. Frames are stored back to back in the order they were written, and their tags wait in a four-entry queue. The writer packs pairs into a four-word FIFO, which drains into the RAM in any cycle the reader does not use.
+
+A frame is ready when at least N/2 + 64 of its samples are in the RAM. It can be reported ready while the frame before it is still being read, because the scheduler starts it at a later block boundary. ``o_head_tag`` is the tag of the oldest frame not yet started.
+
+When ``i_rd_start`` is high in cycle t, the reader fetches word k in cycle t + 2k, and sample j of the frame appears on ``o_rd_sample`` with ``o_rd_valid`` in cycle t + 3 + j (``INBUF_RD_LATENCY``), every cycle without gaps. A word that is not yet in the RAM when it is fetched is an underrun. That word and the rest of the frame are sent as zeros with ``o_rd_cut`` high.
+
+Room rule
+~~~~~~~~~
+
+Let A be the samples of frames that have started to be written but are not yet read (a frame counts whole from its first sample, and is freed word by word as it is fetched), F = 10,240 - A the free samples, H the unread samples of the head frame (the one being read, or else the oldest queued), and N the size given by ``i_next_mode``. ``o_room`` is high when
+
+* N <= F, or
+* N <= F + H, and either the head frame is being read or it has been ready for T cycles with T + 2F >= 12,320.
+
+In the second case the new frame will overwrite the start of the head frame, which is safe only if the head's read begins before the writer, at half a sample per cycle, gets past the F free samples. The scheduler starts a ready frame within 12,288 cycles (see below), and 32 cycles cover the packing and FIFO delays. ``o_room`` is registered, so it reflects the previous cycle. At the worst load (both channels in 8K at the 192-sample prefix), when a window starts the previous frame has been ready for 8,448 cycles with F = 2,048, so 8,448 + 4,096 = 12,544 clears the bound. An assertion checks that no write ever lands on an unread word.
+
+FFT scheduler
+-------------
+
+The FFT advances every cycle and takes 4,096-sample blocks. A frame starts only at block position 0 and takes one block (4K) or two (8K). The scheduler decides at block position 4,092 and raises ``o_rd_start`` for the admitted channel at position 4,093, so the channel's sample 0 arrives at position 0. There is no admission while an 8K frame still has its second block to send. Otherwise the scheduler admits one channel round-robin, starting after the last channel granted, among those with ``i_chan_active``, ``i_frame_ready`` and ``i_bank_avail``. ``o_rd_start`` is also the admission that reserves the channel's symbol bank. Without an admission the block is a bubble (``o_fft_valid`` low, zero samples).
+
+During a frame the channel's samples are forwarded as they arrive. ``o_fft_first`` marks sample 0, and ``o_fft_tag`` holds the head tag seen at admission. ``o_fft_cut`` is high in any cycle where the channel's ``o_rd_cut`` is high, and from the cycle in which the channel leaves ``i_chan_active`` (or its read data stops) to the end of the frame. In those cycles the sample is zero, so a frame always has its full length. The FFT never waits for a channel.
+
+Admission is work conserving. The worst load is both channels in 8K at the 192-sample prefix, where frames take 97.7 % of cycles. A frame that becomes ready waits at most for the end of the current block and one frame of the other channel, 4,096 + 8,192 = 12,288 cycles, which is the bound the room rule assumes.
+
+Verification
+------------
+
+``make -f dv/unit/frontend/test.mk test-frontend`` runs the acquisition test above with assertions on, from random initial state. The input buffer and scheduler have concurrent assertions (no overwrite of unread words, start only when ready, first sample at block position 0, one start at a time). The buffer and scheduler have no unit test of their own yet.
