@@ -1,47 +1,491 @@
-// Placeholder with the final ports, replaced by the unit's logic
+// Channel estimator. A store of 8,192 entries (two per RAM word) holds each subcarrier's
+// time-averaged estimate, validity, last update and residual energy. Pass 2 reads the
+// store ahead through a small prefetch queue, updates every entry it passes at the lead
+// and writes the pairs back, while the smoothing stage produces the estimate eight bins
+// behind. Pass-1 reads take the port first, and the validity sweep fills idle cycles.
 module jdb_chest
   import jdb_pkg::*;
+  import jdb_chest_pkg::*;
 (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  chan_state_e i_state,
-  input  logic i_gear,
-  input  logic i_sweep,
-  output logic o_sweep_busy,
-  input  bank_cfg_t [1:0] i_bank_cfg,
-  input  logic i_p2_start,
-  input  frame_tag_t i_p2_tag,
-  output logic o_coef_rd_en,
-  output logic o_coef_rd_bank,
-  output logic [7:0] o_coef_rd_addr,
-  input  logic signed [17:0] i_coef_rd_data,
-  input  p2_beat_t i_beat,
-  input  sc_info_t i_info,
-  output p2_beat_t o_beat,
-  output sc_info_t o_info,
-  output iq18_t o_est,
-  output logic o_est_valid,
-  output logic [15:0] o_noise,
-  input  logic i_p1_rd_en,
-  input  sc_index_t i_p1_rd_addr,
-  output iq18_t o_p1_est,
-  output logic o_p1_valid,
-  output logic o_mer_valid,
-  output logic [15:0] o_mer
+    input logic i_clk,
+    input logic i_rst_n,
+    input chan_state_e i_state,
+    input logic i_gear,
+    input logic i_sweep,
+    output logic o_sweep_busy,
+    input bank_cfg_t [1:0] i_bank_cfg,
+    input logic i_p2_start,
+    input frame_tag_t i_p2_tag,
+    output logic o_coef_rd_en,
+    output logic o_coef_rd_bank,
+    output logic [7:0] o_coef_rd_addr,
+    input logic signed [17:0] i_coef_rd_data,
+    input p2_beat_t i_beat,
+    input sc_info_t i_info,
+    output p2_beat_t o_beat,
+    output sc_info_t o_info,
+    output iq18_t o_est,
+    output logic o_est_valid,
+    output logic [15:0] o_noise,
+    input logic i_p1_rd_en,
+    input sc_index_t i_p1_rd_addr,
+    output iq18_t o_p1_est,
+    output logic o_p1_valid,
+    output logic o_mer_valid,
+    output logic [15:0] o_mer
 );
 
-  assign o_sweep_busy = '0;
-  assign o_coef_rd_en = '0;
-  assign o_coef_rd_bank = '0;
-  assign o_coef_rd_addr = '0;
-  assign o_beat = '0;
-  assign o_info = '0;
-  assign o_est = '0;
-  assign o_est_valid = '0;
-  assign o_noise = '0;
-  assign o_p1_est = '0;
-  assign o_p1_valid = '0;
-  assign o_mer_valid = '0;
-  assign o_mer = '0;
+  localparam int WORD_W = $bits(est_word_t);
+  localparam int PREFETCH_DEPTH = 4;
+  localparam int PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
+  localparam int WRITE_DEPTH = 8;
+  localparam int WRITE_COUNT_W = $clog2(WRITE_DEPTH + 1);
+  localparam int POWER_SUM_W = 36 + IDX_W;
+  localparam int NOISE_SUM_W = NOISE_FIX_W + IDX_W;
+  localparam int POWER_LOG_W = $clog2(POWER_SUM_W) + 8;
+  localparam int NOISE_LOG_W = $clog2(NOISE_SUM_W) + 8;
+  localparam int LOG_DIFF_W = POWER_LOG_W + 1;
+  // 40 log10(2) in Q4.12: quarter decibels per unit of log2
+  localparam logic [15:0] QDB_PER_LOG2 = 16'd49321;
+  localparam int QDB_SHIFT = 12 + 8;
+
+  typedef struct packed {
+    logic [WORD_ADDR_W-1:0] addr;
+    est_word_t word;
+  } write_t;
+
+  // Symbol context
+  beat_ctx_t ctx_r;
+  logic [WORD_ADDR_W-1:0] last_word_r;
+  beat_ctx_t ctx;
+
+  // Store port
+  logic ram_en;
+  logic ram_we;
+  logic [WORD_ADDR_W-1:0] ram_addr;
+  est_word_t ram_wdata;
+  est_word_t ram_rdata;
+  logic p1_go;
+  logic write_go;
+  logic fetch_go;
+  logic sweep_go;
+
+  // Prefetch
+  logic fetch_active_r;
+  logic [WORD_ADDR_W-1:0] fetch_addr_r;
+  logic fetch_pending_r;
+  logic fetch_ready;
+  logic fetch_room;
+  logic fetch_valid;
+  logic fetch_pop;
+  est_word_t fetch_word;
+  logic [PREFETCH_COUNT_W-1:0] fetch_count;
+  est_entry_t odd_entry_r;
+  est_entry_t entry_in;
+  logic real_beat;
+
+  // Write-back
+  logic write_push;
+  logic write_ready;
+  logic write_valid;
+  write_t write_in;
+  write_t write_head;
+  logic [WRITE_COUNT_W-1:0] write_count;
+  est_entry_t even_entry_r;
+
+  // Pass 1
+  logic [1:0] p1_pending_r;
+  logic [1:0] p1_odd_r;
+  est_word_t p1_word_r;
+
+  // Sweep and pass state
+  logic pass_open_r;
+  logic pass_busy;
+  logic sweep_pending_r;
+  logic sweep_active_r;
+  logic [WORD_ADDR_W-1:0] sweep_addr_r;
+
+  // Update and smoothing
+  logic meta_valid;
+  meta_t meta;
+  beat_ctx_t meta_ctx;
+  logic lead_valid;
+  lead_t lead;
+  beat_ctx_t lead_ctx;
+  est_entry_t lead_entry;
+  logic mer_term_valid;
+  logic [35:0] mer_term_power;
+  logic [NOISE_FIX_W-1:0] mer_term_noise;
+  logic sel_valid;
+  logic sel_bank;
+  set_kind_e sel_kind;
+  logic [DIST_W-1:0] sel_distance;
+  logic [3:0] sel_half;
+  coef_t taps[NUM_TAPS];
+  logic coef_loading;
+
+  // MER
+  logic [POWER_SUM_W-1:0] power_sum_r;
+  logic [NOISE_SUM_W-1:0] noise_sum_r;
+  logic [IDX_W:0] term_count_r;
+  logic mer_go_r;
+  logic [POWER_SUM_W-1:0] power_total_r;
+  logic [NOISE_SUM_W-1:0] noise_total_r;
+  logic power_log_valid;
+  logic [POWER_LOG_W-1:0] power_log;
+  logic power_zero;
+  logic noise_log_valid;
+  logic [NOISE_LOG_W-1:0] noise_log;
+  logic noise_zero;
+  logic mer_diff_valid_r;
+  logic signed [LOG_DIFF_W-1:0] mer_diff_r;
+  logic mer_prod_valid_r;
+  logic signed [LOG_DIFF_W+16:0] mer_prod_r;
+
+  // Symbol context, taken at the pass start from the symbol's own bank
+  always_ff @(posedge i_clk) begin
+    if (i_p2_start) begin
+      ctx_r.update_ok <= 1'b0;
+      ctx_r.symbol <= i_p2_tag.symbol;
+      ctx_r.gain <= i_bank_cfg[i_p2_tag.cfg_bank].pilot_gain;
+      ctx_r.avg_shift <= i_gear ? i_bank_cfg[i_p2_tag.cfg_bank].est_avg_track
+                                : i_bank_cfg[i_p2_tag.cfg_bank].est_avg_acq;
+      ctx_r.noise_shift <= i_bank_cfg[i_p2_tag.cfg_bank].est_noise_avg;
+      ctx_r.age_limit <= i_bank_cfg[i_p2_tag.cfg_bank].est_age_limit;
+      ctx_r.half <= i_bank_cfg[i_p2_tag.cfg_bank].est_half;
+      ctx_r.bank <= i_p2_tag.cfg_bank;
+      last_word_r <= (i_p2_tag.mode == FFT_8K) ? WORD_ADDR_W'(N_MAX / 2 - 1)
+                                               : WORD_ADDR_W'(N_MIN / 2 - 1);
+    end
+  end
+
+  // The store only learns in the fill and track states
+  always_comb begin
+    ctx = ctx_r;
+    ctx.update_ok = (i_state == CH_FILL) || (i_state == CH_TRACK);
+  end
+
+  // Port arbitration: pass-1 read, write-back, prefetch, sweep
+  assign p1_go = i_p1_rd_en;
+  assign write_go = !p1_go && write_valid;
+  assign fetch_ready = fetch_active_r && (32'(fetch_count) + 32'(fetch_pending_r) < PREFETCH_DEPTH);
+  assign fetch_go = !p1_go && !write_valid && fetch_ready;
+  assign sweep_go = !p1_go && !write_valid && !fetch_ready && sweep_active_r;
+
+  assign ram_en = p1_go || write_go || fetch_go || sweep_go;
+  assign ram_we = write_go || sweep_go;
+
+  always_comb begin
+    ram_addr  = sweep_addr_r;
+    ram_wdata = '0;
+    if (p1_go) begin
+      ram_addr = i_p1_rd_addr[IDX_W-1:1];
+    end else if (write_go) begin
+      ram_addr  = write_head.addr;
+      ram_wdata = write_head.word;
+    end else if (fetch_go) begin
+      ram_addr = fetch_addr_r;
+    end
+  end
+
+  jdb_ram_sp #(
+      .WIDTH(WORD_W),
+      .DEPTH(STORE_WORDS)
+  ) u_store (
+      .i_clk  (i_clk),
+      .i_en   (ram_en),
+      .i_we   (ram_we),
+      .i_addr (ram_addr),
+      .i_wdata(ram_wdata),
+      .o_rdata(ram_rdata)
+  );
+
+  // Prefetch of the pass's words, ascending from word 0
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_active_r <= 1'b0;
+      fetch_addr_r <= '0;
+      fetch_pending_r <= 1'b0;
+    end else begin
+      fetch_pending_r <= fetch_go;
+      if (i_p2_start) begin
+        fetch_active_r <= 1'b1;
+        fetch_addr_r   <= '0;
+      end else if (fetch_go) begin
+        fetch_active_r <= (fetch_addr_r != last_word_r);
+        fetch_addr_r   <= fetch_addr_r + 1'b1;
+      end
+    end
+  end
+
+  jdb_fifo #(
+      .WIDTH(WORD_W),
+      .DEPTH(PREFETCH_DEPTH)
+  ) u_fetch_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(fetch_pending_r),
+      .o_ready(fetch_room),
+      .i_data (ram_rdata),
+      .o_valid(fetch_valid),
+      .i_ready(fetch_pop),
+      .o_data (fetch_word),
+      .o_count(fetch_count)
+  );
+
+  // An even beat takes a word and keeps its odd entry for the next beat
+  assign real_beat = i_beat.valid && !i_beat.pad;
+  assign fetch_pop = real_beat && !i_beat.index[0];
+  assign entry_in  = i_beat.index[0] ? odd_entry_r : fetch_word[0];
+
+  always_ff @(posedge i_clk) begin
+    if (fetch_pop) begin
+      odd_entry_r <= fetch_word[1];
+    end
+  end
+
+  jdb_chest_update u_update (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (i_beat.valid),
+      .i_beat      (i_beat),
+      .i_info      (i_info),
+      .i_ctx       (ctx),
+      .i_entry     (entry_in),
+      .o_meta_valid(meta_valid),
+      .o_meta      (meta),
+      .o_meta_ctx  (meta_ctx),
+      .o_lead_valid(lead_valid),
+      .o_lead      (lead),
+      .o_lead_ctx  (lead_ctx),
+      .o_entry     (lead_entry),
+      .o_mer_valid (mer_term_valid),
+      .o_mer_power (mer_term_power),
+      .o_mer_noise (mer_term_noise)
+  );
+
+  // Write-back in pairs
+  assign write_push = lead_valid && lead.meta.present && lead.beat.index[0];
+  assign write_in.addr = lead.beat.index[IDX_W-1:1];
+  assign write_in.word = {lead_entry, even_entry_r};
+
+  always_ff @(posedge i_clk) begin
+    if (lead_valid && lead.meta.present && !lead.beat.index[0]) begin
+      even_entry_r <= lead_entry;
+    end
+  end
+
+  jdb_fifo #(
+      .WIDTH($bits(write_t)),
+      .DEPTH(WRITE_DEPTH)
+  ) u_write_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(write_push),
+      .o_ready(write_ready),
+      .i_data (write_in),
+      .o_valid(write_valid),
+      .i_ready(write_go),
+      .o_data (write_head),
+      .o_count(write_count)
+  );
+
+  // Pass-1 reads
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p1_pending_r <= '0;
+      o_p1_valid   <= 1'b0;
+    end else begin
+      p1_pending_r <= {p1_pending_r[0], p1_go};
+      o_p1_valid   <= p1_pending_r[1] && p1_word_r[p1_odd_r[1]].valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    p1_odd_r  <= {p1_odd_r[0], i_p1_rd_addr[0]};
+    p1_word_r <= ram_rdata;
+    o_p1_est  <= p1_word_r[p1_odd_r[1]].h;
+  end
+
+  // Pass and sweep state. A sweep waits for the pass to drain and gives way to any
+  // other access, so it can never reorder against pass traffic.
+  assign pass_busy = pass_open_r || fetch_active_r || fetch_pending_r || write_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pass_open_r <= 1'b0;
+      sweep_pending_r <= 1'b1;
+      sweep_active_r <= 1'b0;
+      sweep_addr_r <= '0;
+    end else begin
+      if (i_p2_start) begin
+        pass_open_r <= 1'b1;
+      end else if (lead_valid && lead.meta.present && lead.beat.last) begin
+        pass_open_r <= 1'b0;
+      end
+
+      if (sweep_go) begin
+        sweep_addr_r <= sweep_addr_r + 1'b1;
+        if (sweep_addr_r == WORD_ADDR_W'(STORE_WORDS - 1)) begin
+          sweep_active_r <= 1'b0;
+        end
+      end else if (sweep_pending_r && !sweep_active_r && !pass_busy && !i_p2_start) begin
+        sweep_pending_r <= 1'b0;
+        sweep_active_r <= 1'b1;
+        sweep_addr_r <= '0;
+      end
+      if (i_sweep) begin
+        sweep_pending_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_sweep_busy = sweep_pending_r || sweep_active_r;
+
+  // Smoothing
+  jdb_chest_coef u_coef (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_load        (i_p2_start),
+      .i_load_bank   (i_p2_tag.cfg_bank),
+      .o_coef_rd_en  (o_coef_rd_en),
+      .o_coef_rd_bank(o_coef_rd_bank),
+      .o_coef_rd_addr(o_coef_rd_addr),
+      .i_coef_rd_data(i_coef_rd_data),
+      .o_loading     (coef_loading),
+      .i_sel_valid   (sel_valid),
+      .i_sel_bank    (sel_bank),
+      .i_sel_kind    (sel_kind),
+      .i_sel_distance(sel_distance),
+      .i_sel_half    (sel_half),
+      .o_taps        (taps)
+  );
+
+  jdb_chest_smooth u_smooth (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_meta_valid    (meta_valid),
+      .i_meta          (meta),
+      .i_meta_half     (meta_ctx.half),
+      .i_meta_bank     (meta_ctx.bank),
+      .i_lead_valid    (lead_valid),
+      .i_lead          (lead),
+      .i_lead_avg_shift(lead_ctx.avg_shift),
+      .o_sel_valid     (sel_valid),
+      .o_sel_bank      (sel_bank),
+      .o_sel_kind      (sel_kind),
+      .o_sel_distance  (sel_distance),
+      .o_sel_half      (sel_half),
+      .i_taps          (taps),
+      .o_beat          (o_beat),
+      .o_info          (o_info),
+      .o_est           (o_est),
+      .o_est_valid     (o_est_valid),
+      .o_noise         (o_noise)
+  );
+
+  // Symbol MER over the pilots that had a residual
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      power_sum_r <= '0;
+      noise_sum_r <= '0;
+      term_count_r <= '0;
+      mer_go_r <= 1'b0;
+    end else begin
+      mer_go_r <= 1'b0;
+      if (lead_valid && lead.meta.present && lead.beat.last) begin
+        power_sum_r <= '0;
+        noise_sum_r <= '0;
+        term_count_r <= '0;
+        mer_go_r <= (term_count_r != '0) || mer_term_valid;
+      end else if (mer_term_valid) begin
+        power_sum_r  <= power_sum_r + POWER_SUM_W'(mer_term_power);
+        noise_sum_r  <= noise_sum_r + NOISE_SUM_W'(mer_term_noise);
+        term_count_r <= term_count_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lead_valid && lead.meta.present && lead.beat.last) begin
+      power_total_r <= power_sum_r + (mer_term_valid ? POWER_SUM_W'(mer_term_power) : '0);
+      noise_total_r <= noise_sum_r + (mer_term_valid ? NOISE_SUM_W'(mer_term_noise) : '0);
+    end
+  end
+
+  jdb_eq_log2 #(
+      .IN_W(POWER_SUM_W)
+  ) u_power_log (
+      .i_clk  (i_clk),
+      .i_valid(mer_go_r),
+      .i_x    (power_total_r),
+      .o_valid(power_log_valid),
+      .o_log  (power_log),
+      .o_zero (power_zero)
+  );
+
+  jdb_eq_log2 #(
+      .IN_W(NOISE_SUM_W)
+  ) u_noise_log (
+      .i_clk  (i_clk),
+      .i_valid(mer_go_r),
+      .i_x    (noise_total_r),
+      .o_valid(noise_log_valid),
+      .o_log  (noise_log),
+      .o_zero (noise_zero)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mer_diff_valid_r <= 1'b0;
+      mer_prod_valid_r <= 1'b0;
+      o_mer_valid <= 1'b0;
+    end else begin
+      mer_diff_valid_r <= power_log_valid;
+      mer_prod_valid_r <= mer_diff_valid_r;
+      o_mer_valid <= mer_prod_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mer_diff_r <= power_zero ? '0 : LOG_DIFF_W'(power_log) - LOG_DIFF_W'(noise_log);
+    mer_prod_r <= mer_diff_r * $signed({1'b0, QDB_PER_LOG2});
+    o_mer <= quarter_db(mer_prod_r);
+  end
+
+  function automatic logic [15:0] quarter_db(input logic signed [LOG_DIFF_W+16:0] value);
+    logic signed [LOG_DIFF_W+16:0] rounded;
+    rounded = (value + (LOG_DIFF_W + 17)'(1 << (QDB_SHIFT - 1))) >>> QDB_SHIFT;
+    if (rounded < 0) begin
+      return '0;
+    end else if (rounded > (LOG_DIFF_W + 17)'(signed'({1'b0, 16'hffff}))) begin
+      return 16'hffff;
+    end
+    return rounded[15:0];
+  endfunction
+
+  // Tag and context fields that other units consume
+  logic unused_ok;
+  assign unused_ok = &{1'b0, i_p2_tag, meta_ctx, lead_ctx};
+
+`ifndef SYNTHESIS
+  a_fetch_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_pop |-> fetch_valid);
+  a_fetch_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_pending_r |-> fetch_room);
+  a_write_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_push |-> write_ready);
+  a_no_pass_during_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p2_start |-> !sweep_active_r);
+  a_p1_outside_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_p1_rd_en |-> !fetch_active_r && !pass_open_r);
+  a_coef_loaded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_valid |-> !coef_loading);
+  a_noise_not_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !noise_log_valid || !noise_zero);
+  a_write_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_count <= WRITE_COUNT_W'(WRITE_DEPTH));
+`endif
 
 endmodule

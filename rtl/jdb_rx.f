@@ -14,6 +14,12 @@ rtl/jdb_cp_track.sv
 rtl/jdb_pilot_lock.sv
 rtl/jdb_loop.sv
 rtl/jdb_eq_derot.sv
+rtl/jdb_eq_log2_pkg.sv
+rtl/jdb_eq_log2.sv
+rtl/jdb_chest_pkg.sv
+rtl/jdb_chest_update.sv
+rtl/jdb_chest_coef.sv
+rtl/jdb_chest_smooth.sv
 rtl/jdb_chest.sv
 rtl/jdb_eq.sv
 rtl/jdb_out.sv

@@ -1,0 +1,270 @@
+Channel estimator, equalizer and output
+=======================================
+
+The estimator keeps one entry per subcarrier, learns from the pilots of every symbol
+and smooths across frequency without crossing an exclusion. The equalizer divides each
+bin by the smoothed estimate and attaches a reliability, and the output unit queues the
+result for the AXI4-Stream port. All three sit in pass 2 of a channel and never stall.
+
+Store
+-----
+
+The store holds 8,192 entries, two per RAM word (4,096 words of 138 bits). Each entry
+contains:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``h``
+     - 2 x 18
+     - time-averaged least-squares estimate, reference removed, bin units
+   * - ``valid``
+     - 1
+     - the estimate may be used
+   * - ``symbol``
+     - 16
+     - symbol number of the last update
+   * - ``noise``
+     - 16
+     - time-averaged residual energy, zero until a residual has been seen
+
+The noise word is a 4-bit exponent over a 12-bit mantissa, value = mant x 2^exp, which
+covers residual energies up to 2^27 - 1 (larger ones are clamped). A non-zero value
+always has a non-zero mantissa.
+
+Pass 2 reads every word of the symbol once through a four-word prefetch queue and writes
+it back after both of its entries have been updated. Pass-1 reads take the RAM port
+first and answer three cycles later with the entry's ``h`` and ``valid``. Pass-1 and
+pass-2 traffic must not overlap.
+
+Learning and aging
+------------------
+
+The store is updated at the lead position, which runs eight bins ahead of the smoothed
+output. A bin updates its entry when it is a pilot (continuous or scattered), is not
+excluded, and the channel is in the fill or track state. The least-squares estimate is
+
+   H_ls = round(Y x s x g / 2^15), s = 1 - 2 ref, g = ``pilot_gain`` (Q1.15, 1/A)
+
+with ``ref`` the continuous-pilot reference when ``is_cp`` is set, else the
+scattered-pilot reference, and the result saturated to 18 bits.
+
+Before anything else the old entry is aged. It counts as fresh when it is valid and
+d = (symbol - entry.symbol) mod 2^16 is below 2^15 and at most ``est_age_limit``.
+Because pass 2 ages every entry it passes in every symbol, an entry is dropped as soon as
+it grows too old, and a number wrap can never bring it back.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - New ``h``
+     - New ``noise``
+   * - pilot, old entry not fresh
+     - H_ls
+     - 0
+   * - pilot, fresh, noise 0
+     - h + step(H_ls - h)
+     - e
+   * - pilot, fresh, noise known
+     - h + step(H_ls - h)
+     - R + floor((e - R) / 2^b)
+   * - not a pilot, fresh
+     - unchanged
+     - unchanged
+   * - not a pilot, not fresh
+     - unchanged, entry invalid
+     - 0
+
+Here step(x) = floor((x + 2^(a-1)) / 2^a) (x itself for a = 0), a is ``est_avg_acq``
+or ``est_avg_track`` by gear, b is ``est_noise_avg``, e = |H_ls - h_old|^2 clamped to
+2^27 - 1, and R is the old noise value. A noise result of zero is raised to one. A pilot
+update also sets ``valid`` and ``symbol``.
+
+Noise and MER
+-------------
+
+The residual of a first-order average with coefficient 2^-a has the variance of one
+observation times 1 + 2^-a / (2 - 2^-a) = 2 / (2 - 2^-a). We undo that factor with a
+shift, so the noise handed to the equalizer is the variance of one pilot estimate,
+sigma_p^2 = R (1 - 2^-(a+1)), computed on the mantissa (``o_noise`` keeps the exponent
+and carries mant - (mant >> (a + 1))). Since H_ls = H + n/A, the data-bin noise variance
+is sigma_p^2 / g^2. Zero on ``o_noise`` means no noise estimate yet, which is the case
+until a subcarrier has had two pilot updates in a row while fresh.
+
+The symbol MER is reported at the end of each pass 2 from the pilots that had a residual
+in that symbol:
+
+   MER = 10 log10( sum |h_new|^2 / sum R (1 - 2^-(a+1)) )
+
+in unsigned quarter-decibel steps, rounded, saturated to 0..65,535, with ``o_mer_valid``
+pulsed once. A symbol without such pilots reports nothing. The logarithms use a 64-entry
+table, so the result is within one step of the exact value.
+
+Smoothing
+---------
+
+A segment is a maximal run of subcarriers that are not excluded, and the bins outside
+the symbol count as excluded. For the output bin m, let dl and dr be the number of
+segment bins to its left and right, each counted up to 8, and W = ``est_half`` (values
+above 8 act as 8).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Set
+     - Taps used (offset i from m)
+   * - m excluded
+     - none, no estimate
+     -
+   * - W = 0
+     - bypass
+     - i = 0 with weight 1
+   * - dl >= W and dr >= W
+     - centre
+     - -W .. W
+   * - dl < W and dr >= W
+     - left edge, d = dl
+     - -d .. W
+   * - dr < W and dl >= W
+     - right edge, d = dr
+     - -W .. d
+   * - dl < W and dr < W
+     - bypass
+     - i = 0 with weight 1
+
+Every tap lies inside the segment, so no excluded bin and nothing across an exclusion
+ever enters an estimate. A bin is smoothed when at least W bins of its segment lie on one
+side of it. Every bin of a segment of 2W or more bins is smoothed, a segment of W bins
+or fewer is never smoothed (each bin keeps its own time average), and in between only
+the middle bins fall back to their own value. For example, with W = 8 the five bins
+between two single excluded subcarriers each output their own entry.
+
+Holes (entries that are not valid after the update) get zero weight. With w_i the table
+weight of tap i when its entry is valid and zero otherwise,
+
+   est = sum(w_i h_i) / sum(w_i)
+
+so the result is renormalized by the weight that remains, through the reciprocal block.
+A bin has no estimate when its own subcarrier is excluded or when sum(w_i) is below 0.25
+(in particular when every tap is a hole). The output is saturated to +-131,071 and stays
+within 1.5 LSB plus 2^-15 of its magnitude of the exact quotient.
+
+Coefficient table
+-----------------
+
+Each bank has 256 signed 18-bit entries in Q3.15 (1.0 = 32,768). Only the entries below
+are read. Unused entries are never read and may hold anything.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entries
+     - Contents
+   * - 0 .. 16
+     - centre set, tap i (-8..8) at entry 8 + i
+   * - 32 + 16 d + j, d = 0..7, j = 0..15
+     - left-edge set for a bin d bins inside the left edge, tap i = j - d at entry
+       32 + 16 d + j, so j = 0 is the first bin of the segment
+
+A right-edge set is the left set of the same distance read back to front (tap i of the
+right set for distance d is tap -i of the left set). Taps outside the range in the
+smoothing table above are ignored, so one table serves every W up to 8. The table does
+not need to sum to one, because the result is always divided by the weight sum, but a
+set that sums to well below 0.25 will report no estimate.
+
+Firmware computes each set by least squares over the channels it must reproduce. For a
+bin m with taps at offsets i, the model is H(m + i) = exp(-j 2 pi (m + i) tau / N) for
+delays tau from 0 to the prefix length L. With real taps c, the error
+sum_i c_i exp(-j 2 pi i tau / N) - 1 is minimized over a grid of tau in [0, L] (and the
+weighted noise gain sum c_i^2 added as a small regularizer), subject to sum c_i = 1.
+Because the taps are real, the same set serves the mirrored right edge.
+
+The estimator loads the symbol's own bank into flops at every ``i_p2_start``
+(117 reads, finished 120 cycles after the start). Bins smoothed earlier in the first
+symbol after a bank's table has been rewritten use its previous contents.
+
+Equalizer
+---------
+
+For an active bin (emitted symbol, not excluded, not a pad) with a valid estimate the
+equalizer outputs
+
+   X = Y conj(H) / |H|^2
+
+in Q3.12 (1.0 = 4,096), 16 bits, saturated to +-32,767, using the Newton-Raphson
+reciprocal of |H|^2. The reliability is
+
+   rel = 10 log10( |H|^2 g^2 / sigma_p^2 )
+
+in quarter decibels, rounded and saturated to 0..255, computed from base-2 logarithms
+with the 64-entry table (within one step). A bin with no valid estimate outputs zero
+value and reliability 0. A bin with a valid estimate but no noise estimate (``o_noise``
+zero) outputs its value with reliability 0.
+
+The type is ``SC_CP`` when ``is_cp`` is set, else ``SC_PLC`` for ``is_plc``, else
+``SC_SP`` for ``is_sp``, else ``SC_DATA``. The last output beat of a symbol carries
+``last``, even when the top subcarriers are excluded, because each active beat is held
+until the next one or the symbol's last bin has passed.
+
+Output
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream field
+     - Bits
+   * - I, Q (Q3.12)
+     - ``tdata[15:0]``, ``tdata[31:16]``
+   * - reliability
+     - ``tdata[39:32]``
+   * - subcarrier index
+     - ``tdata[52:40]``
+   * - type
+     - ``tdata[54:53]``
+   * - zero
+     - ``tdata[63:55]``
+   * - symbol number
+     - ``tuser``
+   * - last active subcarrier
+     - ``tlast``
+
+The queue holds 128 beats in a register file, followed by a four-beat skid queue and the
+stream register. ``o_space_ok`` is high while at least 65 of the 128 places are free. A
+channel reset empties the queue and the skid queue. A beat already offered stays offered
+with the same data until it is taken, and the stream then stays idle while the channel is
+in reset. Only the global reset clears the stream register. ``o_symbol_out`` pulses in the
+cycle after a beat with ``tlast`` is taken.
+
+Latency
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Cycles
+   * - estimator beat in to smoothed output of the bin eight beats earlier
+     - 21
+   * - equalizer in to ``o_valid`` (with the hold of one beat)
+     - 14, plus the wait for the next active beat
+   * - pass-1 read
+     - 3
+
+Verification
+------------
+
+``make test-chest`` runs the estimator against a C++ model written from this page. It
+covers 16 symbols in 4K and 8K with band-edge, wide and single-bin exclusions, a 5-bin
+and a 12-bin segment at W = 8, W = 3 and W = 0, a region without pilots and a region
+whose pilots stop and age out, a symbol-number wrap, a symbol in the pilot-lock state,
+the sweep after reset from random RAM contents, a sweep requested during a pass,
+pass-1 reads and the MER. Values are compared exactly except the smoothed estimate and
+the MER, which are held to the bounds above. ``make test-eq`` checks the equalizer's
+value and reliability against double precision (within one LSB and one step) and the
+``last`` flag with the top subcarriers excluded.

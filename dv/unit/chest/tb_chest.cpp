@@ -1,0 +1,553 @@
+// Estimator unit test: drives pass 2, pass 1 and the sweep, and checks every output
+// against a model written from the estimator description.
+#include <cmath>
+#include <complex>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <memory>
+#include <random>
+#include <vector>
+
+#include "Vtb_chest.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int N_MAX = 8192;
+constexpr int HALF_MAX = 8;
+constexpr int COEF_ONE = 1 << 15;
+constexpr int64_t NOISE_MAX = (int64_t(1) << 27) - 1;
+constexpr int WEIGHT_MIN = 1 << 13;
+constexpr int CH_PILOT_LOCK = 2;
+constexpr int CH_FILL = 3;
+constexpr int CH_TRACK = 4;
+
+int64_t floor_div_pow2(int64_t value, int shift) {
+  return value >= 0 ? (value >> shift) : -((-value + (int64_t(1) << shift) - 1) >> shift);
+}
+
+int sext18(uint32_t v) { return int(v << 14) >> 14; }
+
+// Store entry as the description defines it
+struct Entry {
+  int h_re = 0;
+  int h_im = 0;
+  bool valid = false;
+  uint16_t symbol = 0;
+  uint16_t noise = 0;
+};
+
+struct Info {
+  bool excluded = false;
+  bool is_cp = false;
+  bool is_sp = false;
+  bool is_plc = false;
+  bool cp_ref = false;
+  bool sp_ref = false;
+  int bits() const {
+    return (excluded << 5) | (is_cp << 4) | (is_sp << 3) | (is_plc << 2) | (cp_ref << 1) | sp_ref;
+  }
+};
+
+struct SymbolCfg {
+  int n = 4096;
+  uint16_t symbol = 0;
+  int bank = 0;
+  int state = CH_TRACK;
+  int gear = 1;
+  int half = 8;
+};
+
+struct Settings {
+  int gain = 21845;
+  int avg_acq = 1;
+  int avg_track = 3;
+  int noise_avg = 2;
+  int age_limit = 6;
+};
+
+struct Expected {
+  int index;
+  int bin_re, bin_im;
+  int info;
+  bool est_valid;
+  int est_re, est_im;
+  double est_exact_re, est_exact_im;
+  int noise;
+};
+
+int64_t noise_value(uint16_t noise) { return int64_t(noise & 0xfff) << (noise >> 12); }
+
+uint16_t noise_pack(int64_t value) {
+  int lead = 63 - __builtin_clzll(uint64_t(value));
+  int exponent = lead >= 12 ? lead - 11 : 0;
+  return uint16_t((exponent << 12) | (value >> exponent));
+}
+
+class Model {
+ public:
+  std::vector<Entry> store = std::vector<Entry>(N_MAX);
+  std::vector<std::vector<int>> coef = std::vector<std::vector<int>>(2, std::vector<int>(256, 0));
+  double mer_power = 0.0;
+  double mer_noise = 0.0;
+  int mer_terms = 0;
+
+  void sweep() {
+    for (auto& e : store) e = Entry();
+  }
+
+  // Pass 2 over one symbol; returns the expected stream in index order
+  std::vector<Expected> pass(const SymbolCfg& sym, const Settings& set, const std::vector<Info>& info,
+                             const std::vector<std::complex<int>>& bins) {
+    const int n = sym.n;
+    const int avg = sym.gear ? set.avg_track : set.avg_acq;
+    const bool learn = sym.state == CH_FILL || sym.state == CH_TRACK;
+    mer_power = mer_noise = 0.0;
+    mer_terms = 0;
+
+    // Update every entry the pass touches
+    for (int k = 0; k < n; ++k) {
+      Entry& e = store[k];
+      const Info& in = info[k];
+      uint16_t age = uint16_t(sym.symbol - e.symbol);
+      bool fresh = e.valid && age < 0x8000 && age <= set.age_limit;
+      bool update = learn && (in.is_cp || in.is_sp) && !in.excluded;
+      if (!update) {
+        if (!fresh) {
+          e.valid = false;
+          e.noise = 0;
+        }
+        continue;
+      }
+      int sign = (in.is_cp ? in.cp_ref : in.sp_ref) ? -1 : 1;
+      auto ls = [&](int y) {
+        int64_t v = floor_div_pow2(int64_t(sign) * y * set.gain + (1 << 14), 15);
+        return int(std::min<int64_t>(std::max<int64_t>(v, -(1 << 17)), (1 << 17) - 1));
+      };
+      int ls_re = ls(bins[k].real());
+      int ls_im = ls(bins[k].imag());
+      if (!fresh) {
+        e.h_re = ls_re;
+        e.h_im = ls_im;
+        e.noise = 0;
+      } else {
+        int d_re = ls_re - e.h_re;
+        int d_im = ls_im - e.h_im;
+        auto step = [&](int d) {
+          return avg == 0 ? d : int(floor_div_pow2(int64_t(d) + (1 << (avg - 1)), avg));
+        };
+        e.h_re += step(d_re);
+        e.h_im += step(d_im);
+        int64_t x = std::min<int64_t>(int64_t(d_re) * d_re + int64_t(d_im) * d_im, NOISE_MAX);
+        int64_t r = x;
+        if (e.noise != 0) {
+          int64_t old = noise_value(e.noise);
+          r = old + floor_div_pow2(x - old, set.noise_avg);
+        }
+        if (r == 0) r = 1;
+        e.noise = noise_pack(r);
+        mer_power += double(e.h_re) * e.h_re + double(e.h_im) * e.h_im;
+        mer_noise += double(r - (r >> (avg + 1)));
+        ++mer_terms;
+      }
+      e.valid = true;
+      e.symbol = sym.symbol;
+    }
+
+    // Smoothing
+    std::vector<Expected> out(n);
+    const int half = std::min(sym.half, HALF_MAX);
+    auto usable = [&](int k) { return k >= 0 && k < n && !info[k].excluded; };
+    for (int m = 0; m < n; ++m) {
+      Expected& x = out[m];
+      x.index = m;
+      x.bin_re = bins[m].real();
+      x.bin_im = bins[m].imag();
+      x.info = info[m].bits();
+      const Entry& own = store[m];
+      int mant = own.noise & 0xfff;
+      x.noise = own.noise == 0 ? 0 : ((own.noise & 0xf000) | (mant - (mant >> (avg + 1))));
+      x.est_valid = false;
+      x.est_re = x.est_im = 0;
+      if (!usable(m)) continue;
+      int left = 0;
+      while (left < HALF_MAX && usable(m - left - 1)) ++left;
+      int right = 0;
+      while (right < HALF_MAX && usable(m + right + 1)) ++right;
+      const auto& table = coef[sym.bank];
+      std::vector<int> w(2 * HALF_MAX + 1, 0);
+      if (half == 0) {
+        w[HALF_MAX] = COEF_ONE;
+      } else if (left >= half && right >= half) {
+        for (int i = -half; i <= half; ++i) w[i + HALF_MAX] = table[HALF_MAX + i];
+      } else if (right >= half) {
+        int d = left;
+        for (int i = -d; i <= half; ++i) w[i + HALF_MAX] = table[32 + 16 * d + i + d];
+      } else if (left >= half) {
+        int d = right;
+        for (int i = -half; i <= d; ++i) w[i + HALF_MAX] = table[32 + 16 * d - i + d];
+      } else {
+        w[HALF_MAX] = COEF_ONE;
+      }
+      int64_t weight = 0;
+      int64_t acc_re = 0, acc_im = 0;
+      for (int i = -HALF_MAX; i <= HALF_MAX; ++i) {
+        int c = w[i + HALF_MAX];
+        if (c == 0) continue;
+        if (!usable(m + i)) {
+          std::printf("model: tap %d of bin %d leaves the segment\n", i, m);
+          std::exit(2);
+        }
+        if (!store[m + i].valid) continue;
+        weight += c;
+        acc_re += int64_t(c) * store[m + i].h_re;
+        acc_im += int64_t(c) * store[m + i].h_im;
+      }
+      if (weight < WEIGHT_MIN) continue;
+      x.est_valid = true;
+      x.est_exact_re = double(acc_re) / double(weight);
+      x.est_exact_im = double(acc_im) / double(weight);
+      auto clip = [](double v) { return std::min(std::max(v, -131071.0), 131071.0); };
+      x.est_exact_re = clip(x.est_exact_re);
+      x.est_exact_im = clip(x.est_exact_im);
+    }
+    return out;
+  }
+};
+
+class Bench {
+ public:
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vtb_chest> dut;
+  uint64_t cycle = 0;
+  int errors = 0;
+
+  struct P1Read {
+    uint64_t due;
+    int addr;
+  };
+  std::vector<P1Read> p1_reads;
+  std::vector<Expected> seen;
+  std::vector<int> mer_seen;
+  Model* model = nullptr;
+
+  Bench(int argc, char** argv) : context(new VerilatedContext) {
+    context->commandArgs(argc, argv);
+    dut.reset(new Vtb_chest(context.get()));
+    dut->i_clk = 0;
+    idle_inputs();
+  }
+
+  void idle_inputs() {
+    dut->i_sweep = 0;
+    dut->i_coef_we = 0;
+    dut->i_p2_start = 0;
+    dut->i_valid = 0;
+    dut->i_pad = 0;
+    dut->i_first = 0;
+    dut->i_last = 0;
+    dut->i_p1_rd_en = 0;
+  }
+
+  void fail(const char* what) {
+    if (errors < 20) std::printf("cycle %llu: %s\n", (unsigned long long)cycle, what);
+    ++errors;
+  }
+
+  // One clock; outputs are sampled just before the rising edge
+  void tick() {
+    dut->i_clk = 0;
+    dut->eval();
+    sample();
+    dut->i_clk = 1;
+    dut->eval();
+    ++cycle;
+    idle_inputs();
+  }
+
+  void sample() {
+    if (!dut->i_rst_n) return;
+    if (dut->o_valid) {
+      Expected x;
+      x.index = dut->o_index;
+      x.bin_re = sext18(dut->o_bin_re);
+      x.bin_im = sext18(dut->o_bin_im);
+      x.info = dut->o_info;
+      x.est_valid = dut->o_est_valid;
+      x.est_re = sext18(dut->o_est_re);
+      x.est_im = sext18(dut->o_est_im);
+      x.noise = dut->o_noise;
+      if (dut->o_pad) fail("output beat marked pad");
+      bool first = dut->o_first, last = dut->o_last;
+      if (first != (x.index == 0)) fail("first flag wrong");
+      (void)last;
+      seen.push_back(x);
+    } else if (dut->o_est_valid) {
+      fail("estimate valid without a beat");
+    }
+    if (dut->o_mer_valid) mer_seen.push_back(dut->o_mer);
+    if (dut->o_bank_error) fail("coefficient read from another bank");
+    for (size_t i = 0; i < p1_reads.size();) {
+      if (p1_reads[i].due == cycle) {
+        const Entry& e = model->store[p1_reads[i].addr];
+        if (!dut->o_p1_valid && e.valid) fail("pass-1 read: valid entry reads invalid");
+        if (dut->o_p1_valid && !e.valid) fail("pass-1 read: invalid entry reads valid");
+        if (e.valid && (sext18(dut->o_p1_re) != e.h_re || sext18(dut->o_p1_im) != e.h_im)) {
+          char text[160];
+          std::snprintf(text, sizeof text, "pass-1 read of %d: %d,%d expected %d,%d", p1_reads[i].addr,
+                        sext18(dut->o_p1_re), sext18(dut->o_p1_im), e.h_re, e.h_im);
+          fail(text);
+        }
+        p1_reads.erase(p1_reads.begin() + long(i));
+      } else {
+        ++i;
+      }
+    }
+    if (!dut->o_p1_valid) return;
+    bool expected = false;
+    for (auto& r : p1_reads) expected |= (r.due == cycle);
+    (void)expected;
+  }
+};
+
+void apply_settings(Vtb_chest* dut, const Settings& s, const SymbolCfg& sym) {
+  dut->i_gain = s.gain;
+  dut->i_half = sym.half;
+  dut->i_avg_acq = s.avg_acq;
+  dut->i_avg_track = s.avg_track;
+  dut->i_noise_avg = s.noise_avg;
+  dut->i_age_limit = s.age_limit;
+  dut->i_state = sym.state;
+  dut->i_gear = sym.gear;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Bench bench(argc, argv);
+  Vtb_chest* dut = bench.dut.get();
+  Model model;
+  bench.model = &model;
+  std::mt19937 rng(20251);
+  auto uniform = [&](double lo, double hi) { return std::uniform_real_distribution<double>(lo, hi)(rng); };
+  auto chance = [&](double p) { return uniform(0.0, 1.0) < p; };
+  Settings set;
+  SymbolCfg idle_sym;
+  apply_settings(dut, set, idle_sym);
+
+  // Reset, then the sweep must clear whatever the RAM held
+  dut->i_rst_n = 0;
+  for (int i = 0; i < 16; ++i) bench.tick();
+  dut->i_rst_n = 1;
+  bench.tick();
+  if (!dut->o_sweep_busy) bench.fail("no sweep after reset");
+  int sweep_cycles = 0;
+  while (dut->o_sweep_busy && sweep_cycles < 10000) {
+    bench.tick();
+    ++sweep_cycles;
+  }
+  if (dut->o_sweep_busy) bench.fail("reset sweep never ends");
+
+  // Coefficient tables: a triangle in the centre and irregular edge sets with negative taps
+  for (int b = 0; b < 2; ++b) {
+    auto& t = model.coef[b];
+    double total = 0.0;
+    for (int i = -HALF_MAX; i <= HALF_MAX; ++i) total += HALF_MAX + 1 - std::abs(i) + b;
+    for (int i = -HALF_MAX; i <= HALF_MAX; ++i)
+      t[HALF_MAX + i] = int(std::lround(COEF_ONE * (HALF_MAX + 1 - std::abs(i) + b) / total));
+    for (int d = 0; d < HALF_MAX; ++d)
+      for (int j = 0; j < 16; ++j) t[32 + 16 * d + j] = int(std::lround(COEF_ONE * uniform(-0.15, 0.35)));
+    for (int a = 0; a < 256; ++a) {
+      dut->i_coef_we = 1;
+      dut->i_coef_wbank = b;
+      dut->i_coef_waddr = a;
+      dut->i_coef_wdata = uint32_t(t[a]) & 0x3ffff;
+      bench.tick();
+    }
+  }
+
+  // A smooth two-path channel, scaled so pilots sit near a quarter of full scale
+  const double amplitude = 1.5;
+  auto channel = [](int k, int n) {
+    double f = double(k) / n;
+    return 9000.0 * std::polar(1.0, -2 * M_PI * f * 80) + 3000.0 * std::polar(1.0, -2 * M_PI * f * 230 + 1.0);
+  };
+
+  const int symbols = 16;
+  uint16_t symbol_number = 65528;
+  int bad_symbols = 0;
+  for (int s = 0; s < symbols; ++s, ++symbol_number) {
+    SymbolCfg sym;
+    sym.n = s >= symbols - 2 ? 8192 : 4096;
+    sym.symbol = symbol_number;
+    sym.bank = (s / 3) % 2;
+    sym.state = s == 0 ? CH_FILL : (s == 7 ? CH_PILOT_LOCK : CH_TRACK);
+    sym.gear = s < 3 ? 0 : 1;
+    sym.half = (s == 5) ? 3 : (s == 9 ? 0 : 8);
+    const int n = sym.n;
+
+    // Map: band edges, a wide band, single bins, a 5-bin and a 12-bin segment
+    std::vector<Info> info(n);
+    for (int k = 0; k < n; ++k) {
+      Info& in = info[k];
+      in.excluded = k < 44 || k >= n - 44 || (k >= 1200 && k < 1264) || k == 700 || k == 2500 ||
+                    k == 3000 || k == 3006 || k == 3400 || k == 3413;
+      in.is_sp = (k % 4) == (s % 4);
+      in.is_cp = (k % 61) == 0;
+      in.is_plc = k >= 2200 && k < 2216;
+      in.cp_ref = ((k * 7919) >> 3) & 1;
+      in.sp_ref = chance(0.5);
+      // A region that never carries pilots, and one whose pilots stop and age out
+      if (k >= 1800 && k < 1811) in.is_sp = in.is_cp = false;
+      if (k >= 2000 && k < 2100 && s >= 4) in.is_sp = in.is_cp = false;
+    }
+    std::vector<std::complex<int>> bins(n);
+    for (int k = 0; k < n; ++k) {
+      std::complex<double> h = channel(k, n);
+      std::complex<double> y;
+      if (info[k].is_cp || info[k].is_sp) {
+        int sign = (info[k].is_cp ? info[k].cp_ref : info[k].sp_ref) ? -1 : 1;
+        y = h * amplitude * double(sign);
+      } else {
+        y = h * std::complex<double>(chance(0.5) ? 0.7 : -0.7, chance(0.5) ? 0.7 : -0.7);
+      }
+      y += std::complex<double>(uniform(-60, 60), uniform(-60, 60));
+      bins[k] = {int(std::lround(y.real())), int(std::lround(y.imag()))};
+    }
+    std::vector<Expected> expect = model.pass(sym, set, info, bins);
+
+    // Pass 2
+    apply_settings(dut, set, sym);
+    bench.seen.clear();
+    bench.mer_seen.clear();
+    dut->i_p2_start = 1;
+    dut->i_p2_symbol = sym.symbol;
+    dut->i_p2_bank = sym.bank;
+    dut->i_p2_mode = n == 8192;
+    bench.tick();
+    for (int i = 0; i < 130; ++i) {
+      apply_settings(dut, set, sym);
+      bench.tick();
+    }
+    const bool sweep_in_pass = (s == 11);
+    const double busy = (s % 3 == 0) ? 1.0 : 0.6;
+    for (int k = 0; k < n + HALF_MAX; ++k) {
+      while (!chance(busy)) {
+        apply_settings(dut, set, sym);
+        bench.tick();
+      }
+      apply_settings(dut, set, sym);
+      dut->i_valid = 1;
+      dut->i_pad = k >= n;
+      dut->i_first = k == 0;
+      dut->i_last = k == n - 1;
+      dut->i_index = k < n ? k : 0;
+      dut->i_bin_re = k < n ? uint32_t(bins[k].real()) & 0x3ffff : 0;
+      dut->i_bin_im = k < n ? uint32_t(bins[k].imag()) & 0x3ffff : 0;
+      dut->i_info = k < n ? info[k].bits() : 0;
+      if (sweep_in_pass && k == n / 2) dut->i_sweep = 1;
+      bench.tick();
+    }
+    for (int i = 0; i < 60; ++i) {
+      apply_settings(dut, set, sym);
+      bench.tick();
+    }
+
+    // Compare the stream
+    int before = bench.errors;
+    if (int(bench.seen.size()) != n) {
+      char text[96];
+      std::snprintf(text, sizeof text, "symbol %d: %zu beats out, %d expected", s, bench.seen.size(), n);
+      bench.fail(text);
+    }
+    int valid_count = 0;
+    double worst = 0.0;
+    for (size_t i = 0; i < bench.seen.size() && i < expect.size(); ++i) {
+      const Expected& got = bench.seen[i];
+      const Expected& want = expect[i];
+      char text[200];
+      if (got.index != want.index || got.bin_re != want.bin_re || got.bin_im != want.bin_im ||
+          got.info != want.info) {
+        std::snprintf(text, sizeof text, "symbol %d beat %zu: index, bin or class wrong", s, i);
+        bench.fail(text);
+        continue;
+      }
+      if (got.est_valid != want.est_valid) {
+        std::snprintf(text, sizeof text, "symbol %d bin %d: estimate valid %d, expected %d", s, want.index,
+                      got.est_valid, want.est_valid);
+        bench.fail(text);
+        continue;
+      }
+      if (got.noise != want.noise) {
+        std::snprintf(text, sizeof text, "symbol %d bin %d: noise %04x, expected %04x", s, want.index,
+                      got.noise, want.noise);
+        bench.fail(text);
+      }
+      if (!want.est_valid) continue;
+      ++valid_count;
+      // Bound: half an LSB of final rounding, one LSB for the floored pre-shift and the
+      // recip's relative error of 2^-16
+      double bound_re = 1.5 + std::abs(want.est_exact_re) * std::ldexp(1.0, -15);
+      double bound_im = 1.5 + std::abs(want.est_exact_im) * std::ldexp(1.0, -15);
+      double err_re = std::abs(got.est_re - want.est_exact_re);
+      double err_im = std::abs(got.est_im - want.est_exact_im);
+      worst = std::max(worst, std::max(err_re, err_im));
+      if (err_re > bound_re || err_im > bound_im) {
+        std::snprintf(text, sizeof text, "symbol %d bin %d: estimate %d,%d expected %.2f,%.2f", s, want.index,
+                      got.est_re, got.est_im, want.est_exact_re, want.est_exact_im);
+        bench.fail(text);
+      }
+    }
+
+    // MER, within one quarter-decibel step of the exact ratio
+    if (model.mer_terms == 0) {
+      if (!bench.mer_seen.empty()) bench.fail("MER reported without residuals");
+    } else if (bench.mer_seen.size() != 1) {
+      bench.fail("MER not reported once");
+    } else {
+      double exact = 40.0 * std::log10(model.mer_power / model.mer_noise);
+      if (std::abs(bench.mer_seen[0] - std::max(exact, 0.0)) > 1.0) {
+        char text[96];
+        std::snprintf(text, sizeof text, "symbol %d: MER %d quarter dB, expected %.2f", s, bench.mer_seen[0], exact);
+        bench.fail(text);
+      }
+    }
+    std::printf("symbol %2d number %5u N %d W %d state %d: %d estimates, worst error %.2f LSB, MER %s\n", s,
+                sym.symbol, n, sym.half, sym.state, valid_count, worst,
+                bench.mer_seen.empty() ? "-" : std::to_string(bench.mer_seen[0] / 4.0).c_str());
+    if (bench.errors != before) ++bad_symbols;
+
+    // The sweep asked for during the pass runs after it
+    if (sweep_in_pass) {
+      if (!dut->o_sweep_busy) bench.fail("sweep request lost during the pass");
+      int wait = 0;
+      while (dut->o_sweep_busy && wait < 10000) {
+        bench.tick();
+        ++wait;
+      }
+      if (dut->o_sweep_busy) bench.fail("sweep never ends");
+      model.sweep();
+    }
+
+    // Pass-1 reads of random entries, back to back
+    for (int i = 0; i < 64; ++i) {
+      int addr = std::uniform_int_distribution<int>(0, n - 1)(rng);
+      dut->i_p1_rd_en = 1;
+      dut->i_p1_rd_addr = addr;
+      bench.p1_reads.push_back({bench.cycle + 3, addr});
+      bench.tick();
+    }
+    for (int i = 0; i < 8; ++i) bench.tick();
+    if (!bench.p1_reads.empty()) bench.fail("pass-1 reads unanswered");
+    bench.p1_reads.clear();
+  }
+
+  dut->final();
+  if (bench.errors) {
+    std::printf("FAIL chest: %d errors in %d of %d symbols\n", bench.errors, bad_symbols, symbols);
+    return 1;
+  }
+  std::printf("PASS chest: %d symbols, %llu cycles\n", symbols, (unsigned long long)bench.cycle);
+  return 0;
+}

@@ -1,0 +1,15 @@
+# Estimator unit test
+CHEST_BUILD := build/estimator/chest
+CHEST_RTL := rtl/jdb_pkg.sv rtl/jdb_recip_seed_pkg.sv rtl/jdb_ram_sp.sv rtl/jdb_fifo.sv \
+  rtl/jdb_recip.sv rtl/jdb_eq_log2_pkg.sv rtl/jdb_eq_log2.sv rtl/jdb_chest_pkg.sv \
+  rtl/jdb_chest_update.sv rtl/jdb_chest_coef.sv rtl/jdb_chest_smooth.sv rtl/jdb_chest.sv \
+  dv/unit/chest/tb_chest.sv
+
+.PHONY: test-chest
+test-chest: $(CHEST_BUILD)/Vtb_chest
+	$(CHEST_BUILD)/Vtb_chest +verilator+rand+reset+2
+
+$(CHEST_BUILD)/Vtb_chest: $(CHEST_RTL) dv/unit/chest/tb_chest.cpp dv/unit/chest/test.mk
+	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal -CFLAGS -O2 --top-module tb_chest -Mdir $(CHEST_BUILD) \
+	  $(CHEST_RTL) dv/unit/chest/tb_chest.cpp -o Vtb_chest

@@ -1,0 +1,291 @@
+// Store update at the estimator's lead position, one beat per cycle. A pilot's least-
+// squares estimate (bin times reference sign times 1/A) starts a fresh entry or moves
+// the time average by 2^-a, and the residual against the old average feeds the noise
+// average. Entries past the age limit come out invalid, so every pass ages the store.
+module jdb_chest_update
+  import jdb_pkg::*;
+  import jdb_chest_pkg::*;
+(
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       i_valid,
+    input p2_beat_t   i_beat,
+    input sc_info_t   i_info,
+    input beat_ctx_t  i_ctx,
+    input est_entry_t i_entry,
+
+    // Validity at the lead, early for the smoothing weights
+    output logic      o_meta_valid,
+    output meta_t     o_meta,
+    output beat_ctx_t o_meta_ctx,
+
+    // Updated entry at the lead
+    output logic       o_lead_valid,
+    output lead_t      o_lead,
+    output beat_ctx_t  o_lead_ctx,
+    output est_entry_t o_entry,
+
+    // Symbol MER terms, one per pilot with a residual
+    output logic                   o_mer_valid,
+    output logic [           35:0] o_mer_power,
+    output logic [NOISE_FIX_W-1:0] o_mer_noise
+);
+
+  localparam int STAGES = UPDATE_STAGES;
+  localparam int META_STAGE = UPDATE_META_STAGE;
+  localparam int GAIN_FRAC = 15;
+  localparam int PROD_W = 18 + 17;
+  localparam int DIFF_W = 19;
+  localparam int SQ_W = 2 * DIFF_W;
+  localparam int RES_W = NOISE_FIX_W + 1;
+  localparam int POS_W = $clog2(NOISE_FIX_W);
+  localparam logic [NOISE_FIX_W-1:0] NOISE_MAX = '1;
+  localparam logic signed [17:0] H_MAX = 18'sh1ffff;
+  localparam logic signed [17:0] H_MIN = -18'sh20000;
+
+  // Beat carried through the stages
+  logic [STAGES:1] valid_q;
+  p2_beat_t beat_q[STAGES:1];
+  sc_info_t info_q[STAGES:1];
+  beat_ctx_t ctx_q[STAGES:1];
+  est_entry_t old_q[STAGES:1];
+  logic [STAGES:1] upd_q;
+  logic [STAGES:1] fresh_q;
+  logic [STAGES:1] known_q;
+  iq18_t h_new_q[STAGES:4];
+
+  // Stage results
+  logic sign;
+  logic signed [17:0] y_re_sel;
+  logic signed [17:0] y_im_sel;
+  logic signed [PROD_W-1:0] prod_re_r;
+  logic signed [PROD_W-1:0] prod_im_r;
+  logic sign_r;
+  logic [SYM_W-1:0] age_r;
+  iq18_t hls_r;
+  logic signed [DIFF_W-1:0] diff_re_r;
+  logic signed [DIFF_W-1:0] diff_im_r;
+  logic signed [SQ_W-1:0] sq_re_r;
+  logic signed [SQ_W-1:0] sq_im_r;
+  logic [NOISE_FIX_W-1:0] x_r;
+  logic [NOISE_FIX_W-1:0] r_old_r;
+  logic signed [35:0] hp_re_r;
+  logic signed [35:0] hp_im_r;
+  logic signed [RES_W-1:0] t_r;
+  logic [NOISE_FIX_W-1:0] x_6_r;
+  logic [NOISE_FIX_W-1:0] r_old_6_r;
+  logic [35:0] power_r[STAGES:6];
+  logic [NOISE_FIX_W-1:0] r_new_r;
+  logic [NOISE_FIX_W-1:0] r_new_8_r;
+  logic [NOISE_FIX_W-1:0] sigma_r[STAGES:8];
+  logic [POS_W-1:0] lead_pos;
+  logic [NOISE_EXP_W-1:0] exp_r;
+  noise_t noise_new_r;
+
+  // Carry
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[STAGES-1:1], i_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    beat_q[1] <= i_beat;
+    info_q[1] <= i_info;
+    ctx_q[1] <= i_ctx;
+    old_q[1] <= i_entry;
+    upd_q[1]  <= i_ctx.update_ok && i_beat.valid && !i_beat.pad
+                 && (i_info.is_cp || i_info.is_sp) && !i_info.excluded;
+    for (int s = 2; s <= STAGES; s++) begin
+      beat_q[s] <= beat_q[s-1];
+      info_q[s] <= info_q[s-1];
+      ctx_q[s]  <= ctx_q[s-1];
+      old_q[s]  <= old_q[s-1];
+      upd_q[s]  <= upd_q[s-1];
+    end
+    for (int s = 3; s <= STAGES; s++) begin
+      fresh_q[s] <= fresh_q[s-1];
+      known_q[s] <= known_q[s-1];
+    end
+    for (int s = 5; s <= STAGES; s++) begin
+      h_new_q[s] <= h_new_q[s-1];
+    end
+  end
+
+  // Stage 1: pilot product and entry age. A negative reference is taken as ~y * g + g
+  // so that no negate sits in front of the multiplier.
+  assign sign = i_info.is_cp ? i_info.cp_ref : i_info.sp_ref;
+  assign y_re_sel = sign ? ~i_beat.bin.re : i_beat.bin.re;
+  assign y_im_sel = sign ? ~i_beat.bin.im : i_beat.bin.im;
+
+  always_ff @(posedge i_clk) begin
+    prod_re_r <= y_re_sel * $signed({1'b0, i_ctx.gain});
+    prod_im_r <= y_im_sel * $signed({1'b0, i_ctx.gain});
+    sign_r <= sign;
+    age_r <= i_ctx.symbol - i_entry.symbol;
+  end
+
+  // Stage 2: round the estimate, judge the age
+  always_ff @(posedge i_clk) begin
+    hls_r.re   <= round_gain(prod_re_r, sign_r, ctx_q[1].gain);
+    hls_r.im   <= round_gain(prod_im_r, sign_r, ctx_q[1].gain);
+    fresh_q[2] <= old_q[1].valid && !age_r[SYM_W-1] && (age_r <= ctx_q[1].age_limit);
+    known_q[2] <= (old_q[1].noise != '0);
+  end
+
+  // Stage 3: residual against the old average
+  always_ff @(posedge i_clk) begin
+    diff_re_r <= DIFF_W'(hls_r.re) - DIFF_W'(old_q[2].h.re);
+    diff_im_r <= DIFF_W'(hls_r.im) - DIFF_W'(old_q[2].h.im);
+  end
+
+  assign o_meta_valid = valid_q[META_STAGE];
+  assign o_meta_ctx = ctx_q[META_STAGE];
+  assign o_meta.first = beat_q[META_STAGE].first;
+  assign o_meta.present = beat_q[META_STAGE].valid && !beat_q[META_STAGE].pad;
+  assign o_meta.excluded = info_q[META_STAGE].excluded;
+  assign o_meta.valid = upd_q[META_STAGE] || fresh_q[META_STAGE];
+
+  // Stage 4: new average and squared residual
+  always_ff @(posedge i_clk) begin
+    if (!upd_q[3]) begin
+      h_new_q[4] <= old_q[3].h;
+    end else if (!fresh_q[3]) begin
+      h_new_q[4].re <= 18'(diff_re_r + DIFF_W'(old_q[3].h.re));
+      h_new_q[4].im <= 18'(diff_im_r + DIFF_W'(old_q[3].h.im));
+    end else begin
+      h_new_q[4].re <= old_q[3].h.re + 18'(average_step(diff_re_r, ctx_q[3].avg_shift));
+      h_new_q[4].im <= old_q[3].h.im + 18'(average_step(diff_im_r, ctx_q[3].avg_shift));
+    end
+    sq_re_r <= diff_re_r * diff_re_r;
+    sq_im_r <= diff_im_r * diff_im_r;
+  end
+
+  // Stage 5: residual energy, old average widened, estimate power
+  always_ff @(posedge i_clk) begin
+    x_r <= clamp_energy(SQ_W'(sq_re_r) + SQ_W'(sq_im_r));
+    r_old_r <= noise_value(old_q[4].noise);
+    hp_re_r <= h_new_q[4].re * h_new_q[4].re;
+    hp_im_r <= h_new_q[4].im * h_new_q[4].im;
+  end
+
+  // Stage 6: step of the noise average
+  always_ff @(posedge i_clk) begin
+    t_r <= RES_W'(x_r) - RES_W'(r_old_r);
+    x_6_r <= x_r;
+    r_old_6_r <= r_old_r;
+    power_r[6] <= 36'(hp_re_r) + 36'(hp_im_r);
+  end
+
+  // Stage 7: new noise average. The step is floored, which biases the average low by
+  // half an LSB at most.
+  always_ff @(posedge i_clk) begin
+    if (fresh_q[6] && known_q[6]) begin
+      r_new_r <= nonzero(NOISE_FIX_W'($signed(RES_W'(r_old_6_r)) + (t_r >>> ctx_q[6].noise_shift)));
+    end else begin
+      r_new_r <= nonzero(x_6_r);
+    end
+    for (int s = 7; s <= STAGES; s++) begin
+      power_r[s] <= power_r[s-1];
+    end
+  end
+
+  // Stage 8: exponent, and the variance of one observation for the MER
+  always_comb begin
+    lead_pos = '0;
+    for (int b = 0; b < NOISE_FIX_W; b++) begin
+      if (r_new_r[b]) begin
+        lead_pos = POS_W'(b);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    exp_r <= (lead_pos >= POS_W'(NOISE_MANT_W)) ?
+        NOISE_EXP_W'(lead_pos - POS_W'(NOISE_MANT_W - 1)) : '0;
+    r_new_8_r <= r_new_r;
+    sigma_r[8] <= r_new_r - (r_new_r >> (ctx_q[7].avg_shift + 4'd1));
+    sigma_r[9] <= sigma_r[8];
+  end
+
+  // Stage 9: pack the noise word, beside the entry
+  always_ff @(posedge i_clk) begin
+    if (upd_q[8] && fresh_q[8]) begin
+      noise_new_r.exp  <= exp_r;
+      noise_new_r.mant <= NOISE_MANT_W'(r_new_8_r >> exp_r);
+    end else if (!upd_q[8] && fresh_q[8]) begin
+      noise_new_r <= old_q[8].noise;
+    end else begin
+      noise_new_r <= '0;
+    end
+  end
+
+  // Stage 9: the updated entry
+  always_comb begin
+    o_entry.h = h_new_q[STAGES];
+    o_entry.valid = upd_q[STAGES] || fresh_q[STAGES];
+    o_entry.symbol = upd_q[STAGES] ? ctx_q[STAGES].symbol : old_q[STAGES].symbol;
+    o_entry.noise = noise_new_r;
+  end
+
+  assign o_lead_valid = valid_q[STAGES];
+  assign o_lead_ctx = ctx_q[STAGES];
+  assign o_lead.meta.first = beat_q[STAGES].first;
+  assign o_lead.meta.present = beat_q[STAGES].valid && !beat_q[STAGES].pad;
+  assign o_lead.meta.excluded = info_q[STAGES].excluded;
+  assign o_lead.meta.valid = o_entry.valid;
+  assign o_lead.beat = beat_q[STAGES];
+  assign o_lead.info = info_q[STAGES];
+  assign o_lead.h = o_entry.h;
+  assign o_lead.noise = o_entry.noise;
+
+  assign o_mer_valid = valid_q[STAGES] && upd_q[STAGES] && fresh_q[STAGES];
+  assign o_mer_power = power_r[STAGES];
+  assign o_mer_noise = sigma_r[STAGES];
+
+  // Round (p + sign * g) / 2^15 and saturate to 18 bits
+  function automatic logic signed [17:0] round_gain(input logic signed [PROD_W-1:0] prod,
+                                                    input logic neg, input logic [15:0] gain);
+    // The fraction bits drop out in the shift
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic signed [PROD_W:0] sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic signed [PROD_W-GAIN_FRAC:0] head;
+    sum = (PROD_W + 1)'(prod) + (neg ? (PROD_W + 1)'(gain) : '0)
+        + (PROD_W + 1)'(1 << (GAIN_FRAC - 1));
+    head = sum[PROD_W:GAIN_FRAC];
+    if (head > (PROD_W - GAIN_FRAC + 1)'(H_MAX)) begin
+      return H_MAX;
+    end else if (head < (PROD_W - GAIN_FRAC + 1)'(H_MIN)) begin
+      return H_MIN;
+    end
+    return head[17:0];
+  endfunction
+
+  // Rounded 2^-a share of a difference
+  function automatic logic signed [DIFF_W-1:0] average_step(input logic signed [DIFF_W-1:0] diff,
+                                                            input logic [3:0] shift);
+    logic signed [DIFF_W:0] biased;
+    biased = (DIFF_W + 1)'(diff) + (shift == '0 ? '0 : (DIFF_W + 1)'(1) <<< (shift - 4'd1));
+    return DIFF_W'(biased >>> shift);
+  endfunction
+
+  function automatic logic [NOISE_FIX_W-1:0] clamp_energy(input logic signed [SQ_W-1:0] energy);
+    return (energy > SQ_W'(NOISE_MAX)) ? NOISE_MAX : energy[NOISE_FIX_W-1:0];
+  endfunction
+
+  function automatic logic [NOISE_FIX_W-1:0] nonzero(input logic [NOISE_FIX_W-1:0] value);
+    return (value == '0) ? NOISE_FIX_W'(1) : value;
+  endfunction
+
+`ifndef SYNTHESIS
+  a_valid_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid));
+  a_noise_normal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    valid_q[8] && upd_q[8] && fresh_q[8] |=> noise_new_r.mant != '0);
+`endif
+
+endmodule
