@@ -1,40 +1,621 @@
-// Placeholder with the final ports, replaced by the unit's logic
+// Pass 1: continuous-pilot fit of one symbol's common phase and delay. For each entry of
+// the symbol's CP list we read the bin and the estimator store at the same subcarrier,
+// take the angle of bin * conj(H) against the prediction from the previous symbol, and
+// sum the weighted terms of the 2x2 least-squares system, one pilot per cycle. The solve
+// gives the change against the prediction, which is added to the unwrapped phase and delay.
 module jdb_cp_track
   import jdb_pkg::*;
-(
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  chan_state_e i_state,
-  input  bank_cfg_t [1:0] i_bank_cfg,
-  input  logic i_p1_start,
-  input  frame_tag_t i_p1_tag,
-  output logic o_p1_done,
-  output logic o_bin_rd_en,
-  output sc_index_t o_bin_rd_addr,
-  input  iq18_t i_bin_rd_data,
-  output logic o_cp_rd_en,
-  output logic o_cp_rd_bank,
-  output logic [CP_PTR_W-1:0] o_cp_rd_ptr,
-  input  sc_index_t i_cp_rd_index,
-  input  logic i_cp_rd_ref,
-  input  logic i_cp_rd_excluded,
-  output logic o_store_rd_en,
-  output sc_index_t o_store_rd_addr,
-  input  iq18_t i_store_rd_est,
-  input  logic i_store_rd_valid,
-  input  turn32_t i_pred_phase,
-  input  logic signed [31:0] i_pred_delay,
-  output fit_t o_fit
+#(
+    parameter int MIN_PILOTS   = 4,
+    parameter int WEIGHT_SHIFT = 18
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input chan_state_e i_state,
+    input bank_cfg_t [1:0] i_bank_cfg,
+    input logic i_p1_start,
+    input frame_tag_t i_p1_tag,
+    output logic o_p1_done,
+    output logic o_bin_rd_en,
+    output sc_index_t o_bin_rd_addr,
+    input iq18_t i_bin_rd_data,
+    output logic o_cp_rd_en,
+    output logic o_cp_rd_bank,
+    output logic [CP_PTR_W-1:0] o_cp_rd_ptr,
+    input sc_index_t i_cp_rd_index,
+    input logic i_cp_rd_ref,
+    input logic i_cp_rd_excluded,
+    output logic o_store_rd_en,
+    output sc_index_t o_store_rd_addr,
+    input iq18_t i_store_rd_est,
+    input logic i_store_rd_valid,
+    input turn32_t i_pred_phase,
+    input logic signed [31:0] i_pred_delay,
+    output fit_t o_fit
 );
 
-  assign o_p1_done = '0;
-  assign o_bin_rd_en = '0;
-  assign o_bin_rd_addr = '0;
-  assign o_cp_rd_en = '0;
-  assign o_cp_rd_bank = '0;
-  assign o_cp_rd_ptr = '0;
-  assign o_store_rd_en = '0;
-  assign o_store_rd_addr = '0;
-  assign o_fit = '0;
+  localparam int X_W = 14;
+  localparam int ANGLE_W = 18;
+  localparam int W_W = 16;
+  localparam int Z_W = 32;
+  localparam int Z_SHIFT = 4;
+  localparam int SLOPE_W = 26;
+  localparam int TERM_W = 24;
+  localparam int WIDE_W = 44;
+  localparam int SUM_W = 32;
+  localparam int SQ_W = 36;
+  localparam int CMULT_LATENCY = 3;
+  localparam int CORDIC_ITER = 16;
+  localparam int CORDIC_LATENCY = (CORDIC_ITER + 1) / 2 + 2;
+  localparam int NORM_STAGES = 2;
+  localparam int ANGLE_DELAY = NORM_STAGES + CORDIC_LATENCY;
+  localparam int TERM_STAGES = 5;
+  localparam int DRAIN = 2 * P1_RD_LATENCY + 5 + CMULT_LATENCY + ANGLE_DELAY + TERM_STAGES;
+  localparam int DRAIN_W = $clog2(DRAIN + 1);
+  localparam int LEAD_W = $clog2(Z_W);
+  localparam int KEEP_BITS = ANGLE_W - 2;
+
+  typedef logic signed [X_W-1:0] x_t;
+  typedef logic signed [ANGLE_W-1:0] angle_t;
+  typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  typedef struct packed {
+    logic valid;
+    logic ref_bit;
+    x_t   x;
+  } pilot_side_t;
+
+  typedef struct packed {
+    logic valid;
+    x_t x;
+    logic [W_W-1:0] weight;
+    angle_t pred;
+  } pilot_angle_t;
+
+  typedef enum logic [2:0] {
+    CP_IDLE,
+    CP_LIST,
+    CP_DRAIN,
+    CP_SOLVE,
+    CP_UPDATE,
+    CP_COMMIT
+  } cp_state_e;
+
+  // Subcarrier of an index, as a fraction of N times 2^14
+  function automatic x_t index_to_x(input sc_index_t index, input fft_mode_e mode);
+    sc_index_t half;
+    logic signed [IDX_W:0] freq;
+    half = (mode == FFT_8K) ? sc_index_t'(N_MAX / 2) : sc_index_t'(N_MIN / 2);
+    freq = $signed({1'b0, index}) - $signed({1'b0, half});
+    return (mode == FFT_8K) ? x_t'(freq <<< 1) : x_t'(freq <<< 2);
+  endfunction
+
+  function automatic term_t round_shift(input logic signed [WIDE_W-1:0] value, input int shift);
+    // Terms are bounded by the weight, so the head of the rounded value is sign only
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic signed [WIDE_W-1:0] rounded;
+    /* verilator lint_on UNUSEDSIGNAL */
+    rounded = (value + (WIDE_W'(1) <<< (shift - 1))) >>> shift;
+    return rounded[TERM_W-1:0];
+  endfunction
+
+  // Control
+  cp_state_e state_r;
+  cp_state_e state_nxt;
+  logic [CP_PTR_W-1:0] ptr_r;
+  logic [CP_PTR_W-1:0] count_r;
+  logic [DRAIN_W-1:0] drain_r;
+  logic bank_r;
+  fft_mode_e mode_r;
+  sym_num_t symbol_r;
+  logic [P1_RD_LATENCY-1:0] list_pipe_r;
+
+  // Unwrapped state and prediction
+  turn32_t phase_r;
+  logic signed [31:0] delay_r;
+  logic started_r;
+  turn32_t base_phase_r;
+  logic signed [31:0] base_delay_r;
+  angle_t pred_angle;
+  logic signed [SLOPE_W-1:0] pred_slope;
+
+  // Bin and store reads
+  logic rd_en_r;
+  sc_index_t rd_addr_r;
+  pilot_side_t rd_side_r[P1_RD_LATENCY+1];
+  pilot_side_t b_side_r;
+  iq18_t b_bin_r;
+  iq18_t b_est_r;
+  logic b_est_valid_r;
+
+  // Pilot weight and product with the store
+  logic [SQ_W-1:0] sq_re_r;
+  logic [SQ_W-1:0] sq_im_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [X_W+SLOPE_W-1:0] slope_prod_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // The low bits of the pilot power drop out in the weight shift
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SQ_W:0] est_power_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [W_W-1:0] weight_r;
+  logic [1:0] est_valid_pipe_r;
+  pilot_side_t c1_side_r;
+  logic c2_valid_r;
+  x_t c2_x_r;
+  logic c_valid_r;
+  x_t c_x_r;
+  angle_t pred_c2_r;
+  angle_t pred_c_r;
+  logic z_valid;
+  logic signed [Z_W-1:0] z_re;
+  logic signed [Z_W-1:0] z_im;
+
+  // Normalization and angle
+  pilot_angle_t angle_side_r[ANGLE_DELAY];
+  logic signed [Z_W-1:0] d_re_r;
+  logic signed [Z_W-1:0] d_im_r;
+  logic [Z_W-2:0] z_bound;
+  logic [LEAD_W-1:0] z_lead;
+  logic [LEAD_W-1:0] d_shift_r;
+  logic e_valid_r;
+  angle_t e_re_r;
+  angle_t e_im_r;
+  logic angle_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ANGLE_W-1:0] angle_mag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  angle_t angle;
+  pilot_angle_t f_side;
+
+  // Terms and sums
+  logic res_valid_r;
+  x_t res_x_r;
+  angle_t res_resid_r;
+  logic [W_W-1:0] res_weight_r;
+  logic fp_valid_r;
+  x_t fp_x_r;
+  angle_t fp_resid_r;
+  logic fp_weighted_r;
+  term_t fp_s0_r;
+  logic signed [WIDE_W-1:0] fp_wx_r;
+  logic signed [WIDE_W-1:0] fp_wr_r;
+  logic ft_valid_r;
+  x_t ft_x_r;
+  angle_t ft_resid_r;
+  logic ft_weighted_r;
+  term_t ft_s0_r;
+  term_t ft_s1_r;
+  term_t ft_t0_r;
+  logic sp_valid_r;
+  logic sp_weighted_r;
+  term_t sp_s0_r;
+  term_t sp_s1_r;
+  term_t sp_t0_r;
+  logic signed [WIDE_W-1:0] sp_xs1_r;
+  logic signed [WIDE_W-1:0] sp_rs1_r;
+  logic signed [WIDE_W-1:0] sp_rt0_r;
+  logic term_valid_r;
+  logic term_weighted_r;
+  term_t term_s0_r;
+  term_t term_s1_r;
+  term_t term_s2_r;
+  term_t term_t0_r;
+  term_t term_t1_r;
+  term_t term_q_r;
+  sum_t sum_s0_r;
+  sum_t sum_s1_r;
+  sum_t sum_s2_r;
+  sum_t sum_t0_r;
+  sum_t sum_t1_r;
+  sum_t sum_q_r;
+  logic [7:0] pilots_r;
+
+  // Solve and update
+  logic solve_start;
+  logic solve_done;
+  logic solve_ok;
+  turn32_t solve_phase;
+  logic signed [31:0] solve_delay;
+  logic [15:0] solve_quality;
+  logic fit_ok_r;
+  turn32_t new_phase_r;
+  logic signed [31:0] new_delay_r;
+  logic [15:0] quality_r;
+  fit_t fit_r;
+  logic done_r;
+
+  // Sequence
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      CP_IDLE: begin
+        if (i_p1_start) begin
+          state_nxt = (i_bank_cfg[i_p1_tag.cfg_bank].cp_count == '0) ? CP_DRAIN : CP_LIST;
+        end
+      end
+      CP_LIST:   if (ptr_r == count_r - 1'b1) state_nxt = CP_DRAIN;
+      CP_DRAIN:  if (drain_r == '0) state_nxt = CP_SOLVE;
+      CP_SOLVE:  if (solve_done) state_nxt = CP_UPDATE;
+      CP_UPDATE: state_nxt = CP_COMMIT;
+      CP_COMMIT: state_nxt = CP_IDLE;
+      default:   state_nxt = CP_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= CP_IDLE;
+      ptr_r <= '0;
+      drain_r <= '0;
+      list_pipe_r <= '0;
+    end else begin
+      state_r <= state_nxt;
+      list_pipe_r <= {list_pipe_r[P1_RD_LATENCY-2:0], state_r == CP_LIST};
+      if (state_r == CP_LIST) begin
+        ptr_r <= ptr_r + 1'b1;
+      end else begin
+        ptr_r <= '0;
+      end
+      if (state_r == CP_DRAIN) begin
+        if (drain_r != '0) begin
+          drain_r <= drain_r - 1'b1;
+        end
+      end else begin
+        drain_r <= DRAIN_W'(DRAIN);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((state_r == CP_IDLE) && i_p1_start) begin
+      bank_r <= i_p1_tag.cfg_bank;
+      mode_r <= i_p1_tag.mode;
+      symbol_r <= i_p1_tag.symbol;
+      count_r <= i_bank_cfg[i_p1_tag.cfg_bank].cp_count;
+      base_phase_r <= phase_r + i_pred_phase;
+      base_delay_r <= delay_r + i_pred_delay;
+    end
+  end
+
+  // The fit is taken against this prediction, truncated to the angle and slope widths
+  assign pred_angle   = base_phase_r[31-:ANGLE_W];
+  assign pred_slope   = base_delay_r[31-:SLOPE_W];
+
+  assign o_cp_rd_en   = (state_r == CP_LIST);
+  assign o_cp_rd_bank = bank_r;
+  assign o_cp_rd_ptr  = ptr_r;
+
+  // Bin and store reads for every pilot outside the exclusions
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_en_r <= 1'b0;
+    end else begin
+      rd_en_r <= list_pipe_r[P1_RD_LATENCY-1] && !i_cp_rd_excluded;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd_addr_r <= i_cp_rd_index;
+    rd_side_r[0].valid <= list_pipe_r[P1_RD_LATENCY-1] && !i_cp_rd_excluded;
+    rd_side_r[0].ref_bit <= i_cp_rd_ref;
+    rd_side_r[0].x <= index_to_x(i_cp_rd_index, mode_r);
+    for (int s = 1; s <= P1_RD_LATENCY; s++) begin
+      rd_side_r[s] <= rd_side_r[s-1];
+    end
+    b_side_r <= rd_side_r[P1_RD_LATENCY];
+    b_bin_r <= i_bin_rd_data;
+    b_est_r <= i_store_rd_est;
+    b_est_valid_r <= i_store_rd_valid;
+  end
+
+  assign o_bin_rd_en = rd_en_r;
+  assign o_bin_rd_addr = rd_addr_r;
+  assign o_store_rd_en = rd_en_r;
+  assign o_store_rd_addr = rd_addr_r;
+
+  // Weight from the stored pilot power, zero where the store has no estimate
+  always_ff @(posedge i_clk) begin
+    sq_re_r <= SQ_W'(b_est_r.re * b_est_r.re);
+    sq_im_r <= SQ_W'(b_est_r.im * b_est_r.im);
+    est_power_r <= {1'b0, sq_re_r} + {1'b0, sq_im_r};
+    est_valid_pipe_r <= {est_valid_pipe_r[0], b_est_valid_r};
+    if (!est_valid_pipe_r[1]) begin
+      weight_r <= '0;
+    end else if (est_power_r[SQ_W:WEIGHT_SHIFT] > (SQ_W + 1 - WEIGHT_SHIFT)'({W_W{1'b1}})) begin
+      weight_r <= '1;
+    end else begin
+      weight_r <= W_W'(est_power_r[SQ_W:WEIGHT_SHIFT]);
+    end
+  end
+
+  // Prediction at the pilot, with the reference sign as a half turn
+  always_ff @(posedge i_clk) begin
+    slope_prod_r <= pred_slope * b_side_r.x;
+    c1_side_r <= b_side_r;
+    pred_c2_r <= pred_angle + angle_t'(slope_prod_r[ANGLE_W+X_W-1-:ANGLE_W])
+        + {c1_side_r.ref_bit, {(ANGLE_W - 1) {1'b0}}};
+    c2_valid_r <= c1_side_r.valid;
+    c2_x_r <= c1_side_r.x;
+    pred_c_r <= pred_c2_r;
+    c_valid_r <= c2_valid_r;
+    c_x_r <= c2_x_r;
+  end
+
+  jdb_cmult #(
+      .A_W  (18),
+      .B_W  (18),
+      .OUT_W(Z_W),
+      .SHIFT(Z_SHIFT)
+  ) u_cmult (
+      .i_clk   (i_clk),
+      .i_valid (b_side_r.valid),
+      .i_conj_b(1'b1),
+      .i_a_re  (b_bin_r.re),
+      .i_a_im  (b_bin_r.im),
+      .i_b_re  (b_est_r.re),
+      .i_b_im  (b_est_r.im),
+      .o_valid (z_valid),
+      .o_re    (z_re),
+      .o_im    (z_im)
+  );
+
+  // Scale bin * conj(H) to the CORDIC width on its leading one
+  assign z_bound = (z_re[Z_W-2:0] ^ {(Z_W - 1) {z_re[Z_W-1]}})
+      | (z_im[Z_W-2:0] ^ {(Z_W - 1) {z_im[Z_W-1]}});
+
+  always_comb begin
+    z_lead = '0;
+    for (int b = 0; b < Z_W - 1; b++) begin
+      if (z_bound[b]) begin
+        z_lead = LEAD_W'(b);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    d_re_r <= z_re;
+    d_im_r <= z_im;
+    d_shift_r <= (z_lead > LEAD_W'(KEEP_BITS)) ? z_lead - LEAD_W'(KEEP_BITS) : '0;
+    e_re_r <= angle_t'(d_re_r >>> d_shift_r);
+    e_im_r <= angle_t'(d_im_r >>> d_shift_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      e_valid_r <= 1'b0;
+    end else begin
+      e_valid_r <= angle_side_r[NORM_STAGES-2].valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < ANGLE_DELAY; s++) begin
+        angle_side_r[s].valid <= 1'b0;
+      end
+    end else begin
+      angle_side_r[0].valid <= c_valid_r && z_valid;
+      for (int s = 1; s < ANGLE_DELAY; s++) begin
+        angle_side_r[s].valid <= angle_side_r[s-1].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    angle_side_r[0].x <= c_x_r;
+    angle_side_r[0].weight <= weight_r;
+    angle_side_r[0].pred <= pred_c_r;
+    for (int s = 1; s < ANGLE_DELAY; s++) begin
+      angle_side_r[s].x <= angle_side_r[s-1].x;
+      angle_side_r[s].weight <= angle_side_r[s-1].weight;
+      angle_side_r[s].pred <= angle_side_r[s-1].pred;
+    end
+  end
+
+  jdb_cordic_vec #(
+      .WIDTH  (ANGLE_W),
+      .ANGLE_W(ANGLE_W),
+      .ITER   (CORDIC_ITER)
+  ) u_cordic (
+      .i_clk  (i_clk),
+      .i_valid(e_valid_r),
+      .i_re   (e_re_r),
+      .i_im   (e_im_r),
+      .o_valid(angle_valid),
+      .o_mag  (angle_mag),
+      .o_angle(angle)
+  );
+
+  assign f_side = angle_side_r[ANGLE_DELAY-1];
+
+  // Residual against the prediction, wrapped to half a turn
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_valid_r  <= 1'b0;
+      fp_valid_r   <= 1'b0;
+      ft_valid_r   <= 1'b0;
+      sp_valid_r   <= 1'b0;
+      term_valid_r <= 1'b0;
+    end else begin
+      res_valid_r  <= f_side.valid && angle_valid;
+      fp_valid_r   <= res_valid_r;
+      ft_valid_r   <= fp_valid_r;
+      sp_valid_r   <= ft_valid_r;
+      term_valid_r <= sp_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    res_x_r <= f_side.x;
+    res_weight_r <= f_side.weight;
+    res_resid_r <= angle - f_side.pred;
+  end
+
+  // Terms of the normal equations, all scaled by 2^8 in weight units and rounded to
+  // nearest, because truncation would bias the small terms of weak pilots
+  always_ff @(posedge i_clk) begin
+    fp_x_r <= res_x_r;
+    fp_resid_r <= res_resid_r;
+    fp_weighted_r <= (res_weight_r != '0);
+    fp_s0_r <= term_t'({res_weight_r, 8'b0});
+    fp_wx_r <= WIDE_W'($signed({1'b0, res_weight_r}) * res_x_r);
+    fp_wr_r <= WIDE_W'($signed({1'b0, res_weight_r}) * res_resid_r);
+
+    ft_x_r <= fp_x_r;
+    ft_resid_r <= fp_resid_r;
+    ft_weighted_r <= fp_weighted_r;
+    ft_s0_r <= fp_s0_r;
+    ft_s1_r <= round_shift(fp_wx_r, 6);
+    ft_t0_r <= round_shift(fp_wr_r, 10);
+
+    sp_weighted_r <= ft_weighted_r;
+    sp_s0_r <= ft_s0_r;
+    sp_s1_r <= ft_s1_r;
+    sp_t0_r <= ft_t0_r;
+    sp_xs1_r <= WIDE_W'(ft_s1_r * ft_x_r);
+    sp_rs1_r <= WIDE_W'(ft_s1_r * ft_resid_r);
+    sp_rt0_r <= WIDE_W'(ft_t0_r * ft_resid_r);
+
+    term_weighted_r <= sp_weighted_r;
+    term_s0_r <= sp_s0_r;
+    term_s1_r <= sp_s1_r;
+    term_t0_r <= sp_t0_r;
+    term_s2_r <= round_shift(sp_xs1_r, 14);
+    term_t1_r <= round_shift(sp_rs1_r, 18);
+    term_q_r <= round_shift(sp_rt0_r, 18);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pilots_r <= '0;
+    end else if ((state_r == CP_IDLE) && i_p1_start) begin
+      pilots_r <= '0;
+    end else if (term_valid_r && term_weighted_r && (pilots_r != '1)) begin
+      pilots_r <= pilots_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((state_r == CP_IDLE) && i_p1_start) begin
+      sum_s0_r <= '0;
+      sum_s1_r <= '0;
+      sum_s2_r <= '0;
+      sum_t0_r <= '0;
+      sum_t1_r <= '0;
+      sum_q_r  <= '0;
+    end else if (term_valid_r) begin
+      sum_s0_r <= sum_s0_r + sum_t'(term_s0_r);
+      sum_s1_r <= sum_s1_r + sum_t'(term_s1_r);
+      sum_s2_r <= sum_s2_r + sum_t'(term_s2_r);
+      sum_t0_r <= sum_t0_r + sum_t'(term_t0_r);
+      sum_t1_r <= sum_t1_r + sum_t'(term_t1_r);
+      sum_q_r  <= sum_q_r + sum_t'(term_q_r);
+    end
+  end
+
+  // Solve
+  assign solve_start = (state_r == CP_DRAIN) && (drain_r == '0);
+
+  jdb_track_solve #(
+      .SUM_W     (SUM_W),
+      .MIN_PILOTS(MIN_PILOTS)
+  ) u_solve (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_start  (solve_start),
+      .i_pilots (pilots_r),
+      .i_s0     (sum_s0_r),
+      .i_s1     (sum_s1_r),
+      .i_s2     (sum_s2_r),
+      .i_t0     (sum_t0_r),
+      .i_t1     (sum_t1_r),
+      .i_q      (sum_q_r),
+      .o_done   (solve_done),
+      .o_ok     (solve_ok),
+      .o_phase  (solve_phase),
+      .o_delay  (solve_delay),
+      .o_quality(solve_quality)
+  );
+
+  // Update: a failed fit follows the prediction once tracking has started, else holds zero
+  always_ff @(posedge i_clk) begin
+    if ((state_r == CP_SOLVE) && solve_done) begin
+      fit_ok_r  <= solve_ok;
+      quality_r <= solve_quality;
+      if (solve_ok) begin
+        new_phase_r <= {pred_angle, {(32 - ANGLE_W) {1'b0}}} + solve_phase;
+        new_delay_r <= {pred_slope, {(32 - SLOPE_W) {1'b0}}} + solve_delay;
+      end else if (started_r) begin
+        new_phase_r <= base_phase_r;
+        new_delay_r <= base_delay_r;
+      end else begin
+        new_phase_r <= '0;
+        new_delay_r <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r <= '0;
+      delay_r <= '0;
+      started_r <= 1'b0;
+      fit_r <= '0;
+      done_r <= 1'b0;
+    end else if (i_state == CH_SEARCH) begin
+      // A pass under way still finishes, so the sequencer is never left waiting
+      phase_r <= '0;
+      delay_r <= '0;
+      started_r <= 1'b0;
+      fit_r <= '0;
+      fit_r.valid <= (state_r == CP_UPDATE);
+      fit_r.symbol <= symbol_r;
+      done_r <= (state_r == CP_UPDATE);
+    end else begin
+      done_r <= (state_r == CP_UPDATE);
+      fit_r.valid <= (state_r == CP_UPDATE);
+      if (state_r == CP_UPDATE) begin
+        fit_r.ok <= fit_ok_r;
+        fit_r.symbol <= symbol_r;
+        fit_r.phase_delta <= new_phase_r - phase_r;
+        fit_r.delay_delta <= new_delay_r - delay_r;
+        fit_r.phase <= new_phase_r;
+        fit_r.delay <= new_delay_r;
+        fit_r.quality <= quality_r;
+        phase_r <= new_phase_r;
+        delay_r <= new_delay_r;
+        if (fit_ok_r) begin
+          started_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_fit = fit_r;
+
+  logic unused_ok;
+  assign unused_ok = &{1'b0, i_p1_tag};
+  assign o_p1_done = done_r;
+
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p1_start |-> state_r == CP_IDLE);
+
+  a_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      solve_start |-> !rd_en_r && !b_side_r.valid && !c_valid_r && !res_valid_r && !fp_valid_r
+      && !ft_valid_r && !sp_valid_r && !term_valid_r);
+
+  a_cmult_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c_valid_r |-> z_valid);
+
+  a_cordic_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) f_side.valid |-> angle_valid);
+
+  a_done_with_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_p1_done == o_fit.valid);
+`endif
 
 endmodule

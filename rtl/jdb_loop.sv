@@ -1,39 +1,422 @@
-// Placeholder with the final ports, replaced by the unit's logic
+// Carrier and timing loops of one channel, run once per symbol on the pass-1 fit. The
+// carrier loop is a proportional-integral loop on the per-symbol phase change and sets
+// the NCO frequency. The timing loop is a proportional-integral loop on the fitted delay,
+// with the proportional part as a one-shot resampler phase step and the integral part
+// (optionally plus a term coupled to the carrier frequency) on the resampler step.
 module jdb_loop
   import jdb_pkg::*;
 (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  chan_state_e i_state,
-  input  live_cfg_t i_live,
-  input  bank_cfg_t [1:0] i_bank_cfg,
-  input  logic i_next_bank,
-  input  logic i_acq_found,
-  input  acq_result_t i_acq_result,
-  input  logic i_int_corr_valid,
-  input  logic signed [4:0] i_int_corr,
-  input  fit_t i_fit,
-  output logic signed [31:0] o_nco_freq,
-  output logic o_nco_step,
-  output logic o_nco_adj_valid,
-  output turn32_t o_nco_adj,
-  output logic [31:0] o_res_step,
-  output logic o_res_adj_valid,
-  output logic signed [31:0] o_res_adj,
-  output turn32_t o_pred_phase,
-  output logic signed [31:0] o_pred_delay,
-  output logic o_gear
+    input logic i_clk,
+    input logic i_rst_n,
+    input chan_state_e i_state,
+    input live_cfg_t i_live,
+    input bank_cfg_t [1:0] i_bank_cfg,
+    input logic i_next_bank,
+    input logic i_acq_found,
+    input acq_result_t i_acq_result,
+    input logic i_int_corr_valid,
+    input logic signed [4:0] i_int_corr,
+    input fit_t i_fit,
+    output logic signed [31:0] o_nco_freq,
+    output logic o_nco_step,
+    output logic o_nco_adj_valid,
+    output turn32_t o_nco_adj,
+    output logic [31:0] o_res_step,
+    output logic o_res_adj_valid,
+    output logic signed [31:0] o_res_adj,
+    output turn32_t o_pred_phase,
+    output logic signed [31:0] o_pred_delay,
+    output logic o_gear
 );
 
-  assign o_nco_freq = '0;
-  assign o_nco_step = '0;
-  assign o_nco_adj_valid = '0;
+  localparam int WORD_W = 32;
+  localparam int PROD_W = 2 * WORD_W;
+  localparam int GAIN_W = 16;
+  localparam int CAR_SHIFT = 24;
+  localparam int TIM_P_SHIFT = 9;
+  localparam int TIM_I_SHIFT = 16;
+  localparam int COUPLE_SHIFT = 31;
+  localparam logic [WORD_W-1:0] STEP_NOMINAL = 32'h8000_0000;
+  localparam int GEAR_W = 8;
+
+  typedef logic signed [WORD_W-1:0] word_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+
+  typedef enum logic [3:0] {
+    LOOP_IDLE,
+    LOOP_MUL,
+    LOOP_WAIT,
+    LOOP_CAR_INT,
+    LOOP_CAR_PROP,
+    LOOP_CAR_FREQ,
+    LOOP_TIM,
+    LOOP_COUPLE,
+    LOOP_COUPLE_WAIT,
+    LOOP_STEP_SUM,
+    LOOP_STEP
+  } loop_state_e;
+
+  typedef enum logic [2:0] {
+    OP_CAR_KP,
+    OP_CAR_KI,
+    OP_TIM_KP,
+    OP_TIM_KI,
+    OP_COUPLE
+  } op_e;
+
+  // Saturate a product after its fixed-point shift
+  function automatic word_t sat_shift(input prod_t value, input int shift);
+    prod_t shifted;
+    shifted = value >>> shift;
+    if (shifted > prod_t'(word_t'({1'b0, {(WORD_W - 1) {1'b1}}}))) begin
+      return {1'b0, {(WORD_W - 1) {1'b1}}};
+    end else if (shifted < prod_t'(word_t'({1'b1, {(WORD_W - 1) {1'b0}}}))) begin
+      return {1'b1, {(WORD_W - 1) {1'b0}}};
+    end
+    return shifted[WORD_W-1:0];
+  endfunction
+
+  function automatic word_t sat_add(input word_t a, input word_t b);
+    logic signed [WORD_W:0] sum;
+    sum = {a[WORD_W-1], a} + {b[WORD_W-1], b};
+    if (sum[WORD_W] != sum[WORD_W-1]) begin
+      return sum[WORD_W] ? {1'b1, {(WORD_W - 1) {1'b0}}} : {1'b0, {(WORD_W - 1) {1'b1}}};
+    end
+    return sum[WORD_W-1:0];
+  endfunction
+
+  // State
+  chan_state_e state_prev_r;
+  logic search_entry;
+  logic locked;
+  logic fit_take;
+  loop_state_e loop_state_r;
+  loop_state_e loop_state_nxt;
+  fft_mode_e mode_r;
+
+  // Carrier loop
+  word_t freq_r;
+  word_t car_prop_r;
+  word_t car_prop_diff_r;
+  word_t acq_freq;
+  word_t corr_freq;
+  logic nco_step_r;
+
+  // Timing loop
+  logic [WORD_W-1:0] step_r;
+  word_t tim_int_r;
+  word_t couple_r;
+  word_t step_offset_r;
+  logic res_adj_valid_r;
+  word_t res_adj_r;
+
+  // Shared multiplier
+  word_t err_car_r;
+  word_t err_tim_r;
+  op_e op_r;
+  logic [2:0] res_count_r;
+  logic mul_valid;
+  word_t mul_a;
+  word_t mul_b;
+  logic prod_valid;
+  prod_t prod;
+  prod_t car_kp_prod_r;
+  prod_t car_ki_prod_r;
+  prod_t tim_kp_prod_r;
+  prod_t tim_ki_prod_r;
+  logic [GAIN_W-1:0] car_kp;
+  logic [GAIN_W-1:0] car_ki;
+  logic [GAIN_W-1:0] tim_kp;
+  logic [GAIN_W-1:0] tim_ki;
+
+  // Prediction and gear
+  turn32_t pred_phase_r;
+  word_t pred_delay_r;
+  logic [GEAR_W-1:0] gear_count_r;
+  logic gear_r;
+
+  assign search_entry = (i_state == CH_SEARCH) && (state_prev_r != CH_SEARCH);
+  assign locked = (i_state == CH_FILL) || (i_state == CH_TRACK);
+  assign fit_take = i_fit.valid && i_fit.ok && (i_fit.quality >= i_live.fit_threshold) && locked
+      && (loop_state_r == LOOP_IDLE);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_prev_r <= CH_SEARCH;
+    end else begin
+      state_prev_r <= i_state;
+    end
+  end
+
+  // Gains by gear
+  assign car_kp = gear_r ? i_live.car_kp_track : i_live.car_kp_acq;
+  assign car_ki = gear_r ? i_live.car_ki_track : i_live.car_ki_acq;
+  assign tim_kp = gear_r ? i_live.tim_kp_track : i_live.tim_kp_acq;
+  assign tim_ki = gear_r ? i_live.tim_ki_track : i_live.tim_ki_acq;
+
+  // Gear shift a programmed number of symbols after lock
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gear_count_r <= '0;
+      gear_r <= 1'b0;
+    end else if (!locked) begin
+      gear_count_r <= '0;
+      gear_r <= 1'b0;
+    end else begin
+      if (i_fit.valid && (gear_count_r != '1)) begin
+        gear_count_r <= gear_count_r + 1'b1;
+      end
+      gear_r <= (gear_count_r >= i_live.gear_count);
+    end
+  end
+
+  // Frequency words from the acquisition and from integer corrections
+  assign acq_freq = (i_acq_result.mode == FFT_8K)
+      ? word_t'(i_acq_result.cfo_angle) <<< 3 : word_t'(i_acq_result.cfo_angle) <<< 4;
+  assign corr_freq = (mode_r == FFT_8K) ? word_t'(i_int_corr) <<< (WORD_W - $clog2(
+      N_MAX
+  )) : word_t'(i_int_corr) <<< (WORD_W - $clog2(
+      N_MIN
+  ));
+
+  // Update sequence
+  always_comb begin
+    loop_state_nxt = loop_state_r;
+    case (loop_state_r)
+      LOOP_IDLE: begin
+        if (fit_take) begin
+          loop_state_nxt = LOOP_MUL;
+        end
+      end
+      LOOP_MUL: begin
+        if (op_r == OP_TIM_KI) begin
+          loop_state_nxt = LOOP_WAIT;
+        end
+      end
+      LOOP_WAIT: begin
+        if (prod_valid && (res_count_r == 3'(OP_TIM_KI))) begin
+          loop_state_nxt = LOOP_CAR_INT;
+        end
+      end
+      LOOP_CAR_INT: loop_state_nxt = LOOP_CAR_PROP;
+      LOOP_CAR_PROP: loop_state_nxt = LOOP_CAR_FREQ;
+      LOOP_CAR_FREQ: loop_state_nxt = LOOP_TIM;
+      LOOP_TIM: loop_state_nxt = LOOP_COUPLE;
+      LOOP_COUPLE: loop_state_nxt = i_live.couple ? LOOP_COUPLE_WAIT : LOOP_STEP_SUM;
+      LOOP_COUPLE_WAIT: begin
+        if (prod_valid) begin
+          loop_state_nxt = LOOP_STEP_SUM;
+        end
+      end
+      LOOP_STEP_SUM: loop_state_nxt = LOOP_STEP;
+      LOOP_STEP: loop_state_nxt = LOOP_IDLE;
+      default: loop_state_nxt = LOOP_IDLE;
+    endcase
+    if (search_entry) begin
+      loop_state_nxt = LOOP_IDLE;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loop_state_r <= LOOP_IDLE;
+      op_r <= OP_CAR_KP;
+      res_count_r <= '0;
+    end else begin
+      loop_state_r <= loop_state_nxt;
+      if (loop_state_r == LOOP_MUL) begin
+        op_r <= op_e'(op_r + 1'b1);
+      end else if (loop_state_r == LOOP_IDLE) begin
+        op_r <= OP_CAR_KP;
+      end
+      if (loop_state_r == LOOP_IDLE) begin
+        res_count_r <= '0;
+      end else if (prod_valid) begin
+        res_count_r <= res_count_r + 1'b1;
+      end
+    end
+  end
+
+  // Errors: the wrapped phase change and the timing error, positive when late
+  always_ff @(posedge i_clk) begin
+    if (fit_take) begin
+      err_car_r <= i_fit.phase_delta;
+      err_tim_r <= -i_fit.delay;
+    end
+  end
+
+  // Multiplier operands
+  always_comb begin
+    mul_valid = (loop_state_r == LOOP_MUL) || ((loop_state_r == LOOP_COUPLE) && i_live.couple);
+    mul_a = err_car_r;
+    mul_b = word_t'({1'b0, car_kp});
+    if (loop_state_r == LOOP_COUPLE) begin
+      mul_a = freq_r;
+      mul_b = i_live.couple_ratio;
+    end else begin
+      case (op_r)
+        OP_CAR_KP: begin
+          mul_a = err_car_r;
+          mul_b = word_t'({1'b0, car_kp});
+        end
+        OP_CAR_KI: begin
+          mul_a = err_car_r;
+          mul_b = word_t'({1'b0, car_ki});
+        end
+        OP_TIM_KP: begin
+          mul_a = err_tim_r;
+          mul_b = word_t'({1'b0, tim_kp});
+        end
+        default: begin
+          mul_a = err_tim_r;
+          mul_b = word_t'({1'b0, tim_ki});
+        end
+      endcase
+    end
+  end
+
+  jdb_track_mul #(
+      .A_W(WORD_W),
+      .B_W(WORD_W)
+  ) u_mul (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(mul_valid),
+      .i_a    (mul_a),
+      .i_b    (mul_b),
+      .o_valid(prod_valid),
+      .o_p    (prod)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (prod_valid && (loop_state_r == LOOP_WAIT)) begin
+      case (res_count_r)
+        3'(OP_CAR_KP): car_kp_prod_r <= prod;
+        3'(OP_CAR_KI): car_ki_prod_r <= prod;
+        3'(OP_TIM_KP): tim_kp_prod_r <= prod;
+        default: tim_ki_prod_r <= prod;
+      endcase
+    end
+  end
+
+  // Carrier loop
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mode_r <= FFT_4K;
+      freq_r <= '0;
+      car_prop_r <= '0;
+      car_prop_diff_r <= '0;
+      nco_step_r <= 1'b0;
+    end else begin
+      nco_step_r <= i_acq_found || i_int_corr_valid;
+      if (i_acq_found) begin
+        mode_r <= i_acq_result.mode;
+        freq_r <= acq_freq;
+        car_prop_r <= '0;
+      end else if (search_entry) begin
+        freq_r <= '0;
+        car_prop_r <= '0;
+      end else if (i_int_corr_valid) begin
+        freq_r <= freq_r + corr_freq;
+      end else begin
+        case (loop_state_r)
+          LOOP_CAR_INT: freq_r <= sat_add(freq_r, sat_shift(car_ki_prod_r, CAR_SHIFT));
+          LOOP_CAR_PROP: begin
+            car_prop_r <= sat_shift(car_kp_prod_r, CAR_SHIFT);
+            car_prop_diff_r <= sat_shift(car_kp_prod_r, CAR_SHIFT) - car_prop_r;
+          end
+          LOOP_CAR_FREQ: freq_r <= sat_add(freq_r, car_prop_diff_r);
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Timing loop
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_r <= STEP_NOMINAL;
+      tim_int_r <= '0;
+      couple_r <= '0;
+      step_offset_r <= '0;
+      res_adj_valid_r <= 1'b0;
+      res_adj_r <= '0;
+    end else if (search_entry || i_acq_found) begin
+      step_r <= STEP_NOMINAL;
+      tim_int_r <= '0;
+      couple_r <= '0;
+      step_offset_r <= '0;
+      res_adj_valid_r <= 1'b0;
+    end else begin
+      res_adj_valid_r <= (loop_state_r == LOOP_TIM);
+      case (loop_state_r)
+        LOOP_TIM: begin
+          res_adj_r <= sat_shift(tim_kp_prod_r, TIM_P_SHIFT);
+          tim_int_r <= sat_add(tim_int_r, sat_shift(tim_ki_prod_r, TIM_I_SHIFT));
+        end
+        LOOP_COUPLE: begin
+          if (!i_live.couple) begin
+            couple_r <= '0;
+          end
+        end
+        LOOP_COUPLE_WAIT: begin
+          if (prod_valid) begin
+            couple_r <= sat_shift(prod, COUPLE_SHIFT);
+          end
+        end
+        LOOP_STEP_SUM: step_offset_r <= sat_add(tim_int_r, couple_r);
+        LOOP_STEP: step_r <= STEP_NOMINAL + step_offset_r;
+        default: ;
+      endcase
+    end
+  end
+
+  // Prediction for the next symbol's fit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pred_phase_r <= '0;
+      pred_delay_r <= '0;
+    end else if (search_entry || !locked) begin
+      pred_phase_r <= '0;
+      pred_delay_r <= '0;
+    end else if (i_fit.valid && i_fit.ok) begin
+      pred_phase_r <= i_fit.phase_delta;
+      pred_delay_r <= i_fit.delay_delta;
+    end
+  end
+
+  assign o_nco_freq = freq_r;
+  assign o_nco_step = nco_step_r;
+  assign o_res_step = step_r;
+  assign o_res_adj_valid = res_adj_valid_r;
+  assign o_res_adj = res_adj_r;
+  assign o_pred_phase = pred_phase_r;
+  assign o_pred_delay = pred_delay_r;
+  assign o_gear = gear_r;
+
+  // The carrier loop works on frequency only, because pass 2 removes every symbol's
+  // common phase
+  assign o_nco_adj_valid = 1'b0;
   assign o_nco_adj = '0;
-  assign o_res_step = '0;
-  assign o_res_adj_valid = '0;
-  assign o_res_adj = '0;
-  assign o_pred_phase = '0;
-  assign o_pred_delay = '0;
-  assign o_gear = '0;
+
+  // Modes come from the acquisition result, not from the table banks
+  logic unused_ok;
+  assign unused_ok = &{1'b0, i_bank_cfg, i_next_bank, i_live, i_acq_result, i_fit};
+
+`ifndef SYNTHESIS
+  a_corr_before_lock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_int_corr_valid |-> !locked && (loop_state_r == LOOP_IDLE));
+
+  a_acq_in_search :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_acq_found |-> i_state == CH_SEARCH);
+
+  a_one_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fit.valid && i_fit.ok && locked |-> loop_state_r == LOOP_IDLE);
+
+  a_adj_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_adj_valid |=> !o_res_adj_valid);
+`endif
 
 endmodule

@@ -8,9 +8,13 @@ rtl/jdb_window.sv
 rtl/jdb_fft_inbuf.sv
 rtl/jdb_fft_sched.sv
 rtl/jdb_fft.sv
+rtl/jdb_track_mul.sv
+rtl/jdb_track_solve.sv
 rtl/jdb_reorder.sv
 rtl/jdb_map.sv
 rtl/jdb_cp_track.sv
+rtl/jdb_lock_trial.sv
+rtl/jdb_lock_sp.sv
 rtl/jdb_pilot_lock.sv
 rtl/jdb_loop.sv
 rtl/jdb_eq_derot.sv

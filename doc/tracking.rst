@@ -1,0 +1,203 @@
+Tracking
+========
+
+Every symbol of a channel lands in one of the channel's two symbol banks and then takes two passes. Pass 1 fits the symbol's common phase and delay on the continuous pilots. Pass 2 reads every subcarrier in ascending order for the derotator, estimator and equalizer. Pilot lock watches the pass-2 stream to find the integer carrier offset before lock, the scattered-pilot phase during the fill, and loss of lock afterwards. The loops run once per symbol on the pass-1 fit and steer the NCO and the resampler.
+
+.. list-table:: Modules
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``jdb_reorder``
+     - two symbol banks, reservations, pass sequencer
+   * - ``jdb_cp_track``
+     - pass 1, per-pilot pipeline and accumulators
+   * - ``jdb_track_solve``
+     - 2x2 least-squares solve and fit quality, sequenced once per symbol
+   * - ``jdb_track_mul``
+     - pipelined signed multiplier with two partial products (latency 3)
+   * - ``jdb_pilot_lock``
+     - bin energy, integer offset decisions, lock watch
+   * - ``jdb_lock_trial``
+     - integer offset trials over one symbol
+   * - ``jdb_lock_sp``
+     - scattered-pilot residue sums and pattern index
+   * - ``jdb_loop``
+     - carrier and timing loops
+
+Symbol banks
+------------
+
+Each bank holds ``N_MAX`` bins of 36 bits in one single-port RAM. The scheduler admits a frame only while ``o_bank_avail`` is high, and the admission reserves a free bank. Reservations are served in order: the first bin of the next frame of this channel (``tag.channel`` equal to the ``CHANNEL`` parameter, ``i_fft_discard`` low) takes the oldest reservation, and every bin of the frame is written at ``bin_to_index(bin_num, mode)``. A discarded frame changes nothing. A frame that finds no reservation is dropped and raises ``o_bank_collision`` and ``o_sym_done`` for its table bank.
+
+When the last bin has been written, a frame that is cut or carries an old epoch frees its bank at once (``o_frame_cut`` if cut) and raises ``o_sym_done``. Any other frame joins the pass queue. ``o_fft_saturation`` pulses for a written frame whose last bin has ``i_fft_sat`` set.
+
+The sequencer takes queued banks in order and runs one pass at a time. A bank whose epoch has gone stale while it waited is freed without passes. Otherwise:
+
+#. ``o_p1_start`` with ``o_p1_tag``. Pass 1 reads the bank through ``i_p1_rd_en``/``i_p1_rd_addr`` and the data appears on ``o_p1_rd_data`` three cycles later. Pass 1 ends with ``i_p1_done``.
+#. ``o_p2_start`` with ``o_p2_tag``, which is held until the next ``o_p2_start``. ``o_p2_emit`` is set if the channel is in TRACK at that moment.
+#. In every cycle with ``i_p2_space_ok`` the next beat appears on ``o_p2_issue``: indices 0 to N-1 (``first`` on 0, ``last`` on N-1), then ``EST_HALF_MAX`` pad beats with indices N, N+1 and so on, wrapped to 13 bits. ``o_p2_beat`` is the same beat three cycles later with the bin from the bank (zero on pad beats).
+#. ``P2_PIPE_MAX`` cycles after the last pad beat, ``o_p2_done`` and ``o_sym_done`` pulse and the bank is free.
+
+``o_pass_busy`` is high from ``o_p1_start`` to ``o_p2_done``. ``o_sym_done`` pulses once per admitted symbol, at most once per cycle, and ``o_sym_done_bank`` gives the symbol's table bank. When a frame event and the end of a pass meet in one cycle, the end of the pass waits a cycle.
+
+Pass 1 fit
+----------
+
+For each entry of the symbol's CP list that is not excluded we read the bin Y and the estimator store entry H at the same subcarrier and form
+
+.. math::
+
+   z = Y \cdot \overline{H} \cdot (1 - 2\,\mathrm{ref}), \qquad x = f / N, \quad f = k - N/2
+
+The angle of z is the symbol's phase at that pilot against the store, in turns. We subtract the prediction and wrap the result to half a turn:
+
+.. math::
+
+   r = \mathrm{wrap}\bigl(\arg z - (\phi_{m-1} + p_\phi) - (\tau_{m-1} + p_\tau)\, x\bigr)
+
+Here φ and τ are the unwrapped phase (turns) and delay (samples) of the previous symbol and p is the prediction from the loops. With weights w = \|H\|² (zero where the store has no valid entry) we solve the weighted least-squares fit r ≈ a + b·x:
+
+.. math::
+
+   \begin{bmatrix} S_0 & S_1 \\ S_1 & S_2 \end{bmatrix}
+   \begin{bmatrix} a \\ b \end{bmatrix} =
+   \begin{bmatrix} T_0 \\ T_1 \end{bmatrix}, \qquad
+   S_j = \sum w x^j, \quad T_j = \sum w x^j r
+
+and add the result to the accumulators: φ_m = φ_{m-1} + p_φ + a and τ_m = τ_{m-1} + p_τ + b. Pass 2 then derotates subcarrier k by exp(-j2π(φ_m + τ_m f/N)), so the store stays in the derotated domain and the residual of the next symbol is one symbol's drift.
+
+The fit quality is taken from the weighted residual left by the fit, σ² = (Q - a T_0 - b T_1) / S_0 with Q = Σ w r², in turns²:
+
+.. math::
+
+   \mathrm{quality} = \min\bigl(65535,\ \max(0,\ 65536\,(1 - 16\,\sigma^2))\bigr)
+
+A symbol whose residuals are uniformly random (σ² = 1/12 turn²) reads zero.
+
+The pilot pipeline takes one pilot per cycle and about 30 cycles of latency. The weight is \|H\|² shifted right by 18 bits and saturated to 16 bits. The angle comes from an 18-bit CORDIC after bin·conj(H) has been scaled on its leading one. The terms are rounded to nearest, because truncation biases the small terms of weak pilots. The solve normalizes all six sums on S_0 (which bounds the others), runs six products through one multiplier, takes the reciprocal of the normalized determinant and runs five more products for the result and the quality. A symbol with 96 pilots finishes pass 1 in about 170 cycles.
+
+The fit is ``ok`` when at least four pilots have a nonzero weight, the determinant is usable, and the phase change stays within half a turn and the delay change within two samples. When the fit fails, the accumulators follow the prediction once a fit has been ok since the last search. Before that they hold zero, so the first symbol with valid store entries after lock defines zero phase and delay. The accumulators return to zero in SEARCH.
+
+.. list-table:: Fit result (``fit_t``)
+   :header-rows: 1
+
+   * - Field
+     - Format
+   * - ``phase``, ``phase_delta``
+     - turns × 2^32, signed
+   * - ``delay``, ``delay_delta``
+     - OFDM samples, signed Q8.24
+   * - ``quality``
+     - unsigned, as above
+   * - ``ok``
+     - enough pilots and a usable solve (the quality threshold is applied by its users)
+
+Pilot lock
+----------
+
+Bin energy \|Y\|²/2^12 (24 bits) is taken from every pass-2 beat. Pad beats carry zero energy and no flags.
+
+Integer offset. In COARSE and PILOT_LOCK, a 17-subcarrier window of energies and flags slides along the stream. When its centre c is a continuous pilot and no subcarrier in c-8..c+8 is excluded, trial d (d = -8..+8) adds the energy at c+d. After the last pad beat the trials are scanned for the best one (ties keep d = 0, then the lowest d) and tested against ``LOCK_THRESHOLD``: the best trial is strong when its energy is more than ``LOCK_THRESHOLD``/2^12 times the mean of the 17 trials. For a symbol of the current NCO generation:
+
+* a strong nonzero best trial d requests one correction (``o_int_corr`` = d, positive when the pilots appear at higher indices), unless a correction was already requested in this generation;
+* a strong d = 0 counts towards lock, and ``o_lock`` pulses in PILOT_LOCK when ``LOCK_CONFIRM`` consecutive symbols have counted;
+* anything else restarts the count.
+
+A symbol of an older generation still carries the last correction, so its best trial is compared with that correction. It never requests a correction or counts towards lock, and it restarts the count unless it is strong and equal to the correction. A correction beyond ``MAX_CORRECTIONS`` in one acquisition raises ``o_loss`` instead.
+
+Scattered-pilot phase. In FILL, energy is summed per residue class k mod ``sp_spacing`` over bins that are not continuous pilots, excluded or PLC. The class with the largest sum is the boosted one. When the next symbol's class has moved by ``sp_shift`` (mod ``sp_spacing``), we step j = 0, 1, ... until ``sp_offset`` + ``sp_shift``·j ≡ class (mod ``sp_spacing``) and pulse ``o_sp_phase_valid`` with ``o_sp_phase`` = j for the symbol that ``o_p2_tag`` holds at that moment (j + 1 mod ``sp_period`` if pass 2 has moved on by one symbol). The search needs ``sp_spacing`` of at most 256 and ``sp_shift`` below ``sp_spacing``.
+
+Lock watch. In FILL and TRACK a symbol is bad when its best trial is not d = 0, when trial 0 is not strong, or when its fit is not ok or below ``FIT_THRESHOLD``. Fit failures only count once a fit has been ok since lock, or in TRACK, because the store is still empty during the first fill symbols. ``o_loss`` pulses after ``LOSS_COUNT`` consecutive bad symbols.
+
+Loops
+-----
+
+Both loops update once per symbol on a fit that is ok, has a quality of at least ``FIT_THRESHOLD``, and arrives in FILL or TRACK. One shared multiplier runs the products, and an update takes about 20 cycles.
+
+The carrier loop is a proportional-integral loop on the per-symbol phase change e_c = ``phase_delta`` (turns × 2^32, wrapped to half a turn). The integral part accumulates into the NCO frequency and the proportional part is replaced on each update:
+
+.. math::
+
+   F \leftarrow F + \frac{K_{i} e_c}{2^{24}}, \qquad P = \frac{K_{p} e_c}{2^{24}}, \qquad
+   \mathtt{o\_nco\_freq} = F + P
+
+On ``i_acq_found`` the frequency is set to ``cfo_angle``·2^16/N and on ``i_int_corr_valid`` the loop adds d·2^32/N. Both pulse ``o_nco_step``. The NCO phase adjustment is not used, because pass 2 removes every symbol's common phase.
+
+The timing loop works on the timing error e_t = -``delay`` (OFDM samples, Q8.24, positive when the symbol arrives late). The proportional part is a one-shot phase step of the resampler and the integral part moves its step:
+
+.. math::
+
+   \mathtt{o\_res\_adj} = \frac{K_{p} e_t}{2^{9}}, \qquad
+   I \leftarrow I + \frac{K_{i} e_t}{2^{16}}, \qquad
+   \mathtt{o\_res\_step} = \mathtt{0x8000\_0000} + I + C
+
+With ``COUPLE`` set, C = ``o_nco_freq``·``COUPLE_RATIO``/2^31 lets the step follow the carrier frequency, so that a carrier offset measured on the shared crystal is also taken out of the sampling rate. Otherwise C is zero. The timing integral stays active either way and takes up what the coupling misses.
+
+The gear changes from acquisition to tracking once ``GEAR_COUNT`` fits have arrived since lock. The prediction for pass 1 is the last ok fit's ``phase_delta`` and ``delay_delta``, so each symbol's residual is the change in drift between two symbols. Everything returns to nominal (step 2.0, frequency zero, gear 0, prediction zero) on channel reset and when the channel enters SEARCH. A correction reaches the NCO and resampler about 20 cycles after the fit, so it applies to every window that starts after that. Windows already in flight keep the old timing, which is why the loop gains must leave several symbols of phase margin.
+
+Register fields
+---------------
+
+All fields are live settings, used from the cycle after they are written.
+
+.. list-table:: Loop, lock and loss fields
+   :header-rows: 1
+
+   * - Field
+     - Format
+     - Meaning
+   * - ``CAR_KP``, ``CAR_KI`` (each gear)
+     - unsigned 16 bits, gain × 2^24
+     - frequency change per symbol for a phase change of one turn × 2^32. A gain of 2^24/(N+L) (1,820 at 8K with the 1,024 prefix) removes a measured frequency error in one symbol.
+   * - ``TIM_KP`` (each gear)
+     - unsigned 16 bits, gain × 2^16
+     - fraction of the measured timing error removed by the one-shot resampler step (65,535 removes all of it)
+   * - ``TIM_KI`` (each gear)
+     - unsigned 16 bits, gain × 2^16
+     - step change (Q2.30) per symbol for a timing error of one OFDM sample × 2^24. A gain of 2^23/(N+L) (910 at 8K with the 1,024 prefix) changes the step by the drift that error would cause per symbol.
+   * - ``GEAR_COUNT``
+     - unsigned 8 bits
+     - fits after lock before the tracking gains apply
+   * - ``COUPLE``
+     - 1 bit
+     - enables the coupled step term
+   * - ``COUPLE_RATIO``
+     - signed Q2.30
+     - sample rate over center frequency, with the sign that relates the carrier offset to the clock offset (0x15D8_67C4 is 204.8 MHz over 600 MHz)
+   * - ``LOCK_THRESHOLD``
+     - unsigned Q4.12
+     - best trial over the mean of the 17 trials (0x4000 is 4.0)
+   * - ``LOCK_CONFIRM``
+     - unsigned 4 bits
+     - consecutive zero-offset symbols for lock, 0 counts as 1
+   * - ``MAX_CORRECTIONS``
+     - unsigned 8 bits
+     - integer corrections per acquisition, 0 for no limit
+   * - ``FIT_THRESHOLD``
+     - unsigned 16 bits
+     - lowest fit quality that the loops use and the lock watch accepts
+   * - ``LOSS_COUNT``
+     - unsigned 4 bits
+     - consecutive bad symbols for loss of lock, 0 counts as 1
+
+.. list-table:: Outputs to the front end and status
+   :header-rows: 1
+
+   * - Signal
+     - Format
+   * - ``o_nco_freq``
+     - turns × 2^32 per OFDM sample, signed
+   * - ``o_res_step``
+     - input samples per output sample, unsigned Q2.30 (nominal 0x8000_0000)
+   * - ``o_res_adj``
+     - input samples, signed Q2.30, positive samples later
+   * - ``o_int_offset``
+     - sum of the corrections in subcarriers, signed, saturated to -16..15
+   * - ``o_sp_phase``
+     - pattern index j of the symbol in ``o_p2_tag``
+
+Verification
+------------
+
+``make test-tracking`` runs the pass-1 fit against a double-precision weighted least-squares model in the testbench, in 4K and 8K mode. Each run has 96 pilots with random references, 10 % excluded pilots carrying random bins, 10 % missing store entries, ten symbols with a drifting phase that wraps past half a turn, a symbol with no valid store entries, a symbol with a poor prediction and a noisy symbol. The fit must match the model within 2·10^-5 turn in phase, 10^-4 sample in delay and 200 in quality, with the same ``ok``.

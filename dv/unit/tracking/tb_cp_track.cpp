@@ -1,0 +1,278 @@
+// Pass-1 fit against a double-precision weighted least-squares model
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_cp_track.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kLatency = 3;
+constexpr int kStateTrack = 4;
+constexpr int kMinPilots = 4;
+constexpr double kTwoPi = 6.283185307179586;
+
+struct Pilot {
+  int index;
+  bool ref;
+  bool excluded;
+  bool est_valid;
+  int est_re;
+  int est_im;
+};
+
+struct Request {
+  bool cp_en;
+  int cp_ptr;
+  bool bin_en;
+  int bin_addr;
+  bool store_en;
+  int store_addr;
+};
+
+struct Fit {
+  bool ok;
+  double phase;
+  double delay;
+  double quality;
+};
+
+int clamp18(double v) {
+  long r = std::lround(v);
+  if (r > 131071) r = 131071;
+  if (r < -131072) r = -131072;
+  return static_cast<int>(r);
+}
+
+double wrap_turn(double t) { return t - std::floor(t + 0.5); }
+
+uint32_t to_turn32(double turns) {
+  return static_cast<uint32_t>(static_cast<int64_t>(std::llround(wrap_turn(turns) * 4294967296.0)));
+}
+
+uint32_t to_q24(double samples) {
+  return static_cast<uint32_t>(static_cast<int32_t>(std::llround(samples * 16777216.0)));
+}
+
+double from_turn32(uint32_t v) { return static_cast<int32_t>(v) / 4294967296.0; }
+double from_q24(uint32_t v) { return static_cast<int32_t>(v) / 16777216.0; }
+
+// Weighted least-squares fit of the residuals against the prediction
+Fit model_fit(const std::vector<Pilot>& pilots, const std::vector<int>& bin_re,
+              const std::vector<int>& bin_im, int n, double phase0, double delay0, bool started) {
+  double s0 = 0, s1 = 0, s2 = 0, t0 = 0, t1 = 0, q = 0;
+  int weighted = 0;
+  for (const Pilot& p : pilots) {
+    if (p.excluded || !p.est_valid) continue;
+    double w = double(p.est_re) * p.est_re + double(p.est_im) * p.est_im;
+    if (w == 0) continue;
+    double x = double(p.index - n / 2) / n;
+    double zr = double(bin_re[p.index]) * p.est_re + double(bin_im[p.index]) * p.est_im;
+    double zi = double(bin_im[p.index]) * p.est_re - double(bin_re[p.index]) * p.est_im;
+    double angle = std::atan2(zi, zr) / kTwoPi + (p.ref ? 0.5 : 0.0);
+    double r = wrap_turn(angle - (phase0 + delay0 * x));
+    s0 += w;
+    s1 += w * x;
+    s2 += w * x * x;
+    t0 += w * r;
+    t1 += w * x * r;
+    q += w * r * r;
+    weighted++;
+  }
+  Fit fit{false, started ? phase0 : 0.0, started ? delay0 : 0.0, 0.0};
+  double det = s0 * s2 - s1 * s1;
+  if (weighted < kMinPilots || det <= 0) return fit;
+  double a = (s2 * t0 - s1 * t1) / det;
+  double b = (s0 * t1 - s1 * t0) / det;
+  double var = (q - a * t0 - b * t1) / s0;
+  fit.ok = true;
+  fit.phase = phase0 + a;
+  fit.delay = delay0 + b;
+  fit.quality = std::min(65535.0, std::max(0.0, 65536.0 * (1.0 - 16.0 * var)));
+  return fit;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  int mode = 0;
+  unsigned seed = 1;
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    if (arg == "+mode=8k") mode = 1;
+    if (arg.rfind("+seed=", 0) == 0) seed = std::stoul(arg.substr(6));
+  }
+  const int n = mode ? 8192 : 4096;
+  std::mt19937 rng(seed);
+  std::uniform_real_distribution<double> uni(0.0, 1.0);
+  std::normal_distribution<double> gauss(0.0, 1.0);
+
+  // Continuous pilots, ascending, with exclusions and missing estimates
+  std::vector<Pilot> pilots;
+  const int count = 96;
+  const int step = (n - 512) / count;
+  for (int i = 0; i < count; i++) {
+    Pilot p;
+    p.index = 256 + i * step + static_cast<int>(uni(rng) * (step - 1));
+    p.ref = uni(rng) < 0.5;
+    p.excluded = uni(rng) < 0.1;
+    p.est_valid = uni(rng) < 0.9;
+    double mag = std::ldexp(1.0, 11) * (1.0 + 7.0 * uni(rng));
+    double ang = kTwoPi * uni(rng);
+    p.est_re = clamp18(mag * std::cos(ang));
+    p.est_im = clamp18(mag * std::sin(ang));
+    pilots.push_back(p);
+  }
+
+  auto* top = new Vtb_cp_track;
+  top->i_state = kStateTrack;
+  top->i_mode = mode;
+  top->i_cp_count = count;
+  std::deque<Request> history(kLatency, Request{});
+  std::vector<int> bin_re(n, 0), bin_im(n, 0);
+
+  auto tick = [&]() {
+    Request req{static_cast<bool>(top->o_cp_rd_en), top->o_cp_rd_ptr,
+                static_cast<bool>(top->o_bin_rd_en), top->o_bin_rd_addr,
+                static_cast<bool>(top->o_store_rd_en), top->o_store_rd_addr};
+    history.push_back(req);
+    const Request& old = history.front();
+    if (old.cp_en && old.cp_ptr < count) {
+      const Pilot& p = pilots[old.cp_ptr];
+      top->i_cp_index = p.index;
+      top->i_cp_ref = p.ref;
+      top->i_cp_excluded = p.excluded;
+    } else {
+      top->i_cp_index = rng() & (n - 1);
+      top->i_cp_ref = rng() & 1;
+      top->i_cp_excluded = rng() & 1;
+    }
+    top->i_bin_re = (old.bin_en ? bin_re[old.bin_addr] : static_cast<int>(rng())) & 0x3ffff;
+    top->i_bin_im = (old.bin_en ? bin_im[old.bin_addr] : static_cast<int>(rng())) & 0x3ffff;
+    top->i_est_re = rng() & 0x3ffff;
+    top->i_est_im = rng() & 0x3ffff;
+    top->i_est_valid = rng() & 1;
+    if (old.store_en) {
+      top->i_est_valid = 0;
+      for (const Pilot& p : pilots) {
+        if (p.index == old.store_addr) {
+          top->i_est_re = p.est_re & 0x3ffff;
+          top->i_est_im = p.est_im & 0x3ffff;
+          top->i_est_valid = p.est_valid;
+        }
+      }
+    }
+    history.pop_front();
+    top->i_clk = 0;
+    top->eval();
+    top->i_clk = 1;
+    top->eval();
+  };
+
+  top->i_rst_n = 0;
+  top->i_p1_start = 0;
+  for (int i = 0; i < 8; i++) tick();
+  top->i_rst_n = 1;
+  for (int i = 0; i < 4; i++) tick();
+
+  // Symbols: a drifting phase and delay, one symbol without estimates, one poor prediction
+  // and one noisy symbol for the quality
+  const int symbols = 10;
+  const double tol_phase = 2e-5;
+  const double tol_delay = 1e-4;
+  const double tol_quality = 200;
+  double true_phase = 0.05, true_delay = 0.2;
+  double model_phase = 0, model_delay = 0;
+  bool started = false;
+  uint32_t hw_phase_prev = 0;
+  int failures = 0;
+  std::vector<Pilot> store = pilots;
+
+  for (int s = 0; s < symbols; s++) {
+    double dphase = 0.07 + 0.01 * gauss(rng);
+    double ddelay = 0.09 + 0.02 * gauss(rng);
+    true_phase += dphase;
+    true_delay += ddelay;
+    double pred_phase = (s == 6) ? 0.0 : 0.07;
+    double pred_delay = (s == 6) ? 0.0 : 0.09;
+    if (s == 0) {
+      pred_phase = 0.0;
+      pred_delay = 0.0;
+    }
+    bool no_store = (s == 4);
+    for (Pilot& p : pilots) p.est_valid = no_store ? false : store[&p - &pilots[0]].est_valid;
+
+    for (int k = 0; k < n; k++) {
+      bin_re[k] = clamp18(4000 * gauss(rng));
+      bin_im[k] = clamp18(4000 * gauss(rng));
+    }
+    for (const Pilot& p : pilots) {
+      if (p.excluded) continue;
+      double x = double(p.index - n / 2) / n;
+      double theta = kTwoPi * (true_phase + true_delay * x);
+      double sign = p.ref ? -1.0 : 1.0;
+      double re = sign * (p.est_re * std::cos(theta) - p.est_im * std::sin(theta));
+      double im = sign * (p.est_re * std::sin(theta) + p.est_im * std::cos(theta));
+      double noise = (s == 8) ? 0.3 * std::hypot(p.est_re, p.est_im) : 40.0;
+      bin_re[p.index] = clamp18(re + noise * gauss(rng));
+      bin_im[p.index] = clamp18(im + noise * gauss(rng));
+    }
+
+    uint32_t pred_phase_word = to_turn32(pred_phase);
+    uint32_t pred_delay_word = to_q24(pred_delay);
+    Fit expect = model_fit(pilots, bin_re, bin_im, n, model_phase + from_turn32(pred_phase_word),
+                           model_delay + from_q24(pred_delay_word), started);
+
+    top->i_pred_phase = pred_phase_word;
+    top->i_pred_delay = pred_delay_word;
+    top->i_symbol = 100 + s;
+    top->i_p1_start = 1;
+    tick();
+    top->i_p1_start = 0;
+    int cycles = 0;
+    while (!top->o_p1_done && cycles < 4000) {
+      tick();
+      cycles++;
+    }
+    if (!top->o_p1_done || !top->o_fit_valid) {
+      std::printf("FAIL symbol %d: no fit after %d cycles\n", s, cycles);
+      return 1;
+    }
+
+    double hw_phase = from_turn32(top->o_fit_phase);
+    double hw_delay = from_q24(top->o_fit_delay);
+    double phase_err = wrap_turn(hw_phase - expect.phase);
+    double delay_err = hw_delay - expect.delay;
+    double quality_err = double(top->o_fit_quality) - expect.quality;
+    bool delta_ok = static_cast<uint32_t>(top->o_fit_phase - hw_phase_prev) == top->o_fit_phase_delta;
+    bool bad = (bool(top->o_fit_ok) != expect.ok) || std::fabs(phase_err) > tol_phase ||
+               std::fabs(delay_err) > tol_delay || !delta_ok || top->o_fit_symbol != 100 + s ||
+               (expect.ok && std::fabs(quality_err) > tol_quality);
+    std::printf("%s symbol %d: ok %d/%d phase %.6f (%.2e) delay %.6f (%.2e) quality %u/%.0f, "
+                "%d cycles\n",
+                bad ? "FAIL" : "pass", s, top->o_fit_ok, expect.ok, hw_phase, phase_err, hw_delay,
+                delay_err, top->o_fit_quality, expect.quality, cycles);
+    failures += bad;
+    hw_phase_prev = top->o_fit_phase;
+    model_phase = expect.phase;
+    model_delay = expect.delay;
+    started = started || expect.ok;
+    tick();
+  }
+
+  top->final();
+  delete top;
+  if (failures) {
+    std::printf("FAIL: %d of %d symbols\n", failures, symbols);
+    return 1;
+  }
+  std::printf("PASS: pass-1 fit, %d symbols, %s\n", symbols, mode ? "8K" : "4K");
+  return 0;
+}
