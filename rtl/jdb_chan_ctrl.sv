@@ -1,36 +1,217 @@
-// Placeholder with the final ports, replaced by the unit's logic
+// Channel control: the channel's own reset, its state, epoch and estimator sweep request.
+// The channel reset is the registered AND of the global reset, the port reset and the
+// register bit, stretched to at least two cycles. The state machine walks SEARCH, COARSE,
+// PILOT_LOCK, FILL and TRACK, and any return to SEARCH bumps the epoch and asks for a sweep.
 module jdb_chan_ctrl
   import jdb_pkg::*;
 (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  logic i_chan_rst_n,
-  input  logic i_reg_chan_rst,
-  input  logic i_enable,
-  input  bank_cfg_t [1:0] i_bank_cfg,
-  input  logic i_acq_found,
-  input  logic i_acq_mismatch,
-  input  logic i_lock,
-  input  logic i_sp_phase_valid,
-  input  logic i_loss,
-  input  logic i_mode_change,
-  input  logic i_p2_done,
-  input  frame_tag_t i_p2_tag,
-  input  logic i_pass_busy,
-  input  logic i_sweep_busy,
-  output logic o_rst_n,
-  output chan_state_e o_state,
-  output logic [EPOCH_W-1:0] o_epoch,
-  output logic o_sweep,
-  output logic o_lock_event,
-  output logic o_loss_event
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_chan_rst_n,
+    input logic i_reg_chan_rst,
+    input logic i_enable,
+    input bank_cfg_t [1:0] i_bank_cfg,
+    input logic i_acq_found,
+    input logic i_acq_mismatch,
+    input logic i_lock,
+    input logic i_sp_phase_valid,
+    input logic i_loss,
+    input logic i_mode_change,
+    input logic i_p2_done,
+    input frame_tag_t i_p2_tag,
+    input logic i_pass_busy,
+    input logic i_sweep_busy,
+    output logic o_rst_n,
+    output chan_state_e o_state,
+    output logic [EPOCH_W-1:0] o_epoch,
+    output logic o_sweep,
+    output logic o_lock_event,
+    output logic o_loss_event
 );
 
-  assign o_rst_n = '0;
-  assign o_state = CH_SEARCH;
-  assign o_epoch = '0;
-  assign o_sweep = '0;
-  assign o_lock_event = '0;
-  assign o_loss_event = '0;
+  localparam int FILL_W = 9;
+
+  // Channel reset
+  logic reset_cause;
+  logic reset_cause_r;
+  logic rst_n_r;
+
+  assign reset_cause = !i_rst_n || !i_chan_rst_n || i_reg_chan_rst;
+
+  always_ff @(posedge i_clk) begin
+    reset_cause_r <= reset_cause;
+    rst_n_r <= !(reset_cause || reset_cause_r);
+  end
+
+  assign o_rst_n = rst_n_r;
+
+  // Reset end, seen one cycle after the channel leaves reset
+  logic rst_n_d_r;
+  logic reset_end;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rst_n_d_r <= 1'b0;
+    end else begin
+      rst_n_d_r <= rst_n_r;
+    end
+  end
+
+  assign reset_end = rst_n_r && !rst_n_d_r && i_rst_n;
+
+  // State machine
+  chan_state_e state_r;
+  chan_state_e state_nxt;
+  logic [FILL_W-1:0] fill_count_r;
+  logic [FILL_W-1:0] fill_count_nxt;
+  logic phase_found_r;
+  logic phase_found_nxt;
+  logic current_done;
+  logic locked;
+  logic leave;
+  logic lock_event;
+  logic loss_event;
+  logic [FILL_W-1:0] done_period;
+
+  assign current_done = i_p2_done && (i_p2_tag.epoch == o_epoch);
+  assign locked = (state_r == CH_PILOT_LOCK) || (state_r == CH_FILL) || (state_r == CH_TRACK);
+  assign done_period = i_bank_cfg[i_p2_tag.cfg_bank].sp_period;
+
+  always_comb begin
+    state_nxt = state_r;
+    fill_count_nxt = fill_count_r;
+    phase_found_nxt = phase_found_r;
+    leave = 1'b0;
+    lock_event = 1'b0;
+    loss_event = 1'b0;
+
+    unique case (state_r)
+      CH_SEARCH: begin
+        if (i_enable && i_acq_found && !i_acq_mismatch) begin
+          state_nxt = CH_COARSE;
+        end
+      end
+
+      CH_COARSE: begin
+        if (current_done) begin
+          state_nxt = CH_PILOT_LOCK;
+        end
+      end
+
+      CH_PILOT_LOCK: begin
+        if (i_lock) begin
+          state_nxt = CH_FILL;
+          fill_count_nxt = '0;
+          phase_found_nxt = 1'b0;
+          lock_event = 1'b1;
+        end
+      end
+
+      CH_FILL: begin
+        if (i_sp_phase_valid && !phase_found_r) begin
+          phase_found_nxt = 1'b1;
+        end else if (phase_found_r && current_done) begin
+          fill_count_nxt = fill_count_r + 1'b1;
+          if (fill_count_nxt >= done_period) begin
+            state_nxt = CH_TRACK;
+          end
+        end
+      end
+
+      CH_TRACK: begin
+      end
+
+      default: begin
+        state_nxt = CH_SEARCH;
+      end
+    endcase
+
+    // Leaving lock
+    if (state_r != CH_SEARCH) begin
+      if (!i_enable) begin
+        leave = 1'b1;
+      end else if (locked && (i_loss || i_mode_change)) begin
+        leave = 1'b1;
+        loss_event = 1'b1;
+      end else if ((state_r == CH_COARSE) && i_mode_change) begin
+        leave = 1'b1;
+      end
+    end
+
+    if (leave) begin
+      state_nxt  = CH_SEARCH;
+      lock_event = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n_r) begin
+      state_r <= CH_SEARCH;
+      fill_count_r <= '0;
+      phase_found_r <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      fill_count_r <= fill_count_nxt;
+      phase_found_r <= phase_found_nxt;
+    end
+  end
+
+  assign o_state = state_r;
+  assign o_lock_event = lock_event && rst_n_r;
+  assign o_loss_event = loss_event && rst_n_r;
+
+  // Epoch, in the global scope so that a channel reset cannot bring an old value back
+  logic [EPOCH_W-1:0] epoch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_r <= '0;
+    end else if (reset_end || (leave && rst_n_r)) begin
+      epoch_r <= epoch_r + 1'b1;
+    end
+  end
+
+  assign o_epoch = epoch_r;
+
+  // Sweep request, held until the running pass ends
+  logic sweep_wait_r;
+  logic sweep;
+
+  assign sweep = sweep_wait_r && !i_pass_busy && !i_sweep_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n_r) begin
+      sweep_wait_r <= 1'b0;
+    end else if (leave) begin
+      sweep_wait_r <= 1'b1;
+    end else if (sweep) begin
+      sweep_wait_r <= 1'b0;
+    end
+  end
+
+  assign o_sweep = sweep;
+
+  // Only the epoch, bank and period are read from the tag and banks
+  logic unused_ok;
+  assign unused_ok = &{1'b0, i_p2_tag, i_bank_cfg};
+
+`ifndef SYNTHESIS
+  a_state_legal :
+  assert property (@(posedge i_clk) disable iff (!rst_n_r) state_r inside {CH_SEARCH, CH_COARSE,
+                                                                           CH_PILOT_LOCK, CH_FILL,
+                                                                           CH_TRACK});
+  a_reset_stretch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reset_cause |=> !rst_n_r ##1 !rst_n_r);
+  a_sweep_idle :
+  assert property (@(posedge i_clk) disable iff (!rst_n_r) o_sweep |-> !i_pass_busy && !i_sweep_busy);
+  a_lock_from_pilot :
+  assert property (@(posedge i_clk) disable iff (!rst_n_r) o_lock_event |-> state_r == CH_PILOT_LOCK);
+  a_loss_leaves :
+  assert property (@(posedge i_clk) disable iff (!rst_n_r) o_loss_event |=> state_r == CH_SEARCH);
+  a_epoch_on_leave :
+  assert property (@(posedge i_clk) disable iff (!rst_n_r) leave |=> o_epoch == $past(
+      o_epoch
+  ) + 1'b1);
+`endif
 
 endmodule

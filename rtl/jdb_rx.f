@@ -11,6 +11,10 @@ rtl/jdb_fft.sv
 rtl/jdb_track_mul.sv
 rtl/jdb_track_solve.sv
 rtl/jdb_reorder.sv
+rtl/jdb_map_lfsr_pkg.sv
+rtl/jdb_map_stream.sv
+rtl/jdb_map_phase.sv
+rtl/jdb_map_expand.sv
 rtl/jdb_map.sv
 rtl/jdb_cp_track.sv
 rtl/jdb_lock_trial.sv
@@ -28,6 +32,7 @@ rtl/jdb_chest.sv
 rtl/jdb_eq.sv
 rtl/jdb_out.sv
 rtl/jdb_chan_ctrl.sv
+rtl/jdb_regs_chan.sv
 rtl/jdb_regs.sv
 rtl/jdb_channel.sv
 rtl/jdb_rx_top.sv

@@ -1,0 +1,12 @@
+# Control unit test: registers, map and channel control
+CONTROL_BUILD := build/control/test
+CONTROL_RTL := rtl/jdb_pkg.sv rtl/jdb_ram_sp.sv rtl/jdb_map_lfsr_pkg.sv rtl/jdb_map_stream.sv \
+	rtl/jdb_map_phase.sv rtl/jdb_map_expand.sv rtl/jdb_map.sv rtl/jdb_chan_ctrl.sv \
+	rtl/jdb_regs_chan.sv rtl/jdb_regs.sv dv/unit/control/jdb_control_tb.sv
+
+.PHONY: test-control
+test-control:
+	verilator --cc --exe --build --assert -Wno-fatal -Wno-UNUSEDPARAM --x-assign unique --x-initial unique \
+		-CFLAGS -O2 -CFLAGS -I$(CURDIR)/sw --top-module jdb_control_tb --Mdir $(CONTROL_BUILD) \
+		-o Vtest_control $(CONTROL_RTL) dv/unit/control/test_control.cpp
+	$(CONTROL_BUILD)/Vtest_control +verilator+rand+reset+2

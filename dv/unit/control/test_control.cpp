@@ -1,0 +1,463 @@
+// Control unit test: registers, tables, reference expansion, commits and the pass-2 stream
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <random>
+#include <vector>
+
+#include "Vjdb_control_tb.h"
+#include "verilated.h"
+#include "jdb_regs.h"
+
+static Vjdb_control_tb* dut;
+static uint64_t cycles;
+static int failures;
+
+#define CHECK(cond, ...)                      \
+    do {                                      \
+        if (!(cond)) {                        \
+            std::printf("FAIL %s:%d: ", __FILE__, __LINE__); \
+            std::printf(__VA_ARGS__);         \
+            std::printf("\n");                \
+            if (++failures > 20) std::exit(1); \
+        }                                     \
+    } while (0)
+
+static void tick() {
+    dut->i_clk = 0;
+    dut->eval();
+    dut->i_clk = 1;
+    dut->eval();
+    dut->i_sym_start = 0;
+    dut->i_sym_done = 0;
+    dut->i_p2_start = 0;
+    dut->i_p2_valid = 0;
+    dut->i_p2_done = 0;
+    dut->i_sp_phase_valid = 0;
+    dut->i_acq_found = 0;
+    dut->i_lock = 0;
+    dut->i_loss = 0;
+    dut->i_cp_rd_en = 0;
+    dut->i_coef_rd_en = 0;
+    cycles++;
+}
+
+static uint32_t chan(uint32_t off) { return JDB_CHAN_REG(0, off); }
+
+static int axi_write(uint32_t addr, uint32_t data, uint32_t strb = 0xF, bool w_first = false) {
+    dut->i_axil_awaddr = addr;
+    dut->i_axil_wdata = data;
+    dut->i_axil_wstrb = strb;
+    dut->i_axil_bready = 1;
+    bool aw_done = false, w_done = false;
+    if (w_first) dut->i_axil_wvalid = 1; else dut->i_axil_awvalid = 1;
+    for (int guard = 0; guard < 5000; guard++) {
+        dut->eval();
+        bool aw_fire = dut->i_axil_awvalid && dut->o_axil_awready;
+        bool w_fire = dut->i_axil_wvalid && dut->o_axil_wready;
+        bool b_fire = dut->o_axil_bvalid && dut->i_axil_bready;
+        int resp = dut->o_axil_bresp;
+        if (getenv("AXI_TRACE")) std::printf("%llu aw %d/%d w %d/%d b %d resp %d\n", (unsigned long long)cycles, dut->i_axil_awvalid, dut->o_axil_awready, dut->i_axil_wvalid, dut->o_axil_wready, dut->o_axil_bvalid, resp);
+        tick();
+        if (aw_fire) { aw_done = true; dut->i_axil_awvalid = 0; }
+        if (w_fire) { w_done = true; dut->i_axil_wvalid = 0; }
+        if (!aw_done && !dut->i_axil_awvalid) dut->i_axil_awvalid = 1;
+        if (!w_done && !dut->i_axil_wvalid) dut->i_axil_wvalid = 1;
+        if (b_fire) { dut->i_axil_bready = 0; return resp; }
+    }
+    CHECK(false, "write to 0x%05x timed out", addr);
+    return -1;
+}
+
+static uint32_t axi_read(uint32_t addr, int* resp = nullptr) {
+    dut->i_axil_araddr = addr;
+    dut->i_axil_arvalid = 1;
+    dut->i_axil_rready = 1;
+    for (int guard = 0; guard < 5000; guard++) {
+        dut->eval();
+        bool ar_fire = dut->i_axil_arvalid && dut->o_axil_arready;
+        bool r_fire = dut->o_axil_rvalid && dut->i_axil_rready;
+        uint32_t data = dut->o_axil_rdata;
+        int r = dut->o_axil_rresp;
+        if (getenv("AXI_TRACE")) std::printf("%llu ar %d/%d r %d b %d addr %05x\n", (unsigned long long)cycles, dut->i_axil_arvalid, dut->o_axil_arready, dut->o_axil_rvalid, dut->o_axil_bvalid, addr);
+        tick();
+        if (ar_fire) dut->i_axil_arvalid = 0;
+        if (r_fire) {
+            dut->i_axil_rready = 0;
+            if (resp) *resp = r;
+            return data;
+        }
+    }
+    CHECK(false, "read of 0x%05x timed out", addr);
+    return 0;
+}
+
+static void reset() {
+    // Inputs start random under +verilator+rand+reset+2, so drive every one first
+    dut->i_axil_awvalid = 0;
+    dut->i_axil_wvalid = 0;
+    dut->i_axil_bready = 0;
+    dut->i_axil_arvalid = 0;
+    dut->i_axil_rready = 0;
+    dut->i_axil_awaddr = 0;
+    dut->i_axil_araddr = 0;
+    dut->i_axil_wdata = 0;
+    dut->i_axil_wstrb = 0;
+    dut->i_next_symbol = 0;
+    dut->i_sym_number = 0;
+    dut->i_sym_bank = 0;
+    dut->i_sym_done_bank = 0;
+    dut->i_p2_symbol = 0;
+    dut->i_p2_bank = 0;
+    dut->i_p2_index = 0;
+    dut->i_sp_phase = 0;
+    dut->i_cp_rd_bank = 0;
+    dut->i_cp_rd_ptr = 0;
+    dut->i_coef_rd_bank = 0;
+    dut->i_coef_rd_addr = 0;
+    tick();
+    dut->i_rst_n = 0;
+    dut->i_chan_rst_n = 1;
+    for (int i = 0; i < 4; i++) tick();
+    dut->i_rst_n = 1;
+}
+
+// Reference bits from the LFSR rule of the interface specification
+struct Lfsr {
+    uint32_t poly, seed, length;
+    std::vector<int> bits(int n) const {
+        unsigned len = length > 16 ? 16 : length;
+        uint32_t mask = len ? ((1u << len) - 1) : 0;
+        uint32_t s = seed & mask;
+        std::vector<int> out(n);
+        for (int k = 0; k < n; k++) {
+            out[k] = len ? (s >> (len - 1)) & 1 : 0;
+            uint32_t fb = __builtin_popcount(s & poly & mask) & 1;
+            s = ((s << 1) | fb) & mask;
+        }
+        return out;
+    }
+};
+
+static void wait_expand() {
+    for (int i = 0; i < 3000; i++) {
+        if (!(axi_read(chan(JDB_TABLE_STATUS)) & 3)) return;
+    }
+    CHECK(false, "expansion never finished");
+}
+
+static void test_reset_values() {
+    CHECK(axi_read(JDB_ID) == JDB_ID_VALUE, "ID");
+    CHECK(axi_read(JDB_VERSION) == JDB_VERSION_VALUE, "VERSION");
+    CHECK(axi_read(JDB_NUM_CHANNELS) == 1, "NUM_CHANNELS");
+    CHECK(axi_read(chan(JDB_CTRL)) == JDB_CTRL_RESET_VALUE, "CTRL reset");
+    CHECK(axi_read(chan(JDB_ACQ)) == JDB_ACQ_RESET_VALUE, "ACQ reset");
+    CHECK(axi_read(chan(JDB_LOCK)) == JDB_LOCK_RESET_VALUE, "LOCK reset");
+    CHECK(axi_read(chan(JDB_LOSS)) == JDB_LOSS_RESET_VALUE, "LOSS reset");
+    CHECK(axi_read(chan(JDB_CAND_PREFIX(4))) == 1024, "CAND_PREFIX4 reset");
+    CHECK(axi_read(chan(JDB_GEAR)) == JDB_GEAR_RESET_VALUE, "GEAR reset");
+    CHECK(axi_read(chan(JDB_PREFIX)) == 192, "PREFIX reset");
+    CHECK(axi_read(chan(JDB_SCALE)) == 0x1FFF, "SCALE reset");
+    CHECK(axi_read(chan(JDB_SP_PATTERN)) == ((1u << 16) | 128), "SP_PATTERN reset");
+    CHECK(axi_read(chan(JDB_PILOT_GAIN)) == 0x4000, "PILOT_GAIN reset");
+    CHECK(axi_read(chan(JDB_EXCL(17))) == 0, "EXCL reset");
+    CHECK(axi_read(chan(JDB_COEF(200))) == 0, "COEF reset");
+    CHECK(axi_read(chan(JDB_STATE)) == (1u << JDB_STATE_EPOCH_SHIFT), "STATE after reset 0x%x",
+          axi_read(chan(JDB_STATE)));
+}
+
+static void test_access_rules() {
+    int resp;
+    axi_read(0x00040, &resp);
+    CHECK(resp == JDB_RESP_SLVERR, "unmapped global read");
+    CHECK(axi_read(0x20000, &resp) == 0 && resp == JDB_RESP_SLVERR, "page 2 in the small build");
+    axi_read(chan(0x3000), &resp);
+    CHECK(resp == JDB_RESP_SLVERR, "unmapped table read");
+    CHECK(axi_write(JDB_SCRATCH, 0x12345678, 0x3) == JDB_RESP_SLVERR, "partial strobe");
+    CHECK(axi_read(JDB_SCRATCH) == 0, "partial write dropped");
+    resp = axi_write(JDB_SCRATCH, 0xCAFEF00D, 0xF, true);
+    CHECK(resp == JDB_RESP_OKAY, "W before AW, response %d", resp);
+    CHECK(axi_read(JDB_SCRATCH) == 0xCAFEF00D, "SCRATCH");
+    resp = axi_write(JDB_ID, 1);
+    CHECK(resp == JDB_RESP_SLVERR, "read-only write, response %d", resp);
+    CHECK(axi_write(chan(JDB_STATE), 1) == JDB_RESP_SLVERR, "status write");
+    CHECK(axi_write(chan(JDB_TABLE_STATUS), 1) == JDB_RESP_SLVERR, "table status write");
+    CHECK(axi_write(chan(JDB_CAR_GAIN_TRACK), 0xBEEF1234) == JDB_RESP_OKAY, "gain write");
+    CHECK(axi_read(chan(JDB_CAR_GAIN_TRACK)) == 0xBEEF1234, "gain read back");
+    CHECK(axi_write(chan(JDB_COEF(3)), 0x2FFFF) == JDB_RESP_OKAY, "coef write");
+    CHECK(axi_read(chan(JDB_COEF(3))) == 0xFFFEFFFF, "coef sign extension");
+    CHECK(axi_write(chan(JDB_EXCL(255)), 0xA5A5F00F) == JDB_RESP_OKAY, "excl write");
+    CHECK(axi_read(chan(JDB_EXCL(255))) == 0xA5A5F00F, "excl read");
+    CHECK(axi_write(chan(JDB_EXCL(255)), 0) == JDB_RESP_OKAY, "excl clear");
+    CHECK(axi_write(chan(JDB_PLC), 0x00FF1FFF) == JDB_RESP_OKAY, "plc write");
+    CHECK(axi_read(chan(JDB_PLC)) == 0x00FF1FFF, "plc read");
+}
+
+// Channel model of the commit rules
+struct CommitModel {
+    bool pending = false, applied = false, late = false, seen_search = false;
+    int active = 0;
+    uint16_t symbol = 0;
+    int inflight[2] = {0, 0};
+    bool locked() const { return pending || inflight[1 - active] != 0; }
+};
+
+static bool reached(uint16_t a, uint16_t b) { return ((uint16_t)(a - b) & 0x8000) == 0; }
+
+static uint32_t status_word(const CommitModel& m) {
+    return (m.pending ? 1u : 0) | (m.applied ? 2u : 0) | (m.late ? 4u : 0) | (m.locked() ? 8u : 0) |
+           (m.active ? 16u : 0);
+}
+
+static void test_commits(std::mt19937& rng) {
+    CommitModel m;
+    std::deque<int> flight;
+    uint16_t next = 100;
+    axi_write(chan(JDB_CTRL), JDB_CTRL_ENABLE);
+    bool searching = true;
+    dut->i_next_symbol = next;
+
+    for (int step = 0; step < 3000; step++) {
+        int op = rng() % 10;
+        if (op == 0) {
+            uint16_t s = next + (int)(rng() % 12) - 4;
+            bool cancel = (rng() % 6) == 0;
+            axi_write(chan(JDB_COMMIT), s | JDB_COMMIT_COMMIT | (cancel ? JDB_COMMIT_CANCEL : 0));
+            if (cancel) {
+                m.pending = false;
+            } else {
+                m.pending = true;
+                m.symbol = s;
+                m.applied = m.late = false;
+                m.seen_search = searching;
+            }
+        } else if (op == 1) {
+            axi_write(chan(JDB_COMMIT), JDB_COMMIT_CANCEL);
+            m.pending = false;
+        } else if (op == 2) {
+            int resp = axi_write(chan(JDB_PILOT_GAIN), 0x1000 + step);
+            CHECK(resp == (m.locked() ? JDB_RESP_SLVERR : JDB_RESP_OKAY), "shadow write lock, step %d", step);
+        } else if (op <= 5) {
+            // window starts a symbol with the bank the map offers
+            dut->i_next_symbol = next;
+            dut->eval();
+            int bank = dut->o_next_bank;
+            bool expect_new = m.pending && (m.seen_search || searching || reached(next, m.symbol));
+            CHECK(bank == (expect_new ? 1 - m.active : m.active), "next bank at symbol %u", next);
+            dut->i_sym_start = 1;
+            dut->i_sym_number = next;
+            dut->i_sym_bank = bank;
+            tick();
+            if (expect_new) {
+                m.active = 1 - m.active;
+                m.pending = false;
+                m.applied = true;
+                m.late = m.seen_search || searching || next != m.symbol;
+            }
+            m.inflight[bank]++;
+            flight.push_back(bank);
+            next++;
+            dut->i_next_symbol = next;
+            if (searching && (rng() % 4) == 0) {
+                searching = false;
+                dut->i_acq_found = 1;
+                tick();
+                CHECK(dut->o_state == JDB_CH_COARSE, "acquisition");
+            }
+        } else if (!flight.empty() && flight.size() > (size_t)(rng() % 4)) {
+            dut->i_sym_done = 1;
+            dut->i_sym_done_bank = flight.front();
+            m.inflight[flight.front()]--;
+            flight.pop_front();
+            tick();
+        } else {
+            tick();
+        }
+        if (step % 7 == 0) {
+            uint32_t st = axi_read(chan(JDB_COMMIT_STATUS));
+            CHECK(st == status_word(m), "COMMIT_STATUS 0x%x, expected 0x%x at step %d", st, status_word(m), step);
+        }
+        if (!searching && dut->o_state == JDB_CH_SEARCH) {
+            // the harness acquires at once so that later commits meet a running channel
+        }
+    }
+
+    // Channel reset drops the commit and the counts
+    axi_write(chan(JDB_COMMIT), (uint16_t)(next + 1000) | JDB_COMMIT_COMMIT);
+    dut->i_chan_rst_n = 0;
+    tick();
+    tick();
+    dut->i_chan_rst_n = 1;
+    uint32_t st = axi_read(chan(JDB_COMMIT_STATUS));
+    CHECK(st == (m.active ? 16u : 0u), "COMMIT_STATUS after channel reset 0x%x", st);
+    CHECK(axi_write(chan(JDB_PILOT_GAIN), 0x4000) == JDB_RESP_OKAY, "shadow unlocked after channel reset");
+}
+
+static void test_expansion(std::mt19937& rng) {
+    Lfsr cp{0x0000B400u >> 4 | 0x9, 0x1234, 13};
+    cp.poly = 0x100B;
+    std::vector<uint32_t> excl(256);
+    for (auto& w : excl) w = rng() & rng() & rng();
+    int count = 40;
+    std::vector<int> list;
+    int k = 5;
+    for (int i = 0; i < count; i++) {
+        list.push_back(k);
+        k += 1 + rng() % 200;
+    }
+    axi_write(chan(JDB_CP_LFSR_POLY), cp.poly);
+    axi_write(chan(JDB_CP_LFSR_SEED), cp.seed);
+    axi_write(chan(JDB_CP_LFSR_LENGTH), cp.length);
+    axi_write(chan(JDB_CP_COUNT), count);
+    for (int i = 0; i < count; i++) axi_write(chan(JDB_CP_LIST(i)), list[i]);
+    for (int w = 0; w < 256; w++) axi_write(chan(JDB_EXCL(w)), excl[w]);
+    wait_expand();
+    auto ref = cp.bits(8192);
+    for (int i = 0; i < count; i++) {
+        uint32_t v = axi_read(chan(JDB_CP_LIST(i)));
+        int idx = list[i];
+        uint32_t expect = idx | (ref[idx] << 16) | (((excl[idx / 32] >> (idx % 32)) & 1) << 17);
+        CHECK(v == expect, "CP_LIST%d = 0x%x, expected 0x%x", i, v, expect);
+    }
+}
+
+// Pass-2 class stream of a committed bank against the precedence rule
+static void run_p2(uint16_t m, int bank, int n, std::vector<int>& info) {
+    dut->i_p2_start = 1;
+    dut->i_p2_symbol = m;
+    dut->i_p2_bank = bank;
+    tick();
+    info.assign(n, -1);
+    for (int k = 0; k < n + 3; k++) {
+        if (k < n) {
+            dut->i_p2_valid = 1;
+            dut->i_p2_index = k;
+        }
+        if (k >= 3) {
+            dut->eval();
+            info[k - 3] = dut->o_p2_info;
+        }
+        tick();
+    }
+    dut->i_p2_done = 1;
+    tick();
+}
+
+static void test_stream(std::mt19937& rng) {
+    reset();
+    const int n = 4096;
+    Lfsr cp{0x0009, 0x5, 4}, sp{0x100B, 0x1ACE, 13};
+    int spacing = 12, shift = 5, offset = 2, period = 12, plc_start = 1000, plc_width = 50;
+    std::vector<uint32_t> excl(256, 0);
+    for (int w = 0; w < 128; w++) excl[w] = (rng() % 4 == 0) ? (rng() & rng()) : 0;
+    std::vector<int> list;
+    for (int k = 7; k < n && list.size() < 100; k += 11 + rng() % 60) list.push_back(k);
+    axi_write(chan(JDB_CP_LFSR_POLY), cp.poly);
+    axi_write(chan(JDB_CP_LFSR_SEED), cp.seed);
+    axi_write(chan(JDB_CP_LFSR_LENGTH), cp.length);
+    axi_write(chan(JDB_SP_LFSR_POLY), sp.poly);
+    axi_write(chan(JDB_SP_LFSR_SEED), sp.seed);
+    axi_write(chan(JDB_SP_LFSR_LENGTH), sp.length);
+    axi_write(chan(JDB_SP_PATTERN), spacing | (shift << 16));
+    axi_write(chan(JDB_SP_PHASE), offset | (period << 16));
+    axi_write(chan(JDB_PLC), plc_start | (plc_width << 16));
+    axi_write(chan(JDB_CP_COUNT), list.size());
+    for (size_t i = 0; i < list.size(); i++) axi_write(chan(JDB_CP_LIST(i)), list[i]);
+    for (int w = 0; w < 256; w++) axi_write(chan(JDB_EXCL(w)), excl[w]);
+    wait_expand();
+    axi_write(chan(JDB_COMMIT), 7 | JDB_COMMIT_COMMIT);
+    axi_write(chan(JDB_CTRL), JDB_CTRL_ENABLE);
+    dut->i_acq_found = 1;
+    tick();
+
+    auto cp_ref = cp.bits(n);
+    auto sp_ref = sp.bits(n);
+    std::vector<int> is_cp(n, 0);
+    for (int k : list) is_cp[k] = 1;
+
+    // Symbols 40..45 start before the phase is known; the phase names symbol 40
+    std::deque<uint16_t> started;
+    for (uint16_t m = 40; m < 46; m++) {
+        dut->i_next_symbol = m;
+        dut->eval();
+        CHECK(dut->o_next_bank == 1, "commit pending in search applies at the first symbol");
+        dut->i_sym_start = 1;
+        dut->i_sym_number = m;
+        dut->i_sym_bank = dut->o_next_bank;
+        tick();
+    }
+    uint32_t st = axi_read(chan(JDB_COMMIT_STATUS));
+    CHECK(st == (JDB_COMMIT_STATUS_APPLIED | JDB_COMMIT_STATUS_LATE | JDB_COMMIT_STATUS_ACTIVE_BANK),
+          "late commit from search, status 0x%x", st);
+
+    std::vector<int> info;
+    run_p2(40, 1, n, info);
+    dut->i_sym_done = 1;
+    dut->i_sym_done_bank = 1;
+    tick();
+    int j0 = 9;
+    dut->i_p2_symbol = 40;
+    dut->i_sp_phase_valid = 1;
+    dut->i_sp_phase = j0;
+    tick();
+    for (int i = 0; i < 400; i++) tick();
+
+    for (uint16_t m = 41; m < 46; m++) {
+        if (m == 43) {
+            // a symbol freed without passes
+            dut->i_sym_done = 1;
+            dut->i_sym_done_bank = 1;
+            tick();
+            continue;
+        }
+        run_p2(m, 1, n, info);
+        dut->i_sym_done = 1;
+        dut->i_sym_done_bank = 1;
+        tick();
+        int j = (j0 + (m - 40)) % period;
+        int first = (offset + shift * j) % spacing;
+        int bad = 0;
+        for (int k = 0; k < n; k++) {
+            int ex = (excl[k / 32] >> (k % 32)) & 1;
+            int c = !ex && is_cp[k];
+            int plc = !ex && !c && k >= plc_start && k < plc_start + plc_width;
+            int spf = !ex && !c && !plc && ((k - first) % spacing + spacing) % spacing == 0;
+            int expect = (ex << 5) | (c << 4) | (plc << 3) | (spf << 2) | (cp_ref[k] << 1) | sp_ref[k];
+            if (info[k] != expect && bad++ < 5) {
+                CHECK(false, "symbol %u subcarrier %d info 0x%x, expected 0x%x", m, k, info[k], expect);
+            }
+        }
+    }
+
+    // Pass-1 CP reads, three cycles
+    for (size_t i = 0; i < list.size(); i += 7) {
+        dut->i_cp_rd_en = 1;
+        dut->i_cp_rd_bank = 1;
+        dut->i_cp_rd_ptr = i;
+        tick();
+        tick();
+        tick();
+        dut->eval();
+        int k = list[i];
+        uint32_t expect = k | (cp_ref[k] << 13) | (((excl[k / 32] >> (k % 32)) & 1) << 14);
+        CHECK(dut->o_cp_rd == expect, "CP read %zu = 0x%x, expected 0x%x", i, dut->o_cp_rd, expect);
+    }
+}
+
+int main(int argc, char** argv) {
+    Verilated::commandArgs(argc, argv);
+    dut = new Vjdb_control_tb;
+    std::mt19937 rng(12345);
+    reset();
+    test_reset_values();
+    test_access_rules();
+    test_expansion(rng);
+    test_commits(rng);
+    test_stream(rng);
+    dut->final();
+    std::printf("%s: %d failure(s), %llu cycles\n", failures ? "FAIL" : "PASS", failures,
+                (unsigned long long)cycles);
+    delete dut;
+    return failures ? 1 : 0;
+}
