@@ -7,6 +7,13 @@ rtl/jdb_acq.sv
 rtl/jdb_window.sv
 rtl/jdb_fft_inbuf.sv
 rtl/jdb_fft_sched.sv
+rtl/jdb_fft_pkg.sv
+rtl/jdb_twiddle_pkg.sv
+rtl/jdb_fft_delay.sv
+rtl/jdb_fft_stage0.sv
+rtl/jdb_fft_stage.sv
+rtl/jdb_fft_twiddle.sv
+rtl/jdb_fft_tagq.sv
 rtl/jdb_fft.sv
 rtl/jdb_track_mul.sv
 rtl/jdb_track_solve.sv

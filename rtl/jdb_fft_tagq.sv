@@ -1,0 +1,106 @@
+// Frame tags beside the FFT pipeline, oldest first. Besides push and pop, a cut marks the
+// youngest tag (the frame still entering) and a channel discard marks every tag of that
+// channel, including one pushed in the same cycle.
+module jdb_fft_tagq
+  import jdb_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 2,
+    parameter int DEPTH = 4
+) (
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_push,
+    input  frame_tag_t                    i_tag,
+    input  logic                          i_cut,
+    input  logic       [NUM_CHANNELS-1:0] i_discard,
+    input  logic                          i_pop,
+    output frame_tag_t                    o_tag,
+    output logic                          o_discard,
+    output logic                          o_empty
+);
+
+  localparam int PTR_W = $clog2(DEPTH);
+  localparam int FILL_W = $clog2(DEPTH + 1);
+
+  frame_tag_t tag_r[DEPTH];
+  logic [DEPTH-1:0] discard_r;
+  logic [PTR_W-1:0] wr_ptr_r;
+  logic [PTR_W-1:0] rd_ptr_r;
+  logic [FILL_W-1:0] count_r;
+  logic [PTR_W-1:0] youngest;
+  logic full;
+
+  function automatic logic channel_discard(input logic [NUM_CHANNELS-1:0] discard,
+                                           input logic channel);
+    logic hit;
+    hit = 1'b0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (int'(channel) == c) begin
+        hit = discard[c];
+      end
+    end
+    return hit;
+  endfunction
+
+  if ((DEPTH & (DEPTH - 1)) != 0) begin : g_depth_check
+    $error("jdb_fft_tagq: DEPTH must be a power of two");
+  end
+
+  assign youngest = wr_ptr_r - 1'b1;
+  assign full = (count_r == FILL_W'(DEPTH));
+  assign o_empty = (count_r == '0);
+  assign o_tag = tag_r[rd_ptr_r];
+  assign o_discard = discard_r[rd_ptr_r] || channel_discard(i_discard, tag_r[rd_ptr_r].channel);
+
+  // Pointers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r <= '0;
+      rd_ptr_r <= '0;
+      count_r  <= '0;
+    end else begin
+      if (i_push) begin
+        wr_ptr_r <= wr_ptr_r + 1'b1;
+      end
+      if (i_pop) begin
+        rd_ptr_r <= rd_ptr_r + 1'b1;
+      end
+      count_r <= count_r + FILL_W'(i_push) - FILL_W'(i_pop);
+    end
+  end
+
+  // Entries, with the cut and discard marks
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      discard_r <= '0;
+    end else begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (channel_discard(i_discard, tag_r[i].channel)) begin
+          discard_r[i] <= 1'b1;
+        end
+      end
+      if (i_push) begin
+        discard_r[wr_ptr_r] <= channel_discard(i_discard, i_tag.channel);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_push) begin
+      tag_r[wr_ptr_r] <= i_tag;
+      tag_r[wr_ptr_r].cut <= i_tag.cut || i_cut;
+    end else if (i_cut && !o_empty) begin
+      tag_r[youngest].cut <= 1'b1;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push && full |-> i_pop);
+  a_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty);
+  a_cut_has_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cut |-> i_push || !o_empty);
+`endif
+
+endmodule
