@@ -1,19 +1,290 @@
-// Placeholder with the final ports, replaced by the unit's logic
+// Cubic Farrow resampler from the 2x input to the OFDM rate, steered by a Q2.30 position.
+// Output k interpolates input position P(k) + 3, and every output adds i_step and any pending
+// phase adjustment to P. An output issues once its eight window samples are held, and a few
+// spare samples in the line serve outputs that need no new input. The sub-filters share
+// pre-added tap pairs and Horner's rule in mu finishes the output.
 module jdb_resampler
   import jdb_pkg::*;
-(
-  input  logic i_clk,
-  input  logic i_rst_n,
-  input  logic i_valid,
-  input  iq16_t i_sample,
-  input  logic [31:0] i_step,
-  input  logic i_phase_adj_valid,
-  input  logic signed [31:0] i_phase_adj,
-  output logic o_valid,
-  output iq16_t o_sample
+  import jdb_farrow_coef_pkg::*;
+#(
+    parameter int LAG_MAX = 3
+) (
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_valid,
+    input  iq16_t              i_sample,
+    input  logic        [31:0] i_step,
+    input  logic               i_phase_adj_valid,
+    input  logic signed [31:0] i_phase_adj,
+    output logic               o_valid,
+    output iq16_t              o_sample
 );
 
-  assign o_valid = '0;
-  assign o_sample = '0;
+  localparam int RAILS = 2;
+  localparam int SAMPLE_W = 16;
+  localparam int HALF = FARROW_TAPS / 2;
+  localparam int SUBFILTERS = FARROW_ORDER + 1;
+  localparam int LAG_W = $clog2(LAG_MAX + 1);
+  localparam int LINE_LEN = FARROW_TAPS + 2 ** LAG_W - 1;
+
+  // Position: 30 fraction bits, up to 4 samples advance per output
+  localparam int POS_W = 32;
+  localparam int FRAC_W = 30;
+  localparam int SUM_W = POS_W + 2;
+  localparam int ADV_W = 3;
+  localparam int LAG_COUNT_W = 6;
+  localparam logic signed [SUM_W-1:0] ADV_LIMIT = SUM_W'(5) <<< FRAC_W;
+
+  // Datapath widths: GUARD fraction bits below the sample LSB throughout
+  localparam int MU_W = 16;
+  localparam int PAIR_W = SAMPLE_W + 1;
+  localparam int GUARD = 4;
+  localparam int ACC_W = 23;
+  localparam int PROD_FULL_W = PAIR_W + FARROW_COEF_W;
+  localparam int PROD_SHIFT = FARROW_COEF_FRAC - GUARD;
+  localparam int HORNER_FULL_W = ACC_W + MU_W;
+  localparam int LATENCY = 12;
+  localparam int MU_DELAY = 9;
+  localparam int V1_DELAY = 3;
+  localparam int V0_DELAY = 5;
+  localparam logic signed [SAMPLE_W-1:0] SAT_HI = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
+  localparam logic signed [SAMPLE_W-1:0] SAT_LO = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
+
+  // Round to nearest. The extra 2 returns the mean lost by flooring the four v0
+  // products, which would otherwise leave a DC offset of an eighth of an LSB.
+  localparam logic signed [ACC_W-1:0] ROUND = ACC_W'(2 ** (GUARD - 1) + 2);
+
+  typedef logic signed [SAMPLE_W-1:0] sample_t;
+  typedef logic signed [PAIR_W-1:0] pair_t;
+  typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic signed [MU_W-1:0] mu_t;
+
+  // Sample line, newest first
+  sample_t line_r[RAILS][LINE_LEN];
+
+  // Position control
+  logic signed [LAG_COUNT_W-1:0] count_r;
+  logic signed [LAG_COUNT_W-1:0] count_nxt;
+  logic [FRAC_W-1:0] frac_cur_r;
+  logic [FRAC_W-1:0] frac_next_r;
+  logic [ADV_W-1:0] advance_r;
+  logic signed [POS_W-1:0] adjust_r;
+  logic signed [POS_W-1:0] adjust_nxt;
+  logic prime_r;
+  logic issue;
+  logic update;
+  logic [LAG_W-1:0] lag;
+  logic signed [SUM_W-1:0] position_sum;
+  logic [LATENCY-1:0] valid_r;
+
+  // Window, pre-add and sub-filters
+  sample_t window_r[RAILS][FARROW_TAPS];
+  pair_t sum_r[RAILS][HALF];
+  pair_t diff_r[RAILS][HALF];
+  acc_t prod_r[RAILS][SUBFILTERS][HALF];
+  acc_t part_r[RAILS][SUBFILTERS][2];
+  acc_t sub_r[RAILS][SUBFILTERS];
+
+  // Horner stages in mu
+  mu_t mu_r[MU_DELAY];
+  acc_t v0_r[RAILS][V0_DELAY];
+  acc_t v1_r[RAILS][V1_DELAY];
+  acc_t v2_r[RAILS];
+  acc_t scaled3_r[RAILS];
+  acc_t horner2_r[RAILS];
+  acc_t scaled2_r[RAILS];
+  acc_t horner1_r[RAILS];
+  acc_t scaled1_r[RAILS];
+  acc_t horner0_r[RAILS];
+  acc_t rounded[RAILS];
+  logic signed [ACC_W-GUARD-1:0] scaled[RAILS];
+  sample_t out_r[RAILS];
+
+  // Sample line
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      line_r[0][0] <= i_sample.re;
+      line_r[1][0] <= i_sample.im;
+      for (int rail = 0; rail < RAILS; rail++) begin
+        for (int tap = 1; tap < LINE_LEN; tap++) begin
+          line_r[rail][tap] <= line_r[rail][tap-1];
+        end
+      end
+    end
+  end
+
+  // Issue control
+  // count_r is the number of samples held past the last tap of the pending output's
+  // window, negative while samples are still missing. The first cycle out of reset
+  // primes the accumulator with P(1) and issues nothing.
+  assign issue = !prime_r && !count_r[LAG_COUNT_W-1];
+  assign update = issue || prime_r;
+  assign lag = count_r[LAG_W-1:0];
+
+  // Position of the output after the pending one, relative to the pending one's window
+  assign position_sum = SUM_W'(frac_next_r) + SUM_W'(i_step) + SUM_W'(adjust_r);
+
+  always_comb begin
+    count_nxt = count_r + LAG_COUNT_W'(i_valid);
+    if (issue) begin
+      count_nxt = count_nxt - LAG_COUNT_W'(advance_r);
+    end
+  end
+
+  // Adjustments add up until the next accumulator update takes them
+  always_comb begin
+    adjust_nxt = update ? '0 : adjust_r;
+    if (i_phase_adj_valid) begin
+      adjust_nxt = adjust_nxt + i_phase_adj;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r     <= LAG_COUNT_W'(-FARROW_TAPS);
+      frac_cur_r  <= '0;
+      frac_next_r <= '0;
+      advance_r   <= '0;
+      adjust_r    <= '0;
+      prime_r     <= 1'b1;
+      valid_r     <= '0;
+    end else begin
+      count_r  <= count_nxt;
+      adjust_r <= adjust_nxt;
+      prime_r  <= 1'b0;
+      valid_r  <= {valid_r[LATENCY-2:0], issue};
+      if (update) begin
+        frac_cur_r  <= frac_next_r;
+        frac_next_r <= position_sum[FRAC_W-1:0];
+        advance_r   <= position_sum[FRAC_W+ADV_W-1:FRAC_W];
+      end
+    end
+  end
+
+  // Window and mu
+  // Tap j of the window is input floor(P) + j, held lag + 7 - j places down the line.
+  // mu is the fraction less one half, so the sub-filters are centred between taps 3 and 4.
+  always_ff @(posedge i_clk) begin
+    for (int rail = 0; rail < RAILS; rail++) begin
+      for (int tap = 0; tap < FARROW_TAPS; tap++) begin
+        window_r[rail][tap] <= line_r[rail][int'(lag)+FARROW_TAPS-1-tap];
+      end
+    end
+    mu_r[0] <= {~frac_cur_r[FRAC_W-1], frac_cur_r[FRAC_W-2-:MU_W-1]};
+    for (int stage = 1; stage < MU_DELAY; stage++) begin
+      mu_r[stage] <= mu_r[stage-1];
+    end
+  end
+
+  // Pre-add mirrored taps
+  always_ff @(posedge i_clk) begin
+    for (int rail = 0; rail < RAILS; rail++) begin
+      for (int pair = 0; pair < HALF; pair++) begin
+        sum_r[rail][pair] <= PAIR_W'(window_r[rail][HALF+pair])
+            + PAIR_W'(window_r[rail][HALF-1-pair]);
+        diff_r[rail][pair] <= PAIR_W'(window_r[rail][HALF+pair])
+            - PAIR_W'(window_r[rail][HALF-1-pair]);
+      end
+    end
+  end
+
+  // Sub-filter products, even orders on sums and odd orders on differences
+  always_ff @(posedge i_clk) begin
+    /* verilator lint_off UNUSEDSIGNAL */  // low product bits are dropped by design
+    logic signed [PROD_FULL_W-1:0] full_prod;
+    /* verilator lint_on UNUSEDSIGNAL */
+    for (int rail = 0; rail < RAILS; rail++) begin
+      for (int order = 0; order < SUBFILTERS; order++) begin
+        for (int pair = 0; pair < HALF; pair++) begin
+          if (order % 2 == 0) begin
+            full_prod = PROD_FULL_W'(sum_r[rail][pair]) * PROD_FULL_W'(FARROW_COEF[order][pair]);
+          end else begin
+            full_prod = PROD_FULL_W'(diff_r[rail][pair]) * PROD_FULL_W'(FARROW_COEF[order][pair]);
+          end
+          prod_r[rail][order][pair] <= full_prod[PROD_SHIFT+ACC_W-1:PROD_SHIFT];
+        end
+      end
+    end
+  end
+
+  // Sub-filter sums in two levels
+  always_ff @(posedge i_clk) begin
+    for (int rail = 0; rail < RAILS; rail++) begin
+      for (int order = 0; order < SUBFILTERS; order++) begin
+        part_r[rail][order][0] <= prod_r[rail][order][0] + prod_r[rail][order][1];
+        part_r[rail][order][1] <= prod_r[rail][order][2] + prod_r[rail][order][3];
+        sub_r[rail][order] <= part_r[rail][order][0] + part_r[rail][order][1];
+      end
+    end
+  end
+
+  // Horner: ((v3 mu + v2) mu + v1) mu + v0, one multiply or one add per stage
+  always_ff @(posedge i_clk) begin
+    /* verilator lint_off UNUSEDSIGNAL */  // products keep only the bits above mu's fraction
+    logic signed [HORNER_FULL_W-1:0] prod3;
+    logic signed [HORNER_FULL_W-1:0] prod2;
+    logic signed [HORNER_FULL_W-1:0] prod1;
+    /* verilator lint_on UNUSEDSIGNAL */
+    for (int rail = 0; rail < RAILS; rail++) begin
+      v2_r[rail] <= sub_r[rail][2];
+      v1_r[rail][0] <= sub_r[rail][1];
+      v0_r[rail][0] <= sub_r[rail][0];
+      for (int stage = 1; stage < V1_DELAY; stage++) begin
+        v1_r[rail][stage] <= v1_r[rail][stage-1];
+      end
+      for (int stage = 1; stage < V0_DELAY; stage++) begin
+        v0_r[rail][stage] <= v0_r[rail][stage-1];
+      end
+
+      prod3 = HORNER_FULL_W'(sub_r[rail][3]) * HORNER_FULL_W'(mu_r[4]);
+      scaled3_r[rail] <= prod3[MU_W+ACC_W-1:MU_W];
+      horner2_r[rail] <= scaled3_r[rail] + v2_r[rail];
+
+      prod2 = HORNER_FULL_W'(horner2_r[rail]) * HORNER_FULL_W'(mu_r[6]);
+      scaled2_r[rail] <= prod2[MU_W+ACC_W-1:MU_W];
+      horner1_r[rail] <= scaled2_r[rail] + v1_r[rail][V1_DELAY-1];
+
+      prod1 = HORNER_FULL_W'(horner1_r[rail]) * HORNER_FULL_W'(mu_r[8]);
+      scaled1_r[rail] <= prod1[MU_W+ACC_W-1:MU_W];
+      horner0_r[rail] <= scaled1_r[rail] + v0_r[rail][V0_DELAY-1];
+    end
+  end
+
+  // Round and saturate
+  always_comb begin
+    for (int rail = 0; rail < RAILS; rail++) begin
+      rounded[rail] = horner0_r[rail] + ROUND;
+      scaled[rail]  = rounded[rail][ACC_W-1:GUARD];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int rail = 0; rail < RAILS; rail++) begin
+      if (scaled[rail] > (ACC_W - GUARD)'(SAT_HI)) begin
+        out_r[rail] <= SAT_HI;
+      end else if (scaled[rail] < (ACC_W - GUARD)'(SAT_LO)) begin
+        out_r[rail] <= SAT_LO;
+      end else begin
+        out_r[rail] <= scaled[rail][SAMPLE_W-1:0];
+      end
+    end
+  end
+
+  assign o_valid = valid_r[LATENCY-1];
+  assign o_sample.re = out_r[0];
+  assign o_sample.im = out_r[1];
+
+`ifndef SYNTHESIS
+  lag_in_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= LAG_COUNT_W'(LAG_MAX));
+
+  advance_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      update |-> position_sum >= 0 && position_sum < ADV_LIMIT);
+
+  count_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      count_r >= LAG_COUNT_W'(-FARROW_TAPS - 4));
+`endif
 
 endmodule

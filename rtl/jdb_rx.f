@@ -1,4 +1,6 @@
 -f rtl/jdb_common.f
+rtl/jdb_halfband_coef_pkg.sv
+rtl/jdb_farrow_coef_pkg.sv
 rtl/jdb_halfband.sv
 rtl/jdb_resampler.sv
 rtl/jdb_derotator.sv

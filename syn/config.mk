@@ -15,7 +15,7 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 
-JDB_MACROS = fakeram7_2048x39 fakeram7_256x32
+JDB_MACROS = fakeram7_2048x39 fakeram7_256x32 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach m,$(JDB_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(JDB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 

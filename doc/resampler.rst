@@ -1,0 +1,153 @@
+Half-band filter and resampler
+==============================
+
+Each channel's front end starts with a half-band low-pass filter at the 409.6 Msps input rate (``jdb_halfband``) and an 8-tap cubic Farrow interpolator (``jdb_resampler``) that takes the filtered stream down to the 204.8 Msps OFDM rate. The timing loop steers the resampler through its step and one-shot phase adjustments, and from lock on all sample-clock drift is taken out here.
+
+Half-band filter
+----------------
+
+The filter keeps the occupied ±96 MHz and removes everything beyond ±108.8 MHz. Without it, input at 108.8 MHz would fold onto the subcarrier at -96 MHz after the 2:1 rate change, and white input noise above the band would double the in-band noise, which costs up to 3 dB of MER.
+
+It has 119 taps. Every even offset from the centre is zero except the centre itself, which is exactly 0.5, so only 30 coefficient pairs remain. The delay line shifts once per valid input and a cycle with ``i_valid`` low is not a sample. Mirrored taps are pre-added, each pair takes one 17 x 18 multiply, and the centre tap is a shift. The 30 products, the centre term and the rounding constant go through a five-level registered adder tree, and the last stage rounds and saturates to 16 bits.
+
+The filter produces nothing for the first 118 valid inputs after reset, because its window is not yet full. From then on every valid input gives one output.
+
+.. list-table:: Half-band timing
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - Output m
+     - filter centred on valid input m + 59, counted from 0 after reset
+   * - Latency
+     - ``o_valid`` 9 cycles after the ``i_valid`` of input m + 118
+   * - Coefficients
+     - 18-bit signed, 18 fraction bits, ``jdb_halfband_coef_pkg``
+
+Coefficients come from ``scripts/design_halfband.py``. It runs the Remez exchange on a 60-tap one-band prototype with its band edge at 192 MHz (twice the passband edge), and interleaves the result with the 0.5 centre tap. This is the usual construction that makes every even-offset tap other than the centre exactly zero and places the stopband edge at 204.8 - 96 = 108.8 MHz. The taps are then rounded to 18 bits.
+
+Resampler
+---------
+
+Position
+~~~~~~~~
+
+The resampler keeps a position P in Q2.30 input samples. Output k is the input sequence interpolated at position P(k) + 3, where input 0 is the first valid input after reset. Its window is the eight inputs floor(P(k)) to floor(P(k)) + 7, and mu is the fraction of P(k). The offset of 3 puts mu = 0 on the fourth tap, so the first output after reset (P(0) = 0) is input 3.
+
+Positions follow from the step and the adjustments:
+
+* P(0) = 0.
+* In the first cycle with ``i_rst_n`` high, P(1) = P(0) + S + A.
+* In the cycle where output k issues, P(k + 2) = P(k + 1) + S + A.
+
+S is ``i_step`` in that cycle. A is the sum of every ``i_phase_adj`` presented with ``i_phase_adj_valid`` since the previous update, not counting one presented in the update cycle itself, which goes to the next update. A positive adjustment samples later. Output k issues in the cycle after the one in which its last window sample arrives with ``i_valid``, or in the cycle after output k - 1 issued if that is later. It appears on ``o_valid`` exactly 12 cycles after it issues. This is the definition that the testbench's model and any timing observer use.
+
+Through the half-band filter, resampler input m is centred on valid channel input m + 59, so output k corresponds to channel input position P(k) + 62. After reset the first output therefore samples channel input 62. With no input gaps it appears 147 cycles after the first input, and every output appears 85 - mu cycles after the channel input at its position (63 inputs to the end of both windows, 9 cycles in the filter, one issue cycle and 12 in the resampler).
+
+Operation
+~~~~~~~~~
+
+A signed count holds the number of inputs received past the last tap of the pending output's window. It starts at -8 after reset, rises with each valid input and drops by the integer advance floor(P(k + 1)) - floor(P(k)) when an output issues. An output issues whenever the count is zero or more. The accumulator always works one output ahead, so the 34-bit add of P, S and A feeds only registers and the issue decision is a sign bit.
+
+At a step of 2.0 the advance is 2 and outputs issue every other cycle of unbroken input. An advance of 1, when a slow clock wraps mu or after an adjustment, can put two outputs in consecutive cycles. An advance of 0 only follows an adjustment, and then two outputs need the same newest input and also issue in consecutive cycles. The line behind the window holds three spare samples (``LAG_MAX``) so that such an output still finds its window after the next input has shifted in. An assertion checks that the count never exceeds ``LAG_MAX``.
+
+.. list-table:: Operating range
+   :header-rows: 1
+
+   * - Condition
+     - Limit
+   * - S + A for every update
+     - 0 to 4 samples, checked by an assertion
+   * - Spare samples in use
+     - at most ``LAG_MAX`` = 3, checked by an assertion (one adjustment uses at most one)
+
+The nominal step is 2.0 (``32'h8000_0000``) and ±10 ppm with loop corrections stays far inside these limits. Adjustments of ±2 samples are accepted at a step of 2.0.
+
+Datapath
+~~~~~~~~
+
+Sub-filter m of the cubic Farrow structure is symmetric about the window centre for even m and antisymmetric for odd m. The four tap pairs are therefore pre-added for m = 0 and 2 and pre-subtracted for m = 1 and 3, and each sub-filter takes four multiplies per rail instead of eight. Horner's rule then evaluates ((v3 u + v2) u + v1) u + v0 with u = mu - 1/2, one multiply or one add per stage. Every value carries four fraction bits below the output LSB in 23 bits, which holds the worst-case sums for full-scale input with one bit to spare. mu is truncated to 16 bits, a timing granularity of 1.5e-5 sample.
+
+.. list-table:: Resampler pipeline, by cycle after issue
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+   * - 1
+     - window select from the line, u = mu - 1/2
+   * - 2
+     - pre-add and pre-subtract of tap pairs
+   * - 3
+     - 16 coefficient multiplies per rail
+   * - 4, 5
+     - sub-filter sums v0 to v3
+   * - 6 to 11
+     - Horner, alternating multiply and add
+   * - 12
+     - round and saturate to 16 bits, ``o_valid``
+
+Coefficients
+~~~~~~~~~~~~
+
+``scripts/design_farrow.py`` fits the 16 free coefficients on a grid of 300 frequencies across ±96 MHz and 201 values of mu. Because of the symmetry, the even sub-filters fit cos(w mu) and the odd ones sin(w mu) as two separate real least-squares problems. Lawson's reweighting over mu then minimises the worst band-averaged error power, and the result is rounded to 18 bits with 16 fraction bits (``jdb_farrow_coef_pkg``).
+
+We set the -60 dBc target on the error power averaged across the band for each mu, because that is what a flat OFDM spectrum sees at a given sampling phase. The peak error at a single frequency and mu cannot reach -60 dBc with a cubic in mu. Even the best cubic approximation of exp(j w mu) over one sample at 96 MHz is off by about 2 J4(w/2), or -56.5 dB, at the band edge whatever the taps.
+
+Measured figures
+----------------
+
+Every figure below comes from ``make test-resampler``. The coefficient figures are computed from the committed packages, and the simulation figures from the half-band filter and resampler chained as in a channel. The simulated input is 48 tones within ±95 MHz at 70 % of full scale plus three tones at 112, -150 and 190 MHz, together 20 dB below the in-band power. Input valid is low on 15 % of cycles at random and in six bursts of 10 to 60 cycles per segment, and every segment starts with a reset under traffic. The error is measured against the in-band tones alone, evaluated in double precision at the exact channel input positions P(k) + 62.
+
+.. list-table:: Coefficient figures
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Half-band stopband peak beyond ±108.8 MHz
+     - -66.3 dB
+   * - Half-band passband peak deviation within ±96 MHz
+     - 4.9e-4 (0.004 dB)
+   * - Half-band passband error power, before equalization
+     - 1.1e-7 of signal
+   * - Folded white noise at 45 dB in-band SNR
+     - 3.5e-12 of signal
+   * - Farrow error power across ±96 MHz, worst mu
+     - -65.7 dBc
+   * - Farrow error power across ±96 MHz, averaged over mu
+     - -68.6 dBc
+   * - Farrow peak error, any frequency and mu
+     - -53.6 dBc
+
+The passband ripple is smooth across many subcarriers, so the one-tap equalizer removes it along with the channel. Its 1.1e-7 is an upper bound on what remains after equalization.
+
+.. list-table:: Simulation figures (limit -55 dBc)
+   :header-rows: 1
+
+   * - Segment
+     - Step
+     - Adjustments (samples)
+     - Error
+   * - Nominal
+     - 2.0 exactly
+     - +0.372, -0.813
+     - -64.9 dBc
+   * - Fast clock
+     - 2.0 (1 + 10 ppm)
+     - -0.45 and +0.125 in consecutive cycles
+     - -66.6 dBc
+   * - Clock step
+     - 2.0 (1 - 10 ppm), then 2.0 (1 + 10 ppm)
+     - +1.37
+     - -67.8 dBc
+   * - mu sweep
+     - 2.0 (1 + 300 ppm)
+     - -1.6, +0.999
+     - -67.5 dBc
+
+In every segment the testbench also checks the following:
+
+* The half-band output matches a double-precision convolution with the committed taps to within 1 LSB, with the 9-cycle latency.
+* The resampler output matches a double-precision Farrow of the committed tables on the same half-band output to within 2 LSB.
+* Every output issues exactly in the cycle that the position definition gives, and no complete window is left without an output.
+
+A fifth segment drives a full-scale square wave with a -2.0 sample adjustment, so that both filters saturate and the zero-advance case occurs repeatedly.
