@@ -277,6 +277,7 @@ module jdb_channel
     .i_wr_last     (wr_last),
     .i_wr_tag      (wr_tag),
     .i_next_mode   (next_mode),
+    .i_bank_avail  (o_bank_avail),
     .o_room        (inbuf_room),
     .o_frame_ready (o_frame_ready),
     .o_head_tag    (o_head_tag),

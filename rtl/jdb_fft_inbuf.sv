@@ -15,6 +15,7 @@ module jdb_fft_inbuf
     input logic i_wr_last,
     input frame_tag_t i_wr_tag,
     input fft_mode_e i_next_mode,
+    input  logic i_bank_avail,
     output logic o_room,
     output logic o_frame_ready,
     output frame_tag_t o_head_tag,
@@ -100,6 +101,7 @@ module jdb_fft_inbuf
   seq_t new_words;
   seq_t head_unread;
   logic [WAIT_W-1:0] head_wait_r;
+  logic head_eligible;
   logic [WAIT_W+1:0] deadline_slack;
   logic fits_plain;
   logic fits_head;
@@ -167,7 +169,7 @@ module jdb_fft_inbuf
   // A read takes the start cycle and every second cycle after it; writes use the rest.
   assign rd_issue = i_rd_start || (rd_active_r && rd_phase_r);
   assign wr_slot = wfifo_valid && !rd_issue;
-  assign ram_en = rd_issue || wr_slot;
+  assign ram_en = i_rst_n && (rd_issue || wr_slot);
   assign ram_we = !rd_issue;
   assign ram_addr = rd_issue ? rd_addr_r : wr_addr_r;
 
@@ -242,7 +244,7 @@ module jdb_fft_inbuf
       if (i_rd_start) begin
         rd_active_r <= 1'b1;
         rd_end_r <= rd_seq_r + head_words;
-        rd_words_left_r <= (IDX_W - 1)'(head_words - 1'b1);
+        rd_words_left_r <= (IDX_W - 1)'(head_words - 2'd2);
       end else if (rd_issue) begin
         rd_words_left_r <= rd_words_left_r - 1'b1;
         if (rd_words_left_r == '0) begin
@@ -286,7 +288,10 @@ module jdb_fft_inbuf
 
   // Room for the next window
   // The new frame may overwrite the head frame's start only where the reader is sure to have
-  // passed it: it is reading now, or it was admitted within the scheduler's bound.
+  // passed it: it is reading now, or it was admitted within the scheduler's bound. The bound
+  // only runs while the channel has a free symbol bank, because without one the scheduler
+  // skips the channel for as long as the output is held off.
+  assign head_eligible = o_frame_ready && i_bank_avail;
   assign unread = alloc_seq_r - rd_seq_r;
   assign free_words = (SEQ_W + 1)'(CAP_WORDS) - (SEQ_W + 1)'(unread);
   assign new_words = frame_words(i_next_mode);
@@ -295,14 +300,14 @@ module jdb_fft_inbuf
   assign fits_head = (SEQ_W + 1)'(new_words) <= free_words + (SEQ_W + 1)'(head_unread);
   assign deadline_slack = (WAIT_W + 2)'(head_wait_r) + (WAIT_W + 2)'({free_words, 2'b00});
   assign head_in_time = rd_active_r
-      || (o_frame_ready && (deadline_slack >= (WAIT_W + 2)'(ADMIT_BOUND + ROOM_GUARD)));
+      || (head_eligible && (deadline_slack >= (WAIT_W + 2)'(ADMIT_BOUND + ROOM_GUARD)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_wait_r <= '0;
       o_room <= 1'b0;
     end else begin
-      if (!o_frame_ready) begin
+      if (!head_eligible) begin
         head_wait_r <= '0;
       end else if (!(&head_wait_r)) begin
         head_wait_r <= head_wait_r + 1'b1;
