@@ -27,14 +27,18 @@ lint:
 	done
 
 # Yosys elaboration of both builds, failing on latches, loops and bad nets
+ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
+.PHONY: $(ELAB_TARGETS)
+
 elab:
+	@$(MAKE) --no-print-directory -j2 $(ELAB_TARGETS)
+
+$(ELAB_TARGETS): elab-%:
 	@mkdir -p $(BUILD)/elab
-	@for n in $(BUILDS); do \
-	  echo "elab: yosys NUM_CHANNELS=$$n"; \
-	  sed -e "s|@N@|$$n|g" syn/elab.ys > $(BUILD)/elab/elab_$$n.ys; \
-	  $(YOSYS) -q -l $(BUILD)/elab/elab_$$n.log -s $(BUILD)/elab/elab_$$n.ys \
-	    || { tail -20 $(BUILD)/elab/elab_$$n.log; exit 1; }; \
-	done
+	@echo "elab: yosys NUM_CHANNELS=$*"
+	@sed -e "s|@N@|$*|g" -e "s|@STAT@|$(BUILD)/elab/stat_$*.txt|" syn/elab.ys > $(BUILD)/elab/elab_$*.ys
+	@$(YOSYS) -q -l $(BUILD)/elab/elab_$*.log -s $(BUILD)/elab/elab_$*.ys \
+	  || { tail -20 $(BUILD)/elab/elab_$*.log; exit 1; }
 
 -include $(wildcard dv/unit/*/test.mk)
 -include dv/tests.mk

@@ -25,6 +25,7 @@ package jdb_pkg;
   localparam int COEF_RD_LATENCY = 2;
   localparam int FFT_BLOCK = 4096;
   localparam int P2_PIPE_MAX = 64;
+  localparam int P2_SETUP_CYCLES = 128;
   localparam int OUT_FIFO_DEPTH = 128;
 
   // Sample and bin types

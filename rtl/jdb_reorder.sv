@@ -46,6 +46,7 @@ module jdb_reorder
   localparam int BANKS = 2;
   localparam int BEAT_W = IDX_W + 1;
   localparam int DRAIN_W = $clog2(P2_PIPE_MAX + 1);
+  localparam int SETUP_W = $clog2(P2_SETUP_CYCLES + 1);
   localparam int BIN_W = $bits(iq18_t);
 
   typedef enum logic [2:0] {
@@ -117,6 +118,7 @@ module jdb_reorder
   frame_tag_t p1_tag_r;
   frame_tag_t p2_tag_r;
   logic p1_start_r;
+  logic [SETUP_W-1:0] setup_r;
   logic p2_start_r;
   logic p2_emit_r;
   logic [BEAT_W-1:0] beat_count_r;
@@ -253,7 +255,7 @@ module jdb_reorder
 
   always_comb begin
     issue = '0;
-    issue.valid = (pass_state_r == PASS_TWO) && i_p2_space_ok;
+    issue.valid = (pass_state_r == PASS_TWO) && (setup_r == '0) && i_p2_space_ok;
     issue.first = (beat_count_r == '0);
     issue.last = (beat_count_r == sym_len - 1'b1);
     issue.pad = (beat_count_r >= sym_len);
@@ -294,6 +296,7 @@ module jdb_reorder
       p2_start_r <= 1'b0;
       beat_count_r <= '0;
       drain_r <= '0;
+      setup_r <= '0;
     end else begin
       pass_state_r <= pass_state_nxt;
       p1_start_r   <= pass_pop && !pass_skip;
@@ -302,6 +305,12 @@ module jdb_reorder
         beat_count_r <= '0;
       end else if (issue.valid) begin
         beat_count_r <= beat_count_r + 1'b1;
+      end
+      // The first beat waits for the estimator's coefficient load and the map's pilot phase
+      if ((pass_state_r == PASS_ONE) && i_p1_done) begin
+        setup_r <= SETUP_W'(P2_SETUP_CYCLES);
+      end else if (setup_r != '0) begin
+        setup_r <= setup_r - 1'b1;
       end
       if (pass_state_r == PASS_TWO) begin
         drain_r <= DRAIN_W'(P2_PIPE_MAX);
