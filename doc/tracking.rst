@@ -98,7 +98,7 @@ Pilot lock
 
 Bin energy \|Y\|²/2^12 (24 bits) is taken from every pass-2 beat. Pad beats carry zero energy and no flags.
 
-Integer offset. In COARSE and PILOT_LOCK, a 17-subcarrier window of energies and flags slides along the stream. When its centre c is a continuous pilot and no subcarrier in c-8..c+8 is excluded, trial d (d = -8..+8) adds the energy at c+d. After the last pad beat the trials are scanned for the best one (ties keep d = 0, then the lowest d) and tested against ``LOCK_THRESHOLD``: the best trial is strong when its energy is more than ``LOCK_THRESHOLD``/2^12 times the mean of the 17 trials. For a symbol of the current NCO generation:
+Integer offset. In COARSE and PILOT_LOCK, a 17-subcarrier window of energies and flags slides along the stream. When its centre c is a continuous pilot and no subcarrier in c-8..c+8 is excluded, trial d (d = -8..+8) adds the energy at c+d. After the last pad beat the trials are scanned for the best one (ties keep d = 0, then the lowest d) and tested against ``LOCK_THRESHOLD``: the best trial is strong when its energy is more than ``LOCK_THRESHOLD``/2^12 times the mean of the 17 trials. With continuous pilots boosted by 6 dB over data of the same mean power, the true trial reads about 68/20 = 3.4 times the mean, so the threshold must be set below that (the unit tests use 0x2800, which is 2.5). For a symbol of the current NCO generation:
 
 * a strong nonzero best trial d requests one correction (``o_int_corr`` = d, positive when the pilots appear at higher indices), unless a correction was already requested in this generation;
 * a strong d = 0 counts towards lock, and ``o_lock`` pulses in PILOT_LOCK when ``LOCK_CONFIRM`` consecutive symbols have counted;
@@ -134,7 +134,7 @@ The timing loop works on the timing error e_t = -``delay`` (OFDM samples, Q8.24,
 
 With ``COUPLE`` set, C = ``o_nco_freq``·``COUPLE_RATIO``/2^31 lets the step follow the carrier frequency, so that a carrier offset measured on the shared crystal is also taken out of the sampling rate. Otherwise C is zero. The timing integral stays active either way and takes up what the coupling misses.
 
-The gear changes from acquisition to tracking once ``GEAR_COUNT`` fits have arrived since lock. The prediction for pass 1 is the last ok fit's ``phase_delta`` and ``delay_delta``, so each symbol's residual is the change in drift between two symbols. Everything returns to nominal (step 2.0, frequency zero, gear 0, prediction zero) on channel reset and when the channel enters SEARCH. A correction reaches the NCO and resampler about 20 cycles after the fit, so it applies to every window that starts after that. Windows already in flight keep the old timing, which is why the loop gains must leave several symbols of phase margin.
+The gear changes from acquisition to tracking once ``GEAR_COUNT`` fits have arrived since lock. The gear is held while an update runs, so every update uses the gains of the gear in effect when its fit arrived. With ``GEAR_COUNT`` = 5, the fifth fit after lock is still taken with the acquisition gains and the sixth with the tracking gains. The prediction for pass 1 is the last ok fit's ``phase_delta`` and ``delay_delta``, so each symbol's residual is the change in drift between two symbols. Everything returns to nominal (step 2.0, frequency zero, gear 0, prediction zero) on channel reset and when the channel enters SEARCH. A correction reaches the NCO and resampler about 20 cycles after the fit, so it applies to every window that starts after that. Windows already in flight keep the old timing, which is why the loop gains must leave several symbols of phase margin.
 
 Register fields
 ---------------
@@ -201,3 +201,44 @@ Verification
 ------------
 
 ``make test-tracking`` runs the pass-1 fit against a double-precision weighted least-squares model in the testbench, in 4K and 8K mode. Each run has 96 pilots with random references, 10 % excluded pilots carrying random bins, 10 % missing store entries, ten symbols with a drifting phase that wraps past half a turn, a symbol with no valid store entries, a symbol with a poor prediction and a noisy symbol. The fit must match the model within 2·10^-5 turn in phase, 10^-4 sample in delay and 200 in quality, with the same ``ok``.
+
+``make test-lock`` drives ``jdb_pilot_lock`` with pass-2 streams built from an OFDM symbol's bins in 4K mode: continuous pilots and scattered pilots boosted by 6 dB, PLC, data cells, guard and in-band exclusions and noise at 30 dB, with random gaps between beats and random values on idle beats. Symbols are windowed two ahead of pass 2, so two symbols of the old NCO generation follow every correction. A testbench model of the rules above predicts every symbol's correction, lock and loss. The cases are:
+
+.. list-table:: Pilot lock tests
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``lock_int_p049``, ``_m049``, ``_p050``, ``_m050``
+     - a residual offset of ±0.98 and ±1.0 subcarrier (carrier offset ±0.49 and ±0.5 read with the wrong sign) gives exactly one correction of ±1, then lock after ``LOCK_CONFIRM`` zero readings
+   * - ``lock_int_slow_gen``
+     - the NCO generation moves on only several symbols after the correction, and no second correction is requested
+   * - ``lock_int_sweep``
+     - every true offset from -8 to +8 is corrected once and locks
+   * - ``lock_cw_exclusion``, ``_shift``
+     - a tone 25 dB above data in an exclusion band four subcarriers above a continuous pilot never wins (the testbench first checks that it would win without the exclusion rule)
+   * - ``lock_sp_phase_a`` to ``_d``, ``_late``
+     - scattered-pilot phase at a random pattern start for several spacings, shifts and periods, found on the second fill symbol and equal to the pattern index of the symbol in ``i_p2_tag``, also when the search ends after pass 2 has moved on
+   * - ``lock_sp_last_bin``
+     - the boosted class is decided by the last subcarrier of the symbol
+   * - ``lock_loss_fit``, ``lock_loss_energy``
+     - ``LOSS_COUNT`` - 1 bad symbols do not lose lock, ``LOSS_COUNT`` do, with failed fits or with the signal gone
+
+``make test-loop`` runs ``jdb_loop`` in closed loop with a symbol-rate model of the NCO and resampler at 8K with the 1,024 prefix. The loop outputs reach the model three symbols after the symbol they were measured on. After every fit the frequency, step and phase step must match the equations above within 2, 3 and 1 LSB, and fits that are not ok, below ``FIT_THRESHOLD`` or before fill must change nothing.
+
+.. list-table:: Loop tests
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``loop_steps``
+     - ``i_acq_found`` sets the frequency to ``cfo_angle``·2^16/N in 4K and 8K, an integer correction d adds d·2^32/N, and each pulses ``o_nco_step`` once
+   * - ``loop_gear``
+     - the gear shifts after ``GEAR_COUNT`` fits, no update before fill, and SEARCH returns everything to nominal
+   * - ``loop_track_p10``, ``_m10``
+     - ±10 ppm and a carrier offset, coupling off: RMS timing error below 0.02 sample over the last 100 of 300 symbols, carrier error below 0.002 turn per symbol, and timing error never over one sample
+   * - ``loop_clock_reversal``
+     - the same with the clock offset stepped from +10 to -10 ppm at symbol 200 of 400
+   * - ``loop_coupled_p10``, ``_m10``
+     - coupling on with the carrier offset that the ±10 ppm crystal causes: the coupled term carries the clock offset and the timing integral stays within 10 % of it
+

@@ -65,6 +65,7 @@ module jdb_lock_sp
   logic [ACC_W-1:0] add_base;
   logic [ACC_W-1:0] add_sum;
   logic wr1_valid_r;
+  logic wr1_last_r;
   logic [CLASS_W-1:0] wr1_class_r;
   logic [ACC_W-1:0] wr1_sum_r;
   logic wr2_valid_r;
@@ -137,6 +138,7 @@ module jdb_lock_sp
       add_last_r <= 1'b0;
       wr1_valid_r <= 1'b0;
       wr2_valid_r <= 1'b0;
+      wr1_last_r <= 1'b0;
       end_r <= 1'b0;
     end else begin
       rd_valid_r <= i_valid && i_include;
@@ -145,7 +147,10 @@ module jdb_lock_sp
       add_last_r <= rd_last_r;
       wr1_valid_r <= add_valid_r;
       wr2_valid_r <= wr1_valid_r;
-      end_r <= add_last_r;
+      wr1_last_r <= add_last_r;
+
+      // The last sum reaches the maximum a cycle after it is written
+      end_r <= wr1_last_r;
     end
   end
 

@@ -166,7 +166,10 @@ module jdb_loop
       if (i_fit.valid && (gear_count_r != '1)) begin
         gear_count_r <= gear_count_r + 1'b1;
       end
-      gear_r <= (gear_count_r >= i_live.gear_count);
+      // Hold the gear while an update runs, so that one update never mixes the gains
+      if (loop_state_r == LOOP_IDLE) begin
+        gear_r <= (gear_count_r >= i_live.gear_count);
+      end
     end
   end
 
@@ -289,7 +292,7 @@ module jdb_loop
   );
 
   always_ff @(posedge i_clk) begin
-    if (prod_valid && (loop_state_r == LOOP_WAIT)) begin
+    if (prod_valid && ((loop_state_r == LOOP_MUL) || (loop_state_r == LOOP_WAIT))) begin
       case (res_count_r)
         3'(OP_CAR_KP): car_kp_prod_r <= prod;
         3'(OP_CAR_KI): car_ki_prod_r <= prod;
@@ -411,9 +414,13 @@ module jdb_loop
   a_acq_in_search :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_acq_found |-> i_state == CH_SEARCH);
 
-  a_one_update :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_fit.valid && i_fit.ok && locked |-> loop_state_r == LOOP_IDLE);
+  // Checked as an immediate assertion, because Verilator samples loop_state_r after the
+  // update in the concurrent form and fails on every accepted fit
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && i_fit.valid && i_fit.ok && locked) begin
+      a_one_update : assert (loop_state_r == LOOP_IDLE);
+    end
+  end
 
   a_adj_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_adj_valid |=> !o_res_adj_valid);

@@ -312,8 +312,9 @@ module jdb_pilot_lock
 
 `ifndef SYNTHESIS
   a_one_corr_per_gen :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_int_corr_valid |-> !(corr_made_r && corr_gen_r == i_nco_gen));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_int_corr_valid |-> !$past(
+      corr_made_r && corr_gen_r == i_nco_gen
+  ));
 
   a_corr_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_int_corr_valid |-> o_int_corr != '0);

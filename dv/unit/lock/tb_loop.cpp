@@ -1,0 +1,508 @@
+// Carrier and timing loops in closed loop with a symbol-rate model of the NCO and resampler
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_loop.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr long kWatchdogCycles = 5'000'000;
+constexpr int kSymbolCycles = 64;
+constexpr int kLatency = 3;
+constexpr double kTwo31 = 2147483648.0;
+constexpr double kTwo32 = 4294967296.0;
+constexpr int64_t kStepNominal = 0x80000000LL;
+
+enum State { kSearch = 0, kCoarse = 1, kPilotLock = 2, kFill = 3, kTrack = 4 };
+
+struct Gains {
+  int car_kp;
+  int car_ki;
+  int tim_kp;
+  int tim_ki;
+};
+
+struct Settings {
+  bool mode_8k = true;
+  int prefix = 1024;
+  Gains acq = {364, 273, 9830, 9};
+  Gains track = {182, 91, 13107, 14};
+  int gear_count = 20;
+  bool couple = false;
+  int32_t couple_ratio = 0x15D867C4;
+  int fit_threshold = 30000;
+};
+
+int64_t floor_shift(int64_t value, int shift) { return value >> shift; }
+
+int32_t wrap32(int64_t value) { return static_cast<int32_t>(static_cast<uint32_t>(value)); }
+
+// One loop update from the tracking document, on the block's own previous outputs
+struct LoopModel {
+  int64_t prop = 0;
+  int64_t couple = 0;
+
+  struct Out {
+    int64_t freq;
+    int64_t step;
+    int64_t adj;
+  };
+
+  Out update(const Settings& s, const Gains& g, int64_t freq_prev, int64_t step_prev,
+             int32_t phase_delta, int32_t delay) {
+    const int64_t e_car = phase_delta;
+    const int64_t e_tim = -int64_t(delay);
+    const int64_t integral = freq_prev - prop + floor_shift(g.car_ki * e_car, 24);
+    prop = floor_shift(g.car_kp * e_car, 24);
+    Out out;
+    out.freq = integral + prop;
+    const int64_t tim_int = step_prev - kStepNominal - couple + floor_shift(g.tim_ki * e_tim, 16);
+    out.adj = floor_shift(g.tim_kp * e_tim, 9);
+    couple = s.couple ? floor_shift(out.freq * int64_t(s.couple_ratio), 31) : 0;
+    out.step = kStepNominal + tim_int + couple;
+    return out;
+  }
+
+  void reset() { *this = LoopModel(); }
+};
+
+class Bench {
+ public:
+  Bench(const Settings& s, uint64_t seed) : s_(s), rng_(seed), ctx_(new VerilatedContext),
+        dut_(new Vtb_loop(ctx_.get())) {
+    dut_->i_clk = 0;
+    dut_->i_rst_n = 0;
+    dut_->i_state = kSearch;
+    apply_settings();
+    for (int i = 0; i < 6; i++) tick();
+    dut_->i_rst_n = 1;
+    for (int i = 0; i < 4; i++) tick();
+  }
+
+  ~Bench() { dut_->final(); }
+
+  void apply_settings() {
+    dut_->i_car_kp_acq = s_.acq.car_kp;
+    dut_->i_car_ki_acq = s_.acq.car_ki;
+    dut_->i_tim_kp_acq = s_.acq.tim_kp;
+    dut_->i_tim_ki_acq = s_.acq.tim_ki;
+    dut_->i_car_kp_track = s_.track.car_kp;
+    dut_->i_car_ki_track = s_.track.car_ki;
+    dut_->i_tim_kp_track = s_.track.tim_kp;
+    dut_->i_tim_ki_track = s_.track.tim_ki;
+    dut_->i_gear_count = s_.gear_count;
+    dut_->i_couple = s_.couple;
+    dut_->i_couple_ratio = static_cast<uint32_t>(s_.couple_ratio);
+    dut_->i_fit_threshold = s_.fit_threshold;
+  }
+
+  void tick() {
+    dut_->i_clk = 1;
+    dut_->eval();
+    if (dut_->o_nco_step) nco_steps_++;
+    if (dut_->o_res_adj_valid) {
+      adj_pulses_++;
+      last_adj_ = int32_t(dut_->o_res_adj);
+    }
+    dut_->i_clk = 0;
+    dut_->eval();
+    cycles_++;
+  }
+
+  void idle(int cycles) {
+    for (int i = 0; i < cycles; i++) tick();
+  }
+
+  void set_state(int state) {
+    dut_->i_state = state;
+    if (state == kSearch) model_.reset();
+  }
+
+  int64_t freq() const { return int32_t(dut_->o_nco_freq); }
+  int64_t step() const { return uint32_t(dut_->o_res_step); }
+
+  // Acquisition result: the loop takes the fractional offset and restarts its state
+  void acq_found(bool mode_8k, int angle) {
+    dut_->i_acq_found = 1;
+    dut_->i_acq_mode = mode_8k;
+    dut_->i_acq_cfo_angle = angle & 0xFFFF;
+    tick();
+    dut_->i_acq_found = 0;
+    model_.reset();
+  }
+
+  void int_corr(int d) {
+    dut_->i_int_corr_valid = 1;
+    dut_->i_int_corr = d & 0x1F;
+    tick();
+    dut_->i_int_corr_valid = 0;
+  }
+
+  // One fit; returns false on a mismatch against the model
+  bool fit(bool ok, int quality, int32_t phase_delta, int32_t delay_delta, int32_t phase,
+           int32_t delay, bool use_track_gains, bool expect_update) {
+    const int64_t freq_prev = freq();
+    const int64_t step_prev = step();
+    const long adj_before = adj_pulses_;
+    const uint32_t pred_phase_prev = dut_->o_pred_phase;
+    dut_->i_fit_valid = 1;
+    dut_->i_fit_ok = ok;
+    dut_->i_fit_quality = quality;
+    dut_->i_fit_phase_delta = static_cast<uint32_t>(phase_delta);
+    dut_->i_fit_delay_delta = static_cast<uint32_t>(delay_delta);
+    dut_->i_fit_phase = static_cast<uint32_t>(phase);
+    dut_->i_fit_delay = static_cast<uint32_t>(delay);
+    tick();
+    dut_->i_fit_valid = 0;
+    idle(kSymbolCycles);
+    if (cycles_ > kWatchdogCycles) return fail("cycle watchdog");
+
+    const bool locked = dut_->i_state == kFill || dut_->i_state == kTrack;
+    const uint32_t want_pred = ok && locked ? uint32_t(phase_delta) : (locked ? pred_phase_prev : 0);
+    if (dut_->o_pred_phase != want_pred) return fail("prediction not the last ok phase_delta");
+    if (!expect_update) {
+      if (freq() != freq_prev || step() != step_prev || adj_pulses_ != adj_before) {
+        return fail("loop updated on a fit it must skip");
+      }
+      return true;
+    }
+    const Gains& g = use_track_gains ? s_.track : s_.acq;
+    const LoopModel::Out want = model_.update(s_, g, freq_prev, step_prev, phase_delta, delay);
+    char why[200];
+    if (std::llabs(freq() - want.freq) > 2) {
+      std::snprintf(why, sizeof why, "frequency %lld, model %lld", (long long)freq(),
+                    (long long)want.freq);
+      return fail(why);
+    }
+    if (adj_pulses_ != adj_before + 1 || std::llabs(last_adj_ - want.adj) > 1) {
+      std::snprintf(why, sizeof why, "phase step %lld (%ld pulses), model %lld", (long long)last_adj_,
+                    adj_pulses_ - adj_before, (long long)want.adj);
+      return fail(why);
+    }
+    if (std::llabs(step() - want.step) > 3) {
+      std::snprintf(why, sizeof why, "step %lld, model %lld", (long long)step(),
+                    (long long)want.step);
+      return fail(why);
+    }
+    return true;
+  }
+
+  bool fail(const std::string& why) {
+    if (failure_.empty()) failure_ = why;
+    return false;
+  }
+
+  const std::string& failure() const { return failure_; }
+  long nco_steps() const { return nco_steps_; }
+  long adj_pulses() const { return adj_pulses_; }
+  int64_t last_adj() const { return last_adj_; }
+  bool gear() const { return dut_->o_gear; }
+  Settings& settings() { return s_; }
+  std::mt19937_64& rng() { return rng_; }
+
+ private:
+  Settings s_;
+  std::mt19937_64 rng_;
+  std::unique_ptr<VerilatedContext> ctx_;
+  std::unique_ptr<Vtb_loop> dut_;
+  LoopModel model_;
+  std::string failure_;
+  long cycles_ = 0;
+  long nco_steps_ = 0;
+  long adj_pulses_ = 0;
+  int64_t last_adj_ = 0;
+};
+
+uint64_t seed_of(const std::string& name) {
+  uint64_t h = 1469598103934665603ULL;
+  for (char c : name) h = (h ^ uint8_t(c)) * 1099511628211ULL;
+  return h;
+}
+
+bool report(const std::string& name, bool pass, const std::string& why) {
+  if (pass) {
+    std::printf("PASS %s\n", name.c_str());
+  } else {
+    std::printf("FAIL %s: %s\n", name.c_str(), why.c_str());
+  }
+  return pass;
+}
+
+// Frequency words from the acquisition and from integer corrections
+bool test_steps(const std::string& name) {
+  Settings s;
+  Bench bench(s, seed_of(name));
+  std::uniform_int_distribution<int> angle(-32768, 32767);
+  for (int trial = 0; trial < 40; trial++) {
+    const bool mode_8k = trial & 1;
+    const int n = mode_8k ? 8192 : 4096;
+    const int a = trial < 2 ? (trial ? -32768 : 32767) : angle(bench.rng());
+    bench.set_state(kSearch);
+    bench.idle(3);
+    const long steps = bench.nco_steps();
+    bench.acq_found(mode_8k, a);
+    bench.idle(3);
+    const int64_t want = int64_t(a) * 65536 / n;
+    if (bench.freq() != want) {
+      return report(name, false, "acquisition frequency " + std::to_string(bench.freq()) +
+                                     " for angle " + std::to_string(a) + ", expected " +
+                                     std::to_string(want));
+    }
+    if (bench.step() != kStepNominal) return report(name, false, "step not nominal after acquisition");
+    if (bench.nco_steps() != steps + 1) return report(name, false, "no single o_nco_step on acquisition");
+    bench.set_state(kCoarse);
+    std::uniform_int_distribution<int> offset(-8, 8);
+    for (int c = 0; c < 2; c++) {
+      int d = offset(bench.rng());
+      if (d == 0) d = c ? -8 : 8;
+      const int64_t before = bench.freq();
+      const long steps_before = bench.nco_steps();
+      bench.int_corr(d);
+      bench.idle(3);
+      const int64_t delta = bench.freq() - before;
+      if (delta != int64_t(d) * (int64_t(1) << 32) / n) {
+        return report(name, false, "correction " + std::to_string(d) + " moved the frequency by " +
+                                       std::to_string(delta));
+      }
+      if (bench.nco_steps() != steps_before + 1) {
+        return report(name, false, "no single o_nco_step on a correction");
+      }
+    }
+  }
+  return report(name, true, "");
+}
+
+// Symbol-rate plant: clock offset, carrier offset, and the loop outputs applied kLatency
+// symbols after the symbol they were measured on
+struct Plant {
+  double ppm = 10.0;
+  double carrier = 0.0;
+  double tau = 0.0;
+  double phase = 0.0;
+  double tau_ref = 0.0;
+  double phase_ref = 0.0;
+  double last_delay = 0.0;
+  double last_phase = 0.0;
+  std::deque<double> freq_queue;
+  std::deque<double> step_queue;
+  std::deque<double> adj_queue;
+};
+
+struct Trace {
+  double tau_peak = 0.0;
+  double tau_end = 0.0;
+  double carrier_end = 0.0;
+  double tau_rms_end = 0.0;
+};
+
+// Locked run: acquisition, one correction, lock, then fits every symbol
+bool closed_loop(const std::string& name, Bench& bench, Plant& plant, int symbols,
+                 const std::function<void(int, Plant&)>& event, Trace& trace,
+                 double acq_error_subcarriers) {
+  const Settings& s = bench.settings();
+  const int n = s.mode_8k ? 8192 : 4096;
+  const double length = n + s.prefix;
+  std::normal_distribution<double> noise(0.0, 1.0);
+
+  // Acquisition reads the fractional offset with an error, and then one integer correction
+  const double sub = plant.carrier * n;
+  const double frac = sub - std::round(sub) + acq_error_subcarriers;
+  const int angle = static_cast<int>(std::lround(frac * 65536.0));
+  bench.set_state(kSearch);
+  bench.idle(4);
+  bench.acq_found(s.mode_8k, angle);
+  bench.set_state(kCoarse);
+  bench.idle(10);
+  const int integer = static_cast<int>(std::round(sub));
+  if (integer != 0) bench.int_corr(std::max(-8, std::min(8, integer)));
+  bench.set_state(kPilotLock);
+  bench.idle(10);
+
+  for (int i = 0; i < kLatency; i++) {
+    plant.freq_queue.push_back(bench.freq() / kTwo32);
+    plant.step_queue.push_back(double(bench.step()));
+    plant.adj_queue.push_back(0.0);
+  }
+
+  bench.set_state(kFill);
+  int fits = 0;
+  double sq_sum = 0.0;
+  int sq_count = 0;
+  std::uniform_int_distribution<int> percent(0, 99);
+  for (int m = 0; m < symbols; m++) {
+    event(m, plant);
+    if (m == 8) bench.set_state(kTrack);
+
+    // Plant: this symbol's window uses the outputs from kLatency symbols back
+    const double freq = plant.freq_queue.front();
+    const double step = plant.step_queue.front();
+    const double adj = plant.adj_queue.front();
+    plant.freq_queue.pop_front();
+    plant.step_queue.pop_front();
+    plant.adj_queue.pop_front();
+    const double ideal = kTwo31 * (1.0 + plant.ppm * 1e-6);
+    plant.tau -= (step - ideal) / kTwo31 * length + adj / kTwo31;
+    plant.phase += (plant.carrier - freq) * length;
+    if (m == 0) {
+      plant.tau_ref = plant.tau;
+      plant.phase_ref = plant.phase;
+    }
+    const double delay = -(plant.tau - plant.tau_ref) + 0.002 * noise(bench.rng());
+    const double phase = plant.phase - plant.phase_ref + 0.0005 * noise(bench.rng());
+    const double phase_delta = m == 0 ? 0.0 : phase - plant.last_phase;
+    const double delay_delta = m == 0 ? 0.0 : delay - plant.last_delay;
+    plant.last_phase = phase;
+    plant.last_delay = delay;
+
+    // An occasional failed fit, which the loops skip
+    const bool ok = m < 3 || percent(bench.rng()) >= 5;
+    const bool low = ok && percent(bench.rng()) < 3;
+    const int quality = low ? s.fit_threshold - 1 : 60000;
+    const bool track_gains = fits >= s.gear_count;
+    const int32_t phase_word = wrap32(std::llround((phase - std::round(phase)) * kTwo32));
+    const int32_t delta_word = wrap32(std::llround((phase_delta - std::round(phase_delta)) * kTwo32));
+    const long adj_count = bench.adj_pulses();
+    if (!bench.fit(ok, quality, delta_word, wrap32(std::llround(delay_delta * 16777216.0)),
+                   phase_word, wrap32(std::llround(delay * 16777216.0)), track_gains,
+                   ok && !low)) {
+      return report(name, false, "symbol " + std::to_string(m) + ": " + bench.failure());
+    }
+    fits++;
+    if (bench.gear() != (fits >= s.gear_count && fits > 0) && m > 0) {
+      return report(name, false, "gear " + std::to_string(bench.gear()) + " after " +
+                                     std::to_string(fits) + " fits");
+    }
+    plant.freq_queue.push_back(bench.freq() / kTwo32);
+    plant.step_queue.push_back(double(bench.step()));
+    plant.adj_queue.push_back(bench.adj_pulses() != adj_count ? double(bench.last_adj()) : 0.0);
+
+    const double tau_error = plant.tau - plant.tau_ref;
+    trace.tau_peak = std::max(trace.tau_peak, std::fabs(tau_error));
+    trace.tau_end = std::fabs(tau_error);
+    trace.carrier_end = std::fabs(plant.carrier - freq) * length;
+    if (m >= symbols - 100) {
+      sq_sum += tau_error * tau_error;
+      sq_count++;
+    }
+  }
+  trace.tau_rms_end = std::sqrt(sq_sum / std::max(sq_count, 1));
+  return true;
+}
+
+bool test_track(const std::string& name, bool couple, double ppm, double carrier_subcarriers,
+                bool reverse) {
+  Settings s;
+  s.couple = couple;
+  Bench bench(s, seed_of(name));
+  Plant plant;
+  const int n = s.mode_8k ? 8192 : 4096;
+  plant.ppm = ppm;
+  plant.carrier = carrier_subcarriers / n;
+  if (couple) {
+    // One crystal: the carrier offset follows the clock offset through the ratio
+    plant.carrier = ppm * 1e-6 / (s.couple_ratio / 1073741824.0);
+  }
+  Trace trace;
+  double peak_after_step = 0.0;
+  const int symbols = reverse ? 400 : 300;
+  auto event = [&](int m, Plant& p) {
+    if (reverse && m == 200) {
+      p.ppm = -p.ppm;
+    }
+    if (reverse && m > 200) {
+      peak_after_step = std::max(peak_after_step, std::fabs(p.tau - p.tau_ref));
+    }
+  };
+  if (!closed_loop(name, bench, plant, symbols, event, trace, 0.01)) return false;
+  std::printf("  %s: peak timing %.3f, after step %.3f, final %.4f, rms %.4f sample, carrier %.5f turn\n",
+              name.c_str(), trace.tau_peak, peak_after_step, trace.tau_end, trace.tau_rms_end,
+              trace.carrier_end);
+  if (trace.tau_rms_end > 0.02) return report(name, false, "timing error did not settle");
+  if (trace.carrier_end > 0.002) return report(name, false, "carrier error did not settle");
+  if (trace.tau_peak > 1.0) return report(name, false, "timing error over one sample");
+  if (couple) {
+    // The coupled term carries the clock offset and leaves the integral near zero
+    const int64_t coupled = (bench.freq() * int64_t(s.couple_ratio)) >> 31;
+    const double integral = double(bench.step() - kStepNominal - coupled);
+    const double needed = kTwo31 * ppm * 1e-6;
+    std::printf("  %s: coupled term %lld, integral %.0f, offset needs %.0f\n", name.c_str(),
+                (long long)coupled, integral, needed);
+    if (std::fabs(integral) > 0.1 * std::fabs(needed)) {
+      return report(name, false, "coupled term does not carry the clock offset");
+    }
+  }
+  return report(name, true, "");
+}
+
+// Gear shift after gear_count fits, and no update outside fill and track
+bool test_gear(const std::string& name) {
+  Settings s;
+  s.gear_count = 5;
+  s.track = {1000, 600, 20000, 40};
+  Bench bench(s, seed_of(name));
+  bench.set_state(kSearch);
+  bench.idle(3);
+  bench.acq_found(true, 1234);
+  bench.set_state(kPilotLock);
+  bench.idle(3);
+  if (!bench.fit(true, 60000, 1 << 24, 0, 0, 1 << 20, false, false)) {
+    return report(name, false, "before lock: " + bench.failure());
+  }
+  bench.set_state(kFill);
+  std::uniform_int_distribution<int> small(-(1 << 26), 1 << 26);
+  for (int f = 0; f < 9; f++) {
+    if (bench.gear() != (f >= s.gear_count)) {
+      return report(name, false, "gear " + std::to_string(bench.gear()) + " after " +
+                                     std::to_string(f) + " fits");
+    }
+    if (!bench.fit(true, 60000, small(bench.rng()), 0, 0, small(bench.rng()) >> 4,
+                   f >= s.gear_count, true)) {
+      return report(name, false, "fit " + std::to_string(f) + ": " + bench.failure());
+    }
+  }
+  bench.set_state(kSearch);
+  bench.idle(3);
+  if (bench.freq() != 0 || bench.step() != kStepNominal || bench.gear()) {
+    return report(name, false, "search did not return the loops to nominal");
+  }
+  return report(name, true, "");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  std::string only;
+  for (int i = 1; i < argc; i++) {
+    const std::string arg = argv[i];
+    if (arg.rfind("+test=", 0) == 0) only = arg.substr(6);
+  }
+  struct Case {
+    const char* name;
+    std::function<bool(const std::string&)> run;
+  };
+  const std::vector<Case> cases = {
+      {"loop_steps", test_steps},
+      {"loop_gear", test_gear},
+      {"loop_track_p10", [](const std::string& n) { return test_track(n, false, 10.0, 0.3, false); }},
+      {"loop_track_m10", [](const std::string& n) { return test_track(n, false, -10.0, -2.4, false); }},
+      {"loop_clock_reversal", [](const std::string& n) { return test_track(n, false, 10.0, 0.45, true); }},
+      {"loop_coupled_p10", [](const std::string& n) { return test_track(n, true, 10.0, 0.0, false); }},
+      {"loop_coupled_m10", [](const std::string& n) { return test_track(n, true, -10.0, 0.0, false); }},
+  };
+  int failed = 0;
+  for (const Case& c : cases) {
+    if (!only.empty() && only != c.name) continue;
+    if (!c.run(c.name)) failed++;
+  }
+  return failed ? 1 : 0;
+}

@@ -1,0 +1,103 @@
+// Flat-port wrapper around the loops for the C++ testbench
+module tb_loop
+  import jdb_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic [2:0] i_state,
+    input logic [15:0] i_car_kp_acq,
+    input logic [15:0] i_car_ki_acq,
+    input logic [15:0] i_car_kp_track,
+    input logic [15:0] i_car_ki_track,
+    input logic [15:0] i_tim_kp_acq,
+    input logic [15:0] i_tim_ki_acq,
+    input logic [15:0] i_tim_kp_track,
+    input logic [15:0] i_tim_ki_track,
+    input logic [7:0] i_gear_count,
+    input logic i_couple,
+    input logic [31:0] i_couple_ratio,
+    input logic [15:0] i_fit_threshold,
+    input logic i_acq_found,
+    input logic i_acq_mode,
+    input logic [15:0] i_acq_cfo_angle,
+    input logic i_int_corr_valid,
+    input logic [4:0] i_int_corr,
+    input logic i_fit_valid,
+    input logic i_fit_ok,
+    input logic [31:0] i_fit_phase_delta,
+    input logic [31:0] i_fit_delay_delta,
+    input logic [31:0] i_fit_phase,
+    input logic [31:0] i_fit_delay,
+    input logic [15:0] i_fit_quality,
+    output logic [31:0] o_nco_freq,
+    output logic o_nco_step,
+    output logic o_nco_adj_valid,
+    output logic [31:0] o_res_step,
+    output logic o_res_adj_valid,
+    output logic [31:0] o_res_adj,
+    output logic [31:0] o_pred_phase,
+    output logic [31:0] o_pred_delay,
+    output logic o_gear
+);
+
+  live_cfg_t live;
+  bank_cfg_t [1:0] bank_cfg;
+  acq_result_t acq;
+  fit_t fit;
+  /* verilator lint_off UNUSEDSIGNAL */
+  turn32_t nco_adj;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    live = '0;
+    live.car_kp_acq = i_car_kp_acq;
+    live.car_ki_acq = i_car_ki_acq;
+    live.car_kp_track = i_car_kp_track;
+    live.car_ki_track = i_car_ki_track;
+    live.tim_kp_acq = i_tim_kp_acq;
+    live.tim_ki_acq = i_tim_ki_acq;
+    live.tim_kp_track = i_tim_kp_track;
+    live.tim_ki_track = i_tim_ki_track;
+    live.gear_count = i_gear_count;
+    live.couple = i_couple;
+    live.couple_ratio = i_couple_ratio;
+    live.fit_threshold = i_fit_threshold;
+    bank_cfg = '0;
+    acq = '0;
+    acq.mode = fft_mode_e'(i_acq_mode);
+    acq.cfo_angle = i_acq_cfo_angle;
+    fit = '0;
+    fit.valid = i_fit_valid;
+    fit.ok = i_fit_ok;
+    fit.phase_delta = i_fit_phase_delta;
+    fit.delay_delta = i_fit_delay_delta;
+    fit.phase = i_fit_phase;
+    fit.delay = i_fit_delay;
+    fit.quality = i_fit_quality;
+  end
+
+  jdb_loop u_dut (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_state         (chan_state_e'(i_state)),
+      .i_live          (live),
+      .i_bank_cfg      (bank_cfg),
+      .i_next_bank     (1'b0),
+      .i_acq_found     (i_acq_found),
+      .i_acq_result    (acq),
+      .i_int_corr_valid(i_int_corr_valid),
+      .i_int_corr      (i_int_corr),
+      .i_fit           (fit),
+      .o_nco_freq      (o_nco_freq),
+      .o_nco_step      (o_nco_step),
+      .o_nco_adj_valid (o_nco_adj_valid),
+      .o_nco_adj       (nco_adj),
+      .o_res_step      (o_res_step),
+      .o_res_adj_valid (o_res_adj_valid),
+      .o_res_adj       (o_res_adj),
+      .o_pred_phase    (o_pred_phase),
+      .o_pred_delay    (o_pred_delay),
+      .o_gear          (o_gear)
+  );
+
+endmodule
