@@ -133,7 +133,7 @@ module jdb_chan_ctrl
       end else if (locked && (i_loss || i_mode_change)) begin
         leave = 1'b1;
         loss_event = 1'b1;
-      end else if ((state_r == CH_COARSE) && i_mode_change) begin
+      end else if ((state_r == CH_COARSE) && (i_mode_change || i_loss)) begin
         leave = 1'b1;
       end
     end
