@@ -43,7 +43,8 @@ $(ELAB_TARGETS): elab-%:
 -include $(wildcard dv/unit/*/test.mk)
 -include dv/tests.mk
 
-UNIT_TESTS = $(sort $(patsubst dv/unit/%/test.mk,test-%,$(wildcard dv/unit/*/test.mk)))
+UNIT_TESTS := test-common test-resampler test-fft test-frontend test-sched test-control \
+  test-tracking test-lock test-loop test-chest test-eq
 
 # Unit tests, then the top-level set; the closing line counts both
 test:

@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
 """Run make test targets and print one closing count line."""
 
+import os
 import re
 import subprocess
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 KNOWN_FILE = Path("dv/known_failures.txt")
@@ -46,8 +48,10 @@ def run_target(target):
 def main(targets):
     known = load_known()
     passed = failed = 0
-    for target in targets:
-        output, code, seconds = run_target(target)
+    workers = max(1, min(len(targets), os.cpu_count() or 1, 4))
+    with ThreadPoolExecutor(max_workers=workers) as pool:
+        runs = list(pool.map(run_target, targets))
+    for target, (output, code, seconds) in zip(targets, runs):
         sys.stdout.write(output)
         results = [m.groups() for m in map(RESULT_LINE.match, output.splitlines()) if m]
         named = [r for r in results if r[1] != target]
