@@ -42,13 +42,14 @@ $(ELAB_TARGETS): elab-%:
 
 -include $(wildcard dv/unit/*/test.mk)
 -include dv/tests.mk
+-include formal/formal.mk
 
 UNIT_TESTS := test-common test-resampler test-fft test-frontend test-sched test-control \
   test-tracking test-lock test-loop test-chest test-eq
 
-# Unit tests, then the top-level set; the closing line counts both
+# Unit tests, proofs and the top-level set; the closing line counts them all
 test:
-	@$(PYTHON) scripts/run_tests.py $(UNIT_TESTS) dv-test
+	@$(PYTHON) scripts/run_tests.py $(UNIT_TESTS) formal dv-test
 
 synth:
 	@$(MAKE) -C syn synth
