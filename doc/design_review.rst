@@ -51,12 +51,12 @@ The architecture was reviewed before design work by reviewers who had only the r
      - 8K, 1,024 prefix, clock offset stepping from +10 to -10 ppm. Drift changes by 0.184 sample per symbol and a fit against the state at lock passes its one-sample range.
      - Serious
      - Incremental detector against the prediction from the previous symbol, with unwrapped accumulators.
-     - ``clock_step_8k`` (long run, ``make test-long``)
+     - ``clock_step_8k`` (long run, ``make dv-long``)
    * - R9
      - 8K with echoes to 950 samples and one exclusion band. Held or mirrored edge values cost 1.8e-6 to 8.6e-6 of signal power against a total allowance of 3.86e-6.
      - Serious
      - One-sided coefficient sets chosen by distance from the edge, exact for delays up to the prefix, as banked tables.
-     - ``e2e_4k_cp192`` (MER), ``mer_8k`` (long run)
+     - ``e2e_4k_cp192`` (MER), ``mer_8k`` (long run, ``make dv-long``)
    * - R10
      - Writing bin k at address k outputs the upper half of the band first.
      - Minor

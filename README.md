@@ -1,0 +1,58 @@
+# Jindabyne-OFDM
+
+A two-channel DOCSIS 3.1 downstream OFDM receiver core in SystemVerilog. It takes complex baseband samples from the digital downconverter at 409.6 Msps and delivers equalized subcarriers on one AXI4-Stream per channel, ahead of the deinterleaver and LDPC decoder. Firmware programs it through a 32-bit AXI4-Lite slave. The target is one 409.6 MHz clock on ASAP7.
+
+```
+ per channel                                                  shared               per channel
+ i_sample -> half-band -> Farrow -> derotator -> window -> input buffer -> scheduler -> FFT -> symbol banks
+  409.6 Msps   filter    resampler  NCO+CORDIC  CP drop    cut-through   round robin  4K/8K    (2 per channel)
+                                        |                                                       |
+                                   acquisition                                pass 1: CP fit -> loops
+                                                                              pass 2: derotate -> estimator
+                                                                                      -> equalizer -> AXI4-Stream
+ map (two table banks, pilot LFSRs) feeds window, FFT tag, pass 1, pilot lock and pass 2
+ registers (AXI4-Lite): live settings, shadow tables, commits, status, counters, interrupts
+```
+
+## Features
+
+- 4K and 8K FFT modes at 204.8 Msps, cyclic prefixes of 192 to 1,024 samples, found blindly.
+- Half-band prefilter and an 8-tap cubic Farrow resampler with a 32-bit phase accumulator, so all clock drift is absorbed before the FFT and the window never moves after lock.
+- One shared radix-2^2 SDF FFT (18-bit datapath, per-stage scaling) time-shared between the channels.
+- Continuous-pilot tracking of common phase and delay, second-order carrier and timing loops with two gears.
+- Channel estimation from scattered and continuous pilots with a per-subcarrier store, time averaging, aging and smoothing that stops at exclusion edges.
+- One-tap equalizer with a Newton-Raphson reciprocal and an 8-bit reliability per subcarrier.
+- Double-buffered tables committed at a symbol number, per-channel reset, counters and interrupts.
+- Two builds from one source list: large (`NUM_CHANNELS=2`) and small (`NUM_CHANNELS=1`).
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | the design, file lists `jdb_common.f` and `jdb_rx.f` |
+| `sw/` | `jdb_regs.h`, the register header |
+| `dv/` | the C++ Verilator testbench, models and top-level tests; `dv/unit/` holds the unit testbenches |
+| `doc/` | specification (`interface.rst`), design description and unit pages, design review, verification plan |
+| `syn/` | OpenROAD flow configuration, constraints and the Yosys elaboration script |
+| `scripts/` | generators of the constant tables, the test runner and the mutant script |
+
+## Building and testing
+
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, g++ and Python 3 with NumPy and SciPy (pinned in `scripts/requirements.txt`).
+
+| Command | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make elab` | Yosys elaboration of both builds, failing on latches, loops and bad nets |
+| `make test` | unit tests and the top-level CI set, closing with `N passed, N failed` |
+| `make synth` | synthesis and floorplan timing through the OpenROAD flow (needs `FLOW_HOME`) |
+
+`.ci/run` installs the Python packages and runs `make lint`, `make elab` and `make test`.
+
+## Measured results
+
+Results are filled in only where a make target measured them.
+
+## Known issues
+
+The known-issues list is kept in the verification plan (`doc/verification.rst`).
