@@ -1,0 +1,51 @@
+# Top-level testbench: Verilator harness builds and the CI and long test sets.
+# Included by the top Makefile; also runs alone as make -f dv/tests.mk dv-test.
+
+DV_BUILD ?= build/dv
+DV_VERILATOR ?= verilator
+DV_PYTHON ?= python3
+DV_JOBS ?= 2
+# Directory holding rtl/, for a build against another copy of the sources
+DV_RTL_ROOT ?= .
+
+DV_SOURCES := $(wildcard dv/model/*.cpp dv/tb/*.cpp dv/tests/*.cpp)
+DV_HEADERS := $(wildcard dv/model/*.h dv/tb/*.h dv/tests/*.h) sw/jdb_regs.h
+DV_RTL := $(wildcard $(DV_RTL_ROOT)/rtl/*.sv $(DV_RTL_ROOT)/rtl/*.f)
+DV_CFLAGS := -std=c++17 -O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/tests -I$(CURDIR)/sw
+DV_VFLAGS := --cc --exe --build -j $(DV_JOBS) --assert --x-assign unique --x-initial unique \
+  -Wno-fatal -Wno-lint -Wno-style -f rtl/jdb_rx.f --top-module jdb_rx_top
+
+.PHONY: dv-build dv-test dv-long dv-clean dv-force
+
+# Verilator decides itself what is stale, also across a change of DV_RTL_ROOT
+dv-force:
+
+$(DV_BUILD)/small/Vjdb_rx_top: $(DV_SOURCES) $(DV_HEADERS) $(DV_RTL) dv-force
+	@mkdir -p $(DV_BUILD)/small
+	@rm -f $@
+	@echo "dv-build: small build (NUM_CHANNELS=1), log in $(DV_BUILD)/small.log"
+	@cd $(DV_RTL_ROOT) && $(DV_VERILATOR) $(DV_VFLAGS) -GNUM_CHANNELS=1 --Mdir $(abspath $(DV_BUILD)/small) \
+	  -CFLAGS "$(DV_CFLAGS) -DJDB_DV_CHANNELS=1" $(abspath $(DV_SOURCES)) > $(abspath $(DV_BUILD)/small.log) 2>&1 \
+	  || { tail -30 $(abspath $(DV_BUILD)/small.log); exit 1; }
+
+$(DV_BUILD)/large/Vjdb_rx_top: $(DV_SOURCES) $(DV_HEADERS) $(DV_RTL) dv-force
+	@mkdir -p $(DV_BUILD)/large
+	@rm -f $@
+	@echo "dv-build: large build (NUM_CHANNELS=2), log in $(DV_BUILD)/large.log"
+	@cd $(DV_RTL_ROOT) && $(DV_VERILATOR) $(DV_VFLAGS) -GNUM_CHANNELS=2 --Mdir $(abspath $(DV_BUILD)/large) \
+	  -CFLAGS "$(DV_CFLAGS) -DJDB_DV_CHANNELS=2" $(abspath $(DV_SOURCES)) > $(abspath $(DV_BUILD)/large.log) 2>&1 \
+	  || { tail -30 $(abspath $(DV_BUILD)/large.log); exit 1; }
+
+dv-build: $(DV_BUILD)/small/Vjdb_rx_top $(DV_BUILD)/large/Vjdb_rx_top
+
+# A build that fails is reported by the runner as a failed test set
+dv-test:
+	@$(MAKE) -k --no-print-directory -f dv/tests.mk dv-build || true
+	@$(DV_PYTHON) scripts/run_dv.py --build $(DV_BUILD) --set ci --jobs $(DV_JOBS)
+
+dv-long:
+	@$(MAKE) -k --no-print-directory -f dv/tests.mk dv-build || true
+	@$(DV_PYTHON) scripts/run_dv.py --build $(DV_BUILD) --set long --jobs $(DV_JOBS)
+
+dv-clean:
+	rm -rf $(DV_BUILD)

@@ -1,0 +1,72 @@
+// Shared set-up and measurement for the top-level tests
+#pragma once
+
+#include <memory>
+
+#include "firmware.h"
+#include "rig.h"
+
+namespace jdb {
+
+struct LinkSpec {
+  int fft_size = 4096;
+  int prefix = 192;
+  int rolloff = 64;
+  int backoff = 32;
+  double snr_db = 45.0;
+  double cfo = 0.3;
+  double ppm = 10.0;
+  bool echoes = true;
+  bool interferer = true;
+  double interferer_db = 15.0;      // above a data cell; the FFT schedule keeps 6 dB of margin
+  double interferer_offset = 0.0;  // from the centre of its band, in subcarriers
+  int pattern_start = -1;          // random when negative
+  std::vector<int> echo_delays;    // three delays in place of the default spread
+};
+
+// Tables with an exclusion band holding the interferer
+TableSet link_tables(const LinkSpec& spec);
+ChannelConfig link_channel(const LinkSpec& spec, const TableSet& tables, Rng& rng);
+std::unique_ptr<ChannelRig> make_rig(const std::string& label, const LinkSpec& spec, uint64_t seed,
+                                     const TableSet* override_tables = nullptr);
+
+// First access in the first cycle out of a global reset, then the table sweep
+void reset_and_check_id(Env& env);
+
+// Status registers and counters as NOTE lines, for a failure report
+void dump_status(Env& env, int ch);
+
+// Steps until the rig has `count` more checked symbols
+void run_symbols(Env& env, ChannelRig& rig, int count, int64_t limit_symbols, bool with_ideal = true);
+void run_all(Env& env, std::vector<ChannelRig*> rigs, int64_t cycles, bool with_ideal = true);
+
+// Acquisition time in symbols from the first input sample to the first output beat
+double acquisition_symbols(const ChannelRig& rig);
+void check_acquisition(const ChannelRig& rig);
+void check_mer(const ChannelRig& rig, size_t skip, double margin_db);
+void check_no_drops(Env& env, int ch);
+
+}  // namespace jdb
+
+namespace jdb {
+
+// Programs and enables one channel and starts its input
+std::unique_ptr<ChannelRig> start_link(Env& env, int ch, const std::string& label, const LinkSpec& spec,
+                                       uint64_t seed, const TableSet* tables = nullptr);
+
+// Tables change from output symbol number `from` (unwrapped) in both the
+// transmitter and the model; the caller commits the same tables at `from`.
+void schedule_change(ChannelRig& rig, int64_t from, const TableSet& tables);
+
+// Symbol numbers skipped between checked symbols, from report `first` on
+int64_t symbol_gaps(const ChannelRig& rig, size_t first);
+
+// Sum of the counters that drop whole symbols
+uint32_t dropped_symbols(Env& env, int ch);
+
+void expect_state(Env& env, int ch, int state, const std::string& when);
+void pulse_channel_reset_port(Env& env, int ch, int cycles);
+// Returns the channel's state read in the first cycle after the release
+ChannelState pulse_channel_reset_register(Env& env, int ch, int cycles);
+
+}  // namespace jdb

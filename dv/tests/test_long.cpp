@@ -1,0 +1,98 @@
+// Long runs for the timing, loop and load targets, outside CI
+#include <algorithm>
+
+#include "registry.h"
+#include "scenario.h"
+
+namespace jdb {
+namespace {
+
+LinkSpec long_spec() {
+  LinkSpec spec;
+  spec.fft_size = 8192;
+  spec.prefix = 1024;
+  spec.rolloff = 128;
+  spec.backoff = 64;
+  spec.snr_db = 35.0;
+  return spec;
+}
+
+void check_tracking(const ChannelRig& rig, size_t skip, double max_phase) {
+  double worst = 0.0;
+  for (size_t i = skip; i < rig.reports.size(); i++) worst = std::max(worst, std::fabs(rig.reports[i].phase));
+  MerSummary summary = summarize(rig.reports, skip);
+  note(format("rms timing error %.4f samples, worst common phase %.4f rad over %d symbols", summary.rms_delay, worst, summary.symbols));
+  if (summary.rms_delay >= 0.02) fail(format("RMS timing error %.4f samples, limit 0.02", summary.rms_delay));
+  if (worst > max_phase) fail(format("common phase error reached %.4f rad, bound %.2f", worst, max_phase));
+}
+
+Register timing_8k_2000("timing_8k_2000", 1, 45000000, [](Env& env) {
+  reset_and_check_id(env);
+  auto rig = start_link(env, 0, "ch0", long_spec(), seed_from_name(env.name()));
+  run_symbols(env, *rig, 2000, 2000 + rig->tables.sp.period + 40);
+  check_acquisition(*rig);
+  check_tracking(*rig, rig->tables.sp.period, 0.05);
+  check_mer(*rig, rig->tables.sp.period, 0.5);
+  if (read_counter(env, 0, JDB_EV_LOSS_OF_LOCK)) fail("lock lost");
+  if (symbol_gaps(*rig, 0)) fail("symbols missing from the stream");
+}, Set::Long);
+
+Register clock_step_8k("clock_step_8k", 1, 20000000, [](Env& env) {
+  reset_and_check_id(env);
+  auto rig = start_link(env, 0, "ch0", long_spec(), seed_from_name(env.name()));
+  run_symbols(env, *rig, 300, 300 + rig->tables.sp.period + 40);
+  rig->channel.set_sco_ppm(-10.0);
+  run_symbols(env, *rig, 500, 520);
+  check_tracking(*rig, rig->tables.sp.period, 0.05);
+  if (read_counter(env, 0, JDB_EV_LOSS_OF_LOCK)) fail("lock lost over the clock step");
+  if (symbol_gaps(*rig, 0)) fail("symbols missing over the clock step");
+}, Set::Long);
+
+// Echoes out to 950 samples and several exclusion bands at 45 dB
+Register mer_8k("mer_8k", 1, 8000000, [](Env& env) {
+  reset_and_check_id(env);
+  LinkSpec spec = long_spec();
+  spec.snr_db = 45.0;
+  spec.rolloff = 64;
+  spec.backoff = 8;
+  spec.echo_delays = {143, 428, 950};
+  TableSet tables = link_tables(spec);
+  tables.exclude_range(1000, 1063);
+  tables.exclude_range(5200, 5231);
+  tables.exclude_range(6400, 6400);
+  tables.cp_list.erase(std::remove_if(tables.cp_list.begin(), tables.cp_list.end(),
+                                      [&](int k) { return tables.is_excluded(k); }),
+                       tables.cp_list.end());
+  auto rig = start_link(env, 0, "ch0", spec, seed_from_name(env.name()), &tables);
+  run_symbols(env, *rig, 150, 150 + rig->tables.sp.period + 40);
+  check_mer(*rig, rig->tables.sp.period, 0.5);
+}, Set::Long);
+
+void load_both(Env& env, int symbols) {
+  reset_and_check_id(env);
+  LinkSpec spec;
+  auto ch0 = start_link(env, 0, "ch0", spec, seed_from_name(env.name() + "/0"));
+  spec.cfo = -0.35;
+  auto ch1 = start_link(env, 1, "ch1", spec, seed_from_name(env.name() + "/1"));
+  const int64_t end = env.cycle() + (symbols + ch0->tables.sp.period + 24) * ch0->symbol_cycles();
+  while (ch0->reports.size() < static_cast<size_t>(symbols) || ch1->reports.size() < static_cast<size_t>(symbols)) {
+    if (env.cycle() > end) fail(format("%zu and %zu of %d symbols checked", ch0->reports.size(), ch1->reports.size(), symbols));
+    env.step(256);
+    ch0->drain(env);
+    ch1->drain(env);
+  }
+  for (int ch = 0; ch < 2; ch++) {
+    check_no_drops(env, ch);
+    const uint32_t drops = dropped_symbols(env, ch);
+    if (drops) fail(format("channel %d dropped %u symbols at full load", ch, drops));
+  }
+  if (symbol_gaps(*ch0, 0) || symbol_gaps(*ch1, 0)) fail("symbol numbers missing at full load");
+  check_mer(*ch0, ch0->tables.sp.period, 0.5);
+  check_mer(*ch1, ch1->tables.sp.period, 0.5);
+}
+
+Register two_channel_load("two_channel_load", 2, 4000000, [](Env& env) { load_both(env, 40); });
+Register two_channel_load_long("two_channel_load_long", 2, 20000000, [](Env& env) { load_both(env, 400); }, Set::Long);
+
+}  // namespace
+}  // namespace jdb

@@ -1,0 +1,129 @@
+// Register access rules, reset values and table read-back
+#include "registry.h"
+#include "scenario.h"
+
+namespace jdb {
+namespace {
+
+struct Expect {
+  uint32_t offset;
+  uint32_t value;
+  const char* name;
+};
+
+// Every check runs; the test fails at its end with the list
+std::vector<std::string> faults;
+
+void expect_read(Env& env, uint32_t addr, uint32_t value, int resp, const std::string& what) {
+  int seen_resp = 0;
+  uint32_t seen = env.read(addr, &seen_resp);
+  if (seen != value || seen_resp != resp) {
+    faults.push_back(format("%s at 0x%05x: read 0x%08x resp %d, expected 0x%08x resp %d", what.c_str(), addr, seen, seen_resp, value, resp));
+  }
+}
+
+void expect_write(Env& env, uint32_t addr, uint32_t data, int resp, const std::string& what, uint32_t strb = 0xf) {
+  int seen = env.write(addr, data, strb);
+  if (seen != resp) faults.push_back(format("%s at 0x%05x: write answered %d, expected %d", what.c_str(), addr, seen, resp));
+}
+
+Register register_access("register_access", 1, 400000, [](Env& env) {
+  faults.clear();
+  reset_and_check_id(env);
+  const int ok = JDB_RESP_OKAY, err = JDB_RESP_SLVERR;
+
+  // Global page
+  expect_read(env, JDB_VERSION, JDB_VERSION_VALUE, ok, "VERSION");
+  expect_read(env, JDB_IRQ_STATUS, 0, ok, "IRQ_STATUS");
+  expect_read(env, JDB_IRQ_ENABLE, 0, ok, "IRQ_ENABLE");
+  expect_read(env, JDB_SCRATCH, 0, ok, "SCRATCH");
+  for (int i = 0; i < 4; i++) {
+    uint32_t value = static_cast<uint32_t>(env.rng().bits());
+    env.write_ok(JDB_SCRATCH, value);
+    expect_read(env, JDB_SCRATCH | (i & 3), value, ok, "SCRATCH with address bits [1:0] set");
+  }
+
+  // Access rules
+  const uint32_t scratch = env.read_ok(JDB_SCRATCH);
+  expect_write(env, JDB_SCRATCH, ~scratch, err, "partial-strobe write", 0x3);
+  expect_read(env, JDB_SCRATCH, scratch, ok, "SCRATCH after a refused write");
+  expect_write(env, JDB_ID, 0, err, "write to ID");
+  expect_read(env, JDB_ID, JDB_ID_VALUE, ok, "ID after a refused write");
+  expect_read(env, 0x018, 0, err, "global gap");
+  expect_write(env, 0x018, 1, err, "global gap");
+  expect_read(env, 0x30000, 0, err, "page 3");
+  expect_write(env, 0x30004, 1, err, "page 3");
+  if (NUM_CHANNELS == 1) {
+    expect_read(env, JDB_CHAN_REG(1, JDB_CTRL), 0, err, "channel 1 page in the small build");
+    expect_write(env, JDB_CHAN_REG(1, JDB_SCRATCH), 1, err, "channel 1 page in the small build");
+  }
+  expect_read(env, chan_addr(0, 0x050), 0, err, "channel page gap");
+  expect_write(env, chan_addr(0, JDB_STATE), 1, err, "write to STATE");
+  expect_write(env, chan_addr(0, JDB_TABLE_STATUS), 1, err, "write to TABLE_STATUS");
+  expect_read(env, chan_addr(0, 0x0600), 0, err, "shadow gap");
+
+  // Live settings and shadow scalars at reset
+  const std::vector<Expect> resets = {
+      {JDB_CTRL, JDB_CTRL_RESET_VALUE, "CTRL"},         {JDB_CHAN_RESET, 0, "CHAN_RESET"},
+      {JDB_ACQ, JDB_ACQ_RESET_VALUE, "ACQ"},            {JDB_CAND_PREFIX(0), 192, "CAND_PREFIX0"},
+      {JDB_CAND_PREFIX(1), 256, "CAND_PREFIX1"},        {JDB_CAND_PREFIX(2), 512, "CAND_PREFIX2"},
+      {JDB_CAND_PREFIX(3), 768, "CAND_PREFIX3"},        {JDB_CAND_PREFIX(4), 1024, "CAND_PREFIX4"},
+      {JDB_CAND_PREFIX(5), 0, "CAND_PREFIX5"},          {JDB_CAR_GAIN_ACQ, 0, "CAR_GAIN_ACQ"},
+      {JDB_TIM_GAIN_TRACK, 0, "TIM_GAIN_TRACK"},        {JDB_GEAR, JDB_GEAR_RESET_VALUE, "GEAR"},
+      {JDB_COUPLE_RATIO, 0, "COUPLE_RATIO"},            {JDB_LOCK, JDB_LOCK_RESET_VALUE, "LOCK"},
+      {JDB_LOSS, JDB_LOSS_RESET_VALUE, "LOSS"},         {JDB_COMMIT, 0, "COMMIT"},
+      {JDB_COMMIT_STATUS, 0, "COMMIT_STATUS"},          {JDB_INT_STATUS, 0, "INT_STATUS"},
+      {JDB_INT_ENABLE, 0, "INT_ENABLE"},                {JDB_COUNTER(JDB_EV_LOCK), 0, "LOCK counter"},
+      {JDB_MODE, 0, "MODE"},                            {JDB_PREFIX, 192, "PREFIX"},
+      {JDB_ROLLOFF, 0, "ROLLOFF"},                      {JDB_BACKOFF, 0, "BACKOFF"},
+      {JDB_SCALE, 0x1fff, "SCALE"},                     {JDB_CP_COUNT, 0, "CP_COUNT"},
+      {JDB_SP_PATTERN, 0x00010080, "SP_PATTERN"},       {JDB_SP_PHASE, 0x00800000, "SP_PHASE"},
+      {JDB_PILOT_GAIN, 0x4000, "PILOT_GAIN"},           {JDB_PLC, 0, "PLC"},
+      {JDB_CP_LFSR_LENGTH, 0, "CP_LFSR_LENGTH"},        {JDB_EST, 0, "EST"},
+      {JDB_EST_AGE_LIMIT, 0, "EST_AGE_LIMIT"},          {JDB_CP_LIST(5), 0, "CP_LIST5"},
+      {JDB_EXCL(17), 0, "EXCL17"},                      {JDB_COEF(3), 0, "COEF3"},
+  };
+  for (const auto& r : resets) expect_read(env, chan_addr(0, r.offset), r.value, ok, std::string(r.name) + " at reset");
+
+  // Reserved bits read 0
+  env.write_ok(chan_addr(0, JDB_GEAR), 0xffffffff);
+  expect_read(env, chan_addr(0, JDB_GEAR), JDB_GEAR_COUNT_MASK, ok, "GEAR reserved bits");
+  env.write_ok(chan_addr(0, JDB_PREFIX), 0xffffffff);
+  expect_read(env, chan_addr(0, JDB_PREFIX), JDB_PREFIX_MASK, ok, "PREFIX reserved bits");
+  env.write_ok(chan_addr(0, JDB_COMMIT), 0x1234);
+  expect_read(env, chan_addr(0, JDB_COMMIT), 0x1234, ok, "COMMIT symbol read-back");
+  expect_read(env, chan_addr(0, JDB_COMMIT_STATUS), 0, ok, "COMMIT_STATUS after a write without COMMIT");
+
+  // Coefficients sign-extend
+  env.write_ok(chan_addr(0, JDB_COEF(40)), 0x3ffff);
+  expect_read(env, chan_addr(0, JDB_COEF(40)), 0xffffffff, ok, "COEF sign extension");
+  env.write_ok(chan_addr(0, JDB_COEF(41)), 0x1ffff);
+  expect_read(env, chan_addr(0, JDB_COEF(41)), 0x1ffff, ok, "COEF positive");
+
+  // CP list reference and exclusion bits from the map's expansion
+  TableSet tables = load_tables("dv/tests/cases/link_4k.tables");
+  program_shadow(env, 0, tables);
+  const std::vector<uint8_t> refs = lfsr_sequence(tables.cp_lfsr, tables.fft_size);
+  for (size_t i = 0; i < tables.cp_list.size(); i++) {
+    const int k = tables.cp_list[i];
+    const uint32_t expected = static_cast<uint32_t>(k) | (refs[k] ? JDB_CP_LIST_REF : 0u) |
+                              (tables.is_excluded(k) ? JDB_CP_LIST_EXCLUDED : 0u);
+    expect_read(env, chan_addr(0, JDB_CP_LIST(i)), expected, ok, format("CP_LIST%zu (subcarrier %d)", i, k));
+  }
+
+  // An excluded pilot shows its excluded bit once the expansion has run again
+  const int k = tables.cp_list[3];
+  env.write_ok(chan_addr(0, JDB_EXCL(k / 32)), env.read_ok(chan_addr(0, JDB_EXCL(k / 32))) | (1u << (k % 32)));
+  wait_tables_idle(env, 0);
+  expect_read(env, chan_addr(0, JDB_CP_LIST(3)), static_cast<uint32_t>(k) | (refs[k] ? JDB_CP_LIST_REF : 0u) | JDB_CP_LIST_EXCLUDED, ok,
+              "CP_LIST3 after its subcarrier was excluded");
+
+  if (!faults.empty()) {
+    std::string text = format("%zu register faults", faults.size());
+    for (size_t i = 0; i < faults.size() && i < 6; i++) text += "; " + faults[i];
+    fail(text);
+  }
+});
+
+}  // namespace
+}  // namespace jdb

@@ -1,0 +1,133 @@
+#!/usr/bin/env python3
+"""Run the top-level testbench's tests and print one verdict line per test."""
+
+import argparse
+import re
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+KNOWN_FILE = Path("dv/known_failures.txt")
+BUILDS = {"small": 1, "large": 2}
+TEST_TIMEOUT_S = {"ci": 600, "long": 3600}
+VERDICT = re.compile(r"^(PASS|FAIL) (\S+)(?:: (.*))?$")
+
+
+def load_known():
+    known = {}
+    if KNOWN_FILE.exists():
+        for line in KNOWN_FILE.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def list_tests(binary):
+    proc = subprocess.run([str(binary), "--list"], stdout=subprocess.PIPE, text=True, timeout=60)
+    if proc.returncode != 0:
+        raise RuntimeError(f"{binary} --list exited with {proc.returncode}")
+    tests = []
+    for line in proc.stdout.splitlines():
+        fields = line.split()
+        if len(fields) == 2:
+            tests.append((fields[0], fields[1]))
+    return tests
+
+
+def run_test(binary, name, timeout, log_dir, extra):
+    start = time.monotonic()
+    command = [str(binary), "--test", name, "+verilator+rand+reset+2"] + extra
+    try:
+        proc = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, timeout=timeout)
+        output, code = proc.stdout, proc.returncode
+    except subprocess.TimeoutExpired as err:
+        output = err.stdout.decode(errors="replace") if isinstance(err.stdout, bytes) else (err.stdout or "")
+        output += f"\nFAIL {name}: no verdict within {timeout} s\n"
+        code = -1
+    seconds = time.monotonic() - start
+    (log_dir / f"{name}.log").write_text(output)
+    verdict, reason = "FAIL", f"exited with {code} and no verdict"
+    for line in output.splitlines():
+        match = VERDICT.match(line)
+        if match and match.group(2) == name:
+            verdict, reason = match.group(1), match.group(3) or ""
+    if verdict == "PASS" and code != 0:
+        verdict, reason = "FAIL", f"exited with {code}"
+    if verdict == "FAIL" and "assertion failed" in reason:
+        for line in output.splitlines():
+            if "Assertion failed in" in line:
+                reason += " [" + line.split("%Error: ", 1)[-1].strip() + "]"
+                break
+    notes = [line[5:] for line in output.splitlines() if line.startswith("NOTE ")]
+    return name, verdict, reason, notes, seconds
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/dv")
+    parser.add_argument("--set", choices=["ci", "long"], default="ci")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--only", nargs="*", default=None)
+    parser.add_argument("--no-assert", action="store_true", help="debug aid: leave the RTL assertions off")
+    args = parser.parse_args()
+
+    known = load_known()
+    build = Path(args.build)
+    log_dir = build / "logs"
+    log_dir.mkdir(parents=True, exist_ok=True)
+
+    jobs = []
+    broken = []
+    for build_name in BUILDS:
+        binary = build / build_name / "Vjdb_rx_top"
+        if not binary.exists():
+            broken.append(f"{build_name} build missing ({binary})")
+            continue
+        try:
+            names = list_tests(binary)
+        except (RuntimeError, OSError, subprocess.TimeoutExpired) as err:
+            broken.append(f"{build_name} build cannot list its tests: {err}")
+            continue
+        for name, test_set in names:
+            if test_set != args.set:
+                continue
+            if args.only and name not in args.only:
+                continue
+            jobs.append((binary, name))
+
+    passed = failed = 0
+    for problem in broken:
+        print(f"FAIL dv-build: {problem}")
+        failed += 1
+
+    timeout = TEST_TIMEOUT_S[args.set]
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        extra = ["--no-assert"] if args.no_assert else []
+        futures = [pool.submit(run_test, binary, name, timeout, log_dir, extra) for binary, name in jobs]
+        for future in futures:
+            name, verdict, reason, notes, seconds = future.result()
+            for note in notes:
+                print(f"  {name}: {note}")
+            if verdict == "PASS":
+                if name in known:
+                    print(f"XPASS {name} ({seconds:.0f} s)")
+                else:
+                    print(f"PASS {name} ({seconds:.0f} s)")
+                passed += 1
+            elif name in known:
+                print(f"XFAIL {name}: {reason} (listed: {known[name]})")
+            else:
+                print(f"FAIL {name}: {reason}")
+                failed += 1
+            sys.stdout.flush()
+
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

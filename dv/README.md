@@ -1,0 +1,85 @@
+# Top-level testbench
+
+The testbench drives `jdb_rx_top` from C++ through Verilator. A transmitter and channel model make the input, and a transaction-level model of the interface specification predicts every output symbol. Expected values come only from these models: the transmitter's own cells, the subcarrier rules of the specification, and a double-precision receiver that is given the true channel, clock and carrier.
+
+## Running
+
+From the repository root:
+
+```
+make dv-test                    # CI set, small and large builds (or make -f dv/tests.mk dv-test)
+make dv-long                    # long runs
+python3 scripts/run_dv.py --only e2e_4k_cp192   # one test, after dv-build
+```
+
+Both builds go to `build/dv/small` and `build/dv/large` (`NUM_CHANNELS` 1 and 2) with `--assert` and random initial state, and every test runs with `+verilator+rand+reset+2`. Each test prints its measurements as `NOTE` lines, then `PASS name` or `FAIL name: reason`. Logs are kept in `build/dv/logs`. The runner closes with `N passed, N failed`. A test listed in `known_failures.txt` that fails prints `XFAIL` and does not fail the run, and one that passes prints `XPASS`. One test alone can be run as `build/dv/small/Vjdb_rx_top --test NAME +verilator+rand+reset+2`.
+
+Every test has a fixed seed taken from its name and a cycle watchdog. A test that cannot run (a missing case file, a build that fails, a timeout) fails. Assertions are on from the end of the power-on reset, because the state they read is random until then, and stay on through every later reset. A failed assertion ends the test with the assertion's message in its reason. For debugging past a known assertion, `--no-assert` (on a test binary or on `scripts/run_dv.py`) keeps them off. The make targets never pass it.
+
+`DV_RTL_ROOT=DIR` builds against the `rtl/` of another copy of the sources, for example an export of a commit.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `tb/` | port access for both builds, clock and resets, sample sources, AXI4-Stream monitors with random and long TREADY stalls, the AXI4-Lite manager, register programming through `sw/jdb_regs.h` |
+| `model/` | transmitter, channel, ideal receiver, subcarrier rules and the output checker |
+| `tests/` | the tests, one `Register` entry each |
+| `tests/cases/` | the invented 4K and 8K tables (CP list, exclusions, PLC, pilot pattern and generators) |
+
+The transmitter builds 4K and 8K symbols with prefix and raised-cosine roll-off at 204.8 Msps, with continuous and scattered pilots from the programmed generators, PLC and QAM data cells, and zeros on excluded subcarriers. The scattered-pilot pattern starts at a random index. The channel adds up to three echoes, then interpolates to the receiver's 409.6 MHz clock with a 128-tap windowed sinc at the set clock offset (which can change sign in mid-run), adds the interferer, carrier offset, phase noise and noise at the set in-band SNR, and scales to 16 bits with 12 dB of headroom.
+
+Firmware settings follow the unit descriptions. The estimator tables are designed by least squares over delays from zero to the prefix for `EST_HALF` = 8, the FFT schedules are the recommended ones, and the loop gains scale with the symbol length. `LOCK_THRESHOLD` is set to 2.0, because with scattered pilots every eighth subcarrier the true trial reads about 2.6 times the mean of the 17 trials, below the reset value of 4.0.
+
+The output checker ties each output symbol to a sent symbol by correlation on its first symbol after lock and by symbol number afterwards. For every symbol it checks the subcarrier list of the bank the model expects (index, type, count, order, `tlast`, a constant `tuser`, zero pad bits), that symbol numbers never go back, and that the symbol's own MER clears a 20 dB floor, which catches a corrupted or misnumbered symbol. MER is then compared with the ideal receiver's on the same data cells.
+
+Timing error at the FFT input has no port. It is measured at the output instead, as the phase slope across subcarriers of the equalized cells against the sent cells, converted to samples, less the same slope from the ideal receiver. This shows the timing error that the equalizer leaves uncorrected, which is what reaches the constellation.
+
+## Monitors
+
+| Monitor | Rule |
+|---|---|
+| Sample input | `o_sample_ready` equals the channel's reset one cycle earlier (port and global resets; register resets are checked around their writes). A refused sample outside reset is counted as dropped. |
+| AXI4-Stream | a stalled beat keeps `tvalid` and its data, also through a channel reset; no new beat from the second cycle of a channel reset; nothing offered in global reset; a symbol cut by a reset is closed, never joined to the next |
+| AXI4-Lite | responses hold while stalled, none without a request, no handshake in global reset |
+
+## Tests
+
+The CI set (`dv-test`):
+
+| Test | Build | Checks |
+|---|---|---|
+| `model_selfcheck` | small | the generator example of the specification, the smoothing sets against the channel model, the ideal receiver's MER at 45 dB, and that the checker catches a missing, swapped, mistyped or mis-framed beat |
+| `register_access` | small | reset values, address bits [1:0] ignored, partial strobes, unmapped and read-only addresses, reserved bits, coefficient sign extension, CP list reference and exclusion bits against the generator model |
+| `e2e_4k_cp192` | small | 4K, 192 prefix, three echoes, 45 dB, carrier offset 0.3, +10 ppm, an interferer in an exclusion band, PLC: every symbol against the model, MER within 0.5 dB of the ideal receiver, acquisition within one pattern period plus 16 symbols, found mode and prefix, lock interrupt, `SYMBOL_OUT` against the symbols seen, reliability against the true SNR (mean within 3 dB), no error counted |
+| `e2e_4k_cp1024` | small | the same with the 1,024 prefix at 35 dB |
+| `axis_backpressure` | small | random TREADY, stalls to two symbols and one of 24 symbols: stream rules, every symbol whole and in order, symbol numbers missing only as counted drops, lock kept |
+| `reset_under_traffic` | small | global reset mid-symbol with a read in flight, then reset values; port channel reset with a beat held; register channel reset; an access in the first cycle after each; epoch, counters and commit state; output clean after each |
+| `two_channel_isolation` | large | channel 1 reset, reprogrammed, starved and faded while channel 0 streams with no missing symbol, no error and full MER |
+| `reset_burst_isolation` | large | eight channel 1 resets within one FFT latency: epoch count, channel 0 unchanged, channel 1 recovers |
+| `two_channel_load` | large | both channels in 4K at the 192 prefix and +10 ppm: no sample refused, no symbol dropped, MER on both |
+| `sp_phase_random` | small | scattered-pilot phase found from three random transmitter pattern starts |
+| `int_offset_edge` | small | carrier offsets of ±0.49 and ±0.5 subcarrier: at most one integer correction, one lock, MER |
+| `interferer_beside_cp` | small | tone 25 dB above data, off grid, four subcarriers from a continuous pilot at a band edge: integer offset 0, MER |
+| `input_gap_cut` | small | input valid low for 800 cycles, sixteen times at spread phases: a frame cut counted, lock kept, no corrupted symbol, symbols missing only as counted drops |
+| `commit_after_reset` | small | two commits after a mid-traffic channel reset both apply and unlock the shadow |
+| `cancel_after_apply` | small | cancel after the commit applied: still applied, shadow locked and refusing writes until the old bank drains |
+| `short_segment` | small | a 5-subcarrier segment between two single excluded subcarriers |
+| `relock_after_fade` | small | fade to loss of lock with symbols in flight, then MER of the first symbols after re-lock |
+| `rolloff_eq_prefix` | small | roll-off equal to the prefix during blind search: prefix and mode found, lock, acquisition time |
+| `band_edge_cp` | small | exclusion bands with a continuous pilot just outside one edge and on the other's edge |
+| `commit_shadow_busy` | small | commit with the output held: shadow writes refused while pending and while the old bank drains, then accepted, each symbol on its own map |
+| `commit_cp_list_locked` | small | commits that add, remove and re-seed continuous pilots while locked: no loss of lock, no missing symbol, MER |
+| `commit_rules` | small | commit before lock is late; commits 10 and 40,000 symbols behind are late (modular compare); a cancelled commit changes nothing |
+| `commit_on_lock_symbol` | small | a map switch committed for the lock symbol, found from a first run of the same stimulus |
+
+The long set (`dv-long`):
+
+| Test | Build | Checks |
+|---|---|---|
+| `timing_8k_2000` | small | 2,000 symbols, 8K, 1,024 prefix, 35 dB: RMS timing error below 0.02 sample, common phase within 0.05 rad, MER |
+| `clock_step_8k` | small | +10 ppm to -10 ppm after 300 symbols: timing, phase, lock and no missing symbol over the step |
+| `mer_8k` | small | 8K, echoes to 950 samples, four exclusion bands, 45 dB: MER within 0.5 dB of the ideal receiver |
+| `two_channel_load_long` | large | the load test over 400 symbols |
+
+A symbol-number wrap needs 65,536 symbols and is not run. The modular compare is covered by commits far behind the current symbol in `commit_rules`.
