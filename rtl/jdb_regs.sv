@@ -104,7 +104,7 @@ module jdb_regs
   assign do_read = (exec_r == EXEC_IDLE) && ar_full_r && !rvalid_r && !do_write;
   assign exec_addr = do_write ? aw_addr_r : ar_addr_r;
   assign page = exec_addr[ADDR_W-1-:PAGE_W];
-  assign offset = exec_addr[OFFSET_W-1:0];
+  assign offset = {exec_addr[OFFSET_W-1:2], 2'b00};
   assign is_global = (page == '0);
   assign is_chan = (page != '0) && (32'(page) <= NUM_CHANNELS);
   assign chan = CHAN_SEL_W'(page - 1'b1);
@@ -339,9 +339,9 @@ module jdb_regs
 
   assign o_irq = irq_r;
 
-  // Protection bits carry no meaning here
+  // Protection bits and byte lanes carry no meaning here
   logic unused_ok;
-  assign unused_ok = &{1'b0, i_axil_awprot, i_axil_arprot};
+  assign unused_ok = &{1'b0, i_axil_awprot, i_axil_arprot, exec_addr[1:0]};
 
 `ifndef SYNTHESIS
   a_bvalid_stable :

@@ -73,6 +73,7 @@ void Env::global_reset(int cycles) {
   dut_->top.i_axil_rready = 0;
   for (int ch = 0; ch < NUM_CHANNELS; ch++) dut_->set_tready(ch, false);
   dut_->top.i_rst_n = 0;
+  dut_->top.eval();
   step(cycles);
   release_global_reset();
   dut_->top.i_rst_n = 1;

@@ -57,7 +57,7 @@ Register reset_under_traffic("reset_under_traffic", 1, 4000000, [](Env& env) {
   const uint32_t ctrl = env.read_ok(chan_addr(0, JDB_CTRL));
   const uint32_t locks = read_counter(env, 0, JDB_EV_LOCK);
   ChannelState state = read_state(env, 0);
-  if (scratch != 0 || ctrl != JDB_CTRL_RESET_VALUE || locks != 0 || state.state != JDB_CH_SEARCH || state.epoch != 0) {
+  if (scratch != 0 || ctrl != JDB_CTRL_RESET_VALUE || locks != 0 || state.state != JDB_CH_SEARCH || state.epoch != 1) {
     fail(format("after global reset: SCRATCH 0x%x, CTRL 0x%x, LOCK count %u, state %d, epoch %d", scratch, ctrl, locks,
                 state.state, state.epoch));
   }
