@@ -41,17 +41,31 @@ CONTROL_WORDS = re.compile(
 
 # Unit test that owns each file prefix; files without one fall back to the top-level set
 UNIT_TESTS = {
+    "jdb_fft_inbuf": "test-sched",
+    "jdb_fft_sched": "test-sched",
+    "jdb_fifo": "test-sched",
     "jdb_fft": "test-fft",
     "jdb_twiddle": "test-fft",
     "jdb_halfband": "test-resampler",
     "jdb_resampler": "test-resampler",
     "jdb_farrow": "test-resampler",
-    "jdb_chest": "test-chest",
     "jdb_cmult": "test-common",
     "jdb_cordic": "test-common",
     "jdb_recip": "test-common",
     "jdb_derotator": "test-common",
     "jdb_eq_derot": "test-common",
+    "jdb_eq": "test-eq",
+    "jdb_chest": "test-chest",
+    "jdb_acq": "test-frontend",
+    "jdb_map": "test-control",
+    "jdb_regs": "test-control",
+    "jdb_chan_ctrl": "test-control",
+    "jdb_reorder": "test-tracking",
+    "jdb_cp_track": "test-tracking",
+    "jdb_track": "test-tracking",
+    "jdb_pilot_lock": "test-lock",
+    "jdb_lock": "test-lock",
+    "jdb_loop": "test-loop",
 }
 TOP_LEVEL_TEST = "dv-test"
 
@@ -63,7 +77,7 @@ SKIP_FILES = re.compile(r"_pkg\.sv$|jdb_rx_top\.sv$|jdb_channel\.sv$|jdb_ram_sp\
 def catching_test(path):
     name = Path(path).stem
     for prefix, test in UNIT_TESTS.items():
-        if name.startswith(prefix) and not (prefix == "jdb_fft" and name in ("jdb_fft_inbuf", "jdb_fft_sched")):
+        if name.startswith(prefix):
             return test
     return TOP_LEVEL_TEST
 
