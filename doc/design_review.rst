@@ -86,7 +86,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Acquisition memory was understated.
      - Minor
      - Corrected to about 280 kbit per channel with 24-bit samples.
-     - Memory table in the design description
+     - Memory table of the Design description
    * - R16
      - A 4K channel loses lock at symbol 500 while 501 and 502 are still in flight. The sweep ends before 502 reaches pass 2, which writes its pilots back as valid, and the channel relocks three samples away with stale entries in the store.
      - Serious
@@ -95,7 +95,7 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - R17
      - W = 8 with subcarriers 1000 and 1006 excluded leaves a segment of five bins. The one-sided set for bin 1003 reads past bin 1005, into the excluded bin and the next segment.
      - Serious
-     - Segments shorter than 2W + 1 bypass smoothing and use each bin's own time-averaged estimate. The minimum is given in the estimator description.
+     - Segments shorter than 2W + 1 bypass smoothing and use each bin's own time-averaged estimate. The minimum is given on the Channel estimator, equalizer and output page.
      - Unit test ``test-chest`` (five-bin segment), ``short_segment``
    * - R18
      - The 2:1 rate change has no low-pass filter before it, so input at 108.8 MHz lands on the subcarrier at -96 MHz and white input noise doubles the in-band noise, about 3 dB of MER.

@@ -321,7 +321,7 @@ Everything that shapes a symbol lives in one table set:
 * the bank scalars (FFT mode, prefix, roll-off, backoff, FFT scaling, CP count, scattered-pilot pattern, pilot gain, PLC, both LFSRs, estimator settings);
 * the CP list, up to 128 ascending subcarrier indices, of which the first ``CP_COUNT`` are used;
 * the exclusion bitmap, one bit per subcarrier, 8,192 bits, 1 = excluded (4K mode uses bits 0 to 4,095);
-* the estimator coefficient table, 256 signed 18-bit entries laid out as the Channel estimator description gives.
+* the estimator coefficient table, 256 signed 18-bit entries laid out as the Channel estimator, equalizer and output page gives.
 
 Each channel has two banks of the set, the active bank and the shadow bank. Firmware writes the shadow and commits it with a symbol number S. The window tags each symbol with a bank when the symbol starts, and every unit then uses the bank in that tag for the whole symbol. A commit therefore takes effect only at symbol boundaries, never part-way through a symbol.
 
@@ -415,7 +415,7 @@ Global page
 Channel page
 ~~~~~~~~~~~~
 
-Offsets are from the channel's page base. The live settings (0x000 to 0x0FF) are used as written, from the cycle after the write. Their meaning belongs to the unit that uses them, and the loop gains are in the formats the Tracking loops description gives.
+Offsets are from the channel's page base. The live settings (0x000 to 0x0FF) are used as written, from the cycle after the write. Their meaning belongs to the unit that uses them, and the loop gains are in the formats the Tracking page gives.
 
 .. list-table:: Live settings
    :header-rows: 1
@@ -551,7 +551,7 @@ Offsets 0x0400 to 0x3FFF reach the shadow bank of the channel's map over the tab
      - [10:0] window backoff in samples (0)
    * - 0x410
      - ``SCALE``
-     - [12:0] FFT scaling schedule (0x1FFF), bit meaning in the FFT description
+     - [12:0] FFT scaling schedule (0x1FFF), bit meaning in the Shared FFT page
    * - 0x414
      - ``CP_COUNT``
      - [7:0] number of CP list entries used, 0 to 128 (0)
@@ -587,7 +587,7 @@ Offsets 0x0400 to 0x3FFF reach the shadow bank of the channel's map over the tab
      - [4:0] (0)
    * - 0x440
      - ``EST``
-     - [3:0] ``EST_HALF`` (0), [7:4] ``EST_AVG_ACQ`` (0), [11:8] ``EST_AVG_TRACK`` (0), [15:12] ``EST_NOISE_AVG`` (0), meanings in the Channel estimator description
+     - [3:0] ``EST_HALF`` (0), [7:4] ``EST_AVG_ACQ`` (0), [11:8] ``EST_AVG_TRACK`` (0), [15:12] ``EST_NOISE_AVG`` (0), meanings in the Channel estimator, equalizer and output page
    * - 0x444
      - ``EST_AGE_LIMIT``
      - [15:0] age limit in symbols (0)

@@ -55,7 +55,7 @@ Unit tests
 Proofs
 ------
 
-``make formal`` runs the SymbiYosys jobs listed in the formal description: order, loss and duplication in the FIFO, and admission, framing and progress in the FFT scheduler.
+``make formal`` runs the SymbiYosys jobs listed in the Formal proofs page: order, loss and duplication in the FIFO, and admission, framing and progress in the FFT scheduler.
 
 Top-level tests
 ---------------

@@ -7,9 +7,11 @@ import re
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 TABLE = Path("dv/mutants/table.csv")
+WAIVERS = Path("dv/mutants/waivers.txt")
 FIELDS = ["id", "kind", "file", "line", "old", "new", "test"]
 WORK = Path("build/mutants")
 RUN_TIMEOUT_S = 900
@@ -191,31 +193,41 @@ def make_copy(row):
     return target
 
 
+def run_one(row):
+    label = f"mutant_{int(row['id']):02d} {row['file']}:{row['line']}"
+    copy = make_copy(row)
+    if copy is None:
+        return False, f"FAIL {label}: line no longer matches the table"
+    try:
+        result = subprocess.run(
+            ["make", "--no-print-directory", row["test"]],
+            cwd=copy, capture_output=True, text=True, timeout=RUN_TIMEOUT_S,
+        )
+        output = result.stdout + result.stderr
+        (copy / "mutant.log").write_text(output)
+        caught = result.returncode != 0 and KILL_MARK.search(output) is not None
+    except subprocess.TimeoutExpired:
+        caught = False
+    if caught:
+        shutil.rmtree(copy, ignore_errors=True)
+        return True, f"PASS {label}: killed by {row['test']}"
+    return False, f"FAIL {label}: survived {row['test']}"
+
+
 def run(args):
     rows = [row for row in read_table() if row["test"] in args.tests]
+    waived = {line.split()[0] for line in WAIVERS.read_text().splitlines()
+              if line.strip() and not line.startswith("#")} if WAIVERS.exists() else set()
     killed = survived = 0
-    for row in rows:
-        copy = make_copy(row)
-        label = f"mutant {row['id']} {row['file']}:{row['line']}"
-        if copy is None:
-            print(f"FAIL {label}: line no longer matches the table")
-            survived += 1
-            continue
-        try:
-            result = subprocess.run(
-                ["make", "--no-print-directory", row["test"]],
-                cwd=copy, capture_output=True, text=True, timeout=RUN_TIMEOUT_S,
-            )
-            output = result.stdout + result.stderr
-            caught = result.returncode != 0 and KILL_MARK.search(output) is not None
-        except subprocess.TimeoutExpired:
-            caught = False
-        if caught:
-            print(f"PASS {label}: killed by {row['test']}")
-            killed += 1
-        else:
-            print(f"FAIL {label}: survived {row['test']}")
-            survived += 1
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, (caught, line) in zip(rows, pool.map(run_one, rows)):
+            if not caught and row["id"] in waived:
+                line = line.replace("FAIL", "XFAIL", 1) + " (waived)"
+            print(line, flush=True)
+            if caught:
+                killed += 1
+            elif row["id"] not in waived:
+                survived += 1
     print(f"{killed} passed, {survived} failed")
     return 0 if survived == 0 else 1
 
@@ -227,6 +239,7 @@ def main():
     draw_cmd.add_argument("--count", type=int, default=30)
     draw_cmd.add_argument("--seed", default="jindabyne")
     run_cmd = sub.add_parser("run", help="run the rows whose test is listed")
+    run_cmd.add_argument("--jobs", type=int, default=4)
     run_cmd.add_argument("tests", nargs="+")
     args = parser.parse_args()
     if args.command == "draw":

@@ -14,6 +14,9 @@ export SDC_FILE = $(JDB_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
+# RAMs over 4,096 bits go to macros through the wrappers. What is left inferred is flop
+# arrays and the constant twiddle tables, whose largest (71,680 bits) maps to logic.
+export SYNTH_MEMORY_MAX_BITS = 73728
 
 JDB_MACROS = fakeram7_2048x39 fakeram7_256x32 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach m,$(JDB_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
