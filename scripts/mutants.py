@@ -198,6 +198,14 @@ def run_one(row):
     copy = make_copy(row)
     if copy is None:
         return False, f"FAIL {label}: line no longer matches the table"
+    # A mutant that does not elaborate is no kill: its row leaves the table
+    lint = subprocess.run(
+        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+         "-f", "rtl/jdb_rx.f", "--top-module", "jdb_rx_top"],
+        cwd=copy, capture_output=True, text=True,
+    )
+    if lint.returncode != 0:
+        return False, f"NOBUILD {label}: does not elaborate, remove the row"
     try:
         result = subprocess.run(
             ["make", "--no-print-directory", row["test"]],
@@ -224,6 +232,8 @@ def run(args):
             if not caught and row["id"] in waived:
                 line = line.replace("FAIL", "XFAIL", 1) + " (waived)"
             print(line, flush=True)
+            if line.startswith("NOBUILD"):
+                continue
             if caught:
                 killed += 1
             elif row["id"] not in waived:
