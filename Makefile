@@ -12,7 +12,7 @@ SLANG ?= slang
 YOSYS ?= yosys
 PYTHON ?= python3
 
-.PHONY: all lint elab test synth clean
+.PHONY: all lint elab test mutants synth clean
 
 all: lint elab test
 
@@ -50,6 +50,10 @@ UNIT_TESTS := test-common test-resampler test-fft test-frontend test-sched test-
 # Unit tests, proofs and the top-level set; the closing line counts them all
 test:
 	@$(PYTHON) scripts/run_tests.py $(UNIT_TESTS) formal dv-test
+
+# Deliberate one-line faults, each run against its unit test in a copy of the sources
+mutants:
+	@$(PYTHON) scripts/mutants.py run --jobs 4 $(UNIT_TESTS)
 
 synth:
 	@$(MAKE) -C syn synth
