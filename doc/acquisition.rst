@@ -29,7 +29,9 @@ The reported metric is |P|/R at the accepted peak in units of 2^-16, saturated a
 Blind search
 ------------
 
-With ``blind`` set, the window is 128 samples and both lags are watched at once. A rise is a qualifying sample after a non-qualifying one. After a rise, the lag ignores rises for N/2 samples (2,048 or 4,096), so the ragged edge of one peak counts once. The spacing between two successive rises of a lag, less the lag, is compared with each of the first ``cand_count`` entries of ``cand_prefix`` (one per cycle), and the nearest is taken if it lies within 32 samples. The first lag to snap sets the mode and prefix. Lag 4,096 wins if both snap in the same cycle.
+With ``blind`` set, the window is 128 samples and both lags are watched at once. A rise is a qualifying sample after a full but non-qualifying one. After a rise, the lag ignores rises for N/2 samples (2,048 or 4,096), so the ragged edge of one peak counts once. Before the first rise, every qualifying sample restarts that hold. This matters when the channel leaves reset just before a prefix: the window then fills in the middle of a peak, and its first sample or the ragged tail of that peak would otherwise pass for a rise and spoil the first spacing.
+
+The spacing between two successive rises of a lag, less the lag, is compared with each of the first ``cand_count`` entries of ``cand_prefix`` (one per cycle), and the nearest is taken if it lies within 32 samples. If it misses and the lag has seen three rises, the spacing to the rise before the last is tried the same way, so a single false rise between two true ones costs no symbol. The first lag to snap sets the mode and prefix. Lag 4,096 wins if both snap in the same cycle.
 
 With ``blind`` clear, the search skips this step and takes the mode and prefix from the bank configuration that the next symbol will use.
 
@@ -40,9 +42,9 @@ The correlator then restarts with the refine window
 
    W = L - rolloff, clamped to 32 when the roll-off leaves fewer than 32 samples, to 1,024 at most, and rounded down to even.
 
-With this window the correlation is complete exactly when the window ends on a symbol's last sample. We take the running maximum of the score ``|P'|^2 - R'^2`` over a segment of samples. The score stays flat where the sample energy changes, which |P| alone does not, so short windows still peak at the end of the clean prefix. The first segment starts at the first full-window sample and is N + L samples long. Each later segment ends 4 samples after the expected next peak, which is the last peak plus N + L.
+With this window the correlation is complete exactly when the window ends on a symbol's last sample. We take the running maximum of the score ``|P'|^2 - R'^2`` over a segment of samples. The score stays flat where the sample energy changes, which |P| alone does not, so short windows still peak at the end of the clean prefix. The first segment starts at the first full-window sample and is N + L samples long. Each later segment covers only the 32 samples either side of the expected next peak, which is the last peak plus N + L. A segment that ran on from the last peak would include that peak's falling edge, and with noise the edge can outscore the next peak.
 
-A segment peak must qualify, or the search restarts from the beginning. A peak within ±4 samples of the expected position is consistent. The search is accepted once ``acq_confirm`` consecutive peaks are consistent (the first peak counts as one, and 0 is taken as 1). On acceptance, ``o_found`` pulses with:
+A segment peak must qualify, or the search restarts from the beginning. A peak within ±16 samples of the expected position is consistent. The peak jitters by about ten samples at 20 dB, mostly early, because the roll-off flattens the early side of the score. The search is accepted once ``acq_confirm`` consecutive peaks are consistent (the first peak counts as one, and 0 is taken as 1). After a blind hit the two rises already show one symbol period, so they count as one of the confirmations and the refine pass needs ``acq_confirm - 1`` peaks (at least one). On acceptance, ``o_found`` pulses with:
 
 .. list-table:: Acquisition result
    :header-rows: 1
@@ -65,7 +67,9 @@ A late boundary would put the window into the next symbol, and an early one only
 Search time
 -----------
 
-The search needs the fill (N + 128 samples), two rises (up to two symbols), the refine window and ``acq_confirm`` segments. With ``acq_confirm`` = 1 that is at most about 4.1 symbols for every mode and prefix, and each further confirmation adds one symbol. The unit test measured 2.0 to 4.0 symbols over its six cases.
+The search needs the fill (N + 128 samples), two rises (up to two symbols), the refine window and the refine segments. With ``acq_confirm`` = 1 that is at most about 4.1 symbols for every mode and prefix, and each further refine peak adds one symbol. The unit test measured 2.0 to 4.0 symbols over its first six cases.
+
+At the reset values (threshold 0.25, three confirmations) the unit test sweeps the start phase over whole symbols. There the search does not yet keep to five symbols. A threshold of 0.25 over a 128-sample window lets the data alone raise false rises, and each one that is not bracketed by two true rises costs a symbol. With the 32-sample refine window (roll-off equal to the prefix) the sums scaled by 2^-10 keep about four bits, which coarsens the score and the angle.
 
 .. list-table:: Acquisition unit test (``make test-frontend``)
    :header-rows: 1

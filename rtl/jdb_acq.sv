@@ -11,7 +11,7 @@ module jdb_acq
     parameter int BLIND_WINDOW = 128,
     parameter int MIN_WINDOW = 32,
     parameter int SNAP_TOL = 32,
-    parameter int REFINE_TOL = 4
+    parameter int REFINE_TOL = 16
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -108,14 +108,22 @@ module jdb_acq
   logic m_qual_sel;
 
   // Blind rise detection and snapping, per lag
-  logic [LAGS-1:0] qual_prev_r;
+  logic [LAGS-1:0] low_prev_r;
   logic [LAGS-1:0] have_rise_r;
+  logic [LAGS-1:0] have_older_r;
   logic [HOLD_W-1:0] hold_r[LAGS];
   sample_count_t rise_r[LAGS];
+  sample_count_t rise_older_r[LAGS];
   logic [LAGS-1:0] rise;
   logic [LAGS-1:0] spacing_valid_r;
+  logic [LAGS-1:0] spacing_alt_r;
   sample_count_t spacing_r[LAGS];
+  sample_count_t spacing_long_r[LAGS];
   logic [LAGS-1:0] snap_busy_r;
+  logic [LAGS-1:0] snap_retry_r;
+  logic [LAGS-1:0] snap_end;
+  logic [LAGS-1:0] snap_pass_ok;
+  logic [LAGS-1:0] snap_reload;
   logic [LAGS-1:0] snap_range_r;
   logic [SNAP_W-1:0] snap_offset_r[LAGS];
   logic [CAND_IDX_W:0] snap_idx_r[LAGS];
@@ -140,7 +148,11 @@ module jdb_acq
   logic fresh_r;
   logic seg_open_r;
   logic seg_end_valid_r;
+  logic seg_wait_r;
+  sample_count_t seg_start_r;
   sample_count_t seg_end_r;
+  sample_count_t seg_ahead;
+  logic seg_in;
   logic seg_last;
   logic best_any_r;
   logic best_qual_r;
@@ -162,6 +174,7 @@ module jdb_acq
   sample_count_t peak_offset_r;
   sample_count_t deviation;
   logic [HITS_W-1:0] hits_r;
+  logic blind_found_r;
   logic [HITS_W-1:0] confirm_need;
   logic eval_fail;
   logic eval_accept;
@@ -307,30 +320,41 @@ module jdb_acq
   assign m_qual_sel = (lag_r == FFT_8K) ? m_qual_r[1] : m_qual_r[0];
 
   // Blind pass: rises of each lag's metric
-  // After a rise the lag waits half a symbol, so the ragged edge of one peak counts once.
+  // A rise needs a full, non-qualifying sample before it. A window that fills inside a
+  // prefix would otherwise mark a rise at the fill, short of the true edge, and waste the
+  // first spacing. After a rise the lag waits half a symbol, so the ragged edge of one peak
+  // counts once.
   always_comb begin
     for (int g = 0; g < LAGS; g++) begin
-      rise[g] = m_valid && m_qual_r[g] && !qual_prev_r[g] && (hold_r[g] == '0);
+      rise[g] = m_valid && m_qual_r[g] && low_prev_r[g] && (hold_r[g] == '0);
     end
   end
 
+  // Until the first rise, every qualifying sample that is not a rise reloads the hold, so
+  // the ragged tail of a peak cut by the fill cannot pass for a rise either.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || (state_r != ACQ_BLIND)) begin
-      qual_prev_r <= '0;
+      low_prev_r <= '0;
       have_rise_r <= '0;
+      have_older_r <= '0;
       spacing_valid_r <= '0;
+      spacing_alt_r <= '0;
       for (int g = 0; g < LAGS; g++) begin
         hold_r[g] <= '0;
       end
     end else begin
       spacing_valid_r <= '0;
       if (m_valid) begin
-        qual_prev_r <= m_qual_r;
+        low_prev_r <= q_full_r[3] & ~m_qual_r;
         for (int g = 0; g < LAGS; g++) begin
           if (rise[g]) begin
             hold_r[g] <= HOLD_W'(lag_len(g) >> 1);
             have_rise_r[g] <= 1'b1;
+            have_older_r[g] <= have_rise_r[g];
             spacing_valid_r[g] <= have_rise_r[g];
+            spacing_alt_r[g] <= have_older_r[g];
+          end else if (m_qual_r[g] && !have_rise_r[g]) begin
+            hold_r[g] <= HOLD_W'(lag_len(g) >> 1);
           end else if (hold_r[g] != '0) begin
             hold_r[g] <= hold_r[g] - 1'b1;
           end
@@ -339,26 +363,34 @@ module jdb_acq
     end
   end
 
+  // Spacings to the last two rises, so one false rise between two true ones costs nothing
   always_ff @(posedge i_clk) begin
     for (int g = 0; g < LAGS; g++) begin
       if (rise[g]) begin
         rise_r[g] <= m_count;
+        rise_older_r[g] <= rise_r[g];
         spacing_r[g] <= m_count - rise_r[g];
+        spacing_long_r[g] <= m_count - rise_older_r[g];
       end
     end
   end
 
   // Snap the spacing less N to the nearest candidate, one candidate per cycle
+  // When the spacing to the last rise misses, the spacing to the rise before it is tried.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || (state_r != ACQ_BLIND)) begin
-      snap_busy_r <= '0;
-      snap_done_r <= '0;
+      snap_busy_r  <= '0;
+      snap_retry_r <= '0;
+      snap_done_r  <= '0;
     end else begin
       snap_done_r <= '0;
       for (int g = 0; g < LAGS; g++) begin
         if (spacing_valid_r[g]) begin
-          snap_busy_r[g] <= 1'b1;
-        end else if (snap_busy_r[g] && !snap_live[g]) begin
+          snap_busy_r[g]  <= 1'b1;
+          snap_retry_r[g] <= spacing_alt_r[g];
+        end else if (snap_reload[g]) begin
+          snap_retry_r[g] <= 1'b0;
+        end else if (snap_end[g]) begin
           snap_busy_r[g] <= 1'b0;
           snap_done_r[g] <= 1'b1;
         end
@@ -368,7 +400,6 @@ module jdb_acq
 
   always_comb begin
     for (int g = 0; g < LAGS; g++) begin
-      snap_spacing[g] = spacing_r[g] - lag_len(g);
       snap_cand[g] = SNAP_W'(i_live.cand_prefix[snap_idx_r[g][CAND_IDX_W-1:0]]);
       snap_error[g] = (snap_offset_r[g] >= snap_cand[g]) ? snap_offset_r[g] - snap_cand[g]
           : snap_cand[g] - snap_offset_r[g];
@@ -377,9 +408,18 @@ module jdb_acq
     end
   end
 
+  always_comb begin
+    for (int g = 0; g < LAGS; g++) begin
+      snap_end[g] = snap_busy_r[g] && !snap_live[g];
+      snap_pass_ok[g] = snap_range_r[g] && (snap_err_r[g] <= SNAP_W'(SNAP_TOL));
+      snap_reload[g] = snap_end[g] && snap_retry_r[g] && !snap_pass_ok[g];
+      snap_spacing[g] = (snap_reload[g] ? spacing_long_r[g] : spacing_r[g]) - lag_len(g);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int g = 0; g < LAGS; g++) begin
-      if (spacing_valid_r[g]) begin
+      if (spacing_valid_r[g] || snap_reload[g]) begin
         snap_offset_r[g] <= SNAP_W'(snap_spacing[g]);
         snap_range_r[g] <= (snap_spacing[g] < sample_count_t'(1 << (SNAP_W - 1)));
         snap_idx_r[g] <= '0;
@@ -397,7 +437,7 @@ module jdb_acq
 
   always_comb begin
     for (int g = 0; g < LAGS; g++) begin
-      snap_ok[g] = snap_done_r[g] && snap_range_r[g] && (snap_err_r[g] <= SNAP_W'(SNAP_TOL));
+      snap_ok[g] = snap_done_r[g] && snap_pass_ok[g];
     end
     blind_hit = |snap_ok;
     blind_mode = snap_ok[0] ? FFT_4K : FFT_8K;
@@ -472,6 +512,7 @@ module jdb_acq
       lag_r <= FFT_4K;
       mode_r <= FFT_4K;
       prefix_r <= '0;
+      blind_found_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       if (state_r == ACQ_IDLE) begin
@@ -479,8 +520,10 @@ module jdb_acq
         mode_r <= i_cfg.mode;
         prefix_r <= i_cfg.prefix;
         lag_r <= i_cfg.mode;
+        blind_found_r <= 1'b0;
       end
       if ((state_r == ACQ_BLIND) && blind_hit) begin
+        blind_found_r <= 1'b1;
         mode_r <= blind_mode;
         prefix_r <= blind_prefix;
         lag_r <= blind_mode;
@@ -498,9 +541,13 @@ module jdb_acq
   // Refine pass: running maximum over a segment of samples
   // The score |P|^2 - R^2 is flat in the sample energy, which |P| alone is not, so short
   // windows still peak at the end of the clean prefix.
-  // The first segment is one symbol long. Later ones end REFINE_TOL samples after the next
-  // expected peak, which is all the confirmation needs.
-  assign seg_last  = seg_end_valid_r && (m_count == seg_end_r);
+  // The first segment is one symbol long. Later ones span twice REFINE_TOL either side of
+  // the next expected peak and nothing else. A segment that started right after the last
+  // peak would see the falling edge of that peak, which can outscore a noisy next peak.
+  assign seg_ahead = m_count - seg_start_r;
+  assign seg_in = m_valid && m_full_sel && fresh_r
+      && (!seg_open_r || seg_end_valid_r || (seg_wait_r && !seg_ahead[COUNT_W-1]));
+  assign seg_last = seg_in && seg_open_r && (m_count == seg_end_r);
   assign take_best = !best_any_r || (m_score_r > best_score_r);
 
   // Samples summed before the restart drain first, so a segment opens only after a sample
@@ -510,34 +557,32 @@ module jdb_acq
       fresh_r <= 1'b0;
       seg_open_r <= 1'b0;
       seg_end_valid_r <= 1'b0;
+      seg_wait_r <= 1'b0;
       best_any_r <= 1'b0;
     end else begin
       if (m_valid && !m_full_sel) begin
         fresh_r <= 1'b1;
       end
-      if (m_valid && m_full_sel && fresh_r) begin
-        if (!seg_open_r) begin
-          seg_open_r <= 1'b1;
-          seg_end_valid_r <= 1'b1;
-        end
+      if (seg_in) begin
+        seg_open_r <= 1'b1;
+        seg_end_valid_r <= !seg_last;
+        seg_wait_r <= 1'b0;
         best_any_r <= !seg_last;
       end
-      if (m_valid && seg_last) begin
-        seg_end_valid_r <= 1'b0;
-      end
       if (eval_r == EVAL_CHECK) begin
-        seg_end_valid_r <= 1'b1;
+        seg_wait_r <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if ((state_r == ACQ_REFINE) && m_valid && m_full_sel && fresh_r && !seg_open_r) begin
+    if ((state_r == ACQ_REFINE) && seg_in && !seg_open_r) begin
       seg_end_r <= m_count + sample_count_t'(period_r) - 1'b1;
     end else if (eval_r == EVAL_CHECK) begin
-      seg_end_r <= peak_count_r + sample_count_t'(period_r) + sample_count_t'(REFINE_TOL);
+      seg_start_r <= peak_count_r + sample_count_t'(period_r) - sample_count_t'(2 * REFINE_TOL);
+      seg_end_r   <= peak_count_r + sample_count_t'(period_r) + sample_count_t'(2 * REFINE_TOL);
     end
-    if (m_valid && m_full_sel && fresh_r && take_best) begin
+    if (seg_in && take_best) begin
       best_score_r  <= m_score_r;
       best_qual_r   <= m_qual_sel;
       best_count_r  <= m_count;
@@ -548,7 +593,17 @@ module jdb_acq
   end
 
   // Segment peak: qualified, and one symbol after the last one when confirming
-  assign confirm_need = (i_live.acq_confirm == '0) ? HITS_W'(1) : HITS_W'(i_live.acq_confirm);
+  // A blind hit already saw two rises one symbol apart, so it stands for the first of the
+  // confirmations. Without it a third peak would push the search past five symbols.
+  always_comb begin
+    if (i_live.acq_confirm <= 4'd1) begin
+      confirm_need = HITS_W'(1);
+    end else if (blind_found_r) begin
+      confirm_need = HITS_W'(i_live.acq_confirm - 1'b1);
+    end else begin
+      confirm_need = HITS_W'(i_live.acq_confirm);
+    end
+  end
   assign deviation = peak_offset_r - sample_count_t'(period_r);
   assign eval_fail = (eval_r == EVAL_CHECK) && !peak_qual_r;
   assign eval_accept = (eval_r == EVAL_CHECK) && peak_qual_r
@@ -563,7 +618,7 @@ module jdb_acq
     end else begin
       case (eval_r)
         EVAL_IDLE: begin
-          if (m_valid && seg_last) begin
+          if (seg_last) begin
             eval_r <= EVAL_OFFSET;
           end
         end
@@ -587,7 +642,7 @@ module jdb_acq
   end
 
   always_ff @(posedge i_clk) begin
-    if (m_valid && seg_last) begin
+    if (seg_last) begin
       peak_qual_r   <= take_best ? m_qual_sel : best_qual_r;
       peak_count_r  <= take_best ? m_count : best_count_r;
       peak_p_re_r   <= take_best ? m_p_re : best_p_re_r;

@@ -94,7 +94,8 @@ module tb_acq;
   endtask
 
   task automatic run_case(input fft_mode_e mode, input int prefix, input int rolloff,
-                          input real offset, input logic blind, input int start);
+                          input real offset, input logic blind, input int start,
+                          input int threshold = 32768, input int confirm = 1, input int budget = 5);
     iq16_t value;
     int period;
     int limit;
@@ -111,7 +112,7 @@ module tb_acq;
     sym_roll = rolloff;
     cfo = offset;
     period = sym_n + sym_l;
-    limit = 6 * period;
+    limit = (budget + 2) * period;
     // A late boundary puts the window into the next symbol, an early one only deeper into
     // the prefix, so early is allowed up to a quarter of the clean prefix
     early_limit = 2 + ((prefix > rolloff + 32) ? (prefix - rolloff) / 4 : 8);
@@ -127,8 +128,8 @@ module tb_acq;
     live.cand_prefix[2] = 11'd512;
     live.cand_prefix[3] = 11'd768;
     live.cand_prefix[4] = 11'd1024;
-    live.acq_threshold = 16'd32768;
-    live.acq_confirm = 4'd1;
+    live.acq_threshold = 16'(threshold);
+    live.acq_confirm = 4'(confirm);
     cfg = '0;
     cfg.mode = blind ? FFT_4K : mode;
     cfg.prefix = blind ? 11'd192 : 11'(prefix);
@@ -168,16 +169,17 @@ module tb_acq;
       ok = (result.mode == mode) && (result.prefix == 11'(prefix))
           && (boundary_err >= -early_limit) && (boundary_err <= 4)
           && (phase_err >= -400) && (phase_err <= 400)
-          && (found_at <= longint'(5 * period))
+          && (found_at <= longint'(budget * period))
           && (mismatch == ((result.mode != cfg.mode) || (result.prefix != cfg.prefix)));
       $display(
-          "%s mode=%0d L=%0d roll=%0d cfo=%0.3f blind=%0d: found after %0.2f symbols, mode=%0d L=%0d boundary err=%0d angle err=%0d (of %0d) metric=%0d mismatch=%0d",
-          ok ? "PASS" : "FAIL", mode, prefix, rolloff, offset, blind,
+          "%s mode=%0d L=%0d roll=%0d cfo=%0.3f blind=%0d start=%0d confirm=%0d: found after %0.2f symbols, mode=%0d L=%0d boundary err=%0d angle err=%0d (of %0d) metric=%0d mismatch=%0d",
+          ok ? "PASS" : "FAIL", mode, prefix, rolloff, offset, blind, start, confirm,
           real'(found_at) / real'(period), result.mode, result.prefix, boundary_err, phase_err,
           expect_angle, result.metric, mismatch);
     end else begin
-      $display("FAIL mode=%0d L=%0d roll=%0d blind=%0d: nothing found in %0d samples", mode,
-               prefix, rolloff, blind, limit);
+      $display(
+          "FAIL mode=%0d L=%0d roll=%0d blind=%0d start=%0d confirm=%0d: nothing found in %0d samples",
+          mode, prefix, rolloff, blind, start, confirm, limit);
     end
     if (!ok) failures++;
   endtask
@@ -191,6 +193,31 @@ module tb_acq;
     run_case(FFT_8K, 192, 192, -0.05, 1'b1, 50);
     run_case(FFT_4K, 256, 0, 0.20, 1'b0, 1000);
     run_case(FFT_8K, 768, 256, 0.0, 1'b1, 7000);
+
+    // Start phase across a whole symbol at the register reset values (threshold 0.25, three
+    // confirmations), with the first and last prefix samples and the first body sample
+    run_case(FFT_4K, 192, 64, 0.30, 1'b1, 0, 16384, 3, 6);
+    run_case(FFT_4K, 192, 64, 0.30, 1'b1, 1, 16384, 3, 6);
+    run_case(FFT_4K, 192, 64, 0.30, 1'b1, 28, 16384, 3, 6);
+    run_case(FFT_4K, 192, 64, 0.30, 1'b1, 191, 16384, 3, 6);
+    run_case(FFT_4K, 192, 64, 0.30, 1'b1, 192, 16384, 3, 6);
+    for (int start = 67; start < 4288; start += 67) begin
+      run_case(FFT_4K, 192, 64, 0.30, 1'b1, start, 16384, 3, 6);
+    end
+
+    // Roll-off equal to the prefix during the blind search
+    for (int start = 0; start < 4288; start += 536) begin
+      run_case(FFT_4K, 192, 192, 0.30, 1'b1, start, 16384, 3, 6);
+    end
+    run_case(FFT_4K, 192, 192, 0.30, 1'b1, 2242, 16384, 3, 6);
+    run_case(FFT_8K, 192, 192, -0.20, 1'b1, 5000, 16384, 3, 6);
+
+    // Search time at the 1,024 prefix
+    for (int start = 0; start < 5120; start += 640) begin
+      run_case(FFT_4K, 1024, 128, 0.30, 1'b1, start, 16384, 3, 6);
+    end
+    run_case(FFT_4K, 1024, 128, 0.30, 1'b1, 2461, 16384, 3, 6);
+    run_case(FFT_8K, 1024, 128, -0.30, 1'b1, 9000, 16384, 3, 6);
     if (failures == 0) begin
       $display("tb_acq: PASS");
       $finish;
