@@ -28,7 +28,9 @@ Every symbol of a channel lands in one of the channel's two symbol banks and the
 Symbol banks
 ------------
 
-Each bank holds ``N_MAX`` bins of 36 bits in one single-port RAM. The scheduler admits a frame only while ``o_bank_avail`` is high, and the admission reserves a free bank. Reservations are served in order: the first bin of the next frame of this channel (``tag.channel`` equal to the ``CHANNEL`` parameter, ``i_fft_discard`` low) takes the oldest reservation, and every bin of the frame is written at ``bin_to_index(bin_num, mode)``. A discarded frame changes nothing. A frame that finds no reservation is dropped and raises ``o_bank_collision`` and ``o_sym_done`` for its table bank.
+Each bank holds ``N_MAX`` bins of 36 bits in one single-port RAM. The scheduler admits a frame only while ``o_bank_avail`` is high, and each admission adds a reservation. ``o_bank_avail`` is high while the reservations plus the banks that are filling or queued for their passes number fewer than two. A bank whose passes are running does not count, because its passes end about 4,500 cycles after they start and the frame's first bin leaves the FFT about 8,200 cycles after its admission. Reserving a bank at the admission instead would hold it for about 16,800 cycles in 4K, longer than two 4K windows at the 192 prefix when admissions fall 8,192 cycles apart, so windows would be dropped.
+
+The first bin of the next frame of this channel (``tag.channel`` equal to the ``CHANNEL`` parameter, ``i_fft_discard`` low) takes a reservation and claims a free bank (bank 0 first), and every bin of the frame is written at ``bin_to_index(bin_num, mode)``. A discarded frame changes nothing. A frame that finds no reservation, or no free bank because the output held a pass back, is dropped and raises ``o_bank_collision`` and ``o_sym_done`` for its table bank.
 
 When the last bin has been written, a frame that is cut or carries an old epoch frees its bank at once (``o_frame_cut`` if cut) and raises ``o_sym_done``. Any other frame joins the pass queue. ``o_fft_saturation`` pulses for a written frame whose last bin has ``i_fft_sat`` set.
 
@@ -54,9 +56,9 @@ The angle of z is the symbol's phase at that pilot against the store, in turns. 
 
 .. math::
 
-   r = \mathrm{wrap}\bigl(\arg z - (\phi_{m-1} + p_\phi) - (\tau_{m-1} + p_\tau)\, x\bigr)
+   r = \mathrm{wrap}\bigl(\arg z - (\phi_{m-1} + p_\phi) - (\tau_{m-1} + p_\tau - \beta)\, x\bigr)
 
-Here φ and τ are the unwrapped phase (turns) and delay (samples) of the previous symbol and p is the prediction from the loops. With weights w = \|H\|² (zero where the store has no valid entry) we solve the weighted least-squares fit r ≈ a + b·x:
+Here φ and τ are the unwrapped phase (turns) and delay (samples) of the previous symbol, p is the prediction from the loops and β is the window backoff from the tag. Pass 2 removes the backoff ramp before the store is updated, so the raw bins read here carry a ramp of -β·x turns against the store. It is taken out of the prediction only and never reaches φ, τ or the loops. With weights w = \|H\|² (zero where the store has no valid entry) we solve the weighted least-squares fit r ≈ a + b·x:
 
 .. math::
 
@@ -65,7 +67,7 @@ Here φ and τ are the unwrapped phase (turns) and delay (samples) of the previo
    \begin{bmatrix} T_0 \\ T_1 \end{bmatrix}, \qquad
    S_j = \sum w x^j, \quad T_j = \sum w x^j r
 
-and add the result to the accumulators: φ_m = φ_{m-1} + p_φ + a and τ_m = τ_{m-1} + p_τ + b. Pass 2 then derotates subcarrier k by exp(-j2π(φ_m + τ_m f/N)), so the store stays in the derotated domain and the residual of the next symbol is one symbol's drift.
+and add the result to the accumulators: φ_m = φ_{m-1} + p_φ + a and τ_m = τ_{m-1} + p_τ + b. Pass 2 then derotates subcarrier k by exp(-j2π(φ_m + (τ_m - β) f/N)), so the store stays in the derotated domain and the residual of the next symbol is one symbol's drift.
 
 The fit quality is taken from the weighted residual left by the fit, σ² = (Q - a T_0 - b T_1) / S_0 with Q = Σ w r², in turns²:
 
@@ -134,7 +136,7 @@ The timing loop works on the timing error e_t = -``delay`` (OFDM samples, Q8.24,
 
 With ``COUPLE`` set, C = ``o_nco_freq``·``COUPLE_RATIO``/2^31 lets the step follow the carrier frequency, so that a carrier offset measured on the shared crystal is also taken out of the sampling rate. Otherwise C is zero. The timing integral stays active either way and takes up what the coupling misses.
 
-The gear changes from acquisition to tracking once ``GEAR_COUNT`` fits have arrived since lock. The gear is held while an update runs, so every update uses the gains of the gear in effect when its fit arrived. With ``GEAR_COUNT`` = 5, the fifth fit after lock is still taken with the acquisition gains and the sixth with the tracking gains. The prediction for pass 1 is the last ok fit's ``phase_delta`` and ``delay_delta``, so each symbol's residual is the change in drift between two symbols. Everything returns to nominal (step 2.0, frequency zero, gear 0, prediction zero) on channel reset and when the channel enters SEARCH. A correction reaches the NCO and resampler about 20 cycles after the fit, so it applies to every window that starts after that. Windows already in flight keep the old timing, which is why the loop gains must leave several symbols of phase margin.
+The gear changes from acquisition to tracking once ``GEAR_COUNT`` fits have arrived since lock. The gear is held while an update runs, so every update uses the gains of the gear in effect when its fit arrived. With ``GEAR_COUNT`` = 5, the fifth fit after lock is still taken with the acquisition gains and the sixth with the tracking gains. The prediction for pass 1 is the last ok fit's ``phase_delta`` and ``delay_delta``, so each symbol's residual is the change in drift between two symbols. Everything returns to nominal (step 2.0, frequency zero, gear 0, prediction zero) on channel reset and when the channel enters SEARCH. A correction reaches the NCO and resampler about 20 cycles after the fit. The resampler phase step is then held until ``i_window_end`` (the last sample of a window written to the input buffer), so it lands in the prefix before the next window and never splits a symbol between two timings. Steps that are still held when the next one is computed are summed. Windows already in flight keep the old timing, which is why the loop gains must leave several symbols of phase margin.
 
 Register fields
 ---------------

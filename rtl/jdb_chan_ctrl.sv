@@ -1,7 +1,8 @@
 // Channel control: the channel's own reset, its state, epoch and estimator sweep request.
 // The channel reset is the registered AND of the global reset, the port reset and the
-// register bit, stretched to at least two cycles. The state machine walks SEARCH, COARSE,
-// PILOT_LOCK, FILL and TRACK, and any return to SEARCH bumps the epoch and asks for a sweep.
+// register bit, so the sample input opens in the second cycle after the last reset cycle.
+// The state machine walks SEARCH, COARSE, PILOT_LOCK, FILL and TRACK, and any return to
+// SEARCH bumps the epoch and asks for a sweep.
 module jdb_chan_ctrl
   import jdb_pkg::*;
 (
@@ -33,14 +34,12 @@ module jdb_chan_ctrl
 
   // Channel reset
   logic reset_cause;
-  logic reset_cause_r;
   logic rst_n_r;
 
   assign reset_cause = !i_rst_n || !i_chan_rst_n || i_reg_chan_rst;
 
   always_ff @(posedge i_clk) begin
-    reset_cause_r <= reset_cause;
-    rst_n_r <= !(reset_cause || reset_cause_r);
+    rst_n_r <= !reset_cause;
   end
 
   assign o_rst_n = rst_n_r;
@@ -200,8 +199,8 @@ module jdb_chan_ctrl
   assert property (@(posedge i_clk) disable iff (!rst_n_r) state_r inside {CH_SEARCH, CH_COARSE,
                                                                            CH_PILOT_LOCK, CH_FILL,
                                                                            CH_TRACK});
-  a_reset_stretch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) reset_cause |=> !rst_n_r ##1 !rst_n_r);
+  a_reset_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reset_cause |=> !rst_n_r);
   a_sweep_idle :
   assert property (@(posedge i_clk) disable iff (!rst_n_r) o_sweep |-> !i_pass_busy && !i_sweep_busy);
   a_lock_from_pilot :

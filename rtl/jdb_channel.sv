@@ -426,6 +426,7 @@ module jdb_channel
     .i_int_corr_valid  (int_corr_valid),
     .i_int_corr        (int_corr),
     .i_fit             (fit),
+    .i_window_end      (wr_valid && wr_last),
     .o_nco_freq        (nco_freq),
     .o_nco_step        (nco_step),
     .o_nco_adj_valid   (nco_adj_valid),

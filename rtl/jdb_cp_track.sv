@@ -40,6 +40,7 @@ module jdb_cp_track
   localparam int Z_W = 32;
   localparam int Z_SHIFT = 4;
   localparam int SLOPE_W = 26;
+  localparam int RAMP_W = SLOPE_W + 5;
   localparam int TERM_W = 24;
   localparam int WIDE_W = 44;
   localparam int SUM_W = 32;
@@ -117,8 +118,10 @@ module jdb_cp_track
   logic started_r;
   turn32_t base_phase_r;
   logic signed [31:0] base_delay_r;
+  logic [PREFIX_W-1:0] backoff_r;
   angle_t pred_angle;
   logic signed [SLOPE_W-1:0] pred_slope;
+  logic signed [RAMP_W-1:0] ramp_slope_r;
 
   // Bin and store reads
   logic rd_en_r;
@@ -133,7 +136,7 @@ module jdb_cp_track
   logic [SQ_W-1:0] sq_re_r;
   logic [SQ_W-1:0] sq_im_r;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [X_W+SLOPE_W-1:0] slope_prod_r;
+  logic signed [X_W+RAMP_W-1:0] slope_prod_r;
   /* verilator lint_on UNUSEDSIGNAL */
   // The low bits of the pilot power drop out in the weight shift
   /* verilator lint_off UNUSEDSIGNAL */
@@ -276,12 +279,20 @@ module jdb_cp_track
       count_r <= i_bank_cfg[i_p1_tag.cfg_bank].cp_count;
       base_phase_r <= phase_r + i_pred_phase;
       base_delay_r <= delay_r + i_pred_delay;
+      backoff_r <= i_p1_tag.backoff;
     end
   end
 
   // The fit is taken against this prediction, truncated to the angle and slope widths
-  assign pred_angle   = base_phase_r[31-:ANGLE_W];
-  assign pred_slope   = base_delay_r[31-:SLOPE_W];
+  assign pred_angle = base_phase_r[31-:ANGLE_W];
+  assign pred_slope = base_delay_r[31-:SLOPE_W];
+
+  // The store holds bins with the backoff ramp removed by pass 2, so the raw bins here
+  // still carry it against the store. We take it out of the prediction, not out of the
+  // fit, because the loops must only see the timing error.
+  always_ff @(posedge i_clk) begin
+    ramp_slope_r <= RAMP_W'(pred_slope) - $signed({2'b00, backoff_r, (SLOPE_W - 8)'(0)});
+  end
 
   assign o_cp_rd_en   = (state_r == CP_LIST);
   assign o_cp_rd_bank = bank_r;
@@ -332,7 +343,7 @@ module jdb_cp_track
 
   // Prediction at the pilot, with the reference sign as a half turn
   always_ff @(posedge i_clk) begin
-    slope_prod_r <= pred_slope * b_side_r.x;
+    slope_prod_r <= ramp_slope_r * b_side_r.x;
     c1_side_r <= b_side_r;
     pred_c2_r <= pred_angle + angle_t'(slope_prod_r[ANGLE_W+X_W-1-:ANGLE_W])
         + {c1_side_r.ref_bit, {(ANGLE_W - 1) {1'b0}}};

@@ -2,7 +2,8 @@
 // carrier loop is a proportional-integral loop on the per-symbol phase change and sets
 // the NCO frequency. The timing loop is a proportional-integral loop on the fitted delay,
 // with the proportional part as a one-shot resampler phase step and the integral part
-// (optionally plus a term coupled to the carrier frequency) on the resampler step.
+// (optionally plus a term coupled to the carrier frequency) on the resampler step. The
+// phase step is held until the current window has ended, so it lands in the prefix.
 module jdb_loop
   import jdb_pkg::*;
 (
@@ -17,6 +18,7 @@ module jdb_loop
     input logic i_int_corr_valid,
     input logic signed [4:0] i_int_corr,
     input fit_t i_fit,
+    input logic i_window_end,
     output logic signed [31:0] o_nco_freq,
     output logic o_nco_step,
     output logic o_nco_adj_valid,
@@ -109,6 +111,9 @@ module jdb_loop
   word_t step_offset_r;
   logic res_adj_valid_r;
   word_t res_adj_r;
+  logic adj_pending_r;
+  word_t adj_sum_r;
+  logic adj_release;
 
   // Shared multiplier
   word_t err_car_r;
@@ -335,7 +340,10 @@ module jdb_loop
     end
   end
 
-  // Timing loop
+  // Timing loop. A phase step in the middle of a window would split the symbol between two
+  // timings, so the step waits for the window end. Two steps that meet are summed.
+  assign adj_release = adj_pending_r && i_window_end;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       step_r <= STEP_NOMINAL;
@@ -344,17 +352,32 @@ module jdb_loop
       step_offset_r <= '0;
       res_adj_valid_r <= 1'b0;
       res_adj_r <= '0;
+      adj_pending_r <= 1'b0;
+      adj_sum_r <= '0;
     end else if (search_entry || i_acq_found) begin
       step_r <= STEP_NOMINAL;
       tim_int_r <= '0;
       couple_r <= '0;
       step_offset_r <= '0;
       res_adj_valid_r <= 1'b0;
+      adj_pending_r <= 1'b0;
     end else begin
-      res_adj_valid_r <= (loop_state_r == LOOP_TIM);
+      res_adj_valid_r <= adj_release;
+      if (adj_release) begin
+        res_adj_r <= adj_sum_r;
+      end
+      if (loop_state_r == LOOP_TIM) begin
+        adj_pending_r <= 1'b1;
+      end else if (adj_release) begin
+        adj_pending_r <= 1'b0;
+      end
       case (loop_state_r)
         LOOP_TIM: begin
-          res_adj_r <= sat_shift(tim_kp_prod_r, TIM_P_SHIFT);
+          if (adj_pending_r && !adj_release) begin
+            adj_sum_r <= sat_add(adj_sum_r, sat_shift(tim_kp_prod_r, TIM_P_SHIFT));
+          end else begin
+            adj_sum_r <= sat_shift(tim_kp_prod_r, TIM_P_SHIFT);
+          end
           tim_int_r <= sat_add(tim_int_r, sat_shift(tim_ki_prod_r, TIM_I_SHIFT));
         end
         LOOP_COUPLE: begin

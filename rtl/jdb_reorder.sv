@@ -1,5 +1,7 @@
-// Symbol banks and pass sequencer of one channel. The shared FFT writes each of our
-// frames into the oldest reserved bank at the subcarrier index of its bins. Complete
+// Symbol banks and pass sequencer of one channel. An admission to the shared FFT takes a
+// reservation, and the frame's first bin claims a bank that is free by then, because the
+// FFT latency leaves time for the running pass to end. The frame is written at the
+// subcarrier index of its bins. Complete
 // frames queue for pass 1 (continuous-pilot fit, random reads) and then pass 2 (every
 // subcarrier in ascending order plus pad beats, paced by the output space). The bank is
 // freed once the pass-2 pipeline behind us has drained.
@@ -51,7 +53,6 @@ module jdb_reorder
 
   typedef enum logic [2:0] {
     BANK_FREE,
-    BANK_RESERVED,
     BANK_FILL,
     BANK_QUEUED,
     BANK_PASS
@@ -68,21 +69,20 @@ module jdb_reorder
   bank_state_e [BANKS-1:0] bank_state_r;
   bank_state_e [BANKS-1:0] bank_state_nxt;
   frame_tag_t [BANKS-1:0] bank_tag_r;
-  logic admit_bank;
+  logic [1:0] waiting_banks;
 
-  // Reservation and pass queues
-  logic res_push;
-  logic res_ready;
+  // Reservations and pass queue
+  logic [1:0] res_count_r;
   logic res_valid;
   logic res_pop;
   logic res_bank;
+  logic bank_free;
   logic pass_push;
   logic pass_ready;
   logic pass_valid;
   logic pass_pop;
   logic pass_head;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0] res_count;
   logic [1:0] pass_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -151,31 +151,38 @@ module jdb_reorder
   logic frame_cut_r;
   logic saturation_r;
 
-  // Reservations
-  assign admit_bank = (bank_state_r[0] == BANK_FREE) ? 1'b0 : 1'b1;
-  assign o_bank_avail = i_rst_n && ((bank_state_r[0] == BANK_FREE) || (bank_state_r[1] == BANK_FREE));
-  assign res_push = i_admit;
+  // Reservations. A bank in its pass does not count against a new admission, because the
+  // pass ends well inside the FFT latency unless the output holds it off, and a frame that
+  // then finds no free bank is dropped as a collision.
+  always_comb begin
+    waiting_banks = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      if ((bank_state_r[b] == BANK_FILL) || (bank_state_r[b] == BANK_QUEUED)) begin
+        waiting_banks = waiting_banks + 1'b1;
+      end
+    end
+  end
 
-  jdb_fifo #(
-      .WIDTH(1),
-      .DEPTH(BANKS)
-  ) u_res_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(res_push),
-      .o_ready(res_ready),
-      .i_data (admit_bank),
-      .o_valid(res_valid),
-      .i_ready(res_pop),
-      .o_data (res_bank),
-      .o_count(res_count)
-  );
+  assign o_bank_avail = i_rst_n && ((res_count_r + waiting_banks) < 2'(BANKS));
+  assign res_valid = (res_count_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_count_r <= '0;
+    end else if (i_admit && !(take_first && res_valid)) begin
+      res_count_r <= res_count_r + 1'b1;
+    end else if (!i_admit && take_first && res_valid) begin
+      res_count_r <= res_count_r - 1'b1;
+    end
+  end
 
   // Frames of this channel from the FFT
   assign take_first = i_fft_valid && i_fft_first && !i_fft_discard
       && (i_fft_tag.channel == 1'(CHANNEL));
-  assign res_pop = take_first && res_valid;
-  assign collision = take_first && !res_valid;
+  assign bank_free = (bank_state_r[0] == BANK_FREE) || (bank_state_r[1] == BANK_FREE);
+  assign res_bank = (bank_state_r[0] == BANK_FREE) ? 1'b0 : 1'b1;
+  assign res_pop = take_first && res_valid && bank_free;
+  assign collision = take_first && !res_pop;
   assign take_beat = i_fft_valid && (i_fft_first ? res_pop : frame_on_r);
   assign beat_bank = i_fft_first ? res_bank : frame_bank_r;
   assign beat_mode = i_fft_first ? i_fft_tag.mode : bank_tag_r[frame_bank_r].mode;
@@ -342,9 +349,6 @@ module jdb_reorder
   always_comb begin
     bank_state_nxt = bank_state_r;
     for (int b = 0; b < BANKS; b++) begin
-      if (i_admit && (admit_bank == 1'(b))) begin
-        bank_state_nxt[b] = BANK_RESERVED;
-      end
       if (res_pop && (res_bank == 1'(b))) begin
         bank_state_nxt[b] = BANK_FILL;
       end
@@ -460,14 +464,14 @@ module jdb_reorder
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_admit |-> o_bank_avail);
 
   a_res_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_admit |-> res_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_admit |-> res_count_r < 2'(BANKS));
 
   a_pass_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_push |-> pass_ready);
 
-  a_res_in_order :
+  a_res_free_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      res_pop |-> bank_state_r[res_bank] == BANK_RESERVED);
+      res_pop |-> bank_state_r[res_bank] == BANK_FREE);
 
   a_no_overlap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_first |-> !frame_on_r);

@@ -187,7 +187,11 @@ def make_copy(row):
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return None
+        # the line moved with later edits: follow its text while it stays unique
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return None
+        index = matches[0]
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
     return target

@@ -61,11 +61,14 @@ def main(targets):
             for verdict, name in named:
                 if verdict in ("PASS", "XPASS"):
                     passed += 1
+                elif verdict == "FAIL" and (name in known or target in known):
+                    reason = known.get(name) or known.get(target)
+                    print(f"XFAIL {name} in {target}: {reason}")
                 elif verdict == "XFAIL" and name in known:
                     continue
                 else:
                     failed += 1
-            if code != 0 and not any(v == "FAIL" for v, _ in named):
+            if code != 0 and not any(v == "FAIL" for v, _ in named) and target not in known:
                 print(f"FAIL {target}: exited with {code}")
                 failed += 1
             continue

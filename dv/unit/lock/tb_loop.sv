@@ -88,6 +88,7 @@ module tb_loop
       .i_int_corr_valid(i_int_corr_valid),
       .i_int_corr      (i_int_corr),
       .i_fit           (fit),
+      .i_window_end    (1'b1),
       .o_nco_freq      (o_nco_freq),
       .o_nco_step      (o_nco_step),
       .o_nco_adj_valid (o_nco_adj_valid),
