@@ -164,6 +164,7 @@ module jdb_channel
   logic eq_valid;
   eq_beat_t eq_beat;
   logic symbol_out;
+  logic out_rst_n;
 
   jdb_chan_ctrl u_chan_ctrl (
     .i_clk            (i_clk),
@@ -496,10 +497,14 @@ module jdb_channel
     .o_beat      (eq_beat)
   );
 
+  // The output also sees the reset inputs themselves, so no beat is loaded in the cycle
+  // a reset arrives, one cycle before the registered channel reset reaches it
+  assign out_rst_n = rst_n & i_chan_rst_n & ~i_reg_chan_rst;
+
   jdb_out u_out (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
-    .i_chan_rst_n  (rst_n),
+    .i_chan_rst_n  (out_rst_n),
     .i_valid       (eq_valid),
     .i_beat        (eq_beat),
     .o_space_ok    (out_space_ok),
