@@ -311,7 +311,7 @@ A channel moves through five states, readable in ``STATE``.
 
 Every return to SEARCH from another state bumps the epoch and, once the running pass has ended, sweeps the estimator store invalid. Symbols already in flight carry the old epoch, so they are discarded and never written to the store or output. The lock symbol is the symbol whose pass 2 declared lock. It and every later symbol use the bank in their own tag, as always. The first output symbol is the first whose pass 2 starts in TRACK.
 
-The epoch is 4 bits and is cleared by the global reset. It counts one up every time the channel leaves reset, so it reads 1 once the global reset has ended, and at every return to SEARCH from another state.
+The epoch is 4 bits and reads 1 after the global reset. It counts one up in the first cycle of every channel reset that meets a running channel, so the new value can be read as soon as that reset ends, and at every return to SEARCH from another state. A channel reset that starts while another reset of the same channel (or the global reset) still holds the channel counts nothing.
 
 Tables, banks and commits
 -------------------------
@@ -622,7 +622,7 @@ Resets
 
 The global reset sets every register and table to the reset value given in the tables above (tables to zero, counters to zero, interrupt status clear), both channels to SEARCH with bank 0 active. The tables are cleared by a sweep of 256 cycles after the global reset ends, shown by ``INIT_BUSY``. A table access during the sweep is accepted and answered once it ends.
 
-A channel reset (port or register bit) holds the channel in reset for at least 2 cycles. It clears the channel's datapath, loops, lock, buffers, pending commit, in-flight counts, pattern phase, estimator store and output FIFO, and bumps its epoch when it ends. Configuration, tables, counters, interrupt status and the ``COMMIT`` register stay. While the channel is in reset its input accepts no sample and its output presents no new beat. A beat already offered (``tvalid`` high) stays offered with stable data until it is accepted, and only the global reset clears that final output register. The other channel, the FFT and the registers carry on without a stall.
+A channel reset (port or register bit) holds the channel in reset from the cycle after the reset input is first seen until the cycle after it was last seen, which is what ``o_sample_ready`` shows. It clears the channel's datapath, loops, lock, buffers, pending commit, in-flight counts, pattern phase, estimator store and output FIFO, and bumps its epoch in its first cycle. Configuration, tables, counters, interrupt status and the ``COMMIT`` register stay. While the channel is in reset its input accepts no sample and its output presents no new beat. A beat already offered (``tvalid`` high) stays offered with stable data until it is accepted, and only the global reset clears that final output register. The other channel, the FFT and the registers carry on without a stall.
 
 No AXI4-Lite handshake is accepted while the global reset is asserted (all ready outputs low, ``bvalid`` and ``rvalid`` low). A channel reset has no effect on the AXI4-Lite slave, and accesses to the channel's page, including its tables, complete normally.
 

@@ -44,19 +44,11 @@ module jdb_chan_ctrl
 
   assign o_rst_n = rst_n_r;
 
-  // Reset end, seen one cycle after the channel leaves reset
-  logic rst_n_d_r;
-  logic reset_end;
+  // A channel reset counts in the epoch from its first cycle, so the new value can be read
+  // as soon as the reset ends
+  logic reset_start;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rst_n_d_r <= 1'b0;
-    end else begin
-      rst_n_d_r <= rst_n_r;
-    end
-  end
-
-  assign reset_end = rst_n_r && !rst_n_d_r && i_rst_n;
+  assign reset_start = reset_cause && rst_n_r && i_rst_n;
 
   // State machine
   chan_state_e state_r;
@@ -164,8 +156,8 @@ module jdb_chan_ctrl
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      epoch_r <= '0;
-    end else if (reset_end || (leave && rst_n_r)) begin
+      epoch_r <= EPOCH_W'(1);
+    end else if (reset_start || (leave && rst_n_r)) begin
       epoch_r <= epoch_r + 1'b1;
     end
   end
