@@ -87,10 +87,12 @@ Register interferer_beside_cp("interferer_beside_cp", 1, 2000000, [](Env& env) {
   check_mer(*rig, tables.sp.period, 0.5);
 });
 
-// Input valid low for 800 cycles, sixteen times at phases 0.37 symbol apart.
+// Input valid low for 2,400 cycles, sixteen times at phases 0.37 symbol apart.
 // A gap only cuts a frame that the FFT is reading while it is still being
-// written, and the block grid of the FFT moves that window from frame to
-// frame, so one gap alone may cut nothing.
+// written, and a frame can wait up to a block for the FFT, which absorbs a
+// gap of a few hundred cycles. The gaps are long enough to outlast most waits.
+constexpr int64_t kGapCycles = 2400;
+
 Register input_gap_cut("input_gap_cut", 1, 3000000, [](Env& env) {
   LinkSpec spec;
   auto rig = locked_link(env, spec, 4);
@@ -98,7 +100,7 @@ Register input_gap_cut("input_gap_cut", 1, 3000000, [](Env& env) {
   const uint32_t drops_before = dropped_symbols(env, 0);
   const size_t first = rig->reports.size() - 1;
   for (int gap = 0; gap < 16; gap++) {
-    env.source[0].gap_until = env.cycle() + 800;
+    env.source[0].gap_until = env.cycle() + kGapCycles;
     env.step(rig->symbol_cycles() * 137 / 100);
     rig->drain(env);
   }
@@ -109,7 +111,7 @@ Register input_gap_cut("input_gap_cut", 1, 3000000, [](Env& env) {
   const uint32_t drops = dropped_symbols(env, 0) - drops_before;
   note(format("cuts %u, symbols missing %lld, dropped %u (window %u, collision %u), losses %u", cuts, static_cast<long long>(gaps),
               drops, read_counter(env, 0, JDB_EV_WINDOW_DROP), read_counter(env, 0, JDB_EV_BANK_COLLISION), losses));
-  if (cuts == 0) fail("sixteen 800-cycle input gaps cut no frame");
+  if (cuts == 0) fail("sixteen 2,400-cycle input gaps cut no frame");
   if (losses) fail("lock lost over input gaps");
   if (static_cast<uint32_t>(gaps) != drops) {
     fail(format("%lld symbols missing from the stream, %u dropped", static_cast<long long>(gaps), drops));

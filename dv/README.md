@@ -61,7 +61,7 @@ The CI set (`dv-test`):
 | `sp_phase_random` | small | scattered-pilot phase found from three random transmitter pattern starts |
 | `int_offset_edge` | small | carrier offsets of ±0.49 and ±0.5 subcarrier: at most one integer correction, one lock, MER |
 | `interferer_beside_cp` | small | tone 25 dB above data, off grid, four subcarriers from a continuous pilot at a band edge: integer offset 0, MER |
-| `input_gap_cut` | small | input valid low for 800 cycles, sixteen times at spread phases: a frame cut counted, lock kept, no corrupted symbol, symbols missing only as counted drops |
+| `input_gap_cut` | small | input valid low for 2,400 cycles, sixteen times at spread phases: a frame cut counted, lock kept, no corrupted symbol, symbols missing only as counted drops |
 | `commit_after_reset` | small | two commits after a mid-traffic channel reset both apply and unlock the shadow |
 | `cancel_after_apply` | small | cancel after the commit applied: still applied, shadow locked and refusing writes until the old bank drains |
 | `short_segment` | small | a 5-subcarrier segment between two single excluded subcarriers |
@@ -81,5 +81,7 @@ The long set (`dv-long`):
 | `clock_step_8k` | small | +10 ppm to -10 ppm after 300 symbols: timing, phase, lock and no missing symbol over the step |
 | `mer_8k` | small | 8K, echoes to 950 samples, four exclusion bands, 45 dB: MER within 0.5 dB of the ideal receiver |
 | `two_channel_load_long` | large | the load test over 400 symbols |
+| `mer_budget` | small | the `e2e_4k_cp192` stimulus with the error the receiver adds over the ideal receiver split into common gain, phase and slope, per-subcarrier static and fluctuating parts, cells near exclusions, and its course by pattern period: the last four periods within the 0.5 dB allowance (3.86e-6). `JDB_BUDGET` changes SNR, phase noise, clock and carrier offset, interferer, estimator and timing-gear settings for one run, which is then not checked |
+| `mer_budget_floor` | small | the same link without noise, phase noise or clock offset: added error below 1.6e-6 |
 
 A symbol-number wrap needs 65,536 symbols and is not run. The modular compare is covered by commits far behind the current symbol in `commit_rules`.
