@@ -51,9 +51,12 @@ UNIT_TESTS := test-common test-resampler test-fft test-frontend test-sched test-
 test:
 	@$(PYTHON) scripts/run_tests.py $(UNIT_TESTS) formal dv-test
 
-# Deliberate one-line faults, each run against its unit test in a copy of the sources
+# Deliberate one-line faults, each run against its unit test in a copy of the sources.
+# A unit's rows join once its own tests pass; the acquisition rows wait for test-frontend.
+MUTANT_TESTS := $(filter-out test-frontend,$(UNIT_TESTS))
+
 mutants:
-	@$(PYTHON) scripts/mutants.py run --jobs 4 $(UNIT_TESTS)
+	@$(PYTHON) scripts/mutants.py run --jobs 4 $(MUTANT_TESTS)
 
 synth:
 	@$(MAKE) -C syn synth

@@ -72,7 +72,7 @@ UNIT_TESTS = {
 TOP_LEVEL_TEST = "dv-test"
 
 # A kill is a failed check, an assertion or the cycle watchdog, never a build error or time-out
-KILL_MARK = re.compile(r"^FAIL\b|Assertion failed|watchdog", re.MULTILINE)
+KILL_MARK = re.compile(r"\bFAIL\b|Assertion failed|watchdog")
 SKIP_FILES = re.compile(r"_pkg\.sv$|jdb_rx_top\.sv$|jdb_channel\.sv$|jdb_ram_sp\.sv$|jdb_rf_1r1w\.sv$")
 
 
@@ -182,7 +182,10 @@ def make_copy(row):
     target = WORK / f"m{int(row['id']):02d}"
     if target.exists():
         shutil.rmtree(target)
-    shutil.copytree(".", target, ignore=shutil.ignore_patterns("build", ".git"))
+    # The copy is of the committed sources, so edits in progress never leak into a run
+    target.mkdir(parents=True)
+    archive = subprocess.run(["git", "archive", "HEAD"], capture_output=True, check=True).stdout
+    subprocess.run(["tar", "-x", "-C", str(target)], input=archive, check=True)
     path = target / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1

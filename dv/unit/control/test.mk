@@ -6,6 +6,7 @@ CONTROL_RTL := rtl/jdb_pkg.sv rtl/jdb_ram_sp.sv rtl/jdb_map_lfsr_pkg.sv rtl/jdb_
 
 .PHONY: test-control
 test-control:
+	@mkdir -p $(CONTROL_BUILD)
 	verilator --cc --exe --build --assert -Wno-fatal -Wno-UNUSEDPARAM --x-assign unique --x-initial unique \
 		-CFLAGS -O2 -CFLAGS -I$(CURDIR)/sw --top-module jdb_control_tb --Mdir $(CONTROL_BUILD) \
 		-o Vtest_control $(CONTROL_RTL) dv/unit/control/test_control.cpp
