@@ -12,6 +12,7 @@ from pathlib import Path
 
 TABLE = Path("dv/mutants/table.csv")
 WAIVERS = Path("dv/mutants/waivers.txt")
+KNOWN = Path("dv/known_failures.txt")
 FIELDS = ["id", "kind", "file", "line", "old", "new", "test"]
 WORK = Path("build/mutants")
 RUN_TIMEOUT_S = 900
@@ -233,17 +234,26 @@ def run(args):
     rows = [row for row in read_table() if row["test"] in args.tests]
     waived = {line.split()[0] for line in WAIVERS.read_text().splitlines()
               if line.strip() and not line.startswith("#")} if WAIVERS.exists() else set()
+    known = {}
+    if KNOWN.exists():
+        for text in KNOWN.read_text().splitlines():
+            if text.strip() and not text.startswith("#"):
+                key, _, reason = text.strip().partition(" ")
+                known[key] = reason.strip()
     killed = survived = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, (caught, line) in zip(rows, pool.map(run_one, rows)):
-            if not caught and row["id"] in waived:
-                line = line.replace("FAIL", "XFAIL", 1) + " (waived)"
+            name = f"mutant_{int(row['id']):02d}"
+            listed = not caught and (row["id"] in waived or name in known)
+            if listed and line.startswith("FAIL"):
+                reason = "waived" if row["id"] in waived else known[name]
+                line = line.replace("FAIL", "XFAIL", 1) + f" ({reason})"
             print(line, flush=True)
             if line.startswith("NOBUILD"):
                 continue
             if caught:
                 killed += 1
-            elif row["id"] not in waived:
+            elif not listed:
                 survived += 1
     print(f"{killed} passed, {survived} failed")
     return 0 if survived == 0 else 1

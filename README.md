@@ -44,14 +44,35 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, g++ and Python 3 
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops and bad nets |
-| `make test` | unit tests and the top-level CI set, closing with `N passed, N failed` |
+| `make test` | unit tests, proofs and the top-level CI set, closing with `N passed, N failed` |
+| `make formal` | SymbiYosys proofs of the FIFO and the FFT scheduler |
+| `make mutants` | deliberate one-line faults run against the unit tests, see `dv/mutants/` |
+| `make dv-long` | the long top-level runs (2,000-symbol timing, clock step, 8K MER) |
+| `make unit-timing` | a slow-corner timing spot check of each unit, without wires (needs `FLOW_HOME`) |
 | `make synth` | synthesis and floorplan timing through the OpenROAD flow (needs `FLOW_HOME`) |
 
-`.ci/run` installs the Python packages and runs `make lint`, `make elab` and `make test`.
+`.ci/run` installs the Python packages and runs `make lint`, `make elab`, `make test` and `make mutants`.
 
 ## Measured results
 
-Results are filled in only where a make target measured them.
+Each figure names the target that measured it. Targets of the specification that have not been met are in the known-issues list.
+
+| Figure | Value | Target |
+|---|---|---|
+| FFT error to signal, full-load OFDM, recommended schedules | 1.8e-8 (4K), 2.6e-8 (8K) | `make test-fft` |
+| FFT rms error per component | 2.3 LSB (4K), 1.9 LSB (8K), bound 3.6 and 3.2 LSB | `make test-fft` |
+| Half-band stopband beyond ±108.8 MHz | -66.3 dB | `make test-resampler` |
+| Folded white noise at 45 dB in-band SNR | 3.5e-12 of signal | `make test-resampler` |
+| Farrow error power across ±96 MHz, worst fractional position | -65.7 dBc | `make test-resampler` |
+| Farrow peak error, any frequency and position | -53.6 dBc | `make test-resampler` |
+| Resampler output against ideal sampling, step 2.0 and ±10 ppm | -64.9 to -67.8 dBc | `make test-resampler` |
+| Scheduler admission wait, worst of the load runs | 12,024 cycles (bound 12,288) | `make test-sched` |
+| Scheduler and FIFO proofs | 4 of 4 pass | `make formal` |
+| Worst unit slack at 2,441 ps, slow corner, no wires | +926 ps (`jdb_cp_track`) | `make unit-timing` |
+| Equalized MER, `e2e_4k_cp192` (45 dB SNR) | 43.2 dB against 44.2 dB for the ideal receiver | `make dv-test` |
+| First output symbol, `e2e_4k_cp192` | 16 to 18.5 symbols (limit 24) | `make dv-test` |
+
+The full design has not yet been through `make synth` or `make pnr`; see the known issues.
 
 ## Known issues
 
