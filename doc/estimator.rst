@@ -110,7 +110,8 @@ Smoothing
 A segment is a maximal run of subcarriers that are not excluded, and the bins outside
 the symbol count as excluded. For the output bin m, let dl and dr be the number of
 segment bins to its left and right, each counted up to 8, and W = ``est_half`` (values
-above 8 act as 8).
+above 8 act as 8). When m has a valid entry after the update, dl and dr also stop at the
+first hole, so a hole ends the run like an exclusion.
 
 .. list-table::
    :header-rows: 1
@@ -138,11 +139,12 @@ above 8 act as 8).
      - i = 0 with weight 1
 
 Every tap lies inside the segment, so no excluded bin and nothing across an exclusion
-ever enters an estimate. A bin is smoothed when at least W bins of its segment lie on one
-side of it. Every bin of a segment of 2W or more bins is smoothed, a segment of W bins
-or fewer is never smoothed (each bin keeps its own time average), and in between only
-the middle bins fall back to their own value. For example, with W = 8 the five bins
-between two single excluded subcarriers each output their own entry.
+ever enters an estimate. A bin is smoothed when at least W bins of its segment (of valid
+entries, if its own entry is valid) lie on one side of it. Every bin of a segment of 2W
+or more bins is smoothed, a segment of W bins or fewer is never smoothed (each bin keeps
+its own time average), and in between only the middle bins fall back to their own value.
+For example, with W = 8 the five bins between two single excluded subcarriers each output
+their own entry.
 
 Holes (entries that are not valid after the update) get zero weight. With w_i the table
 weight of tap i when its entry is valid and zero otherwise,
@@ -150,6 +152,16 @@ weight of tap i when its entry is valid and zero otherwise,
    est = sum(w_i h_i) / sum(w_i)
 
 so the result is renormalized by the weight that remains, through the reciprocal block.
+Around a valid entry the runs above keep every tap of the chosen set valid, and the
+division only undoes the rounding of the table. We stop the runs at holes because a set
+with taps removed and renormalized is no longer unbiased. For example, the PLC carries no
+pilots and leaves a band of permanent holes. With the centre set renormalized around
+them, the data bins beside a 4K PLC of 8 subcarriers carry errors of up to 1.8e-4 of
+their power on a channel with echoes out to 86 samples, about 3e-7 of the symbol's
+signal power in all. A bin whose own entry is a hole (a PLC bin, or a bin whose pilots
+have aged out) has no value of its own, so it keeps the runs over its segment and is
+filled from the valid taps that remain.
+
 A bin has no estimate when its own subcarrier is excluded or when sum(w_i) is below 0.25
 (in particular when every tap is a hole). The output is saturated to +-131,071 and stays
 within 1.5 LSB plus 2^-15 of its magnitude of the exact quotient.

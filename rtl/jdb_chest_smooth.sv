@@ -1,6 +1,6 @@
 // Frequency smoothing of the store, eight bins behind the lead. Each bin takes the centre
-// set, a one-sided set chosen by its distance from the segment edge, or its own value
-// when neither side of it reaches W bins inside the segment. Holes and bins outside the
+// set, a one-sided set chosen by its distance from the segment edge or the nearest hole,
+// or its own value when neither side of it reaches W bins. Holes and bins outside the
 // segment get zero weight, and the sum is divided by the weight that remains, so the
 // weights come from the early validity window and meet the estimates after the recip.
 module jdb_chest_smooth
@@ -77,6 +77,7 @@ module jdb_chest_smooth
 
   // Set selection
   logic [NUM_TAPS-1:0] usable;
+  logic [NUM_TAPS-1:0] reach;
   logic [DIST_W-1:0] left_run;
   logic [DIST_W-1:0] right_run;
   logic [SUM_AT-1:0] token_q;
@@ -159,14 +160,23 @@ module jdb_chest_smooth
   // Segment around the centre. Tap t weighs the bin t - 8 from the centre, which sits at
   // window position 16 - t.
   always_comb begin
-    logic run;
     for (int t = 0; t < NUM_TAPS; t++) begin
       usable[t] = meta_win_r[SPAN-t].present && !meta_win_r[SPAN-t].excluded;
+    end
+  end
+
+  // Runs that choose the set. Around a valid centre a hole ends the run like an exclusion,
+  // because a set renormalized over the taps left is biased on a turning channel. A centre
+  // that is itself a hole keeps the runs over the segment and is filled from its neighbours.
+  always_comb begin
+    logic run;
+    for (int t = 0; t < NUM_TAPS; t++) begin
+      reach[t] = usable[t] && (meta_win_r[SPAN-t].valid || !meta_win_r[SPAN-CENTRE_TAP].valid);
     end
     left_run = '0;
     run = 1'b1;
     for (int i = 1; i <= EST_HALF_MAX; i++) begin
-      run = run && usable[CENTRE_TAP-i];
+      run = run && reach[CENTRE_TAP-i];
       if (run) begin
         left_run = DIST_W'(i);
       end
@@ -174,7 +184,7 @@ module jdb_chest_smooth
     right_run = '0;
     run = 1'b1;
     for (int i = 1; i <= EST_HALF_MAX; i++) begin
-      run = run && usable[CENTRE_TAP+i];
+      run = run && reach[CENTRE_TAP+i];
       if (run) begin
         right_run = DIST_W'(i);
       end

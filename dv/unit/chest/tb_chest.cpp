@@ -171,10 +171,12 @@ class Model {
       x.est_valid = false;
       x.est_re = x.est_im = 0;
       if (!usable(m)) continue;
+      // Around a valid entry a hole ends the run like an exclusion
+      auto reach = [&](int k) { return usable(k) && (store[k].valid || !own.valid); };
       int left = 0;
-      while (left < HALF_MAX && usable(m - left - 1)) ++left;
+      while (left < HALF_MAX && reach(m - left - 1)) ++left;
       int right = 0;
-      while (right < HALF_MAX && usable(m + right + 1)) ++right;
+      while (right < HALF_MAX && reach(m + right + 1)) ++right;
       const auto& table = coef[sym.bank];
       std::vector<int> w(2 * HALF_MAX + 1, 0);
       if (half == 0) {
