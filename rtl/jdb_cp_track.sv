@@ -613,6 +613,9 @@ module jdb_cp_track
 `ifndef SYNTHESIS
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p1_start |-> state_r == CP_IDLE);
+  a_residual_from_pilot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    res_valid_r |-> $past(f_side.valid && angle_valid));
 
   a_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
