@@ -359,6 +359,11 @@ module jdb_regs
   logic [NUM_CHANNELS-1:0] tbus_valid;
   for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_tbus_valid
     assign tbus_valid[ch] = tbus_r[ch].valid;
+
+    a_ack_for_request :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tbus[ch].ack |-> $past(
+        tbus_r[ch].valid
+    ));
   end
 
   a_one_table_request :
