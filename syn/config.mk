@@ -13,7 +13,8 @@ export SDC_FILE = $(JDB_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL = 1
+# Flat synthesis: the hierarchical path stopped with a Yosys crash in opt_clean on this design
+export SYNTH_HIERARCHICAL = 0
 # RAMs over 4,096 bits go to macros through the wrappers. What is left inferred is flop
 # arrays and the constant twiddle tables, whose largest (71,680 bits) maps to logic.
 export SYNTH_MEMORY_MAX_BITS = 73728
