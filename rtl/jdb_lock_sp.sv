@@ -3,6 +3,8 @@
 // the running maximum of the sums gives the boosted class at the end of the symbol. Once
 // the class of the next symbol has moved by the pattern shift, we step through the pattern
 // to find the symbol's index and report it for the symbol that pass 2 holds at that time.
+// The report is decided on the live pass-2 tag, because a pass-2 start in the same cycle
+// would otherwise pair the index with the wrong symbol.
 module jdb_lock_sp
   import jdb_pkg::*;
 #(
@@ -86,12 +88,16 @@ module jdb_lock_sp
   logic [POS_W-1:0] expect_next;
   logic confirmed;
   sym_num_t found_symbol_r;
+  sym_num_t found_next_r;
   logic [POS_W-1:0] target_r;
   logic [POS_W-1:0] pos_r;
   logic [POS_W-1:0] pos_next;
   logic [8:0] index_r;
   logic [8:0] index_next;
-  logic valid_r;
+  logic report;
+  logic report_same;
+  logic report_next;
+  logic [8:0] report_phase;
   logic [8:0] phase_r;
 
   // Pattern and residue of each beat
@@ -218,13 +224,17 @@ module jdb_lock_sp
   assign pos_next = (pos_r + shift_r >= spacing_r) ? pos_r + shift_r - spacing_r : pos_r + shift_r;
   assign index_next = (index_r + 1'b1 == period_r) ? '0 : index_r + 1'b1;
 
+  // Report for the symbol in pass 2 now, or for the one after it
+  assign report = i_enable && (state_r == SP_REPORT);
+  assign report_same = (i_symbol == found_symbol_r);
+  assign report_next = (i_symbol == found_next_r);
+  assign report_phase = report_same ? index_r : index_next;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= SP_COLLECT;
       have_prev_r <= 1'b0;
-      valid_r <= 1'b0;
     end else begin
-      valid_r <= 1'b0;
       if (!i_enable) begin
         state_r <= SP_COLLECT;
         have_prev_r <= 1'b0;
@@ -245,18 +255,8 @@ module jdb_lock_sp
               state_r <= SP_COLLECT;
             end
           end
-          SP_REPORT: begin
-            if (symbol_r == found_symbol_r) begin
-              valid_r <= 1'b1;
-              state_r <= SP_FOUND;
-            end else if (symbol_r == found_symbol_r + 1'b1) begin
-              valid_r <= 1'b1;
-              state_r <= SP_FOUND;
-            end else begin
-              state_r <= SP_COLLECT;
-            end
-          end
-          default: ;
+          SP_REPORT: state_r <= (report_same || report_next) ? SP_FOUND : SP_COLLECT;
+          default:   ;
         endcase
       end
     end
@@ -267,6 +267,7 @@ module jdb_lock_sp
       prev_symbol_r <= symbol_r;
       expect_r <= expect_next;
       found_symbol_r <= symbol_r;
+      found_next_r <= symbol_r + 1'b1;
       target_r <= class_pos;
       pos_r <= (offset_r >= spacing_r) ? offset_r - spacing_r : offset_r;
       index_r <= '0;
@@ -279,13 +280,13 @@ module jdb_lock_sp
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == SP_REPORT) begin
-      phase_r <= (symbol_r == found_symbol_r) ? index_r : index_next;
+    if (o_valid) begin
+      phase_r <= report_phase;
     end
   end
 
-  assign o_valid = valid_r;
-  assign o_phase = phase_r;
+  assign o_valid = report && (report_same || report_next);
+  assign o_phase = o_valid ? report_phase : phase_r;
 
 `ifndef SYNTHESIS
   a_spacing_fits :

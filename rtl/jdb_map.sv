@@ -121,6 +121,8 @@ module jdb_map
   logic late_r;
   logic late_pulse_r;
   logic mode_change_r;
+  fft_mode_e run_mode_r;
+  logic [PREFIX_W-1:0] run_prefix_r;
   logic apply;
   logic shadow_locked;
   logic expand_busy;
@@ -167,8 +169,8 @@ module jdb_map
         applied_r <= 1'b1;
         late_r <= search_seen_r || searching || (i_sym_tag.symbol != commit_symbol_r);
         late_pulse_r <= search_seen_r || searching || (i_sym_tag.symbol != commit_symbol_r);
-        mode_change_r <= (o_bank_cfg[shadow].mode != o_bank_cfg[active_r].mode) ||
-            (o_bank_cfg[shadow].prefix != o_bank_cfg[active_r].prefix);
+        mode_change_r <= (o_bank_cfg[shadow].mode != run_mode_r) ||
+            (o_bank_cfg[shadow].prefix != run_prefix_r);
       end else if (i_commit.cancel) begin
         pending_r <= 1'b0;
       end
@@ -180,6 +182,19 @@ module jdb_map
         applied_r <= 1'b0;
         late_r <= 1'b0;
       end
+    end
+  end
+
+  // Mode and prefix the windows run with. Acquisition takes them from the next bank, which
+  // is the shadow while a commit waits in search, so that commit changes nothing when it
+  // applies at the first window.
+  always_ff @(posedge i_clk) begin
+    if (searching) begin
+      run_mode_r   <= o_bank_cfg[o_next_bank].mode;
+      run_prefix_r <= o_bank_cfg[o_next_bank].prefix;
+    end else if (apply) begin
+      run_mode_r   <= o_bank_cfg[shadow].mode;
+      run_prefix_r <= o_bank_cfg[shadow].prefix;
     end
   end
 
@@ -285,12 +300,11 @@ module jdb_map
       .i_rst_n         (i_chan_rst_n),
       .i_state         (i_state),
       .i_bank_cfg      (cfg_r),
-      .i_sym_start     (i_sym_start),
-      .i_sym_tag       (i_sym_tag),
-      .i_sym_done      (i_sym_done),
+      .i_p2_start      (i_p2_start),
+      .i_p2_tag        (i_p2_tag),
+      .i_p2_first      (i_p2_issue.valid && i_p2_issue.first),
       .i_sp_phase_valid(i_sp_phase_valid),
       .i_sp_phase      (i_sp_phase),
-      .i_p2_tag        (i_p2_tag),
       .o_sp_ok         (sp_ok),
       .o_sp_residue    (sp_residue)
   );

@@ -1,7 +1,8 @@
 // Pass-2 subcarrier class stream of the map. Each issued index comes back three cycles later
 // with its exclusion bit, its class and both pilot reference bits. Both LFSRs restart from
 // their seeds at the symbol start and step once per subcarrier, a pointer walks the ascending
-// CP list, and a counter modulo the spacing marks the scattered pilots.
+// CP list, and a counter modulo the spacing marks the scattered pilots. The counter takes its
+// start at the first beat, because the pilot residue is worked out during the pass-2 set-up.
 module jdb_map_stream
   import jdb_pkg::*;
   import jdb_map_lfsr_pkg::*;
@@ -49,12 +50,14 @@ module jdb_map_stream
   bank_cfg_t start_cfg;
   logic [LFSR_W-1:0] start_cp_mask;
   logic [LFSR_W-1:0] start_sp_mask;
+  logic first_beat;
   logic [SPACING_W-1:0] start_count;
 
   assign start_cfg = i_bank_cfg[i_p2_tag.cfg_bank];
   assign start_cp_mask = length_mask(start_cfg.cp_lfsr.length);
   assign start_sp_mask = length_mask(start_cfg.sp_lfsr.length);
-  assign start_count = (i_sp_residue == '0) ? '0 : start_cfg.sp_spacing - i_sp_residue;
+  assign first_beat = i_p2_issue.valid && i_p2_issue.first;
+  assign start_count = (i_sp_residue == '0) ? '0 : spacing_r - i_sp_residue;
 
   // Stage 1: class of the issued index
   p2_beat_t beat1_r;
@@ -86,7 +89,6 @@ module jdb_map_stream
       sp_poly_r <= start_cfg.sp_lfsr.poly;
       sp_mask_r <= start_sp_mask;
       spacing_r <= start_cfg.sp_spacing;
-      sp_on_r <= i_sp_ok && (start_cfg.sp_spacing != '0);
       plc_start_r <= start_cfg.plc_start;
       plc_end_r <= (IDX_W + 1)'(start_cfg.plc_start) + (IDX_W + 1)'(start_cfg.plc_width);
     end
@@ -109,14 +111,31 @@ module jdb_map_stream
       cp_state_r <= start_cfg.cp_lfsr.seed & start_cp_mask;
       sp_state_r <= start_cfg.sp_lfsr.seed & start_sp_mask;
       cp_next_r  <= i_cp_index;
-      sp_count_r <= start_count;
     end else if (active1) begin
       cp_state_r <= step(cp_state_r, cp_poly_r, cp_mask_r);
       sp_state_r <= step(sp_state_r, sp_poly_r, sp_mask_r);
-      sp_count_r <= sp_count_inc;
       if (cp_advance) begin
         cp_next_r <= i_cp_index;
       end
+    end
+  end
+
+  // Scattered-pilot counter
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sp_on_r <= 1'b0;
+    end else if (i_p2_start) begin
+      sp_on_r <= 1'b0;
+    end else if (first_beat) begin
+      sp_on_r <= i_sp_ok && (spacing_r != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (first_beat) begin
+      sp_count_r <= start_count;
+    end else if (active1) begin
+      sp_count_r <= sp_count_inc;
     end
   end
 
@@ -192,7 +211,7 @@ module jdb_map_stream
 
   // Only the bank and the beat positions are read
   logic unused_ok;
-  assign unused_ok = &{1'b0, i_p2_tag, start_cfg, i_p2_issue.first, i_p2_issue.last, i_p2_issue.bin, beat1_r.first,
+  assign unused_ok = &{1'b0, i_p2_tag, start_cfg, i_p2_issue.last, i_p2_issue.bin, beat1_r.first,
                        beat1_r.last, beat1_r.bin};
 
 `ifndef SYNTHESIS

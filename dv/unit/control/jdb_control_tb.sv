@@ -89,6 +89,7 @@ module jdb_control_tb
     p2_tag.epoch = o_epoch;
     p2_issue = '0;
     p2_issue.valid = i_p2_valid;
+    p2_issue.first = i_p2_valid && (i_p2_index == '0);
     p2_issue.index = i_p2_index;
   end
 

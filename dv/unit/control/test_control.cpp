@@ -322,12 +322,24 @@ static void test_expansion(std::mt19937& rng) {
     }
 }
 
-// Pass-2 class stream of a committed bank against the precedence rule
-static void run_p2(uint16_t m, int bank, int n, std::vector<int>& info) {
+// Cycles from the pass-2 start to its first beat, as the pass sequencer sets them
+static const int kP2Setup = 128;
+
+// Pass-2 class stream of a committed bank against the precedence rule. A pattern index can be
+// reported for this symbol during the set-up, phase_at cycles after the start.
+static void run_p2(uint16_t m, int bank, int n, std::vector<int>& info, int phase_at = -1,
+                   int phase = 0) {
     dut->i_p2_start = 1;
     dut->i_p2_symbol = m;
     dut->i_p2_bank = bank;
     tick();
+    for (int i = 1; i < kP2Setup; i++) {
+        if (i == phase_at) {
+            dut->i_sp_phase_valid = 1;
+            dut->i_sp_phase = phase;
+        }
+        tick();
+    }
     info.assign(n, -1);
     for (int k = 0; k < n + 3; k++) {
         if (k < n) {
@@ -344,37 +356,82 @@ static void run_p2(uint16_t m, int bank, int n, std::vector<int>& info) {
     tick();
 }
 
-static void test_stream(std::mt19937& rng) {
-    reset();
-    const int n = 4096;
+// 4K tables of one bank and the expected class of every subcarrier
+struct Tables {
+    static const int n = 4096;
     Lfsr cp{0x0009, 0x5, 4}, sp{0x100B, 0x1ACE, 13};
-    int spacing = 12, shift = 5, offset = 2, period = 12, plc_start = 1000, plc_width = 50;
-    std::vector<uint32_t> excl(256, 0);
-    for (int w = 0; w < 128; w++) excl[w] = (rng() % 4 == 0) ? (rng() & rng()) : 0;
-    std::vector<int> list;
-    for (int k = 7; k < n && list.size() < 100; k += 11 + rng() % 60) list.push_back(k);
-    axi_write(chan(JDB_CP_LFSR_POLY), cp.poly);
-    axi_write(chan(JDB_CP_LFSR_SEED), cp.seed);
-    axi_write(chan(JDB_CP_LFSR_LENGTH), cp.length);
-    axi_write(chan(JDB_SP_LFSR_POLY), sp.poly);
-    axi_write(chan(JDB_SP_LFSR_SEED), sp.seed);
-    axi_write(chan(JDB_SP_LFSR_LENGTH), sp.length);
+    int spacing, shift, offset, period;
+    int plc_start = 1000, plc_width = 50;
+    std::vector<uint32_t> excl;
+    std::vector<int> list, is_cp, cp_ref, sp_ref;
+
+    // Class word of subcarrier k for pattern index j, or with no scattered pilots for j < 0
+    int expect(int k, int j) const {
+        int first = j < 0 ? 0 : (offset + shift * j) % spacing;
+        int ex = (excl[k / 32] >> (k % 32)) & 1;
+        int c = !ex && is_cp[k];
+        int plc = !ex && !c && k >= plc_start && k < plc_start + plc_width;
+        int spf = j >= 0 && !ex && !c && !plc && ((k - first) % spacing + spacing) % spacing == 0;
+        return (ex << 5) | (c << 4) | (plc << 3) | (spf << 2) | (cp_ref[k] << 1) | sp_ref[k];
+    }
+};
+
+// Program the shadow, commit it for symbol 7 and acquire, so the commit applies at the first
+// window as a late commit
+static Tables setup_tables(std::mt19937& rng, int spacing, int shift, int offset, int period) {
+    reset();
+    Tables t;
+    t.spacing = spacing;
+    t.shift = shift;
+    t.offset = offset;
+    t.period = period;
+    const int n = Tables::n;
+    t.excl.assign(256, 0);
+    for (int w = 0; w < 128; w++) t.excl[w] = (rng() % 4 == 0) ? (rng() & rng()) : 0;
+    for (int k = 7; k < n && t.list.size() < 100; k += 11 + rng() % 60) t.list.push_back(k);
+    axi_write(chan(JDB_CP_LFSR_POLY), t.cp.poly);
+    axi_write(chan(JDB_CP_LFSR_SEED), t.cp.seed);
+    axi_write(chan(JDB_CP_LFSR_LENGTH), t.cp.length);
+    axi_write(chan(JDB_SP_LFSR_POLY), t.sp.poly);
+    axi_write(chan(JDB_SP_LFSR_SEED), t.sp.seed);
+    axi_write(chan(JDB_SP_LFSR_LENGTH), t.sp.length);
     axi_write(chan(JDB_SP_PATTERN), spacing | (shift << 16));
     axi_write(chan(JDB_SP_PHASE), offset | (period << 16));
-    axi_write(chan(JDB_PLC), plc_start | (plc_width << 16));
-    axi_write(chan(JDB_CP_COUNT), list.size());
-    for (size_t i = 0; i < list.size(); i++) axi_write(chan(JDB_CP_LIST(i)), list[i]);
-    for (int w = 0; w < 256; w++) axi_write(chan(JDB_EXCL(w)), excl[w]);
+    axi_write(chan(JDB_PLC), t.plc_start | (t.plc_width << 16));
+    axi_write(chan(JDB_CP_COUNT), t.list.size());
+    for (size_t i = 0; i < t.list.size(); i++) axi_write(chan(JDB_CP_LIST(i)), t.list[i]);
+    for (int w = 0; w < 256; w++) axi_write(chan(JDB_EXCL(w)), t.excl[w]);
     wait_expand();
     axi_write(chan(JDB_COMMIT), 7 | JDB_COMMIT_COMMIT);
     axi_write(chan(JDB_CTRL), JDB_CTRL_ENABLE);
     dut->i_acq_found = 1;
     tick();
 
-    auto cp_ref = cp.bits(n);
-    auto sp_ref = sp.bits(n);
-    std::vector<int> is_cp(n, 0);
-    for (int k : list) is_cp[k] = 1;
+    t.cp_ref = t.cp.bits(n);
+    t.sp_ref = t.sp.bits(n);
+    t.is_cp.assign(n, 0);
+    for (int k : t.list) t.is_cp[k] = 1;
+    return t;
+}
+
+static void check_stream(const Tables& t, uint16_t m, int j, const std::vector<int>& info) {
+    int bad = 0;
+    for (int k = 0; k < Tables::n; k++) {
+        int expect = t.expect(k, j);
+        if (info[k] != expect && bad++ < 5) {
+            CHECK(false, "symbol %u subcarrier %d info 0x%x, expected 0x%x (pattern index %d)", m, k,
+                  info[k], expect, j);
+        }
+    }
+}
+
+static void test_stream(std::mt19937& rng) {
+    const int n = Tables::n;
+    Tables t = setup_tables(rng, 12, 5, 2, 12);
+    const int period = t.period;
+    const std::vector<int>& list = t.list;
+    const std::vector<uint32_t>& excl = t.excl;
+    const std::vector<int>& cp_ref = t.cp_ref;
 
     // Symbols 40..45 start before the phase is known; the phase names symbol 40
     std::deque<uint16_t> started;
@@ -415,19 +472,7 @@ static void test_stream(std::mt19937& rng) {
         dut->i_sym_done = 1;
         dut->i_sym_done_bank = 1;
         tick();
-        int j = (j0 + (m - 40)) % period;
-        int first = (offset + shift * j) % spacing;
-        int bad = 0;
-        for (int k = 0; k < n; k++) {
-            int ex = (excl[k / 32] >> (k % 32)) & 1;
-            int c = !ex && is_cp[k];
-            int plc = !ex && !c && k >= plc_start && k < plc_start + plc_width;
-            int spf = !ex && !c && !plc && ((k - first) % spacing + spacing) % spacing == 0;
-            int expect = (ex << 5) | (c << 4) | (plc << 3) | (spf << 2) | (cp_ref[k] << 1) | sp_ref[k];
-            if (info[k] != expect && bad++ < 5) {
-                CHECK(false, "symbol %u subcarrier %d info 0x%x, expected 0x%x", m, k, info[k], expect);
-            }
-        }
+        check_stream(t, m, (j0 + (m - 40)) % period, info);
     }
 
     // Pass-1 CP reads, three cycles
@@ -445,6 +490,89 @@ static void test_stream(std::mt19937& rng) {
     }
 }
 
+// Pattern index across dropped windows, symbols freed out of window order and a new index
+// reported during a pass-2 set-up. Window symbol numbers are kept unwrapped here and sent
+// modulo 2^16, so j(m) = (J + m - S) mod period holds across the wrap of the number.
+static void test_drops(std::mt19937& rng) {
+    Tables t = setup_tables(rng, 14, 3, 5, 14);
+    std::deque<int64_t> flight;
+    std::vector<int> info;
+    int64_t anchor = 200;
+    int anchor_index = 11;
+
+    auto pattern_index = [&](int64_t m) { return (int)((anchor_index + (m - anchor)) % t.period); };
+    auto start = [&](int64_t m) {
+        dut->i_next_symbol = (uint16_t)m;
+        dut->eval();
+        dut->i_sym_start = 1;
+        dut->i_sym_number = (uint16_t)m;
+        dut->i_sym_bank = dut->o_next_bank;
+        tick();
+        CHECK(dut->o_next_bank == 1, "symbol %lld tagged with bank 1", (long long)m);
+        flight.push_back(m);
+    };
+    auto done = [&](int64_t m) {
+        for (auto it = flight.begin(); it != flight.end(); ++it) {
+            if (*it == m) {
+                flight.erase(it);
+                break;
+            }
+        }
+        dut->i_sym_done = 1;
+        dut->i_sym_done_bank = 1;
+        tick();
+    };
+    auto pass = [&](int64_t m, int j) {
+        run_p2((uint16_t)m, 1, Tables::n, info);
+        check_stream(t, (uint16_t)m, j, info);
+        done(m);
+    };
+
+    // Before the index is known no scattered pilot is flagged
+    start(200);
+    start(201);
+    start(202);
+    pass(200, -1);
+    dut->i_p2_symbol = 200;
+    dut->i_sp_phase_valid = 1;
+    dut->i_sp_phase = anchor_index;
+    tick();
+
+    // 203 dropped at the window, 202 dropped as a collision while 201 waits
+    start(204);
+    done(202);
+    pass(201, pattern_index(201));
+
+    // 205 and 206 dropped, 207 cut and freed before 204 passes
+    start(207);
+    done(207);
+    pass(204, pattern_index(204));
+
+    // 208 freed as stale, 209 passes with 210 and 211 still in flight
+    start(208);
+    start(209);
+    start(210);
+    done(208);
+    start(211);
+    pass(209, pattern_index(209));
+
+    // A new index for 210, reported during its set-up, replaces the anchor
+    anchor = 210;
+    anchor_index = 3;
+    run_p2(210, 1, Tables::n, info, 20, anchor_index);
+    check_stream(t, 210, pattern_index(210), info);
+    done(210);
+    pass(211, pattern_index(211));
+
+    // Long runs of dropped windows, up to and across the wrap of the symbol number
+    const int64_t longs[] = {300, 20300, 40300, 60300, 65535, 65536 + 4, 65536 + 9000};
+    for (int64_t m : longs) {
+        start(m);
+        pass(m, pattern_index(m));
+    }
+    CHECK(flight.empty(), "%zu symbols left in flight", flight.size());
+}
+
 int main(int argc, char** argv) {
     Verilated::commandArgs(argc, argv);
     dut = new Vjdb_control_tb;
@@ -455,6 +583,7 @@ int main(int argc, char** argv) {
     test_expansion(rng);
     test_commits(rng);
     test_stream(rng);
+    test_drops(rng);
     dut->final();
     std::printf("%s: %d failure(s), %llu cycles\n", failures ? "FAIL" : "PASS", failures,
                 (unsigned long long)cycles);

@@ -27,6 +27,10 @@ constexpr int kGenMask = 15;
 constexpr long kWatchdogCycles = 40'000'000;
 constexpr double kDataAmp = 4000.0;
 
+// Pass-1 gaps of the race sweep, around the end of a search for pattern index 255
+constexpr int kRaceGapFirst = 150;
+constexpr int kRaceGapLast = 230;
+
 enum State { kSearchState = 0, kCoarse = 1, kPilotLock = 2, kFill = 3, kTrack = 4 };
 
 struct Settings {
@@ -366,7 +370,6 @@ class Bench {
     dut_->i_tag_nco_gen = plan.gen & kGenMask;
     tick_watch(seen);
     dut_->i_p2_start = 0;
-    tag_symbol_ = plan.symbol;
     const int state_at_start = state_;
     const int gen_at_start = nco_gen_;
 
@@ -460,6 +463,11 @@ class Bench {
   void tick() {
     dut_->i_state = state_;
     dut_->i_nco_gen = nco_gen_;
+    // The pattern index is taken as the map takes it: at the edge, with the tag of that cycle
+    dut_->eval();
+    edge_sp_valid_ = dut_->o_sp_phase_valid;
+    edge_sp_phase_ = dut_->o_sp_phase;
+    edge_tag_symbol_ = dut_->i_tag_symbol;
     dut_->i_clk = 1;
     dut_->eval();
     dut_->i_clk = 0;
@@ -485,10 +493,10 @@ class Bench {
     if (dut_->o_loss) {
       seen.loss = true;
     }
-    if (dut_->o_sp_phase_valid) {
+    if (edge_sp_valid_) {
       seen.sp_valid = true;
-      seen.sp_phase = dut_->o_sp_phase;
-      seen.sp_tag_symbol = tag_symbol_;
+      seen.sp_phase = edge_sp_phase_;
+      seen.sp_tag_symbol = edge_tag_symbol_;
     }
   }
 
@@ -504,7 +512,9 @@ class Bench {
   int nco_gen_ = 0;
   int gen_countdown_ = 0;
   double residual_ = 0.0;
-  int tag_symbol_ = 0;
+  bool edge_sp_valid_ = false;
+  int edge_sp_phase_ = 0;
+  int edge_tag_symbol_ = 0;
   long cycles_ = 0;
 };
 
@@ -759,6 +769,65 @@ bool test_sp_phase(const std::string& name, int spacing, int shift, int period, 
   return true;
 }
 
+// A search that ends on either side of the next pass-2 start, swept one cycle at a time, and
+// the same with a dropped window after the confirming symbol. The index must always name the
+// symbol whose tag the map sees with it.
+bool test_sp_race(const std::string& name, bool drop) {
+  const int spacing = 256, period = 256, sp_first = 210;
+  int same = 0, moved = 0, none = 0;
+  for (int gap = kRaceGapFirst; gap <= kRaceGapLast; gap++) {
+    Settings s;
+    s.min_gap = gap;
+    s.max_gap = gap;
+    s.lock_confirm = 1;
+    s.sp_spacing = spacing;
+    s.sp_shift = 1;
+    s.sp_period = period;
+    s.sp_offset = 17;
+    Bench bench(name, s, seed_of(name));
+    Run run(bench, 40, sp_first);
+    if (!lock_quickly(bench, run)) {
+      std::printf("FAIL %s: no lock at gap %d %s\n", name.c_str(), gap, bench.failure().c_str());
+      return false;
+    }
+    // The first fill symbol gives the class and the second confirms it
+    std::vector<int> fill;
+    bool found = false;
+    for (int i = 0; i < 4 && !found && bench.failure().empty(); i++) {
+      if (drop && i == 0) run.next_symbol++;
+      SymbolPlan plan;
+      Observed seen = run.step(&plan);
+      fill.push_back(plan.symbol);
+      if (!seen.sp_valid) continue;
+      found = true;
+      const int want = (sp_first + seen.sp_tag_symbol) % period;
+      if (seen.sp_phase != want) {
+        std::printf("FAIL %s: gap %d, phase %d with symbol %d in the tag, pattern index is %d\n",
+                    name.c_str(), gap, seen.sp_phase, seen.sp_tag_symbol, want);
+        return false;
+      }
+      if (fill.size() >= 2 && seen.sp_tag_symbol == fill[1] + 1) {
+        moved++;
+      } else {
+        same++;
+      }
+    }
+    if (!bench.failure().empty()) {
+      return std::printf("FAIL %s: gap %d %s\n", name.c_str(), gap, bench.failure().c_str()), false;
+    }
+    if (!found) none++;
+  }
+  std::printf("NOTE %s: reported for the confirming symbol %d, for the next %d, none %d\n", name.c_str(),
+              same, moved, none);
+  // Without a drop the sweep must cross the next pass-2 start
+  if (!drop && (same == 0 || moved == 0 || none != 0)) {
+    std::printf("FAIL %s: the sweep does not cross the next pass-2 start\n", name.c_str());
+    return false;
+  }
+  std::printf("PASS %s\n", name.c_str());
+  return true;
+}
+
 // The boosted class decided by the last subcarrier of the symbol
 bool test_sp_last_bin(const std::string& name) {
   Settings s;
@@ -910,6 +979,8 @@ int main(int argc, char** argv) {
       {"lock_sp_phase_d", [](const std::string& n) { return test_sp_phase(n, 256, 1, 256, 10); }},
       // A late pattern index keeps the search running into the next symbol's pass 2
       {"lock_sp_phase_late", [](const std::string& n) { return test_sp_phase(n, 256, 1, 256, 10, 210); }},
+      {"lock_sp_race", [](const std::string& n) { return test_sp_race(n, false); }},
+      {"lock_sp_race_drop", [](const std::string& n) { return test_sp_race(n, true); }},
       {"lock_sp_last_bin", [](const std::string& n) { return test_sp_last_bin(n); }},
       {"lock_loss_fit", [](const std::string& n) { return test_loss(n, false); }},
       {"lock_loss_energy", [](const std::string& n) { return test_loss(n, true); }},
