@@ -8,7 +8,11 @@ namespace {
 Register axis_backpressure("axis_backpressure", 1, 4000000, [](Env& env) {
   reset_and_check_id(env);
   LinkSpec spec;
-  auto rig = start_link(env, 0, "ch0", spec, seed_from_name(env.name()));
+  // The stalls outlast the default age limit, which would age every estimate out as
+  // specified; aging itself is covered by the estimator's unit test
+  TableSet tables = link_tables(spec);
+  tables.est_age_limit = 64;
+  auto rig = start_link(env, 0, "ch0", spec, seed_from_name(env.name()), &tables);
   const int period = rig->tables.sp.period;
   run_symbols(env, *rig, 4, period + 24);
 
