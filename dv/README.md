@@ -31,7 +31,7 @@ The transmitter builds 4K and 8K symbols with prefix and raised-cosine roll-off 
 
 Firmware settings follow the unit descriptions. The estimator tables are designed by least squares over delays from zero to the prefix for `EST_HALF` = 8, the FFT schedules are the recommended ones, and the loop gains scale with the symbol length. `LOCK_THRESHOLD` is set to 2.0, because with scattered pilots every eighth subcarrier the true trial reads about 2.6 times the mean of the 17 trials, below the reset value of 4.0.
 
-The output checker ties each output symbol to a sent symbol by correlation on its first symbol after lock and by symbol number afterwards. For every symbol it checks the subcarrier list of the bank the model expects (index, type, count, order, `tlast`, a constant `tuser`, zero pad bits), that symbol numbers never go back, and that the symbol's own MER clears a 20 dB floor, which catches a corrupted or misnumbered symbol. MER is then compared with the ideal receiver's on the same data cells.
+The output checker ties each output symbol to a sent symbol by correlation on its first symbol after lock and by symbol number afterwards. For every symbol it checks the subcarrier list of the bank the model expects (index, type, count, order, `tlast`, a constant `tuser`, zero pad bits), that symbol numbers never go back, and that the symbol's own MER clears a 20 dB floor, which catches a corrupted or misnumbered symbol. MER is then compared with the ideal receiver's on the same data cells, from the output symbol one scattered-pilot period after the first on. By then every subcarrier's estimate has been refreshed at least once since the first output, which is the steady state that the MER target describes.
 
 Timing error at the FFT input has no port. It is measured at the output instead, as the phase slope across subcarriers of the equalized cells against the sent cells, converted to samples, less the same slope from the ideal receiver. This shows the timing error that the equalizer leaves uncorrected, which is what reaches the constellation.
 
