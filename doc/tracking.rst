@@ -136,6 +136,19 @@ The timing loop works on the timing error e_t = -``delay`` (OFDM samples, Q8.24,
 
 With ``COUPLE`` set, C = ``o_nco_freq``·``COUPLE_RATIO``/2^31 lets the step follow the carrier frequency, so that a carrier offset measured on the shared crystal is also taken out of the sampling rate. Otherwise C is zero. The timing integral stays active either way and takes up what the coupling misses.
 
+Left to the integral alone, a clock offset of 10 ppm takes tens of symbols to acquire, and the offset still left when the first symbols are output costs about 3.9·10^6·δ² of signal power (δ the offset as a fraction). We therefore pull the step in from the measured drift. On the second of two consecutive fits that both pass the rules above, in the acquisition gear, the step is set directly from that fit's ``delay_delta`` (the drift over one symbol, Q8.24 OFDM samples):
+
+.. math::
+
+   \mathtt{o\_res\_step} = \mathtt{0x8000\_0000} - \frac{\mathtt{delay\_delta} \cdot R}{2^{25}},
+   \qquad R = \left\lfloor \frac{2^{32}}{N + L} \right\rfloor
+
+The symbol length N + L is counted in output samples, and an input sample is half an output sample, which gives the factor 2^7 between the two formats. The integral is set to the new step offset less C, so the step is exactly the pulled value whether or not coupling is on. The windows measured by that fit ran at the nominal step, because the updates of the first fit have not reached the resampler yet. For example, at +10 ppm in 4K mode with the 192 prefix the drift is -0.0429 sample per symbol (``delay_delta`` = -719,407), R = 1,001,624, and the step becomes 0x8000_0000 + 21,474 (the true offset is 21,475).
+
+The pull-in happens once per lock and is always on in the acquisition gear. Until the gear changes, the integral then holds its value and only the phase steps work on the timing error that built up before the new step reached the resampler. Integrating that error would push the step off again by several ppm. The tracking gear runs the normal second-order loop from the pulled value. R comes from a restoring division of one bit per cycle, which restarts on ``i_acq_found`` with the found mode and prefix and finishes 33 cycles later, long before the first fit. The product uses the shared multiplier, so an update takes one cycle more.
+
+The carrier loop has no pull-in, because its frequency starts from the acquisition's fractional estimate rather than from zero.
+
 The gear changes from acquisition to tracking once ``GEAR_COUNT`` fits have arrived since lock. The gear is held while an update runs, so every update uses the gains of the gear in effect when its fit arrived. With ``GEAR_COUNT`` = 5, the fifth fit after lock is still taken with the acquisition gains and the sixth with the tracking gains. The prediction for pass 1 is the last ok fit's ``phase_delta`` and ``delay_delta``, so each symbol's residual is the change in drift between two symbols. Everything returns to nominal (step 2.0, frequency zero, gear 0, prediction zero) on channel reset and when the channel enters SEARCH. A correction reaches the NCO and resampler about 20 cycles after the fit. The resampler phase step is then held until ``i_window_end`` (the last sample of a window written to the input buffer), so it lands in the prefix before the next window and never splits a symbol between two timings. Steps that are still held when the next one is computed are summed. Windows already in flight keep the old timing, which is why the loop gains must leave several symbols of phase margin.
 
 Register fields
@@ -226,7 +239,7 @@ Verification
    * - ``lock_loss_fit``, ``lock_loss_energy``
      - ``LOSS_COUNT`` - 1 bad symbols do not lose lock, ``LOSS_COUNT`` do, with failed fits or with the signal gone
 
-``make test-loop`` runs ``jdb_loop`` in closed loop with a symbol-rate model of the NCO and resampler at 8K with the 1,024 prefix. The loop outputs reach the model three symbols after the symbol they were measured on. After every fit the frequency, step and phase step must match the equations above within 2, 3 and 1 LSB, and fits that are not ok, below ``FIT_THRESHOLD`` or before fill must change nothing.
+``make test-loop`` runs ``jdb_loop`` in closed loop with a symbol-rate model of the NCO and resampler, at 8K with the 1,024 prefix unless a case says otherwise. The loop outputs reach the model three symbols after the symbol they were measured on. After every fit the frequency, step and phase step must match the equations above within 2, 3 and 1 LSB, and fits that are not ok, below ``FIT_THRESHOLD`` or before fill must change nothing.
 
 .. list-table:: Loop tests
    :header-rows: 1
@@ -243,4 +256,6 @@ Verification
      - the same with the clock offset stepped from +10 to -10 ppm at symbol 200 of 400
    * - ``loop_coupled_p10``, ``_m10``
      - coupling on with the carrier offset that the ±10 ppm crystal causes: the coupled term carries the clock offset and the timing integral stays within 10 % of it
+   * - ``loop_pull_p10``, ``_m10``, ``loop_pull_4k_p10``, ``_m10``
+     - ±10 ppm at 8K with the 1,024 prefix and at 4K with the 192 prefix: from the update on the second fit after lock to the end of 60 symbols, the step stays within 0.5 ppm of the plant's clock
 

@@ -3,7 +3,9 @@
 // the NCO frequency. The timing loop is a proportional-integral loop on the fitted delay,
 // with the proportional part as a one-shot resampler phase step and the integral part
 // (optionally plus a term coupled to the carrier frequency) on the resampler step. The
-// phase step is held until the current window has ended, so it lands in the prefix.
+// phase step is held until the current window has ended, so it lands in the prefix. In the
+// acquisition gear the step is set once from the measured drift, and the integral then
+// waits for the tracking gear while the phase steps pull the timing in.
 module jdb_loop
   import jdb_pkg::*;
 (
@@ -40,6 +42,10 @@ module jdb_loop
   localparam int COUPLE_SHIFT = 31;
   localparam logic [WORD_W-1:0] STEP_NOMINAL = 32'h8000_0000;
   localparam int GEAR_W = 8;
+  localparam int LENGTH_W = 14;
+  localparam int RECIP_W = 21;
+  localparam int RECIP_SHIFT = 32;
+  localparam int PULL_SHIFT = 25;
 
   typedef logic signed [WORD_W-1:0] word_t;
   typedef logic signed [PROD_W-1:0] prod_t;
@@ -63,7 +69,7 @@ module jdb_loop
     OP_CAR_KI,
     OP_TIM_KP,
     OP_TIM_KI,
-    OP_COUPLE
+    OP_PULL
   } op_e;
 
   // Saturate a product after its fixed-point shift
@@ -76,6 +82,15 @@ module jdb_loop
       return {1'b1, {(WORD_W - 1) {1'b0}}};
     end
     return shifted[WORD_W-1:0];
+  endfunction
+
+  function automatic word_t sat_sub(input word_t a, input word_t b);
+    logic signed [WORD_W:0] diff;
+    diff = {a[WORD_W-1], a} - {b[WORD_W-1], b};
+    if (diff[WORD_W] != diff[WORD_W-1]) begin
+      return diff[WORD_W] ? {1'b1, {(WORD_W - 1) {1'b0}}} : {1'b0, {(WORD_W - 1) {1'b1}}};
+    end
+    return diff[WORD_W-1:0];
   endfunction
 
   function automatic word_t sat_add(input word_t a, input word_t b);
@@ -91,10 +106,12 @@ module jdb_loop
   chan_state_e state_prev_r;
   logic search_entry;
   logic locked;
+  logic fit_usable;
   logic fit_take;
   loop_state_e loop_state_r;
   loop_state_e loop_state_nxt;
   fft_mode_e mode_r;
+  logic [PREFIX_W-1:0] prefix_r;
 
   // Carrier loop
   word_t freq_r;
@@ -114,6 +131,20 @@ module jdb_loop
   logic adj_pending_r;
   word_t adj_sum_r;
   logic adj_release;
+
+  // Frequency pull-in
+  logic [LENGTH_W-1:0] length;
+  logic [LENGTH_W-1:0] rem_r;
+  logic [LENGTH_W:0] rem_shift;
+  logic [LENGTH_W+1:0] rem_diff;
+  logic [RECIP_W-1:0] recip_r;
+  logic [5:0] div_count_r;
+  word_t err_drift_r;
+  word_t pull_r;
+  prod_t pull_prod_r;
+  logic usable_prev_r;
+  logic pull_now_r;
+  logic pulled_r;
 
   // Shared multiplier
   word_t err_car_r;
@@ -142,8 +173,8 @@ module jdb_loop
 
   assign search_entry = (i_state == CH_SEARCH) && (state_prev_r != CH_SEARCH);
   assign locked = (i_state == CH_FILL) || (i_state == CH_TRACK);
-  assign fit_take = i_fit.valid && i_fit.ok && (i_fit.quality >= i_live.fit_threshold) && locked
-      && (loop_state_r == LOOP_IDLE);
+  assign fit_usable = i_fit.valid && i_fit.ok && (i_fit.quality >= i_live.fit_threshold) && locked;
+  assign fit_take = fit_usable && (loop_state_r == LOOP_IDLE);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -197,12 +228,12 @@ module jdb_loop
         end
       end
       LOOP_MUL: begin
-        if (op_r == OP_TIM_KI) begin
+        if (op_r == OP_PULL) begin
           loop_state_nxt = LOOP_WAIT;
         end
       end
       LOOP_WAIT: begin
-        if (prod_valid && (res_count_r == 3'(OP_TIM_KI))) begin
+        if (prod_valid && (res_count_r == 3'(OP_PULL))) begin
           loop_state_nxt = LOOP_CAR_INT;
         end
       end
@@ -248,8 +279,9 @@ module jdb_loop
   // Errors: the wrapped phase change and the timing error, positive when late
   always_ff @(posedge i_clk) begin
     if (fit_take) begin
-      err_car_r <= i_fit.phase_delta;
-      err_tim_r <= -i_fit.delay;
+      err_car_r   <= i_fit.phase_delta;
+      err_tim_r   <= -i_fit.delay;
+      err_drift_r <= -i_fit.delay_delta;
     end
   end
 
@@ -275,9 +307,13 @@ module jdb_loop
           mul_a = err_tim_r;
           mul_b = word_t'({1'b0, tim_kp});
         end
-        default: begin
+        OP_TIM_KI: begin
           mul_a = err_tim_r;
           mul_b = word_t'({1'b0, tim_ki});
+        end
+        default: begin
+          mul_a = err_drift_r;
+          mul_b = word_t'({{(WORD_W - RECIP_W) {1'b0}}, recip_r});
         end
       endcase
     end
@@ -302,7 +338,8 @@ module jdb_loop
         3'(OP_CAR_KP): car_kp_prod_r <= prod;
         3'(OP_CAR_KI): car_ki_prod_r <= prod;
         3'(OP_TIM_KP): tim_kp_prod_r <= prod;
-        default: tim_ki_prod_r <= prod;
+        3'(OP_TIM_KI): tim_ki_prod_r <= prod;
+        default: pull_prod_r <= prod;
       endcase
     end
   end
@@ -311,6 +348,7 @@ module jdb_loop
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mode_r <= FFT_4K;
+      prefix_r <= '0;
       freq_r <= '0;
       car_prop_r <= '0;
       car_prop_diff_r <= '0;
@@ -319,6 +357,7 @@ module jdb_loop
       nco_step_r <= i_acq_found || i_int_corr_valid;
       if (i_acq_found) begin
         mode_r <= i_acq_result.mode;
+        prefix_r <= i_acq_result.prefix;
         freq_r <= acq_freq;
         car_prop_r <= '0;
       end else if (search_entry) begin
@@ -378,7 +417,10 @@ module jdb_loop
           end else begin
             adj_sum_r <= sat_shift(tim_kp_prod_r, TIM_P_SHIFT);
           end
-          tim_int_r <= sat_add(tim_int_r, sat_shift(tim_ki_prod_r, TIM_I_SHIFT));
+          if (!pulled_r || gear_r) begin
+            tim_int_r <= sat_add(tim_int_r, sat_shift(tim_ki_prod_r, TIM_I_SHIFT));
+          end
+          pull_r <= sat_shift(pull_prod_r, PULL_SHIFT);
         end
         LOOP_COUPLE: begin
           if (!i_live.couple) begin
@@ -390,10 +432,67 @@ module jdb_loop
             couple_r <= sat_shift(prod, COUPLE_SHIFT);
           end
         end
-        LOOP_STEP_SUM: step_offset_r <= sat_add(tim_int_r, couple_r);
+        LOOP_STEP_SUM: begin
+          if (pull_now_r) begin
+            tim_int_r <= sat_sub(pull_r, couple_r);
+            step_offset_r <= pull_r;
+          end else begin
+            step_offset_r <= sat_add(tim_int_r, couple_r);
+          end
+        end
         LOOP_STEP: step_r <= STEP_NOMINAL + step_offset_r;
-        default: ;
+        default:   ;
       endcase
+    end
+  end
+
+  // Reciprocal of the symbol length, 2^32 / (N + L), by restoring division one bit per
+  // cycle. It restarts with every acquisition result and ends long before the first fit.
+  assign length = {mode_r == FFT_8K, mode_r == FFT_4K, 1'b0, prefix_r};
+  assign rem_shift = {rem_r, div_count_r == 6'(RECIP_SHIFT + 1)};
+  assign rem_diff = {1'b0, rem_shift} - {2'b0, length};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      div_count_r <= 6'(RECIP_SHIFT + 1);
+      rem_r <= '0;
+      recip_r <= '0;
+    end else if (i_acq_found) begin
+      div_count_r <= 6'(RECIP_SHIFT + 1);
+      rem_r <= '0;
+      recip_r <= '0;
+    end else if (div_count_r != '0) begin
+      div_count_r <= div_count_r - 1'b1;
+      if (rem_diff[LENGTH_W+1]) begin
+        rem_r   <= rem_shift[LENGTH_W-1:0];
+        recip_r <= {recip_r[RECIP_W-2:0], 1'b0};
+      end else begin
+        rem_r   <= rem_diff[LENGTH_W-1:0];
+        recip_r <= {recip_r[RECIP_W-2:0], 1'b1};
+      end
+    end
+  end
+
+  // Pull-in on the second of two usable fits in a row, once per lock
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      usable_prev_r <= 1'b0;
+      pull_now_r <= 1'b0;
+      pulled_r <= 1'b0;
+    end else if (!locked) begin
+      usable_prev_r <= 1'b0;
+      pull_now_r <= 1'b0;
+      pulled_r <= 1'b0;
+    end else begin
+      if (i_fit.valid) begin
+        usable_prev_r <= fit_usable;
+      end
+      if (fit_take) begin
+        pull_now_r <= usable_prev_r && !gear_r && !pulled_r;
+      end
+      if ((loop_state_r == LOOP_STEP) && pull_now_r) begin
+        pulled_r <= 1'b1;
+      end
     end
   end
 
@@ -444,6 +543,9 @@ module jdb_loop
       a_one_update : assert (loop_state_r == LOOP_IDLE);
     end
   end
+
+  a_recip_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fit_take |-> div_count_r == '0);
 
   a_adj_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_adj_valid |=> !o_res_adj_valid);

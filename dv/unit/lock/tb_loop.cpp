@@ -50,6 +50,8 @@ int32_t wrap32(int64_t value) { return static_cast<int32_t>(static_cast<uint32_t
 struct LoopModel {
   int64_t prop = 0;
   int64_t couple = 0;
+  bool usable_prev = false;
+  bool pulled = false;
 
   struct Out {
     int64_t freq;
@@ -57,18 +59,28 @@ struct LoopModel {
     int64_t adj;
   };
 
-  Out update(const Settings& s, const Gains& g, int64_t freq_prev, int64_t step_prev,
-             int32_t phase_delta, int32_t delay) {
+  Out update(const Settings& s, bool track, int64_t freq_prev, int64_t step_prev,
+             int32_t phase_delta, int32_t delay_delta, int32_t delay) {
+    const Gains& g = track ? s.track : s.acq;
     const int64_t e_car = phase_delta;
     const int64_t e_tim = -int64_t(delay);
     const int64_t integral = freq_prev - prop + floor_shift(g.car_ki * e_car, 24);
     prop = floor_shift(g.car_kp * e_car, 24);
     Out out;
     out.freq = integral + prop;
-    const int64_t tim_int = step_prev - kStepNominal - couple + floor_shift(g.tim_ki * e_tim, 16);
+    int64_t tim_int = step_prev - kStepNominal - couple;
+    if (!pulled || track) tim_int += floor_shift(g.tim_ki * e_tim, 16);
     out.adj = floor_shift(g.tim_kp * e_tim, 9);
     couple = s.couple ? floor_shift(out.freq * int64_t(s.couple_ratio), 31) : 0;
     out.step = kStepNominal + tim_int + couple;
+
+    // Pull-in: the step becomes nominal less the measured drift per output sample
+    if (usable_prev && !track && !pulled) {
+      const int64_t length = (s.mode_8k ? 8192 : 4096) + s.prefix;
+      const int64_t recip = (int64_t(1) << 32) / length;
+      out.step = kStepNominal + floor_shift(-int64_t(delay_delta) * recip, 25);
+      pulled = true;
+    }
     return out;
   }
 
@@ -125,6 +137,10 @@ class Bench {
   void set_state(int state) {
     dut_->i_state = state;
     if (state == kSearch) model_.reset();
+    if (state != kFill && state != kTrack) {
+      model_.usable_prev = false;
+      model_.pulled = false;
+    }
   }
 
   int64_t freq() const { return int32_t(dut_->o_nco_freq); }
@@ -135,6 +151,7 @@ class Bench {
     dut_->i_acq_found = 1;
     dut_->i_acq_mode = mode_8k;
     dut_->i_acq_cfo_angle = angle & 0xFFFF;
+    dut_->i_acq_prefix = s_.prefix;
     tick();
     dut_->i_acq_found = 0;
     model_.reset();
@@ -167,16 +184,20 @@ class Bench {
     if (cycles_ > kWatchdogCycles) return fail("cycle watchdog");
 
     const bool locked = dut_->i_state == kFill || dut_->i_state == kTrack;
+    const bool usable = ok && quality >= s_.fit_threshold && locked;
+    const bool usable_prev = model_.usable_prev;
     const uint32_t want_pred = ok && locked ? uint32_t(phase_delta) : (locked ? pred_phase_prev : 0);
     if (dut_->o_pred_phase != want_pred) return fail("prediction not the last ok phase_delta");
     if (!expect_update) {
+      model_.usable_prev = usable;
       if (freq() != freq_prev || step() != step_prev || adj_pulses_ != adj_before) {
         return fail("loop updated on a fit it must skip");
       }
       return true;
     }
-    const Gains& g = use_track_gains ? s_.track : s_.acq;
-    const LoopModel::Out want = model_.update(s_, g, freq_prev, step_prev, phase_delta, delay);
+    const LoopModel::Out want =
+        model_.update(s_, use_track_gains, freq_prev, step_prev, phase_delta, delay_delta, delay);
+    model_.usable_prev = usable;
     char why[200];
     if (std::llabs(freq() - want.freq) > 2) {
       std::snprintf(why, sizeof why, "frequency %lld, model %lld", (long long)freq(),
@@ -302,6 +323,7 @@ struct Trace {
   double tau_end = 0.0;
   double carrier_end = 0.0;
   double tau_rms_end = 0.0;
+  std::vector<double> step_error_ppm;
 };
 
 // Locked run: acquisition, one correction, lock, then fits every symbol
@@ -385,6 +407,8 @@ bool closed_loop(const std::string& name, Bench& bench, Plant& plant, int symbol
     plant.step_queue.push_back(double(bench.step()));
     plant.adj_queue.push_back(bench.adj_pulses() != adj_count ? double(bench.last_adj()) : 0.0);
 
+    trace.step_error_ppm.push_back((double(bench.step()) - ideal) / kTwo31 * 1e6);
+
     const double tau_error = plant.tau - plant.tau_ref;
     trace.tau_peak = std::max(trace.tau_peak, std::fabs(tau_error));
     trace.tau_end = std::fabs(tau_error);
@@ -443,6 +467,30 @@ bool test_track(const std::string& name, bool couple, double ppm, double carrier
   return report(name, true, "");
 }
 
+// Pull-in from the first measured drift: within kPullFits fits of the first ok fit the
+// step must be within 0.5 ppm of the plant's clock and stay there
+bool test_pull(const std::string& name, bool mode_8k, int prefix, double ppm) {
+  constexpr int kPullFits = 1;
+  constexpr double kPullPpm = 0.5;
+  Settings s;
+  s.mode_8k = mode_8k;
+  s.prefix = prefix;
+  Bench bench(s, seed_of(name));
+  Plant plant;
+  plant.ppm = ppm;
+  plant.carrier = 0.2 / (mode_8k ? 8192 : 4096);
+  Trace trace;
+  if (!closed_loop(name, bench, plant, 60, [](int, Plant&) {}, trace, 0.01)) return false;
+  double worst = 0.0;
+  for (size_t f = kPullFits; f < trace.step_error_ppm.size(); f++) {
+    worst = std::max(worst, std::fabs(trace.step_error_ppm[f]));
+  }
+  std::printf("  %s: step error %.2f ppm at the first ok fit, %.3f ppm worst from fit %d on\n",
+              name.c_str(), trace.step_error_ppm[0], worst, kPullFits);
+  if (worst > kPullPpm) return report(name, false, "step not pulled in to the clock offset");
+  return report(name, true, "");
+}
+
 // Gear shift after gear_count fits, and no update outside fill and track
 bool test_gear(const std::string& name) {
   Settings s;
@@ -497,6 +545,10 @@ int main(int argc, char** argv) {
       {"loop_track_m10", [](const std::string& n) { return test_track(n, false, -10.0, -2.4, false); }},
       {"loop_clock_reversal", [](const std::string& n) { return test_track(n, false, 10.0, 0.45, true); }},
       {"loop_coupled_p10", [](const std::string& n) { return test_track(n, true, 10.0, 0.0, false); }},
+      {"loop_pull_p10", [](const std::string& n) { return test_pull(n, true, 1024, 10.0); }},
+      {"loop_pull_m10", [](const std::string& n) { return test_pull(n, true, 1024, -10.0); }},
+      {"loop_pull_4k_p10", [](const std::string& n) { return test_pull(n, false, 192, 10.0); }},
+      {"loop_pull_4k_m10", [](const std::string& n) { return test_pull(n, false, 192, -10.0); }},
       {"loop_coupled_m10", [](const std::string& n) { return test_track(n, true, -10.0, 0.0, false); }},
   };
   int failed = 0;

@@ -20,6 +20,7 @@ module tb_loop
     input logic i_acq_found,
     input logic i_acq_mode,
     input logic [15:0] i_acq_cfo_angle,
+    input logic [10:0] i_acq_prefix,
     input logic i_int_corr_valid,
     input logic [4:0] i_int_corr,
     input logic i_fit_valid,
@@ -66,6 +67,7 @@ module tb_loop
     acq = '0;
     acq.mode = fft_mode_e'(i_acq_mode);
     acq.cfo_angle = i_acq_cfo_angle;
+    acq.prefix = i_acq_prefix;
     fit = '0;
     fit.valid = i_fit_valid;
     fit.ok = i_fit_ok;
