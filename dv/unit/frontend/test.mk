@@ -10,5 +10,6 @@ test-frontend: $(FRONTEND_BUILD)/obj_acq/Vtb_acq
 	$(FRONTEND_BUILD)/obj_acq/Vtb_acq +verilator+rand+reset+2
 
 $(FRONTEND_BUILD)/obj_acq/Vtb_acq: $(FRONTEND_RTL) dv/unit/frontend/tb_acq.sv
+	@mkdir -p $(FRONTEND_BUILD)/obj_acq
 	verilator $(FRONTEND_VFLAGS) --top-module tb_acq -Mdir $(FRONTEND_BUILD)/obj_acq \
 	  $(FRONTEND_RTL) dv/unit/frontend/tb_acq.sv
