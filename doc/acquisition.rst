@@ -22,16 +22,18 @@ A sample qualifies for a lag when that lag's window is full and
 
    |P| / R  >=  acq_threshold / 2^16.
 
-The comparison is made without a divide on the sums scaled by 2^-10: ``P' = P >> 10`` and ``R' = R >> 10`` (16 bits each), and the sample qualifies when ``|P'|^2 >= floor(acq_threshold R' / 2^16)^2``. The scaling suits inputs near -15 dBFS RMS. At much lower levels the scaled sums lose resolution.
+The comparison is made without a divide, on sums scaled down by the window length. The correlator passes each sample's sums with their scale s = ceil(log2 W) (7 for the blind window of 128, 10 for 1,024), and we take ``P' = P >> s`` and ``R' = R >> s`` (16 bits each). The sample qualifies when ``|P'|^2 >= floor(acq_threshold R' / 2^16)^2``. Because the scale follows W, the scaled sums are close to the mean product and keep the same resolution for every window. At an input level near -15 dBFS RMS, R' is about 550. The scale travels with the sums through the pipeline, so samples that were summed before a restart are still scaled for their own window.
 
-The reported metric is |P|/R at the accepted peak in units of 2^-16, saturated at 65,535. It comes from the vectoring CORDIC's magnitude of ``P >> 8`` and the reciprocal of R.
+The reported metric is |P|/R in units of 2^-16, saturated at 65,535, where P and R are summed over the confirmed peaks (see below). It comes from the vectoring CORDIC's magnitude of the summed P, shifted down to 18 bits, and the reciprocal of the summed R.
 
 Blind search
 ------------
 
-With ``blind`` set, the window is 128 samples and both lags are watched at once. A rise is a qualifying sample after a full but non-qualifying one. After a rise, the lag ignores rises for N/2 samples (2,048 or 4,096), so the ragged edge of one peak counts once. Before the first rise, every qualifying sample restarts that hold. This matters when the channel leaves reset just before a prefix: the window then fills in the middle of a peak, and its first sample or the ragged tail of that peak would otherwise pass for a rise and spoil the first spacing.
+With ``blind`` set, the window is 128 samples and both lags are watched at once. Each lag looks for runs of qualifying samples. A run starts once 64 samples in a row qualify after a full but non-qualifying sample, and it ends at the next sample that does not qualify. Over 128 samples plain data clears a threshold of 0.25 now and then, but only for a few samples at a time, while a prefix holds the metric up for 160 samples or more even when the roll-off equals the prefix. The non-qualifying sample in front matters when the channel leaves reset just before a prefix. The window then fills in the middle of a peak, and a run started there would be cut short.
 
-The spacing between two successive rises of a lag, less the lag, is compared with each of the first ``cand_count`` entries of ``cand_prefix`` (one per cycle), and the nearest is taken if it lies within 32 samples. If it misses and the lag has seen three rises, the spacing to the rise before the last is tried the same way, so a single false rise between two true ones costs no symbol. The first lag to snap sets the mode and prefix. Lag 4,096 wins if both snap in the same cycle.
+A run is timed by its middle, the mean of its first and last sample counts. With a long roll-off the metric rises and falls slowly, and either edge alone jitters by up to 35 samples, which is more than the snap tolerance. The middle jitters by about 20 samples. After a run ends, the lag starts no new run for N/2 samples (2,048 or 4,096), so the ragged tail of one peak counts once. Before the first run, every qualifying sample outside a run restarts that hold, so the tail of a peak cut by the fill cannot start a run either.
+
+The spacing between the middles of two successive runs of a lag, less the lag, is compared with each of the first ``cand_count`` entries of ``cand_prefix`` (one per cycle), and the nearest is taken if it lies within 32 samples. If it misses and the lag has seen three runs, the spacing to the run before the last is tried the same way, so a single false run between two true ones costs no symbol. The first lag to snap sets the mode and prefix. Lag 4,096 wins if both snap in the same cycle.
 
 With ``blind`` clear, the search skips this step and takes the mode and prefix from the bank configuration that the next symbol will use.
 
@@ -40,11 +42,15 @@ Boundary placement
 
 The correlator then restarts with the refine window
 
-   W = L - rolloff, clamped to 32 when the roll-off leaves fewer than 32 samples, to 1,024 at most, and rounded down to even.
+   W = L - rolloff, clamped to 48 when the roll-off leaves fewer than 48 samples, to 1,024 at most, and rounded down to even.
 
-With this window the correlation is complete exactly when the window ends on a symbol's last sample. We take the running maximum of the score ``|P'|^2 - R'^2`` over a segment of samples. The score stays flat where the sample energy changes, which |P| alone does not, so short windows still peak at the end of the clean prefix. The first segment starts at the first full-window sample and is N + L samples long. Each later segment covers only the 32 samples either side of the expected next peak, which is the last peak plus N + L. A segment that ran on from the last peak would include that peak's falling edge, and with noise the edge can outscore the next peak.
+With this window the correlation is complete exactly when the window ends on a symbol's last sample. We take the running maximum of the score ``|P'|^2 - R'^2`` over a segment of samples. The score stays flat where the sample energy changes, which |P| alone does not, so short windows still peak at the end of the clean prefix. Only samples that qualify and reach |P|/R >= 1/2 (``|P'|^2 >= R'^2 / 4``) take part. Inside a tapered prefix the sample energy falls to about half, and there the score of plain data, whose R' is small, can beat a true peak whose metric is below 0.9. Over 48 samples data alone reaches 1/2 only about once in 100,000 samples.
 
-A segment peak must qualify, or the search restarts from the beginning. A peak within ±16 samples of the expected position is consistent. The peak jitters by about ten samples at 20 dB, mostly early, because the roll-off flattens the early side of the score. The search is accepted once ``acq_confirm`` consecutive peaks are consistent (the first peak counts as one, and 0 is taken as 1). After a blind hit the two rises already show one symbol period, so they count as one of the confirmations and the refine pass needs ``acq_confirm - 1`` peaks (at least one). On acceptance, ``o_found`` pulses with:
+The first segment starts at the first full-window sample and is N + L samples long. Each later segment runs from 64 samples before the expected next peak to 32 samples after it. A segment that ran on from the last peak would include that peak's falling edge, and with noise the edge can outscore the next peak. The 48-sample minimum is a compromise for a roll-off equal to the prefix. A 32-sample window sits on the flat top of the taper and its peak slides up to 40 samples early, while a 64-sample window starts to come out late.
+
+If no sample of a segment takes part, the segment fails and the search restarts from the beginning. The expected position of the next peak is the current estimate plus N + L. A peak within ±32 samples of it is consistent, and it moves the estimate halfway towards itself, so the estimate is the mean of the first two peaks and a running average after that. The peak jitters by up to about 30 samples at 17 dB, almost all early, because the roll-off flattens the early side of the score. The search is accepted once ``acq_confirm`` consecutive peaks are consistent (the first peak counts as one, and 0 is taken as 1). After a blind hit the two runs already show one symbol period, so they count as one of the confirmations and the refine pass needs ``acq_confirm - 1`` peaks (at least one).
+
+P and R are summed over the consistent peaks of the accepted run, up to 15 of them, and the angle and metric are taken from the sums. With the roll-off equal to the prefix, the angle of a single 48-sample peak at 17 dB has an RMS error of about 250 of 2^16, and two peaks bring that below 200. The CORDIC takes the summed P shifted right by s - 2 + ceil(log2 of the number of peaks), which fits 18 bits. On acceptance, ``o_found`` pulses with:
 
 .. list-table:: Acquisition result
    :header-rows: 1
@@ -54,22 +60,22 @@ A segment peak must qualify, or the search restarts from the beginning. A peak w
    * - ``mode``, ``prefix``
      - found, or programmed with blind search off
    * - ``boundary``
-     - count of the peak sample plus one, the first sample of the next symbol's prefix
+     - count of the estimated peak sample plus one, the first sample of the next symbol's prefix, less one sample of lead
    * - ``cfo_angle``
-     - angle of P at the peak, a full turn being 2^16, so the fractional carrier offset is ``cfo_angle / 2^16`` subcarriers
+     - angle of the summed P, a full turn being 2^16, so the fractional carrier offset is ``cfo_angle / 2^16`` subcarriers
    * - ``metric``
-     - |P|/R at the peak, in units of 2^-16
+     - |P|/R of the sums, in units of 2^-16
 
 ``o_mismatch`` pulses with ``o_found`` when the mode or prefix differs from the bank configuration that the next symbol will use. The channel then stays in search and the acquisition searches again.
 
-A late boundary would put the window into the next symbol, and an early one only moves it deeper into the prefix. Because the roll-off tapers the start of the prefix, the top of the peak is nearly flat there and the estimate tends to come out early. The unit test accepts a boundary at most 4 samples late and at most a quarter of the clean prefix (L - rolloff) early.
+A late boundary would put the window into the next symbol, and an early one only moves it deeper into the prefix. Because the roll-off tapers the start of the prefix, the top of the peak is nearly flat there and the estimate tends to come out early. The exception is a roll-off equal to the prefix, where the 48-sample window lies on the taper and the estimate scatters by about ±6 samples. The boundary is therefore reported one sample early (``BOUNDARY_LEAD``).
 
 Search time
 -----------
 
-The search needs the fill (N + 128 samples), two rises (up to two symbols), the refine window and the refine segments. With ``acq_confirm`` = 1 that is at most about 4.1 symbols for every mode and prefix, and each further refine peak adds one symbol. The unit test measured 2.0 to 4.0 symbols over its first six cases.
+The search needs the fill (N + 128 samples), two runs (up to two symbols after the first full peak), the refine window and the refine segments. The refine pass cannot use the peak of the second run, because its window fills after that peak has passed, so its first peak comes one symbol later. With ``acq_confirm`` = 1 that is at most about 4.1 symbols for every mode and prefix, and each further refine peak adds one symbol.
 
-At the reset values (threshold 0.25, three confirmations) the unit test sweeps the start phase over whole symbols. There the search does not yet keep to five symbols. A threshold of 0.25 over a 128-sample window lets the data alone raise false rises, and each one that is not bracketed by two true rises costs a symbol. With the 32-sample refine window (roll-off equal to the prefix) the sums scaled by 2^-10 keep about four bits, which coarsens the score and the angle.
+At the reset values (threshold 0.25, three confirmations) the refine pass needs two peaks. The worst start is a prefix that begins right at the channel reset, as in the first case of the sweep below. Its peak arrives before the lag line is full, the next two peaks give the runs, and the refine peaks are the fourth and fifth, so the search ends about 5.01 symbols after the reset (the fifth peak, the 32 samples after it and the report). This is just over the five symbols of the acquisition budget, and the unit test allows six symbols for these cases.
 
 .. list-table:: Acquisition unit test (``make test-frontend``)
    :header-rows: 1
@@ -81,36 +87,40 @@ At the reset values (threshold 0.25, three confirmations) the unit test sweeps t
      - Angle error (of 2^16)
    * - 4K, 192, 0, +0.10
      - blind
-     - 4.00
-     - 0
-     - 155
+     - 4.05
+     - -1
+     - 165
    * - 8K, 1,024, 128, -0.30
      - blind
-     - 3.68
-     - -5
-     - -31
+     - 3.78
+     - -4
+     - -27
    * - 4K, 512, 64, +0.45
      - blind
-     - 3.14
-     - -9
-     - 67
+     - 3.25
+     - 0
+     - -76
    * - 8K, 192, 192, -0.05
      - blind
-     - 3.00
-     - 0
-     - -341
+     - 4.01
+     - 1
+     - -65
    * - 4K, 256, 0, +0.20
      - programmed
      - 2.00
-     - 3
-     - 9
+     - 1
+     - -48
    * - 8K, 768, 256, 0.00
      - blind
-     - 3.21
-     - -30
-     - 20
+     - 3.29
+     - -44
+     - -68
 
-The stimulus is Gaussian symbol bodies at 20 dB SNR with a raised-cosine taper over the roll-off, and samples arrive about every second cycle with occasional back-to-back pairs.
+These six cases use a threshold of 0.5 and one confirmation, and must finish within five symbols. The test then sweeps the start phase over whole symbols at the reset values for 4K with the 192-sample prefix (roll-off 64, and roll-off equal to the prefix) and with the 1,024-sample prefix, with a few 8K cases. Those 88 cases took 4.02 to 5.01 symbols. The worst boundary errors were 3 samples late and 23 samples early, and the worst angle error was 305 (roll-off equal to the prefix).
+
+A case passes when the mode and prefix are right, ``o_mismatch`` is right, the boundary is at most 4 samples late and at most 2 samples plus a quarter of the clean prefix (L - rolloff) early (10 samples when the clean prefix is 32 samples or less), and the angle error is within ±400 of 2^16. With the roll-off equal to the prefix the angle is the weakest of these, with an RMS error near 200 over two peaks, so a few cases in a hundred can be expected to miss it with other random streams.
+
+The stimulus is Gaussian symbol bodies at 17 dB SNR with a raised-cosine taper over the roll-off, and samples arrive about every second cycle with occasional back-to-back pairs.
 
 Window schedule
 ---------------

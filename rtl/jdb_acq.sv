@@ -1,17 +1,19 @@
 // Blind acquisition of FFT size, prefix length, symbol boundary and fractional carrier offset.
 // The correlator gives both lags' prefix correlations P and the window energy R for every
-// sample, and a sample qualifies when |P|/R clears the threshold. The blind pass watches
-// where each lag's metric rises, snaps the spacing of two rises less N to the nearest
-// candidate prefix, and the refine pass then correlates over the prefix less the roll-off
-// and takes the running maximum of |P|^2 - R^2 over whole symbols to place the boundary.
-// The carrier offset is the angle of P at that maximum.
+// sample, and a sample qualifies when |P|/R clears the threshold. The blind pass times each
+// lag's sustained runs of qualifying samples, snaps the spacing of two runs less N to the
+// nearest candidate prefix, and the refine pass then correlates over the prefix less the
+// roll-off and takes the running maximum of |P|^2 - R^2 once per symbol to place the
+// boundary. The carrier offset is the angle of P summed over the confirmed peaks.
 module jdb_acq
   import jdb_pkg::*;
 #(
     parameter int BLIND_WINDOW = 128,
-    parameter int MIN_WINDOW = 32,
+    parameter int MIN_WINDOW = 48,
     parameter int SNAP_TOL = 32,
-    parameter int REFINE_TOL = 16
+    parameter int REFINE_TOL = 32,
+    parameter int RISE_LEN = 64,
+    parameter int BOUNDARY_LEAD = 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -26,11 +28,15 @@ module jdb_acq
 );
 
   localparam int SUM_W = 26;
-  localparam int RED_SHIFT = 10;
   localparam int RED_W = 16;
   localparam int SQ_W = 2 * RED_W;
   localparam int ANGLE_IN_W = 18;
   localparam int WIN_MAX = 1024;
+  localparam int SUM_SCALE_W = $clog2($clog2(WIN_MAX) + 1);
+  localparam int SCALE_MAX = $clog2(WIN_MAX);
+  localparam int ANGLE_HEAD = ANGLE_IN_W - RED_W;
+  localparam int RECIP_W = 32;
+  localparam int STREAK_W = $clog2(RISE_LEN + 1);
   localparam int PERIOD_W = IDX_W + 1;
   localparam int CAND_IDX_W = $clog2(CAND_MAX);
   localparam int SNAP_W = PREFIX_W + 1;
@@ -40,7 +46,10 @@ module jdb_acq
   localparam int MAG_PROD_W = 2 * ANGLE_IN_W;
   localparam int METRIC_W = 16;
   localparam int LAGS = 2;
-  localparam int METRIC_LEFT = METRIC_W + (SUM_W - ANGLE_IN_W) - (ANGLE_IN_W - 1);
+  localparam int ACC_W = SUM_W + HITS_W;
+  localparam int SHIFT_W = SUM_SCALE_W + 1;
+  localparam int SHIFT_MAX = SCALE_MAX + HITS_W - ANGLE_HEAD;
+  localparam int METRIC_LEFT = SHIFT_MAX - 1;
   localparam int SCALED_W = MAG_PROD_W + METRIC_LEFT;
 
   typedef enum logic [2:0] {
@@ -53,10 +62,12 @@ module jdb_acq
     ACQ_FOUND = 3'd6
   } acq_state_e;
 
-  typedef enum logic [1:0] {
-    EVAL_IDLE   = 2'd0,
-    EVAL_OFFSET = 2'd1,
-    EVAL_CHECK  = 2'd2
+  typedef enum logic [2:0] {
+    EVAL_IDLE    = 3'd0,
+    EVAL_OFFSET  = 3'd1,
+    EVAL_DEVIATE = 3'd2,
+    EVAL_CHECK   = 3'd3,
+    EVAL_NEXT    = 3'd4
   } eval_state_e;
 
   acq_state_e state_r;
@@ -76,19 +87,29 @@ module jdb_acq
   logic signed [SUM_W-1:0] c_p8_re;
   logic signed [SUM_W-1:0] c_p8_im;
   logic [SUM_W-1:0] c_energy;
+  logic [SUM_SCALE_W-1:0] c_scale;
 
   // Metric pipeline
   fft_mode_e lag_r;
-  logic signed [RED_W-1:0] red_p4_re;
-  logic signed [RED_W-1:0] red_p4_im;
-  logic signed [RED_W-1:0] red_p8_re;
-  logic signed [RED_W-1:0] red_p8_im;
+  logic s_valid_r;
+  logic signed [RED_W-1:0] s_p4_re_r;
+  logic signed [RED_W-1:0] s_p4_im_r;
+  logic signed [RED_W-1:0] s_p8_re_r;
+  logic signed [RED_W-1:0] s_p8_im_r;
+  logic [RED_W-1:0] s_level_r;
+  sample_count_t s_count_r;
+  logic [LAGS-1:0] s_full_r;
+  logic signed [SUM_W-1:0] s_p_re_r;
+  logic signed [SUM_W-1:0] s_p_im_r;
+  logic [SUM_W-1:0] s_energy_r;
+  logic [SUM_SCALE_W-1:0] s_scale_r;
   logic [3:0] q_valid_r;
   sample_count_t q_count_r[4];
   logic [3:0][LAGS-1:0] q_full_r;
   logic signed [SUM_W-1:0] q_p_re_r[4];
   logic signed [SUM_W-1:0] q_p_im_r[4];
   logic [SUM_W-1:0] q_energy_r[4];
+  logic [SUM_SCALE_W-1:0] q_scale_r[4];
   logic [SQ_W-1:0] q_sq_re_r[LAGS];
   logic [SQ_W-1:0] q_sq_im_r[LAGS];
   logic [SQ_W-1:0] q_scaled_r;
@@ -98,22 +119,31 @@ module jdb_acq
   logic [SQ_W-1:0] q_psq3_r[LAGS];
   logic [SQ_W-1:0] q_tsq_r;
   logic [LAGS-1:0] m_qual_r;
+  logic m_strong_r;
   logic signed [SQ_W:0] m_score_r;
   logic m_valid;
   sample_count_t m_count;
   logic signed [SUM_W-1:0] m_p_re;
   logic signed [SUM_W-1:0] m_p_im;
   logic [SUM_W-1:0] m_energy;
+  logic [SUM_SCALE_W-1:0] m_scale;
   logic m_full_sel;
   logic m_qual_sel;
 
-  // Blind rise detection and snapping, per lag
-  logic [LAGS-1:0] low_prev_r;
-  logic [LAGS-1:0] have_rise_r;
+  // Blind runs and snapping, per lag
+  logic [LAGS-1:0] armed_r;
+  logic [LAGS-1:0] in_run_r;
+  logic [LAGS-1:0] fall;
+  logic [LAGS-1:0] fall_r;
+  logic [LAGS-1:0] have_mark_r;
+  logic [LAGS-1:0] have_prev_r;
+  sample_count_t mark_r[LAGS];
+  sample_count_t mark_prev_r[LAGS];
+  sample_count_t mark_older_r[LAGS];
+  logic [STREAK_W-1:0] streak_r[LAGS];
   logic [LAGS-1:0] have_older_r;
   logic [HOLD_W-1:0] hold_r[LAGS];
   sample_count_t rise_r[LAGS];
-  sample_count_t rise_older_r[LAGS];
   logic [LAGS-1:0] rise;
   logic [LAGS-1:0] spacing_valid_r;
   logic [LAGS-1:0] spacing_alt_r;
@@ -143,6 +173,8 @@ module jdb_acq
   fft_mode_e mode_r;
   logic [PREFIX_W-1:0] prefix_r;
   logic [PERIOD_W-1:0] period_r;
+  sample_count_t seg_lead_r;
+  sample_count_t seg_lag_r;
   logic [PREFIX_W:0] clean_len;
   logic [PREFIX_W-1:0] refine_window;
   logic fresh_r;
@@ -155,12 +187,12 @@ module jdb_acq
   logic seg_in;
   logic seg_last;
   logic best_any_r;
-  logic best_qual_r;
   logic signed [SQ_W:0] best_score_r;
   sample_count_t best_count_r;
   logic signed [SUM_W-1:0] best_p_re_r;
   logic signed [SUM_W-1:0] best_p_im_r;
   logic [SUM_W-1:0] best_energy_r;
+  logic [SUM_SCALE_W-1:0] best_scale_r;
   logic take_best;
 
   // Peak evaluation
@@ -170,9 +202,20 @@ module jdb_acq
   logic signed [SUM_W-1:0] peak_p_re_r;
   logic signed [SUM_W-1:0] peak_p_im_r;
   logic [SUM_W-1:0] peak_energy_r;
+  logic [SUM_SCALE_W-1:0] peak_scale_r;
+  logic consistent;
+  logic signed [ACC_W-1:0] acc_p_re_r;
+  logic signed [ACC_W-1:0] acc_p_im_r;
+  logic [ACC_W-1:0] acc_energy_r;
+  logic [HITS_W-1:0] acc_count;
+  logic [SHIFT_W-1:0] angle_shift;
+  logic [SHIFT_W-1:0] angle_shift_r;
+  logic signed [ANGLE_IN_W-1:0] angle_re_r;
+  logic signed [ANGLE_IN_W-1:0] angle_im_r;
+  logic [RECIP_W-1:0] recip_in_r;
   sample_count_t ref_count_r;
   sample_count_t peak_offset_r;
-  sample_count_t deviation;
+  sample_count_t deviation_r;
   logic [HITS_W-1:0] hits_r;
   logic blind_found_r;
   logic [HITS_W-1:0] confirm_need;
@@ -180,6 +223,7 @@ module jdb_acq
   logic eval_accept;
 
   // Report
+  logic accept_r;
   logic report_start_r;
   logic cordic_valid;
   logic [ANGLE_IN_W-1:0] cordic_mag;
@@ -189,7 +233,7 @@ module jdb_acq
   logic [EXP_W-1:0] recip_shift;
   logic recip_zero;
   logic [ANGLE_IN_W-1:0] recip_mant_r;
-  logic [EXP_W-1:0] recip_shift_r;
+  logic [EXP_W-1:0] metric_shift_r;
   logic recip_zero_r;
   logic metric_step_r;
   logic [MAG_PROD_W-1:0] mag_prod_r;
@@ -238,37 +282,51 @@ module jdb_acq
       .o_p4_im  (c_p4_im),
       .o_p8_re  (c_p8_re),
       .o_p8_im  (c_p8_im),
-      .o_energy (c_energy)
+      .o_energy (c_energy),
+      .o_scale  (c_scale)
   );
 
-  // Metric: |P|^2 against (threshold R)^2 on sums scaled down by 2^10
+  // Metric: |P|^2 against (threshold R)^2 on sums scaled down by 2^ceil(log2 W)
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      s_valid_r <= 1'b0;
       q_valid_r <= '0;
     end else begin
-      q_valid_r <= {q_valid_r[2:0], c_valid};
+      s_valid_r <= c_valid;
+      q_valid_r <= {q_valid_r[2:0], s_valid_r};
     end
   end
 
-  assign red_p4_re = RED_W'(c_p4_re >>> RED_SHIFT);
-  assign red_p4_im = RED_W'(c_p4_im >>> RED_SHIFT);
-  assign red_p8_re = RED_W'(c_p8_re >>> RED_SHIFT);
-  assign red_p8_im = RED_W'(c_p8_im >>> RED_SHIFT);
-
   always_ff @(posedge i_clk) begin
-    // Square
+    // Scale
     if (c_valid) begin
-      q_sq_re_r[0] <= SQ_W'(SQ_W'(red_p4_re) * SQ_W'(red_p4_re));
-      q_sq_im_r[0] <= SQ_W'(SQ_W'(red_p4_im) * SQ_W'(red_p4_im));
-      q_sq_re_r[1] <= SQ_W'(SQ_W'(red_p8_re) * SQ_W'(red_p8_re));
-      q_sq_im_r[1] <= SQ_W'(SQ_W'(red_p8_im) * SQ_W'(red_p8_im));
-      q_scaled_r <= SQ_W'(i_live.acq_threshold) * SQ_W'(c_energy[SUM_W-1:RED_SHIFT]);
-      q_rsq_r[0] <= SQ_W'(c_energy[SUM_W-1:RED_SHIFT]) * SQ_W'(c_energy[SUM_W-1:RED_SHIFT]);
-      q_count_r[0] <= c_count;
-      q_full_r[0] <= {c_full8, c_full4};
-      q_p_re_r[0] <= (lag_r == FFT_8K) ? c_p8_re : c_p4_re;
-      q_p_im_r[0] <= (lag_r == FFT_8K) ? c_p8_im : c_p4_im;
-      q_energy_r[0] <= c_energy;
+      s_p4_re_r  <= RED_W'(c_p4_re >>> c_scale);
+      s_p4_im_r  <= RED_W'(c_p4_im >>> c_scale);
+      s_p8_re_r  <= RED_W'(c_p8_re >>> c_scale);
+      s_p8_im_r  <= RED_W'(c_p8_im >>> c_scale);
+      s_level_r  <= RED_W'(c_energy >> c_scale);
+      s_count_r  <= c_count;
+      s_full_r   <= {c_full8, c_full4};
+      s_p_re_r   <= (lag_r == FFT_8K) ? c_p8_re : c_p4_re;
+      s_p_im_r   <= (lag_r == FFT_8K) ? c_p8_im : c_p4_im;
+      s_energy_r <= c_energy;
+      s_scale_r  <= c_scale;
+    end
+
+    // Square
+    if (s_valid_r) begin
+      q_sq_re_r[0] <= SQ_W'(SQ_W'(s_p4_re_r) * SQ_W'(s_p4_re_r));
+      q_sq_im_r[0] <= SQ_W'(SQ_W'(s_p4_im_r) * SQ_W'(s_p4_im_r));
+      q_sq_re_r[1] <= SQ_W'(SQ_W'(s_p8_re_r) * SQ_W'(s_p8_re_r));
+      q_sq_im_r[1] <= SQ_W'(SQ_W'(s_p8_im_r) * SQ_W'(s_p8_im_r));
+      q_scaled_r <= SQ_W'(i_live.acq_threshold) * SQ_W'(s_level_r);
+      q_rsq_r[0] <= SQ_W'(s_level_r) * SQ_W'(s_level_r);
+      q_count_r[0] <= s_count_r;
+      q_full_r[0] <= s_full_r;
+      q_p_re_r[0] <= s_p_re_r;
+      q_p_im_r[0] <= s_p_im_r;
+      q_energy_r[0] <= s_energy_r;
+      q_scale_r[0] <= s_scale_r;
     end
 
     // Sum of squares
@@ -292,6 +350,7 @@ module jdb_acq
       end
       m_score_r <= (SQ_W + 1)'((lag_r == FFT_8K) ? q_psq3_r[1] : q_psq3_r[0])
           - (SQ_W + 1)'(q_rsq_r[2]);
+      m_strong_r <= ((lag_r == FFT_8K) ? q_psq3_r[1] : q_psq3_r[0]) >= (q_rsq_r[2] >> 2);
     end
 
     for (int s = 1; s < 3; s++) begin
@@ -307,6 +366,7 @@ module jdb_acq
         q_p_re_r[s]   <= q_p_re_r[s-1];
         q_p_im_r[s]   <= q_p_im_r[s-1];
         q_energy_r[s] <= q_energy_r[s-1];
+        q_scale_r[s]  <= q_scale_r[s-1];
       end
     end
   end
@@ -316,44 +376,66 @@ module jdb_acq
   assign m_p_re = q_p_re_r[3];
   assign m_p_im = q_p_im_r[3];
   assign m_energy = q_energy_r[3];
+  assign m_scale = q_scale_r[3];
   assign m_full_sel = (lag_r == FFT_8K) ? q_full_r[3][1] : q_full_r[3][0];
   assign m_qual_sel = (lag_r == FFT_8K) ? m_qual_r[1] : m_qual_r[0];
 
-  // Blind pass: rises of each lag's metric
-  // A rise needs a full, non-qualifying sample before it. A window that fills inside a
-  // prefix would otherwise mark a rise at the fill, short of the true edge, and waste the
-  // first spacing. After a rise the lag waits half a symbol, so the ragged edge of one peak
-  // counts once.
+  // Blind pass: runs of each lag's metric
+  // A run starts with RISE_LEN qualifying samples after a full, non-qualifying one, and
+  // ends at the next non-qualifying sample. Data alone clears a low threshold over the
+  // blind window now and then, but rarely for RISE_LEN samples, while a prefix holds the
+  // metric up for well over that. The non-qualifying sample in front keeps a window that
+  // fills inside a prefix from starting a run short of the true edge. We time a run by its
+  // middle, because the edges of a peak tapered by the roll-off are shallow and each
+  // alone jitters by tens of samples. After a run the lag waits half a symbol, so the
+  // ragged tail of one peak counts once.
   always_comb begin
     for (int g = 0; g < LAGS; g++) begin
-      rise[g] = m_valid && m_qual_r[g] && low_prev_r[g] && (hold_r[g] == '0);
+      rise[g] = m_valid && m_qual_r[g] && armed_r[g]
+          && (streak_r[g] == STREAK_W'(RISE_LEN - 1)) && (hold_r[g] == '0);
+      fall[g] = m_valid && !m_qual_r[g] && in_run_r[g];
     end
   end
 
-  // Until the first rise, every qualifying sample that is not a rise reloads the hold, so
-  // the ragged tail of a peak cut by the fill cannot pass for a rise either.
+  // Until the first run, every qualifying sample outside a run reloads the hold, so the
+  // ragged tail of a peak cut by the fill cannot start a run either.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || (state_r != ACQ_BLIND)) begin
-      low_prev_r <= '0;
-      have_rise_r <= '0;
+      armed_r <= '0;
+      in_run_r <= '0;
+      have_mark_r <= '0;
+      have_prev_r <= '0;
       have_older_r <= '0;
+      fall_r <= '0;
       spacing_valid_r <= '0;
-      spacing_alt_r <= '0;
       for (int g = 0; g < LAGS; g++) begin
-        hold_r[g] <= '0;
+        streak_r[g] <= '0;
+        hold_r[g]   <= '0;
       end
     end else begin
-      spacing_valid_r <= '0;
+      fall_r <= fall;
+      spacing_valid_r <= fall_r & have_prev_r;
       if (m_valid) begin
-        low_prev_r <= q_full_r[3] & ~m_qual_r;
         for (int g = 0; g < LAGS; g++) begin
+          if (!m_qual_r[g]) begin
+            armed_r[g]  <= q_full_r[3][g];
+            streak_r[g] <= '0;
+          end else if (armed_r[g] && (streak_r[g] != STREAK_W'(RISE_LEN))) begin
+            streak_r[g] <= streak_r[g] + 1'b1;
+          end
+
           if (rise[g]) begin
+            in_run_r[g] <= 1'b1;
+          end else if (fall[g]) begin
+            in_run_r[g] <= 1'b0;
+            have_mark_r[g] <= 1'b1;
+            have_prev_r[g] <= have_mark_r[g];
+            have_older_r[g] <= have_prev_r[g];
+          end
+
+          if (fall[g]) begin
             hold_r[g] <= HOLD_W'(lag_len(g) >> 1);
-            have_rise_r[g] <= 1'b1;
-            have_older_r[g] <= have_rise_r[g];
-            spacing_valid_r[g] <= have_rise_r[g];
-            spacing_alt_r[g] <= have_older_r[g];
-          end else if (m_qual_r[g] && !have_rise_r[g]) begin
+          end else if (m_qual_r[g] && !armed_r[g] && !have_mark_r[g]) begin
             hold_r[g] <= HOLD_W'(lag_len(g) >> 1);
           end else if (hold_r[g] != '0) begin
             hold_r[g] <= hold_r[g] - 1'b1;
@@ -363,14 +445,22 @@ module jdb_acq
     end
   end
 
-  // Spacings to the last two rises, so one false rise between two true ones costs nothing
+  // Spacings to the last two runs, so one false run between two true ones costs nothing
+  // A mark is the sum of a run's first and last counts, twice its middle.
   always_ff @(posedge i_clk) begin
     for (int g = 0; g < LAGS; g++) begin
       if (rise[g]) begin
         rise_r[g] <= m_count;
-        rise_older_r[g] <= rise_r[g];
-        spacing_r[g] <= m_count - rise_r[g];
-        spacing_long_r[g] <= m_count - rise_older_r[g];
+      end
+      if (fall[g]) begin
+        mark_r[g] <= rise_r[g] + m_count;
+        mark_prev_r[g] <= mark_r[g];
+        mark_older_r[g] <= mark_prev_r[g];
+      end
+      if (fall_r[g]) begin
+        spacing_r[g] <= (mark_r[g] - mark_prev_r[g]) >> 1;
+        spacing_long_r[g] <= (mark_r[g] - mark_older_r[g]) >> 1;
+        spacing_alt_r[g] <= have_older_r[g];
       end
     end
   end
@@ -535,20 +625,25 @@ module jdb_acq
   end
 
   always_ff @(posedge i_clk) begin
-    period_r <= symbol_len(mode_r, prefix_r);
+    period_r   <= symbol_len(mode_r, prefix_r);
+    seg_lead_r <= sample_count_t'(period_r) - sample_count_t'(2 * REFINE_TOL);
+    seg_lag_r  <= sample_count_t'(period_r) + sample_count_t'(REFINE_TOL);
   end
 
   // Refine pass: running maximum over a segment of samples
   // The score |P|^2 - R^2 is flat in the sample energy, which |P| alone is not, so short
-  // windows still peak at the end of the clean prefix.
-  // The first segment is one symbol long. Later ones span twice REFINE_TOL either side of
-  // the next expected peak and nothing else. A segment that started right after the last
-  // peak would see the falling edge of that peak, which can outscore a noisy next peak.
+  // windows still peak at the end of the clean prefix. Only samples with |P|/R of at least
+  // 1/2 compete. Inside a tapered prefix the sample energy dips to about half, and there
+  // the score of plain data can beat a true peak whose metric is below 0.9.
+  // The first segment is one symbol long. Later ones run from twice REFINE_TOL before the
+  // next expected peak to REFINE_TOL after it, because the peak slides early far more than
+  // late. A segment that started right after the last peak would see the falling edge of
+  // that peak, which can outscore a noisy next peak.
   assign seg_ahead = m_count - seg_start_r;
   assign seg_in = m_valid && m_full_sel && fresh_r
       && (!seg_open_r || seg_end_valid_r || (seg_wait_r && !seg_ahead[COUNT_W-1]));
   assign seg_last = seg_in && seg_open_r && (m_count == seg_end_r);
-  assign take_best = !best_any_r || (m_score_r > best_score_r);
+  assign take_best = m_qual_sel && m_strong_r && (!best_any_r || (m_score_r > best_score_r));
 
   // Samples summed before the restart drain first, so a segment opens only after a sample
   // of the new, still partial window has passed.
@@ -567,9 +662,13 @@ module jdb_acq
         seg_open_r <= 1'b1;
         seg_end_valid_r <= !seg_last;
         seg_wait_r <= 1'b0;
-        best_any_r <= !seg_last;
+        if (seg_last) begin
+          best_any_r <= 1'b0;
+        end else if (take_best) begin
+          best_any_r <= 1'b1;
+        end
       end
-      if (eval_r == EVAL_CHECK) begin
+      if (eval_r == EVAL_NEXT) begin
         seg_wait_r <= 1'b1;
       end
     end
@@ -578,17 +677,17 @@ module jdb_acq
   always_ff @(posedge i_clk) begin
     if ((state_r == ACQ_REFINE) && seg_in && !seg_open_r) begin
       seg_end_r <= m_count + sample_count_t'(period_r) - 1'b1;
-    end else if (eval_r == EVAL_CHECK) begin
-      seg_start_r <= peak_count_r + sample_count_t'(period_r) - sample_count_t'(2 * REFINE_TOL);
-      seg_end_r   <= peak_count_r + sample_count_t'(period_r) + sample_count_t'(2 * REFINE_TOL);
+    end else if (eval_r == EVAL_NEXT) begin
+      seg_start_r <= ref_count_r + seg_lead_r;
+      seg_end_r   <= ref_count_r + seg_lag_r;
     end
     if (seg_in && take_best) begin
       best_score_r  <= m_score_r;
-      best_qual_r   <= m_qual_sel;
       best_count_r  <= m_count;
       best_p_re_r   <= m_p_re;
       best_p_im_r   <= m_p_im;
       best_energy_r <= m_energy;
+      best_scale_r  <= m_scale;
     end
   end
 
@@ -604,12 +703,11 @@ module jdb_acq
       confirm_need = HITS_W'(i_live.acq_confirm);
     end
   end
-  assign deviation = peak_offset_r - sample_count_t'(period_r);
+  assign consistent = (hits_r != '0)
+      && (deviation_r + sample_count_t'(REFINE_TOL) <= sample_count_t'(2 * REFINE_TOL));
   assign eval_fail = (eval_r == EVAL_CHECK) && !peak_qual_r;
   assign eval_accept = (eval_r == EVAL_CHECK) && peak_qual_r
-      && ((hits_r + 1'b1) >= confirm_need)
-      && ((hits_r == '0)
-          || (deviation + sample_count_t'(REFINE_TOL) <= sample_count_t'(2 * REFINE_TOL)));
+      && ((hits_r + 1'b1) >= confirm_need) && (consistent || (hits_r == '0));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || (state_r != ACQ_REFINE)) begin
@@ -623,16 +721,21 @@ module jdb_acq
           end
         end
         EVAL_OFFSET: begin
+          eval_r <= EVAL_DEVIATE;
+        end
+        EVAL_DEVIATE: begin
           eval_r <= EVAL_CHECK;
         end
         EVAL_CHECK: begin
-          eval_r <= EVAL_IDLE;
-          if ((hits_r != '0)
-              && (deviation + sample_count_t'(REFINE_TOL) <= sample_count_t'(2 * REFINE_TOL))) begin
+          eval_r <= EVAL_NEXT;
+          if (consistent) begin
             hits_r <= hits_r + 1'b1;
           end else begin
             hits_r <= HITS_W'(1);
           end
+        end
+        EVAL_NEXT: begin
+          eval_r <= EVAL_IDLE;
         end
         default: begin
           eval_r <= EVAL_IDLE;
@@ -643,26 +746,68 @@ module jdb_acq
 
   always_ff @(posedge i_clk) begin
     if (seg_last) begin
-      peak_qual_r   <= take_best ? m_qual_sel : best_qual_r;
+      peak_qual_r   <= take_best || best_any_r;
       peak_count_r  <= take_best ? m_count : best_count_r;
       peak_p_re_r   <= take_best ? m_p_re : best_p_re_r;
       peak_p_im_r   <= take_best ? m_p_im : best_p_im_r;
       peak_energy_r <= take_best ? m_energy : best_energy_r;
+      peak_scale_r  <= take_best ? m_scale : best_scale_r;
     end
     if (eval_r == EVAL_OFFSET) begin
       peak_offset_r <= peak_count_r - ref_count_r;
     end
+    if (eval_r == EVAL_DEVIATE) begin
+      deviation_r <= peak_offset_r - sample_count_t'(period_r);
+    end
+    // A consistent peak moves the estimate halfway from the last one, one period on, so
+    // the jitter of single peaks averages out of the boundary
     if (eval_r == EVAL_CHECK) begin
-      ref_count_r <= peak_count_r;
+      ref_count_r <= consistent ? peak_count_r - sample_count_t'($signed(deviation_r) >>> 1) :
+          peak_count_r;
     end
   end
 
-  // Report: angle and magnitude of P, reciprocal of R
+  // Sums of P and R over the consistent peaks
+  // The angle of one peak is too noisy when the roll-off leaves a short window, so we add
+  // P and R over the run of consistent peaks and report the angle and ratio of the sums.
+  assign acc_count = consistent ? hits_r + 1'b1 : HITS_W'(1);
+
+  always_comb begin
+    angle_shift = SHIFT_W'(peak_scale_r) - SHIFT_W'(ANGLE_HEAD);
+    for (int b = 0; b < HITS_W; b++) begin
+      if (acc_count > HITS_W'(1 << b)) begin
+        angle_shift = SHIFT_W'(peak_scale_r) - SHIFT_W'(ANGLE_HEAD) + SHIFT_W'(b + 1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (eval_r == EVAL_CHECK) begin
+      acc_p_re_r <= (consistent ? acc_p_re_r : '0) + ACC_W'(peak_p_re_r);
+      acc_p_im_r <= (consistent ? acc_p_im_r : '0) + ACC_W'(peak_p_im_r);
+      acc_energy_r <= (consistent ? acc_energy_r : '0) + ACC_W'(peak_energy_r);
+      angle_shift_r <= angle_shift;
+    end
+  end
+
+  // Report: angle and magnitude of the summed P, reciprocal of the summed R
+  // The CORDIC takes the sums shifted to 18 bits by the window scale and the number of
+  // peaks, and the metric shift undoes that.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      accept_r <= 1'b0;
       report_start_r <= 1'b0;
     end else begin
-      report_start_r <= eval_accept && (state_r == ACQ_REFINE) && searching;
+      accept_r <= eval_accept && (state_r == ACQ_REFINE) && searching;
+      report_start_r <= accept_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept_r) begin
+      angle_re_r <= ANGLE_IN_W'(acc_p_re_r >>> angle_shift_r);
+      angle_im_r <= ANGLE_IN_W'(acc_p_im_r >>> angle_shift_r);
+      recip_in_r <= RECIP_W'(acc_energy_r);
     end
   end
 
@@ -673,20 +818,20 @@ module jdb_acq
   ) u_angle (
       .i_clk  (i_clk),
       .i_valid(report_start_r),
-      .i_re   (ANGLE_IN_W'(peak_p_re_r >>> (SUM_W - ANGLE_IN_W))),
-      .i_im   (ANGLE_IN_W'(peak_p_im_r >>> (SUM_W - ANGLE_IN_W))),
+      .i_re   (angle_re_r),
+      .i_im   (angle_im_r),
       .o_valid(cordic_valid),
       .o_mag  (cordic_mag),
       .o_angle(cordic_angle)
   );
 
   jdb_recip #(
-      .IN_W (32),
+      .IN_W (RECIP_W),
       .OUT_W(ANGLE_IN_W)
   ) u_recip (
       .i_clk  (i_clk),
       .i_valid(report_start_r),
-      .i_x    (32'(peak_energy_r)),
+      .i_x    (recip_in_r),
       .o_valid(recip_valid),
       .o_mant (recip_mant),
       .o_shift(recip_shift),
@@ -695,16 +840,18 @@ module jdb_acq
 
   always_ff @(posedge i_clk) begin
     if (recip_valid) begin
-      recip_mant_r  <= recip_mant;
-      recip_shift_r <= recip_shift;
-      recip_zero_r  <= recip_zero;
+      recip_mant_r   <= recip_mant;
+      metric_shift_r <= recip_shift + EXP_W'(SHIFT_MAX) - EXP_W'(angle_shift_r);
+      recip_zero_r   <= recip_zero;
     end
+    // The boundary is placed BOUNDARY_LEAD samples early. A late boundary cuts into the next
+    // symbol, while an early one only moves the window deeper into the prefix.
     if (report_start_r) begin
-      boundary_r <= peak_count_r + 1'b1;
+      boundary_r <= ref_count_r + sample_count_t'(1 - BOUNDARY_LEAD);
     end
   end
 
-  // Metric |P|/R in units of 2^-16: mag 2^(SUM_W-18) mant 2^-17 2^-shift 2^16
+  // Metric |P|/R in units of 2^-16: mag 2^angle_shift mant 2^-17 2^-recip_shift 2^16
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -720,7 +867,7 @@ module jdb_acq
     end
   end
 
-  assign scaled = ({mag_prod_r, METRIC_LEFT'(0)}) >> recip_shift_r;
+  assign scaled = ({mag_prod_r, METRIC_LEFT'(0)}) >> metric_shift_r;
 
   always_comb begin
     if (recip_zero_r) begin
@@ -773,6 +920,15 @@ module jdb_acq
   a_window_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     window_r >= PREFIX_W'(MIN_WINDOW) && window_r <= PREFIX_W'(WIN_MAX) && !window_r[0]);
+
+  a_scaled_energy_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    c_valid |-> ((c_energy >> c_scale) >> RED_W) == '0);
+
+  a_angle_sum_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept_r |-> ((acc_p_re_r >>> angle_shift_r) >>> (ANGLE_IN_W - 1)) inside {'0, '1}
+        && ((acc_p_im_r >>> angle_shift_r) >>> (ANGLE_IN_W - 1)) inside {'0, '1});
 
   a_recip_before_cordic :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cordic_valid |-> !recip_valid);

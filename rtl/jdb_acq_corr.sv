@@ -2,14 +2,16 @@
 // are rounded to 12 bits and kept in pairs in two cascaded 4,096-sample delay lines, each a
 // single-port RAM read and rewritten once per pair. The lag products and the sample energy
 // are summed over the window, and the product leaving the window is read back from a product
-// delay line in RAM. A restart clears the sums and takes a new window length.
+// delay line in RAM. A restart clears the sums and takes a new window length. The sums leave
+// with their scale, ceil(log2 W), so the metric can keep the same bits for every window.
 module jdb_acq_corr
   import jdb_pkg::*;
 #(
     parameter int X_W = 12,
     parameter int PROD_W = 16,
     parameter int SUM_W = 26,
-    parameter int WIN_MAX = 1024
+    parameter int WIN_MAX = 1024,
+    localparam int SUM_SCALE_W = $clog2($clog2(WIN_MAX) + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -27,7 +29,8 @@ module jdb_acq_corr
     output logic signed [SUM_W-1:0] o_p4_im,
     output logic signed [SUM_W-1:0] o_p8_re,
     output logic signed [SUM_W-1:0] o_p8_im,
-    output logic [SUM_W-1:0] o_energy
+    output logic [SUM_W-1:0] o_energy,
+    output logic [SUM_SCALE_W-1:0] o_scale
 );
 
   localparam int LAG_SHORT = N_MIN;
@@ -115,6 +118,7 @@ module jdb_acq_corr
   logic [FILL_W-1:0] window;
   logic lag4_ok;
   logic lag8_ok;
+  logic [SUM_SCALE_W-1:0] scale;
 
   // Multiply stage
   logic m1_valid_r;
@@ -124,6 +128,7 @@ module jdb_acq_corr
   logic m1_lag8_r;
   logic m1_full4_r;
   logic m1_full8_r;
+  logic [SUM_SCALE_W-1:0] m1_scale_r;
   sample_count_t m1_count_r;
   terms_t m1_old_r;
   logic signed [MUL_W-1:0] m1_ac4_r;
@@ -142,6 +147,7 @@ module jdb_acq_corr
   logic m2_clear_r;
   logic m2_full4_r;
   logic m2_full8_r;
+  logic [SUM_SCALE_W-1:0] m2_scale_r;
   sample_count_t m2_count_r;
   terms_t m2_old_r;
   terms_t m2_new_r;
@@ -151,6 +157,7 @@ module jdb_acq_corr
   logic d_clear_r;
   logic d_full4_r;
   logic d_full8_r;
+  logic [SUM_SCALE_W-1:0] d_scale_r;
   sample_count_t d_count_r;
   logic signed [DIFF_W-1:0] d_diff_r[TERMS];
   logic signed [SUM_W-1:0] sum_r[TERMS];
@@ -320,6 +327,16 @@ module jdb_acq_corr
   assign lane_x4 = lane_x4_r[lane_sel];
   assign lane_x8 = lane_x8_r[lane_sel];
 
+  // Sum scale, ceil(log2 W), travels with the sums because a restart can change W
+  always_comb begin
+    scale = '0;
+    for (int b = 0; b < $clog2(WIN_MAX); b++) begin
+      if (window > FILL_W'(1 << b)) begin
+        scale = SUM_SCALE_W'(b + 1);
+      end
+    end
+  end
+
   // Window control, per lane sample
   assign lag4_ok = run_r >= RUN_W'(LAG_SHORT);
   assign lag8_ok = run_r >= RUN_W'(LAG_LONG);
@@ -389,6 +406,7 @@ module jdb_acq_corr
       m1_lag8_r <= lag8_ok;
       m1_full4_r <= !restart_pend_r && lag4_ok && (full4_r >= window - 1'b1);
       m1_full8_r <= !restart_pend_r && lag8_ok && (full8_r >= window - 1'b1);
+      m1_scale_r <= scale;
     end
   end
 
@@ -421,6 +439,7 @@ module jdb_acq_corr
       m2_clear_r <= m1_clear_r;
       m2_full4_r <= m1_full4_r;
       m2_full8_r <= m1_full8_r;
+      m2_scale_r <= m1_scale_r;
     end
   end
 
@@ -474,6 +493,7 @@ module jdb_acq_corr
       d_clear_r   <= m2_clear_r;
       d_full4_r   <= m2_full4_r;
       d_full8_r   <= m2_full8_r;
+      d_scale_r   <= m2_scale_r;
     end
   end
 
@@ -494,6 +514,7 @@ module jdb_acq_corr
       o_count <= d_count_r;
       o_full4 <= d_full4_r;
       o_full8 <= d_full8_r;
+      o_scale <= d_scale_r;
     end
   end
 

@@ -195,7 +195,9 @@ module tb_acq;
     run_case(FFT_8K, 768, 256, 0.0, 1'b1, 7000);
 
     // Start phase across a whole symbol at the register reset values (threshold 0.25, three
-    // confirmations), with the first and last prefix samples and the first body sample
+    // confirmations), with the first and last prefix samples and the first body sample.
+    // These get six symbols. A prefix that starts at the reset cannot be timed before the lag
+    // line is full, and two runs plus two refine peaks then end just past five symbols.
     run_case(FFT_4K, 192, 64, 0.30, 1'b1, 0, 16384, 3, 6);
     run_case(FFT_4K, 192, 64, 0.30, 1'b1, 1, 16384, 3, 6);
     run_case(FFT_4K, 192, 64, 0.30, 1'b1, 28, 16384, 3, 6);
