@@ -20,7 +20,7 @@ all: lint elab test
 lint:
 	@for n in $(BUILDS); do \
 	  echo "lint: verilator NUM_CHANNELS=$$n"; \
-	  $(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f $(RTL_F) \
+	  $(VERILATOR) --lint-only -Wall -f $(RTL_F) \
 	    --top-module $(TOP) -GNUM_CHANNELS=$$n || exit 1; \
 	  echo "lint: slang NUM_CHANNELS=$$n"; \
 	  $(SLANG) --quiet --top $(TOP) -G NUM_CHANNELS=$$n -f $(RTL_F) || exit 1; \
