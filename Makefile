@@ -52,8 +52,8 @@ test:
 	@$(PYTHON) scripts/run_tests.py $(UNIT_TESTS) formal dv-test
 
 # Deliberate one-line faults, each run against its unit test in a copy of the sources.
-# A unit's rows join once its own tests pass; the acquisition rows wait for test-frontend.
-MUTANT_TESTS := $(filter-out test-frontend,$(UNIT_TESTS))
+# Rows whose catching test is the top-level set join once that set passes.
+MUTANT_TESTS := $(UNIT_TESTS)
 
 mutants:
 	@$(PYTHON) scripts/mutants.py run --jobs 4 $(MUTANT_TESTS)
