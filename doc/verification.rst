@@ -99,4 +99,33 @@ Mutants
 Known issues
 ------------
 
-This list is filled in with what the last run showed.
+Each line is a test that fails, a target that is not met, or a check that has not been built, with its reason. Tests on this list stay in the suite and are reported as ``XFAIL`` (``dv/known_failures.txt``).
+
+Failing tests:
+
+* ``commit_on_lock_symbol``: MER 43.76 dB against 44.29 dB for the ideal receiver, 0.03 dB outside the limit.
+* ``interferer_beside_cp``: MER 28.85 dB against 29.86 dB with a tone 25 dB above data beside a continuous pilot.
+* ``relock_after_fade``: MER 42.97 dB after re-lock against 44.17 dB. The cause has not been found.
+* ``reset_under_traffic``: two samples are refused after a register channel reset where the testbench expects the channel out of reset. Whether the register reset's timing or the monitor's window is wrong has not been settled.
+* ``reset_burst_isolation``: channel 0 MER 43.01 dB against 44.19 dB while channel 1 is reset eight times.
+* Mutant row 12 survives ``test-lock``. Extra reads of the scattered-pilot sum register file cannot be seen by the unit test, and no equivalence proof was run.
+
+Targets not met or not measured:
+
+* Farrow error: the error power averaged across ±96 MHz is -65.7 dBc at the worst fractional position, but the peak error at the band edge is -53.6 dBc against the -60 dBc target. A cubic-in-mu Farrow cannot go below about -56.5 dB there (Half-band filter and resampler page).
+* Acquisition search at the register reset values takes up to 5.01 symbols at the worst start phase against a budget of 5 (``test-frontend`` allows 6). Over other seeds, 7 of 94 roll-off-equal-to-prefix cases miss on angle, boundary or detection.
+* The long set (``make dv-long``: 2,000-symbol timing error, clock-offset step, 8K MER with four exclusion bands, two-channel load over 400 symbols) has not been run on the current design, so the RMS timing error target and the 2,000-symbol phase bound are not yet measured.
+* ``make synth`` has not completed on the full design. The hierarchical flow stopped with a Yosys crash in ``opt_clean``, and the flat run was still in technology mapping when this list was written. ``make pnr`` and the gate-level checks have not been run.
+* Coverage (lines, branches and the cover points above) is not collected yet.
+* Proofs cover the FIFO and the FFT scheduler only. The tag queue, the output FIFO and the symbol bank reservations have assertions but no proof.
+* CI takes about 35 minutes (lint 2, elab 7, tests 15, mutants 10), over the 10-minute aim. Elaboration of the flattened design dominates the fixed part.
+
+Weaknesses found by review or probes:
+
+* The pass-1 fit tolerances in ``test-tracking`` were widened from 5e-5 to 1e-4 sample after a noisy 8K symbol reached 7.5e-5. No fixed-point analysis backs either figure.
+* The acquisition boundary tolerance in ``test-frontend`` was set from the window requirement after the first results were seen.
+* The reliability check of the end-to-end tests (mean within 3 dB of the true SNR) is the testbench's own limit, because the specification does not bound it.
+* The FFT saturates with an interferer 20 dB above data at the recommended 4K schedule, so the end-to-end tests use 15 dB. Which interferer level the block must take has not been specified.
+* The reset value of ``LOCK_THRESHOLD`` (4.0) is never met with scattered pilots on every 8th subcarrier, so the tests program 2.0.
+* The clock-offset reversal is tested in the loop unit test with coupling off only.
+* The timing pull-in margin is smallest at 8K and +10 ppm (0.38 ppm of 0.5 ppm in ``test-loop``), so an unlucky noise draw could exceed it.
