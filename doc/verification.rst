@@ -103,22 +103,24 @@ Each line is a test that fails, a target that is not met, or a check that has no
 
 Failing tests:
 
-* ``commit_on_lock_symbol``: MER 43.76 dB against 44.29 dB for the ideal receiver, 0.03 dB outside the limit.
-* ``interferer_beside_cp``: MER 28.85 dB against 29.86 dB with a tone 25 dB above data beside a continuous pilot.
-* ``relock_after_fade``: MER 42.97 dB after re-lock against 44.17 dB. The cause has not been found.
+* ``commit_on_lock_symbol``: MER 43.84 dB against 44.34 dB for the ideal receiver, at the 0.5 dB limit.
+* ``int_offset_edge``: MER 43.67 dB against 44.27 dB at a carrier offset of +0.50 subcarrier, 0.1 dB outside the limit.
+* ``interferer_beside_cp``: MER 26.94 dB against 29.66 dB with a tone 25 dB above data beside a continuous pilot.
+* ``relock_after_fade``: MER 43.49 dB after re-lock against 44.19 dB. The cause has not been found.
 * ``reset_under_traffic``: two samples are refused after a register channel reset where the testbench expects the channel out of reset. Whether the register reset's timing or the monitor's window is wrong has not been settled.
-* ``reset_burst_isolation``: channel 0 MER 43.01 dB against 44.19 dB while channel 1 is reset eight times.
+* ``reset_burst_isolation``: channel 0 MER 43.68 dB against 44.19 dB while channel 1 is reset eight times.
+* Mutant row 1 survives ``test-frontend``. The changed write condition of the correlator's packed delay line is not seen by the acquisition test.
 * Mutant row 12 survives ``test-lock``. Extra reads of the scattered-pilot sum register file cannot be seen by the unit test, and no equivalence proof was run.
 
 Targets not met or not measured:
 
 * Farrow error: the error power averaged across ±96 MHz is -65.7 dBc at the worst fractional position, but the peak error at the band edge is -53.6 dBc against the -60 dBc target. A cubic-in-mu Farrow cannot go below about -56.5 dB there (Half-band filter and resampler page).
 * Acquisition search at the register reset values takes up to 5.01 symbols at the worst start phase against a budget of 5 (``test-frontend`` allows 6). Over other seeds, 7 of 94 roll-off-equal-to-prefix cases miss on angle, boundary or detection.
-* The long set (``make dv-long``: 2,000-symbol timing error, clock-offset step, 8K MER with four exclusion bands, two-channel load over 400 symbols) has not been run on the current design, so the RMS timing error target and the 2,000-symbol phase bound are not yet measured.
-* ``make synth`` has not completed on the full design. The hierarchical flow stopped with a Yosys crash in ``opt_clean``, and the flat run was still in technology mapping when this list was written. ``make pnr`` and the gate-level checks have not been run.
+* Of the long set (``make dv-long``), only ``timing_8k_2000`` has been run on the current design: it passes with 0.0049 sample rms timing error and a worst common phase of 0.0028 rad over 1,992 symbols. The clock-offset step, the 8K MER run with four exclusion bands and the 400-symbol two-channel load have not been run.
+* ``make synth`` has not completed on the full design. The hierarchical flow stopped with a Yosys crash in ``opt_clean``, and the flat run of the small build was stopped after an hour in technology mapping. ``make pnr`` and the gate-level checks have not been run.
 * Coverage (lines, branches and the cover points above) is not collected yet.
 * Proofs cover the FIFO and the FFT scheduler only. The tag queue, the output FIFO and the symbol bank reservations have assertions but no proof.
-* CI takes about 35 minutes (lint 2, elab 7, tests 15, mutants 10), over the 10-minute aim. Elaboration of the flattened design dominates the fixed part.
+* A full CI run took 20 minutes on an 8-core machine, over the 10-minute aim, and will take longer on 2 cores. Elaboration of the flattened design alone takes about 7 minutes.
 
 Weaknesses found by review or probes:
 

@@ -69,11 +69,12 @@ Each figure names the target that measured it. Targets of the specification that
 | Scheduler admission wait, worst of the load runs | 12,024 cycles (bound 12,288) | `make test-sched` |
 | Scheduler and FIFO proofs | 4 of 4 pass | `make formal` |
 | Worst unit slack at 2,441 ps, slow corner, no wires | +926 ps (`jdb_cp_track`) | `make unit-timing` |
-| Equalized MER, `e2e_4k_cp192` (45 dB SNR, three echoes, interferer in an exclusion band, +10 ppm) | 44.05 dB against 44.21 dB for the ideal receiver | `make dv-test` |
+| Equalized MER, `e2e_4k_cp192` (45 dB SNR, three echoes, interferer in an exclusion band, +10 ppm) | 44.03 dB against 44.21 dB for the ideal receiver | `make dv-test` |
 | Equalized MER, `e2e_4k_cp1024` (35 dB SNR) | 34.04 dB against 34.27 dB | `make dv-test` |
-| Equalized MER, `two_channel_load` (both channels 4K, 192 prefix, +10 ppm) | 43.94 and 43.83 dB against 44.26 and 44.25 dB, no sample refused | `make dv-test` |
+| Equalized MER, `two_channel_load` (both channels 4K, 192 prefix, +10 ppm) | 43.84 and 43.96 dB against 44.25 and 44.26 dB, no sample refused | `make dv-test` |
 | Residual timing error seen at the output, `e2e_4k_cp192` | 0.0002 sample rms | `make dv-test` |
-| First output symbol, `e2e_4k_cp192` | 16.1 symbols (limit 24) | `make dv-test` |
+| First output symbol, `e2e_4k_cp192` | 17.6 symbols (limit 24) | `make dv-test` |
+| RMS timing error, 2,000 symbols at 8K with the 1,024 prefix, 35 dB SNR (`timing_8k_2000`) | 0.0049 sample, worst common phase 0.0028 rad | `make dv-long` |
 
 The residual timing error is measured at the output, as the phase slope across subcarriers against the ideal receiver, so it shows the tracking error that reaches the constellation rather than the window position itself. The full design has not yet been through `make synth` or `make pnr`; see the known issues.
 
