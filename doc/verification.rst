@@ -120,7 +120,7 @@ Targets not met or not measured:
 * ``make synth`` has not completed on the full design. The hierarchical flow stopped with a Yosys crash in ``opt_clean``, and the flat run of the small build was stopped after an hour in technology mapping. ``make pnr`` and the gate-level checks have not been run.
 * Coverage (lines, branches and the cover points above) is not collected yet.
 * Proofs cover the FIFO and the FFT scheduler only. The tag queue, the output FIFO and the symbol bank reservations have assertions but no proof.
-* A full CI run took 20 minutes on an 8-core machine, over the 10-minute aim, and will take longer on 2 cores. Elaboration of the flattened design alone takes about 7 minutes.
+* A full CI run took 23 minutes on an 8-core machine, over the 10-minute aim, and will take longer on 2 cores. Elaboration of the flattened design alone takes about 7 minutes.
 
 Weaknesses found by review or probes:
 
