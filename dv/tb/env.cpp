@@ -182,6 +182,12 @@ void Env::observe() {
       Beat beat{data, last, user, cycle_};
       mon.partial.beats.push_back(beat);
       mon.beats++;
+      const uint64_t fields[3] = {data, static_cast<uint64_t>(last), static_cast<uint64_t>(user)};
+      for (uint64_t field : fields) {
+        for (int byte = 0; byte < 8; byte++) {
+          mon.digest = (mon.digest ^ ((field >> (8 * byte)) & 0xff)) * 0x100000001b3ull;
+        }
+      }
       if (last) {
         mon.partial.end_cycle = cycle_;
         mon.symbols.push_back(std::move(mon.partial));

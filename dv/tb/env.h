@@ -70,6 +70,8 @@ class StreamMonitor {
   uint16_t previous_user = 0;
   int64_t truncated_by_reset = 0;
   int64_t reset_age = -1;  // edges since the channel reset was asserted, -1 out of reset
+  // FNV-1a over every accepted beat, to compare two runs beat by beat
+  uint64_t digest = 0xcbf29ce484222325ull;
 };
 
 // AXI4-Lite manager with random gaps between channels and responses

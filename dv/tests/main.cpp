@@ -71,6 +71,11 @@ int main(int argc, char** argv) {
         throw;
       }
       cycles = env.cycle();
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) {
+        std::printf("NOTE beat digest channel %d: %lld beats, %016llx\n", ch,
+                    static_cast<long long>(env.monitor[ch].beats),
+                    static_cast<unsigned long long>(env.monitor[ch].digest));
+      }
     } catch (const TestFailure& failure) {
       verdict = failure.what();
     } catch (const std::exception& error) {
