@@ -70,17 +70,19 @@ module jdb_fft_tagq_formal
   // Tracked tag
   // The tag pushed while i_pick is high is followed. We count the tags ahead of it, note
   // whether a younger one has been pushed, and collect the cut and discard marks it must
-  // carry when it leaves.
+  // carry once it is at the head.
   logic tracking_r;
   frame_tag_t tracked_r;
   logic [COUNT_W-1:0] ahead_r;
   logic younger_r;
   logic cut_r;
   logic discard_r;
+  logic tracked_head;
   logic tracked_out;
   logic discard_now;
 
-  assign tracked_out = tracking_r && i_pop && (ahead_r == '0);
+  assign tracked_head = tracking_r && (ahead_r == '0);
+  assign tracked_out = tracked_head && i_pop;
   assign discard_now = i_discard[tracked_r.channel];
 
   always_ff @(posedge i_clk) begin
@@ -129,8 +131,8 @@ module jdb_fft_tagq_formal
     if (started_r && i_rst_n) begin
       assert (o_empty == (held_r == '0));
       assert (!tracking_r || ahead_r < held_r);
-      assert (!tracked_out || o_tag == expected);
-      assert (!tracked_out || o_discard == (discard_r || discard_now));
+      assert (!tracked_head || o_tag == expected);
+      assert (!tracked_head || o_discard == (discard_r || discard_now));
     end
   end
 

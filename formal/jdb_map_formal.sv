@@ -200,6 +200,7 @@ module jdb_map_formal
       assert (!table_write[0] || held[0] == '0);
       assert (!table_write[1] || held[1] == '0);
       assert (!table_write[u_dut.active_r]);
+      assert (!table_write[next_bank]);
     end
   end
 

@@ -101,6 +101,89 @@ module jdb_fft_tagq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty);
   a_cut_has_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cut |-> i_push || !o_empty);
+
+  // Tracked tags
+  // Each pushed tag is followed to its pop by the first idle tracker, and one more tracker
+  // than entries keeps one idle for a push into a full queue. A tag must reach the head after
+  // every tag pushed before it, carry the cuts made while it was the youngest, and be marked
+  // for discard if its channel was discarded at any time since its push.
+  localparam int TRACKS = DEPTH + 1;
+
+  logic [TRACKS-1:0] track_on_r;
+  frame_tag_t track_tag_r[TRACKS];
+  logic [FILL_W-1:0] track_ahead_r[TRACKS];
+  logic [TRACKS-1:0] track_younger_r;
+  logic [TRACKS-1:0] track_cut_r;
+  logic [TRACKS-1:0] track_discard_r;
+  logic [TRACKS-1:0] track_take;
+
+  always_comb begin
+    track_take = '0;
+    for (int k = 0; k < TRACKS; k++) begin
+      if (i_push && !track_on_r[k] && (track_take == '0)) begin
+        track_take[k] = 1'b1;
+      end
+    end
+  end
+
+  a_track_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> track_take != '0);
+
+  for (genvar k = 0; k < TRACKS; k++) begin : g_track
+    logic head;
+    frame_tag_t expected;
+
+    assign head = track_on_r[k] && (track_ahead_r[k] == '0);
+
+    always_comb begin
+      expected = track_tag_r[k];
+      expected.cut = track_cut_r[k];
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        track_on_r[k] <= 1'b0;
+        track_tag_r[k] <= '0;
+        track_ahead_r[k] <= '0;
+        track_younger_r[k] <= 1'b0;
+        track_cut_r[k] <= 1'b0;
+        track_discard_r[k] <= 1'b0;
+      end else if (track_on_r[k]) begin
+        if (head && i_pop) begin
+          track_on_r[k] <= 1'b0;
+        end
+        if (i_pop && (track_ahead_r[k] != '0)) begin
+          track_ahead_r[k] <= track_ahead_r[k] - 1'b1;
+        end
+        if (i_push) begin
+          track_younger_r[k] <= 1'b1;
+        end
+        if (i_cut && !i_push && !track_younger_r[k]) begin
+          track_cut_r[k] <= 1'b1;
+        end
+        if (channel_discard(i_discard, track_tag_r[k].channel)) begin
+          track_discard_r[k] <= 1'b1;
+        end
+      end else if (track_take[k]) begin
+        track_on_r[k] <= 1'b1;
+        track_tag_r[k] <= i_tag;
+        track_ahead_r[k] <= count_r - FILL_W'(i_pop);
+        track_younger_r[k] <= 1'b0;
+        track_cut_r[k] <= i_tag.cut || i_cut;
+        track_discard_r[k] <= channel_discard(i_discard, i_tag.channel);
+      end
+    end
+
+    a_track_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        track_on_r[k] |-> track_ahead_r[k] < count_r);
+    a_track_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) head |-> o_tag == expected);
+    a_track_discard :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        head |-> o_discard == (track_discard_r[k]
+        || channel_discard(i_discard, track_tag_r[k].channel)));
+  end
 `endif
 
 endmodule

@@ -687,4 +687,29 @@ module jdb_map
     init_r |-> !i_coef_rd_en && !stream_word_rd);
 `endif
 
+
+`ifndef SYNTHESIS
+  // Table writes per bank, the sweep after global reset aside
+  logic [1:0] check_write;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      check_write[b] = !init_r && (
+          ((scalar_wr || cp_wr || expand_ref_wr) && (shadow == 1'(b)))
+          || (expand_excl_wr && (expand_bank_r == 1'(b)))
+          || excl_we[b] || coef_we[b]);
+    end
+  end
+
+  a_active_never_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !check_write[active_r]);
+
+  for (genvar b = 0; b < 2; b++) begin : g_check_bank
+    a_written_bank_drained :
+    assert property (@(posedge i_clk) disable iff (!i_chan_rst_n)
+        check_write[b] |-> inflight_r[b] == '0 && o_next_bank != 1'(b)
+        && !(i_sym_start && (i_sym_tag.cfg_bank == 1'(b))));
+  end
+`endif
+
 endmodule

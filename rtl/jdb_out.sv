@@ -150,4 +150,25 @@ module jdb_out
   assert property (@(posedge i_clk) disable iff (!fifo_rst_n) read_pending_r |-> skid_ready);
 `endif
 
+
+`ifndef SYNTHESIS
+  // Beats pushed since the last channel reset and not yet in the stream register
+  logic [FILL_W:0] owed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!fifo_rst_n) begin
+      owed_r <= '0;
+    end else begin
+      owed_r <= owed_r + (FILL_W + 1)'(push) - (FILL_W + 1)'(load);
+    end
+  end
+
+  a_load_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> owed_r != '0);
+
+  a_no_load_in_chan_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_chan_rst_n && !(o_axis_tvalid && !i_axis_tready) |=> !o_axis_tvalid);
+`endif
+
 endmodule

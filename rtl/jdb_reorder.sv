@@ -498,4 +498,62 @@ module jdb_reorder
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(collision_r && frame_free));
 `endif
 
+
+`ifndef SYNTHESIS
+  // Bank census
+  logic [1:0] census_fill;
+  logic [1:0] census_queued;
+  logic [1:0] census_pass;
+
+  always_comb begin
+    census_fill = '0;
+    census_queued = '0;
+    census_pass = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      if (bank_state_r[b] == BANK_FILL) begin
+        census_fill = census_fill + 1'b1;
+      end
+      if (bank_state_r[b] == BANK_QUEUED) begin
+        census_queued = census_queued + 1'b1;
+      end
+      if (bank_state_r[b] == BANK_PASS) begin
+        census_pass = census_pass + 1'b1;
+      end
+    end
+  end
+
+  a_res_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(res_count_r) + 32'(census_fill) + 32'(census_queued) <= BANKS);
+
+  a_bank_state_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bank_state_r[0] <= BANK_PASS && bank_state_r[1] <= BANK_PASS);
+
+  a_one_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) census_fill <= 2'd1);
+
+  a_one_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) census_pass <= 2'd1);
+
+  a_frame_in_fill_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      frame_on_r |-> bank_state_r[frame_bank_r] == BANK_FILL);
+
+  a_queue_census :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_count == census_queued);
+
+  a_queue_head_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pass_valid |-> bank_state_r[pass_head] == BANK_QUEUED);
+
+  a_pass_owns_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pass_state_r != PASS_IDLE |-> bank_state_r[pass_bank_r] == BANK_PASS);
+
+  a_idle_no_pass_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pass_state_r == PASS_IDLE |-> census_pass == '0);
+`endif
+
 endmodule
