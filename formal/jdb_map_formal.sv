@@ -196,7 +196,7 @@ module jdb_map_formal
     if (started_r && i_rst_n && i_chan_rst_n) begin
       assert (u_dut.inflight_r[0] == live_r[0]);
       assert (u_dut.inflight_r[1] == live_r[1]);
-      assert (!sym_start_r || sym_tag_r.cfg_bank == u_dut.active_r || u_dut.pending_r);
+      assert (!sym_start_r || sym_tag_r.cfg_bank == u_dut.active_r || u_dut.apply);
       assert (!table_write[0] || held[0] == '0);
       assert (!table_write[1] || held[1] == '0);
       assert (!table_write[u_dut.active_r]);
