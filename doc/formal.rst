@@ -8,7 +8,7 @@ The same properties are written again as concurrent SVA, so every Verilator simu
 Tracked tokens
 --------------
 
-Order, loss and duplication are shown with a tracked token. When a free input of the harness is high on a push, the harness records the pushed item and the number of items ahead of it. That count goes down on every pop, and when it reaches zero the item at the head must be the recorded one. Because the item and the moment are arbitrary, a lost, duplicated or reordered item fails the proof for some choice of them. In simulation there is no free input, so the SVA follow every item with a small set of trackers instead.
+Order, loss and duplication are shown with a tracked token. When a free input of the harness is high on a push, the harness records the pushed item and the number of items ahead of it. That count goes down on every pop, and when it reaches zero the item at the head must be the recorded one. Because the item and the moment are arbitrary, a lost, duplicated or reordered item fails the proof for some choice of them. Simulation has no free input, so the tag queue's SVA follow every tag instead, with one tracker more than the queue has entries.
 
 FIFO
 ----

@@ -126,9 +126,6 @@ module jdb_fft_tagq
     end
   end
 
-  a_track_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> track_take != '0);
-
   for (genvar k = 0; k < TRACKS; k++) begin : g_track
     logic head;
     frame_tag_t expected;
