@@ -687,7 +687,6 @@ module jdb_map
     init_r |-> !i_coef_rd_en && !stream_word_rd);
 `endif
 
-
 `ifndef SYNTHESIS
   // Table writes per bank, the sweep after global reset aside
   logic [1:0] check_write;

@@ -150,7 +150,6 @@ module jdb_out
   assert property (@(posedge i_clk) disable iff (!fifo_rst_n) read_pending_r |-> skid_ready);
 `endif
 
-
 `ifndef SYNTHESIS
   // Beats pushed since the last channel reset and not yet in the stream register
   logic [FILL_W:0] owed_r;

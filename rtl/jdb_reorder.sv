@@ -498,7 +498,6 @@ module jdb_reorder
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(collision_r && frame_free));
 `endif
 
-
 `ifndef SYNTHESIS
   // Bank census
   logic [1:0] census_fill;
