@@ -3,7 +3,7 @@ Formal proofs
 
 We prove the control units that simulation covers worst with SymbiYosys at small sizes: the FIFO wrapper (``jdb_fifo``), the shared FFT scheduler (``jdb_fft_sched``), the FFT tag queue (``jdb_fft_tagq``), the symbol banks of the reorder (``jdb_reorder``), the table banks and commit of the map (``jdb_map``) and the stream register of the output (``jdb_out``). Each job reads the RTL through ``read_slang`` with ``SYNTHESIS`` and ``FORMAL`` defined, so the units' own simulation assertions are left out, and a harness in ``formal/`` drives the unit from free inputs, states what it assumes of the neighbours and holds the properties as immediate assertions of one expression. ``make formal`` runs every job with ``abc pdr``, which gives a full proof or a counterexample, plus one bounded job on the scheduler.
 
-The same properties are written again as concurrent SVA, so every Verilator simulation with ``--assert`` checks them on real traffic. For the scheduler and the FIFO they are bound in from ``dv/unit/sched/``. For the other four units they sit at the end of the module, and each of them was seen to fire on a fault planted in a copy of the sources (see Planted faults below).
+The same properties are written again as concurrent SVA, so every Verilator simulation with ``--assert`` checks them on real traffic. For the scheduler and the FIFO they are bound in from ``dv/unit/sched/``. For the other four units they sit at the end of the module.
 
 Tracked tokens
 --------------
@@ -211,35 +211,64 @@ The bounded scheduler job repeats the scheduler properties with another engine a
 Planted faults
 --------------
 
-Each new SVA group was seen to fire on a one-line fault planted in a copy of the sources, with the unit test named below. The product sources carry no switch for these faults.
+Every new SVA was seen to fire on a one-line fault planted in a copy of the sources, with the test named below. Verilator stops at the first failing assertion, so each fault is listed with the assertion that reported it. The product sources carry no switch for these faults.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Fault in the copy
+   * - Fault in the copy
      - Test
      - Assertion that fired
-   * - ``jdb_fft_tagq``
-     - a cut without a push marks the second youngest tag
+   * - ``jdb_fft_tagq``: a cut without a push marks the second youngest tag
      - ``make test-fft``
      - ``a_track_order``
-   * - ``jdb_fft_tagq``
-     - a discard no longer marks the tag at the head
+   * - ``jdb_fft_tagq``: a discard no longer marks the tag at the head
      - ``make test-fft``
      - ``a_track_discard``
-   * - ``jdb_reorder``
-     - a cut or stale frame is queued for its passes as well as freed
+   * - ``jdb_fft_tagq``: a pop takes two off the count while more than one tag is held
+     - ``make test-fft``
+     - ``a_track_held``
+   * - ``jdb_reorder``: a reservation is never given back
+     - ``make test-tracking``
+     - ``a_res_bound``
+   * - ``jdb_reorder``: a bank taken for its pass gets an unused state code
+     - ``make test-tracking``
+     - ``a_bank_state_known``
+   * - ``jdb_reorder``: a complete frame leaves its bank filling
+     - ``make test-tracking``
+     - ``a_one_fill``
+   * - ``jdb_reorder``: a pass pop puts both banks in their pass
+     - ``make test-tracking``
+     - ``a_one_pass``
+   * - ``jdb_reorder``: the frame is written to the other bank than the one reserved
+     - ``make test-tracking``
+     - ``a_frame_in_fill_bank``
+   * - ``jdb_reorder``: a cut or stale frame is queued for its passes as well as freed
      - ``make test-tracking``
      - ``a_queue_census``
-   * - ``jdb_map``
-     - the shadow lock ignores the in-flight count of the old bank
+   * - ``jdb_reorder``: the pass queue is given the other bank number
+     - ``make test-tracking``
+     - ``a_queue_head_queued``
+   * - ``jdb_reorder``: the pass bank is freed at the start of pass 2
+     - ``make test-tracking``
+     - ``a_pass_owns_bank``
+   * - ``jdb_reorder``: the pass bank is never freed
+     - ``make test-tracking``
+     - ``a_idle_no_pass_bank``
+   * - ``jdb_map``: the expansion writes its exclusion bits to the active bank
+     - ``make test-control``
+     - ``a_active_never_written``
+   * - ``jdb_map``: the shadow lock ignores the in-flight count of the old bank
      - ``make test-control``
      - ``a_written_bank_drained``
-   * - ``jdb_out``
-     - the stream register loads during a channel reset
+   * - ``jdb_out``: the stream register loads during a channel reset
      - ``reset_under_traffic`` (small build)
      - ``a_no_load_in_chan_reset``
+   * - ``jdb_out``: the skid queue answers only to the global reset
+     - ``reset_under_traffic`` (small build)
+     - ``a_load_owed``
+
+``reset_under_traffic`` is on the known-issues list for another reason. Without a fault it fails with that reason and no assertion, and with each of the two faults it fails on the assertion shown.
 
 Limits
 ------
