@@ -459,6 +459,9 @@ Offsets are from the channel's page base. The live settings (0x000 to 0x0FF) are
    * - 0x04C
      - ``LOSS``
      - [15:0] ``FIT_THRESHOLD`` (0x2000), [19:16] ``LOSS_COUNT`` (4)
+   * - 0x050
+     - ``MER_THRESHOLD``
+     - [15:0] ``MER_THRESHOLD`` in quarter decibels (0), see `Symbol MER`_
 
 .. list-table:: Commit, status, counters and interrupts
    :header-rows: 1
@@ -502,7 +505,7 @@ Offsets are from the channel's page base. The live settings (0x000 to 0x0FF) are
    * - 0x128
      - ``MER``
      - RO
-     - [15:0] MER of the last output symbol
+     - [15:0] MER of the last output symbol in quarter decibels (reset 0), see `Symbol MER`_
    * - 0x12C
      - ``FIT_PHASE``
      - RO
@@ -511,7 +514,7 @@ Offsets are from the channel's page base. The live settings (0x000 to 0x0FF) are
      - ``FIT_DELAY``
      - RO
      - [31:0] unwrapped phase slope
-   * - 0x140 + 4·e, e = 0..10
+   * - 0x140 + 4·e, e = 0..11
      - counters
      - RW
      - [31:0] event count (see `Errors and counters`_)
@@ -626,6 +629,31 @@ A channel reset (port or register bit) holds the channel in reset from the cycle
 
 No AXI4-Lite handshake is accepted while the global reset is asserted (all ready outputs low, ``bvalid`` and ``rvalid`` low). A channel reset has no effect on the AXI4-Lite slave, and accesses to the channel's page, including its tables, complete normally.
 
+Symbol MER
+----------
+
+The block measures the MER of every output symbol from its pilots, so that firmware can watch the link without looking at the stream. The channel estimator compares each pilot's least-squares estimate with the time average held for that subcarrier, and the MER is the channel power over that residual noise, scaled to a data cell of unit power.
+
+For symbol m, let P be its pilots (continuous and scattered, not excluded) whose estimator entry was fresh before the update, so that they had a residual (Channel estimator, equalizer and output page, Learning and aging). Then
+
+   MER = 10·log10(g² · Σ \|h_k\|² / Σ σ_k²), summed over the pilots k in P
+
+with
+
+* h_k the subcarrier's new time-averaged estimate,
+* σ_k² = R_k · (1 − 2^−(a+1)) the noise of one pilot estimate, from the new noise average R_k and the averaging shift a in use (``EST_AVG_ACQ`` or ``EST_AVG_TRACK``),
+* g = ``PILOT_GAIN`` / 2^15, which is 1/A of the symbol's own bank.
+
+A pilot estimate carries the noise of its cell divided by A, so the factor g² brings the ratio to the noise of a data cell. The sums are taken in the estimator's fixed-point units, and only their ratio matters.
+
+The result is unsigned, in quarter decibels, rounded, with negative values reading 0 and a range up to 16,383.75 dB. For example 44.25 dB reads 177 (0xB1). The logarithms use a 64-entry table, so the value is within one step (0.25 dB) of the formula evaluated on the fixed-point sums.
+
+Only output symbols (those whose pass 2 starts in TRACK) update ``MER`` and meet the threshold. A symbol without any pilot in P has no MER, leaves the register unchanged and is never counted. The MER of a symbol is ready at the end of its pass 2, before its ``tlast`` beat is offered, and the register holds it until the next output symbol's MER is ready. ``MER`` reads 0 after a global reset and keeps its value through a channel reset.
+
+``MER`` estimates the MER of the data cells, 10·log10(Σ\|X\|² / Σ\|Y − X\|²) over the data cells of the same symbol with X sent and Y output. On a link whose impairment is mainly white noise, with echoes inside the prefix and the estimator in the steady state (one scattered-pilot period after the first output symbol), the two must agree within 1.0 dB for every symbol. The register sees little of the error that the receiver itself adds, and it averages the channel power across subcarriers rather than the noise after equalization, which is why they can differ.
+
+Every output symbol whose MER is below ``MER_THRESHOLD`` (compared as unsigned quarter decibels, strictly below) counts one in the ``MER_LOW`` counter. ``MER_THRESHOLD`` is a live setting, so a new value applies to the first symbol whose MER is ready after the write. At its reset value of 0 nothing is ever counted. For example, with ``MER_THRESHOLD`` = 140 (35 dB) a symbol measured at 34.75 dB counts and one at 35.00 dB does not.
+
 Errors and counters
 -------------------
 
@@ -670,13 +698,16 @@ Every per-channel error drops whole symbols at most, never part of one. Each of 
    * - 10
      - ``ACQ_FOUND``
      - acquisition found a boundary
+   * - 11
+     - ``MER_LOW``
+     - output symbol whose MER is below ``MER_THRESHOLD``
 
 Counters are read-only in effect and clear on write: any write with full strobes sets the counter to zero. An event in the same cycle as the clearing write is counted, so the counter then reads 1. A counter saturates at 0xFFFF_FFFF. Counters keep their values through a channel reset.
 
 Interrupts
 ----------
 
-``INT_STATUS`` bit e is set by event e whether or not it is enabled, and cleared by writing 1 to it. An event in the same cycle as the clearing write leaves the bit set. A channel interrupts when any bit is set in both ``INT_STATUS`` and ``INT_ENABLE``, which shows in the global ``IRQ_STATUS``. ``o_irq`` is high while ``IRQ_STATUS`` and ``IRQ_ENABLE`` share a set bit. It is a registered level. It rises two cycles after the event and falls in the cycle after the response to the clearing write is first offered.
+``INT_STATUS`` bit e is set by event e whether or not it is enabled, and cleared by writing 1 to it. An event in the same cycle as the clearing write leaves the bit set. ``MER_LOW`` (bit 11) is the exception. Its bit is set only by the event that takes the ``MER_LOW`` counter to 1, which is the first low symbol after a global reset or after the counter was cleared, so a link that stays poor interrupts once and not at every symbol. Firmware re-arms it by clearing the counter. A channel interrupts when any bit is set in both ``INT_STATUS`` and ``INT_ENABLE``, which shows in the global ``IRQ_STATUS``. ``o_irq`` is high while ``IRQ_STATUS`` and ``IRQ_ENABLE`` share a set bit. It is a registered level. It rises two cycles after the event and falls in the cycle after the response to the clearing write is first offered.
 
 Requests that meet
 ------------------

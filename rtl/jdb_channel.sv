@@ -545,10 +545,13 @@ module jdb_channel
     o_events.symbol_out = symbol_out;
     o_events.int_correction = int_corr_valid;
     o_events.acq_found = acq_found;
+    o_events.mer_ready = mer_valid && p2_emit;
   end
 
-  // mer_valid marks the symbols whose MER reached the status register
-  logic unused_ok;
-  assign unused_ok = &{1'b0, mer_valid};
+`ifndef SYNTHESIS
+  // The emit flag belongs to the symbol whose MER is ready only while its pass runs
+  a_mer_in_pass :
+  assert property (@(posedge i_clk) disable iff (!rst_n) mer_valid |-> pass_busy);
+`endif
 
 endmodule

@@ -45,6 +45,10 @@ module jdb_chest
   localparam int POWER_LOG_W = $clog2(POWER_SUM_W) + 8;
   localparam int NOISE_LOG_W = $clog2(NOISE_SUM_W) + 8;
   localparam int LOG_DIFF_W = POWER_LOG_W + 1;
+  localparam int GAIN_LOG_W = $clog2(16) + 8;
+  localparam int MER_LOG_W = LOG_DIFF_W + 1;
+  // log2 of 2^30, the scale of g^2 with g in Q1.15
+  localparam logic [GAIN_LOG_W:0] GAIN_SQ_ONE = (GAIN_LOG_W + 1)'(30 * 256);
   // 40 log10(2) in Q4.12: quarter decibels per unit of log2
   localparam logic [15:0] QDB_PER_LOG2 = 16'd49321;
   localparam int QDB_SHIFT = 12 + 8;
@@ -137,10 +141,18 @@ module jdb_chest
   logic noise_log_valid;
   logic [NOISE_LOG_W-1:0] noise_log;
   logic noise_zero;
+  logic [15:0] gain_total_r;
+  logic gain_log_valid;
+  logic [GAIN_LOG_W-1:0] gain_log;
+  logic gain_zero;
+  logic mer_ratio_valid_r;
+  logic signed [LOG_DIFF_W-1:0] mer_ratio_r;
+  logic signed [MER_LOG_W-1:0] mer_gain_r;
+  logic mer_void_r;
   logic mer_diff_valid_r;
-  logic signed [LOG_DIFF_W-1:0] mer_diff_r;
+  logic signed [MER_LOG_W-1:0] mer_diff_r;
   logic mer_prod_valid_r;
-  logic signed [LOG_DIFF_W+16:0] mer_prod_r;
+  logic signed [MER_LOG_W+16:0] mer_prod_r;
 
   // Symbol context, taken at the pass start from the symbol's own bank
   always_ff @(posedge i_clk) begin
@@ -410,6 +422,7 @@ module jdb_chest
     if (lead_valid && lead.meta.present && lead.beat.last) begin
       power_total_r <= power_sum_r + (mer_term_valid ? POWER_SUM_W'(mer_term_power) : '0);
       noise_total_r <= noise_sum_r + (mer_term_valid ? NOISE_SUM_W'(mer_term_noise) : '0);
+      gain_total_r  <= lead_ctx.gain;
     end
   end
 
@@ -435,30 +448,48 @@ module jdb_chest
       .o_zero (noise_zero)
   );
 
+  // The pilot estimates carry the noise scaled by g^2, so g^2 is put back to give the MER of
+  // the data cells
+  jdb_eq_log2 #(
+      .IN_W(16)
+  ) u_gain_log (
+      .i_clk  (i_clk),
+      .i_valid(mer_go_r),
+      .i_x    (gain_total_r),
+      .o_valid(gain_log_valid),
+      .o_log  (gain_log),
+      .o_zero (gain_zero)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      mer_ratio_valid_r <= 1'b0;
       mer_diff_valid_r <= 1'b0;
       mer_prod_valid_r <= 1'b0;
       o_mer_valid <= 1'b0;
     end else begin
-      mer_diff_valid_r <= power_log_valid;
+      mer_ratio_valid_r <= power_log_valid;
+      mer_diff_valid_r <= mer_ratio_valid_r;
       mer_prod_valid_r <= mer_diff_valid_r;
       o_mer_valid <= mer_prod_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    mer_diff_r <= power_zero ? '0 : LOG_DIFF_W'(power_log) - LOG_DIFF_W'(noise_log);
+    mer_ratio_r <= LOG_DIFF_W'(power_log) - LOG_DIFF_W'(noise_log);
+    mer_gain_r <= MER_LOG_W'({gain_log, 1'b0}) - MER_LOG_W'(GAIN_SQ_ONE);
+    mer_void_r <= power_zero || gain_zero;
+    mer_diff_r <= mer_void_r ? '0 : MER_LOG_W'(mer_ratio_r) + mer_gain_r;
     mer_prod_r <= mer_diff_r * $signed({1'b0, QDB_PER_LOG2});
     o_mer <= quarter_db(mer_prod_r);
   end
 
-  function automatic logic [15:0] quarter_db(input logic signed [LOG_DIFF_W+16:0] value);
-    logic signed [LOG_DIFF_W+16:0] rounded;
-    rounded = (value + (LOG_DIFF_W + 17)'(1 << (QDB_SHIFT - 1))) >>> QDB_SHIFT;
+  function automatic logic [15:0] quarter_db(input logic signed [MER_LOG_W+16:0] value);
+    logic signed [MER_LOG_W+16:0] rounded;
+    rounded = (value + (MER_LOG_W + 17)'(1 << (QDB_SHIFT - 1))) >>> QDB_SHIFT;
     if (rounded < 0) begin
       return '0;
-    end else if (rounded > (LOG_DIFF_W + 17)'(signed'({1'b0, 16'hffff}))) begin
+    end else if (rounded > (MER_LOG_W + 17)'(signed'({1'b0, 16'hffff}))) begin
       return 16'hffff;
     end
     return rounded[15:0];
@@ -484,6 +515,8 @@ module jdb_chest
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_valid |-> !coef_loading);
   a_noise_not_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !noise_log_valid || !noise_zero);
+  a_logs_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) power_log_valid == gain_log_valid);
   a_write_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_count <= WRITE_COUNT_W'(WRITE_DEPTH));
 `endif

@@ -231,6 +231,8 @@ package jdb_pkg;
     logic symbol_out;
     logic int_correction;
     logic acq_found;
+    // MER of an output symbol is on the status in this cycle
+    logic mer_ready;
   } chan_events_t;
 
   // Per-channel status, read through the registers

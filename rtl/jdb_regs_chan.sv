@@ -20,7 +20,8 @@ module jdb_regs_chan
     output logic o_int_pending
 );
 
-  localparam int NUM_EVENTS = 11;
+  localparam int NUM_EVENTS = 12;
+  localparam int EV_MER_LOW = 11;
   localparam int WORD_W = 8;
 
   // Word offsets
@@ -37,6 +38,7 @@ module jdb_regs_chan
   localparam logic [WORD_W-1:0] W_COUPLE_RATIO = 8'h11;
   localparam logic [WORD_W-1:0] W_LOCK = 8'h12;
   localparam logic [WORD_W-1:0] W_LOSS = 8'h13;
+  localparam logic [WORD_W-1:0] W_MER_THRESHOLD = 8'h14;
   localparam logic [WORD_W-1:0] W_COMMIT = 8'h40;
   localparam logic [WORD_W-1:0] W_COMMIT_STATUS = 8'h41;
   localparam logic [WORD_W-1:0] W_STATE = 8'h44;
@@ -49,7 +51,7 @@ module jdb_regs_chan
   localparam logic [WORD_W-1:0] W_FIT_PHASE = 8'h4B;
   localparam logic [WORD_W-1:0] W_FIT_DELAY = 8'h4C;
   localparam logic [WORD_W-1:0] W_COUNTER_FIRST = 8'h50;
-  localparam logic [WORD_W-1:0] W_COUNTER_LAST = 8'h5A;
+  localparam logic [WORD_W-1:0] W_COUNTER_LAST = 8'h5B;
   localparam logic [WORD_W-1:0] W_INT_STATUS = 8'h60;
   localparam logic [WORD_W-1:0] W_INT_ENABLE = 8'h61;
 
@@ -77,10 +79,28 @@ module jdb_regs_chan
   assign is_cand = (word >= W_CAND_FIRST) && (word <= W_CAND_LAST);
   assign is_counter = (word >= W_COUNTER_FIRST) && (word <= W_COUNTER_LAST);
 
+  // MER of the output symbols against the threshold
+  logic [15:0] mer_threshold_r;
+  logic [15:0] mer_r;
+  logic mer_low_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mer_r <= '0;
+      mer_low_r <= 1'b0;
+    end else begin
+      if (i_events.mer_ready) begin
+        mer_r <= i_status.mer;
+      end
+      mer_low_r <= i_events.mer_ready && (i_status.mer < mer_threshold_r);
+    end
+  end
+
   // Events in register order
   logic [NUM_EVENTS-1:0] events;
 
   assign events = {
+    mer_low_r,
     i_events.acq_found,
     i_events.int_correction,
     i_events.symbol_out,
@@ -107,8 +127,8 @@ module jdb_regs_chan
     end else begin
       unique case (word)
         W_CTRL, W_CHAN_RESET, W_ACQ, W_CAR_GAIN_ACQ, W_CAR_GAIN_TRACK, W_TIM_GAIN_ACQ,
-        W_TIM_GAIN_TRACK, W_GEAR, W_COUPLE_RATIO, W_LOCK, W_LOSS, W_COMMIT, W_INT_STATUS,
-        W_INT_ENABLE: begin
+        W_TIM_GAIN_TRACK, W_GEAR, W_COUPLE_RATIO, W_LOCK, W_LOSS, W_MER_THRESHOLD, W_COMMIT,
+        W_INT_STATUS, W_INT_ENABLE: begin
           writable = 1'b1;
           readable = 1'b1;
         end
@@ -149,6 +169,7 @@ module jdb_regs_chan
       live_r.max_corrections <= 8'd4;
       live_r.fit_threshold <= 16'h2000;
       live_r.loss_count <= 4'd4;
+      mer_threshold_r <= '0;
       chan_rst_r <= 1'b0;
       commit_symbol_r <= '0;
     end else if (wr_en) begin
@@ -200,6 +221,9 @@ module jdb_regs_chan
           live_r.fit_threshold <= i_wdata[15:0];
           live_r.loss_count <= i_wdata[19:16];
         end
+        W_MER_THRESHOLD: begin
+          mer_threshold_r <= i_wdata[15:0];
+        end
         W_COMMIT: begin
           commit_symbol_r <= i_wdata[SYM_W-1:0];
         end
@@ -245,15 +269,25 @@ module jdb_regs_chan
   logic [NUM_EVENTS-1:0] int_status_r;
   logic [NUM_EVENTS-1:0] int_enable_r;
   logic [NUM_EVENTS-1:0] int_clear;
+  logic [NUM_EVENTS-1:0] int_set;
+  logic mer_counter_clear;
 
   assign int_clear = (wr_en && (word == W_INT_STATUS)) ? i_wdata[NUM_EVENTS-1:0] : '0;
+  assign mer_counter_clear = wr_en && is_counter && (counter_sel == 4'(EV_MER_LOW));
+
+  // A run of low-MER symbols interrupts once, at the symbol that takes the counter to one,
+  // so a poor link cannot raise an interrupt every symbol
+  always_comb begin
+    int_set = events;
+    int_set[EV_MER_LOW] = mer_low_r && ((counter_r[EV_MER_LOW] == '0) || mer_counter_clear);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       int_status_r <= '0;
       int_enable_r <= '0;
     end else begin
-      int_status_r <= (int_status_r & ~int_clear) | events;
+      int_status_r <= (int_status_r & ~int_clear) | int_set;
       if (wr_en && (word == W_INT_ENABLE)) begin
         int_enable_r <= i_wdata[NUM_EVENTS-1:0];
       end
@@ -315,7 +349,8 @@ module jdb_regs_chan
         W_ACQ_CFO: o_rdata = {i_status.acq.metric, i_status.acq.cfo_angle};
         W_NCO_FREQ: o_rdata = i_status.nco_freq;
         W_RESAMPLER_STEP: o_rdata = i_status.resampler_step;
-        W_MER: o_rdata[15:0] = i_status.mer;
+        W_MER: o_rdata[15:0] = mer_r;
+        W_MER_THRESHOLD: o_rdata[15:0] = mer_threshold_r;
         W_FIT_PHASE: o_rdata = i_status.fit_phase;
         W_FIT_DELAY: o_rdata = i_status.fit_delay;
         W_INT_STATUS: o_rdata[NUM_EVENTS-1:0] = int_status_r;
@@ -335,6 +370,9 @@ module jdb_regs_chan
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_wr && i_rd));
   a_commit_or_cancel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_commit.commit && o_commit.cancel));
+  a_mer_low_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int_set[EV_MER_LOW] |=> counter_r[EV_MER_LOW] == 32'd1);
 `endif
 
 endmodule

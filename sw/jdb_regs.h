@@ -82,6 +82,10 @@
 #define JDB_LOSS_COUNT_MASK 0x000F0000u
 #define JDB_LOSS_RESET_VALUE 0x00042000u
 
+/* MER threshold in quarter decibels, 0 counts nothing */
+#define JDB_MER_THRESHOLD 0x050u
+#define JDB_MER_THRESHOLD_MASK 0x0000FFFFu
+
 /* Channel page: commit and status */
 #define JDB_COMMIT 0x100u
 #define JDB_COMMIT_SYMBOL_SHIFT 0
@@ -146,8 +150,9 @@
 #define JDB_EV_SYMBOL_OUT 8u
 #define JDB_EV_INT_CORRECTION 9u
 #define JDB_EV_ACQ_FOUND 10u
-#define JDB_EV_COUNT 11u
-#define JDB_EV_MASK 0x000007FFu
+#define JDB_EV_MER_LOW 11u
+#define JDB_EV_COUNT 12u
+#define JDB_EV_MASK 0x00000FFFu
 
 /* Channel page: interrupts, bit e per event */
 #define JDB_INT_STATUS 0x180u

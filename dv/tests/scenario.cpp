@@ -70,7 +70,7 @@ void dump_status(Env& env, int ch) {
               r(JDB_COMMIT_STATUS)));
   std::string counters;
   const char* names[JDB_EV_COUNT] = {"lock", "loss", "window_drop", "cut", "collision", "saturation", "late", "mismatch",
-                                     "symbol_out", "int_correction", "acq_found"};
+                                     "symbol_out", "int_correction", "acq_found", "mer_low"};
   for (uint32_t e = 0; e < JDB_EV_COUNT; e++) counters += format(" %s=%u", names[e], read_counter(env, ch, static_cast<int>(e)));
   note(format("channel %d counters:%s", ch, counters.c_str()));
 }

@@ -57,7 +57,9 @@ Register register_access("register_access", 1, 400000, [](Env& env) {
     expect_read(env, JDB_CHAN_REG(1, JDB_CTRL), 0, err, "channel 1 page in the small build");
     expect_write(env, JDB_CHAN_REG(1, JDB_SCRATCH), 1, err, "channel 1 page in the small build");
   }
-  expect_read(env, chan_addr(0, 0x050), 0, err, "channel page gap");
+  expect_read(env, chan_addr(0, 0x054), 0, err, "channel page gap");
+  expect_read(env, chan_addr(0, JDB_COUNTER(JDB_EV_COUNT)), 0, err, "channel page gap after the counters");
+  expect_write(env, chan_addr(0, JDB_MER), 1, err, "write to MER");
   expect_write(env, chan_addr(0, JDB_STATE), 1, err, "write to STATE");
   expect_write(env, chan_addr(0, JDB_TABLE_STATUS), 1, err, "write to TABLE_STATUS");
   expect_read(env, chan_addr(0, 0x0600), 0, err, "shadow gap");
@@ -74,6 +76,8 @@ Register register_access("register_access", 1, 400000, [](Env& env) {
       {JDB_LOSS, JDB_LOSS_RESET_VALUE, "LOSS"},         {JDB_COMMIT, 0, "COMMIT"},
       {JDB_COMMIT_STATUS, 0, "COMMIT_STATUS"},          {JDB_INT_STATUS, 0, "INT_STATUS"},
       {JDB_INT_ENABLE, 0, "INT_ENABLE"},                {JDB_COUNTER(JDB_EV_LOCK), 0, "LOCK counter"},
+      {JDB_MER_THRESHOLD, 0, "MER_THRESHOLD"},          {JDB_MER, 0, "MER"},
+      {JDB_COUNTER(JDB_EV_MER_LOW), 0, "MER_LOW counter"},
       {JDB_MODE, 0, "MODE"},                            {JDB_PREFIX, 192, "PREFIX"},
       {JDB_ROLLOFF, 0, "ROLLOFF"},                      {JDB_BACKOFF, 0, "BACKOFF"},
       {JDB_SCALE, 0x1fff, "SCALE"},                     {JDB_CP_COUNT, 0, "CP_COUNT"},
@@ -88,6 +92,11 @@ Register register_access("register_access", 1, 400000, [](Env& env) {
   // Reserved bits read 0
   env.write_ok(chan_addr(0, JDB_GEAR), 0xffffffff);
   expect_read(env, chan_addr(0, JDB_GEAR), JDB_GEAR_COUNT_MASK, ok, "GEAR reserved bits");
+  env.write_ok(chan_addr(0, JDB_MER_THRESHOLD), 0xffffffff);
+  expect_read(env, chan_addr(0, JDB_MER_THRESHOLD), JDB_MER_THRESHOLD_MASK, ok, "MER_THRESHOLD reserved bits");
+  env.write_ok(chan_addr(0, JDB_INT_ENABLE), 0xffffffff);
+  expect_read(env, chan_addr(0, JDB_INT_ENABLE), JDB_EV_MASK, ok, "INT_ENABLE reserved bits");
+  env.write_ok(chan_addr(0, JDB_INT_ENABLE), 0);
   env.write_ok(chan_addr(0, JDB_PREFIX), 0xffffffff);
   expect_read(env, chan_addr(0, JDB_PREFIX), JDB_PREFIX_MASK, ok, "PREFIX reserved bits");
   env.write_ok(chan_addr(0, JDB_COMMIT), 0x1234);

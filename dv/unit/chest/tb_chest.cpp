@@ -508,7 +508,8 @@ int main(int argc, char** argv) {
     } else if (bench.mer_seen.size() != 1) {
       bench.fail("MER not reported once");
     } else {
-      double exact = 40.0 * std::log10(model.mer_power / model.mer_noise);
+      const double g = set.gain / 32768.0;
+      double exact = 40.0 * std::log10(g * g * model.mer_power / model.mer_noise);
       if (std::abs(bench.mer_seen[0] - std::max(exact, 0.0)) > 1.0) {
         char text[96];
         std::snprintf(text, sizeof text, "symbol %d: MER %d quarter dB, expected %.2f", s, bench.mer_seen[0], exact);

@@ -53,7 +53,9 @@ module jdb_control_tb
     input logic i_coef_rd_en,
     input logic i_coef_rd_bank,
     input logic [7:0] i_coef_rd_addr,
-    output logic [17:0] o_coef_rd_data
+    output logic [17:0] o_coef_rd_data,
+    input logic i_mer_ready,
+    input logic [15:0] i_mer
 );
 
   tbus_req_t [0:0] tbus_req;
@@ -193,10 +195,12 @@ module jdb_control_tb
     status[0].state = state;
     status[0].epoch = o_epoch;
     status[0].commit = commit_status;
+    status[0].mer = i_mer;
     events[0] = '0;
     events[0].lock = lock_event;
     events[0].loss_of_lock = loss_event;
     events[0].late_commit = late;
+    events[0].mer_ready = i_mer_ready;
   end
 
   assign o_state = state;

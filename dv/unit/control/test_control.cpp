@@ -40,6 +40,7 @@ static void tick() {
     dut->i_loss = 0;
     dut->i_cp_rd_en = 0;
     dut->i_coef_rd_en = 0;
+    dut->i_mer_ready = 0;
     cycles++;
 }
 
@@ -116,6 +117,7 @@ static void reset() {
     dut->i_cp_rd_ptr = 0;
     dut->i_coef_rd_bank = 0;
     dut->i_coef_rd_addr = 0;
+    dut->i_mer = 0;
     tick();
     dut->i_rst_n = 0;
     dut->i_chan_rst_n = 1;
@@ -573,6 +575,82 @@ static void test_drops(std::mt19937& rng) {
     CHECK(flight.empty(), "%zu symbols left in flight", flight.size());
 }
 
+// MER register, threshold, MER_LOW counter and its interrupt, against the rules of the
+// Symbol MER and Interrupts sections
+static void test_mer_counter() {
+    const uint32_t counter = chan(JDB_COUNTER(JDB_EV_MER_LOW));
+    const uint32_t bit = 1u << JDB_EV_MER_LOW;
+    auto symbol = [](uint16_t mer) {
+        dut->i_mer = mer;
+        dut->i_mer_ready = 1;
+        tick();
+        for (int i = 0; i < 3; i++) tick();
+    };
+    auto irq_settled = []() {
+        for (int i = 0; i < 3; i++) tick();
+        dut->eval();
+        return dut->o_irq != 0;
+    };
+
+    CHECK(axi_read(chan(JDB_MER)) == 0, "MER at reset");
+    CHECK(axi_read(chan(JDB_MER_THRESHOLD)) == 0, "MER_THRESHOLD at reset");
+    CHECK(axi_read(counter) == 0, "MER_LOW counter at reset");
+    CHECK(axi_write(JDB_IRQ_ENABLE, 1) == JDB_RESP_OKAY, "IRQ_ENABLE");
+    CHECK(axi_write(chan(JDB_INT_ENABLE), bit) == JDB_RESP_OKAY, "INT_ENABLE");
+
+    // Threshold 0 counts nothing, and a symbol that is not output leaves MER alone
+    symbol(0);
+    symbol(100);
+    CHECK(axi_read(chan(JDB_MER)) == 100, "MER after an output symbol");
+    dut->i_mer = 7;
+    for (int i = 0; i < 4; i++) tick();
+    CHECK(axi_read(chan(JDB_MER)) == 100, "MER changed without a ready strobe");
+    CHECK(axi_read(counter) == 0, "threshold 0 counted a symbol");
+    CHECK((axi_read(chan(JDB_INT_STATUS)) & bit) == 0, "MER_LOW status with threshold 0");
+
+    // Strictly below the threshold, first one interrupts
+    CHECK(axi_write(chan(JDB_MER_THRESHOLD), 120) == JDB_RESP_OKAY, "MER_THRESHOLD write");
+    symbol(120);
+    CHECK(axi_read(counter) == 0, "a symbol at the threshold counted");
+    CHECK(!irq_settled(), "o_irq without a low symbol");
+    symbol(119);
+    CHECK(axi_read(counter) == 1, "MER_LOW counter after one low symbol");
+    CHECK(axi_read(chan(JDB_INT_STATUS)) & bit, "MER_LOW status after the first low symbol");
+    CHECK(irq_settled(), "o_irq after the first low symbol");
+
+    // Further low symbols count but do not set the bit again
+    CHECK(axi_write(chan(JDB_INT_STATUS), bit) == JDB_RESP_OKAY, "INT_STATUS clear");
+    CHECK(!irq_settled(), "o_irq after INT_STATUS was cleared");
+    symbol(50);
+    symbol(0);
+    symbol(200);
+    CHECK(axi_read(counter) == 3, "MER_LOW counter after three low symbols of four");
+    CHECK((axi_read(chan(JDB_INT_STATUS)) & bit) == 0, "MER_LOW status set again without a counter clear");
+    CHECK(!irq_settled(), "o_irq set again without a counter clear");
+    CHECK(axi_read(chan(JDB_MER)) == 200, "MER holds the last output symbol");
+
+    // Clearing the counter re-arms the interrupt
+    CHECK(axi_write(counter, 0) == JDB_RESP_OKAY, "MER_LOW counter clear");
+    CHECK(axi_read(counter) == 0, "MER_LOW counter after its clear");
+    CHECK((axi_read(chan(JDB_INT_STATUS)) & bit) == 0, "counter clear set the status bit");
+    symbol(10);
+    CHECK(axi_read(counter) == 1, "MER_LOW counter after the re-arm");
+    CHECK(axi_read(chan(JDB_INT_STATUS)) & bit, "MER_LOW status after the re-arm");
+    CHECK(irq_settled(), "o_irq after the re-arm");
+
+    // A channel reset keeps MER, the counter and the status
+    dut->i_chan_rst_n = 0;
+    for (int i = 0; i < 4; i++) tick();
+    dut->i_chan_rst_n = 1;
+    for (int i = 0; i < 4; i++) tick();
+    CHECK(axi_read(chan(JDB_MER)) == 10, "MER after a channel reset");
+    CHECK(axi_read(counter) == 1, "MER_LOW counter after a channel reset");
+    CHECK(axi_write(chan(JDB_INT_STATUS), bit) == JDB_RESP_OKAY, "INT_STATUS clear");
+    CHECK(axi_write(chan(JDB_INT_ENABLE), 0) == JDB_RESP_OKAY, "INT_ENABLE clear");
+    CHECK(axi_write(JDB_IRQ_ENABLE, 0) == JDB_RESP_OKAY, "IRQ_ENABLE clear");
+    CHECK(axi_write(chan(JDB_MER_THRESHOLD), 0) == JDB_RESP_OKAY, "MER_THRESHOLD clear");
+}
+
 int main(int argc, char** argv) {
     Verilated::commandArgs(argc, argv);
     dut = new Vjdb_control_tb;
@@ -580,6 +658,7 @@ int main(int argc, char** argv) {
     reset();
     test_reset_values();
     test_access_rules();
+    test_mer_counter();
     test_expansion(rng);
     test_commits(rng);
     test_stream(rng);
