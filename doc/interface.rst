@@ -165,7 +165,7 @@ Input samples
 
 Each channel takes one complex sample per cycle at most, as ``iq16_t`` (16-bit signed I in [15:0] and Q in [31:16]) at a nominal 409.6 Msps, twice the 204.8 Msps OFDM rate and clocked from the modem's free-running crystal. A sample is accepted in a cycle where ``i_sample_valid`` and ``o_sample_ready`` are both high.
 
-``o_sample_ready`` is the channel's internal reset, registered. It falls in the cycle after any reset input of the channel (``i_rst_n``, ``i_chan_rst_n[c]`` or the ``RESET`` register bit) is first seen active, and it rises in the second cycle after the last cycle in which one was active. A sample accepted in the cycle a reset is first asserted is lost with the rest of the datapath. Outside resets ``o_sample_ready`` stays high, so the source never waits. Gaps in ``i_sample_valid`` are allowed. The window and FFT input buffer treat a gap long enough to starve a frame as an underrun (see `Errors and counters`_).
+``o_sample_ready`` is the channel's reset, registered. It is high in a cycle exactly when the channel was not held in reset in the cycle before, as `Resets`_ defines cycle by cycle. A sample accepted in the first cycle of a reset is lost with the rest of the datapath. Outside resets ``o_sample_ready`` stays high, so the source never waits. Gaps in ``i_sample_valid`` are allowed. The window and FFT input buffer treat a gap long enough to starve a frame as an underrun (see `Errors and counters`_).
 
 Output stream
 -------------
@@ -625,7 +625,39 @@ Resets
 
 The global reset sets every register and table to the reset value given in the tables above (tables to zero, counters to zero, interrupt status clear), both channels to SEARCH with bank 0 active. The tables are cleared by a sweep of 256 cycles after the global reset ends, shown by ``INIT_BUSY``. A table access during the sweep is accepted and answered once it ends.
 
-A channel reset (port or register bit) holds the channel in reset from the cycle after the reset input is first seen until the cycle after it was last seen, which is what ``o_sample_ready`` shows. It clears the channel's datapath, loops, lock, buffers, pending commit, in-flight counts, pattern phase, estimator store and output FIFO, and bumps its epoch in its first cycle. Configuration, tables, counters, interrupt status and the ``COMMIT`` register stay. While the channel is in reset its input accepts no sample and its output presents no new beat. A beat already offered (``tvalid`` high) stays offered with stable data until it is accepted, and only the global reset clears that final output register. The other channel, the FFT and the registers carry on without a stall.
+A channel is held in reset in every cycle in which ``i_rst_n`` is low, ``i_chan_rst_n[c]`` is low or its ``RESET`` bit is 1. The ``RESET`` bit takes a written value in the cycle in which the response to the write is first offered (``bvalid`` first high), the same cycle in which a commit reaches the channel. ``o_sample_ready`` is high in cycle n + 1 exactly when the channel is not held in cycle n. Around a register channel reset, with the response to the write of 1 first offered in cycle S and the response to the write of 0 in cycle E, this gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - ``RESET``
+     - ``o_sample_ready``
+     - A sample offered in the cycle
+   * - S − 1
+     - 0
+     - 1
+     - accepted
+   * - S
+     - 1
+     - 1
+     - accepted and lost with the datapath
+   * - S + 1 to E − 1
+     - 1
+     - 0
+     - refused
+   * - E
+     - 0
+     - 0
+     - refused
+   * - E + 1
+     - 0
+     - 1
+     - accepted
+
+The channel reset port works the same way, with the cycles in which ``i_chan_rst_n[c]`` is sampled low in place of S to E − 1. For example, a port reset held low in cycles 100 to 139 makes ``o_sample_ready`` low in cycles 101 to 140, and a sample is accepted again in cycle 141. When resets overlap, the channel is held as long as any of them holds it.
+
+A channel reset clears the channel's datapath, loops, lock, buffers, pending commit, in-flight counts, pattern phase, estimator store and output FIFO, and bumps its epoch in its first cycle. Configuration, tables, counters, interrupt status and the ``COMMIT`` register stay. While the channel is in reset its input accepts no sample and its output presents no new beat. A beat already offered (``tvalid`` high) stays offered with stable data until it is accepted, and only the global reset clears that final output register. The other channel, the FFT and the registers carry on without a stall.
 
 No AXI4-Lite handshake is accepted while the global reset is asserted (all ready outputs low, ``bvalid`` and ``rvalid`` low). A channel reset has no effect on the AXI4-Lite slave, and accesses to the channel's page, including its tables, complete normally.
 

@@ -3,6 +3,10 @@
 #include <cstdarg>
 #include <cstdio>
 
+extern "C" {
+#include "jdb_regs.h"
+}
+
 namespace jdb {
 
 Env::Env(const std::string& test_name, uint64_t seed, int64_t watchdog_cycles)
@@ -26,7 +30,6 @@ Env::Env(const std::string& test_name, uint64_t seed, int64_t watchdog_cycles)
   Verilated::assertOn(false);
   for (int ch = 0; ch < NUM_CHANNELS; ch++) {
     d.set_chan_rst_n(ch, true);
-    ready_check_[ch] = true;
     reset_previous_[ch] = true;
   }
   d.top.eval();
@@ -45,6 +48,7 @@ void Env::violation(const std::string& message) {
 
 void Env::assert_global_reset() {
   global_reset_ = true;
+  for (bool& bit : reg_reset_) bit = false;
   for (auto& mon : monitor) {
     if (!mon.partial.beats.empty()) mon.truncated_by_reset++;
     mon.partial = OutSymbol();
@@ -125,14 +129,18 @@ void Env::observe() {
       if (d.tvalid(ch)) fail(format("channel %d TVALID high in global reset at cycle %lld", ch, static_cast<long long>(cycle_)));
     }
   }
+  follow_register_reset();
   for (int ch = 0; ch < NUM_CHANNELS; ch++) {
+    // o_sample_ready is the channel's reset one cycle late, so a sample refused in the
+    // first cycle after a reset is expected, and one refused later is lost data
     SampleSource& src = source[ch];
+    const bool in_reset = channel_in_reset(ch);
     if (d.sample_valid(ch)) {
       const bool ready = d.sample_ready(ch);
       if (ready) {
         src.accepted++;
-        if (channel_in_reset(ch)) src.accepted_in_reset++;
-      } else if (channel_in_reset(ch) || !ready_check_[ch]) {
+        if (in_reset) src.accepted_in_reset++;
+      } else if (reset_previous_[ch]) {
         src.lost_in_reset++;
       } else {
         src.dropped++;
@@ -141,9 +149,7 @@ void Env::observe() {
       src.has_current = false;
     }
 
-    // o_sample_ready is the registered channel reset
-    const bool in_reset = channel_in_reset(ch);
-    if (ready_check_[ch] && cycle_ >= ready_check_from_ && d.sample_ready(ch) == reset_previous_[ch]) {
+    if (cycle_ >= ready_check_from_ && d.sample_ready(ch) == reset_previous_[ch]) {
       violation(format("channel %d o_sample_ready is %d at cycle %lld, one cycle after reset was %s", ch,
                   d.sample_ready(ch), static_cast<long long>(cycle_), reset_previous_[ch] ? "active" : "inactive"));
     }
@@ -327,6 +333,22 @@ void Env::drive_axil() {
       d.top.i_axil_rready = cycle_ >= m.resp_ready_at;
     }
   }
+}
+
+// A full-strobe write to CHAN_RESET reaches the channel in the cycle in which its
+// response is first offered, whatever the response
+void Env::follow_register_reset() {
+  Dut& d = *dut_;
+  if (global_reset_ || !axil.current || !axil.current->write) return;
+  if (!axil.aw_done || !axil.w_done || !d.top.o_axil_bvalid || axil.bvalid_prev) return;
+  const AxiLiteManager::Op& op = *axil.current;
+  const uint32_t page = (op.addr >> 16) & 3u;
+  if (page == 0 || page > NUM_CHANNELS || (op.addr & 0xfffcu) != JDB_CHAN_RESET || op.strb != 0xf) return;
+  const int ch = static_cast<int>(page) - 1;
+  const bool set = (op.data & 1u) != 0;
+  if (set && !reg_reset_[ch]) reg_reset_start_[ch] = cycle_;
+  if (!set && reg_reset_[ch]) reg_reset_end_[ch] = cycle_;
+  reg_reset_[ch] = set;
 }
 
 void Env::observe_axil() {

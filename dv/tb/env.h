@@ -117,11 +117,13 @@ class Env {
   void assert_global_reset();
   void release_global_reset();
   void set_channel_reset_port(int ch, bool in_reset);
-  void set_channel_reset_register(int ch, bool in_reset) { reg_reset_[ch] = in_reset; }
+  // The RESET register bit is followed from the AXI4-Lite traffic. It holds the channel
+  // from the cycle in which the response to its write is first offered.
   bool channel_in_reset(int ch) const { return port_reset_[ch] || reg_reset_[ch] || global_reset_; }
-  // Register resets take effect some cycles after their write, so the exact
-  // o_sample_ready timing is only checked for port and global resets.
-  void set_register_reset_window(int ch, bool open) { ready_check_[ch] = !open; }
+  bool register_reset(int ch) const { return reg_reset_[ch]; }
+  // Cycles of the last register reset, from its first cycle to the first cycle out of it
+  int64_t register_reset_start(int ch) const { return reg_reset_start_[ch]; }
+  int64_t register_reset_end(int ch) const { return reg_reset_end_[ch]; }
 
   // AXI4-Lite, blocking while the rest of the bench runs
   std::shared_ptr<AxiLiteManager::Op> start_read(uint32_t addr);
@@ -147,6 +149,7 @@ class Env {
   void drive();
   void drive_axil();
   void observe_axil();
+  void follow_register_reset();
 
   std::string name_;
   Rng rng_;
@@ -159,7 +162,8 @@ class Env {
   int64_t global_reset_age_ = 0;
   bool port_reset_[NUM_CHANNELS] = {};
   bool reg_reset_[NUM_CHANNELS] = {};
-  bool ready_check_[NUM_CHANNELS];
+  int64_t reg_reset_start_[NUM_CHANNELS] = {};
+  int64_t reg_reset_end_[NUM_CHANNELS] = {};
   bool reset_previous_[NUM_CHANNELS];
   int64_t ready_check_from_ = 2;
   std::deque<std::shared_ptr<AxiLiteManager::Op>> axil_queue_;

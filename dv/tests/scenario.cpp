@@ -199,22 +199,14 @@ void pulse_channel_reset_port(Env& env, int ch, int cycles) {
 }
 
 ChannelState pulse_channel_reset_register(Env& env, int ch, int cycles) {
-  // The bench's view of the reset sits inside the DUT's, which starts and
-  // ends a few cycles after each write response.
-  env.set_register_reset_window(ch, true);
   env.write_ok(chan_addr(ch, JDB_CHAN_RESET), JDB_CHAN_RESET_RESET);
-  env.step(4);
-  env.set_channel_reset_register(ch, true);
   env.step(cycles);
-  env.set_channel_reset_register(ch, false);
   env.write_ok(chan_addr(ch, JDB_CHAN_RESET), 0);
 
   // First access straight after the reset is released
   env.axil.random_delays = false;
   ChannelState state = read_state(env, ch);
   env.axil.random_delays = true;
-  env.step(4);
-  env.set_register_reset_window(ch, false);
   return state;
 }
 
