@@ -98,11 +98,12 @@ until a subcarrier has had two pilot updates in a row while fresh.
 The symbol MER is reported at the end of each pass 2 from the pilots that had a residual
 in that symbol:
 
-   MER = 10 log10( g^2 sum |h_new|^2 / sum R (1 - 2^-(a+1)) )
+   MER = 10 log10( g^2 sum |h_new|^2 / sum max(e, 1) (1 - 2^-(a+1)) )
 
 in unsigned quarter-decibel steps, rounded, saturated to 0..65,535, with ``o_mer_valid``
 pulsed once. Here g = ``pilot_gain`` / 2^15 scales the noise of a pilot estimate to that
-of a data cell. A symbol without such pilots reports nothing. The logarithms use a 64-entry
+of a data cell, and e is the symbol's own residual energy, so the MER follows each symbol
+rather than the slow noise averages. A symbol without such pilots reports nothing. The logarithms use a 64-entry
 table, so the result is within one step of the exact value.
 
 Smoothing

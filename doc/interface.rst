@@ -664,7 +664,7 @@ No AXI4-Lite handshake is accepted while the global reset is asserted (all ready
 Symbol MER
 ----------
 
-The block measures the MER of every output symbol from its pilots, so that firmware can watch the link without looking at the stream. The channel estimator compares each pilot's least-squares estimate with the time average held for that subcarrier, and the MER is the channel power over that residual noise, scaled to a data cell of unit power.
+The block measures the MER of every output symbol from its pilots, so that firmware can watch the link without looking at the stream. The channel estimator compares each pilot's least-squares estimate with the time average held for that subcarrier, and the MER is the channel power over the residual of that symbol's pilots, scaled to a data cell of unit power.
 
 For symbol m, let P be its pilots (continuous and scattered, not excluded) whose estimator entry was fresh before the update, so that they had a residual (Channel estimator, equalizer and output page, Learning and aging). Then
 
@@ -673,10 +673,10 @@ For symbol m, let P be its pilots (continuous and scattered, not excluded) whose
 with
 
 * h_k the subcarrier's new time-averaged estimate,
-* σ_k² = R_k · (1 − 2^−(a+1)) the noise of one pilot estimate, from the new noise average R_k and the averaging shift a in use (``EST_AVG_ACQ`` or ``EST_AVG_TRACK``),
+* σ_k² = e_k · (1 − 2^−(a+1)) the noise of one pilot estimate, from the pilot's residual energy in this symbol e_k = \|H_ls − h_old\|² (clamped to 2^27 − 1 and raised to at least 1) and the averaging shift a in use (``EST_AVG_ACQ`` or ``EST_AVG_TRACK``),
 * g = ``PILOT_GAIN`` / 2^15, which is 1/A of the symbol's own bank.
 
-A pilot estimate carries the noise of its cell divided by A, so the factor g² brings the ratio to the noise of a data cell. The sums are taken in the estimator's fixed-point units, and only their ratio matters.
+The factor 1 − 2^−(a+1) removes the share of the residual that comes from the noise left in the time average h_old. A pilot estimate carries the noise of its cell divided by A, so the factor g² brings the ratio to the noise of a data cell. The sums are taken in the estimator's fixed-point units, and only their ratio matters. We use each symbol's own residuals rather than the per-subcarrier noise averages (which the equalizer uses for the reliability), so that a symbol hit by a noise burst shows in its own MER.
 
 The result is unsigned, in quarter decibels, rounded, with negative values reading 0 and a range up to 16,383.75 dB. For example 44.25 dB reads 177 (0xB1). The logarithms use a 64-entry table, so the value is within one step (0.25 dB) of the formula evaluated on the fixed-point sums.
 

@@ -77,6 +77,7 @@ module jdb_chest_update
   logic [35:0] power_r[STAGES:6];
   logic [NOISE_FIX_W-1:0] r_new_r;
   logic [NOISE_FIX_W-1:0] r_new_8_r;
+  logic [NOISE_FIX_W-1:0] x_7_r;
   logic [NOISE_FIX_W-1:0] sigma_r[STAGES:8];
   logic [POS_W-1:0] lead_pos;
   logic [NOISE_EXP_W-1:0] exp_r;
@@ -187,12 +188,15 @@ module jdb_chest_update
     end else begin
       r_new_r <= nonzero(x_6_r);
     end
+    x_7_r <= nonzero(x_6_r);
     for (int s = 7; s <= STAGES; s++) begin
       power_r[s] <= power_r[s-1];
     end
   end
 
-  // Stage 8: exponent, and the variance of one observation for the MER
+  // Stage 8: exponent, and the variance of one observation for the MER. The MER takes this
+  // symbol's own residual rather than the noise average, which would carry the error of
+  // the first estimates after lock for hundreds of symbols.
   always_comb begin
     lead_pos = '0;
     for (int b = 0; b < NOISE_FIX_W; b++) begin
@@ -206,7 +210,7 @@ module jdb_chest_update
     exp_r <= (lead_pos >= POS_W'(NOISE_MANT_W)) ?
         NOISE_EXP_W'(lead_pos - POS_W'(NOISE_MANT_W - 1)) : '0;
     r_new_8_r <= r_new_r;
-    sigma_r[8] <= r_new_r - (r_new_r >> (ctx_q[7].avg_shift + 4'd1));
+    sigma_r[8] <= x_7_r - (x_7_r >> (ctx_q[7].avg_shift + 4'd1));
     sigma_r[9] <= sigma_r[8];
   end
 

@@ -148,7 +148,8 @@ class Model {
         if (r == 0) r = 1;
         e.noise = noise_pack(r);
         mer_power += double(e.h_re) * e.h_re + double(e.h_im) * e.h_im;
-        mer_noise += double(r - (r >> (avg + 1)));
+        const int64_t residual = std::max<int64_t>(x, 1);
+        mer_noise += double(residual - (residual >> (avg + 1)));
         ++mer_terms;
       }
       e.valid = true;
