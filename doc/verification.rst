@@ -107,7 +107,6 @@ Failing tests:
 * ``int_offset_edge``: MER 43.67 dB against 44.27 dB at a carrier offset of +0.50 subcarrier, 0.1 dB outside the limit.
 * ``interferer_beside_cp``: MER 26.94 dB against 29.66 dB with a tone 25 dB above data beside a continuous pilot.
 * ``relock_after_fade``: MER 43.49 dB after re-lock against 44.19 dB. The cause has not been found.
-* ``reset_under_traffic``: two samples are refused after a register channel reset where the testbench expects the channel out of reset. Whether the register reset's timing or the monitor's window is wrong has not been settled.
 * ``reset_burst_isolation``: channel 0 MER 43.68 dB against 44.19 dB while channel 1 is reset eight times.
 * Mutant row 1 survives ``test-frontend``. The changed write condition of the correlator's packed delay line is not seen by the acquisition test.
 * Mutant row 12 survives ``test-lock``. Extra reads of the scattered-pilot sum register file cannot be seen by the unit test, and no equivalence proof was run.

@@ -53,11 +53,17 @@ void Env::assert_global_reset() {
     if (!mon.partial.beats.empty()) mon.truncated_by_reset++;
     mon.partial = OutSymbol();
     mon.reset_age = -1;
+    mon.cut_pending = false;
   }
   if (axil.current) {
     axil.current->resp = -1;
     axil.current->done = true;
     axil.current.reset();
+  }
+  if (axil.side_read) {
+    axil.side_read->resp = -1;
+    axil.side_read->done = true;
+    axil.side_read.reset();
   }
   for (auto& op : axil_queue_) {
     op->resp = -1;
@@ -165,9 +171,12 @@ void Env::observe() {
     if (in_reset && !global_reset_) {
       mon.reset_age++;
     } else if (mon.reset_age >= 0) {
-      // The symbol cut by the channel reset is closed here, never merged with the next
+      // The symbol cut by the channel reset is closed here, never merged with the next.
+      // A beat still held from before the reset is its last part.
       mon.reset_age = -1;
-      if (!mon.partial.beats.empty()) {
+      if (held && valid) {
+        mon.cut_pending = true;
+      } else if (!mon.partial.beats.empty()) {
         mon.truncated_by_reset++;
         mon.partial = OutSymbol();
       }
@@ -198,7 +207,11 @@ void Env::observe() {
         mon.partial.end_cycle = cycle_;
         mon.symbols.push_back(std::move(mon.partial));
         mon.partial = OutSymbol();
+      } else if (mon.cut_pending) {
+        mon.truncated_by_reset++;
+        mon.partial = OutSymbol();
       }
+      mon.cut_pending = false;
     }
     mon.previous_valid = valid && !global_reset_;
     mon.previous_ready = ready;
@@ -260,6 +273,18 @@ std::shared_ptr<AxiLiteManager::Op> Env::start_read(uint32_t addr) {
   return op;
 }
 
+std::shared_ptr<AxiLiteManager::Op> Env::start_side_read(uint32_t addr) {
+  if (axil.side_read || (axil.current && !axil.current->write)) fail("a side read needs the read channels free");
+  auto op = std::make_shared<AxiLiteManager::Op>();
+  op->addr = addr;
+  op->issue_cycle = cycle_;
+  axil.side_read = op;
+  axil.side_addr_done = false;
+  drive_axil();
+  dut_->top.eval();
+  return op;
+}
+
 void Env::wait(const std::shared_ptr<AxiLiteManager::Op>& op) {
   // A table read may wait up to one symbol for the datapath to leave the table
   run_until([&] { return op->done; }, 40000, format("AXI4-Lite %s at 0x%05x", op->write ? "write" : "read", op->addr));
@@ -293,7 +318,7 @@ uint32_t Env::read_ok(uint32_t addr) {
 void Env::drive_axil() {
   Dut& d = *dut_;
   AxiLiteManager& m = axil;
-  if (!m.current && !axil_queue_.empty() && !global_reset_) {
+  if (!m.current && !m.side_read && !axil_queue_.empty() && !global_reset_) {
     m.current = axil_queue_.front();
     axil_queue_.pop_front();
     m.current->issue_cycle = cycle_;
@@ -308,6 +333,14 @@ void Env::drive_axil() {
   d.top.i_axil_arvalid = 0;
   d.top.i_axil_bready = 0;
   d.top.i_axil_rready = 0;
+  if (m.side_read) {
+    if (!m.side_addr_done) {
+      d.top.i_axil_arvalid = 1;
+      d.top.i_axil_araddr = m.side_read->addr;
+    } else {
+      d.top.i_axil_rready = 1;
+    }
+  }
   if (!m.current) return;
   auto& op = *m.current;
   if (op.write) {
@@ -367,7 +400,7 @@ void Env::observe_axil() {
       }
     }
     const bool write_open = m.current && m.current->write;
-    const bool read_open = m.current && !m.current->write && m.addr_done;
+    const bool read_open = (m.current && !m.current->write && m.addr_done) || (m.side_read && m.side_addr_done);
     if (bvalid && !(write_open && m.aw_done && m.w_done)) fail(format("BVALID with no write outstanding at cycle %lld", static_cast<long long>(cycle_)));
     if (rvalid && !read_open) fail(format("RVALID with no read outstanding at cycle %lld", static_cast<long long>(cycle_)));
   }
@@ -379,7 +412,20 @@ void Env::observe_axil() {
   m.rresp_prev = d.top.o_axil_rresp;
   m.rdata_prev = d.top.o_axil_rdata;
 
-  if (!m.current || global_reset_) return;
+  if (global_reset_) return;
+  if (m.side_read) {
+    auto& side = *m.side_read;
+    if (d.top.i_axil_arvalid && d.top.o_axil_arready && !m.side_addr_done) {
+      m.side_addr_done = true;
+    } else if (m.side_addr_done && d.top.i_axil_rready && rvalid) {
+      side.rdata = d.top.o_axil_rdata;
+      side.resp = d.top.o_axil_rresp;
+      side.done = true;
+      side.done_cycle = cycle_;
+      m.side_read.reset();
+    }
+  }
+  if (!m.current) return;
   auto& op = *m.current;
   if (op.write) {
     if (d.top.i_axil_awvalid && d.top.o_axil_awready) m.aw_done = true;

@@ -70,6 +70,7 @@ class StreamMonitor {
   uint16_t previous_user = 0;
   int64_t truncated_by_reset = 0;
   int64_t reset_age = -1;  // edges since the channel reset was asserted, -1 out of reset
+  bool cut_pending = false;  // the beat held across a reset still belongs to the cut symbol
   // FNV-1a over every accepted beat, to compare two runs beat by beat
   uint64_t digest = 0xcbf29ce484222325ull;
 };
@@ -90,6 +91,9 @@ class AxiLiteManager {
     int64_t done_cycle = 0;
   };
   std::shared_ptr<Op> current;
+  // A read on the read channels while the current write is still open
+  std::shared_ptr<Op> side_read;
+  bool side_addr_done = false;
   bool aw_done = false, w_done = false, addr_done = false;
   int64_t aw_start = 0, w_start = 0, resp_ready_at = 0;
   bool random_delays = true;
@@ -128,6 +132,8 @@ class Env {
   // AXI4-Lite, blocking while the rest of the bench runs
   std::shared_ptr<AxiLiteManager::Op> start_read(uint32_t addr);
   std::shared_ptr<AxiLiteManager::Op> start_write(uint32_t addr, uint32_t data, uint32_t strb = 0xf);
+  // Drives ARVALID from the current cycle, beside a write that has not finished
+  std::shared_ptr<AxiLiteManager::Op> start_side_read(uint32_t addr);
   void wait(const std::shared_ptr<AxiLiteManager::Op>& op);
   uint32_t read(uint32_t addr, int* resp = nullptr);
   int write(uint32_t addr, uint32_t data, uint32_t strb = 0xf);
