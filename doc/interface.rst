@@ -417,6 +417,8 @@ Channel page
 
 Offsets are from the channel's page base. The live settings (0x000 to 0x0FF) are used as written, from the cycle after the write. Their meaning belongs to the unit that uses them, and the loop gains are in the formats the Tracking page gives.
 
+The reset values lock the 4K and 8K links without any live setting written. A fixed loop gain removes a larger share of the error per symbol the longer the symbol is, so the gains are set for the longest symbol (8K with the 1,024 prefix, 9,216 samples), where they remove half of a frequency error per symbol in the acquisition gear and a tenth in the tracking gear. Shorter symbols then track more slowly, at 4K with the 192 prefix with about half that bandwidth. ``LOCK_THRESHOLD`` resets to 2.0 because with scattered pilots on every 8th subcarrier the true trial reads only about 2.6 times the mean of the 17 trials.
+
 .. list-table:: Live settings
    :header-rows: 1
 
@@ -437,16 +439,16 @@ Offsets are from the channel's page base. The live settings (0x000 to 0x0FF) are
      - [10:0] candidate prefix length in samples (192, 256, 512, 768, 1,024, 0, 0, 0)
    * - 0x030
      - ``CAR_GAIN_ACQ``
-     - [15:0] ``KP`` (0), [31:16] ``KI`` (0), carrier loop, acquisition gear
+     - [15:0] ``KP`` (0), [31:16] ``KI`` (910), carrier loop, acquisition gear
    * - 0x034
      - ``CAR_GAIN_TRACK``
-     - [15:0] ``KP`` (0), [31:16] ``KI`` (0), carrier loop, tracking gear
+     - [15:0] ``KP`` (0), [31:16] ``KI`` (182), carrier loop, tracking gear
    * - 0x038
      - ``TIM_GAIN_ACQ``
-     - [15:0] ``KP`` (0), [31:16] ``KI`` (0), timing loop, acquisition gear
+     - [15:0] ``KP`` (9,830), [31:16] ``KI`` (9), timing loop, acquisition gear
    * - 0x03C
      - ``TIM_GAIN_TRACK``
-     - [15:0] ``KP`` (0), [31:16] ``KI`` (0), timing loop, tracking gear
+     - [15:0] ``KP`` (5,243), [31:16] ``KI`` (4), timing loop, tracking gear
    * - 0x040
      - ``GEAR``
      - [7:0] ``GEAR_COUNT`` (16): symbols after lock before the tracking gear
@@ -455,7 +457,7 @@ Offsets are from the channel's page base. The live settings (0x000 to 0x0FF) are
      - [31:0] signed ratio of sample rate to center frequency (0)
    * - 0x048
      - ``LOCK``
-     - [15:0] ``LOCK_THRESHOLD`` (0x4000), [19:16] ``LOCK_CONFIRM`` (2), [31:24] ``MAX_CORRECTIONS`` (4)
+     - [15:0] ``LOCK_THRESHOLD`` (0x2000), [19:16] ``LOCK_CONFIRM`` (2), [31:24] ``MAX_CORRECTIONS`` (4)
    * - 0x04C
      - ``LOSS``
      - [15:0] ``FIT_THRESHOLD`` (0x2000), [19:16] ``LOSS_COUNT`` (4)

@@ -127,6 +127,5 @@ Weaknesses found by review or probes:
 * The acquisition boundary tolerance in ``test-frontend`` was set from the window requirement after the first results were seen.
 * The reliability check of the end-to-end tests (mean within 3 dB of the true SNR) is the testbench's own limit, because the specification does not bound it.
 * The FFT saturates with an interferer 20 dB above data at the recommended 4K schedule, so the end-to-end tests use 15 dB. Which interferer level the block must take has not been specified.
-* The reset value of ``LOCK_THRESHOLD`` (4.0) is never met with scattered pilots on every 8th subcarrier, so the tests program 2.0.
 * The clock-offset reversal is tested in the loop unit test with coupling off only.
 * The timing pull-in margin is smallest at 8K and +10 ppm (0.38 ppm of 0.5 ppm in ``test-loop``), so an unlucky noise draw could exceed it.

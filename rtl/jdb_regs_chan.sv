@@ -55,7 +55,16 @@ module jdb_regs_chan
   localparam logic [WORD_W-1:0] W_INT_STATUS = 8'h60;
   localparam logic [WORD_W-1:0] W_INT_ENABLE = 8'h61;
 
-  // Reset values of the live settings
+  // Reset values of the live settings. The loop gains are those that a symbol of 9,216
+  // samples (8K, 1,024 prefix) needs, because the shortest loop time constant sits there,
+  // and shorter symbols then track at a lower bandwidth.
+  localparam logic [15:0] CAR_KI_ACQ_RESET = 16'd910;
+  localparam logic [15:0] CAR_KI_TRACK_RESET = 16'd182;
+  localparam logic [15:0] TIM_KP_ACQ_RESET = 16'd9830;
+  localparam logic [15:0] TIM_KI_ACQ_RESET = 16'd9;
+  localparam logic [15:0] TIM_KP_TRACK_RESET = 16'd5243;
+  localparam logic [15:0] TIM_KI_TRACK_RESET = 16'd4;
+  localparam logic [15:0] LOCK_THRESHOLD_RESET = 16'h2000;
   localparam logic [PREFIX_W-1:0] CAND_RESET[CAND_MAX] = '{
       11'd192,
       11'd256,
@@ -163,8 +172,14 @@ module jdb_regs_chan
       end
       live_r.acq_threshold <= 16'h4000;
       live_r.acq_confirm <= 4'd3;
+      live_r.car_ki_acq <= CAR_KI_ACQ_RESET;
+      live_r.car_ki_track <= CAR_KI_TRACK_RESET;
+      live_r.tim_kp_acq <= TIM_KP_ACQ_RESET;
+      live_r.tim_ki_acq <= TIM_KI_ACQ_RESET;
+      live_r.tim_kp_track <= TIM_KP_TRACK_RESET;
+      live_r.tim_ki_track <= TIM_KI_TRACK_RESET;
       live_r.gear_count <= 8'd16;
-      live_r.lock_threshold <= 16'h4000;
+      live_r.lock_threshold <= LOCK_THRESHOLD_RESET;
       live_r.lock_confirm <= 4'd2;
       live_r.max_corrections <= 8'd4;
       live_r.fit_threshold <= 16'h2000;

@@ -24,8 +24,8 @@ LiveSettings link_live_settings(int fft_size, int prefix) {
   live.tim_gain_acq = gains(0.15 * 65535.0, 0.01 * timing);
   live.tim_gain_track = gains(0.08 * 65535.0, 0.004 * timing);
 
-  // Lock at a best trial of twice the mean: with pilots at A = 2 the ratio is
-  // about 2.6, below the reset threshold of 4.0
+  // Lock at a best trial of twice the mean, the reset value: with pilots at A = 2
+  // the true trial reads about 2.6 times the mean
   live.lock = jdb_field(0x2000, JDB_LOCK_THRESHOLD_SHIFT, JDB_LOCK_THRESHOLD_MASK) |
               jdb_field(2, JDB_LOCK_CONFIRM_SHIFT, JDB_LOCK_CONFIRM_MASK) |
               jdb_field(4, JDB_LOCK_MAX_CORRECTIONS_SHIFT, JDB_LOCK_MAX_CORRECTIONS_MASK);

@@ -16,10 +16,10 @@ struct LiveSettings {
   bool blind = true;
   bool couple = false;
   uint32_t acq = JDB_ACQ_RESET_VALUE;
-  uint32_t car_gain_acq = 0;
-  uint32_t car_gain_track = 0;
-  uint32_t tim_gain_acq = 0;
-  uint32_t tim_gain_track = 0;
+  uint32_t car_gain_acq = JDB_CAR_GAIN_ACQ_RESET_VALUE;
+  uint32_t car_gain_track = JDB_CAR_GAIN_TRACK_RESET_VALUE;
+  uint32_t tim_gain_acq = JDB_TIM_GAIN_ACQ_RESET_VALUE;
+  uint32_t tim_gain_track = JDB_TIM_GAIN_TRACK_RESET_VALUE;
   uint32_t gear = JDB_GEAR_RESET_VALUE;
   uint32_t couple_ratio = 0;
   uint32_t lock = JDB_LOCK_RESET_VALUE;

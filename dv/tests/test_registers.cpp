@@ -1,4 +1,6 @@
 // Register access rules, reset values and table read-back
+#include <cmath>
+
 #include "registry.h"
 #include "scenario.h"
 
@@ -70,8 +72,11 @@ Register register_access("register_access", 1, 400000, [](Env& env) {
       {JDB_ACQ, JDB_ACQ_RESET_VALUE, "ACQ"},            {JDB_CAND_PREFIX(0), 192, "CAND_PREFIX0"},
       {JDB_CAND_PREFIX(1), 256, "CAND_PREFIX1"},        {JDB_CAND_PREFIX(2), 512, "CAND_PREFIX2"},
       {JDB_CAND_PREFIX(3), 768, "CAND_PREFIX3"},        {JDB_CAND_PREFIX(4), 1024, "CAND_PREFIX4"},
-      {JDB_CAND_PREFIX(5), 0, "CAND_PREFIX5"},          {JDB_CAR_GAIN_ACQ, 0, "CAR_GAIN_ACQ"},
-      {JDB_TIM_GAIN_TRACK, 0, "TIM_GAIN_TRACK"},        {JDB_GEAR, JDB_GEAR_RESET_VALUE, "GEAR"},
+      {JDB_CAND_PREFIX(5), 0, "CAND_PREFIX5"},          {JDB_CAR_GAIN_ACQ, JDB_CAR_GAIN_ACQ_RESET_VALUE, "CAR_GAIN_ACQ"},
+      {JDB_CAR_GAIN_TRACK, JDB_CAR_GAIN_TRACK_RESET_VALUE, "CAR_GAIN_TRACK"},
+      {JDB_TIM_GAIN_ACQ, JDB_TIM_GAIN_ACQ_RESET_VALUE, "TIM_GAIN_ACQ"},
+      {JDB_TIM_GAIN_TRACK, JDB_TIM_GAIN_TRACK_RESET_VALUE, "TIM_GAIN_TRACK"},
+      {JDB_GEAR, JDB_GEAR_RESET_VALUE, "GEAR"},
       {JDB_COUPLE_RATIO, 0, "COUPLE_RATIO"},            {JDB_LOCK, JDB_LOCK_RESET_VALUE, "LOCK"},
       {JDB_LOSS, JDB_LOSS_RESET_VALUE, "LOSS"},         {JDB_COMMIT, 0, "COMMIT"},
       {JDB_COMMIT_STATUS, 0, "COMMIT_STATUS"},          {JDB_INT_STATUS, 0, "INT_STATUS"},
@@ -132,6 +137,107 @@ Register register_access("register_access", 1, 400000, [](Env& env) {
     for (size_t i = 0; i < faults.size() && i < 6; i++) text += "; " + faults[i];
     fail(text);
   }
+});
+
+// A link with every live setting left at its reset value: only the shadow tables are
+// written and committed, and CTRL enables the channel. The checks are those of the
+// end-to-end tests.
+void reset_value_link(Env& env, const LinkSpec& spec, int symbols) {
+  reset_and_check_id(env);
+  auto rig = make_rig("ch0", spec, seed_from_name(env.name()));
+  env.write_ok(chan_addr(0, JDB_INT_ENABLE), 1u << JDB_EV_LOCK);
+  env.write_ok(JDB_IRQ_ENABLE, 1);
+  program_shadow(env, 0, rig->tables);
+  commit(env, 0, 0);
+  const std::vector<Expect> live = {
+      {JDB_ACQ, JDB_ACQ_RESET_VALUE, "ACQ"},
+      {JDB_CAR_GAIN_ACQ, JDB_CAR_GAIN_ACQ_RESET_VALUE, "CAR_GAIN_ACQ"},
+      {JDB_CAR_GAIN_TRACK, JDB_CAR_GAIN_TRACK_RESET_VALUE, "CAR_GAIN_TRACK"},
+      {JDB_TIM_GAIN_ACQ, JDB_TIM_GAIN_ACQ_RESET_VALUE, "TIM_GAIN_ACQ"},
+      {JDB_TIM_GAIN_TRACK, JDB_TIM_GAIN_TRACK_RESET_VALUE, "TIM_GAIN_TRACK"},
+      {JDB_GEAR, JDB_GEAR_RESET_VALUE, "GEAR"},
+      {JDB_COUPLE_RATIO, 0, "COUPLE_RATIO"},
+      {JDB_LOCK, JDB_LOCK_RESET_VALUE, "LOCK"},
+      {JDB_LOSS, JDB_LOSS_RESET_VALUE, "LOSS"},
+  };
+  for (const auto& r : live) {
+    const uint32_t value = env.read_ok(chan_addr(0, r.offset));
+    if (value != r.value) fail(format("%s reads 0x%08x before enable, reset value 0x%08x", r.name, value, r.value));
+  }
+  env.write_ok(chan_addr(0, JDB_CTRL), JDB_CTRL_ENABLE | JDB_CTRL_BLIND);
+  rig->attach(env, 0);
+
+  double echo_power = 0.0;
+  for (const auto& echo : rig->channel.config().echoes) echo_power += std::norm(echo.gain);
+  ChannelRig* raw = rig.get();
+  rig->checker.true_snr_db = [raw, echo_power, spec](int k) {
+    return spec.snr_db + db10(std::norm(raw->channel.channel_gain(k, raw->tables.fft_size)) / echo_power);
+  };
+
+  const int period = rig->tables.sp.period;
+  run_symbols(env, *rig, symbols, period + 16 + symbols + 8);
+  check_acquisition(*rig);
+  check_no_drops(env, 0);
+  check_mer(*rig, period, 0.5);
+
+  // Acquisition result and lock interrupt
+  const uint32_t result = env.read_ok(chan_addr(0, JDB_ACQ_RESULT));
+  const uint32_t found_prefix = jdb_get(result, JDB_ACQ_RESULT_PREFIX_SHIFT, JDB_ACQ_RESULT_PREFIX_MASK);
+  const bool found_8k = (result & JDB_ACQ_RESULT_MODE) != 0;
+  if (found_prefix != static_cast<uint32_t>(spec.prefix) || found_8k != (spec.fft_size == 8192)) {
+    fail(format("ACQ_RESULT 0x%08x, expected %dK and prefix %d", result, spec.fft_size / 1024, spec.prefix));
+  }
+  if (!(env.read_ok(JDB_IRQ_STATUS) & 1) || !env.dut().top.o_irq) fail("lock did not raise the interrupt");
+
+  // Symbols counted against symbols seen, with the output held still
+  env.monitor[0].policy.probability = 0.0;
+  env.step(64);
+  rig->drain(env);
+  const uint32_t counted = read_counter(env, 0, JDB_EV_SYMBOL_OUT);
+  if (counted != rig->reports.size()) fail(format("SYMBOL_OUT reads %u, %zu symbols seen", counted, rig->reports.size()));
+  env.monitor[0].policy.probability = 1.0;
+  const uint32_t locks = read_counter(env, 0, JDB_EV_LOCK);
+  const uint32_t mismatches = read_counter(env, 0, JDB_EV_MODE_MISMATCH);
+  if (locks != 1 || mismatches != 0) fail(format("LOCK count %u, MODE_MISMATCH count %u", locks, mismatches));
+
+  // Reliability: mean error over the symbols after three periods
+  double error = 0.0;
+  int cells = 0, zero = 0;
+  for (size_t i = 3 * period; i < rig->reports.size(); i++) {
+    error += rig->reports[i].reliability_error * rig->reports[i].reliability_cells;
+    cells += rig->reports[i].reliability_cells;
+    zero += rig->reports[i].reliability_zero;
+  }
+  const double mean = cells ? error / cells : 0.0;
+  note(format("reliability: mean error %+.2f dB over %d data cells, %d cells at 0", mean, cells, zero));
+  if (cells == 0 || std::fabs(mean) > 3.0 || zero > cells / 100) {
+    fail(format("reliability off the true SNR by %+.2f dB on average, %d of %d data cells at 0", mean, zero, cells + zero));
+  }
+
+  const uint32_t cuts = read_counter(env, 0, JDB_EV_FRAME_CUT);
+  const uint32_t window_drops = read_counter(env, 0, JDB_EV_WINDOW_DROP);
+  const uint32_t losses = read_counter(env, 0, JDB_EV_LOSS_OF_LOCK);
+  const uint32_t saturations = read_counter(env, 0, JDB_EV_FFT_SATURATION);
+  note(format("corrections=%u cuts=%u window_drops=%u losses=%u saturations=%u", read_counter(env, 0, JDB_EV_INT_CORRECTION),
+              cuts, window_drops, losses, saturations));
+  if (cuts || window_drops || losses || saturations) {
+    fail(format("errors counted on a clean link: cuts %u, window drops %u, losses %u, FFT saturations %u", cuts, window_drops,
+                losses, saturations));
+  }
+}
+
+Register reset_values_4k("reset_values_4k", 1, 3000000, [](Env& env) {
+  LinkSpec spec;
+  reset_value_link(env, spec, 120);
+});
+
+Register reset_values_8k("reset_values_8k", 1, 6000000, [](Env& env) {
+  LinkSpec spec;
+  spec.fft_size = 8192;
+  spec.prefix = 1024;
+  spec.rolloff = 128;
+  spec.backoff = 64;
+  reset_value_link(env, spec, 80);
 });
 
 }  // namespace
