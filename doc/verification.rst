@@ -86,10 +86,10 @@ Each point is covered where the named test reaches it, which the test checks and
      - ``axis_backpressure``, ``input_gap_cut``, ``relock_after_fade``
    * - a commit that is late, cancelled, or applied with the shadow locked
      - ``commit_rules``, ``cancel_after_apply``, ``commit_shadow_busy``
-   * - an AXI4-Lite access in the first cycle after each reset
-     - ``reset_under_traffic``
+   * - a sample, an AXI4-Lite access and a stream handshake in the first cycle after each reset
+     - ``reset_global``, ``reset_channel_port``, ``reset_channel_register``
    * - a beat held across a channel reset
-     - ``reset_under_traffic``
+     - ``reset_under_traffic``, ``reset_channel_port``, ``reset_channel_register``
 
 Mutants
 -------
@@ -108,6 +108,8 @@ Failing tests:
 * ``interferer_beside_cp``: MER 26.94 dB against 29.66 dB with a tone 25 dB above data beside a continuous pilot.
 * ``relock_after_fade``: MER 43.49 dB after re-lock against 44.19 dB. The cause has not been found.
 * ``reset_burst_isolation``: channel 0 MER 43.68 dB against 44.19 dB while channel 1 is reset eight times.
+* ``mer_register_45db``: over 40 symbols from one pattern period after the first output, the ``MER`` register reads 42.94 dB on average against 43.93 dB measured by the testbench on the same symbols, and 11 symbols are outside the 1.0 dB tolerance (worst -5.42 dB, the last at the 34th symbol). The low readings come in three of the eight scattered-pilot classes, the first ones estimated after the pattern phase is found. Their residual starts about 10 dB above the noise and falls by about 1.2 dB per pattern period, the (7/8)² decay of an error in the time average at ``EST_AVG_TRACK`` = 3. What puts the error into those first estimates has not been found.
+* ``mer_register_35db``: the same at 35 dB, 33.79 dB against 33.91 dB, 4 of 40 symbols outside 1.0 dB (worst -1.26 dB, the last at the 8th symbol).
 * Mutant row 1 survives ``test-frontend``. The changed write condition of the correlator's packed delay line is not seen by the acquisition test.
 * Mutant row 12 survives ``test-lock``. Extra reads of the scattered-pilot sum register file cannot be seen by the unit test, and no equivalence proof was run.
 
