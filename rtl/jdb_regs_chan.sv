@@ -55,9 +55,9 @@ module jdb_regs_chan
   localparam logic [WORD_W-1:0] W_INT_STATUS = 8'h60;
   localparam logic [WORD_W-1:0] W_INT_ENABLE = 8'h61;
 
-  // Reset values of the live settings. The loop gains are those that a symbol of 9,216
-  // samples (8K, 1,024 prefix) needs, because the shortest loop time constant sits there,
-  // and shorter symbols then track at a lower bandwidth.
+  // Reset values of the live settings. The loop gains are set for the longest symbol (8K
+  // with the 1,024 prefix), where a fixed gain removes the largest share of the error per
+  // symbol, so shorter symbols keep their stability margin and track more slowly.
   localparam logic [15:0] CAR_KI_ACQ_RESET = 16'd910;
   localparam logic [15:0] CAR_KI_TRACK_RESET = 16'd182;
   localparam logic [15:0] TIM_KP_ACQ_RESET = 16'd9830;
