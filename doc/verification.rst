@@ -127,7 +127,7 @@ Weaknesses found by review or probes:
 
 * The pass-1 fit tolerances in ``test-tracking`` were widened from 5e-5 to 1e-4 sample after a noisy 8K symbol reached 7.5e-5. No fixed-point analysis backs either figure.
 * The acquisition boundary tolerance in ``test-frontend`` was set from the window requirement after the first results were seen.
-* The reliability check of the end-to-end tests (mean within 3 dB of the true SNR) is the testbench's own limit, because the specification does not bound it.
+* The reliability check of the end-to-end tests (mean within 3 dB of the true SNR) is the testbench's own limit, because the specification does not bound it. ``reset_values_8k`` passes it with a mean error of -2.99 dB.
 * The FFT saturates with an interferer 20 dB above data at the recommended 4K schedule, so the end-to-end tests use 15 dB. Which interferer level the block must take has not been specified.
 * The clock-offset reversal is tested in the loop unit test with coupling off only.
 * The timing pull-in margin is smallest at 8K and +10 ppm (0.38 ppm of 0.5 ppm in ``test-loop``), so an unlucky noise draw could exceed it.
