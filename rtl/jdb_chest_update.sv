@@ -73,11 +73,11 @@ module jdb_chest_update
   logic signed [35:0] hp_im_r;
   logic signed [RES_W-1:0] t_r;
   logic [NOISE_FIX_W-1:0] x_6_r;
+  logic [NOISE_FIX_W-1:0] x_7_r;
   logic [NOISE_FIX_W-1:0] r_old_6_r;
   logic [35:0] power_r[STAGES:6];
   logic [NOISE_FIX_W-1:0] r_new_r;
   logic [NOISE_FIX_W-1:0] r_new_8_r;
-  logic [NOISE_FIX_W-1:0] x_7_r;
   logic [NOISE_FIX_W-1:0] sigma_r[STAGES:8];
   logic [POS_W-1:0] lead_pos;
   logic [NOISE_EXP_W-1:0] exp_r;
