@@ -21,12 +21,17 @@ module jdb_fft_delay #(
 
   if (!USE_RAM) begin : g_flops
 
-    logic [WIDTH-1:0] line_r[DELAY];
+    // The line is one packed vector shifted as a whole. An unpacked array shifted in a loop
+    // elaborates as a memory with a read and a write port per word.
+    logic [DELAY-1:0][WIDTH-1:0] line_r;
 
-    always_ff @(posedge i_clk) begin
-      line_r[0] <= i_data;
-      for (int i = 1; i < DELAY; i++) begin
-        line_r[i] <= line_r[i-1];
+    if (DELAY == 1) begin : g_single
+      always_ff @(posedge i_clk) begin
+        line_r <= i_data;
+      end
+    end else begin : g_shift
+      always_ff @(posedge i_clk) begin
+        line_r <= {line_r[DELAY-2:0], i_data};
       end
     end
 

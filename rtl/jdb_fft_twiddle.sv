@@ -1,9 +1,9 @@
 // Twiddle multiplier between FFT stages. After stage 0 (LOG2_SIZE 13) it turns the
 // difference block of an 8K frame by W8192^n, and after a radix-2^2 pair over blocks of
-// 2^LOG2_SIZE it turns offset n of quarter q by W^(n*k), with k = 0, 2, 1, 3. Positions
-// advance by one every cycle, so the coefficient is looked up five cycles ahead of its
-// sample. The table holds one octant, and the others come from swapping and negating cos
-// and sin.
+// 2^LOG2_SIZE it turns offset n of quarter q by W^(n*k), with k = 0, 2, 1, 3. We look the
+// coefficient up in a first-octant table and unfold it by swapping and negating cos and
+// sin. Octants of 1,024 points and more are rebuilt from a coarse and a fine table by
+// angle addition, which gives exactly the values of the full table.
 module jdb_fft_twiddle
   import jdb_pkg::*;
   import jdb_fft_pkg::*;
@@ -29,7 +29,9 @@ module jdb_fft_twiddle
   localparam int PROD_W = FFT_DATA_W + COEF_W;
   localparam int ACC_W = PROD_W + 1;
   localparam int SHIFT_W = ACC_W - TWIDDLE_FRAC_W;
-  localparam int LOOKAHEAD = 5;
+  localparam bit FACTORED = (LOG2_SIZE >= 10);
+  localparam int REBUILD_LATENCY = FACTORED ? 2 : 0;
+  localparam int LOOKAHEAD = 5 + REBUILD_LATENCY;
   localparam int LATENCY = 3;
   localparam logic signed [COEF_W-1:0] COEF_ONE = COEF_W'(2 ** TWIDDLE_FRAC_W);
   localparam logic signed [ACC_W-1:0] ROUND_HALF = ACC_W'(2 ** (TWIDDLE_FRAC_W - 1));
@@ -76,7 +78,7 @@ module jdb_fft_twiddle
   block_pos_t out_pos_r;
   fft_block_t out_block_r;
 
-  // Exponent of the sample five cycles ahead
+  // Exponent of the sample LOOKAHEAD cycles ahead
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ahead_r <= '0;
@@ -115,25 +117,121 @@ module jdb_fft_twiddle
   end
 
   // Table lookup
-  if (LOG2_SIZE == 13) begin : g_table_8192
-    assign pair = TWIDDLE_8192[index_r];
-  end else if (LOG2_SIZE == 12) begin : g_table_4096
-    assign pair = TWIDDLE_4096[index_r];
-  end else if (LOG2_SIZE == 10) begin : g_table_1024
-    assign pair = TWIDDLE_1024[index_r];
-  end else if (LOG2_SIZE == 8) begin : g_table_256
-    assign pair = TWIDDLE_256[index_r];
-  end else if (LOG2_SIZE == 6) begin : g_table_64
-    assign pair = TWIDDLE_64[index_r];
-  end else if (LOG2_SIZE == 4) begin : g_table_16
-    assign pair = TWIDDLE_16[index_r];
-  end else begin : g_table_missing
-    $error("jdb_fft_twiddle: no table for LOG2_SIZE");
-  end
+  if (!FACTORED) begin : g_direct
+    if (LOG2_SIZE == 8) begin : g_table_256
+      assign pair = TWIDDLE_256[index_r];
+    end else if (LOG2_SIZE == 6) begin : g_table_64
+      assign pair = TWIDDLE_64[index_r];
+    end else if (LOG2_SIZE == 4) begin : g_table_16
+      assign pair = TWIDDLE_16[index_r];
+    end else begin : g_table_missing
+      $error("jdb_fft_twiddle: no table for LOG2_SIZE");
+    end
 
-  always_ff @(posedge i_clk) begin
-    pair_r <= pair;
-    pair_octant_r <= index_octant_r;
+    always_ff @(posedge i_clk) begin
+      pair_r <= pair;
+      pair_octant_r <= index_octant_r;
+    end
+
+  end else begin : g_factored
+    localparam int FINE_LOG2 = (LOG2_SIZE == 13) ? TWIDDLE_8192_FINE_LOG2 :
+        (LOG2_SIZE == 12) ? TWIDDLE_4096_FINE_LOG2 : TWIDDLE_1024_FINE_LOG2;
+    localparam int COARSE_W = INDEX_W - FINE_LOG2;
+    localparam int PART_PROD_W = 2 * TWIDDLE_PART_COS_W;
+    localparam int PRODUCT_SHIFT = 2 * TWIDDLE_PART_FRAC_W - TWIDDLE_FRAC_W - TWIDDLE_GUARD_W;
+    localparam int SUM_W = TWIDDLE_FRAC_W + TWIDDLE_GUARD_W + 1;
+
+    logic [COARSE_W-1:0] coarse_index;
+    logic [FINE_LOG2-1:0] fine_index;
+    twiddle_part_t coarse;
+    twiddle_part_t fine;
+    twiddle_fix_t fix;
+    twiddle_part_t coarse_r;
+    twiddle_part_t fine_r;
+    twiddle_fix_t part_fix_r;
+    logic [2:0] part_octant_r;
+    logic [TWIDDLE_PART_COS_W-1:0] coarse_cos;
+    logic [TWIDDLE_PART_COS_W-1:0] coarse_sin;
+    logic [TWIDDLE_PART_COS_W-1:0] fine_cos;
+    logic [TWIDDLE_PART_COS_W-1:0] fine_sin;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the top bits of each product are kept
+    logic [PART_PROD_W-1:0] full_cc;
+    logic [PART_PROD_W-1:0] full_ss;
+    logic [PART_PROD_W-1:0] full_sc;
+    logic [PART_PROD_W-1:0] full_cs;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [SUM_W-1:0] prod_cc_r;
+    logic [SUM_W-1:0] prod_ss_r;
+    logic [SUM_W-1:0] prod_sc_r;
+    logic [SUM_W-1:0] prod_cs_r;
+    twiddle_fix_t prod_fix_r;
+    logic [2:0] prod_octant_r;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The sums stay below 2^(FRAC + GUARD + 1) and the guard bits are dropped
+    logic [SUM_W-1:0] cos_sum;
+    logic [SUM_W-1:0] sin_sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Coarse, fine and fix lookup
+    assign coarse_index = index_r[INDEX_W-1:FINE_LOG2];
+    assign fine_index   = index_r[FINE_LOG2-1:0];
+
+    if (LOG2_SIZE == 13) begin : g_table_8192
+      assign coarse = TWIDDLE_8192_COARSE[coarse_index];
+      assign fine   = TWIDDLE_8192_FINE[fine_index];
+      assign fix    = TWIDDLE_8192_FIX[index_r];
+    end else if (LOG2_SIZE == 12) begin : g_table_4096
+      assign coarse = TWIDDLE_4096_COARSE[coarse_index];
+      assign fine   = TWIDDLE_4096_FINE[fine_index];
+      assign fix    = TWIDDLE_4096_FIX[index_r];
+    end else if (LOG2_SIZE == 10) begin : g_table_1024
+      assign coarse = TWIDDLE_1024_COARSE[coarse_index];
+      assign fine   = TWIDDLE_1024_FINE[fine_index];
+      assign fix    = TWIDDLE_1024_FIX[index_r];
+    end else begin : g_table_missing
+      $error("jdb_fft_twiddle: no table for LOG2_SIZE");
+    end
+
+    always_ff @(posedge i_clk) begin
+      coarse_r <= coarse;
+      fine_r <= fine;
+      part_fix_r <= fix;
+      part_octant_r <= index_octant_r;
+    end
+
+    // Angle addition products, truncated to the guard bits
+    assign coarse_cos = coarse_r[TWIDDLE_PART_COS_W-1:0];
+    assign coarse_sin = TWIDDLE_PART_COS_W'(coarse_r[TWIDDLE_PART_W-1:TWIDDLE_PART_COS_W]);
+    assign fine_cos = fine_r[TWIDDLE_PART_COS_W-1:0];
+    assign fine_sin = TWIDDLE_PART_COS_W'(fine_r[TWIDDLE_PART_W-1:TWIDDLE_PART_COS_W]);
+    assign full_cc = PART_PROD_W'(coarse_cos) * PART_PROD_W'(fine_cos);
+    assign full_ss = PART_PROD_W'(coarse_sin) * PART_PROD_W'(fine_sin);
+    assign full_sc = PART_PROD_W'(coarse_sin) * PART_PROD_W'(fine_cos);
+    assign full_cs = PART_PROD_W'(coarse_cos) * PART_PROD_W'(fine_sin);
+
+    always_ff @(posedge i_clk) begin
+      prod_cc_r <= full_cc[PRODUCT_SHIFT+:SUM_W];
+      prod_ss_r <= full_ss[PRODUCT_SHIFT+:SUM_W];
+      prod_sc_r <= full_sc[PRODUCT_SHIFT+:SUM_W];
+      prod_cs_r <= full_cs[PRODUCT_SHIFT+:SUM_W];
+      prod_fix_r <= part_fix_r;
+      prod_octant_r <= part_octant_r;
+    end
+
+    // The fix bits put back the LSB that truncation lost, so every entry equals the
+    // rounded cos and sin of the full table
+    assign cos_sum = prod_cc_r - prod_ss_r + SUM_W'({prod_fix_r[0], TWIDDLE_GUARD_W'(0)});
+    assign sin_sum = prod_sc_r + prod_cs_r + SUM_W'({prod_fix_r[1], TWIDDLE_GUARD_W'(0)});
+    assign pair = {
+      sin_sum[TWIDDLE_GUARD_W+:TWIDDLE_SIN_W], cos_sum[TWIDDLE_GUARD_W+:TWIDDLE_COS_W]
+    };
+
+    always_ff @(posedge i_clk) begin
+      pair_r <= pair;
+      pair_octant_r <= prod_octant_r;
+    end
+
   end
 
   // Unfold the octant: W = cos - j sin of the full angle
