@@ -136,39 +136,48 @@ module jdb_fft_twiddle
   end else begin : g_factored
     localparam int FINE_LOG2 = (LOG2_SIZE == 13) ? TWIDDLE_8192_FINE_LOG2 :
         (LOG2_SIZE == 12) ? TWIDDLE_4096_FINE_LOG2 : TWIDDLE_1024_FINE_LOG2;
-    localparam int COARSE_W = INDEX_W - FINE_LOG2;
-    localparam int PART_PROD_W = 2 * TWIDDLE_PART_COS_W;
-    localparam int PRODUCT_SHIFT = 2 * TWIDDLE_PART_FRAC_W - TWIDDLE_FRAC_W - TWIDDLE_GUARD_W;
+    localparam int COARSE_INDEX_W = INDEX_W - FINE_LOG2;
+    localparam int HIGH_COS_W = TWIDDLE_COARSE_COS_W - TWIDDLE_COARSE_LOW_W;
+    localparam int HIGH_SIN_W = TWIDDLE_COARSE_SIN_W - TWIDDLE_COARSE_LOW_W;
+    localparam int DROP_PROD_W = HIGH_COS_W + TWIDDLE_FINE_DROP_W;
+    localparam int SIN_PROD_W = HIGH_COS_W + TWIDDLE_FINE_SIN_W;
+    localparam int PRODUCT_SHIFT = 2 * TWIDDLE_PART_FRAC_W - TWIDDLE_COARSE_LOW_W -
+        TWIDDLE_FRAC_W - TWIDDLE_GUARD_W;
+    localparam int BASE_SHIFT = TWIDDLE_FRAC_W + TWIDDLE_GUARD_W - TWIDDLE_PART_FRAC_W;
     localparam int SUM_W = TWIDDLE_FRAC_W + TWIDDLE_GUARD_W + 1;
 
-    logic [COARSE_W-1:0] coarse_index;
+    logic [COARSE_INDEX_W-1:0] coarse_index;
     logic [FINE_LOG2-1:0] fine_index;
-    twiddle_part_t coarse;
-    twiddle_part_t fine;
+    twiddle_coarse_t coarse;
+    twiddle_fine_t fine;
     twiddle_fix_t fix;
-    twiddle_part_t coarse_r;
-    twiddle_part_t fine_r;
+    twiddle_coarse_t coarse_r;
+    twiddle_fine_t fine_r;
     twiddle_fix_t part_fix_r;
     logic [2:0] part_octant_r;
-    logic [TWIDDLE_PART_COS_W-1:0] coarse_cos;
-    logic [TWIDDLE_PART_COS_W-1:0] coarse_sin;
-    logic [TWIDDLE_PART_COS_W-1:0] fine_cos;
-    logic [TWIDDLE_PART_COS_W-1:0] fine_sin;
+    logic [TWIDDLE_COARSE_COS_W-1:0] coarse_cos;
+    logic [TWIDDLE_COARSE_SIN_W-1:0] coarse_sin;
+    logic [HIGH_COS_W-1:0] high_cos;
+    logic [HIGH_SIN_W-1:0] high_sin;
+    logic [TWIDDLE_FINE_DROP_W-1:0] fine_drop;
+    logic [TWIDDLE_FINE_SIN_W-1:0] fine_sin;
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the top bits of each product are kept
-    logic [PART_PROD_W-1:0] full_cc;
-    logic [PART_PROD_W-1:0] full_ss;
-    logic [PART_PROD_W-1:0] full_sc;
-    logic [PART_PROD_W-1:0] full_cs;
+    // Products keep their bits from PRODUCT_SHIFT up
+    logic [DROP_PROD_W-1:0] full_cos_drop;
+    logic [DROP_PROD_W-1:0] full_sin_drop;
+    logic [SIN_PROD_W-1:0] full_sin_sin;
+    logic [SIN_PROD_W-1:0] full_cos_sin;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [SUM_W-1:0] prod_cc_r;
-    logic [SUM_W-1:0] prod_ss_r;
-    logic [SUM_W-1:0] prod_sc_r;
-    logic [SUM_W-1:0] prod_cs_r;
+    logic [SUM_W-1:0] base_cos_r;
+    logic [SUM_W-1:0] base_sin_r;
+    logic [SUM_W-1:0] prod_cos_drop_r;
+    logic [SUM_W-1:0] prod_sin_drop_r;
+    logic [SUM_W-1:0] prod_sin_sin_r;
+    logic [SUM_W-1:0] prod_cos_sin_r;
     twiddle_fix_t prod_fix_r;
     logic [2:0] prod_octant_r;
     /* verilator lint_off UNUSEDSIGNAL */
-    // The sums stay below 2^(FRAC + GUARD + 1) and the guard bits are dropped
+    // The guard bits are dropped
     logic [SUM_W-1:0] cos_sum;
     logic [SUM_W-1:0] sin_sum;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -200,29 +209,36 @@ module jdb_fft_twiddle
       part_octant_r <= index_octant_r;
     end
 
-    // Angle addition products, truncated to the guard bits
-    assign coarse_cos = coarse_r[TWIDDLE_PART_COS_W-1:0];
-    assign coarse_sin = TWIDDLE_PART_COS_W'(coarse_r[TWIDDLE_PART_W-1:TWIDDLE_PART_COS_W]);
-    assign fine_cos = fine_r[TWIDDLE_PART_COS_W-1:0];
-    assign fine_sin = TWIDDLE_PART_COS_W'(fine_r[TWIDDLE_PART_W-1:TWIDDLE_PART_COS_W]);
-    assign full_cc = PART_PROD_W'(coarse_cos) * PART_PROD_W'(fine_cos);
-    assign full_ss = PART_PROD_W'(coarse_sin) * PART_PROD_W'(fine_sin);
-    assign full_sc = PART_PROD_W'(coarse_sin) * PART_PROD_W'(fine_cos);
-    assign full_cs = PART_PROD_W'(coarse_cos) * PART_PROD_W'(fine_sin);
+    // Angle addition products, on the coarse factor without its low bits
+    assign coarse_cos = coarse_r[TWIDDLE_COARSE_COS_W-1:0];
+    assign coarse_sin = coarse_r[TWIDDLE_COARSE_W-1:TWIDDLE_COARSE_COS_W];
+    assign high_cos = coarse_cos[TWIDDLE_COARSE_COS_W-1:TWIDDLE_COARSE_LOW_W];
+    assign high_sin = coarse_sin[TWIDDLE_COARSE_SIN_W-1:TWIDDLE_COARSE_LOW_W];
+    assign fine_drop = fine_r[TWIDDLE_FINE_DROP_W-1:0];
+    assign fine_sin = fine_r[TWIDDLE_FINE_W-1:TWIDDLE_FINE_DROP_W];
+    assign full_cos_drop = DROP_PROD_W'(high_cos) * DROP_PROD_W'(fine_drop);
+    assign full_sin_drop = DROP_PROD_W'(high_sin) * DROP_PROD_W'(fine_drop);
+    assign full_sin_sin = SIN_PROD_W'(high_sin) * SIN_PROD_W'(fine_sin);
+    assign full_cos_sin = SIN_PROD_W'(high_cos) * SIN_PROD_W'(fine_sin);
 
     always_ff @(posedge i_clk) begin
-      prod_cc_r <= full_cc[PRODUCT_SHIFT+:SUM_W];
-      prod_ss_r <= full_ss[PRODUCT_SHIFT+:SUM_W];
-      prod_sc_r <= full_sc[PRODUCT_SHIFT+:SUM_W];
-      prod_cs_r <= full_cs[PRODUCT_SHIFT+:SUM_W];
+      base_cos_r <= SUM_W'(coarse_cos) << BASE_SHIFT;
+      base_sin_r <= SUM_W'(coarse_sin) << BASE_SHIFT;
+      prod_cos_drop_r <= SUM_W'(full_cos_drop >> PRODUCT_SHIFT);
+      prod_sin_drop_r <= SUM_W'(full_sin_drop >> PRODUCT_SHIFT);
+      prod_sin_sin_r <= SUM_W'(full_sin_sin >> PRODUCT_SHIFT);
+      prod_cos_sin_r <= SUM_W'(full_cos_sin >> PRODUCT_SHIFT);
       prod_fix_r <= part_fix_r;
       prod_octant_r <= part_octant_r;
     end
 
-    // The fix bits put back the LSB that truncation lost, so every entry equals the
-    // rounded cos and sin of the full table
-    assign cos_sum = prod_cc_r - prod_ss_r + SUM_W'({prod_fix_r[0], TWIDDLE_GUARD_W'(0)});
-    assign sin_sum = prod_sc_r + prod_cs_r + SUM_W'({prod_fix_r[1], TWIDDLE_GUARD_W'(0)});
+    // cos(A + b) = cos A - cos A (1 - cos b) - sin A sin b and likewise for sin. Truncation
+    // can lose one LSB, and the fix bits put it back, so every entry equals the rounded
+    // value of the full table.
+    assign cos_sum = base_cos_r - prod_cos_drop_r - prod_sin_sin_r +
+        SUM_W'({prod_fix_r[0], TWIDDLE_GUARD_W'(0)});
+    assign sin_sum = base_sin_r - prod_sin_drop_r + prod_cos_sin_r +
+        SUM_W'({prod_fix_r[1], TWIDDLE_GUARD_W'(0)});
     assign pair = {
       sin_sum[TWIDDLE_GUARD_W+:TWIDDLE_SIN_W], cos_sum[TWIDDLE_GUARD_W+:TWIDDLE_COS_W]
     };

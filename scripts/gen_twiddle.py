@@ -14,12 +14,14 @@ HEADER = "rtl/jdb_twiddle_pkg.sv"
 DIRECT_SIZES = (256, 64, 16)
 
 # Large octants are rebuilt from a coarse and a fine table (log2 of the fine table length)
-FACTOR_SIZES = {8192: 5, 4096: 5, 1024: 4}
+FACTOR_SIZES = {8192: 5, 4096: 4, 1024: 3}
 PART_FRAC_BITS = 19
-PART_COS_W = PART_FRAC_BITS + 1
-PART_SIN_W = PART_FRAC_BITS
-GUARD_BITS = 3
-PRODUCT_SHIFT = 2 * PART_FRAC_BITS - FRAC_BITS - GUARD_BITS
+COARSE_COS_W = PART_FRAC_BITS + 1
+COARSE_SIN_W = PART_FRAC_BITS
+COARSE_LOW_BITS = 5
+GUARD_BITS = 4
+BASE_SHIFT = FRAC_BITS + GUARD_BITS - PART_FRAC_BITS
+PRODUCT_SHIFT = 2 * PART_FRAC_BITS - COARSE_LOW_BITS - FRAC_BITS - GUARD_BITS
 SUM_W = FRAC_BITS + GUARD_BITS + 1
 
 
@@ -42,41 +44,60 @@ def direct_entries(size):
     return entries
 
 
-def part(size, r):
-    angle = 2.0 * math.pi * r / size
-    cos_p = quantize(math.cos(angle), PART_FRAC_BITS)
-    sin_p = quantize(math.sin(angle), PART_FRAC_BITS)
-    assert 0 <= cos_p <= 1 << PART_FRAC_BITS and 0 <= sin_p < 1 << PART_SIN_W
-    return cos_p, sin_p
+def coarse_entries(size):
+    step = 1 << FACTOR_SIZES[size]
+    entries = []
+    for a in range(size // 8 // step + 1):
+        angle = 2.0 * math.pi * a * step / size
+        entries.append((quantize(math.cos(angle), PART_FRAC_BITS),
+                        quantize(math.sin(angle), PART_FRAC_BITS)))
+    return entries
 
 
-def factor_tables(size):
-    """Coarse, fine and fix tables, and a check that they rebuild every octant entry.
+def fine_entries(size):
+    # 1 - cos and sin of the small angle, so that both fit in few bits
+    entries = []
+    for b in range(1 << FACTOR_SIZES[size]):
+        angle = 2.0 * math.pi * b / size
+        entries.append((quantize(1.0 - math.cos(angle), PART_FRAC_BITS),
+                        quantize(math.sin(angle), PART_FRAC_BITS)))
+    return entries
 
-    Entry r = a * FINE + b is rebuilt as in jdb_fft_twiddle: four products of coarse a and
-    fine b, truncated to GUARD_BITS below the output LSB, summed modulo 2^SUM_W, then
-    truncated. The fix bit per component adds the one LSB that truncation can lose.
+
+# Fine table widths, shared by every size
+FINE_DROP_W = max(drop for size in FACTOR_SIZES for drop, _ in fine_entries(size)).bit_length()
+FINE_SIN_W = max(sin for size in FACTOR_SIZES for _, sin in fine_entries(size)).bit_length()
+
+
+def fix_entries(size):
+    """Fix bits that make the rebuilt octant equal the rounded one, entry by entry.
+
+    This is the arithmetic of jdb_fft_twiddle: with r = a * FINE + b, coarse (C, S) and
+    fine (D, s), cos = C - C'D - S's and sin = S - S'D + C's, where C' and S' drop their
+    low bits, every product is truncated to GUARD_BITS below the output LSB and the sums
+    wrap at SUM_W bits. Truncation loses at most one LSB, which the fix bit puts back.
     """
     log2_fine = FACTOR_SIZES[size]
-    fine_len = 1 << log2_fine
-    last = size // 8
-    coarse = [part(size, a * fine_len) for a in range(last // fine_len + 1)]
-    fine = [part(size, b) for b in range(fine_len)]
+    coarse = coarse_entries(size)
+    fine = fine_entries(size)
     sum_mask = (1 << SUM_W) - 1
     fixes = []
-    for r in range(last + 1):
+    for r in range(size // 8 + 1):
         cos_c, sin_c = coarse[r >> log2_fine]
-        cos_f, sin_f = fine[r & (fine_len - 1)]
-        cos_sum = ((cos_c * cos_f) >> PRODUCT_SHIFT) - ((sin_c * sin_f) >> PRODUCT_SHIFT)
-        sin_sum = ((sin_c * cos_f) >> PRODUCT_SHIFT) + ((cos_c * sin_f) >> PRODUCT_SHIFT)
+        drop_f, sin_f = fine[r & ((1 << log2_fine) - 1)]
+        cos_h = cos_c >> COARSE_LOW_BITS
+        sin_h = sin_c >> COARSE_LOW_BITS
+        cos_sum = ((cos_c << BASE_SHIFT) - ((cos_h * drop_f) >> PRODUCT_SHIFT)
+                   - ((sin_h * sin_f) >> PRODUCT_SHIFT))
+        sin_sum = ((sin_c << BASE_SHIFT) - ((sin_h * drop_f) >> PRODUCT_SHIFT)
+                   + ((cos_h * sin_f) >> PRODUCT_SHIFT))
         cos_q, sin_q = octant_value(size, r)
         fix_cos = cos_q - ((cos_sum & sum_mask) >> GUARD_BITS)
         fix_sin = sin_q - ((sin_sum & sum_mask) >> GUARD_BITS)
         if fix_cos not in (0, 1) or fix_sin not in (0, 1):
             raise SystemExit(f"TWIDDLE_{size} entry {r}: truncation error beyond one LSB")
         fixes.append((fix_sin << 1) | fix_cos)
-    words = [[(sin_p << PART_COS_W) | cos_p for cos_p, sin_p in group] for group in (coarse, fine)]
-    return words[0], words[1], fixes
+    return fixes
 
 
 def table(lines, kind, name, entries, width):
@@ -108,12 +129,17 @@ def render():
         "",
         "  // Coarse and fine factors of the large octants",
         f"  localparam int TWIDDLE_PART_FRAC_W = {PART_FRAC_BITS};",
-        f"  localparam int TWIDDLE_PART_COS_W = {PART_COS_W};",
-        f"  localparam int TWIDDLE_PART_SIN_W = {PART_SIN_W};",
-        "  localparam int TWIDDLE_PART_W = TWIDDLE_PART_COS_W + TWIDDLE_PART_SIN_W;",
+        f"  localparam int TWIDDLE_COARSE_COS_W = {COARSE_COS_W};",
+        f"  localparam int TWIDDLE_COARSE_SIN_W = {COARSE_SIN_W};",
+        "  localparam int TWIDDLE_COARSE_W = TWIDDLE_COARSE_COS_W + TWIDDLE_COARSE_SIN_W;",
+        f"  localparam int TWIDDLE_COARSE_LOW_W = {COARSE_LOW_BITS};",
+        f"  localparam int TWIDDLE_FINE_DROP_W = {FINE_DROP_W};",
+        f"  localparam int TWIDDLE_FINE_SIN_W = {FINE_SIN_W};",
+        "  localparam int TWIDDLE_FINE_W = TWIDDLE_FINE_DROP_W + TWIDDLE_FINE_SIN_W;",
         f"  localparam int TWIDDLE_GUARD_W = {GUARD_BITS};",
         "",
-        "  typedef logic [TWIDDLE_PART_W-1:0] twiddle_part_t;",
+        "  typedef logic [TWIDDLE_COARSE_W-1:0] twiddle_coarse_t;",
+        "  typedef logic [TWIDDLE_FINE_W-1:0] twiddle_fine_t;",
         "  typedef logic [1:0] twiddle_fix_t;",
     ]
     for size in DIRECT_SIZES:
@@ -122,18 +148,19 @@ def render():
         table(lines, "twiddle_pair_t", f"TWIDDLE_{size}", direct_entries(size),
               COS_W + SIN_W)
     for size, log2_fine in FACTOR_SIZES.items():
-        coarse, fine, fixes = factor_tables(size)
         step = 1 << log2_fine
+        coarse = [(sin << COARSE_COS_W) | cos for cos, sin in coarse_entries(size)]
+        fine = [(sin << FINE_DROP_W) | drop for drop, sin in fine_entries(size)]
         lines.append("")
         lines.append(f"  // Octant of 2*pi*r/{size}, r = {step}*a + b")
         lines.append(f"  localparam int TWIDDLE_{size}_FINE_LOG2 = {log2_fine};")
         lines.append(f"  // cos and sin of 2*pi*{step}*a/{size}")
-        table(lines, "twiddle_part_t", f"TWIDDLE_{size}_COARSE", coarse,
-              PART_COS_W + PART_SIN_W)
-        lines.append(f"  // cos and sin of 2*pi*b/{size}")
-        table(lines, "twiddle_part_t", f"TWIDDLE_{size}_FINE", fine, PART_COS_W + PART_SIN_W)
+        table(lines, "twiddle_coarse_t", f"TWIDDLE_{size}_COARSE", coarse,
+              COARSE_COS_W + COARSE_SIN_W)
+        lines.append(f"  // 1 - cos and sin of 2*pi*b/{size}")
+        table(lines, "twiddle_fine_t", f"TWIDDLE_{size}_FINE", fine, FINE_DROP_W + FINE_SIN_W)
         lines.append("  // LSB to add to the truncated sin (bit 1) and cos (bit 0) of entry r")
-        table(lines, "twiddle_fix_t", f"TWIDDLE_{size}_FIX", fixes, 2)
+        table(lines, "twiddle_fix_t", f"TWIDDLE_{size}_FIX", fix_entries(size), 2)
     lines.append("")
     lines.append("endpackage")
     return "\n".join(lines) + "\n"
