@@ -1,4 +1,5 @@
-# FFT unit test: numpy.fft against the Verilated jdb_fft. Run from the repository root.
+# FFT unit test: numpy.fft against the Verilated jdb_fft, and every twiddle multiplier against
+# a full-circle table. Run from the repository root.
 
 FFT_BUILD := build/fft
 FFT_DIR := dv/unit/fft
@@ -16,9 +17,22 @@ $(FFT_BUILD)/obj/Vjdb_fft: $(FFT_RTL) $(FFT_DIR)/tb_fft.cpp
 	  $(FFT_RTL) $(FFT_DIR)/tb_fft.cpp > $(FFT_BUILD)/build.log 2>&1 \
 	  || { tail -30 $(FFT_BUILD)/build.log; exit 1; }
 
+FFT_TWIDDLE_RTL := rtl/jdb_pkg.sv rtl/jdb_fft_pkg.sv rtl/jdb_twiddle_pkg.sv \
+  rtl/jdb_fft_twiddle.sv $(FFT_DIR)/tb_twiddle.sv
+
+$(FFT_BUILD)/twiddle/Vtb_twiddle: $(FFT_TWIDDLE_RTL) $(FFT_DIR)/tb_twiddle.cpp
+	@mkdir -p $(FFT_BUILD)/twiddle
+	$(FFT_VERILATOR) $(FFT_VFLAGS) -Mdir $(FFT_BUILD)/twiddle --top-module tb_twiddle \
+	  $(FFT_TWIDDLE_RTL) $(FFT_DIR)/tb_twiddle.cpp > $(FFT_BUILD)/twiddle_build.log 2>&1 \
+	  || { tail -30 $(FFT_BUILD)/twiddle_build.log; exit 1; }
+
 .PHONY: test-fft
-test-fft: $(FFT_BUILD)/obj/Vjdb_fft
+test-fft: $(FFT_BUILD)/obj/Vjdb_fft $(FFT_BUILD)/twiddle/Vtb_twiddle
 	$(FFT_PYTHON) scripts/gen_twiddle.py --check
 	$(FFT_PYTHON) $(FFT_DIR)/fft_test.py gen --dir $(FFT_BUILD)
 	$(FFT_BUILD)/obj/Vjdb_fft $(FFT_BUILD)/stim.txt $(FFT_BUILD)/out.txt +verilator+rand+reset+2
 	$(FFT_PYTHON) $(FFT_DIR)/fft_test.py check --dir $(FFT_BUILD)
+	$(FFT_PYTHON) $(FFT_DIR)/twiddle_test.py gen --dir $(FFT_BUILD)
+	$(FFT_BUILD)/twiddle/Vtb_twiddle $(FFT_BUILD)/twiddle_stim.txt $(FFT_BUILD)/twiddle_out.txt \
+	  +verilator+rand+reset+2
+	$(FFT_PYTHON) $(FFT_DIR)/twiddle_test.py check --dir $(FFT_BUILD)
