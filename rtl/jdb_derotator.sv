@@ -39,7 +39,7 @@ module jdb_derotator
   logic signed [ANGLE_W-1:0] angle_r;
 
   logic [ROT_LATENCY-1:0] valid_pipe_r;
-  logic [GEN_W-1:0] gen_pipe_r[ROT_LATENCY+1];
+  logic [ROT_LATENCY:0][GEN_W-1:0] gen_pipe_r;
   logic rot_valid;
 
   // NCO, kept as minus the phase so the rotator turns by its own angle input
@@ -87,15 +87,10 @@ module jdb_derotator
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_pipe_r <= '0;
-      for (int s = 0; s <= ROT_LATENCY; s++) begin
-        gen_pipe_r[s] <= '0;
-      end
+      gen_pipe_r   <= '0;
     end else begin
-      valid_pipe_r  <= {valid_pipe_r[ROT_LATENCY-2:0], valid_r};
-      gen_pipe_r[0] <= gen_r;
-      for (int s = 1; s <= ROT_LATENCY; s++) begin
-        gen_pipe_r[s] <= gen_pipe_r[s-1];
-      end
+      valid_pipe_r <= {valid_pipe_r[ROT_LATENCY-2:0], valid_r};
+      gen_pipe_r   <= {gen_pipe_r[ROT_LATENCY-1:0], gen_r};
     end
   end
 
