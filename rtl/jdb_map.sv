@@ -220,11 +220,11 @@ module jdb_map
   assign o_bank_cfg = cfg_r;
 
   // CP lists with their expanded reference and exclusion bits
-  sc_index_t cp_index_r[2][CP_MAX];
+  logic [1:0][CP_MAX-1:0][IDX_W-1:0] cp_index_r;
   logic [1:0][CP_MAX-1:0] cp_ref_r;
   logic [1:0][CP_MAX-1:0] cp_excl_r;
 
-  function automatic sc_index_t cp_read(input sc_index_t list[CP_MAX],
+  function automatic sc_index_t cp_read(input logic [CP_MAX-1:0][IDX_W-1:0] list,
                                         input logic [CP_PTR_W-1:0] ptr);
     return ptr[CP_PTR_W-1] ? '0 : list[ptr[CP_PTR_W-2:0]];
   endfunction
