@@ -50,7 +50,7 @@ module jdb_recip
   logic [2:0] lead_bits;
   logic [PAD_W-1:0] norm;
   logic [PAD_W-1:0] norm_r;
-  logic [EXP_W-1:0] shift_r[3:7];
+  logic [7:3][EXP_W-1:0] shift_r;
 
   // Only the top mantissa bits feed the iteration
   /* verilator lint_off UNUSEDSIGNAL */
@@ -61,7 +61,7 @@ module jdb_recip
 
   logic [MANT_W-1:0] mant;
   logic [MANT_W-1:0] mant_r;
-  logic [SEED_W-1:0] seed_r[4:6];
+  logic [6:4][SEED_W-1:0] seed_r;
   logic [T_FRAC:0] p_r;
   logic [T_FRAC+1:0] t_r;
   logic [Y_W-1:0] y_r;
