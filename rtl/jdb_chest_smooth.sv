@@ -71,9 +71,13 @@ module jdb_chest_smooth
     logic [3:0] avg_shift;
   } centre_t;
 
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [ACC_W-1:0] acc_t;
+
   // Validity window, newest at 0
-  meta_t meta_win_r[NUM_TAPS];
-  lead_t lead_win_r[NUM_TAPS];
+  meta_t [NUM_TAPS-1:0] meta_win_r;
+  lead_t [NUM_TAPS-1:0] lead_win_r;
 
   // Set selection
   logic [NUM_TAPS-1:0] usable;
@@ -81,14 +85,14 @@ module jdb_chest_smooth
   logic [DIST_W-1:0] left_run;
   logic [DIST_W-1:0] right_run;
   logic [SUM_AT-1:0] token_q;
-  logic [NUM_TAPS-1:0] mask_r[2];
+  logic [1:0][NUM_TAPS-1:0] mask_r;
   logic [SUM_AT-1:0] centre_ok_q;
 
   // Weights and their sum
-  coef_t weight_r[NUM_TAPS];
-  coef_t weight_q[WEIGHT_DELAY][NUM_TAPS];
-  logic signed [SUM_W-1:0] sum_a_r[5];
-  logic signed [SUM_W-1:0] sum_b_r[2];
+  coef_t [NUM_TAPS-1:0] weight_r;
+  coef_t [WEIGHT_DELAY-1:0][NUM_TAPS-1:0] weight_q;
+  sum_t [4:0] sum_a_r;
+  sum_t [1:0] sum_b_r;
   logic signed [SUM_W-1:0] weight_sum_r;
   logic sum_ok;
   logic [RECIP_LATENCY:1] sum_ok_q;
@@ -100,19 +104,19 @@ module jdb_chest_smooth
 
   // Products and their sum
   logic lead_token_r;
-  logic signed [PROD_W-1:0] prod_re_r[NUM_TAPS];
-  logic signed [PROD_W-1:0] prod_im_r[NUM_TAPS];
-  logic signed [ACC_W-1:0] acc1_re_r[9];
-  logic signed [ACC_W-1:0] acc1_im_r[9];
-  logic signed [ACC_W-1:0] acc2_re_r[5];
-  logic signed [ACC_W-1:0] acc2_im_r[5];
-  logic signed [ACC_W-1:0] acc3_re_r[3];
-  logic signed [ACC_W-1:0] acc3_im_r[3];
-  logic signed [ACC_W-1:0] acc4_re_r[2];
-  logic signed [ACC_W-1:0] acc4_im_r[2];
-  logic signed [ACC_W-1:0] acc_re_q[ACC_DELAY+1];
-  logic signed [ACC_W-1:0] acc_im_q[ACC_DELAY+1];
-  centre_t centre_q[CENTRE_DELAY];
+  prod_t [NUM_TAPS-1:0] prod_re_r;
+  prod_t [NUM_TAPS-1:0] prod_im_r;
+  acc_t [8:0] acc1_re_r;
+  acc_t [8:0] acc1_im_r;
+  acc_t [4:0] acc2_re_r;
+  acc_t [4:0] acc2_im_r;
+  acc_t [2:0] acc3_re_r;
+  acc_t [2:0] acc3_im_r;
+  acc_t [1:0] acc4_re_r;
+  acc_t [1:0] acc4_im_r;
+  acc_t [ACC_DELAY:0] acc_re_q;
+  acc_t [ACC_DELAY:0] acc_im_q;
+  centre_t [CENTRE_DELAY-1:0] centre_q;
   logic [CENTRE_DELAY-1:0] centre_token_q;
 
   // Scaling by the reciprocal
