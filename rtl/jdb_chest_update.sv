@@ -45,14 +45,14 @@ module jdb_chest_update
 
   // Beat carried through the stages
   logic [STAGES:1] valid_q;
-  p2_beat_t beat_q[STAGES:1];
-  sc_info_t info_q[STAGES:1];
-  beat_ctx_t ctx_q[STAGES:1];
-  est_entry_t old_q[STAGES:1];
+  p2_beat_t [STAGES:1] beat_q;
+  sc_info_t [STAGES:1] info_q;
+  beat_ctx_t [STAGES:1] ctx_q;
+  est_entry_t [STAGES:1] old_q;
   logic [STAGES:1] upd_q;
   logic [STAGES:1] fresh_q;
   logic [STAGES:1] known_q;
-  iq18_t h_new_q[STAGES:4];
+  iq18_t [STAGES:4] h_new_q;
 
   // Stage results
   logic sign;
@@ -74,10 +74,10 @@ module jdb_chest_update
   logic signed [RES_W-1:0] t_r;
   logic [NOISE_FIX_W-1:0] x_6_r;
   logic [NOISE_FIX_W-1:0] r_old_6_r;
-  logic [35:0] power_r[STAGES:6];
+  logic [STAGES:6][35:0] power_r;
   logic [NOISE_FIX_W-1:0] r_new_r;
   logic [NOISE_FIX_W-1:0] r_new_8_r;
-  logic [NOISE_FIX_W-1:0] sigma_r[STAGES:8];
+  logic [STAGES:8][NOISE_FIX_W-1:0] sigma_r;
   logic [POS_W-1:0] lead_pos;
   logic [NOISE_EXP_W-1:0] exp_r;
   noise_t noise_new_r;
