@@ -31,7 +31,7 @@ module jdb_chest_coef
   localparam int TAP_W = $clog2(NUM_TAPS);
   localparam coef_t ONE = coef_t'(1 << COEF_FRAC);
 
-  coef_t coef_r[2][NUM_SETS][NUM_TAPS];
+  coef_t [1:0][NUM_SETS-1:0][NUM_TAPS-1:0] coef_r;
 
   logic loading_r;
   logic bank_r;
@@ -39,8 +39,8 @@ module jdb_chest_coef
   logic [TAP_W-1:0] tap_r;
   logic last_tap;
   logic [COEF_RD_LATENCY-1:0] rd_valid_r;
-  logic [SET_W-1:0] rd_set_r[COEF_RD_LATENCY];
-  logic [TAP_W-1:0] rd_tap_r[COEF_RD_LATENCY];
+  logic [COEF_RD_LATENCY-1:0][SET_W-1:0] rd_set_r;
+  logic [COEF_RD_LATENCY-1:0][TAP_W-1:0] rd_tap_r;
   logic [COEF_RD_LATENCY-1:0] rd_bank_r;
 
   // Read sequence: set 0 is the centre, set 1 + d the left-edge set for distance d. An
@@ -94,9 +94,20 @@ module jdb_chest_coef
       rd_tap_r[s]  <= rd_tap_r[s-1];
       rd_bank_r[s] <= rd_bank_r[s-1];
     end
-    if (rd_valid_r[COEF_RD_LATENCY-1]) begin
-      coef_r[rd_bank_r[COEF_RD_LATENCY-1]][rd_set_r[COEF_RD_LATENCY-1]]
-          [rd_tap_r[COEF_RD_LATENCY-1]] <= i_coef_rd_data;
+  end
+
+  // Decoded write, so that the copy stays plain flops
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < 2; b++) begin
+      for (int s = 0; s < NUM_SETS; s++) begin
+        for (int t = 0; t < NUM_TAPS; t++) begin
+          if (rd_valid_r[COEF_RD_LATENCY-1] && (rd_bank_r[COEF_RD_LATENCY-1] == 1'(b))
+              && (rd_set_r[COEF_RD_LATENCY-1] == SET_W'(s))
+              && (rd_tap_r[COEF_RD_LATENCY-1] == TAP_W'(t))) begin
+            coef_r[b][s][t] <= i_coef_rd_data;
+          end
+        end
+      end
     end
   end
 
