@@ -42,7 +42,7 @@ module jdb_lock_trial
   } trial_state_e;
 
   // Window
-  logic [E_W-1:0] energy_win_r[TRIALS];
+  logic [TRIALS-1:0][E_W-1:0] energy_win_r;
   logic [TRIALS-1:0] cp_win_r;
   logic [TRIALS-1:0] excl_win_r;
   logic win_valid_r;
@@ -50,7 +50,7 @@ module jdb_lock_trial
   logic eligible;
 
   // Trials
-  logic [C_W-1:0] trial_r[TRIALS];
+  logic [TRIALS-1:0][C_W-1:0] trial_r;
   trial_state_e state_r;
   logic [TRIAL_W-1:0] scan_r;
   logic [TRIAL_W-1:0] best_idx_r;
