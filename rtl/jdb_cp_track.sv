@@ -126,7 +126,7 @@ module jdb_cp_track
   // Bin and store reads
   logic rd_en_r;
   sc_index_t rd_addr_r;
-  pilot_side_t rd_side_r[P1_RD_LATENCY+1];
+  pilot_side_t [P1_RD_LATENCY:0] rd_side_r;
   pilot_side_t b_side_r;
   iq18_t b_bin_r;
   iq18_t b_est_r;
@@ -156,7 +156,7 @@ module jdb_cp_track
   logic signed [Z_W-1:0] z_im;
 
   // Normalization and angle
-  pilot_angle_t angle_side_r[ANGLE_DELAY];
+  pilot_angle_t [ANGLE_DELAY-1:0] angle_side_r;
   logic signed [Z_W-1:0] d_re_r;
   logic signed [Z_W-1:0] d_im_r;
   logic [Z_W-2:0] z_bound;
@@ -401,7 +401,16 @@ module jdb_cp_track
     end
   end
 
+  // One process for the whole pipe, because it is a single packed vector
   always_ff @(posedge i_clk) begin
+    angle_side_r[0].x <= c_x_r;
+    angle_side_r[0].weight <= weight_r;
+    angle_side_r[0].pred <= pred_c_r;
+    for (int s = 1; s < ANGLE_DELAY; s++) begin
+      angle_side_r[s].x <= angle_side_r[s-1].x;
+      angle_side_r[s].weight <= angle_side_r[s-1].weight;
+      angle_side_r[s].pred <= angle_side_r[s-1].pred;
+    end
     if (!i_rst_n) begin
       for (int s = 0; s < ANGLE_DELAY; s++) begin
         angle_side_r[s].valid <= 1'b0;
@@ -411,17 +420,6 @@ module jdb_cp_track
       for (int s = 1; s < ANGLE_DELAY; s++) begin
         angle_side_r[s].valid <= angle_side_r[s-1].valid;
       end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    angle_side_r[0].x <= c_x_r;
-    angle_side_r[0].weight <= weight_r;
-    angle_side_r[0].pred <= pred_c_r;
-    for (int s = 1; s < ANGLE_DELAY; s++) begin
-      angle_side_r[s].x <= angle_side_r[s-1].x;
-      angle_side_r[s].weight <= angle_side_r[s-1].weight;
-      angle_side_r[s].pred <= angle_side_r[s-1].pred;
     end
   end
 
