@@ -46,6 +46,7 @@ module jdb_track_solve #(
   typedef logic signed [N_W-1:0] norm_t;
   typedef logic signed [P_W-1:0] prod_t;
   typedef logic signed [D_W-1:0] det_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
 
   typedef enum logic [4:0] {
     SOLVE_IDLE,
@@ -101,7 +102,7 @@ module jdb_track_solve #(
   logic [7:0] pilots_r;
 
   // Sums, raw and normalized
-  logic signed [SUM_W-1:0] sum_r[6];
+  sum_t [5:0] sum_r;
   norm_t s0n_r;
   norm_t s1n_r;
   norm_t s2n_r;
@@ -119,7 +120,7 @@ module jdb_track_solve #(
   logic signed [B_W-1:0] mul_b;
   logic prod_valid;
   prod_t prod;
-  prod_t prod_r[OPS_A];
+  prod_t [OPS_A-1:0] prod_r;
   det_t det_r;
   det_t a_num_r;
   det_t b_num_r;
