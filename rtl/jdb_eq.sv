@@ -48,8 +48,10 @@ module jdb_eq
     sc_index_t index;
   } slot_t;
 
+  typedef logic signed [CONJ_W-1:0] conj_t;
+
   logic [STAGES:1] valid_q;
-  slot_t slot_q[STAGES:1];
+  slot_t [STAGES:1] slot_q;
   noise_t noise_r;
   logic [15:0] gain_r;
   logic signed [35:0] pow_re_r;
@@ -59,8 +61,8 @@ module jdb_eq
   logic conj_valid;
   logic signed [CONJ_W-1:0] conj_re;
   logic signed [CONJ_W-1:0] conj_im;
-  logic signed [CONJ_W-1:0] conj_re_q[RECIP_AT:CMULT_AT+1];
-  logic signed [CONJ_W-1:0] conj_im_q[RECIP_AT:CMULT_AT+1];
+  conj_t [RECIP_AT:CMULT_AT+1] conj_re_q;
+  conj_t [RECIP_AT:CMULT_AT+1] conj_im_q;
 
   logic recip_valid;
   logic [17:0] recip_mant;
@@ -84,7 +86,7 @@ module jdb_eq
   logic noise_log_valid;
   logic [11:0] noise_log;
   logic noise_zero;
-  logic [NOISE_EXP_W-1:0] noise_exp_q[LOG_AT:2];
+  logic [LOG_AT:2][NOISE_EXP_W-1:0] noise_exp_q;
   logic [11:0] gain_log_r;
   logic gain_zero_r;
   logic [12:0] noise_log_r;
@@ -93,7 +95,7 @@ module jdb_eq
   logic rel_void_r;
   logic signed [REL_W+16:0] rel_prod_r;
   logic rel_void_2_r;
-  logic [7:0] rel_q[STAGES:REL_AT];
+  logic [STAGES:REL_AT][7:0] rel_q;
 
   eq_beat_t held_r;
   logic held_valid_r;
