@@ -78,8 +78,8 @@ module jdb_eq_derot
 
   // Side pipe
   logic [LATENCY-2:0] valid_pipe_r;
-  beat_side_t side_pipe_r[LATENCY-1];
-  sc_info_t info_pipe_r[LATENCY-1];
+  beat_side_t [LATENCY-2:0] side_pipe_r;
+  sc_info_t [LATENCY-2:0] info_pipe_r;
   logic rot_valid;
 
   // Capture at pass start
