@@ -111,6 +111,17 @@ module jdb_chest_coef
     end
   end
 
+  // Bank select, regrouped by tap so that each tap reads from its own column of sets
+  coef_t [NUM_TAPS-1:0][NUM_SETS-1:0] column;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TAPS; t++) begin
+      for (int s = 0; s < NUM_SETS; s++) begin
+        column[t][s] = i_sel_bank ? coef_r[1][s][t] : coef_r[0][s][t];
+      end
+    end
+  end
+
   // Tap mux. Taps outside the set's reach are forced to zero, which also hides the
   // left-set flops that the load never writes.
   always_ff @(posedge i_clk) begin
@@ -129,17 +140,17 @@ module jdb_chest_coef
     case (i_sel_kind)
       SET_CENTRE: begin
         if (offset >= -half && offset <= half) begin
-          return coef_r[i_sel_bank][0][offset+CENTRE_TAP];
+          return column[offset+CENTRE_TAP][0];
         end
       end
       SET_LEFT: begin
         if (offset >= -distance && offset <= half) begin
-          return coef_r[i_sel_bank][distance+1][offset+CENTRE_TAP];
+          return column[offset+CENTRE_TAP][distance+1];
         end
       end
       SET_RIGHT: begin
         if (offset <= distance && offset >= -half) begin
-          return coef_r[i_sel_bank][distance+1][CENTRE_TAP-offset];
+          return column[CENTRE_TAP-offset][distance+1];
         end
       end
       SET_BYPASS: begin
