@@ -31,7 +31,7 @@ module jdb_chest_coef
   localparam int TAP_W = $clog2(NUM_TAPS);
   localparam coef_t ONE = coef_t'(1 << COEF_FRAC);
 
-  coef_t coef_r[2][NUM_SETS][NUM_TAPS];
+  coef_t [1:0][NUM_SETS-1:0][NUM_TAPS-1:0] coef_r;
 
   logic loading_r;
   logic bank_r;
@@ -39,8 +39,8 @@ module jdb_chest_coef
   logic [TAP_W-1:0] tap_r;
   logic last_tap;
   logic [COEF_RD_LATENCY-1:0] rd_valid_r;
-  logic [SET_W-1:0] rd_set_r[COEF_RD_LATENCY];
-  logic [TAP_W-1:0] rd_tap_r[COEF_RD_LATENCY];
+  logic [COEF_RD_LATENCY-1:0][SET_W-1:0] rd_set_r;
+  logic [COEF_RD_LATENCY-1:0][TAP_W-1:0] rd_tap_r;
   logic [COEF_RD_LATENCY-1:0] rd_bank_r;
 
   // Read sequence: set 0 is the centre, set 1 + d the left-edge set for distance d. An
@@ -94,9 +94,31 @@ module jdb_chest_coef
       rd_tap_r[s]  <= rd_tap_r[s-1];
       rd_bank_r[s] <= rd_bank_r[s-1];
     end
-    if (rd_valid_r[COEF_RD_LATENCY-1]) begin
-      coef_r[rd_bank_r[COEF_RD_LATENCY-1]][rd_set_r[COEF_RD_LATENCY-1]]
-          [rd_tap_r[COEF_RD_LATENCY-1]] <= i_coef_rd_data;
+  end
+
+  // Decoded write, so that the copy stays plain flops
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < 2; b++) begin
+      for (int s = 0; s < NUM_SETS; s++) begin
+        for (int t = 0; t < NUM_TAPS; t++) begin
+          if (rd_valid_r[COEF_RD_LATENCY-1] && (rd_bank_r[COEF_RD_LATENCY-1] == 1'(b))
+              && (rd_set_r[COEF_RD_LATENCY-1] == SET_W'(s))
+              && (rd_tap_r[COEF_RD_LATENCY-1] == TAP_W'(t))) begin
+            coef_r[b][s][t] <= i_coef_rd_data;
+          end
+        end
+      end
+    end
+  end
+
+  // Bank select, regrouped by tap so that each tap reads from its own column of sets
+  coef_t [NUM_TAPS-1:0][NUM_SETS-1:0] column;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TAPS; t++) begin
+      for (int s = 0; s < NUM_SETS; s++) begin
+        column[t][s] = i_sel_bank ? coef_r[1][s][t] : coef_r[0][s][t];
+      end
     end
   end
 
@@ -118,17 +140,17 @@ module jdb_chest_coef
     case (i_sel_kind)
       SET_CENTRE: begin
         if (offset >= -half && offset <= half) begin
-          return coef_r[i_sel_bank][0][offset+CENTRE_TAP];
+          return column[offset+CENTRE_TAP][0];
         end
       end
       SET_LEFT: begin
         if (offset >= -distance && offset <= half) begin
-          return coef_r[i_sel_bank][distance+1][offset+CENTRE_TAP];
+          return column[offset+CENTRE_TAP][distance+1];
         end
       end
       SET_RIGHT: begin
         if (offset <= distance && offset >= -half) begin
-          return coef_r[i_sel_bank][distance+1][CENTRE_TAP-offset];
+          return column[CENTRE_TAP-offset][distance+1];
         end
       end
       SET_BYPASS: begin
