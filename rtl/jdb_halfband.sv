@@ -36,39 +36,16 @@ module jdb_halfband
   localparam logic signed [ACC_W-1:0] ROUND = ACC_W'(2 ** (GUARD - 1) + HB_PAIRS / 2);
 
   typedef logic signed [SAMPLE_W-1:0] sample_t;
+  typedef logic signed [PAIR_W-1:0] pair_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [ACC_W-1:0] acc_t;
 
-  // Delay line and fill count
-  sample_t line_r[RAILS][HB_TAPS];
   logic [FILL_W-1:0] fill_r;
   logic [FILL_W-1:0] fill_nxt;
   logic line_full;
   logic [LATENCY-1:0] valid_r;
-
-  // Pre-add, multiply and tree
-  logic signed [PAIR_W-1:0] pair_r[RAILS][HB_PAIRS];
-  sample_t centre_r[RAILS];
-  logic signed [PROD_W-1:0] prod_r[RAILS][HB_PAIRS];
-  acc_t centre_term_r[RAILS];
-  acc_t node[RAILS][1:2*TERMS-1];
-  acc_t node_r[RAILS][1:TERMS-1];
-
-  // Output
-  logic signed [ACC_W-GUARD-1:0] scaled[RAILS];
-  sample_t out_r[RAILS];
-
-  // Delay line
-  always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      line_r[0][0] <= i_sample.re;
-      line_r[1][0] <= i_sample.im;
-      for (int rail = 0; rail < RAILS; rail++) begin
-        for (int tap = 1; tap < HB_TAPS; tap++) begin
-          line_r[rail][tap] <= line_r[rail][tap-1];
-        end
-      end
-    end
-  end
+  sample_t [RAILS-1:0] rail_in;
+  sample_t [RAILS-1:0] rail_out;
 
   // Outputs start once the line holds HB_TAPS real samples
   assign line_full = (fill_r == FILL_W'(HB_TAPS - 1));
@@ -90,81 +67,90 @@ module jdb_halfband
     end
   end
 
-  // Pre-add mirrored taps
-  always_ff @(posedge i_clk) begin
-    for (int rail = 0; rail < RAILS; rail++) begin
-      for (int pair = 0; pair < HB_PAIRS; pair++) begin
-        pair_r[rail][pair] <= PAIR_W'(line_r[rail][CENTRE-2*pair-1])
-            + PAIR_W'(line_r[rail][CENTRE+2*pair+1]);
-      end
-      centre_r[rail] <= line_r[rail][CENTRE];
-    end
-  end
+  assign rail_in[0] = i_sample.re;
+  assign rail_in[1] = i_sample.im;
 
-  // One multiply per pair
-  always_ff @(posedge i_clk) begin
-    /* verilator lint_off UNUSEDSIGNAL */  // low product bits are dropped by design
-    logic signed [PROD_FULL_W-1:0] full_prod;
-    /* verilator lint_on UNUSEDSIGNAL */
-    for (int rail = 0; rail < RAILS; rail++) begin
-      for (int pair = 0; pair < HB_PAIRS; pair++) begin
-        full_prod = PROD_FULL_W'(pair_r[rail][pair]) * PROD_FULL_W'(HB_COEF[pair]);
-        prod_r[rail][pair] <= full_prod[PROD_FULL_W-1:PROD_SHIFT];
-      end
-      centre_term_r[rail] <= acc_t'(centre_r[rail]) <<< (GUARD - 1);
-    end
-  end
+  // Every array below is packed and indexed by constants only, so synthesis keeps
+  // plain flops instead of inferring a many-ported memory.
+  for (genvar rail = 0; rail < RAILS; rail++) begin : g_rail
+    sample_t [HB_TAPS-1:0] line_r;
+    pair_t [HB_PAIRS-1:0] pair_r;
+    sample_t centre_r;
+    prod_t [HB_PAIRS-1:0] prod_r;
+    acc_t centre_term_r;
+    acc_t [2*TERMS-1:1] node;
+    acc_t [TERMS-1:1] node_r;
+    logic signed [ACC_W-GUARD-1:0] scaled;
+    sample_t out_r;
 
-  // Adder tree: node n sums nodes 2n and 2n + 1, leaves from TERMS up
-  always_comb begin
-    for (int rail = 0; rail < RAILS; rail++) begin
+    // Delay line, newest at tap 0
+    always_ff @(posedge i_clk) begin
+      if (i_valid) begin
+        line_r <= {line_r[HB_TAPS-2:0], rail_in[rail]};
+      end
+    end
+
+    // Pre-add mirrored taps
+    always_ff @(posedge i_clk) begin
+      for (int pair = 0; pair < HB_PAIRS; pair++) begin
+        pair_r[pair] <= PAIR_W'(line_r[CENTRE-2*pair-1]) + PAIR_W'(line_r[CENTRE+2*pair+1]);
+      end
+      centre_r <= line_r[CENTRE];
+    end
+
+    // One multiply per pair
+    always_ff @(posedge i_clk) begin
+      /* verilator lint_off UNUSEDSIGNAL */  // low product bits are dropped by design
+      logic signed [PROD_FULL_W-1:0] full_prod;
+      /* verilator lint_on UNUSEDSIGNAL */
+      for (int pair = 0; pair < HB_PAIRS; pair++) begin
+        full_prod = PROD_FULL_W'(pair_r[pair]) * PROD_FULL_W'(HB_COEF[pair]);
+        prod_r[pair] <= full_prod[PROD_FULL_W-1:PROD_SHIFT];
+      end
+      centre_term_r <= acc_t'(centre_r) <<< (GUARD - 1);
+    end
+
+    // Adder tree: node n sums nodes 2n and 2n + 1, leaves from TERMS up
+    always_comb begin
       for (int leaf = 0; leaf < TERMS; leaf++) begin
         if (leaf < HB_PAIRS) begin
-          node[rail][TERMS+leaf] = acc_t'(prod_r[rail][leaf]);
+          node[TERMS+leaf] = acc_t'(prod_r[leaf]);
         end else if (leaf == HB_PAIRS) begin
-          node[rail][TERMS+leaf] = centre_term_r[rail];
+          node[TERMS+leaf] = centre_term_r;
         end else if (leaf == HB_PAIRS + 1) begin
-          node[rail][TERMS+leaf] = ROUND;
+          node[TERMS+leaf] = ROUND;
         end else begin
-          node[rail][TERMS+leaf] = '0;
+          node[TERMS+leaf] = '0;
         end
       end
+      node[TERMS-1:1] = node_r;
+    end
+
+    always_ff @(posedge i_clk) begin
       for (int index = 1; index < TERMS; index++) begin
-        node[rail][index] = node_r[rail][index];
+        node_r[index] <= node[2*index] + node[2*index+1];
       end
     end
-  end
 
-  always_ff @(posedge i_clk) begin
-    for (int rail = 0; rail < RAILS; rail++) begin
-      for (int index = 1; index < TERMS; index++) begin
-        node_r[rail][index] <= node[rail][2*index] + node[rail][2*index+1];
-      end
-    end
-  end
+    // Scale and saturate
+    assign scaled = node_r[1][ACC_W-1:GUARD];
 
-  // Scale and saturate
-  always_comb begin
-    for (int rail = 0; rail < RAILS; rail++) begin
-      scaled[rail] = node_r[rail][1][ACC_W-1:GUARD];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int rail = 0; rail < RAILS; rail++) begin
-      if (scaled[rail] > (ACC_W - GUARD)'(SAT_HI)) begin
-        out_r[rail] <= SAT_HI;
-      end else if (scaled[rail] < (ACC_W - GUARD)'(SAT_LO)) begin
-        out_r[rail] <= SAT_LO;
+    always_ff @(posedge i_clk) begin
+      if (scaled > (ACC_W - GUARD)'(SAT_HI)) begin
+        out_r <= SAT_HI;
+      end else if (scaled < (ACC_W - GUARD)'(SAT_LO)) begin
+        out_r <= SAT_LO;
       end else begin
-        out_r[rail] <= scaled[rail][SAMPLE_W-1:0];
+        out_r <= scaled[SAMPLE_W-1:0];
       end
     end
+
+    assign rail_out[rail] = out_r;
   end
 
   assign o_valid = valid_r[LATENCY-1];
-  assign o_sample.re = out_r[0];
-  assign o_sample.im = out_r[1];
+  assign o_sample.re = rail_out[0];
+  assign o_sample.im = rail_out[1];
 
 `ifndef SYNTHESIS
   fill_bounded :

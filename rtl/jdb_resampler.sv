@@ -59,9 +59,6 @@ module jdb_resampler
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [MU_W-1:0] mu_t;
 
-  // Sample line, newest first
-  sample_t line_r[RAILS][LINE_LEN];
-
   // Position control
   logic signed [LAG_COUNT_W-1:0] count_r;
   logic signed [LAG_COUNT_W-1:0] count_nxt;
@@ -77,41 +74,10 @@ module jdb_resampler
   logic signed [SUM_W-1:0] position_sum;
   logic [LATENCY-1:0] valid_r;
 
-  // Window, pre-add and sub-filters
-  sample_t window_r[RAILS][FARROW_TAPS];
-  pair_t sum_r[RAILS][HALF];
-  pair_t diff_r[RAILS][HALF];
-  acc_t prod_r[RAILS][SUBFILTERS][HALF];
-  acc_t part_r[RAILS][SUBFILTERS][2];
-  acc_t sub_r[RAILS][SUBFILTERS];
-
-  // Horner stages in mu
-  mu_t mu_r[MU_DELAY];
-  acc_t v0_r[RAILS][V0_DELAY];
-  acc_t v1_r[RAILS][V1_DELAY];
-  acc_t v2_r[RAILS];
-  acc_t scaled3_r[RAILS];
-  acc_t horner2_r[RAILS];
-  acc_t scaled2_r[RAILS];
-  acc_t horner1_r[RAILS];
-  acc_t scaled1_r[RAILS];
-  acc_t horner0_r[RAILS];
-  acc_t rounded[RAILS];
-  logic signed [ACC_W-GUARD-1:0] scaled[RAILS];
-  sample_t out_r[RAILS];
-
-  // Sample line
-  always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      line_r[0][0] <= i_sample.re;
-      line_r[1][0] <= i_sample.im;
-      for (int rail = 0; rail < RAILS; rail++) begin
-        for (int tap = 1; tap < LINE_LEN; tap++) begin
-          line_r[rail][tap] <= line_r[rail][tap-1];
-        end
-      end
-    end
-  end
+  // Shared mu delay and rail ends
+  mu_t [MU_DELAY-1:0] mu_r;
+  sample_t [RAILS-1:0] rail_in;
+  sample_t [RAILS-1:0] rail_out;
 
   // Issue control
   // count_r is the number of samples held past the last tap of the pending output's
@@ -165,114 +131,124 @@ module jdb_resampler
   // Tap j of the window is input floor(P) + j, held lag + 7 - j places down the line.
   // mu is the fraction less one half, so the sub-filters are centred between taps 3 and 4.
   always_ff @(posedge i_clk) begin
-    for (int rail = 0; rail < RAILS; rail++) begin
+    mu_r <= {mu_r[MU_DELAY-2:0], {~frac_cur_r[FRAC_W-1], frac_cur_r[FRAC_W-2-:MU_W-1]}};
+  end
+
+  assign rail_in[0] = i_sample.re;
+  assign rail_in[1] = i_sample.im;
+
+  // Every array below is packed and indexed by constants or by the lag mux only, so
+  // synthesis keeps plain flops instead of inferring a many-ported memory.
+  for (genvar rail = 0; rail < RAILS; rail++) begin : g_rail
+    sample_t [LINE_LEN-1:0] line_r;
+    sample_t [FARROW_TAPS-1:0] window_r;
+    pair_t [HALF-1:0] sum_r;
+    pair_t [HALF-1:0] diff_r;
+    acc_t [SUBFILTERS-1:0][HALF-1:0] prod_r;
+    acc_t [SUBFILTERS-1:0][1:0] part_r;
+    acc_t [SUBFILTERS-1:0] sub_r;
+    acc_t [V0_DELAY-1:0] v0_r;
+    acc_t [V1_DELAY-1:0] v1_r;
+    acc_t v2_r;
+    acc_t scaled3_r;
+    acc_t horner2_r;
+    acc_t scaled2_r;
+    acc_t horner1_r;
+    acc_t scaled1_r;
+    acc_t horner0_r;
+    logic signed [ACC_W-GUARD-1:0] scaled;
+    sample_t out_r;
+
+    // Sample line, newest first
+    always_ff @(posedge i_clk) begin
+      if (i_valid) begin
+        line_r <= {line_r[LINE_LEN-2:0], rail_in[rail]};
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
       for (int tap = 0; tap < FARROW_TAPS; tap++) begin
-        window_r[rail][tap] <= line_r[rail][int'(lag)+FARROW_TAPS-1-tap];
+        window_r[tap] <= line_r[int'(lag)+FARROW_TAPS-1-tap];
       end
     end
-    mu_r[0] <= {~frac_cur_r[FRAC_W-1], frac_cur_r[FRAC_W-2-:MU_W-1]};
-    for (int stage = 1; stage < MU_DELAY; stage++) begin
-      mu_r[stage] <= mu_r[stage-1];
-    end
-  end
 
-  // Pre-add mirrored taps
-  always_ff @(posedge i_clk) begin
-    for (int rail = 0; rail < RAILS; rail++) begin
+    // Pre-add mirrored taps
+    always_ff @(posedge i_clk) begin
       for (int pair = 0; pair < HALF; pair++) begin
-        sum_r[rail][pair] <= PAIR_W'(window_r[rail][HALF+pair])
-            + PAIR_W'(window_r[rail][HALF-1-pair]);
-        diff_r[rail][pair] <= PAIR_W'(window_r[rail][HALF+pair])
-            - PAIR_W'(window_r[rail][HALF-1-pair]);
+        sum_r[pair]  <= PAIR_W'(window_r[HALF+pair]) + PAIR_W'(window_r[HALF-1-pair]);
+        diff_r[pair] <= PAIR_W'(window_r[HALF+pair]) - PAIR_W'(window_r[HALF-1-pair]);
       end
     end
-  end
 
-  // Sub-filter products, even orders on sums and odd orders on differences
-  always_ff @(posedge i_clk) begin
-    /* verilator lint_off UNUSEDSIGNAL */  // low product bits are dropped by design
-    logic signed [PROD_FULL_W-1:0] full_prod;
-    /* verilator lint_on UNUSEDSIGNAL */
-    for (int rail = 0; rail < RAILS; rail++) begin
+    // Sub-filter products, even orders on sums and odd orders on differences
+    always_ff @(posedge i_clk) begin
+      /* verilator lint_off UNUSEDSIGNAL */  // low product bits are dropped by design
+      logic signed [PROD_FULL_W-1:0] full_prod;
+      /* verilator lint_on UNUSEDSIGNAL */
       for (int order = 0; order < SUBFILTERS; order++) begin
         for (int pair = 0; pair < HALF; pair++) begin
           if (order % 2 == 0) begin
-            full_prod = PROD_FULL_W'(sum_r[rail][pair]) * PROD_FULL_W'(FARROW_COEF[order][pair]);
+            full_prod = PROD_FULL_W'(sum_r[pair]) * PROD_FULL_W'(FARROW_COEF[order][pair]);
           end else begin
-            full_prod = PROD_FULL_W'(diff_r[rail][pair]) * PROD_FULL_W'(FARROW_COEF[order][pair]);
+            full_prod = PROD_FULL_W'(diff_r[pair]) * PROD_FULL_W'(FARROW_COEF[order][pair]);
           end
-          prod_r[rail][order][pair] <= full_prod[PROD_SHIFT+ACC_W-1:PROD_SHIFT];
+          prod_r[order][pair] <= full_prod[PROD_SHIFT+ACC_W-1:PROD_SHIFT];
         end
       end
     end
-  end
 
-  // Sub-filter sums in two levels
-  always_ff @(posedge i_clk) begin
-    for (int rail = 0; rail < RAILS; rail++) begin
+    // Sub-filter sums in two levels
+    always_ff @(posedge i_clk) begin
       for (int order = 0; order < SUBFILTERS; order++) begin
-        part_r[rail][order][0] <= prod_r[rail][order][0] + prod_r[rail][order][1];
-        part_r[rail][order][1] <= prod_r[rail][order][2] + prod_r[rail][order][3];
-        sub_r[rail][order] <= part_r[rail][order][0] + part_r[rail][order][1];
+        part_r[order][0] <= prod_r[order][0] + prod_r[order][1];
+        part_r[order][1] <= prod_r[order][2] + prod_r[order][3];
+        sub_r[order] <= part_r[order][0] + part_r[order][1];
       end
     end
-  end
 
-  // Horner: ((v3 mu + v2) mu + v1) mu + v0, one multiply or one add per stage
-  always_ff @(posedge i_clk) begin
-    /* verilator lint_off UNUSEDSIGNAL */  // products keep only the bits above mu's fraction
-    logic signed [HORNER_FULL_W-1:0] prod3;
-    logic signed [HORNER_FULL_W-1:0] prod2;
-    logic signed [HORNER_FULL_W-1:0] prod1;
-    /* verilator lint_on UNUSEDSIGNAL */
-    for (int rail = 0; rail < RAILS; rail++) begin
-      v2_r[rail] <= sub_r[rail][2];
-      v1_r[rail][0] <= sub_r[rail][1];
-      v0_r[rail][0] <= sub_r[rail][0];
-      for (int stage = 1; stage < V1_DELAY; stage++) begin
-        v1_r[rail][stage] <= v1_r[rail][stage-1];
-      end
-      for (int stage = 1; stage < V0_DELAY; stage++) begin
-        v0_r[rail][stage] <= v0_r[rail][stage-1];
-      end
+    // Horner: ((v3 mu + v2) mu + v1) mu + v0, one multiply or one add per stage
+    always_ff @(posedge i_clk) begin
+      /* verilator lint_off UNUSEDSIGNAL */  // products keep only the bits above mu's fraction
+      logic signed [HORNER_FULL_W-1:0] prod3;
+      logic signed [HORNER_FULL_W-1:0] prod2;
+      logic signed [HORNER_FULL_W-1:0] prod1;
+      /* verilator lint_on UNUSEDSIGNAL */
+      v2_r <= sub_r[2];
+      v1_r <= {v1_r[V1_DELAY-2:0], sub_r[1]};
+      v0_r <= {v0_r[V0_DELAY-2:0], sub_r[0]};
 
-      prod3 = HORNER_FULL_W'(sub_r[rail][3]) * HORNER_FULL_W'(mu_r[4]);
-      scaled3_r[rail] <= prod3[MU_W+ACC_W-1:MU_W];
-      horner2_r[rail] <= scaled3_r[rail] + v2_r[rail];
+      prod3 = HORNER_FULL_W'(sub_r[3]) * HORNER_FULL_W'(mu_r[4]);
+      scaled3_r <= prod3[MU_W+ACC_W-1:MU_W];
+      horner2_r <= scaled3_r + v2_r;
 
-      prod2 = HORNER_FULL_W'(horner2_r[rail]) * HORNER_FULL_W'(mu_r[6]);
-      scaled2_r[rail] <= prod2[MU_W+ACC_W-1:MU_W];
-      horner1_r[rail] <= scaled2_r[rail] + v1_r[rail][V1_DELAY-1];
+      prod2 = HORNER_FULL_W'(horner2_r) * HORNER_FULL_W'(mu_r[6]);
+      scaled2_r <= prod2[MU_W+ACC_W-1:MU_W];
+      horner1_r <= scaled2_r + v1_r[V1_DELAY-1];
 
-      prod1 = HORNER_FULL_W'(horner1_r[rail]) * HORNER_FULL_W'(mu_r[8]);
-      scaled1_r[rail] <= prod1[MU_W+ACC_W-1:MU_W];
-      horner0_r[rail] <= scaled1_r[rail] + v0_r[rail][V0_DELAY-1];
+      prod1 = HORNER_FULL_W'(horner1_r) * HORNER_FULL_W'(mu_r[8]);
+      scaled1_r <= prod1[MU_W+ACC_W-1:MU_W];
+      horner0_r <= scaled1_r + v0_r[V0_DELAY-1];
     end
-  end
 
-  // Round and saturate
-  always_comb begin
-    for (int rail = 0; rail < RAILS; rail++) begin
-      rounded[rail] = horner0_r[rail] + ROUND;
-      scaled[rail]  = rounded[rail][ACC_W-1:GUARD];
-    end
-  end
+    // Round and saturate
+    assign scaled = (ACC_W - GUARD)'((horner0_r + ROUND) >>> GUARD);
 
-  always_ff @(posedge i_clk) begin
-    for (int rail = 0; rail < RAILS; rail++) begin
-      if (scaled[rail] > (ACC_W - GUARD)'(SAT_HI)) begin
-        out_r[rail] <= SAT_HI;
-      end else if (scaled[rail] < (ACC_W - GUARD)'(SAT_LO)) begin
-        out_r[rail] <= SAT_LO;
+    always_ff @(posedge i_clk) begin
+      if (scaled > (ACC_W - GUARD)'(SAT_HI)) begin
+        out_r <= SAT_HI;
+      end else if (scaled < (ACC_W - GUARD)'(SAT_LO)) begin
+        out_r <= SAT_LO;
       end else begin
-        out_r[rail] <= scaled[rail][SAMPLE_W-1:0];
+        out_r <= scaled[SAMPLE_W-1:0];
       end
     end
+
+    assign rail_out[rail] = out_r;
   end
 
   assign o_valid = valid_r[LATENCY-1];
-  assign o_sample.re = out_r[0];
-  assign o_sample.im = out_r[1];
+  assign o_sample.re = rail_out[0];
+  assign o_sample.im = rail_out[1];
 
 `ifndef SYNTHESIS
   lag_in_line :
