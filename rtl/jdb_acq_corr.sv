@@ -76,8 +76,8 @@ module jdb_acq_corr
 
   // Delay lines
   logic line_wr_r;
-  logic [PAIR_W/2-1:0] pair_x_r[2];
-  sample_count_t pair_count_r[2];
+  logic [1:0][PAIR_W/2-1:0] pair_x_r;
+  sample_count_t [1:0] pair_count_r;
   logic [PAIR_W/2-1:0] short_rdata[2];
   logic [PAIR_W/2-1:0] long_rdata[2];
   logic line_en;
@@ -98,11 +98,11 @@ module jdb_acq_corr
   // Lane operands, one pair at a time
   logic lane_load_r;
   logic lane_high_r;
-  iq_x_t lane_x_r[2];
-  iq_x_t lane_x4_r[2];
-  iq_x_t lane_x8_r[2];
-  terms_t lane_old_r[2];
-  sample_count_t lane_count_r[2];
+  iq_x_t [1:0] lane_x_r;
+  iq_x_t [1:0] lane_x4_r;
+  iq_x_t [1:0] lane_x8_r;
+  terms_t [1:0] lane_old_r;
+  sample_count_t [1:0] lane_count_r;
   logic lane_valid;
   logic lane_sel;
   iq_x_t lane_x;
@@ -159,8 +159,8 @@ module jdb_acq_corr
   logic d_full8_r;
   logic [SUM_SCALE_W-1:0] d_scale_r;
   sample_count_t d_count_r;
-  logic signed [DIFF_W-1:0] d_diff_r[TERMS];
-  logic signed [SUM_W-1:0] sum_r[TERMS];
+  logic [TERMS-1:0][DIFF_W-1:0] d_diff_r;
+  logic [TERMS-1:0][SUM_W-1:0] sum_r;
 
   // Rounding drops the low bits on purpose
   /* verilator lint_off UNUSEDSIGNAL */
@@ -509,7 +509,7 @@ module jdb_acq_corr
   always_ff @(posedge i_clk) begin
     if (d_valid_r) begin
       for (int t = 0; t < TERMS; t++) begin
-        sum_r[t] <= (d_clear_r ? '0 : sum_r[t]) + SUM_W'(d_diff_r[t]);
+        sum_r[t] <= (d_clear_r ? '0 : sum_r[t]) + SUM_W'($signed(d_diff_r[t]));
       end
       o_count <= d_count_r;
       o_full4 <= d_full4_r;

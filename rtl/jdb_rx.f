@@ -5,6 +5,10 @@ rtl/jdb_halfband.sv
 rtl/jdb_resampler.sv
 rtl/jdb_derotator.sv
 rtl/jdb_acq_corr.sv
+rtl/jdb_acq_metric.sv
+rtl/jdb_acq_run.sv
+rtl/jdb_acq_refine.sv
+rtl/jdb_acq_report.sv
 rtl/jdb_acq.sv
 rtl/jdb_window.sv
 rtl/jdb_fft_inbuf.sv

@@ -1,0 +1,203 @@
+// Blind timing of one lag: runs of qualifying samples and the prefix they imply.
+// A run starts with RISE_LEN qualifying samples after a full, non-qualifying one and ends at
+// the next non-qualifying sample. Its mark is the sum of its first and last counts, twice its
+// middle. The spacing of two marks less the lag is snapped to the nearest candidate prefix,
+// one candidate per cycle, and o_hit pulses when it lands within SNAP_TOL.
+module jdb_acq_run
+  import jdb_pkg::*;
+#(
+    parameter int LAG = N_MIN,
+    parameter int RISE_LEN = 64,
+    parameter int SNAP_TOL = 32
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_active,
+    input logic i_valid,
+    input logic i_qual,
+    input logic i_full,
+    input sample_count_t i_count,
+    input logic [3:0] i_cand_count,
+    input logic [CAND_MAX-1:0][PREFIX_W-1:0] i_cand_prefix,
+    output logic o_hit,
+    output logic [PREFIX_W-1:0] o_prefix
+);
+
+  localparam int STREAK_W = $clog2(RISE_LEN + 1);
+  localparam int HOLD_W = IDX_W;
+  localparam int CAND_IDX_W = $clog2(CAND_MAX);
+  localparam int SNAP_W = PREFIX_W + 1;
+  localparam logic [HOLD_W-1:0] HOLD = HOLD_W'(LAG / 2);
+
+  // Runs
+  logic armed_r;
+  logic in_run_r;
+  logic rise;
+  logic fall;
+  logic fall_r;
+  logic have_mark_r;
+  logic have_prev_r;
+  logic have_older_r;
+  logic [STREAK_W-1:0] streak_r;
+  logic [HOLD_W-1:0] hold_r;
+  sample_count_t rise_r;
+  sample_count_t mark_r;
+  sample_count_t mark_prev_r;
+  sample_count_t mark_older_r;
+
+  // Spacings
+  logic spacing_valid_r;
+  logic spacing_alt_r;
+  sample_count_t spacing_r;
+  sample_count_t spacing_long_r;
+
+  // Snap
+  logic snap_busy_r;
+  logic snap_retry_r;
+  logic snap_done_r;
+  logic snap_range_r;
+  logic [SNAP_W-1:0] snap_offset_r;
+  logic [CAND_IDX_W:0] snap_idx_r;
+  logic [SNAP_W-1:0] snap_err_r;
+  logic [PREFIX_W-1:0] snap_best_r;
+  logic snap_end;
+  logic snap_pass_ok;
+  logic snap_reload;
+  logic snap_live;
+  sample_count_t snap_spacing;
+  logic [SNAP_W-1:0] snap_cand;
+  logic [SNAP_W-1:0] snap_error;
+
+  // Run edges
+  // Data alone clears a low threshold over the blind window now and then, but rarely for
+  // RISE_LEN samples, while a prefix holds the metric up for well over that. The
+  // non-qualifying sample in front keeps a window that fills inside a prefix from starting
+  // a run short of the true edge. After a run we wait half a symbol, so the ragged tail of
+  // one peak counts once.
+  assign rise = i_valid && i_qual && armed_r && (streak_r == STREAK_W'(RISE_LEN - 1))
+      && (hold_r == '0);
+  assign fall = i_valid && !i_qual && in_run_r;
+
+  // Until the first run, every qualifying sample outside a run reloads the hold, so the
+  // ragged tail of a peak cut by the fill cannot start a run either.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_active) begin
+      armed_r <= 1'b0;
+      in_run_r <= 1'b0;
+      have_mark_r <= 1'b0;
+      have_prev_r <= 1'b0;
+      have_older_r <= 1'b0;
+      fall_r <= 1'b0;
+      spacing_valid_r <= 1'b0;
+      streak_r <= '0;
+      hold_r <= '0;
+    end else begin
+      fall_r <= fall;
+      spacing_valid_r <= fall_r && have_prev_r;
+      if (i_valid) begin
+        if (!i_qual) begin
+          armed_r  <= i_full;
+          streak_r <= '0;
+        end else if (armed_r && (streak_r != STREAK_W'(RISE_LEN))) begin
+          streak_r <= streak_r + 1'b1;
+        end
+
+        if (rise) begin
+          in_run_r <= 1'b1;
+        end else if (fall) begin
+          in_run_r <= 1'b0;
+          have_mark_r <= 1'b1;
+          have_prev_r <= have_mark_r;
+          have_older_r <= have_prev_r;
+        end
+
+        if (fall) begin
+          hold_r <= HOLD;
+        end else if (i_qual && !armed_r && !have_mark_r) begin
+          hold_r <= HOLD;
+        end else if (hold_r != '0) begin
+          hold_r <= hold_r - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Spacings to the last two runs, so one false run between two true ones costs nothing
+  always_ff @(posedge i_clk) begin
+    if (rise) begin
+      rise_r <= i_count;
+    end
+    if (fall) begin
+      mark_r <= rise_r + i_count;
+      mark_prev_r <= mark_r;
+      mark_older_r <= mark_prev_r;
+    end
+    if (fall_r) begin
+      spacing_r <= (mark_r - mark_prev_r) >> 1;
+      spacing_long_r <= (mark_r - mark_older_r) >> 1;
+      spacing_alt_r <= have_older_r;
+    end
+  end
+
+  // Snap control
+  // When the spacing to the last run misses, the spacing to the run before it is tried.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_active) begin
+      snap_busy_r  <= 1'b0;
+      snap_retry_r <= 1'b0;
+      snap_done_r  <= 1'b0;
+    end else begin
+      snap_done_r <= 1'b0;
+      if (spacing_valid_r) begin
+        snap_busy_r  <= 1'b1;
+        snap_retry_r <= spacing_alt_r;
+      end else if (snap_reload) begin
+        snap_retry_r <= 1'b0;
+      end else if (snap_end) begin
+        snap_busy_r <= 1'b0;
+        snap_done_r <= 1'b1;
+      end
+    end
+  end
+
+  // Candidate compare
+  assign snap_cand = SNAP_W'(i_cand_prefix[snap_idx_r[CAND_IDX_W-1:0]]);
+  assign snap_error = (snap_offset_r >= snap_cand) ? snap_offset_r - snap_cand
+      : snap_cand - snap_offset_r;
+  assign snap_live = snap_busy_r && (snap_idx_r < (CAND_IDX_W + 1)'(i_cand_count))
+      && (snap_idx_r < (CAND_IDX_W + 1)'(CAND_MAX));
+
+  assign snap_end = snap_busy_r && !snap_live;
+  assign snap_pass_ok = snap_range_r && (snap_err_r <= SNAP_W'(SNAP_TOL));
+  assign snap_reload = snap_end && snap_retry_r && !snap_pass_ok;
+  assign snap_spacing = (snap_reload ? spacing_long_r : spacing_r) - sample_count_t'(LAG);
+
+  always_ff @(posedge i_clk) begin
+    if (spacing_valid_r || snap_reload) begin
+      snap_offset_r <= SNAP_W'(snap_spacing);
+      snap_range_r <= (snap_spacing < sample_count_t'(1 << (SNAP_W - 1)));
+      snap_idx_r <= '0;
+      snap_err_r <= '1;
+      snap_best_r <= '0;
+    end else if (snap_busy_r) begin
+      snap_idx_r <= snap_idx_r + 1'b1;
+      if (snap_live && (snap_error < snap_err_r)) begin
+        snap_err_r  <= snap_error;
+        snap_best_r <= snap_cand[PREFIX_W-1:0];
+      end
+    end
+  end
+
+  assign o_hit = snap_done_r && snap_pass_ok;
+  assign o_prefix = snap_best_r;
+
+`ifndef SYNTHESIS
+  a_rise_outside_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rise |-> !in_run_r);
+
+  a_snap_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    snap_busy_r |-> snap_idx_r <= (CAND_IDX_W + 1)'(CAND_MAX));
+`endif
+
+endmodule
