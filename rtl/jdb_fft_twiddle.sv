@@ -1,9 +1,9 @@
 // Twiddle multiplier between FFT stages. After stage 0 (LOG2_SIZE 13) it turns the
 // difference block of an 8K frame by W8192^n, and after a radix-2^2 pair over blocks of
-// 2^LOG2_SIZE it turns offset n of quarter q by W^(n*k), with k = 0, 2, 1, 3. Positions
-// advance by one every cycle, so the coefficient is looked up five cycles ahead of its
-// sample. The table holds one octant, and the others come from swapping and negating cos
-// and sin.
+// 2^LOG2_SIZE it turns offset n of quarter q by W^(n*k), with k = 0, 2, 1, 3. We look the
+// coefficient up in a first-octant table and unfold it by swapping and negating cos and
+// sin. Octants of 1,024 points and more are rebuilt from a coarse and a fine table by
+// angle addition, which gives exactly the values of the full table.
 module jdb_fft_twiddle
   import jdb_pkg::*;
   import jdb_fft_pkg::*;
@@ -29,7 +29,9 @@ module jdb_fft_twiddle
   localparam int PROD_W = FFT_DATA_W + COEF_W;
   localparam int ACC_W = PROD_W + 1;
   localparam int SHIFT_W = ACC_W - TWIDDLE_FRAC_W;
-  localparam int LOOKAHEAD = 5;
+  localparam bit FACTORED = (LOG2_SIZE >= 10);
+  localparam int REBUILD_LATENCY = FACTORED ? 2 : 0;
+  localparam int LOOKAHEAD = 5 + REBUILD_LATENCY;
   localparam int LATENCY = 3;
   localparam logic signed [COEF_W-1:0] COEF_ONE = COEF_W'(2 ** TWIDDLE_FRAC_W);
   localparam logic signed [ACC_W-1:0] ROUND_HALF = ACC_W'(2 ** (TWIDDLE_FRAC_W - 1));
@@ -76,7 +78,7 @@ module jdb_fft_twiddle
   block_pos_t out_pos_r;
   fft_block_t out_block_r;
 
-  // Exponent of the sample five cycles ahead
+  // Exponent of the sample LOOKAHEAD cycles ahead
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ahead_r <= '0;
@@ -115,25 +117,137 @@ module jdb_fft_twiddle
   end
 
   // Table lookup
-  if (LOG2_SIZE == 13) begin : g_table_8192
-    assign pair = TWIDDLE_8192[index_r];
-  end else if (LOG2_SIZE == 12) begin : g_table_4096
-    assign pair = TWIDDLE_4096[index_r];
-  end else if (LOG2_SIZE == 10) begin : g_table_1024
-    assign pair = TWIDDLE_1024[index_r];
-  end else if (LOG2_SIZE == 8) begin : g_table_256
-    assign pair = TWIDDLE_256[index_r];
-  end else if (LOG2_SIZE == 6) begin : g_table_64
-    assign pair = TWIDDLE_64[index_r];
-  end else if (LOG2_SIZE == 4) begin : g_table_16
-    assign pair = TWIDDLE_16[index_r];
-  end else begin : g_table_missing
-    $error("jdb_fft_twiddle: no table for LOG2_SIZE");
-  end
+  if (!FACTORED) begin : g_direct
+    if (LOG2_SIZE == 8) begin : g_table_256
+      assign pair = TWIDDLE_256[index_r];
+    end else if (LOG2_SIZE == 6) begin : g_table_64
+      assign pair = TWIDDLE_64[index_r];
+    end else if (LOG2_SIZE == 4) begin : g_table_16
+      assign pair = TWIDDLE_16[index_r];
+    end else begin : g_table_missing
+      $error("jdb_fft_twiddle: no table for LOG2_SIZE");
+    end
 
-  always_ff @(posedge i_clk) begin
-    pair_r <= pair;
-    pair_octant_r <= index_octant_r;
+    always_ff @(posedge i_clk) begin
+      pair_r <= pair;
+      pair_octant_r <= index_octant_r;
+    end
+
+  end else begin : g_factored
+    localparam int FINE_LOG2 = (LOG2_SIZE == 13) ? TWIDDLE_8192_FINE_LOG2 :
+        (LOG2_SIZE == 12) ? TWIDDLE_4096_FINE_LOG2 : TWIDDLE_1024_FINE_LOG2;
+    localparam int COARSE_INDEX_W = INDEX_W - FINE_LOG2;
+    localparam int HIGH_COS_W = TWIDDLE_COARSE_COS_W - TWIDDLE_COARSE_LOW_W;
+    localparam int HIGH_SIN_W = TWIDDLE_COARSE_SIN_W - TWIDDLE_COARSE_LOW_W;
+    localparam int DROP_PROD_W = HIGH_COS_W + TWIDDLE_FINE_DROP_W;
+    localparam int SIN_PROD_W = HIGH_COS_W + TWIDDLE_FINE_SIN_W;
+    localparam int PRODUCT_SHIFT = 2 * TWIDDLE_PART_FRAC_W - TWIDDLE_COARSE_LOW_W -
+        TWIDDLE_FRAC_W - TWIDDLE_GUARD_W;
+    localparam int BASE_SHIFT = TWIDDLE_FRAC_W + TWIDDLE_GUARD_W - TWIDDLE_PART_FRAC_W;
+    localparam int SUM_W = TWIDDLE_FRAC_W + TWIDDLE_GUARD_W + 1;
+
+    logic [COARSE_INDEX_W-1:0] coarse_index;
+    logic [FINE_LOG2-1:0] fine_index;
+    twiddle_coarse_t coarse;
+    twiddle_fine_t fine;
+    twiddle_fix_t fix;
+    twiddle_coarse_t coarse_r;
+    twiddle_fine_t fine_r;
+    twiddle_fix_t part_fix_r;
+    logic [2:0] part_octant_r;
+    logic [TWIDDLE_COARSE_COS_W-1:0] coarse_cos;
+    logic [TWIDDLE_COARSE_SIN_W-1:0] coarse_sin;
+    logic [HIGH_COS_W-1:0] high_cos;
+    logic [HIGH_SIN_W-1:0] high_sin;
+    logic [TWIDDLE_FINE_DROP_W-1:0] fine_drop;
+    logic [TWIDDLE_FINE_SIN_W-1:0] fine_sin;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Products keep their bits from PRODUCT_SHIFT up
+    logic [DROP_PROD_W-1:0] full_cos_drop;
+    logic [DROP_PROD_W-1:0] full_sin_drop;
+    logic [SIN_PROD_W-1:0] full_sin_sin;
+    logic [SIN_PROD_W-1:0] full_cos_sin;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [SUM_W-1:0] base_cos_r;
+    logic [SUM_W-1:0] base_sin_r;
+    logic [SUM_W-1:0] prod_cos_drop_r;
+    logic [SUM_W-1:0] prod_sin_drop_r;
+    logic [SUM_W-1:0] prod_sin_sin_r;
+    logic [SUM_W-1:0] prod_cos_sin_r;
+    twiddle_fix_t prod_fix_r;
+    logic [2:0] prod_octant_r;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The guard bits are dropped
+    logic [SUM_W-1:0] cos_sum;
+    logic [SUM_W-1:0] sin_sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Coarse, fine and fix lookup
+    assign coarse_index = index_r[INDEX_W-1:FINE_LOG2];
+    assign fine_index   = index_r[FINE_LOG2-1:0];
+
+    if (LOG2_SIZE == 13) begin : g_table_8192
+      assign coarse = TWIDDLE_8192_COARSE[coarse_index];
+      assign fine   = TWIDDLE_8192_FINE[fine_index];
+      assign fix    = TWIDDLE_8192_FIX[index_r];
+    end else if (LOG2_SIZE == 12) begin : g_table_4096
+      assign coarse = TWIDDLE_4096_COARSE[coarse_index];
+      assign fine   = TWIDDLE_4096_FINE[fine_index];
+      assign fix    = TWIDDLE_4096_FIX[index_r];
+    end else if (LOG2_SIZE == 10) begin : g_table_1024
+      assign coarse = TWIDDLE_1024_COARSE[coarse_index];
+      assign fine   = TWIDDLE_1024_FINE[fine_index];
+      assign fix    = TWIDDLE_1024_FIX[index_r];
+    end else begin : g_table_missing
+      $error("jdb_fft_twiddle: no table for LOG2_SIZE");
+    end
+
+    always_ff @(posedge i_clk) begin
+      coarse_r <= coarse;
+      fine_r <= fine;
+      part_fix_r <= fix;
+      part_octant_r <= index_octant_r;
+    end
+
+    // Angle addition products, on the coarse factor without its low bits
+    assign coarse_cos = coarse_r[TWIDDLE_COARSE_COS_W-1:0];
+    assign coarse_sin = coarse_r[TWIDDLE_COARSE_W-1:TWIDDLE_COARSE_COS_W];
+    assign high_cos = coarse_cos[TWIDDLE_COARSE_COS_W-1:TWIDDLE_COARSE_LOW_W];
+    assign high_sin = coarse_sin[TWIDDLE_COARSE_SIN_W-1:TWIDDLE_COARSE_LOW_W];
+    assign fine_drop = fine_r[TWIDDLE_FINE_DROP_W-1:0];
+    assign fine_sin = fine_r[TWIDDLE_FINE_W-1:TWIDDLE_FINE_DROP_W];
+    assign full_cos_drop = DROP_PROD_W'(high_cos) * DROP_PROD_W'(fine_drop);
+    assign full_sin_drop = DROP_PROD_W'(high_sin) * DROP_PROD_W'(fine_drop);
+    assign full_sin_sin = SIN_PROD_W'(high_sin) * SIN_PROD_W'(fine_sin);
+    assign full_cos_sin = SIN_PROD_W'(high_cos) * SIN_PROD_W'(fine_sin);
+
+    always_ff @(posedge i_clk) begin
+      base_cos_r <= SUM_W'(coarse_cos) << BASE_SHIFT;
+      base_sin_r <= SUM_W'(coarse_sin) << BASE_SHIFT;
+      prod_cos_drop_r <= SUM_W'(full_cos_drop >> PRODUCT_SHIFT);
+      prod_sin_drop_r <= SUM_W'(full_sin_drop >> PRODUCT_SHIFT);
+      prod_sin_sin_r <= SUM_W'(full_sin_sin >> PRODUCT_SHIFT);
+      prod_cos_sin_r <= SUM_W'(full_cos_sin >> PRODUCT_SHIFT);
+      prod_fix_r <= part_fix_r;
+      prod_octant_r <= part_octant_r;
+    end
+
+    // cos(A + b) = cos A - cos A (1 - cos b) - sin A sin b and likewise for sin. Truncation
+    // can lose one LSB, and the fix bits put it back, so every entry equals the rounded
+    // value of the full table.
+    assign cos_sum = base_cos_r - prod_cos_drop_r - prod_sin_sin_r +
+        SUM_W'({prod_fix_r[0], TWIDDLE_GUARD_W'(0)});
+    assign sin_sum = base_sin_r - prod_sin_drop_r + prod_cos_sin_r +
+        SUM_W'({prod_fix_r[1], TWIDDLE_GUARD_W'(0)});
+    assign pair = {
+      sin_sum[TWIDDLE_GUARD_W+:TWIDDLE_SIN_W], cos_sum[TWIDDLE_GUARD_W+:TWIDDLE_COS_W]
+    };
+
+    always_ff @(posedge i_clk) begin
+      pair_r <= pair;
+      pair_octant_r <= prod_octant_r;
+    end
+
   end
 
   // Unfold the octant: W = cos - j sin of the full angle
