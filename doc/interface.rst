@@ -165,7 +165,7 @@ Input samples
 
 Each channel takes one complex sample per cycle at most, as ``iq16_t`` (16-bit signed I in [15:0] and Q in [31:16]) at a nominal 409.6 Msps, twice the 204.8 Msps OFDM rate and clocked from the modem's free-running crystal. A sample is accepted in a cycle where ``i_sample_valid`` and ``o_sample_ready`` are both high.
 
-``o_sample_ready`` is the channel's internal reset, registered. It falls in the cycle after any reset input of the channel (``i_rst_n``, ``i_chan_rst_n[c]`` or the ``RESET`` register bit) is first seen active, and it rises in the second cycle after the last cycle in which one was active. A sample accepted in the cycle a reset is first asserted is lost with the rest of the datapath. Outside resets ``o_sample_ready`` stays high, so the source never waits. Gaps in ``i_sample_valid`` are allowed. The window and FFT input buffer treat a gap long enough to starve a frame as an underrun (see `Errors and counters`_).
+``o_sample_ready`` is the channel's reset, registered. It is high in a cycle exactly when the channel was not held in reset in the cycle before, as `Resets`_ defines cycle by cycle. A sample accepted in the first cycle of a reset is lost with the rest of the datapath. Outside resets ``o_sample_ready`` stays high, so the source never waits. Gaps in ``i_sample_valid`` are allowed. The window and FFT input buffer treat a gap long enough to starve a frame as an underrun (see `Errors and counters`_).
 
 Output stream
 -------------
@@ -417,6 +417,8 @@ Channel page
 
 Offsets are from the channel's page base. The live settings (0x000 to 0x0FF) are used as written, from the cycle after the write. Their meaning belongs to the unit that uses them, and the loop gains are in the formats the Tracking page gives.
 
+The reset values lock the 4K and 8K links without any live setting written. A fixed loop gain removes a larger share of the error per symbol the longer the symbol is, so the gains are set for the longest symbol (8K with the 1,024 prefix, 9,216 samples), where they remove half of a frequency error per symbol in the acquisition gear and a tenth in the tracking gear. Shorter symbols then track more slowly, at 4K with the 192 prefix with about half that bandwidth. ``LOCK_THRESHOLD`` resets to 2.0 because with scattered pilots on every 8th subcarrier the true trial reads only about 2.6 times the mean of the 17 trials.
+
 .. list-table:: Live settings
    :header-rows: 1
 
@@ -437,16 +439,16 @@ Offsets are from the channel's page base. The live settings (0x000 to 0x0FF) are
      - [10:0] candidate prefix length in samples (192, 256, 512, 768, 1,024, 0, 0, 0)
    * - 0x030
      - ``CAR_GAIN_ACQ``
-     - [15:0] ``KP`` (0), [31:16] ``KI`` (0), carrier loop, acquisition gear
+     - [15:0] ``KP`` (0), [31:16] ``KI`` (910), carrier loop, acquisition gear
    * - 0x034
      - ``CAR_GAIN_TRACK``
-     - [15:0] ``KP`` (0), [31:16] ``KI`` (0), carrier loop, tracking gear
+     - [15:0] ``KP`` (0), [31:16] ``KI`` (182), carrier loop, tracking gear
    * - 0x038
      - ``TIM_GAIN_ACQ``
-     - [15:0] ``KP`` (0), [31:16] ``KI`` (0), timing loop, acquisition gear
+     - [15:0] ``KP`` (9,830), [31:16] ``KI`` (9), timing loop, acquisition gear
    * - 0x03C
      - ``TIM_GAIN_TRACK``
-     - [15:0] ``KP`` (0), [31:16] ``KI`` (0), timing loop, tracking gear
+     - [15:0] ``KP`` (5,243), [31:16] ``KI`` (4), timing loop, tracking gear
    * - 0x040
      - ``GEAR``
      - [7:0] ``GEAR_COUNT`` (16): symbols after lock before the tracking gear
@@ -455,10 +457,13 @@ Offsets are from the channel's page base. The live settings (0x000 to 0x0FF) are
      - [31:0] signed ratio of sample rate to center frequency (0)
    * - 0x048
      - ``LOCK``
-     - [15:0] ``LOCK_THRESHOLD`` (0x4000), [19:16] ``LOCK_CONFIRM`` (2), [31:24] ``MAX_CORRECTIONS`` (4)
+     - [15:0] ``LOCK_THRESHOLD`` (0x2000), [19:16] ``LOCK_CONFIRM`` (2), [31:24] ``MAX_CORRECTIONS`` (4)
    * - 0x04C
      - ``LOSS``
      - [15:0] ``FIT_THRESHOLD`` (0x2000), [19:16] ``LOSS_COUNT`` (4)
+   * - 0x050
+     - ``MER_THRESHOLD``
+     - [15:0] ``MER_THRESHOLD`` in quarter decibels (0), see `Symbol MER`_
 
 .. list-table:: Commit, status, counters and interrupts
    :header-rows: 1
@@ -502,7 +507,7 @@ Offsets are from the channel's page base. The live settings (0x000 to 0x0FF) are
    * - 0x128
      - ``MER``
      - RO
-     - [15:0] MER of the last output symbol
+     - [15:0] MER of the last output symbol in quarter decibels (reset 0), see `Symbol MER`_
    * - 0x12C
      - ``FIT_PHASE``
      - RO
@@ -511,7 +516,7 @@ Offsets are from the channel's page base. The live settings (0x000 to 0x0FF) are
      - ``FIT_DELAY``
      - RO
      - [31:0] unwrapped phase slope
-   * - 0x140 + 4·e, e = 0..10
+   * - 0x140 + 4·e, e = 0..11
      - counters
      - RW
      - [31:0] event count (see `Errors and counters`_)
@@ -622,9 +627,66 @@ Resets
 
 The global reset sets every register and table to the reset value given in the tables above (tables to zero, counters to zero, interrupt status clear), both channels to SEARCH with bank 0 active. The tables are cleared by a sweep of 256 cycles after the global reset ends, shown by ``INIT_BUSY``. A table access during the sweep is accepted and answered once it ends.
 
-A channel reset (port or register bit) holds the channel in reset from the cycle after the reset input is first seen until the cycle after it was last seen, which is what ``o_sample_ready`` shows. It clears the channel's datapath, loops, lock, buffers, pending commit, in-flight counts, pattern phase, estimator store and output FIFO, and bumps its epoch in its first cycle. Configuration, tables, counters, interrupt status and the ``COMMIT`` register stay. While the channel is in reset its input accepts no sample and its output presents no new beat. A beat already offered (``tvalid`` high) stays offered with stable data until it is accepted, and only the global reset clears that final output register. The other channel, the FFT and the registers carry on without a stall.
+A channel is held in reset in every cycle in which ``i_rst_n`` is low, ``i_chan_rst_n[c]`` is low or its ``RESET`` bit is 1. The ``RESET`` bit takes a written value in the cycle in which the response to the write is first offered (``bvalid`` first high), the same cycle in which a commit reaches the channel. ``o_sample_ready`` is high in cycle n + 1 exactly when the channel is not held in cycle n. Around a register channel reset, with the response to the write of 1 first offered in cycle S and the response to the write of 0 in cycle E, this gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - ``RESET``
+     - ``o_sample_ready``
+     - A sample offered in the cycle
+   * - S − 1
+     - 0
+     - 1
+     - accepted
+   * - S
+     - 1
+     - 1
+     - accepted and lost with the datapath
+   * - S + 1 to E − 1
+     - 1
+     - 0
+     - refused
+   * - E
+     - 0
+     - 0
+     - refused
+   * - E + 1
+     - 0
+     - 1
+     - accepted
+
+The channel reset port works the same way, with the cycles in which ``i_chan_rst_n[c]`` is sampled low in place of S to E − 1. For example, a port reset held low in cycles 100 to 139 makes ``o_sample_ready`` low in cycles 101 to 140, and a sample is accepted again in cycle 141. When resets overlap, the channel is held as long as any of them holds it.
+
+A channel reset clears the channel's datapath, loops, lock, buffers, pending commit, in-flight counts, pattern phase, estimator store and output FIFO, and bumps its epoch in its first cycle. Configuration, tables, counters, interrupt status and the ``COMMIT`` register stay. While the channel is in reset its input accepts no sample and its output presents no new beat. A beat already offered (``tvalid`` high) stays offered with stable data until it is accepted, and only the global reset clears that final output register. The other channel, the FFT and the registers carry on without a stall.
 
 No AXI4-Lite handshake is accepted while the global reset is asserted (all ready outputs low, ``bvalid`` and ``rvalid`` low). A channel reset has no effect on the AXI4-Lite slave, and accesses to the channel's page, including its tables, complete normally.
+
+Symbol MER
+----------
+
+The block measures the MER of every output symbol from its pilots, so that firmware can watch the link without looking at the stream. The channel estimator compares each pilot's least-squares estimate with the time average held for that subcarrier, and the MER is the channel power over the residual of that symbol's pilots, scaled to a data cell of unit power.
+
+For symbol m, let P be its pilots (continuous and scattered, not excluded) whose estimator entry was fresh before the update, so that they had a residual (Channel estimator, equalizer and output page, Learning and aging). Then
+
+   MER = 10·log10(g² · Σ \|h_k\|² / Σ σ_k²), summed over the pilots k in P
+
+with
+
+* h_k the subcarrier's new time-averaged estimate,
+* σ_k² = e_k · (1 − 2^−(a+1)) the noise of one pilot estimate, from the pilot's residual energy in this symbol e_k = \|H_ls − h_old\|² (clamped to 2^27 − 1 and raised to at least 1) and the averaging shift a in use (``EST_AVG_ACQ`` or ``EST_AVG_TRACK``),
+* g = ``PILOT_GAIN`` / 2^15, which is 1/A of the symbol's own bank.
+
+The factor 1 − 2^−(a+1) removes the share of the residual that comes from the noise left in the time average h_old. A pilot estimate carries the noise of its cell divided by A, so the factor g² brings the ratio to the noise of a data cell. The sums are taken in the estimator's fixed-point units, and only their ratio matters. We use each symbol's own residuals rather than the per-subcarrier noise averages (which the equalizer uses for the reliability), so that a symbol hit by a noise burst shows in its own MER.
+
+The result is unsigned, in quarter decibels, rounded, with negative values reading 0 and a range up to 16,383.75 dB. For example 44.25 dB reads 177 (0xB1). The logarithms use a 64-entry table, so the value is within one step (0.25 dB) of the formula evaluated on the fixed-point sums.
+
+Only output symbols (those whose pass 2 starts in TRACK) update ``MER`` and meet the threshold. A symbol without any pilot in P has no MER, leaves the register unchanged and is never counted. The MER of a symbol is ready at the end of its pass 2, before its ``tlast`` beat is offered, and the register holds it until the next output symbol's MER is ready. ``MER`` reads 0 after a global reset and keeps its value through a channel reset.
+
+``MER`` estimates the MER of the data cells, 10·log10(Σ\|X\|² / Σ\|Y − X\|²) over the data cells of the same symbol with X sent and Y output. On a link whose impairment is mainly white noise, with echoes inside the prefix and the estimator in the steady state (one scattered-pilot period after the first output symbol), the two must agree within 1.0 dB for every symbol. The register sees little of the error that the receiver itself adds, and it averages the channel power across subcarriers rather than the noise after equalization, which is why they can differ.
+
+Every output symbol whose MER is below ``MER_THRESHOLD`` (compared as unsigned quarter decibels, strictly below) counts one in the ``MER_LOW`` counter. ``MER_THRESHOLD`` is a live setting, so a new value applies to the first symbol whose MER is ready after the write. At its reset value of 0 nothing is ever counted. For example, with ``MER_THRESHOLD`` = 140 (35 dB) a symbol measured at 34.75 dB counts and one at 35.00 dB does not.
 
 Errors and counters
 -------------------
@@ -670,13 +732,16 @@ Every per-channel error drops whole symbols at most, never part of one. Each of 
    * - 10
      - ``ACQ_FOUND``
      - acquisition found a boundary
+   * - 11
+     - ``MER_LOW``
+     - output symbol whose MER is below ``MER_THRESHOLD``
 
 Counters are read-only in effect and clear on write: any write with full strobes sets the counter to zero. An event in the same cycle as the clearing write is counted, so the counter then reads 1. A counter saturates at 0xFFFF_FFFF. Counters keep their values through a channel reset.
 
 Interrupts
 ----------
 
-``INT_STATUS`` bit e is set by event e whether or not it is enabled, and cleared by writing 1 to it. An event in the same cycle as the clearing write leaves the bit set. A channel interrupts when any bit is set in both ``INT_STATUS`` and ``INT_ENABLE``, which shows in the global ``IRQ_STATUS``. ``o_irq`` is high while ``IRQ_STATUS`` and ``IRQ_ENABLE`` share a set bit. It is a registered level. It rises two cycles after the event and falls in the cycle after the response to the clearing write is first offered.
+``INT_STATUS`` bit e is set by event e whether or not it is enabled, and cleared by writing 1 to it. An event in the same cycle as the clearing write leaves the bit set. ``MER_LOW`` (bit 11) is the exception. Its bit is set only by the event that takes the ``MER_LOW`` counter to 1, which is the first low symbol after a global reset or after the counter was cleared, so a link that stays poor interrupts once and not at every symbol. Firmware re-arms it by clearing the counter. A channel interrupts when any bit is set in both ``INT_STATUS`` and ``INT_ENABLE``, which shows in the global ``IRQ_STATUS``. ``o_irq`` is high while ``IRQ_STATUS`` and ``IRQ_ENABLE`` share a set bit. It is a registered level. It rises two cycles after the event and falls in the cycle after the response to the clearing write is first offered.
 
 Requests that meet
 ------------------

@@ -148,7 +148,8 @@ class Model {
         if (r == 0) r = 1;
         e.noise = noise_pack(r);
         mer_power += double(e.h_re) * e.h_re + double(e.h_im) * e.h_im;
-        mer_noise += double(r - (r >> (avg + 1)));
+        const int64_t residual = std::max<int64_t>(x, 1);
+        mer_noise += double(residual - (residual >> (avg + 1)));
         ++mer_terms;
       }
       e.valid = true;
@@ -508,7 +509,8 @@ int main(int argc, char** argv) {
     } else if (bench.mer_seen.size() != 1) {
       bench.fail("MER not reported once");
     } else {
-      double exact = 40.0 * std::log10(model.mer_power / model.mer_noise);
+      const double g = set.gain / 32768.0;
+      double exact = 40.0 * std::log10(g * g * model.mer_power / model.mer_noise);
       if (std::abs(bench.mer_seen[0] - std::max(exact, 0.0)) > 1.0) {
         char text[96];
         std::snprintf(text, sizeof text, "symbol %d: MER %d quarter dB, expected %.2f", s, bench.mer_seen[0], exact);
