@@ -127,7 +127,7 @@ Properties
      - ``a_stream_hold``
    * - ``jdb_out``
      - no new beat after a channel reset cycle, and a new beat only while a beat pushed since the reset is owed
-     - ``a_no_load_in_chan_reset``, ``a_load_owed``
+     - ``a_no_load_in_chan_reset`` (no load in a channel reset cycle), ``a_load_owed``
 
 In simulation the map's in-flight counts are checked by the two existing count assertions and by the control unit test's own model, and the window-open part of the map's hold rule is covered by ``o_next_bank``.
 
@@ -202,7 +202,7 @@ Times were measured with ``make -f formal/formal.mk formal``, which runs every j
    * - ``jdb_map_cancel``
      - the same harness with a cancel allowed when a window opens
      - abc pdr
-     - counterexample at step 259
+     - counterexample just after the 256-cycle table sweep
      - fail (known issue)
      - 7 s
 
@@ -268,7 +268,7 @@ Every new SVA was seen to fire on a one-line fault planted in a copy of the sour
      - ``reset_under_traffic`` (small build)
      - ``a_load_owed``
 
-``reset_under_traffic`` is on the known-issues list for another reason. Without a fault it fails with that reason and no assertion, and with each of the two faults it fails on the assertion shown.
+Without a fault ``reset_under_traffic`` passes. The SVA for the output states the reset rule on the register's load, one cycle ahead of the stream, because the testbench's stream monitor stops the test on the new beat before a check on the stream itself would run.
 
 Limits
 ------

@@ -166,8 +166,7 @@ module jdb_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> owed_r != '0);
 
   a_no_load_in_chan_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_chan_rst_n && !(o_axis_tvalid && !i_axis_tready) |=> !o_axis_tvalid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_chan_rst_n |-> !load);
 `endif
 
 endmodule
