@@ -275,4 +275,6 @@ Limits
 
 The map proof needs the assumption that a cancel never lands in the cycle a window opens, and the ``jdb_map_cancel`` job shows why. The window samples ``o_next_bank`` while the commit is pending, the cancel clears ``pending_r`` in the same cycle, and one cycle later the symbol starts tagged with the shadow bank without applying the commit. In that start cycle the shadow is not yet locked by the in-flight count, so a table write accepted then changes a bank that the symbol uses, and the symbol runs on the shadow's tables although the commit was cancelled. The job is on the known-issues list. A change of the map that remembers such a cancel for one cycle, keeps the shadow locked in that cycle and lets a start on the shadow then apply the commit (so the cancel is too late, as a cancel in the start cycle already is) was tried in a copy of the sources, and with it both map jobs pass.
 
+The reorder, map and output harnesses read internal signals by hierarchical name and cut wires by name. A renamed signal stops its job at elaboration, which counts as a failure, and a renamed cut wire leaves the RAM or table in the model, which slows the proof but keeps it sound.
+
 The input buffer (``jdb_fft_inbuf``) is not proved. Its 10,240-sample RAM and the room rule, which depends on the scheduler's admission bound, are left to the scheduler unit test. The scheduler proofs take every input as free, so they hold for any behaviour of the input buffers and of the reorder's bank availability. The reorder and map proofs say nothing about data values, because every RAM and table read is a cut point, and nothing about progress. The output proof does not cover the order of beats through the store, which is a plain RAM FIFO behind ``jdb_rf_1r1w``.
