@@ -3,6 +3,7 @@
 
 #include "registry.h"
 #include "scenario.h"
+#include "timing_probe.h"
 
 namespace jdb {
 namespace {
@@ -26,6 +27,14 @@ void check_tracking(const ChannelRig& rig, size_t skip, double max_phase) {
   if (worst > max_phase) fail(format("common phase error reached %.4f rad, bound %.2f", worst, max_phase));
 }
 
+// Window starts from the bound probe against the channel model, the target's own quantity
+void check_window_timing(const Env& env, const ChannelRig& rig, size_t skip) {
+  const WindowTiming timing = window_timing(env, rig, skip);
+  note(format("timing error at the FFT input %.4f samples rms, peak %.4f, mean %+.4f, rms about the mean %.4f over %d symbols",
+              timing.rms, timing.peak, timing.mean, timing.spread, timing.symbols));
+  if (timing.rms >= 0.02) fail(format("RMS timing error at the FFT input %.4f samples, limit 0.02", timing.rms));
+}
+
 Register timing_8k_2000("timing_8k_2000", 1, 45000000, [](Env& env) {
   reset_and_check_id(env);
   auto rig = start_link(env, 0, "ch0", long_spec(), seed_from_name(env.name()));
@@ -35,6 +44,7 @@ Register timing_8k_2000("timing_8k_2000", 1, 45000000, [](Env& env) {
   check_mer(*rig, rig->tables.sp.period, 0.5);
   if (read_counter(env, 0, JDB_EV_LOSS_OF_LOCK)) fail("lock lost");
   if (symbol_gaps(*rig, 0)) fail("symbols missing from the stream");
+  check_window_timing(env, *rig, rig->tables.sp.period);
 }, Set::Long);
 
 Register clock_step_8k("clock_step_8k", 1, 20000000, [](Env& env) {
@@ -46,6 +56,7 @@ Register clock_step_8k("clock_step_8k", 1, 20000000, [](Env& env) {
   check_tracking(*rig, rig->tables.sp.period, 0.05);
   if (read_counter(env, 0, JDB_EV_LOSS_OF_LOCK)) fail("lock lost over the clock step");
   if (symbol_gaps(*rig, 0)) fail("symbols missing over the clock step");
+  check_window_timing(env, *rig, rig->tables.sp.period);
 }, Set::Long);
 
 // Echoes out to 950 samples and several exclusion bands at 45 dB

@@ -1,0 +1,100 @@
+// Timing probe at the FFT input, bound into every channel of the Verilator build
+module jdb_timing_probe
+  import jdb_pkg::*;
+#(
+    parameter int CHANNEL = 0,
+    parameter int LAG_W = 2,
+    parameter int FRAC_W = 30,
+    parameter int FARROW_TAPS = 8,
+    parameter int FARROW_CENTRE = 3,
+    parameter int HB_DELAY = 59
+) (
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic              i_hb_valid,
+    input logic              i_issue,
+    input logic [ LAG_W-1:0] i_lag,
+    input logic [FRAC_W-1:0] i_frac,
+    input logic              i_rot_valid,
+    input logic              i_window_open,
+    input logic              i_inbuf_room,
+    input sym_num_t          i_symbol
+);
+
+  import "DPI-C" function void jdb_timing_probe_window(
+    input int channel,
+    input int symbol,
+    input longint position
+  );
+
+  // Queue size while no window opens, such as in search
+  localparam int KEEP = 1 << 20;
+
+  longint hb_count;
+  longint rot_count;
+  longint first_index;
+  longint position_queue[$];
+
+  // We count every stream from the channel reset, so resampler output k is the k-th issue
+  // and the k-th derotator output. The half-band output n is centred on input n + HB_DELAY.
+  always_ff @(posedge i_clk) begin
+    int slot;
+    longint position;
+    if (!i_rst_n) begin
+      hb_count <= 0;
+      rot_count <= 0;
+      first_index <= 0;
+      position_queue.delete();
+    end else begin
+      if (i_hb_valid) begin
+        hb_count <= hb_count + 1;
+      end
+
+      // Tap 0 of the window is half-band output hb_count - FARROW_TAPS - lag
+      if (i_issue) begin
+        position_queue.push_back(
+            ((hb_count - longint'(FARROW_TAPS) - longint'(i_lag)
+              + longint'(FARROW_CENTRE) + longint'(HB_DELAY)) <<< FRAC_W)
+            + longint'(i_frac));
+      end
+
+      if (i_rot_valid) begin
+        rot_count <= rot_count + 1;
+      end
+
+      if (i_window_open && i_inbuf_room) begin
+        if (rot_count < first_index || rot_count - first_index >= longint'(position_queue.size())) begin
+          $error("timing probe: window at output %0d, outputs %0d to %0d held", rot_count,
+                 first_index, first_index + longint'(position_queue.size()) - 1);
+        end else begin
+          slot = int'(rot_count - first_index);
+          position = position_queue[slot];
+          jdb_timing_probe_window(CHANNEL, int'(i_symbol), position);
+          for (int index = 0; index < slot; index++) begin
+            void'(position_queue.pop_front());
+          end
+          first_index <= rot_count;
+        end
+      end else if (position_queue.size() > KEEP) begin
+        void'(position_queue.pop_front());
+        first_index <= first_index + 1;
+      end
+    end
+  end
+
+endmodule
+
+bind jdb_channel jdb_timing_probe #(
+    .CHANNEL(CHANNEL)
+) u_timing_probe (
+    .i_clk        (i_clk),
+    .i_rst_n      (rst_n),
+    .i_hb_valid   (hb_valid),
+    .i_issue      (u_resampler.issue),
+    .i_lag        (u_resampler.lag),
+    .i_frac       (u_resampler.frac_cur_r),
+    .i_rot_valid  (rot_valid),
+    .i_window_open(u_window.win_open),
+    .i_inbuf_room (inbuf_room),
+    .i_symbol     (u_window.symbol_r)
+);

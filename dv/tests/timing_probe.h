@@ -1,0 +1,29 @@
+// Window start times reported by the bound timing probe
+#pragma once
+
+#include <cstdint>
+#include <vector>
+
+#include "rig.h"
+
+namespace jdb {
+
+struct ProbeWindow {
+  uint16_t symbol = 0;
+  int64_t position = 0;  // input samples since the channel reset, 30 fraction bits
+};
+
+struct WindowTiming {
+  int symbols = 0;
+  double mean = 0.0;  // 204.8 Msps samples, positive when the window starts late
+  double rms = 0.0;
+  double spread = 0.0;  // rms about the mean
+  double peak = 0.0;
+};
+
+const std::vector<ProbeWindow>& probe_windows(int ch);
+
+// Window starts of the checked output symbols from `skip` on, against the channel model
+WindowTiming window_timing(const Env& env, const ChannelRig& rig, size_t skip);
+
+}  // namespace jdb
