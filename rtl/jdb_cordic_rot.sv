@@ -20,7 +20,6 @@ module jdb_cordic_rot
     output logic signed [  WIDTH-1:0] o_im
 );
 
-  localparam int STAGES = (ITER + 1) / 2;
   localparam int GUARD = xy_guard(ITER);
   localparam int Z_GUARD = angle_guard(ITER);
   localparam int XY_W = WIDTH + 2 + GUARD;
@@ -49,15 +48,15 @@ module jdb_cordic_rot
   xy_t y_pre_r;
   z_t z_pre_r;
 
-  logic [STAGES:0] stage_valid;
-  xy_t stage_x[STAGES+1];
-  xy_t stage_y[STAGES+1];
-  z_t stage_z[STAGES+1];
+  logic chain_valid;
+  xy_t chain_x;
+  xy_t chain_y;
 
-  // The fraction bits drop out in the output shift
+  // The fraction bits drop out in the output shift, and the residual angle is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [PROD_W-1:0] prod_re;
   logic signed [PROD_W-1:0] prod_im;
+  z_t chain_z;
   /* verilator lint_on UNUSEDSIGNAL */
   logic valid_out_r;
 
@@ -97,46 +96,33 @@ module jdb_cordic_rot
   end
 
   // Two iterations per stage
-  assign stage_valid[0] = valid_pre_r;
-  assign stage_x[0] = x_pre_r;
-  assign stage_y[0] = y_pre_r;
-  assign stage_z[0] = z_pre_r;
-
-  for (genvar s = 0; s < STAGES; s++) begin : g_stage
-    localparam int FIRST = 2 * s;
-    localparam int COUNT = (FIRST + 1 < ITER) ? 2 : 1;
-
-    jdb_cordic_stage #(
-        .XY_W       (XY_W),
-        .Z_W        (Z_W),
-        .VECTORING  (1'b0),
-        .FIRST      (FIRST),
-        .COUNT      (COUNT),
-        .ATAN_FIRST (Z_W'(atan_turns(FIRST, Z_W))),
-        .ATAN_SECOND(Z_W'(atan_turns(FIRST + 1, Z_W)))
-    ) u_stage (
-        .i_clk  (i_clk),
-        .i_valid(stage_valid[s]),
-        .i_x    (stage_x[s]),
-        .i_y    (stage_y[s]),
-        .i_z    (stage_z[s]),
-        .o_valid(stage_valid[s+1]),
-        .o_x    (stage_x[s+1]),
-        .o_y    (stage_y[s+1]),
-        .o_z    (stage_z[s+1])
-    );
-  end
+  jdb_cordic_chain #(
+      .XY_W     (XY_W),
+      .Z_W      (Z_W),
+      .VECTORING(1'b0),
+      .ITER     (ITER)
+  ) u_chain (
+      .i_clk  (i_clk),
+      .i_valid(valid_pre_r),
+      .i_x    (x_pre_r),
+      .i_y    (y_pre_r),
+      .i_z    (z_pre_r),
+      .o_valid(chain_valid),
+      .o_x    (chain_x),
+      .o_y    (chain_y),
+      .o_z    (chain_z)
+  );
 
   // Gain compensation, rounding and saturation
-  assign prod_re = PROD_W'(stage_x[STAGES]) * PROD_W'(GAIN) + ROUND;
-  assign prod_im = PROD_W'(stage_y[STAGES]) * PROD_W'(GAIN) + ROUND;
+  assign prod_re = PROD_W'(chain_x) * PROD_W'(GAIN) + ROUND;
+  assign prod_im = PROD_W'(chain_y) * PROD_W'(GAIN) + ROUND;
 
   always_ff @(posedge i_clk) begin
-    valid_out_r <= stage_valid[STAGES];
+    valid_out_r <= chain_valid;
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage_valid[STAGES]) begin
+    if (chain_valid) begin
       o_re <= saturate(prod_re[PROD_W-1:DROP]);
       o_im <= saturate(prod_im[PROD_W-1:DROP]);
     end

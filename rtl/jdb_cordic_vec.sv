@@ -19,7 +19,6 @@ module jdb_cordic_vec
     output logic signed [ANGLE_W-1:0] o_angle
 );
 
-  localparam int STAGES = (ITER + 1) / 2;
   localparam int GUARD = xy_guard(ITER);
   localparam int Z_GUARD = angle_guard(ITER);
   localparam int XY_W = WIDTH + 2 + GUARD;
@@ -45,15 +44,15 @@ module jdb_cordic_vec
   xy_t y_pre_r;
   z_t z_pre_r;
 
-  logic [STAGES:0] stage_valid;
-  xy_t stage_x[STAGES+1];
-  xy_t stage_y[STAGES+1];
-  z_t stage_z[STAGES+1];
+  logic chain_valid;
+  xy_t chain_x;
+  z_t chain_z;
 
   // Only the magnitude and the rounded angle leave the last stage
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [PROD_W-1:0] prod_mag;
   z_t angle_rounded;
+  xy_t chain_y;
   /* verilator lint_on UNUSEDSIGNAL */
   logic valid_out_r;
 
@@ -80,46 +79,33 @@ module jdb_cordic_vec
   end
 
   // Two iterations per stage
-  assign stage_valid[0] = valid_pre_r;
-  assign stage_x[0] = x_pre_r;
-  assign stage_y[0] = y_pre_r;
-  assign stage_z[0] = z_pre_r;
-
-  for (genvar s = 0; s < STAGES; s++) begin : g_stage
-    localparam int FIRST = 2 * s;
-    localparam int COUNT = (FIRST + 1 < ITER) ? 2 : 1;
-
-    jdb_cordic_stage #(
-        .XY_W       (XY_W),
-        .Z_W        (Z_W),
-        .VECTORING  (1'b1),
-        .FIRST      (FIRST),
-        .COUNT      (COUNT),
-        .ATAN_FIRST (Z_W'(atan_turns(FIRST, Z_W))),
-        .ATAN_SECOND(Z_W'(atan_turns(FIRST + 1, Z_W)))
-    ) u_stage (
-        .i_clk  (i_clk),
-        .i_valid(stage_valid[s]),
-        .i_x    (stage_x[s]),
-        .i_y    (stage_y[s]),
-        .i_z    (stage_z[s]),
-        .o_valid(stage_valid[s+1]),
-        .o_x    (stage_x[s+1]),
-        .o_y    (stage_y[s+1]),
-        .o_z    (stage_z[s+1])
-    );
-  end
+  jdb_cordic_chain #(
+      .XY_W     (XY_W),
+      .Z_W      (Z_W),
+      .VECTORING(1'b1),
+      .ITER     (ITER)
+  ) u_chain (
+      .i_clk  (i_clk),
+      .i_valid(valid_pre_r),
+      .i_x    (x_pre_r),
+      .i_y    (y_pre_r),
+      .i_z    (z_pre_r),
+      .o_valid(chain_valid),
+      .o_x    (chain_x),
+      .o_y    (chain_y),
+      .o_z    (chain_z)
+  );
 
   // Gain compensation and angle rounding
-  assign prod_mag = PROD_W'(stage_x[STAGES]) * PROD_W'(GAIN) + ROUND;
-  assign angle_rounded = stage_z[STAGES] + ANGLE_ROUND;
+  assign prod_mag = PROD_W'(chain_x) * PROD_W'(GAIN) + ROUND;
+  assign angle_rounded = chain_z + ANGLE_ROUND;
 
   always_ff @(posedge i_clk) begin
-    valid_out_r <= stage_valid[STAGES];
+    valid_out_r <= chain_valid;
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage_valid[STAGES]) begin
+    if (chain_valid) begin
       o_mag   <= saturate(prod_mag[PROD_W-1:DROP]);
       o_angle <= angle_rounded[Z_W-1-:ANGLE_W];
     end

@@ -6,6 +6,7 @@
 module jdb_halfband
   import jdb_pkg::*;
   import jdb_halfband_coef_pkg::*;
+  import jdb_sample_pkg::*;
 (
     input  logic  i_clk,
     input  logic  i_rst_n,
@@ -16,7 +17,6 @@ module jdb_halfband
 );
 
   localparam int RAILS = 2;
-  localparam int SAMPLE_W = 16;
   localparam int CENTRE = (HB_TAPS - 1) / 2;
   localparam int FILL_W = $clog2(HB_TAPS);
   localparam int PAIR_W = SAMPLE_W + 1;
@@ -28,8 +28,6 @@ module jdb_halfband
   localparam int TREE_LEVELS = $clog2(TERMS);
   localparam int ACC_W = 26;
   localparam int LATENCY = TREE_LEVELS + 4;
-  localparam logic signed [SAMPLE_W-1:0] SAT_HI = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
-  localparam logic signed [SAMPLE_W-1:0] SAT_LO = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
 
   // Round to nearest. The extra HB_PAIRS / 2 returns the mean lost by flooring
   // each product to GUARD fraction bits, which would otherwise leave a DC offset.
@@ -80,7 +78,6 @@ module jdb_halfband
     acc_t centre_term_r;
     acc_t [2*TERMS-1:1] node;
     acc_t [TERMS-1:1] node_r;
-    logic signed [ACC_W-GUARD-1:0] scaled;
     sample_t out_r;
 
     // Delay line, newest at tap 0
@@ -133,16 +130,8 @@ module jdb_halfband
     end
 
     // Scale and saturate
-    assign scaled = node_r[1][ACC_W-1:GUARD];
-
     always_ff @(posedge i_clk) begin
-      if (scaled > (ACC_W - GUARD)'(SAT_HI)) begin
-        out_r <= SAT_HI;
-      end else if (scaled < (ACC_W - GUARD)'(SAT_LO)) begin
-        out_r <= SAT_LO;
-      end else begin
-        out_r <= scaled[SAMPLE_W-1:0];
-      end
+      out_r <= scale_sample(SCALE_IN_W'(node_r[1]), GUARD);
     end
 
     assign rail_out[rail] = out_r;

@@ -6,6 +6,7 @@
 module jdb_resampler
   import jdb_pkg::*;
   import jdb_farrow_coef_pkg::*;
+  import jdb_sample_pkg::*;
 #(
     parameter int LAG_MAX = 3
 ) (
@@ -21,7 +22,6 @@ module jdb_resampler
 );
 
   localparam int RAILS = 2;
-  localparam int SAMPLE_W = 16;
   localparam int HALF = FARROW_TAPS / 2;
   localparam int SUBFILTERS = FARROW_ORDER + 1;
   localparam int LAG_W = $clog2(LAG_MAX + 1);
@@ -47,8 +47,6 @@ module jdb_resampler
   localparam int MU_DELAY = 9;
   localparam int V1_DELAY = 3;
   localparam int V0_DELAY = 5;
-  localparam logic signed [SAMPLE_W-1:0] SAT_HI = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
-  localparam logic signed [SAMPLE_W-1:0] SAT_LO = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
 
   // Round to nearest. The extra 2 returns the mean lost by flooring the four v0
   // products, which would otherwise leave a DC offset of an eighth of an LSB.
@@ -156,7 +154,6 @@ module jdb_resampler
     acc_t horner1_r;
     acc_t scaled1_r;
     acc_t horner0_r;
-    logic signed [ACC_W-GUARD-1:0] scaled;
     sample_t out_r;
 
     // Sample line, newest first
@@ -231,16 +228,8 @@ module jdb_resampler
     end
 
     // Round and saturate
-    assign scaled = (ACC_W - GUARD)'((horner0_r + ROUND) >>> GUARD);
-
     always_ff @(posedge i_clk) begin
-      if (scaled > (ACC_W - GUARD)'(SAT_HI)) begin
-        out_r <= SAT_HI;
-      end else if (scaled < (ACC_W - GUARD)'(SAT_LO)) begin
-        out_r <= SAT_LO;
-      end else begin
-        out_r <= scaled[SAMPLE_W-1:0];
-      end
+      out_r <= scale_sample(SCALE_IN_W'(horner0_r + ROUND), GUARD);
     end
 
     assign rail_out[rail] = out_r;

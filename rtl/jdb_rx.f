@@ -1,4 +1,5 @@
 -f rtl/jdb_common.f
+rtl/jdb_sample_pkg.sv
 rtl/jdb_halfband_coef_pkg.sv
 rtl/jdb_farrow_coef_pkg.sv
 rtl/jdb_halfband.sv

@@ -5,7 +5,7 @@ COMMON_BUILD := $(BUILD)/common
 COMMON_VFLAGS := --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique \
   -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/$(COMMON_DIR)"
 COMMON_RUN := +verilator+rand+reset+2
-COMMON_CORDIC := rtl/jdb_cordic_pkg.sv rtl/jdb_cordic_stage.sv
+COMMON_CORDIC := rtl/jdb_cordic_pkg.sv rtl/jdb_cordic_stage.sv rtl/jdb_cordic_chain.sv
 COMMON_RTL := rtl/jdb_pkg.sv $(COMMON_CORDIC) rtl/jdb_cordic_rot.sv
 COMMON_TESTS :=
 
