@@ -5,13 +5,21 @@ package jdb_farrow_coef_pkg;
   localparam int FARROW_ORDER = 3;
   localparam int FARROW_COEF_W = 18;
   localparam int FARROW_COEF_FRAC = 16;
+  localparam int HALF_PAIRS = 4;
+  localparam int HALF_COEF_W = 18;
+  localparam int HALF_COEF_FRAC = 17;
+
+  // Half phase between inputs n and n + 1, pair k is inputs n - k and n + 1 + k
+  localparam logic signed [HALF_COEF_W-1:0] HALF_COEF[HALF_PAIRS] = '{
+      18'sd79859, -18'sd18545, 18'sd5056, -18'sd852
+  };
 
   // Sub-filter m, tap 4 + i; tap 3 - i is the same for even m and negated for odd m
   localparam logic signed [FARROW_COEF_W-1:0] FARROW_COEF[FARROW_ORDER+1][FARROW_TAPS/2] = '{
-      '{18'sd39830, -18'sd9080, 18'sd2398, -18'sd385},
-      '{18'sd79230, -18'sd5790, 18'sd865, -18'sd93},
-      '{-18'sd28456, 18'sd36677, -18'sd9773, 18'sd1574},
-      '{-18'sd54779, 18'sd23163, -18'sd3459, 18'sd373}
+      '{18'sd39336, -18'sd8097, 18'sd1726, -18'sd196},
+      '{18'sd78397, -18'sd5245, 18'sd647, -18'sd51},
+      '{-18'sd26430, 18'sd32651, -18'sd7020, 18'sd800},
+      '{-18'sd51445, 18'sd20980, -18'sd2587, 18'sd206}
   };
 
 endpackage

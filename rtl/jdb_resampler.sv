@@ -1,8 +1,9 @@
 // Cubic Farrow resampler from the 2x input to the OFDM rate, steered by a Q2.30 position.
 // Output k interpolates input position P(k) + 3, and every output adds i_step and any pending
-// phase adjustment to P. An output issues once its eight window samples are held, and a few
-// spare samples in the line serve outputs that need no new input. The sub-filters share
-// pre-added tap pairs and Horner's rule in mu finishes the output.
+// phase adjustment to P. The input first gains a half-sample phase, and the Farrow works on
+// the grid of whole and half inputs, so its cubic spans half an input sample. An output
+// issues once the pairs under its window are held, and a few spare pairs in the line serve
+// outputs that need no new input. Horner's rule in mu finishes the output.
 module jdb_resampler
   import jdb_pkg::*;
   import jdb_farrow_coef_pkg::*;
@@ -25,7 +26,12 @@ module jdb_resampler
   localparam int HALF = FARROW_TAPS / 2;
   localparam int SUBFILTERS = FARROW_ORDER + 1;
   localparam int LAG_W = $clog2(LAG_MAX + 1);
-  localparam int LINE_LEN = FARROW_TAPS + 2 ** LAG_W - 1;
+  localparam int CENTRE = HALF - 1;
+
+  // Window tap j is grid sample 2 floor(P) + CENTRE + b + j, b the first fraction bit of P,
+  // so the newest pair it can need is floor(P) + LAST_PAIR
+  localparam int LAST_PAIR = (CENTRE + FARROW_TAPS) / 2;
+  localparam int GRID_LEN = 2 * (LAST_PAIR + 2 ** LAG_W - 1);
 
   // Position: 30 fraction bits, up to 4 samples advance per output
   localparam int POS_W = 32;
@@ -72,14 +78,31 @@ module jdb_resampler
   logic signed [SUM_W-1:0] position_sum;
   logic [LATENCY-1:0] valid_r;
 
+  // Half phase
+  logic pair_valid;
+  iq16_t pair_whole;
+  iq16_t pair_half;
+
   // Shared mu delay and rail ends
+  logic lead;
   mu_t [MU_DELAY-1:0] mu_r;
-  sample_t [RAILS-1:0] rail_in;
+  sample_t [RAILS-1:0] rail_whole;
+  sample_t [RAILS-1:0] rail_half;
   sample_t [RAILS-1:0] rail_out;
 
+  jdb_half_phase u_half_phase (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (i_valid),
+      .i_sample(i_sample),
+      .o_valid (pair_valid),
+      .o_whole (pair_whole),
+      .o_half  (pair_half)
+  );
+
   // Issue control
-  // count_r is the number of samples held past the last tap of the pending output's
-  // window, negative while samples are still missing. The first cycle out of reset
+  // count_r is the number of pairs held past the newest pair the pending output's window
+  // can need, negative while pairs are still missing. The first cycle out of reset
   // primes the accumulator with P(1) and issues nothing.
   assign issue = !prime_r && !count_r[LAG_COUNT_W-1];
   assign update = issue || prime_r;
@@ -89,7 +112,7 @@ module jdb_resampler
   assign position_sum = SUM_W'(frac_next_r) + SUM_W'(i_step) + SUM_W'(adjust_r);
 
   always_comb begin
-    count_nxt = count_r + LAG_COUNT_W'(i_valid);
+    count_nxt = count_r + LAG_COUNT_W'(pair_valid);
     if (issue) begin
       count_nxt = count_nxt - LAG_COUNT_W'(advance_r);
     end
@@ -105,7 +128,7 @@ module jdb_resampler
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      count_r     <= LAG_COUNT_W'(-FARROW_TAPS);
+      count_r     <= LAG_COUNT_W'(-(LAST_PAIR + 1));
       frac_cur_r  <= '0;
       frac_next_r <= '0;
       advance_r   <= '0;
@@ -126,19 +149,24 @@ module jdb_resampler
   end
 
   // Window and mu
-  // Tap j of the window is input floor(P) + j, held lag + 7 - j places down the line.
-  // mu is the fraction less one half, so the sub-filters are centred between taps 3 and 4.
+  // The grid line holds the newest pair's half sample first. Window tap j sits
+  // 2 lag + 2 LAST_PAIR - CENTRE + 1 - b - j places down it. mu is the grid fraction less
+  // one half, so the sub-filters are centred between taps 3 and 4.
+  assign lead = frac_cur_r[FRAC_W-1];
+
   always_ff @(posedge i_clk) begin
-    mu_r <= {mu_r[MU_DELAY-2:0], {~frac_cur_r[FRAC_W-1], frac_cur_r[FRAC_W-2-:MU_W-1]}};
+    mu_r <= {mu_r[MU_DELAY-2:0], {~frac_cur_r[FRAC_W-2], frac_cur_r[FRAC_W-3-:MU_W-1]}};
   end
 
-  assign rail_in[0] = i_sample.re;
-  assign rail_in[1] = i_sample.im;
+  assign rail_whole[0] = pair_whole.re;
+  assign rail_whole[1] = pair_whole.im;
+  assign rail_half[0]  = pair_half.re;
+  assign rail_half[1]  = pair_half.im;
 
   // Every array below is packed and indexed by constants or by the lag mux only, so
   // synthesis keeps plain flops instead of inferring a many-ported memory.
   for (genvar rail = 0; rail < RAILS; rail++) begin : g_rail
-    sample_t [LINE_LEN-1:0] line_r;
+    sample_t [GRID_LEN-1:0] line_r;
     sample_t [FARROW_TAPS-1:0] window_r;
     pair_t [HALF-1:0] sum_r;
     pair_t [HALF-1:0] diff_r;
@@ -156,16 +184,16 @@ module jdb_resampler
     acc_t horner0_r;
     sample_t out_r;
 
-    // Sample line, newest first
+    // Grid line, newest first
     always_ff @(posedge i_clk) begin
-      if (i_valid) begin
-        line_r <= {line_r[LINE_LEN-2:0], rail_in[rail]};
+      if (pair_valid) begin
+        line_r <= {line_r[GRID_LEN-3:0], rail_whole[rail], rail_half[rail]};
       end
     end
 
     always_ff @(posedge i_clk) begin
       for (int tap = 0; tap < FARROW_TAPS; tap++) begin
-        window_r[tap] <= line_r[int'(lag)+FARROW_TAPS-1-tap];
+        window_r[tap] <= line_r[2*int'(lag)+2*LAST_PAIR-CENTRE+1-int'(lead)-tap];
       end
     end
 
@@ -249,7 +277,7 @@ module jdb_resampler
 
   count_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      count_r >= LAG_COUNT_W'(-FARROW_TAPS - 4));
+      count_r >= LAG_COUNT_W'(-(LAST_PAIR + 1) - 4));
 `endif
 
 endmodule

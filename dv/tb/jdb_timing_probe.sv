@@ -5,13 +5,13 @@ module jdb_timing_probe
     parameter int CHANNEL = 0,
     parameter int LAG_W = 2,
     parameter int FRAC_W = 30,
-    parameter int FARROW_TAPS = 8,
+    parameter int LAST_PAIR = 5,
     parameter int FARROW_CENTRE = 3,
     parameter int HB_DELAY = 59
 ) (
     input logic              i_clk,
     input logic              i_rst_n,
-    input logic              i_hb_valid,
+    input logic              i_pair_valid,
     input logic              i_issue,
     input logic [ LAG_W-1:0] i_lag,
     input logic [FRAC_W-1:0] i_frac,
@@ -30,30 +30,31 @@ module jdb_timing_probe
   // Queue size while no window opens, such as in search
   localparam int KEEP = 1 << 20;
 
-  longint hb_count;
+  longint pair_count;
   longint rot_count;
   longint first_index;
   longint position_queue[$];
 
   // We count every stream from the channel reset, so resampler output k is the k-th issue
-  // and the k-th derotator output. The half-band output n is centred on input n + HB_DELAY.
+  // and the k-th derotator output. Pair n of whole and half samples starts at half-band
+  // output n, which is centred on input n + HB_DELAY.
   always_ff @(posedge i_clk) begin
     int slot;
     longint position;
     if (!i_rst_n) begin
-      hb_count <= 0;
+      pair_count <= 0;
       rot_count <= 0;
       first_index <= 0;
       position_queue.delete();
     end else begin
-      if (i_hb_valid) begin
-        hb_count <= hb_count + 1;
+      if (i_pair_valid) begin
+        pair_count <= pair_count + 1;
       end
 
-      // Tap 0 of the window is half-band output hb_count - FARROW_TAPS - lag
+      // The integer part of the position is pair pair_count - LAST_PAIR - 1 - lag
       if (i_issue) begin
         position_queue.push_back(
-            ((hb_count - longint'(FARROW_TAPS) - longint'(i_lag)
+            ((pair_count - longint'(LAST_PAIR + 1) - longint'(i_lag)
               + longint'(FARROW_CENTRE) + longint'(HB_DELAY)) <<< FRAC_W)
             + longint'(i_frac));
       end
@@ -89,7 +90,7 @@ bind jdb_channel jdb_timing_probe #(
 ) u_timing_probe (
     .i_clk        (i_clk),
     .i_rst_n      (rst_n),
-    .i_hb_valid   (hb_valid),
+    .i_pair_valid (u_resampler.pair_valid),
     .i_issue      (u_resampler.issue),
     .i_lag        (u_resampler.lag),
     .i_frac       (u_resampler.frac_cur_r),

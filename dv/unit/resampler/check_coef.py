@@ -52,20 +52,34 @@ def check_halfband(report):
 
 
 def check_farrow(report):
+    # The Farrow window is eight samples of the grid of whole and half inputs. Tap j is
+    # grid sample 2 floor(P) + 3 + b + j, b being the first fraction bit of P, so either
+    # parity of the grid can lead. Whole samples are exact, half samples carry the
+    # half-phase response G(w), and the output lies at grid position 3 + mu from tap 0.
     coef, _ = coef_tables.farrow_taps()
+    half = coef_tables.half_taps()
     order, taps = coef.shape
     omega = 2.0 * np.pi * np.linspace(-BAND, BAND, 481) / FS
-    mu = np.linspace(-0.5, 0.5, 1001)
-    offsets = np.arange(taps) - (taps - 1) / 2.0
-    sub = np.exp(1j * np.outer(omega, offsets)) @ coef.T
-    powers = mu[None, :] ** np.arange(order)[:, None]
-    resp = sub @ powers
-    err = np.abs(resp - np.exp(1j * np.outer(omega, mu))) ** 2
+    mu = np.linspace(0.0, 1.0, 1000, endpoint=False)
+    u = mu - 0.5
+    gain = 2.0 * np.cos(np.outer(omega, np.arange(len(half)) + 0.5)) @ half
+    half_err = np.abs(gain - 1.0).max()
+    powers = u[None, :] ** np.arange(order)[:, None]
+    ideal = np.exp(1j * np.outer(omega, (3.5 + u) / 2.0))
+    err = []
+    for lead in (0, 1):
+        grid = np.arange(taps)
+        is_half = (3 + lead + grid) % 2 == 1
+        samples = np.exp(1j * np.outer(omega, grid / 2.0)) * np.where(is_half[None, :], gain[:, None], 1.0)
+        err.append(np.abs((samples @ coef.T) @ powers - ideal) ** 2)
+    err = np.concatenate(err, axis=1)
     band_mean = err.mean(axis=0)
     worst = db(band_mean.max())
+    peak = db(err.max())
+    report.append(("half-phase peak deviation across the band", f"{db(half_err**2):.1f} dB", True))
     report.append(("Farrow band-averaged error, worst mu", f"{worst:.1f} dBc", worst <= FARROW_DBC))
     report.append(("Farrow error averaged over mu and band", f"{db(err.mean()):.1f} dBc", True))
-    report.append(("Farrow peak error at any mu and frequency", f"{db(err.max()):.1f} dBc", True))
+    report.append(("Farrow peak error at any mu and frequency", f"{peak:.1f} dBc", peak <= FARROW_DBC))
 
     # Sub-filter sums and Horner values must fit the datapath for full-scale input
     acc_w = coef_tables.rtl_param("jdb_resampler", "ACC_W")
@@ -77,6 +91,13 @@ def check_farrow(report):
         horner = horner / 2.0 + bound[m]
     fits = max(bound.max(), horner) < limit
     report.append(("Farrow datapath bound / limit", f"{max(bound.max(), horner):.0f} / {limit:.0f}", fits))
+
+    # The half-phase sum before saturation
+    half_acc_w = coef_tables.rtl_param("jdb_half_phase", "ACC_W")
+    half_guard = coef_tables.rtl_param("jdb_half_phase", "GUARD")
+    half_limit = 2.0 ** (half_acc_w - 1 - half_guard)
+    half_bound = 2.0 * 32768.0 * np.abs(half).sum()
+    report.append(("half-phase datapath bound / limit", f"{half_bound:.0f} / {half_limit:.0f}", half_bound < half_limit))
 
 
 def main():

@@ -53,5 +53,17 @@ def farrow_taps():
     return full, codes
 
 
+def half_taps():
+    """Return g[k], the half phase between inputs n and n + 1 taking inputs n - k and n + 1 + k."""
+    codes, frac = half_codes()
+    return codes / 2.0**frac
+
+
+def half_codes():
+    """Return the integer half-phase codes and their fraction bits."""
+    text = (RTL / "jdb_farrow_coef_pkg.sv").read_text()
+    return np.array(_literals(text, "HALF_COEF["), dtype=np.int64), _int_param(text, "HALF_COEF_FRAC")
+
+
 def rtl_param(module, name):
     return _int_param((RTL / f"{module}.sv").read_text(), name)

@@ -16,6 +16,9 @@ HB_LATENCY = 9
 LATENCY = 12
 HB_DELAY = 59
 CENTRE = 3
+HALF_AHEAD = 4
+HALF_LATENCY = 6
+LAST_PAIR = 5
 LIMIT_DBC = -55.0
 HB_TOL = 1.0
 FARROW_TOL = 2.0
@@ -128,11 +131,42 @@ def positions(segment, update_cycles):
     return np.array(pos, dtype=np.int64)
 
 
-def farrow_model(coef, samples, pos):
-    """Double-precision interpolation of the committed tables at positions pos (Q30)."""
-    base = pos // Q30
-    mu = (pos % Q30) / Q30 - 0.5
-    window = samples[base[:, None] + np.arange(coef.shape[1])[None, :]]
+def half_rail(codes, frac, guard, samples):
+    """Half samples of one rail in the RTL's integer arithmetic.
+
+    Half sample m lies between inputs m and m + 1, and inputs before 0 are zero. Each
+    product is floored to guard fraction bits, and the sum is rounded with the same
+    correction for that flooring, then saturated.
+    """
+    pairs = len(codes)
+    padded = np.concatenate((np.zeros(pairs, dtype=np.int64), samples, np.zeros(pairs, dtype=np.int64)))
+    count = len(samples)
+    total = np.zeros(count, dtype=np.int64)
+    for k, code in enumerate(codes):
+        pair = padded[pairs - k : pairs - k + count] + padded[pairs + 1 + k : pairs + 1 + k + count]
+        total += (pair * int(code)) >> (frac - guard)
+    rounded = (total + 2 ** (guard - 1) + pairs // 2) >> guard
+    return np.clip(rounded, -32768, 32767)
+
+
+def grid_model(half, samples):
+    """Whole and half samples interleaved, whole sample m at 2m and half sample m at 2m + 1."""
+    codes, frac = half
+    guard = coef_tables.rtl_param("jdb_half_phase", "GUARD")
+    re = np.round(samples.real).astype(np.int64)
+    im = np.round(samples.imag).astype(np.int64)
+    grid = np.zeros(2 * len(samples), dtype=complex)
+    grid[0::2] = samples
+    grid[1::2] = half_rail(codes, frac, guard, re) + 1j * half_rail(codes, frac, guard, im)
+    return grid
+
+
+def farrow_model(coef, grid, pos):
+    """Double-precision interpolation of the committed tables on the grid at positions pos (Q30)."""
+    lead = (pos // (Q30 // 2)) % 2
+    mu = (pos % (Q30 // 2)) / (Q30 // 2) - 0.5
+    first = 2 * (pos // Q30) + CENTRE + lead
+    window = grid[first[:, None] + np.arange(coef.shape[1])[None, :]]
     sub = window @ coef.T
     return np.sum(sub * mu[:, None] ** np.arange(coef.shape[0])[None, :], axis=1)
 
@@ -146,7 +180,7 @@ def rail_max(diff):
     return max(np.abs(diff.real).max(initial=0.0), np.abs(diff.imag).max(initial=0.0))
 
 
-def check_segment(segment, observed, hb_taps, farrow):
+def check_segment(segment, observed, hb_taps, farrow, half):
     window = observed[segment["start"] : segment["end"]]
     cycles = np.arange(segment["start"], segment["end"])
     problems = []
@@ -170,21 +204,24 @@ def check_segment(segment, observed, hb_taps, farrow):
     out = window[out_valid, 1] + 1j * window[out_valid, 2]
     issue = cycles[out_valid] - LATENCY
     pos = positions(segment, list(issue) + [segment["end"] - 1] * 4)
-    last_tap = pos // Q30 + 7
-    complete = int(np.sum(last_tap < len(hb_out)))
+
+    # Pair m of whole and half samples is complete HALF_LATENCY cycles after input m + HALF_AHEAD
+    last_input = pos // Q30 + LAST_PAIR + HALF_AHEAD
+    complete = int(np.sum(last_input < len(hb_out)))
     if complete != len(out):
         problems.append(f"{len(out)} outputs for {complete} complete windows")
         return problems, {}
     pos = pos[: len(out)]
-    last_tap = last_tap[: len(out)]
+    last_input = last_input[: len(out)]
 
-    # Each output issues in the cycle after its last sample arrives, or after the output before it
-    prompt = np.maximum(hb_cycles[last_tap], np.concatenate(([segment["start"]], issue[:-1]))) + 1
+    # Each output issues in the cycle after its last pair arrives, or after the output before it
+    arrival = hb_cycles[last_input] + HALF_LATENCY
+    prompt = np.maximum(arrival, np.concatenate(([segment["start"]], issue[:-1]))) + 1
     if np.any(issue != prompt):
         problems.append(f"{int(np.sum(issue != prompt))} outputs not issued at the expected cycle")
 
     # Fixed-point interpolator against the committed tables on the same half-band output
-    farrow_err = rail_max(out - saturate(farrow_model(farrow, hb_out, pos)))
+    farrow_err = rail_max(out - saturate(farrow_model(farrow, grid_model(half, hb_out), pos)))
     if farrow_err > FARROW_TOL:
         problems.append(f"interpolator error {farrow_err:.2f} LSB")
 
@@ -204,10 +241,11 @@ def check(seed, observed_path):
     observed = np.loadtxt(observed_path, dtype=np.int64)
     hb_taps = coef_tables.halfband_taps()
     farrow, _ = coef_tables.farrow_taps()
+    half = coef_tables.half_codes()
     failed = 0
     worst = -200.0
     for segment in meta:
-        problems, figures = check_segment(segment, observed, hb_taps, farrow)
+        problems, figures = check_segment(segment, observed, hb_taps, farrow, half)
         line = f"  {segment['name']:15s}"
         if figures:
             line += (f" outputs {figures['outputs']:5d} back-to-back {figures['back_to_back']:2d}"
