@@ -111,6 +111,11 @@ the last stage multiplies by the inverse CORDIC gain, a constant computed at
 elaboration, then rounds and saturates. The arctangent table is also computed at
 elaboration from the parameters.
 
+The iteration stages of both blocks are one module, ``jdb_cordic_chain``, which strings
+``jdb_cordic_stage`` instances together. Its ``VECTORING`` parameter chooses whether each
+step drives the angle or y towards zero, and nothing else differs. The rotator leaves
+the chain's final angle unused and the vectoring block its final y.
+
 Reciprocal
 ----------
 
