@@ -62,6 +62,39 @@ Top-level tests
 
 The CI set and the long set are listed with what each checks in the testbench's README (``dv/README.md``). The CI set runs a few hundred symbols per test with small invented pilot periods, most on the small build and the two-channel tests on the large build. The long set (``make dv-long``) holds the 2,000-symbol timing run, the clock-step run and the 8K MER run, and is not part of CI.
 
+Timing probe at the FFT input
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The specification's timing target is about where the FFT window is cut, so we measure it there rather than at the output. Both Verilator builds bind a probe module (``jdb_timing_probe``) into every channel. It reads named internal signals only and adds no port or logic to the design.
+
+For every resampler output the probe records the input position it interpolated. This is the resampler's pair count at the issue, less its ``lag`` and the six pairs up to the newest one a window can need, plus its fraction ``frac_cur_r``, the Farrow centre of 3 and the half-band's fixed delay of 59 inputs. Resampler output k is the k-th issue and the k-th derotator output after the channel reset. When a window opens with input-buffer room (``win_open``), the probe looks up the position of the window's first sample and passes the channel, the symbol number and the position (input samples since the channel reset, 30 fraction bits) to the testbench through DPI-C.
+
+The testbench pairs each checked output symbol with its window by symbol number, and with its sent symbol as the output checker does. Input sample m is channel-model sample m, which holds only while no sample has been refused, so the measurement fails otherwise. The error is the channel-model time of the window's first sample less the ideal start (the sent symbol's start plus its prefix, less the programmed backoff), in 204.8 Msps samples and positive when late. It is taken over the symbols from one scattered-pilot period after the first output, and its RMS is checked against the 0.02-sample limit. The output-slope figure stays as a second measure.
+
+.. list-table:: Timing at the FFT input in 204.8 Msps samples (``make dv-long``)
+   :header-rows: 1
+
+   * - Test
+     - RMS
+     - Mean
+     - RMS about the mean
+     - Peak
+     - Output slope, RMS
+   * - ``timing_8k_2000``
+     - 67.3153
+     - +67.3153
+     - 0.0048
+     - 67.3248
+     - 0.0049
+   * - ``clock_step_8k``
+     - 62.6546
+     - +62.6542
+     - 0.2405
+     - 62.8362
+     - 0.0008
+
+Both tests fail the limit on the mean alone. The window sits 62.7 and 67.3 samples after the ideal start, about one backoff (64), so it starts near the beginning of the useful part rather than one backoff ahead of it. In a 40-symbol run of the 4K link (roll-off 64, backoff 32), ``ACQ_BOUNDARY`` read 30.8 samples later than the transmitter model's prefix start, so the offset comes from where acquisition places the boundary on a tapered prefix. Pass 1 defines zero delay on the first fit after lock, so the loops hold this offset, and the output slope cannot show it. The spread about the mean is the tracking error proper, and in ``clock_step_8k`` it includes the symbols across the step from +10 to -10 ppm.
+
 Cover points
 ------------
 

@@ -15,8 +15,9 @@ DV_CFLAGS := -std=c++17 -O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/d
 DV_VFLAGS := --cc --exe --build -j $(DV_JOBS) --assert --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -f rtl/jdb_rx.f --top-module jdb_rx_top
 
-# Timing probe, bound into every channel of both builds
-DV_PROBE := $(abspath dv/tb/jdb_timing_probe.sv)
+# Timing probe, bound into every channel of both builds. Set DV_PROBE empty to build
+# against an rtl/ that lacks the signals it reads; the long timing tests then fail.
+DV_PROBE ?= $(abspath dv/tb/jdb_timing_probe.sv)
 DV_VFLAGS += $(DV_PROBE)
 
 .PHONY: dv-build dv-test dv-long dv-clean dv-force
