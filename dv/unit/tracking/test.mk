@@ -1,7 +1,7 @@
 # Tracking unit tests: pass-1 fit against a double-precision model, symbol banks
 TRACKING_BUILD := build/tracking
 TRACKING_RTL := rtl/jdb_pkg.sv rtl/jdb_cordic_pkg.sv rtl/jdb_recip_seed_pkg.sv \
-  rtl/jdb_cmult.sv rtl/jdb_cordic_stage.sv rtl/jdb_cordic_vec.sv rtl/jdb_recip.sv \
+  rtl/jdb_cmult.sv rtl/jdb_cordic_stage.sv rtl/jdb_cordic_chain.sv rtl/jdb_cordic_vec.sv rtl/jdb_recip.sv \
   rtl/jdb_track_mul.sv rtl/jdb_track_solve.sv rtl/jdb_cp_track.sv \
   dv/unit/tracking/tb_cp_track.sv
 
