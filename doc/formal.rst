@@ -156,7 +156,7 @@ Times were measured with ``make -f formal/formal.mk formal``, which runs every j
      - abc pdr
      - full proof
      - pass
-     - 1 s
+     - under 1 s
    * - ``jdb_fft_sched_prove``
      - ``jdb_fft_sched_formal``, two channels, full tag and sample widths
      - abc pdr
@@ -168,7 +168,7 @@ Times were measured with ``make -f formal/formal.mk formal``, which runs every j
      - smtbmc bitwuzla
      - 40 steps from reset
      - pass
-     - 6 s
+     - 7 s
    * - ``jdb_fft_tagq_depth4``
      - ``jdb_fft_tagq_formal``, depth 4, two channels, full tag
      - abc pdr
@@ -186,7 +186,7 @@ Times were measured with ``make -f formal/formal.mk formal``, which runs every j
      - abc pdr
      - full proof
      - pass
-     - 10 s
+     - 8 s
    * - ``jdb_reorder_prove``
      - ``jdb_reorder_formal``, full size, bank RAMs cut
      - abc pdr
@@ -198,13 +198,13 @@ Times were measured with ``make -f formal/formal.mk formal``, which runs every j
      - abc pdr
      - full proof
      - pass
-     - 3 s
+     - 2 s
    * - ``jdb_map_cancel``
      - the same harness with a cancel allowed when a window opens
      - abc pdr
      - counterexample just after the 256-cycle table sweep
      - fail (known issue)
-     - 7 s
+     - 5 s
 
 The bounded scheduler job repeats the scheduler properties with another engine and reaches about six blocks. It adds no property of its own.
 
