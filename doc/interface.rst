@@ -761,6 +761,8 @@ Requests that meet
      - The cancel acts on the pending commit, and no new commit is made.
    * - Cancel in the cycle the commit applies
      - The commit applies and the cancel is ignored.
+   * - Cancel in the cycle a window takes the committed bank
+     - The commit applies at that window's symbol and the cancel is ignored.
    * - Commit whose symbol is the lock symbol
      - The lock symbol uses the new bank, since it is tagged at its start. Lock is not disturbed unless the commit changes ``MODE`` or ``PREFIX``, in which case the channel returns to SEARCH at that symbol.
    * - Commit and mode-changing application while in FILL

@@ -134,8 +134,8 @@ module jdb_map_formal
     end
   end
 
-  // A cancel in the cycle a window opens leaves that symbol tagged with the shadow after the
-  // commit is gone. The prove task rules this out and the cancel task keeps it.
+  // A cancel in the cycle a window opens races the commit for that symbol. The prove task
+  // rules it out and the cancel task keeps it.
   always_comb begin
     if (!CANCEL_AT_OPEN) begin
       assume (!(i_open && i_commit.cancel));

@@ -22,7 +22,7 @@ module jdb_fft_tagq
   localparam int PTR_W = $clog2(DEPTH);
   localparam int FILL_W = $clog2(DEPTH + 1);
 
-  frame_tag_t tag_r[DEPTH];
+  frame_tag_t [DEPTH-1:0] tag_r;
   logic [DEPTH-1:0] discard_r;
   logic [PTR_W-1:0] wr_ptr_r;
   logic [PTR_W-1:0] rd_ptr_r;

@@ -121,6 +121,7 @@ module jdb_map
   logic late_r;
   logic late_pulse_r;
   logic mode_change_r;
+  logic cancel_late_r;
   fft_mode_e run_mode_r;
   logic [PREFIX_W-1:0] run_prefix_r;
   logic apply;
@@ -129,8 +130,8 @@ module jdb_map
   logic searching;
 
   assign searching = (i_state == CH_SEARCH);
-  assign apply = i_sym_start && pending_r && (i_sym_tag.cfg_bank == shadow);
-  assign shadow_locked = pending_r || (inflight_r[shadow] != '0);
+  assign apply = i_sym_start && (pending_r || cancel_late_r) && (i_sym_tag.cfg_bank == shadow);
+  assign shadow_locked = pending_r || cancel_late_r || (inflight_r[shadow] != '0);
   assign o_next_bank = (pending_r && !expand_busy && (search_seen_r || searching || sym_reached(
       i_next_symbol, commit_symbol_r
   ))) ? shadow : active_r;
@@ -155,9 +156,14 @@ module jdb_map
       late_r <= 1'b0;
       late_pulse_r <= 1'b0;
       mode_change_r <= 1'b0;
+      cancel_late_r <= 1'b0;
     end else begin
       late_pulse_r  <= 1'b0;
       mode_change_r <= 1'b0;
+
+      // A cancel in the cycle a window takes the shadow bank is too late, because that
+      // symbol already carries the new bank
+      cancel_late_r <= i_commit.cancel && pending_r && !apply && (o_next_bank == shadow);
 
       if (pending_r && searching) begin
         search_seen_r <= 1'b1;
@@ -676,7 +682,7 @@ module jdb_map
     i_sym_start |-> inflight_r[i_sym_tag.cfg_bank] != '1);
   a_tag_from_next_bank :
   assert property (@(posedge i_clk) disable iff (!i_chan_rst_n)
-    i_sym_start && i_sym_tag.cfg_bank == shadow |-> pending_r);
+    i_sym_start && i_sym_tag.cfg_bank == shadow |-> pending_r || cancel_late_r);
   a_shadow_write_unlocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     tb_ram_go && tb_write_r |-> tb_bank_r == shadow);
