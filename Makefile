@@ -58,8 +58,13 @@ MUTANT_TESTS := $(UNIT_TESTS)
 mutants:
 	@$(PYTHON) scripts/mutants.py run --jobs 4 $(MUTANT_TESTS)
 
+# Both builds side by side, each in its own folder of the flow
 synth:
-	@$(MAKE) -C syn synth
+	@mkdir -p $(BUILD); $(MAKE) -C syn synth CHANNELS=1 > $(BUILD)/synth_1.log 2>&1 & small=$$!; \
+	  $(MAKE) -C syn synth CHANNELS=2 > $(BUILD)/synth_2.log 2>&1; large=$$?; \
+	  wait $$small; small=$$?; \
+	  for n in 1 2; do echo "synth NUM_CHANNELS=$$n"; tail -n 25 $(BUILD)/synth_$$n.log; done; \
+	  [ $$small -eq 0 ] && [ $$large -eq 0 ]
 
 # Slow-corner spot check of each unit without wires, see syn/unit_timing.sh
 TIMED_UNITS := jdb_halfband jdb_resampler jdb_derotator jdb_acq jdb_window jdb_fft_inbuf \

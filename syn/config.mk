@@ -13,11 +13,13 @@ export SDC_FILE = $(JDB_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-# Flat synthesis: the hierarchical path stopped with a Yosys crash in opt_clean on this design
+# Flat synthesis. The hierarchical path reads the design with read_slang --keep-hierarchy,
+# which leaves the outputs of table functions in packages undriven (the recip seed and log2
+# tables) and then crashes opt_clean on jdb_track_solve after techmap.
 export SYNTH_HIERARCHICAL = 0
-# RAMs over 4,096 bits go to macros through the wrappers. What is left inferred is flop
-# arrays and the constant twiddle tables, whose largest (71,680 bits) maps to logic.
-export SYNTH_MEMORY_MAX_BITS = 73728
+# RAMs over 4,096 bits go to macros through the wrappers, and no inferred memory or constant
+# table is larger than that, so the flow's default limit holds.
+export SYNTH_MEMORY_MAX_BITS = 4096
 
 JDB_MACROS = fakeram7_2048x39 fakeram7_256x32 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach m,$(JDB_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
