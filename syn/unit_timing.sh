@@ -83,11 +83,15 @@ EOF
 } >"$out/sta.tcl"
 sta -no_init -no_splash -exit "$out/sta.tcl" >"$out/timing.rpt" 2>&1
 
-# Summary: module, worst slack, total negative slack, worst path
+# Summary: module, worst slack, total negative slack, cells, flops, area, worst path
 awk -v top="$top" '
+  FNR == NR && /^ +[0-9]+ +[0-9.E+]+ cells$/ { cells = $1 }
+  FNR == NR && / DFF[A-Za-z0-9_]*$/ { flops += $1 }
+  FNR == NR && /Chip area for module/ { area = $NF }
+  FNR == NR { next }
   /^Startpoint:/ && !start { start = $2 }
   /^Endpoint:/ && !end { end = $2 }
   /^worst slack/ { worst = $NF }
   /^tns/ { tns = $NF }
-  END { printf "%s worst_slack %s tns %s from %s to %s\n", top, worst, tns, start, end }
-' "$out/timing.rpt"
+  END { printf "%s worst_slack %s tns %s cells %s flops %d area %.0f from %s to %s\n", top, worst, tns, cells, flops, area, start, end }
+' "$out/synth.log" "$out/timing.rpt"
