@@ -92,6 +92,7 @@ int main(int argc, char** argv) {
     }
   }
   std::printf("worst value error %.2f LSB, worst reliability error %.2f steps\n", worst_value, worst_rel);
+  dut->final();
   if (errors) {
     std::printf("FAIL eq: %d errors\n", errors);
     return 1;
