@@ -12,7 +12,7 @@ SLANG ?= slang
 YOSYS ?= yosys
 PYTHON ?= python3
 
-.PHONY: all lint elab test mutants synth unit-timing clean
+.PHONY: all lint elab test coverage mutants synth unit-timing clean
 
 all: lint elab test
 
@@ -40,6 +40,7 @@ $(ELAB_TARGETS): elab-%:
 	@$(YOSYS) -q -l $(BUILD)/elab/elab_$*.log -s $(BUILD)/elab/elab_$*.ys \
 	  || { tail -20 $(BUILD)/elab/elab_$*.log; exit 1; }
 
+include dv/cover/cover.mk
 -include $(wildcard dv/unit/*/test.mk)
 -include dv/tests.mk
 -include formal/formal.mk
@@ -49,7 +50,12 @@ UNIT_TESTS := test-common test-resampler test-fft test-frontend test-sched test-
 
 # Unit tests, proofs and the top-level set; the closing line counts them all
 test:
-	@$(PYTHON) scripts/run_tests.py $(UNIT_TESTS) formal dv-test
+	@$(PYTHON) scripts/run_tests.py --coverage-dir $(BUILD)/coverage $(UNIT_TESTS) formal dv-test
+
+# Merge the data that make test left and report it against the 90% target
+coverage:
+	@$(PYTHON) scripts/coverage.py --units $(BUILD)/coverage --dv $(DV_BUILD) \
+	  --out $(BUILD)/coverage/merged $(UNIT_TESTS)
 
 # Deliberate one-line faults, each run against its unit test in a copy of the sources.
 # Rows whose catching test is the top-level set join once that set passes.

@@ -8,12 +8,14 @@ DV_JOBS ?= 2
 # Directory holding rtl/, for a build against another copy of the sources
 DV_RTL_ROOT ?= .
 
+include $(dir $(lastword $(MAKEFILE_LIST)))cover/cover.mk
+
 DV_SOURCES := $(wildcard dv/model/*.cpp dv/tb/*.cpp dv/tests/*.cpp)
-DV_HEADERS := $(wildcard dv/model/*.h dv/tb/*.h dv/tests/*.h) sw/jdb_regs.h
+DV_HEADERS := $(wildcard dv/model/*.h dv/tb/*.h dv/tests/*.h) sw/jdb_regs.h $(COV_DEPS)
 DV_RTL := $(wildcard $(DV_RTL_ROOT)/rtl/*.sv $(DV_RTL_ROOT)/rtl/*.f)
 DV_CFLAGS := -std=c++17 -O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/tests -I$(CURDIR)/sw
 DV_VFLAGS := --cc --exe --build -j $(DV_JOBS) --assert --x-assign unique --x-initial unique \
-  -Wno-fatal -Wno-lint -Wno-style -f rtl/jdb_rx.f --top-module jdb_rx_top
+  -Wno-fatal -Wno-lint -Wno-style -f rtl/jdb_rx.f --top-module jdb_rx_top $(call cov_flags,jdb_rx_top)
 
 .PHONY: dv-build dv-test dv-long dv-clean dv-force
 

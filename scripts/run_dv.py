@@ -2,6 +2,7 @@
 """Run the top-level testbench's tests and print one verdict line per test."""
 
 import argparse
+import os
 import re
 import subprocess
 import sys
@@ -41,8 +42,19 @@ def list_tests(binary):
 def run_test(binary, name, timeout, log_dir, extra):
     start = time.monotonic()
     command = [str(binary), "--test", name, "+verilator+rand+reset+2"] + extra
+
+    # coverage data of the test, removed first so that a test that dies leaves none
+    coverage_file = binary.parent.parent / "coverage" / binary.parent.name / f"{name}.dat"
+    coverage_file.parent.mkdir(parents=True, exist_ok=True)
+    for stale in coverage_file.parent.glob(f"{name}.*dat"):
+        stale.unlink()
+    env = dict(os.environ)
+    env.pop("JDB_COVERAGE_DIR", None)
+    env["JDB_COVERAGE_FILE"] = str(coverage_file.resolve())
+
     try:
-        proc = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, timeout=timeout)
+        proc = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, timeout=timeout,
+                              env=env)
         output, code = proc.stdout, proc.returncode
     except subprocess.TimeoutExpired as err:
         output = err.stdout.decode(errors="replace") if isinstance(err.stdout, bytes) else (err.stdout or "")

@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 """Run make test targets and print one closing count line."""
 
+import argparse
 import os
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -25,8 +27,17 @@ def load_known():
     return known
 
 
-def run_target(target):
+def run_target(target, coverage_dir=None):
     start = time.monotonic()
+    env = dict(os.environ)
+    env.pop("JDB_COVERAGE_FILE", None)
+    env.pop("JDB_COVERAGE_DIR", None)
+    if coverage_dir:
+        # every model run by the target writes its own file here
+        folder = Path(coverage_dir) / target
+        shutil.rmtree(folder, ignore_errors=True)
+        folder.mkdir(parents=True)
+        env["JDB_COVERAGE_DIR"] = str(folder.resolve())
     try:
         proc = subprocess.run(
             ["make", "--no-print-directory", target],
@@ -34,6 +45,7 @@ def run_target(target):
             stderr=subprocess.STDOUT,
             text=True,
             timeout=TARGET_TIMEOUT_S,
+            env=env,
         )
         output, code = proc.stdout, proc.returncode
     except subprocess.TimeoutExpired as err:
@@ -45,12 +57,18 @@ def run_target(target):
     return output, code, time.monotonic() - start
 
 
-def main(targets):
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--coverage-dir", default=None)
+    parser.add_argument("targets", nargs="+")
+    args = parser.parse_args()
+    targets = args.targets
+
     known = load_known()
     passed = failed = 0
     workers = max(1, min(len(targets), os.cpu_count() or 1, 4))
     with ThreadPoolExecutor(max_workers=workers) as pool:
-        runs = list(pool.map(run_target, targets))
+        runs = list(pool.map(lambda target: run_target(target, args.coverage_dir), targets))
     for target, (output, code, seconds) in zip(targets, runs):
         sys.stdout.write(output)
         results = [m.groups() for m in map(RESULT_LINE.match, output.splitlines()) if m]
@@ -87,4 +105,4 @@ def main(targets):
 
 
 if __name__ == "__main__":
-    sys.exit(main(sys.argv[1:]))
+    sys.exit(main())

@@ -9,8 +9,9 @@ CHEST_RTL := rtl/jdb_pkg.sv rtl/jdb_recip_seed_pkg.sv rtl/jdb_ram_sp.sv rtl/jdb_
 test-chest: $(CHEST_BUILD)/Vtb_chest
 	$(CHEST_BUILD)/Vtb_chest +verilator+rand+reset+2
 
+$(CHEST_BUILD)/Vtb_chest: $(COV_DEPS)
 $(CHEST_BUILD)/Vtb_chest: $(CHEST_RTL) dv/unit/chest/tb_chest.cpp dv/unit/chest/test.mk
 	@mkdir -p $(CHEST_BUILD)
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-	  -Wno-fatal -CFLAGS -O2 --top-module tb_chest -Mdir $(CHEST_BUILD) \
+	  -Wno-fatal -CFLAGS -O2 --top-module tb_chest -Mdir $(CHEST_BUILD) $(call cov_flags,tb_chest) \
 	  $(CHEST_RTL) dv/unit/chest/tb_chest.cpp -o Vtb_chest

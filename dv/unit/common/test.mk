@@ -12,9 +12,9 @@ COMMON_TESTS :=
 # common_model(name, top, sources, harness, extra verilator flags)
 define common_model
 COMMON_TESTS += $(1)
-$(COMMON_BUILD)/$(1)/Vtb: $(3) $(COMMON_DIR)/$(strip $(4)) $(COMMON_DIR)/tb_common.h
+$(COMMON_BUILD)/$(1)/Vtb: $(3) $(COMMON_DIR)/$(strip $(4)) $(COMMON_DIR)/tb_common.h $$(COV_DEPS)
 	@mkdir -p $(COMMON_BUILD)/$(1)
-	$(VERILATOR) $(COMMON_VFLAGS) $(5) -Mdir $(COMMON_BUILD)/$(1) --top-module $(2) \
+	$(VERILATOR) $(COMMON_VFLAGS) $(5) -Mdir $(COMMON_BUILD)/$(1) --top-module $(2) $$(call cov_flags,$(2)) \
 	  $(3) $(COMMON_DIR)/$(strip $(4)) -o Vtb > $(COMMON_BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -30 $(COMMON_BUILD)/$(1)/build.log; exit 1; }
 endef

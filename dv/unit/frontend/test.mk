@@ -3,12 +3,13 @@ FRONTEND_BUILD := build/frontend
 FRONTEND_RTL := rtl/jdb_pkg.sv rtl/jdb_ram_sp.sv rtl/jdb_cordic_pkg.sv rtl/jdb_cordic_stage.sv \
   rtl/jdb_cordic_vec.sv rtl/jdb_recip_seed_pkg.sv rtl/jdb_recip.sv rtl/jdb_acq_corr.sv rtl/jdb_acq.sv
 FRONTEND_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique -CFLAGS -O2
+  --x-assign unique --x-initial unique -CFLAGS -O2 $(call cov_flags,tb_acq)
 
 .PHONY: test-frontend
 test-frontend: $(FRONTEND_BUILD)/obj_acq/Vtb_acq
 	$(FRONTEND_BUILD)/obj_acq/Vtb_acq +verilator+rand+reset+2
 
+$(FRONTEND_BUILD)/obj_acq/Vtb_acq: $(COV_DEPS)
 $(FRONTEND_BUILD)/obj_acq/Vtb_acq: $(FRONTEND_RTL) dv/unit/frontend/tb_acq.sv
 	@mkdir -p $(FRONTEND_BUILD)/obj_acq
 	verilator $(FRONTEND_VFLAGS) --top-module tb_acq -Mdir $(FRONTEND_BUILD)/obj_acq \

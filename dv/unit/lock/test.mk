@@ -16,14 +16,15 @@ test-lock: $(LOCK_BUILD)/pilot/Vtb_pilot_lock
 test-loop: $(LOCK_BUILD)/loop/Vtb_loop
 	$(LOCK_BUILD)/loop/Vtb_loop $(LOCK_RUN)
 
+$(LOCK_BUILD)/pilot/Vtb_pilot_lock $(LOCK_BUILD)/loop/Vtb_loop: $(COV_DEPS)
 $(LOCK_BUILD)/pilot/Vtb_pilot_lock: $(LOCK_RTL) dv/unit/lock/tb_pilot_lock.cpp dv/unit/lock/test.mk
 	@mkdir -p $(LOCK_BUILD)/pilot
-	verilator $(LOCK_VFLAGS) --top-module tb_pilot_lock -Mdir $(LOCK_BUILD)/pilot \
+	verilator $(LOCK_VFLAGS) --top-module tb_pilot_lock -Mdir $(LOCK_BUILD)/pilot $(call cov_flags,tb_pilot_lock) \
 	  $(LOCK_RTL) dv/unit/lock/tb_pilot_lock.cpp -o Vtb_pilot_lock \
 	  > $(LOCK_BUILD)/pilot/build.log 2>&1 || { tail -30 $(LOCK_BUILD)/pilot/build.log; exit 1; }
 
 $(LOCK_BUILD)/loop/Vtb_loop: $(LOOP_RTL) dv/unit/lock/tb_loop.cpp dv/unit/lock/test.mk
 	@mkdir -p $(LOCK_BUILD)/loop
-	verilator $(LOCK_VFLAGS) --top-module tb_loop -Mdir $(LOCK_BUILD)/loop \
+	verilator $(LOCK_VFLAGS) --top-module tb_loop -Mdir $(LOCK_BUILD)/loop $(call cov_flags,tb_loop) \
 	  $(LOOP_RTL) dv/unit/lock/tb_loop.cpp -o Vtb_loop \
 	  > $(LOCK_BUILD)/loop/build.log 2>&1 || { tail -30 $(LOCK_BUILD)/loop/build.log; exit 1; }

@@ -1,0 +1,58 @@
+// Coverage data file of one simulation run
+#include <unistd.h>
+
+#include <cstdlib>
+#include <string>
+
+#include "svdpi.h"
+#include "verilated.h"
+#include "verilated_cov.h"
+
+namespace {
+
+// Last two parts of the executable's path, for example common_cmult_Vtb
+std::string model_name() {
+  char path[4096];
+  const ssize_t length = readlink("/proc/self/exe", path, sizeof(path) - 1);
+  if (length <= 0) return "model";
+  path[length] = '\0';
+  std::string text(path);
+  const size_t last = text.rfind('/');
+  const size_t before = last == std::string::npos || last == 0 ? std::string::npos : text.rfind('/', last - 1);
+  std::string name = before == std::string::npos ? text : text.substr(before + 1);
+  for (char& c : name) {
+    if (c == '/') c = '_';
+  }
+  return name;
+}
+
+}  // namespace
+
+// JDB_COVERAGE_FILE names the file, or JDB_COVERAGE_DIR a folder for one file per model.
+// With neither set the run writes nothing, so a plain make test-<unit> leaves no data behind.
+// A harness can build several models one after another, each in its own context, so every
+// model writes its own context's points when its final() runs.
+extern "C" void jdb_cov_write() {
+  static int models = 0;
+  const auto* scope = static_cast<const VerilatedScope*>(svGetScope());
+  VerilatedContext* context = scope ? scope->contextp() : Verilated::threadContextp();
+
+  std::string path;
+  const char* file = std::getenv("JDB_COVERAGE_FILE");
+  const char* folder = std::getenv("JDB_COVERAGE_DIR");
+  if (file && *file) {
+    path = file;
+    const size_t dot = path.rfind(".dat");
+    if (models > 0 && dot != std::string::npos) path.insert(dot, "." + std::to_string(models));
+  } else if (folder && *folder) {
+    path = std::string(folder) + "/" + model_name() + "_" + std::to_string(getpid()) + "_" +
+           std::to_string(models) + ".dat";
+  } else {
+    // The main of a --binary model writes coverage.dat after final(); send it nowhere
+    context->coverageFilename("/dev/null");
+    return;
+  }
+  models++;
+  context->coveragep()->write(path.c_str());
+  context->coverageFilename(path);
+}
