@@ -9,12 +9,12 @@ FFT_RTL := rtl/jdb_pkg.sv rtl/jdb_fft_pkg.sv rtl/jdb_twiddle_pkg.sv rtl/jdb_ram_
   rtl/jdb_fft_delay.sv rtl/jdb_fft_stage0.sv rtl/jdb_fft_stage.sv rtl/jdb_fft_twiddle.sv \
   rtl/jdb_fft_tagq.sv rtl/jdb_fft.sv
 FFT_VFLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-  -Wall dv/unit/common/lint.vlt -CFLAGS "-O2 -std=c++17" $(call cov_flags,jdb_fft)
+  -Wall dv/unit/common/lint.vlt -CFLAGS "-O2 -std=c++17"
 
-$(FFT_BUILD)/obj/Vjdb_fft: $(COV_DEPS)
+$(FFT_BUILD)/obj/Vjdb_fft $(FFT_BUILD)/twiddle/Vtb_twiddle: $(COV_DEPS)
 $(FFT_BUILD)/obj/Vjdb_fft: $(FFT_RTL) $(FFT_DIR)/tb_fft.cpp
 	@mkdir -p $(FFT_BUILD)/obj
-	$(FFT_VERILATOR) $(FFT_VFLAGS) -Mdir $(FFT_BUILD)/obj --top-module jdb_fft \
+	$(FFT_VERILATOR) $(FFT_VFLAGS) $(call cov_flags,jdb_fft) -Mdir $(FFT_BUILD)/obj --top-module jdb_fft \
 	  $(FFT_RTL) $(FFT_DIR)/tb_fft.cpp > $(FFT_BUILD)/build.log 2>&1 \
 	  || { tail -30 $(FFT_BUILD)/build.log; exit 1; }
 
@@ -23,7 +23,7 @@ FFT_TWIDDLE_RTL := rtl/jdb_pkg.sv rtl/jdb_fft_pkg.sv rtl/jdb_twiddle_pkg.sv \
 
 $(FFT_BUILD)/twiddle/Vtb_twiddle: $(FFT_TWIDDLE_RTL) $(FFT_DIR)/tb_twiddle.cpp
 	@mkdir -p $(FFT_BUILD)/twiddle
-	$(FFT_VERILATOR) $(FFT_VFLAGS) -Mdir $(FFT_BUILD)/twiddle --top-module tb_twiddle \
+	$(FFT_VERILATOR) $(FFT_VFLAGS) $(call cov_flags,tb_twiddle) -Mdir $(FFT_BUILD)/twiddle --top-module tb_twiddle \
 	  $(FFT_TWIDDLE_RTL) $(FFT_DIR)/tb_twiddle.cpp > $(FFT_BUILD)/twiddle_build.log 2>&1 \
 	  || { tail -30 $(FFT_BUILD)/twiddle_build.log; exit 1; }
 
