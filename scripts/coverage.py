@@ -69,22 +69,30 @@ def assertion_lines(path):
 
 
 def load_exclusions(files):
-    """Exclusions as (file, quoted text on the line, reason); each must give a reason."""
+    """Exclusions as a file, the quoted text of the lines (or of the first and last line of a
+    range, joined by ..) and the reason, which every exclusion must give."""
     exclusions = []
-    pattern = re.compile(r'^(\S+)\s+"([^"]+)"\s+(.+)$')
+    pattern = re.compile(r'^(\S+)\s+"([^"]+)"(?:\s*\.\.\s*"([^"]+)")?\s+(\S.*)$')
     for entry in load_list(EXCLUSIONS_FILE):
         match = pattern.match(entry)
         if not match:
             raise Problem(f"{EXCLUSIONS_FILE}: cannot parse '{entry}' (want: file \"text\" reason)")
-        file, text, reason = match.groups()
+        file, first, last, reason = match.groups()
         if file not in files:
             raise Problem(f"{EXCLUSIONS_FILE}: {file} is not an RTL file of the design")
-        exclusions.append({"file": file, "text": text, "reason": reason, "lines": set(), "points": 0})
+        text = f'"{first}"' + (f' .. "{last}"' if last else "")
+        exclusions.append({"file": file, "first": first, "last": last, "text": text, "reason": reason,
+                           "lines": set(), "points": 0})
     for exclusion in exclusions:
         source = Path(exclusion["file"]).read_text().splitlines()
-        for number, text in enumerate(source, start=1):
-            if exclusion["text"] in text:
+        inside = False
+        for number, line in enumerate(source, start=1):
+            if exclusion["first"] in line:
+                inside = exclusion["last"] is not None
                 exclusion["lines"].add(number)
+            elif inside:
+                exclusion["lines"].add(number)
+                inside = exclusion["last"] not in line
     return exclusions
 
 
@@ -204,7 +212,8 @@ def report(args):
     for point in parse_points(merged):
         kind = point.get("t", "")
         if kind == "user":
-            covers[(Path(point.get("f", "?")).name, point.get("o", "?"))] += point["count"]
+            if Path(point.get("f", "")).parent.name == "cover":
+                covers[(Path(point["f"]).name, point.get("o", "?"))] += point["count"]
             continue
         if kind not in ("line", "branch"):
             continue
@@ -261,7 +270,7 @@ def report(args):
     print(f"exclusions ({EXCLUSIONS_FILE}):")
     for exclusion in exclusions:
         used = f"{exclusion['points']} points" if exclusion["points"] else "UNUSED, matches no point"
-        print(f"  {exclusion['file']} \"{exclusion['text']}\": {used}; {exclusion['reason']}")
+        print(f"  {exclusion['file']} {exclusion['text']}: {used}. {exclusion['reason']}")
 
     print("cover points:")
     missed_unexplained = 0
@@ -269,7 +278,8 @@ def report(args):
     for key, count in sorted(covers.items()):
         label = key[1]
         if count > 0:
-            print(f"  HIT    {label}: {count} cycles in {', '.join(sorted(sources[key]))}")
+            cycles = "cycle" if count == 1 else "cycles"
+            print(f"  HIT    {label}: {count} {cycles} in {', '.join(sorted(sources[key]))}")
         elif label in missed_reasons:
             print(f"  MISSED {label}: {missed_reasons[label]}")
         else:
