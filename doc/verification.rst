@@ -65,31 +65,166 @@ The CI set and the long set are listed with what each checks in the testbench's 
 Cover points
 ------------
 
-Each point is covered where the named test reaches it, which the test checks and reports.
+The cover points are SystemVerilog ``cover property`` statements in small modules under ``dv/cover``, bound into the RTL modules named below in every simulation build, unit and top-level. Each point counts the cycles in which its condition holds. ``make coverage`` prints every point as ``HIT``, with its count and the tests whose data reach it, or as ``MISSED``. A missed point needs a reason in ``dv/cover/missed.txt``, or the target fails. The first five rows are the corner cases of the requirements.
 
 .. list-table::
    :header-rows: 1
 
    * - Point
-     - Test
+     - Label, bound into
+     - Condition
+     - Reached in
    * - roll-off equal to the prefix during the blind search
+     - ``c_rolloff_eq_prefix``, ``jdb_acq``
+     - the blind search finds a prefix equal to the programmed roll-off
      - ``rolloff_eq_prefix``, ``test-frontend``
-   * - an exclusion band touching a continuous pilot at the band edge
-     - ``band_edge_cp``, ``interferer_beside_cp``
+   * - an exclusion band touching a continuous pilot at its edge
+     - ``c_cp_beside_band`` and ``c_cp_on_band_edge``, ``jdb_map_stream``
+     - in the pass-2 class stream, a kept continuous pilot next to an excluded subcarrier, and a listed pilot that is the first or last subcarrier of a band
+     - ``band_edge_cp``, ``interferer_beside_cp`` (beside only), ``test-control``
    * - a map switch landing on the lock symbol
+     - ``c_switch_on_lock_symbol``, ``jdb_map``
+     - lock is declared by the pass 2 of the symbol on which the last commit applied on time
      - ``commit_on_lock_symbol``
    * - one channel reset mid-symbol while the other streams
-     - ``two_channel_isolation``, ``reset_burst_isolation``
+     - ``c_reset_while_other_streams``, ``jdb_rx_top``
+     - a port or register reset of one channel while it is out of SEARCH, so that its window is inside a symbol, and the other channel's output is inside a symbol
+     - ``two_channel_isolation``
    * - a step that reverses the clock offset's sign
-     - ``clock_step_8k`` (long set), ``test-loop``
+     - ``c_clock_offset_reversal``, ``jdb_loop``
+     - in TRACK, the resampler step offset goes from beyond +5 ppm to beyond -5 ppm or back, with no acquisition in between
+     - ``test-loop`` (``clock_step_8k`` is in the long set)
    * - a window dropped for lack of room, a cut frame, a freed stale frame
-     - ``axis_backpressure``, ``input_gap_cut``, ``relock_after_fade``
-   * - a commit that is late, cancelled, or applied with the shadow locked
-     - ``commit_rules``, ``cancel_after_apply``, ``commit_shadow_busy``
+     - ``c_window_dropped``, ``c_frame_cut`` (``jdb_channel``), ``c_stale_frame_freed`` (``jdb_reorder``)
+     - the channel's drop and cut events, and a symbol bank freed because its frame was cut or is from an old epoch
+     - ``axis_backpressure``, ``input_gap_cut``, ``relock_after_fade``, ``two_channel_isolation``, ``test-tracking``
+   * - a commit that is late, cancelled, or made with the shadow locked
+     - ``c_commit_late``, ``c_commit_cancelled``, ``c_commit_shadow_locked``, ``jdb_map``
+     - a commit that applies late, a cancel while a commit is pending, and a commit while the old bank still drains
+     - ``commit_rules``, ``test-control``, and every test for late, since the bring-up commit in SEARCH is late by definition
    * - an AXI4-Lite access in the first cycle after each reset
-     - ``reset_under_traffic``
+     - ``c_axil_after_global_reset``, ``c_axil_after_channel_reset``, ``jdb_rx_top``
+     - a request on any AXI4-Lite channel in the first cycle after the global reset or after a channel reset
+     - every test for the global reset, and ``reset_under_traffic``, ``commit_after_reset`` and ``reset_burst_isolation`` for a channel reset
    * - a beat held across a channel reset
+     - ``c_beat_held_over_reset``, ``jdb_channel``
+     - a channel reset starts while a beat waits for TREADY
      - ``reset_under_traffic``
+   * - a channel reset inside a symbol
+     - ``c_reset_mid_symbol``, ``c_reset_mid_output_symbol``, ``jdb_rx_top``
+     - a channel reset out of SEARCH, and one while the output is inside a symbol
+     - ``reset_under_traffic``, ``reset_burst_isolation``, ``two_channel_isolation``, ``commit_after_reset``
+
+Coverage
+--------
+
+Every simulation build is compiled with Verilator line and user coverage (``dv/cover/cover.mk``), so the models that ``make test`` runs are the ones that collect the data. A module bound into the top of each model writes the model's points when the harness calls ``final()``. ``make test`` gives each unit target a folder under ``build/coverage``, and the top-level runner writes one file per test under ``build/dv/coverage``. ``make coverage`` then merges the data of every unit target and of the CI set of both builds with ``verilator_coverage`` and prints line and branch coverage per RTL file and in total, the exclusions and the cover points. The merged file and an annotated copy of every source are left in ``build/coverage/merged``. ``make coverage`` fails when either total is below 90%, when a unit target or a CI test has left no data and is not on the known-issues list, when the data is older than the RTL, and when a cover point is missed without a reason. ``COVERAGE=0`` builds the models without instrumentation, which CI uses for ``make mutants``.
+
+Only the files of ``rtl/jdb_rx.f`` and ``rtl/jdb_common.f`` count, summed over instances, builds and tests. A branch is an arm of an ``if``, ``case`` or ``?:``, and the missing ``else`` of an ``if`` counts as an arm. A line is covered when every block and arm that Verilator places on it was reached. Assertions sit inside ``ifndef SYNTHESIS`` blocks in every module and are left out. The other exclusions are in ``dv/cover/exclusions.txt``, which ``make coverage`` reads and prints with the number of points each one removes. An entry names its lines by their text, so it follows the code when lines move, and an entry that no longer matches a point is printed as ``UNUSED``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lines
+     - Reason
+   * - the bodies of ``round_x`` (``jdb_acq_corr``), ``quarter_db`` (``jdb_chest``, ``jdb_eq``), ``tap_value`` (``jdb_chest_coef``), ``scale_down`` and ``round_out`` (``jdb_chest_smooth``), ``round_gain`` (``jdb_chest_update``), ``saturate`` (``jdb_cmult``, ``jdb_cordic_rot``, ``jdb_cordic_vec``), ``align`` and ``round_value`` (``jdb_eq``), ``sat_shift``, ``sat_sub`` and ``sat_add`` (``jdb_loop``) and ``sat_offset`` (``jdb_pilot_lock``)
+     - Verilator 5.052 never counts the arms of an ``if`` that end in ``return`` inside a function, so these points read zero even when they run. A four-line function of that form, driven through every arm, shows the same. The function's own block point is left out with its body.
+
+The totals from ``make coverage``, after ``make test`` on this branch, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Covered
+     - Total
+     - Figure
+   * - lines
+     - 3,733
+     - 3,787
+     - 98.6%
+   * - branches
+     - 1,660
+     - 1,703
+     - 97.5%
+
+Four files are below 90% in one measure:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+   * - ``jdb_map_expand``
+     - 91.1%
+     - 83.3%
+   * - ``jdb_pilot_lock``
+     - 94.8%
+     - 87.5%
+   * - ``jdb_rf_1r1w``
+     - 100.0%
+     - 85.7%
+   * - ``jdb_cordic_stage``
+     - 86.2%
+     - 87.5%
+
+The points that no test reaches are left in the figures, not excluded. Seven of them are ``default`` arms of state-machine ``case`` statements. The main others are below, for the owners of the units to close with tests:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Not reached
+   * - ``jdb_acq``
+     - the refine window clipped to its largest size, and a failed evaluation sending the search back to idle
+   * - ``jdb_window``
+     - a start that is not ahead of the sample count when the window is aligned
+   * - ``jdb_track_solve``
+     - every fit failure (determinant, numerator range, zero reciprocal)
+   * - ``jdb_map_expand``
+     - the CP reference walk restarting from the seed when the wanted position is behind it
+   * - ``jdb_lock_sp``
+     - the scattered-pilot search running out of positions within one period
+   * - ``jdb_pilot_lock``
+     - a trial that is not strong clearing the confirmation count
+   * - ``jdb_reorder``
+     - the bank of a skipped pass reported as done
+   * - ``jdb_halfband``, ``jdb_rf_1r1w``, ``jdb_cordic_stage``
+     - arms fixed by parameters that no instance selects, such as the pass-through of a one-iteration CORDIC stage
+
+CI time
+-------
+
+``.ci/run`` prints the wall time of every step (``TIME`` lines). The models that ``make test`` builds are the ones whose data ``make coverage`` merges, so coverage adds about a second. The figures below come from clean clones of this branch, each run with an empty ``HOME``. Both runs were made at the same time on a shared 8-core machine with other jobs running, one pinned to two cores with ``taskset -c 0,1`` and the other free to use all eight, so both are upper bounds. They ran before ``cand_prefix_access`` (under a second) and the exclusions were added. Both closed with ``188 passed, 1 failed``, the failure being mutant row 9, whose line in ``jdb_acq.sv`` moved when the acquisition block was split.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - 8 cores
+     - 2 cores
+   * - lint
+     - 4 s
+     - 4 s
+   * - elab
+     - 6 s
+     - 6 s
+   * - test
+     - 498 s
+     - 770 s
+   * - coverage
+     - 1 s
+     - 0 s
+   * - mutants
+     - 245 s
+     - 426 s
+   * - total
+     - 754 s (12.6 min)
+     - 1,206 s (20.1 min)
+
+The top-level CI set is not the long pole. Its slowest tests take under 30 s each and the whole set about two minutes with two jobs, so no test was shortened. Building the two top-level models one after the other took between 5 and 8.5 minutes in the builds made for this work, and that build sits inside the test step.
+
 
 Mutants
 -------
@@ -118,9 +253,9 @@ Targets not met or not measured:
 * Acquisition search at the register reset values takes up to 5.01 symbols at the worst start phase against a budget of 5 (``test-frontend`` allows 6). Over other seeds, 7 of 94 roll-off-equal-to-prefix cases miss on angle, boundary or detection.
 * Of the long set (``make dv-long``), only ``timing_8k_2000`` has been run on the current design: it passes with 0.0049 sample rms timing error and a worst common phase of 0.0028 rad over 1,992 symbols. The clock-offset step, the 8K MER run with four exclusion bands and the 400-symbol two-channel load have not been run.
 * ``make synth`` has not completed on the full design. The hierarchical flow stopped with a Yosys crash in ``opt_clean``, and the flat run of the small build was stopped after an hour in technology mapping. ``make pnr`` and the gate-level checks have not been run.
-* Coverage (lines, branches and the cover points above) is not collected yet.
 * Proofs cover the FIFO and the FFT scheduler only. The tag queue, the output FIFO and the symbol bank reservations have assertions but no proof.
-* A full CI run took 23 minutes on an 8-core machine, over the 10-minute aim, and will take longer on 2 cores. Elaboration of the flattened design alone takes about 7 minutes.
+* A full CI run took 12.6 minutes with eight cores available, over the 10-minute aim (`CI time`_).
+* The branch and line figures count Verilator's points only. Expressions inside an arm (the terms of a condition) are not measured, and the arms of an ``if`` that end in ``return`` inside a function cannot be measured with Verilator 5.052 (`Coverage`_).
 
 Weaknesses found by review or probes:
 
