@@ -118,7 +118,7 @@ The cover points are SystemVerilog ``cover property`` statements in small module
 Coverage
 --------
 
-Every simulation build is compiled with Verilator line and user coverage (``dv/cover/cover.mk``), so the models that ``make test`` runs are the ones that collect the data. A module bound into the top of each model writes the model's points when the harness calls ``final()``. ``make test`` gives each unit target a folder under ``build/coverage``, and the top-level runner writes one file per test under ``build/dv/coverage``. ``make coverage`` then merges the data of every unit target and of the CI set of both builds with ``verilator_coverage`` and prints line and branch coverage per RTL file and in total, the exclusions and the cover points. The merged file and an annotated copy of every source are left in ``build/coverage/merged``. ``make coverage`` fails when either total is below 90%, when a unit target or a CI test has left no data and is not on the known-issues list, when the data is older than the RTL, and when a cover point is missed without a reason. ``COVERAGE=0`` builds the models without instrumentation, which CI uses for ``make mutants``.
+Every simulation build is compiled with Verilator line and user coverage (``dv/cover/cover.mk``), so the models that ``make test`` runs are the ones that collect the data. A module bound into the top of each model writes the model's points when the harness calls ``final()``. ``make test`` gives each unit target a folder under ``build/coverage``, and the top-level runner writes one file per test under ``build/dv/coverage``. ``make coverage`` then merges the data of every unit target and of the CI set of both builds with ``verilator_coverage`` and prints line and branch coverage per RTL file and in total, the exclusions and the cover points. The merged file and an annotated copy of every source are left in ``build/coverage/merged``. ``make coverage`` fails when either total is below 90%, when a unit target or a CI test has left no data and is not on the known-issues list, when the data is older than the RTL, and when a cover point is missed without a reason. ``COVERAGE=0`` builds the models without instrumentation, which CI uses for ``make mutants``. The instrumentation does not change what the models do: ``e2e_4k_cp192`` and ``axis_backpressure`` give the same beat digests with and without it.
 
 Only the files of ``rtl/jdb_rx.f`` and ``rtl/jdb_common.f`` count, summed over instances, builds and tests. A branch is an arm of an ``if``, ``case`` or ``?:``, and the missing ``else`` of an ``if`` counts as an arm. A line is covered when every block and arm that Verilator places on it was reached. Assertions sit inside ``ifndef SYNTHESIS`` blocks in every module and are left out. The other exclusions are in ``dv/cover/exclusions.txt``, which ``make coverage`` reads and prints with the number of points each one removes. An entry names its lines by their text, so it follows the code when lines move, and an entry that no longer matches a point is printed as ``UNUSED``.
 
