@@ -62,6 +62,39 @@ Top-level tests
 
 The CI set and the long set are listed with what each checks in the testbench's README (``dv/README.md``). The CI set runs a few hundred symbols per test with small invented pilot periods, most on the small build and the two-channel tests on the large build. The long set (``make dv-long``) holds the 2,000-symbol timing run, the clock-step run and the 8K MER run, and is not part of CI.
 
+Timing probe at the FFT input
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The specification's timing target is about where the FFT window is cut, so we measure it there rather than at the output. Both Verilator builds bind a probe module (``jdb_timing_probe``) into every channel. It reads named internal signals only and adds no port or logic to the design.
+
+For every resampler output the probe records the input position it interpolated. This is the resampler's pair count at the issue, less its ``lag`` and the six pairs up to the newest one a window can need, plus its fraction ``frac_cur_r``, the Farrow centre of 3 and the half-band's fixed delay of 59 inputs. Resampler output k is the k-th issue and the k-th derotator output after the channel reset. When a window opens with input-buffer room (``win_open``), the probe looks up the position of the window's first sample and passes the channel, the symbol number and the position (input samples since the channel reset, 30 fraction bits) to the testbench through DPI-C.
+
+The testbench pairs each checked output symbol with its window by symbol number, and with its sent symbol as the output checker does. Input sample m is channel-model sample m, which holds only while no sample has been refused, so the measurement fails otherwise. The error is the channel-model time of the window's first sample less the ideal start (the sent symbol's start plus its prefix, less the programmed backoff), in 204.8 Msps samples and positive when late. It is taken over the symbols from one scattered-pilot period after the first output, and its RMS is checked against the 0.02-sample limit. The output-slope figure stays as a second measure.
+
+.. list-table:: Timing at the FFT input in 204.8 Msps samples (``make dv-long``)
+   :header-rows: 1
+
+   * - Test
+     - RMS
+     - Mean
+     - RMS about the mean
+     - Peak
+     - Output slope, RMS
+   * - ``timing_8k_2000``
+     - 67.3153
+     - +67.3153
+     - 0.0048
+     - 67.3248
+     - 0.0049
+   * - ``clock_step_8k``
+     - 62.6546
+     - +62.6542
+     - 0.2405
+     - 62.8362
+     - 0.0008
+
+Both tests fail the limit on the mean alone. The window sits 62.7 and 67.3 samples after the ideal start, about one backoff (64), so it starts near the beginning of the useful part rather than one backoff ahead of it. In a 40-symbol run of the 4K link (roll-off 64, backoff 32), ``ACQ_BOUNDARY`` read 30.8 samples later than the transmitter model's prefix start, so the offset comes from where acquisition places the boundary on a tapered prefix. Pass 1 defines zero delay on the first fit after lock, so the loops hold this offset, and the output slope cannot show it. The spread about the mean is the tracking error proper, and in ``clock_step_8k`` it includes the symbols across the step from +10 to -10 ppm.
+
 Cover points
 ------------
 
@@ -242,8 +275,9 @@ Failing tests:
 * ``int_offset_edge``: MER 43.67 dB against 44.27 dB at a carrier offset of +0.50 subcarrier, 0.1 dB outside the limit.
 * ``interferer_beside_cp``: MER 26.94 dB against 29.66 dB with a tone 25 dB above data beside a continuous pilot.
 * ``relock_after_fade``: MER 43.49 dB after re-lock against 44.19 dB. The cause has not been found.
-* ``reset_under_traffic``: two samples are refused after a register channel reset where the testbench expects the channel out of reset. Whether the register reset's timing or the monitor's window is wrong has not been settled.
 * ``reset_burst_isolation``: channel 0 MER 43.68 dB against 44.19 dB while channel 1 is reset eight times.
+* ``mer_register_45db``: over 40 symbols from one pattern period after the first output, the ``MER`` register reads 42.94 dB on average against 43.93 dB measured by the testbench on the same symbols, and 11 symbols are outside the 1.0 dB tolerance (worst -5.42 dB, the last at the 34th symbol). The low readings come in three of the eight scattered-pilot classes, the first ones estimated after the pattern phase is found. Their residual starts about 10 dB above the noise and falls by about 1.2 dB per pattern period, the (7/8)² decay of an error in the time average at ``EST_AVG_TRACK`` = 3. What puts the error into those first estimates has not been found.
+* ``mer_register_35db``: the same at 35 dB, 33.79 dB against 33.91 dB, 4 of 40 symbols outside 1.0 dB (worst -1.26 dB, the last at the 8th symbol).
 * Mutant row 1 survives ``test-frontend``. The changed write condition of the correlator's packed delay line is not seen by the acquisition test.
 * Mutant row 12 survives ``test-lock``. Extra reads of the scattered-pilot sum register file cannot be seen by the unit test, and no equivalence proof was run.
 
@@ -261,8 +295,7 @@ Weaknesses found by review or probes:
 
 * The pass-1 fit tolerances in ``test-tracking`` were widened from 5e-5 to 1e-4 sample after a noisy 8K symbol reached 7.5e-5. No fixed-point analysis backs either figure.
 * The acquisition boundary tolerance in ``test-frontend`` was set from the window requirement after the first results were seen.
-* The reliability check of the end-to-end tests (mean within 3 dB of the true SNR) is the testbench's own limit, because the specification does not bound it.
+* The reliability check of the end-to-end tests (mean within 3 dB of the true SNR) is the testbench's own limit, because the specification does not bound it. ``reset_values_8k`` passes it with a mean error of -2.99 dB.
 * The FFT saturates with an interferer 20 dB above data at the recommended 4K schedule, so the end-to-end tests use 15 dB. Which interferer level the block must take has not been specified.
-* The reset value of ``LOCK_THRESHOLD`` (4.0) is never met with scattered pilots on every 8th subcarrier, so the tests program 2.0.
 * The clock-offset reversal is tested in the loop unit test with coupling off only.
 * The timing pull-in margin is smallest at 8K and +10 ppm (0.38 ppm of 0.5 ppm in ``test-loop``), so an unlucky noise draw could exceed it.
