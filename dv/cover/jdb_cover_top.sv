@@ -1,4 +1,4 @@
-// Register access after resets, and channel resets against the output streams
+// Traffic in the first cycle after resets, and channel resets against the output streams
 module jdb_cover_top #(
     parameter int CHANNELS = 1,
     parameter int STATUS_W = 8
@@ -7,6 +7,7 @@ module jdb_cover_top #(
     input logic i_rst_n,
     input logic [CHANNELS-1:0] i_chan_rst_n,
     input logic [CHANNELS-1:0] i_reg_chan_rst,
+    input logic [CHANNELS-1:0] i_sample_valid,
     input logic [CHANNELS-1:0] i_axis_tvalid,
     input logic [CHANNELS-1:0] i_axis_tready,
     input logic [CHANNELS-1:0] i_axis_tlast,
@@ -18,12 +19,14 @@ module jdb_cover_top #(
   logic [CHANNELS-1:0] chan_reset;
   logic [CHANNELS-1:0] chan_reset_r;
   logic [CHANNELS-1:0] reset_start;
+  logic [CHANNELS-1:0] reset_end;
   logic [CHANNELS-1:0] inside_r;
   logic [CHANNELS-1:0] windowing;
 
   // Port or register reset of each channel
   assign chan_reset  = ~i_chan_rst_n | i_reg_chan_rst;
   assign reset_start = chan_reset & ~chan_reset_r;
+  assign reset_end = ~chan_reset & chan_reset_r;
 
   // Out of SEARCH the windows run back to back, so a reset cuts a symbol. The state is the
   // top field of each channel's status, and SEARCH is zero.
@@ -50,10 +53,19 @@ module jdb_cover_top #(
   c_axil_after_global_reset :
   cover property (@(posedge i_clk) i_rst_n && !rst_n_r && i_axil_request);
 
+  c_sample_after_global_reset :
+  cover property (@(posedge i_clk) i_rst_n && !rst_n_r && (|i_sample_valid));
+
   for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_channel
     c_axil_after_channel_reset :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) reset_end[ch] && i_axil_request);
+
+    c_sample_after_channel_reset :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) reset_end[ch] && i_sample_valid[ch]);
+
+    c_beat_after_channel_reset :
     cover property (@(posedge i_clk) disable iff (!i_rst_n)
-        !chan_reset[ch] && chan_reset_r[ch] && i_axil_request);
+        reset_end[ch] && i_axis_tvalid[ch] && i_axis_tready[ch]);
 
     c_reset_mid_symbol :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) reset_start[ch] && windowing[ch]);
@@ -78,6 +90,7 @@ bind jdb_rx_top jdb_cover_top #(
     .i_rst_n        (i_rst_n),
     .i_chan_rst_n   (i_chan_rst_n),
     .i_reg_chan_rst (reg_chan_rst),
+    .i_sample_valid (i_sample_valid),
     .i_axis_tvalid  (o_axis_tvalid),
     .i_axis_tready  (i_axis_tready),
     .i_axis_tlast   (o_axis_tlast),
