@@ -135,18 +135,18 @@ The cover points are SystemVerilog ``cover property`` statements in small module
      - ``c_commit_late``, ``c_commit_cancelled``, ``c_commit_shadow_locked``, ``jdb_map``
      - a commit that applies late, a cancel while a commit is pending, and a commit while the old bank still drains
      - ``commit_rules``, ``test-control``, and every test for late, since the bring-up commit in SEARCH is late by definition
-   * - an AXI4-Lite access in the first cycle after each reset
-     - ``c_axil_after_global_reset``, ``c_axil_after_channel_reset``, ``jdb_rx_top``
-     - a request on any AXI4-Lite channel in the first cycle after the global reset or after a channel reset
-     - every test for the global reset, and ``reset_under_traffic``, ``commit_after_reset`` and ``reset_burst_isolation`` for a channel reset
+   * - a sample, an AXI4-Lite access and a stream handshake in the first cycle after each reset
+     - ``c_sample_after_global_reset``, ``c_axil_after_global_reset``, ``c_sample_after_channel_reset``, ``c_axil_after_channel_reset``, ``c_beat_after_channel_reset``, ``jdb_rx_top``
+     - in the first cycle after the global reset, a sample offered and a request on any AXI4-Lite channel, and in the first cycle after a channel reset, the same and a beat taken
+     - ``reset_global``, ``reset_channel_port``, ``reset_channel_register``, ``reset_under_traffic``, and every test for an access after the global reset
    * - a beat held across a channel reset
      - ``c_beat_held_over_reset``, ``jdb_channel``
      - a channel reset starts while a beat waits for TREADY
-     - ``reset_under_traffic``
+     - ``reset_under_traffic``, ``reset_channel_port``, ``reset_channel_register``
    * - a channel reset inside a symbol
      - ``c_reset_mid_symbol``, ``c_reset_mid_output_symbol``, ``jdb_rx_top``
      - a channel reset out of SEARCH, and one while the output is inside a symbol
-     - ``reset_under_traffic``, ``reset_burst_isolation``, ``two_channel_isolation``, ``commit_after_reset``
+     - ``reset_under_traffic``, ``reset_channel_port``, ``reset_channel_register``, ``reset_burst_isolation``, ``two_channel_isolation``, ``commit_after_reset``
 
 Coverage
 --------
@@ -173,13 +173,13 @@ The totals from ``make coverage``, after ``make test`` on this branch, are:
      - Total
      - Figure
    * - lines
-     - 3,733
-     - 3,787
-     - 98.6%
+     - 3,785
+     - 3,833
+     - 98.7%
    * - branches
-     - 1,660
-     - 1,703
-     - 97.5%
+     - 1,671
+     - 1,710
+     - 97.7%
 
 Four files are below 90% in one measure:
 
@@ -202,7 +202,7 @@ Four files are below 90% in one measure:
      - 86.2%
      - 87.5%
 
-The points that no test reaches are left in the figures, not excluded. Seven of them are ``default`` arms of state-machine ``case`` statements. The main others are below, for the owners of the units to close with tests:
+The points that no test reaches are left in the figures, not excluded. Ten of them are ``default`` arms of ``case`` statements, most of them in state machines. The main others are below, for the owners of the units to close with tests:
 
 .. list-table::
    :header-rows: 1
@@ -210,7 +210,7 @@ The points that no test reaches are left in the figures, not excluded. Seven of 
    * - Module
      - Not reached
    * - ``jdb_acq``
-     - the refine window clipped to its largest size, and a failed evaluation sending the search back to idle
+     - the refine window clipped to its largest size, which needs a prefix more than 1,024 samples longer than the roll-off
    * - ``jdb_window``
      - a start that is not ahead of the sample count when the window is aligned
    * - ``jdb_track_solve``
@@ -220,7 +220,7 @@ The points that no test reaches are left in the figures, not excluded. Seven of 
    * - ``jdb_lock_sp``
      - the scattered-pilot search running out of positions within one period
    * - ``jdb_pilot_lock``
-     - a trial that is not strong clearing the confirmation count
+     - a trial that is not strong clearing the confirmation count, and loss of lock at the correction limit
    * - ``jdb_reorder``
      - the bank of a skipped pass reported as done
    * - ``jdb_halfband``, ``jdb_rf_1r1w``, ``jdb_cordic_stage``
