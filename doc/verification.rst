@@ -229,7 +229,7 @@ The points that no test reaches are left in the figures, not excluded. Ten of th
 CI time
 -------
 
-``.ci/run`` prints the wall time of every step (``TIME`` lines). The models that ``make test`` builds are the ones whose data ``make coverage`` merges, so coverage adds about a second. The figures below come from clean clones of this branch, each run with an empty ``HOME``. Both runs were made at the same time on a shared 8-core machine with other jobs running, one pinned to two cores with ``taskset -c 0,1`` and the other free to use all eight, so both are upper bounds. They ran before ``cand_prefix_access`` (under a second) and the exclusions were added. Both closed with ``188 passed, 1 failed``, the failure being mutant row 9, whose line in ``jdb_acq.sv`` moved when the acquisition block was split.
+``.ci/run`` prints the wall time of every step (``TIME`` lines). The models that ``make test`` builds are the ones whose data ``make coverage`` merges, so coverage adds about a second. The figures below come from clean clones of this branch, each run with an empty ``HOME`` on a shared 8-core machine with other jobs running, so they are upper bounds. The first two runs were made at the same time, one pinned to two cores with ``taskset -c 0,1`` and the other free to use all eight, before ``cand_prefix_access``, the reset tests and the exclusions were added. Both closed with ``188 passed, 1 failed``. The last run is of the final branch on eight cores, alone, and closed with ``197 passed, 2 failed``. The failures are mutant rows 9 and 34, whose lines in ``jdb_acq.sv`` and ``jdb_regs_chan.sv`` have moved since the table was drawn.
 
 .. list-table::
    :header-rows: 1
@@ -237,24 +237,31 @@ CI time
    * - Step
      - 8 cores
      - 2 cores
+     - 8 cores, final branch
    * - lint
      - 4 s
      - 4 s
+     - 3 s
    * - elab
+     - 6 s
      - 6 s
      - 6 s
    * - test
      - 498 s
      - 770 s
+     - 468 s
    * - coverage
      - 1 s
      - 0 s
+     - 1 s
    * - mutants
      - 245 s
      - 426 s
+     - 141 s
    * - total
      - 754 s (12.6 min)
      - 1,206 s (20.1 min)
+     - 619 s (10.3 min)
 
 The top-level CI set is not the long pole. Its slowest tests take under 30 s each and the whole set about two minutes with two jobs, so no test was shortened. Building the two top-level models one after the other took between 5 and 8.5 minutes in the builds made for this work, and that build sits inside the test step.
 
@@ -288,7 +295,7 @@ Targets not met or not measured:
 * Of the long set (``make dv-long``), only ``timing_8k_2000`` has been run on the current design: it passes with 0.0049 sample rms timing error and a worst common phase of 0.0028 rad over 1,992 symbols. The clock-offset step, the 8K MER run with four exclusion bands and the 400-symbol two-channel load have not been run.
 * ``make synth`` has not completed on the full design. The hierarchical flow stopped with a Yosys crash in ``opt_clean``, and the flat run of the small build was stopped after an hour in technology mapping. ``make pnr`` and the gate-level checks have not been run.
 * Proofs cover the FIFO and the FFT scheduler only. The tag queue, the output FIFO and the symbol bank reservations have assertions but no proof.
-* A full CI run took 12.6 minutes with eight cores available, over the 10-minute aim (`CI time`_).
+* A full CI run took 10.3 minutes with eight cores available, just over the 10-minute aim (`CI time`_).
 * The branch and line figures count Verilator's points only. Expressions inside an arm (the terms of a condition) are not measured, and the arms of an ``if`` that end in ``return`` inside a function cannot be measured with Verilator 5.052 (`Coverage`_).
 
 Weaknesses found by review or probes:
