@@ -4,7 +4,11 @@ module tb_acq;
 
   localparam real PI = 3.14159265358979;
   localparam real LEVEL = 6000.0;
-  localparam real NOISE = 600.0;
+  localparam real NOISE_17DB = 600.0;
+  localparam real NOISE_35DB = 75.4;
+  localparam int BUDGET = 5;
+  localparam int ECHOES = 3;
+  localparam int HISTORY = 1024;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -40,8 +44,18 @@ module tb_acq;
   int sym_roll;
   int sym_pos;
   real cfo;
+  real noise;
+  int echo_delay[ECHOES];
+  real echo_re[ECHOES];
+  real echo_im[ECHOES];
+  real hist_re[HISTORY];
+  real hist_im[HISTORY];
   longint unsigned sent;
   int failures = 0;
+  int cases = 0;
+  int sweep_cases = 0;
+  int sweep_misses = 0;
+  real worst_time = 0.0;
 
   function automatic real gauss();
     real acc = 0.0;
@@ -65,12 +79,14 @@ module tb_acq;
     sym_pos = 0;
   endtask
 
-  // Prefix samples inside the roll-off are tapered in and overlap the previous symbol's tail
+  // Prefix samples inside the roll-off are tapered in and overlap the previous symbol's tail.
+  // Echoes are added to the clean signal before the carrier offset and the noise.
   task automatic next_sample(output iq16_t value);
     real re;
     real im;
     real phase;
     int  idx;
+    int  slot;
     if (sym_pos == sym_n + sym_l) begin
       new_symbol();
     end
@@ -87,15 +103,27 @@ module tb_acq;
       re = body_re[idx];
       im = body_im[idx];
     end
+    slot = int'(sent % HISTORY);
+    hist_re[slot] = re;
+    hist_im[slot] = im;
+    for (int e = 0; e < ECHOES; e++) begin
+      if (echo_delay[e] > 0 && sent >= longint'(echo_delay[e])) begin
+        slot = int'((sent - longint'(echo_delay[e])) % HISTORY);
+        re += echo_re[e] * hist_re[slot] - echo_im[e] * hist_im[slot];
+        im += echo_re[e] * hist_im[slot] + echo_im[e] * hist_re[slot];
+      end
+    end
     phase = 2.0 * PI * cfo * real'(sent) / real'(sym_n);
-    value.re = clip(re * $cos(phase) - im * $sin(phase) + NOISE * gauss());
-    value.im = clip(re * $sin(phase) + im * $cos(phase) + NOISE * gauss());
+    value.re = clip(re * $cos(phase) - im * $sin(phase) + noise * gauss());
+    value.im = clip(re * $sin(phase) + im * $cos(phase) + noise * gauss());
     sym_pos++;
   endtask
 
   task automatic run_case(input fft_mode_e mode, input int prefix, input int rolloff,
                           input real offset, input logic blind, input int start,
-                          input int threshold = 32768, input int confirm = 1, input int budget = 5);
+                          input int threshold = 32768, input int confirm = 1,
+                          input real noise_level = NOISE_17DB, input logic echoes = 1'b0,
+                          input string name = "", output logic ok);
     iq16_t value;
     int period;
     int limit;
@@ -105,14 +133,19 @@ module tb_acq;
     int expect_angle;
     int boundary_err;
     int early_limit;
-    logic ok;
+    real found_time;
+    string label;
 
     sym_n = (mode == FFT_8K) ? N_MAX : N_MIN;
     sym_l = prefix;
     sym_roll = rolloff;
     cfo = offset;
+    noise = noise_level;
+    if (!echoes) begin
+      for (int e = 0; e < ECHOES; e++) echo_delay[e] = 0;
+    end
     period = sym_n + sym_l;
-    limit = (budget + 2) * period;
+    limit = (BUDGET + 2) * period;
     // A late boundary puts the window into the next symbol, an early one only deeper into
     // the prefix, so early is allowed up to a quarter of the clean prefix
     early_limit = 2 + ((prefix > rolloff + 32) ? (prefix - rolloff) / 4 : 8);
@@ -159,67 +192,139 @@ module tb_acq;
       end
     end
 
+    label = (name != "") ? name : $sformatf("acq_%0dk_l%0d_r%0d_s%0d_c%0d%s",
+        (mode == FFT_8K) ? 8 : 4, prefix, rolloff, start, confirm, blind ? "" : "_prog");
+    cases++;
     ok = (found_at != 0);
     if (ok) begin
+      found_time = real'(found_at) / real'(period);
+      if (found_time > worst_time) worst_time = found_time;
       boundary_err = int'((longint'(result.boundary) - longint'(first_sym)) % longint'(period));
       if (boundary_err > period / 2) boundary_err -= period;
       if (boundary_err < -period / 2) boundary_err += period;
+      // The angle wraps at half a subcarrier either way
       expect_angle = $rtoi(offset * 65536.0);
-      phase_err = int'($signed(result.cfo_angle)) - expect_angle;
+      phase_err = int'(16'(int'($signed(result.cfo_angle)) - expect_angle));
+      phase_err = int'($signed(16'(phase_err)));
       ok = (result.mode == mode) && (result.prefix == 11'(prefix))
           && (boundary_err >= -early_limit) && (boundary_err <= 4)
           && (phase_err >= -400) && (phase_err <= 400)
-          && (found_at <= longint'(budget * period))
+          && (found_at <= longint'(BUDGET * period))
           && (mismatch == ((result.mode != cfg.mode) || (result.prefix != cfg.prefix)));
       $display(
-          "%s mode=%0d L=%0d roll=%0d cfo=%0.3f blind=%0d start=%0d confirm=%0d: found after %0.2f symbols, mode=%0d L=%0d boundary err=%0d angle err=%0d (of %0d) metric=%0d mismatch=%0d",
-          ok ? "PASS" : "FAIL", mode, prefix, rolloff, offset, blind, start, confirm,
-          real'(found_at) / real'(period), result.mode, result.prefix, boundary_err, phase_err,
-          expect_angle, result.metric, mismatch);
+          "%s %s mode=%0d L=%0d roll=%0d cfo=%0.3f blind=%0d start=%0d confirm=%0d noise=%0.0f echoes=%0d: found after %0.2f symbols, mode=%0d L=%0d boundary err=%0d angle err=%0d (of %0d) metric=%0d mismatch=%0d",
+          ok ? "PASS" : "FAIL", label, mode, prefix, rolloff, offset, blind, start, confirm, noise_level,
+          echoes, found_time, result.mode, result.prefix, boundary_err, phase_err, expect_angle,
+          result.metric, mismatch);
     end else begin
       $display(
-          "FAIL mode=%0d L=%0d roll=%0d blind=%0d start=%0d confirm=%0d: nothing found in %0d samples",
-          mode, prefix, rolloff, blind, start, confirm, limit);
+          "FAIL %s mode=%0d L=%0d roll=%0d cfo=%0.3f blind=%0d start=%0d confirm=%0d noise=%0.0f echoes=%0d: nothing found in %0d samples",
+          label, mode, prefix, rolloff, offset, blind, start, confirm, noise_level, echoes, limit);
     end
     if (!ok) failures++;
   endtask
 
+  task automatic check_case(input fft_mode_e mode, input int prefix, input int rolloff,
+                            input real offset, input logic blind, input int start,
+                            input int threshold = 32768, input int confirm = 1);
+    logic ok;
+    run_case(mode, prefix, rolloff, offset, blind, start, threshold, confirm, NOISE_17DB, 1'b0, "",
+             ok);
+  endtask
+
+  // Sweep case drawn from its seed alone, so a miss can be replayed as a directed case
+  // Three echoes inside the prefix at -12, -18 and -24 dB with random phases, 35 dB SNR,
+  // register reset values (threshold 0.25, three confirmations).
+  task automatic sweep_case(input int seed);
+    fft_mode_e mode;
+    int prefix;
+    int rolloff;
+    int start;
+    int room;
+    real offset;
+    real angle;
+    logic ok;
+    int candidates[5] = '{192, 256, 512, 768, 1024};
+    real echo_db[ECHOES] = '{-12.0, -18.0, -24.0};
+    real echo_at[ECHOES] = '{0.15, 0.45, 0.9};
+
+    void'($urandom(seed));
+    mode = ($urandom_range(0, 1) == 1) ? FFT_8K : FFT_4K;
+    prefix = candidates[$urandom_range(0, 4)];
+    case ($urandom_range(0, 7))
+      0: rolloff = 0;
+      1, 2: rolloff = prefix;
+      default: rolloff = $urandom_range(0, prefix);
+    endcase
+    start = $urandom_range(0, ((mode == FFT_8K) ? N_MAX : N_MIN) + prefix - 1);
+    offset = (real'($urandom_range(0, 100000)) - 50000.0) / 100000.0;
+    room = (prefix - rolloff > 4) ? prefix - rolloff : 4;
+    for (int e = 0; e < ECHOES; e++) begin
+      echo_delay[e] = $rtoi(real'(room) * echo_at[e]);
+      if (echo_delay[e] < 1) echo_delay[e] = 1;
+      angle = 2.0 * PI * real'($urandom_range(0, 65535)) / 65536.0;
+      echo_re[e] = (10.0 ** (echo_db[e] / 20.0)) * $cos(angle);
+      echo_im[e] = (10.0 ** (echo_db[e] / 20.0)) * $sin(angle);
+    end
+
+    run_case(mode, prefix, rolloff, offset, 1'b1, start, 16384, 3, NOISE_35DB, 1'b1,
+             $sformatf("acq_sweep_%0d", seed), ok);
+    sweep_cases++;
+    if (!ok) sweep_misses++;
+  endtask
+
   initial begin
+    int sweep_count;
+    int sweep_seed;
+
     state  = CH_SEARCH;
     sample = '0;
-    run_case(FFT_4K, 192, 0, 0.10, 1'b1, 100);
-    run_case(FFT_8K, 1024, 128, -0.30, 1'b1, 3000);
-    run_case(FFT_4K, 512, 64, 0.45, 1'b1, 4000);
-    run_case(FFT_8K, 192, 192, -0.05, 1'b1, 50);
-    run_case(FFT_4K, 256, 0, 0.20, 1'b0, 1000);
-    run_case(FFT_8K, 768, 256, 0.0, 1'b1, 7000);
+    if (!$value$plusargs("sweep=%d", sweep_count)) sweep_count = 300;
+    if (!$value$plusargs("seed=%d", sweep_seed)) sweep_seed = 1;
+
+    check_case(FFT_4K, 192, 0, 0.10, 1'b1, 100);
+    check_case(FFT_8K, 1024, 128, -0.30, 1'b1, 3000);
+    check_case(FFT_4K, 512, 64, 0.45, 1'b1, 4000);
+    check_case(FFT_8K, 192, 192, -0.05, 1'b1, 50);
+    check_case(FFT_4K, 256, 0, 0.20, 1'b0, 1000);
+    check_case(FFT_8K, 768, 256, 0.0, 1'b1, 7000);
 
     // Start phase across a whole symbol at the register reset values (threshold 0.25, three
-    // confirmations), with the first and last prefix samples and the first body sample.
-    // These get six symbols. A prefix that starts at the reset cannot be timed before the lag
-    // line is full, and two runs plus two refine peaks then end just past five symbols.
-    run_case(FFT_4K, 192, 64, 0.30, 1'b1, 0, 16384, 3, 6);
-    run_case(FFT_4K, 192, 64, 0.30, 1'b1, 1, 16384, 3, 6);
-    run_case(FFT_4K, 192, 64, 0.30, 1'b1, 28, 16384, 3, 6);
-    run_case(FFT_4K, 192, 64, 0.30, 1'b1, 191, 16384, 3, 6);
-    run_case(FFT_4K, 192, 64, 0.30, 1'b1, 192, 16384, 3, 6);
+    // confirmations), with the first and last prefix samples and the first body sample
+    check_case(FFT_4K, 192, 64, 0.30, 1'b1, 0, 16384, 3);
+    check_case(FFT_4K, 192, 64, 0.30, 1'b1, 1, 16384, 3);
+    check_case(FFT_4K, 192, 64, 0.30, 1'b1, 28, 16384, 3);
+    check_case(FFT_4K, 192, 64, 0.30, 1'b1, 191, 16384, 3);
+    check_case(FFT_4K, 192, 64, 0.30, 1'b1, 192, 16384, 3);
     for (int start = 67; start < 4288; start += 67) begin
-      run_case(FFT_4K, 192, 64, 0.30, 1'b1, start, 16384, 3, 6);
+      check_case(FFT_4K, 192, 64, 0.30, 1'b1, start, 16384, 3);
     end
 
     // Roll-off equal to the prefix during the blind search
     for (int start = 0; start < 4288; start += 536) begin
-      run_case(FFT_4K, 192, 192, 0.30, 1'b1, start, 16384, 3, 6);
+      check_case(FFT_4K, 192, 192, 0.30, 1'b1, start, 16384, 3);
     end
-    run_case(FFT_4K, 192, 192, 0.30, 1'b1, 2242, 16384, 3, 6);
-    run_case(FFT_8K, 192, 192, -0.20, 1'b1, 5000, 16384, 3, 6);
+    check_case(FFT_4K, 192, 192, 0.30, 1'b1, 2242, 16384, 3);
+    check_case(FFT_8K, 192, 192, -0.20, 1'b1, 5000, 16384, 3);
 
     // Search time at the 1,024 prefix
     for (int start = 0; start < 5120; start += 640) begin
-      run_case(FFT_4K, 1024, 128, 0.30, 1'b1, start, 16384, 3, 6);
+      check_case(FFT_4K, 1024, 128, 0.30, 1'b1, start, 16384, 3);
     end
-    run_case(FFT_4K, 1024, 128, 0.30, 1'b1, 2461, 16384, 3, 6);
-    run_case(FFT_8K, 1024, 128, -0.30, 1'b1, 9000, 16384, 3, 6);
+    check_case(FFT_4K, 1024, 128, 0.30, 1'b1, 2461, 16384, 3);
+    check_case(FFT_8K, 1024, 128, -0.30, 1'b1, 9000, 16384, 3);
+
+    // A prefix that starts at the entry into search, 8K
+    check_case(FFT_8K, 192, 64, 0.30, 1'b1, 0, 16384, 3);
+    check_case(FFT_8K, 1024, 128, -0.30, 1'b1, 0, 16384, 3);
+
+    // Seeded sweep
+    for (int k = 0; k < sweep_count; k++) begin
+      sweep_case(sweep_seed + k);
+    end
+
+    $display("tb_acq: %0d cases, worst search %0.3f symbols, sweep %0d cases from seed %0d, %0d missed",
+             cases, worst_time, sweep_cases, sweep_seed, sweep_misses);
     if (failures == 0) begin
       $display("tb_acq: PASS");
       $finish;

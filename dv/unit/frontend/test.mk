@@ -14,3 +14,11 @@ $(FRONTEND_BUILD)/obj_acq/Vtb_acq: $(FRONTEND_RTL) dv/unit/frontend/tb_acq.sv
 	@mkdir -p $(FRONTEND_BUILD)/obj_acq
 	verilator $(FRONTEND_VFLAGS) --top-module tb_acq -Mdir $(FRONTEND_BUILD)/obj_acq \
 	  $(FRONTEND_RTL) dv/unit/frontend/tb_acq.sv
+
+# Larger acquisition sweep, outside CI: SWEEP cases from seed SWEEP_SEED
+SWEEP ?= 3000
+SWEEP_SEED ?= 1001
+
+.PHONY: sweep-acq
+sweep-acq: $(FRONTEND_BUILD)/obj_acq/Vtb_acq
+	$(FRONTEND_BUILD)/obj_acq/Vtb_acq +verilator+rand+reset+2 +sweep=$(SWEEP) +seed=$(SWEEP_SEED)
