@@ -97,6 +97,8 @@ module jdb_acq
   fft_mode_e mode_r;
   logic [PREFIX_W-1:0] prefix_r;
   logic [PREFIX_W:0] clean_len;
+  logic [PREFIX_W:0] taper_len;
+  logic [PREFIX_W:0] window_len;
   logic [PREFIX_W-1:0] refine_window;
   logic eval_fail;
   logic eval_accept;
@@ -210,16 +212,25 @@ module jdb_acq
   assign blind_mode = lag_hit[0] ? FFT_4K : FFT_8K;
   assign blind_prefix = lag_hit[0] ? lag_prefix[0] : lag_prefix[1];
 
-  // Refine window: the prefix less the roll-off, at least MIN_WINDOW, even
+  // Refine window: the prefix less the roll-off, but at least a quarter of the roll-off and
+  // MIN_WINDOW, even
+  // A long taper is nearly flat over its last few dozen samples, so a short window there
+  // peaks anywhere along it. A quarter of the taper keeps the early side of the score steep.
   assign clean_len = {1'b0, prefix_r} - {1'b0, i_cfg.rolloff};
+  assign taper_len = {3'b000, i_cfg.rolloff[PREFIX_W-1:2]};
 
   always_comb begin
-    if (clean_len[PREFIX_W] || (clean_len < (PREFIX_W + 1)'(MIN_WINDOW))) begin
+    if (clean_len[PREFIX_W] || (clean_len < taper_len)) begin
+      window_len = taper_len;
+    end else begin
+      window_len = clean_len;
+    end
+    if (window_len < (PREFIX_W + 1)'(MIN_WINDOW)) begin
       refine_window = PREFIX_W'(MIN_WINDOW);
-    end else if (clean_len > (PREFIX_W + 1)'(WIN_MAX)) begin
+    end else if (window_len > (PREFIX_W + 1)'(WIN_MAX)) begin
       refine_window = PREFIX_W'(WIN_MAX);
     end else begin
-      refine_window = {clean_len[PREFIX_W-1:1], 1'b0};
+      refine_window = {window_len[PREFIX_W-1:1], 1'b0};
     end
   end
 

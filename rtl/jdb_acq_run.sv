@@ -8,6 +8,7 @@ module jdb_acq_run
 #(
     parameter int LAG = N_MIN,
     parameter int RISE_LEN = 64,
+    parameter int FALL_LEN = 16,
     parameter int SNAP_TOL = 32
 ) (
     input logic i_clk,
@@ -24,6 +25,7 @@ module jdb_acq_run
 );
 
   localparam int STREAK_W = $clog2(RISE_LEN + 1);
+  localparam int GAP_W = $clog2(FALL_LEN);
   localparam int HOLD_W = IDX_W;
   localparam int CAND_IDX_W = $clog2(CAND_MAX);
   localparam int SNAP_W = PREFIX_W + 1;
@@ -40,6 +42,9 @@ module jdb_acq_run
   logic have_older_r;
   logic [STREAK_W-1:0] streak_r;
   logic [HOLD_W-1:0] hold_r;
+  logic [GAP_W-1:0] gap_r;
+  sample_count_t gap_start_r;
+  sample_count_t run_end;
   sample_count_t rise_r;
   sample_count_t mark_r;
   sample_count_t mark_prev_r;
@@ -67,16 +72,20 @@ module jdb_acq_run
   sample_count_t snap_spacing;
   logic [SNAP_W-1:0] snap_cand;
   logic [SNAP_W-1:0] snap_error;
+  logic [SNAP_W-1:0] snap_tol;
 
   // Run edges
   // Data alone clears a low threshold over the blind window now and then, but rarely for
   // RISE_LEN samples, while a prefix holds the metric up for well over that. The
   // non-qualifying sample in front keeps a window that fills inside a prefix from starting
-  // a run short of the true edge. After a run we wait half a symbol, so the ragged tail of
+  // a run short of the true edge. A run ends after FALL_LEN non-qualifying samples in a row
+  // and is timed from the first of them, because under a long taper the metric can dip
+  // for a few samples in mid-peak. After a run we wait half a symbol, so the ragged tail of
   // one peak counts once.
-  assign rise = i_valid && i_qual && armed_r && (streak_r == STREAK_W'(RISE_LEN - 1))
+  assign rise = i_valid && i_qual && armed_r && !in_run_r && (streak_r == STREAK_W'(RISE_LEN - 1))
       && (hold_r == '0);
-  assign fall = i_valid && !i_qual && in_run_r;
+  assign fall = i_valid && !i_qual && in_run_r && (gap_r == GAP_W'(FALL_LEN - 1));
+  assign run_end = (gap_r == '0) ? i_count : gap_start_r;
 
   // Until the first run, every qualifying sample outside a run reloads the hold, so the
   // ragged tail of a peak cut by the fill cannot start a run either.
@@ -91,6 +100,7 @@ module jdb_acq_run
       spacing_valid_r <= 1'b0;
       streak_r <= '0;
       hold_r <= '0;
+      gap_r <= '0;
     end else begin
       fall_r <= fall;
       spacing_valid_r <= fall_r && have_prev_r;
@@ -100,6 +110,12 @@ module jdb_acq_run
           streak_r <= '0;
         end else if (armed_r && (streak_r != STREAK_W'(RISE_LEN))) begin
           streak_r <= streak_r + 1'b1;
+        end
+
+        if (i_qual || !in_run_r || fall) begin
+          gap_r <= '0;
+        end else begin
+          gap_r <= gap_r + 1'b1;
         end
 
         if (rise) begin
@@ -127,8 +143,11 @@ module jdb_acq_run
     if (rise) begin
       rise_r <= i_count;
     end
+    if (i_valid && !i_qual && (gap_r == '0)) begin
+      gap_start_r <= i_count;
+    end
     if (fall) begin
-      mark_r <= rise_r + i_count;
+      mark_r <= rise_r + run_end;
       mark_prev_r <= mark_r;
       mark_older_r <= mark_prev_r;
     end
@@ -168,7 +187,10 @@ module jdb_acq_run
       && (snap_idx_r < (CAND_IDX_W + 1)'(CAND_MAX));
 
   assign snap_end = snap_busy_r && !snap_live;
-  assign snap_pass_ok = snap_range_r && (snap_err_r <= SNAP_W'(SNAP_TOL));
+  // Longer prefixes get a wider tolerance, since their long tapers time runs less exactly.
+  // The nearest candidate is taken either way.
+  assign snap_tol = SNAP_W'(SNAP_TOL) + SNAP_W'(snap_best_r >> 5);
+  assign snap_pass_ok = snap_range_r && (snap_err_r <= snap_tol);
   assign snap_reload = snap_end && snap_retry_r && !snap_pass_ok;
   assign snap_spacing = (snap_reload ? spacing_long_r : spacing_r) - sample_count_t'(LAG);
 

@@ -57,10 +57,25 @@ module tb_acq;
   int sweep_misses = 0;
   real worst_time = 0.0;
 
+  // Sweep cases draw from their own generator, seeded by the case, because the simulator's
+  // generator is also drawn by X assignments in the design and so depends on earlier cases
+  logic own_rng = 1'b0;
+  int unsigned rng_state;
+
+  function automatic int draw(input int low, input int high);
+    int unsigned value;
+    if (!own_rng) return int'($urandom_range(low, high));
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    value = rng_state % (32'(high - low) + 32'd1);
+    return low + int'(value);
+  endfunction
+
   function automatic real gauss();
     real acc = 0.0;
     for (int i = 0; i < 12; i++) begin
-      acc += real'($urandom_range(0, 65535)) / 65536.0;
+      acc += real'(draw(0, 65535)) / 65536.0;
     end
     return acc - 6.0;
   endfunction
@@ -179,7 +194,7 @@ module tb_acq;
     while (sent < longint'(limit) && found_at == 0) begin
       @(posedge clk);
       // About one sample every two cycles, with some back-to-back pairs
-      if (!valid || ($urandom_range(0, 15) == 0)) begin
+      if (!valid || (draw(0, 15) == 0)) begin
         next_sample(value);
         sample <= value;
         valid  <= 1'b1;
@@ -248,21 +263,23 @@ module tb_acq;
     real echo_db[ECHOES] = '{-12.0, -18.0, -24.0};
     real echo_at[ECHOES] = '{0.15, 0.45, 0.9};
 
-    void'($urandom(seed));
-    mode = ($urandom_range(0, 1) == 1) ? FFT_8K : FFT_4K;
-    prefix = candidates[$urandom_range(0, 4)];
-    case ($urandom_range(0, 7))
+    own_rng = 1'b1;
+    rng_state = 32'h9E37_79B9 ^ (32'(seed) * 32'd2654435761);
+    if (rng_state == 0) rng_state = 1;
+    mode = (draw(0, 1) == 1) ? FFT_8K : FFT_4K;
+    prefix = candidates[draw(0, 4)];
+    case (draw(0, 7))
       0: rolloff = 0;
       1, 2: rolloff = prefix;
-      default: rolloff = $urandom_range(0, prefix);
+      default: rolloff = draw(0, prefix);
     endcase
-    start = $urandom_range(0, ((mode == FFT_8K) ? N_MAX : N_MIN) + prefix - 1);
-    offset = (real'($urandom_range(0, 100000)) - 50000.0) / 100000.0;
+    start = draw(0, ((mode == FFT_8K) ? N_MAX : N_MIN) + prefix - 1);
+    offset = (real'(draw(0, 100000)) - 50000.0) / 100000.0;
     room = (prefix - rolloff > 4) ? prefix - rolloff : 4;
     for (int e = 0; e < ECHOES; e++) begin
       echo_delay[e] = $rtoi(real'(room) * echo_at[e]);
       if (echo_delay[e] < 1) echo_delay[e] = 1;
-      angle = 2.0 * PI * real'($urandom_range(0, 65535)) / 65536.0;
+      angle = 2.0 * PI * real'(draw(0, 65535)) / 65536.0;
       echo_re[e] = (10.0 ** (echo_db[e] / 20.0)) * $cos(angle);
       echo_im[e] = (10.0 ** (echo_db[e] / 20.0)) * $sin(angle);
     end
