@@ -62,6 +62,8 @@ module jdb_acq
   sample_count_t c_count;
   logic c_full4;
   logic c_full8;
+  logic c_live4;
+  logic c_live8;
   logic signed [SUM_W-1:0] c_p4_re;
   logic signed [SUM_W-1:0] c_p4_im;
   logic signed [SUM_W-1:0] c_p8_re;
@@ -74,6 +76,7 @@ module jdb_acq
   logic m_valid;
   sample_count_t m_count;
   logic [LAGS-1:0] m_full;
+  logic [LAGS-1:0] m_live;
   logic [LAGS-1:0] m_qual;
   logic m_strong;
   logic signed [SQ_W:0] m_score;
@@ -143,6 +146,8 @@ module jdb_acq
       .o_count  (c_count),
       .o_full4  (c_full4),
       .o_full8  (c_full8),
+      .o_live4  (c_live4),
+      .o_live8  (c_live8),
       .o_p4_re  (c_p4_re),
       .o_p4_im  (c_p4_im),
       .o_p8_re  (c_p8_re),
@@ -163,6 +168,7 @@ module jdb_acq
       .i_valid    (c_valid),
       .i_count    (c_count),
       .i_full     ({c_full8, c_full4}),
+      .i_live     ({c_live8, c_live4}),
       .i_p4_re    (c_p4_re),
       .i_p4_im    (c_p4_im),
       .i_p8_re    (c_p8_re),
@@ -172,6 +178,7 @@ module jdb_acq
       .o_valid    (m_valid),
       .o_count    (m_count),
       .o_full     (m_full),
+      .o_live     (m_live),
       .o_qual     (m_qual),
       .o_strong   (m_strong),
       .o_score    (m_score),
@@ -199,6 +206,7 @@ module jdb_acq
         .i_valid      (m_valid),
         .i_qual       (m_qual[g]),
         .i_full       (m_full[g]),
+        .i_live       (m_live[g]),
         .i_count      (m_count),
         .i_cand_count (i_live.cand_count),
         .i_cand_prefix(i_live.cand_prefix),

@@ -25,6 +25,8 @@ module jdb_acq_corr
     output sample_count_t o_count,
     output logic o_full4,
     output logic o_full8,
+    output logic o_live4,
+    output logic o_live8,
     output logic signed [SUM_W-1:0] o_p4_re,
     output logic signed [SUM_W-1:0] o_p4_im,
     output logic signed [SUM_W-1:0] o_p8_re,
@@ -128,6 +130,8 @@ module jdb_acq_corr
   logic m1_lag8_r;
   logic m1_full4_r;
   logic m1_full8_r;
+  logic m1_live4_r;
+  logic m1_live8_r;
   logic [SUM_SCALE_W-1:0] m1_scale_r;
   sample_count_t m1_count_r;
   terms_t m1_old_r;
@@ -147,6 +151,8 @@ module jdb_acq_corr
   logic m2_clear_r;
   logic m2_full4_r;
   logic m2_full8_r;
+  logic m2_live4_r;
+  logic m2_live8_r;
   logic [SUM_SCALE_W-1:0] m2_scale_r;
   sample_count_t m2_count_r;
   terms_t m2_old_r;
@@ -157,6 +163,8 @@ module jdb_acq_corr
   logic d_clear_r;
   logic d_full4_r;
   logic d_full8_r;
+  logic d_live4_r;
+  logic d_live8_r;
   logic [SUM_SCALE_W-1:0] d_scale_r;
   sample_count_t d_count_r;
   logic [TERMS-1:0][DIFF_W-1:0] d_diff_r;
@@ -406,6 +414,8 @@ module jdb_acq_corr
       m1_lag8_r <= lag8_ok;
       m1_full4_r <= !restart_pend_r && lag4_ok && (full4_r >= window - 1'b1);
       m1_full8_r <= !restart_pend_r && lag8_ok && (full8_r >= window - 1'b1);
+      m1_live4_r <= !restart_pend_r && lag4_ok && (fill_r >= window - 1'b1);
+      m1_live8_r <= !restart_pend_r && lag8_ok && (fill_r >= window - 1'b1);
       m1_scale_r <= scale;
     end
   end
@@ -439,6 +449,8 @@ module jdb_acq_corr
       m2_clear_r <= m1_clear_r;
       m2_full4_r <= m1_full4_r;
       m2_full8_r <= m1_full8_r;
+      m2_live4_r <= m1_live4_r;
+      m2_live8_r <= m1_live8_r;
       m2_scale_r <= m1_scale_r;
     end
   end
@@ -493,6 +505,8 @@ module jdb_acq_corr
       d_clear_r   <= m2_clear_r;
       d_full4_r   <= m2_full4_r;
       d_full8_r   <= m2_full8_r;
+      d_live4_r   <= m2_live4_r;
+      d_live8_r   <= m2_live8_r;
       d_scale_r   <= m2_scale_r;
     end
   end
@@ -514,6 +528,8 @@ module jdb_acq_corr
       o_count <= d_count_r;
       o_full4 <= d_full4_r;
       o_full8 <= d_full8_r;
+      o_live4 <= d_live4_r;
+      o_live8 <= d_live8_r;
       o_scale <= d_scale_r;
     end
   end

@@ -18,6 +18,7 @@ module jdb_acq_metric
     input logic i_valid,
     input sample_count_t i_count,
     input logic [LAGS-1:0] i_full,
+    input logic [LAGS-1:0] i_live,
     input logic signed [SUM_W-1:0] i_p4_re,
     input logic signed [SUM_W-1:0] i_p4_im,
     input logic signed [SUM_W-1:0] i_p8_re,
@@ -27,6 +28,7 @@ module jdb_acq_metric
     output logic o_valid,
     output sample_count_t o_count,
     output logic [LAGS-1:0] o_full,
+    output logic [LAGS-1:0] o_live,
     output logic [LAGS-1:0] o_qual,
     output logic o_strong,
     output logic signed [SQ_W:0] o_score,
@@ -47,6 +49,7 @@ module jdb_acq_metric
   logic [RED_W-1:0] s_level_r;
   sample_count_t s_count_r;
   logic [LAGS-1:0] s_full_r;
+  logic [LAGS-1:0] s_live_r;
   logic signed [SUM_W-1:0] s_p_re_r;
   logic signed [SUM_W-1:0] s_p_im_r;
   logic [SUM_W-1:0] s_energy_r;
@@ -56,6 +59,7 @@ module jdb_acq_metric
   logic [DEPTH-1:0] q_valid_r;
   sample_count_t [DEPTH-1:0] q_count_r;
   logic [DEPTH-1:0][LAGS-1:0] q_full_r;
+  logic [DEPTH-1:0][LAGS-1:0] q_live_r;
   logic [DEPTH-1:0][SUM_W-1:0] q_p_re_r;
   logic [DEPTH-1:0][SUM_W-1:0] q_p_im_r;
   logic [DEPTH-1:0][SUM_W-1:0] q_energy_r;
@@ -90,6 +94,7 @@ module jdb_acq_metric
       s_level_r  <= RED_W'(i_energy >> i_scale);
       s_count_r  <= i_count;
       s_full_r   <= i_full;
+      s_live_r   <= i_live;
       s_p_re_r   <= (i_lag == FFT_8K) ? i_p8_re : i_p4_re;
       s_p_im_r   <= (i_lag == FFT_8K) ? i_p8_im : i_p4_im;
       s_energy_r <= i_energy;
@@ -106,6 +111,7 @@ module jdb_acq_metric
       q_rsq_r[0] <= SQ_W'(s_level_r) * SQ_W'(s_level_r);
       q_count_r[0] <= s_count_r;
       q_full_r[0] <= s_full_r;
+      q_live_r[0] <= s_live_r;
       q_p_re_r[0] <= s_p_re_r;
       q_p_im_r[0] <= s_p_im_r;
       q_energy_r[0] <= s_energy_r;
@@ -129,7 +135,7 @@ module jdb_acq_metric
     // Compare
     if (q_valid_r[2]) begin
       for (int g = 0; g < LAGS; g++) begin
-        o_qual[g] <= q_full_r[2][g] && (q_psq3_r[g] >= q_tsq_r);
+        o_qual[g] <= q_live_r[2][g] && (q_psq3_r[g] >= q_tsq_r);
       end
       o_score  <= (SQ_W + 1)'(q_psq_sel) - (SQ_W + 1)'(q_rsq_r[2]);
       o_strong <= q_psq_sel >= (q_rsq_r[2] >> 2);
@@ -145,6 +151,7 @@ module jdb_acq_metric
       if (q_valid_r[s-1]) begin
         q_count_r[s]  <= q_count_r[s-1];
         q_full_r[s]   <= q_full_r[s-1];
+        q_live_r[s]   <= q_live_r[s-1];
         q_p_re_r[s]   <= q_p_re_r[s-1];
         q_p_im_r[s]   <= q_p_im_r[s-1];
         q_energy_r[s] <= q_energy_r[s-1];
@@ -158,6 +165,7 @@ module jdb_acq_metric
   assign o_valid = q_valid_r[DEPTH-1];
   assign o_count = q_count_r[DEPTH-1];
   assign o_full = q_full_r[DEPTH-1];
+  assign o_live = q_live_r[DEPTH-1];
   assign o_p_re = q_p_re_r[DEPTH-1];
   assign o_p_im = q_p_im_r[DEPTH-1];
   assign o_energy = q_energy_r[DEPTH-1];

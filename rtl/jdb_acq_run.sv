@@ -9,6 +9,7 @@ module jdb_acq_run
     parameter int LAG = N_MIN,
     parameter int RISE_LEN = 64,
     parameter int FALL_LEN = 16,
+    parameter int CUT_TOL = 16,
     parameter int SNAP_TOL = 32
 ) (
     input logic i_clk,
@@ -17,6 +18,7 @@ module jdb_acq_run
     input logic i_valid,
     input logic i_qual,
     input logic i_full,
+    input logic i_live,
     input sample_count_t i_count,
     input logic [3:0] i_cand_count,
     input logic [CAND_MAX-1:0][PREFIX_W-1:0] i_cand_prefix,
@@ -33,6 +35,11 @@ module jdb_acq_run
 
   // Runs
   logic armed_r;
+  logic armed_cut_r;
+  logic run_cut_r;
+  logic mark_cut_r;
+  logic prev_cut_r;
+  logic cut_reject;
   logic in_run_r;
   logic rise;
   logic fall;
@@ -46,6 +53,8 @@ module jdb_acq_run
   sample_count_t gap_start_r;
   sample_count_t run_end;
   sample_count_t rise_r;
+  sample_count_t length_r;
+  sample_count_t length_prev_r;
   sample_count_t mark_r;
   sample_count_t mark_prev_r;
   sample_count_t mark_older_r;
@@ -103,10 +112,15 @@ module jdb_acq_run
       gap_r <= '0;
     end else begin
       fall_r <= fall;
-      spacing_valid_r <= fall_r && have_prev_r;
+      spacing_valid_r <= fall_r && have_prev_r && !cut_reject;
+      if (cut_reject) begin
+        have_prev_r  <= 1'b0;
+        have_older_r <= 1'b0;
+      end
       if (i_valid) begin
         if (!i_qual) begin
-          armed_r  <= i_full;
+          armed_r <= i_live;
+          armed_cut_r <= !i_full;
           streak_r <= '0;
         end else if (armed_r && (streak_r != STREAK_W'(RISE_LEN))) begin
           streak_r <= streak_r + 1'b1;
@@ -138,6 +152,15 @@ module jdb_acq_run
     end
   end
 
+  // Runs armed inside the fill
+  // The lag line fills with zero products, so a run can be armed where the window is not yet
+  // full of real products. That saves a symbol when a prefix starts just after the entry
+  // into search. But when the entry falls inside a prefix, the run that follows is cut at
+  // its start and its middle comes late. We drop such a run when it is more than CUT_TOL
+  // shorter than the next one.
+  assign cut_reject = fall_r && have_prev_r && prev_cut_r
+      && ((length_prev_r + sample_count_t'(CUT_TOL)) < length_r);
+
   // Spacings to the last two runs, so one false run between two true ones costs nothing
   always_ff @(posedge i_clk) begin
     if (rise) begin
@@ -146,10 +169,17 @@ module jdb_acq_run
     if (i_valid && !i_qual && (gap_r == '0)) begin
       gap_start_r <= i_count;
     end
+    if (rise) begin
+      run_cut_r <= armed_cut_r;
+    end
     if (fall) begin
       mark_r <= rise_r + run_end;
       mark_prev_r <= mark_r;
       mark_older_r <= mark_prev_r;
+      length_r <= run_end - rise_r;
+      length_prev_r <= length_r;
+      mark_cut_r <= run_cut_r;
+      prev_cut_r <= mark_cut_r;
     end
     if (fall_r) begin
       spacing_r <= (mark_r - mark_prev_r) >> 1;
