@@ -138,7 +138,7 @@ module jdb_acq_metric
         o_qual[g] <= q_live_r[2][g] && (q_psq3_r[g] >= q_tsq_r);
       end
       o_score  <= (SQ_W + 1)'(q_psq_sel) - (SQ_W + 1)'(q_rsq_r[2]);
-      o_strong <= q_psq_sel >= (q_rsq_r[2] >> 2);
+      o_strong <= q_psq_sel >= (q_rsq_r[2] >> 1);
     end
 
     for (int s = 1; s < 3; s++) begin

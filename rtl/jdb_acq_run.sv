@@ -9,7 +9,7 @@ module jdb_acq_run
     parameter int LAG = N_MIN,
     parameter int RISE_LEN = 64,
     parameter int FALL_LEN = 16,
-    parameter int CUT_TOL = 16,
+    parameter int CUT_TOL = 40,
     parameter int SNAP_TOL = 32
 ) (
     input logic i_clk,
