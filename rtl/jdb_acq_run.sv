@@ -10,7 +10,8 @@ module jdb_acq_run
     parameter int RISE_LEN = 64,
     parameter int FALL_LEN = 16,
     parameter int CUT_TOL = 40,
-    parameter int SNAP_TOL = 32
+    parameter int SNAP_TOL = 32,
+    parameter int SNAP_MARGIN = 16
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -73,6 +74,7 @@ module jdb_acq_run
   logic [SNAP_W-1:0] snap_offset_r;
   logic [CAND_IDX_W:0] snap_idx_r;
   logic [SNAP_W-1:0] snap_err_r;
+  logic [SNAP_W-1:0] snap_err2_r;
   logic [PREFIX_W-1:0] snap_best_r;
   logic snap_end;
   logic snap_pass_ok;
@@ -218,9 +220,11 @@ module jdb_acq_run
 
   assign snap_end = snap_busy_r && !snap_live;
   // Longer prefixes get a wider tolerance, since their long tapers time runs less exactly.
-  // The nearest candidate is taken either way.
-  assign snap_tol = SNAP_W'(SNAP_TOL) + SNAP_W'(snap_best_r >> 5);
-  assign snap_pass_ok = snap_range_r && (snap_err_r <= snap_tol);
+  // A spacing about as close to a second candidate is not taken, because one of the two
+  // runs was then timed badly.
+  assign snap_tol = SNAP_W'(SNAP_TOL) + SNAP_W'(snap_best_r >> 4);
+  assign snap_pass_ok = snap_range_r && (snap_err_r <= snap_tol)
+      && ((snap_err_r + SNAP_W'(SNAP_MARGIN)) <= snap_err2_r);
   assign snap_reload = snap_end && snap_retry_r && !snap_pass_ok;
   assign snap_spacing = (snap_reload ? spacing_long_r : spacing_r) - sample_count_t'(LAG);
 
@@ -230,12 +234,16 @@ module jdb_acq_run
       snap_range_r <= (snap_spacing < sample_count_t'(1 << (SNAP_W - 1)));
       snap_idx_r <= '0;
       snap_err_r <= '1;
+      snap_err2_r <= '1;
       snap_best_r <= '0;
     end else if (snap_busy_r) begin
       snap_idx_r <= snap_idx_r + 1'b1;
       if (snap_live && (snap_error < snap_err_r)) begin
         snap_err_r  <= snap_error;
+        snap_err2_r <= snap_err_r;
         snap_best_r <= snap_cand[PREFIX_W-1:0];
+      end else if (snap_live && (snap_error < snap_err2_r)) begin
+        snap_err2_r <= snap_error;
       end
     end
   end

@@ -184,10 +184,11 @@ module tb_acq;
     cfg.rolloff = 11'(rolloff);
     state = CH_SEARCH;
 
-    // The last cycle of the case before can still have a sample scheduled, so this must be
-    // a nonblocking assignment too
-    rst_n = 1'b0;
+    // The case before can end with a sample still scheduled, so the input is cleared one
+    // clock later, before the reset
+    @(posedge clk);
     valid <= 1'b0;
+    rst_n = 1'b0;
     sent = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;

@@ -22,3 +22,8 @@ SWEEP_SEED ?= 1001
 .PHONY: sweep-acq
 sweep-acq: $(FRONTEND_BUILD)/obj_acq/Vtb_acq
 	$(FRONTEND_BUILD)/obj_acq/Vtb_acq +verilator+rand+reset+2 +sweep=$(SWEEP) +seed=$(SWEEP_SEED)
+
+# Equivalence proof of mutant row 1, in a copy of the sources
+.PHONY: prove-mutant-01
+prove-mutant-01:
+	python3 dv/unit/frontend/mutant_01/prove.py $(FRONTEND_BUILD)/mutant_01
