@@ -332,6 +332,7 @@ module jdb_acq
       .i_active      (state_r == ACQ_REFINE),
       .i_mode        (mode_r),
       .i_prefix      (prefix_r),
+      .i_rolloff     (i_cfg.rolloff),
       .i_confirm     (i_live.acq_confirm),
       .i_blind_found (blind_found_r),
       .i_valid       (m_valid),

@@ -19,6 +19,7 @@ module jdb_acq_refine
     input logic i_active,
     input fft_mode_e i_mode,
     input logic [PREFIX_W-1:0] i_prefix,
+    input logic [PREFIX_W-1:0] i_rolloff,
     input logic [3:0] i_confirm,
     input logic i_blind_found,
     input logic i_valid,
@@ -52,6 +53,8 @@ module jdb_acq_refine
 
   // Segments
   logic [PERIOD_W-1:0] period_r;
+  sample_count_t early_tol_r;
+  sample_count_t span_r;
   sample_count_t seg_lead_r;
   sample_count_t seg_lag_r;
   logic fresh_r;
@@ -99,7 +102,9 @@ module jdb_acq_refine
 
   always_ff @(posedge i_clk) begin
     period_r <= ((i_mode == FFT_8K) ? PERIOD_W'(N_MAX) : PERIOD_W'(N_MIN)) + PERIOD_W'(i_prefix);
-    seg_lead_r <= sample_count_t'(period_r) - sample_count_t'(2 * REFINE_TOL);
+    early_tol_r <= sample_count_t'(REFINE_TOL) + sample_count_t'(i_rolloff >> 3);
+    span_r <= early_tol_r + sample_count_t'(REFINE_TOL);
+    seg_lead_r <= sample_count_t'(period_r) - span_r;
     seg_lag_r <= sample_count_t'(period_r) + sample_count_t'(REFINE_TOL);
   end
 
@@ -108,9 +113,10 @@ module jdb_acq_refine
   // windows still peak at the end of the clean prefix. Only samples with |P|/R of at least
   // 1/2 compete. Inside a tapered prefix the sample energy dips to about half, and there
   // the score of plain data can beat a true peak whose metric is below 0.9.
-  // Later segments run from twice REFINE_TOL before the next expected peak to REFINE_TOL
-  // after it, because the peak slides early far more than late. A segment that started right
-  // after the last peak would see its falling edge, which can outscore a noisy next peak.
+  // Later segments run from REFINE_TOL beyond the early tolerance before the next expected
+  // peak to REFINE_TOL after it, because the peak slides early far more than late. A segment
+  // that started right after the last peak would see its falling edge, which can outscore a
+  // noisy next peak.
   assign seg_ahead = i_count - seg_start_r;
   assign seg_in = i_valid && i_full && fresh_r
       && (!seg_open_r || seg_end_valid_r || (seg_wait_r && !seg_ahead[COUNT_W-1]));
@@ -176,8 +182,9 @@ module jdb_acq_refine
     end
   end
 
-  assign consistent = (hits_r != '0)
-      && (deviation_r + sample_count_t'(REFINE_TOL) <= sample_count_t'(2 * REFINE_TOL));
+  // A peak may come early by REFINE_TOL plus an eighth of the roll-off, since a long taper
+  // flattens the early side of the score, and late by REFINE_TOL
+  assign consistent = (hits_r != '0) && (deviation_r + early_tol_r <= span_r);
   assign o_fail = (eval_r == EVAL_CHECK) && !peak_qual_r;
   assign o_accept = (eval_r == EVAL_CHECK) && peak_qual_r
       && ((hits_r + 1'b1) >= confirm_need) && (consistent || (hits_r == '0));
