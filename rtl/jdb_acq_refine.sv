@@ -102,7 +102,7 @@ module jdb_acq_refine
 
   always_ff @(posedge i_clk) begin
     period_r <= ((i_mode == FFT_8K) ? PERIOD_W'(N_MAX) : PERIOD_W'(N_MIN)) + PERIOD_W'(i_prefix);
-    early_tol_r <= sample_count_t'(REFINE_TOL) + sample_count_t'(i_rolloff >> 3);
+    early_tol_r <= sample_count_t'(REFINE_TOL) + sample_count_t'(i_rolloff[PREFIX_W-1:3]);
     span_r <= early_tol_r + sample_count_t'(REFINE_TOL);
     seg_lead_r <= sample_count_t'(period_r) - span_r;
     seg_lag_r <= sample_count_t'(period_r) + sample_count_t'(REFINE_TOL);
@@ -277,6 +277,10 @@ module jdb_acq_refine
   assign o_acc_p_im = acc_p_im_r;
   assign o_acc_energy = acc_energy_r;
   assign o_angle_shift = angle_shift_r;
+
+  // The early tolerance takes an eighth of the roll-off
+  logic unused_ok;
+  assign unused_ok = &{1'b0, i_rolloff[2:0]};
 
 `ifndef SYNTHESIS
   a_decide_once :
