@@ -103,6 +103,7 @@ module jdb_acq
   logic [PREFIX_W:0] taper_len;
   logic [PREFIX_W:0] window_len;
   logic [PREFIX_W-1:0] refine_window;
+  logic [PREFIX_W-1:0] lead_r;
   logic eval_fail;
   logic eval_accept;
   sample_count_t ref_count;
@@ -242,6 +243,17 @@ module jdb_acq
     end
   end
 
+  // Boundary lead: BOUNDARY_LEAD and a sixteenth of the clean prefix
+  // Echoes inside the prefix carry the correlation a few samples past the symbol end, so
+  // the peak can come late. We spend a quarter of the early margin against that.
+  always_ff @(posedge i_clk) begin
+    if (clean_len[PREFIX_W]) begin
+      lead_r <= PREFIX_W'(BOUNDARY_LEAD);
+    end else begin
+      lead_r <= PREFIX_W'(BOUNDARY_LEAD) + PREFIX_W'(clean_len[PREFIX_W-1:4]);
+    end
+  end
+
   // Search state
   always_comb begin
     state_nxt = state_r;
@@ -355,7 +367,6 @@ module jdb_acq
   );
 
   jdb_acq_report #(
-      .BOUNDARY_LEAD(BOUNDARY_LEAD),
       .ACC_W        (ACC_W),
       .SHIFT_W      (SHIFT_W),
       .SHIFT_MAX    (SHIFT_MAX),
@@ -365,6 +376,7 @@ module jdb_acq
       .i_rst_n      (i_rst_n),
       .i_accept     (eval_accept && (state_r == ACQ_REFINE) && searching),
       .i_ref_count  (ref_count),
+      .i_lead       (lead_r),
       .i_acc_p_re   (acc_p_re),
       .i_acc_p_im   (acc_p_im),
       .i_acc_energy (acc_energy),

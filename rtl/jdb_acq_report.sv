@@ -5,7 +5,6 @@
 module jdb_acq_report
   import jdb_pkg::*;
 #(
-    parameter int BOUNDARY_LEAD = 1,
     parameter int ACC_W = 30,
     parameter int SHIFT_W = 5,
     parameter int SHIFT_MAX = 12,
@@ -15,6 +14,7 @@ module jdb_acq_report
     input logic i_rst_n,
     input logic i_accept,
     input sample_count_t i_ref_count,
+    input logic [PREFIX_W-1:0] i_lead,
     input logic signed [ACC_W-1:0] i_acc_p_re,
     input logic signed [ACC_W-1:0] i_acc_p_im,
     input logic [ACC_W-1:0] i_acc_energy,
@@ -102,10 +102,10 @@ module jdb_acq_report
       metric_shift_r <= recip_shift + EXP_W'(SHIFT_MAX) - EXP_W'(i_angle_shift);
       recip_zero_r   <= recip_zero;
     end
-    // The boundary is placed BOUNDARY_LEAD samples early. A late boundary cuts into the next
+    // The boundary is placed i_lead samples early. A late boundary cuts into the next
     // symbol, while an early one only moves the window deeper into the prefix.
     if (report_start_r) begin
-      boundary_r <= i_ref_count + sample_count_t'(1 - BOUNDARY_LEAD);
+      boundary_r <= i_ref_count + sample_count_t'(1) - sample_count_t'(i_lead);
     end
   end
 

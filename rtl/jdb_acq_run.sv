@@ -158,10 +158,10 @@ module jdb_acq_run
   // The lag line fills with zero products, so a run can be armed where the window is not yet
   // full of real products. That saves a symbol when a prefix starts just after the entry
   // into search. But when the entry falls inside a prefix, the run that follows is cut at
-  // its start and its middle comes late. We drop such a run when it is more than CUT_TOL
-  // shorter than the next one.
+  // its start and its middle comes late. We drop such a run when it is shorter than the next
+  // one by more than CUT_TOL and a sixteenth of that length.
   assign cut_reject = fall_r && have_prev_r && prev_cut_r
-      && ((length_prev_r + sample_count_t'(CUT_TOL)) < length_r);
+      && ((length_prev_r + sample_count_t'(CUT_TOL) + (length_r >> 4)) < length_r);
 
   // Spacings to the last two runs, so one false run between two true ones costs nothing
   always_ff @(posedge i_clk) begin

@@ -253,7 +253,7 @@ module tb_acq;
   // Sweep case drawn from its seed alone, so a miss can be replayed as a directed case
   // Three echoes inside the prefix at -12, -18 and -24 dB with random phases, 35 dB SNR,
   // register reset values (threshold 0.25, three confirmations).
-  task automatic sweep_case(input int seed);
+  task automatic sweep_case(input int seed, input string prefix_name = "acq_sweep");
     fft_mode_e mode;
     int prefix;
     int rolloff;
@@ -288,10 +288,14 @@ module tb_acq;
     end
 
     run_case(mode, prefix, rolloff, offset, 1'b1, start, 16384, 3, NOISE_35DB, 1'b1,
-             $sformatf("acq_sweep_%0d", seed), ok);
-    sweep_cases++;
-    if (!ok) sweep_misses++;
+             $sformatf("%s_%0d", prefix_name, seed), ok);
+    if (prefix_name == "acq_sweep") begin
+      sweep_cases++;
+      if (!ok) sweep_misses++;
+    end
   endtask
+
+  int missed_seeds[] = '{209, 245, 261, 275, 297, 340, 420, 427, 445, 515, 523};
 
   initial begin
     int sweep_count;
@@ -337,6 +341,11 @@ module tb_acq;
     // A prefix that starts at the entry into search, 8K
     check_case(FFT_8K, 192, 64, 0.30, 1'b1, 0, 16384, 3);
     check_case(FFT_8K, 1024, 128, -0.30, 1'b1, 0, 16384, 3);
+
+    // Sweep seeds that missed once, replayed on every run
+    foreach (missed_seeds[k]) begin
+      sweep_case(missed_seeds[k], "acq_seed");
+    end
 
     // Seeded sweep
     for (int k = 0; k < sweep_count; k++) begin
