@@ -1,7 +1,8 @@
 // Qualifying test and refine score on the correlator sums, five stages per sample.
-// The sums are scaled down by their window scale to 16 bits, squared, and |P'|^2 of each lag
-// is compared with (threshold R')^2. The selected lag also gets the score |P'|^2 - R'^2 and
-// the strong flag |P'|^2 >= R'^2 / 4, and its unscaled sums travel alongside.
+// The sums are scaled down by their window scale to 16 bits and squared, and |P'|^2 of each
+// lag is compared with (threshold R')^2 where the window is live. The selected lag also gets
+// the score |P'|^2 - R'^2 and the strong flag |P'|^2 >= R'^2 / 2, and its unscaled sums
+// travel alongside.
 module jdb_acq_metric
   import jdb_pkg::*;
 #(

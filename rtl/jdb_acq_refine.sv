@@ -111,8 +111,8 @@ module jdb_acq_refine
   // Segment membership
   // The score |P|^2 - R^2 is flat in the sample energy, which |P| alone is not, so short
   // windows still peak at the end of the clean prefix. Only samples with |P|/R of at least
-  // 1/2 compete. Inside a tapered prefix the sample energy dips to about half, and there
-  // the score of plain data can beat a true peak whose metric is below 0.9.
+  // 0.71 compete, because the score of plain data is near zero wherever the sample energy
+  // dips, as inside a tapered prefix, and would beat a true peak there.
   // Later segments run from REFINE_TOL beyond the early tolerance before the next expected
   // peak to REFINE_TOL after it, because the peak slides early far more than late. A segment
   // that started right after the last peak would see its falling edge, which can outscore a

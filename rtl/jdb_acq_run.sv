@@ -1,8 +1,8 @@
 // Blind timing of one lag: runs of qualifying samples and the prefix they imply.
-// A run starts with RISE_LEN qualifying samples after a full, non-qualifying one and ends at
-// the next non-qualifying sample. Its mark is the sum of its first and last counts, twice its
-// middle. The spacing of two marks less the lag is snapped to the nearest candidate prefix,
-// one candidate per cycle, and o_hit pulses when it lands within SNAP_TOL.
+// A run starts with RISE_LEN qualifying samples after a live, non-qualifying one and ends
+// after FALL_LEN non-qualifying ones. Its mark is the sum of its first and last counts, twice
+// its middle. The spacing of two marks less the lag is snapped to the nearest candidate
+// prefix, one candidate per cycle, and o_hit pulses when the snap is close and unambiguous.
 module jdb_acq_run
   import jdb_pkg::*;
 #(
