@@ -13,12 +13,32 @@ While the channel is in search, every sample is rounded to 12-bit I and Q (divid
 
 and sum each over a moving window of the last W samples. The term leaving the window is read back from a product delay line (512 words of two samples). The sums ``P4``, ``P8`` and ``R`` are 26 bits wide. W is even and lies between 32 and 1,024.
 
-A window is full once W samples have entered it since the last restart and the lag's delay line held real samples for all of them. For lag 4,096 that needs 4,096 + W samples of search, for lag 8,192 it needs 8,192 + W. Outside search the correlator is idle and its delay lines refill on the next entry.
+Until a lag's delay line holds real samples, that lag's products are zero. Two flags travel with every sample of each lag. The window is *live* once W samples have entered it since the last restart and the lag's line holds real samples for the current one. It is *full* once the line held real samples for all W of them. For lag 4,096 a window becomes live after 4,096 samples of search and full after 4,096 + W, and for lag 8,192 after 8,192 and 8,192 + W. Outside search the correlator is idle and its delay lines refill on the next entry.
+
+The acquisition is split over six modules:
+
+.. list-table:: Acquisition modules
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``jdb_acq``
+     - sample count, search states, refine window and boundary lead, result register
+   * - ``jdb_acq_corr``
+     - delay lines, products and moving sums
+   * - ``jdb_acq_metric``
+     - scaling, squares, threshold compare and refine score
+   * - ``jdb_acq_run``
+     - blind timing and prefix snap of one lag (one instance per lag)
+   * - ``jdb_acq_refine``
+     - refine segments, peak evaluation and the sums over consistent peaks
+   * - ``jdb_acq_report``
+     - angle CORDIC, reciprocal of R and the metric
 
 Metric and threshold
 --------------------
 
-A sample qualifies for a lag when that lag's window is full and
+A sample qualifies for a lag when that lag's window is live and
 
    |P| / R  >=  acq_threshold / 2^16.
 
@@ -29,11 +49,13 @@ The reported metric is |P|/R in units of 2^-16, saturated at 65,535, where P and
 Blind search
 ------------
 
-With ``blind`` set, the window is 128 samples and both lags are watched at once. Each lag looks for runs of qualifying samples. A run starts once 64 samples in a row qualify after a full but non-qualifying sample, and it ends at the next sample that does not qualify. Over 128 samples plain data clears a threshold of 0.25 now and then, but only for a few samples at a time, while a prefix holds the metric up for 160 samples or more even when the roll-off equals the prefix. The non-qualifying sample in front matters when the channel leaves reset just before a prefix. The window then fills in the middle of a peak, and a run started there would be cut short.
+With ``blind`` set, the window is 128 samples and both lags are watched at once. Each lag looks for runs of qualifying samples. A run starts once 64 samples in a row qualify after a live but non-qualifying sample. It ends after 16 non-qualifying samples in a row and is timed as if it had ended at the first of them, because under a long taper the metric can dip for a few samples in the middle of a peak. Over 128 samples plain data clears a threshold of 0.25 now and then, but only for a few samples at a time, while a prefix holds the metric up for 160 samples or more even when the roll-off equals the prefix.
 
-A run is timed by its middle, the mean of its first and last sample counts. With a long roll-off the metric rises and falls slowly, and either edge alone jitters by up to 35 samples, which is more than the snap tolerance. The middle jitters by about 20 samples. After a run ends, the lag starts no new run for N/2 samples (2,048 or 4,096), so the ragged tail of one peak counts once. Before the first run, every qualifying sample outside a run restarts that hold, so the tail of a peak cut by the fill cannot start a run either.
+A run is timed by its middle, the mean of its first and last sample counts. With a long roll-off the metric rises and falls slowly, and either edge alone jitters by up to 35 samples. The middle jitters by about 20 samples. After a run ends, the lag starts no new run for N/2 samples (2,048 or 4,096), so the ragged tail of one peak counts once. Before the first run, every qualifying sample outside a run restarts that hold, so the tail of a peak cut by the fill cannot start a run either.
 
-The spacing between the middles of two successive runs of a lag, less the lag, is compared with each of the first ``cand_count`` entries of ``cand_prefix`` (one per cycle), and the nearest is taken if it lies within 32 samples. If it misses and the lag has seen three runs, the spacing to the run before the last is tried the same way, so a single false run between two true ones costs no symbol. The first lag to snap sets the mode and prefix. Lag 4,096 wins if both snap in the same cycle.
+A run can be armed as soon as the window is live, before it is full. The zero products then stand in for the uncorrelated data that would be there otherwise. This matters when a prefix starts just after the entry into search. Its copy arrives exactly when the lag line fills, and with a full window as the condition that peak could not be timed, which cost a whole symbol. If the entry falls inside a prefix instead, the first run is cut at its start and its middle comes late. We therefore drop a run armed inside the fill when it is shorter than the next run of the lag by more than 40 samples plus a sixteenth of that run's length. The zero products make such a run start a little late in any case, which is why the margin is this wide.
+
+The spacing between the middles of two successive runs of a lag, less the lag, is compared with each of the first ``cand_count`` entries of ``cand_prefix`` (one per cycle). The nearest candidate C is taken if it lies within 32 + C/16 samples and the second nearest is at least 16 samples further away. The first rule widens the tolerance for the long prefixes, whose tapers time a run less exactly (64 samples at 512, 96 at 1,024). The second rule refuses a spacing that falls about halfway between two candidates, as between 192 and 256, because one of the runs was then timed badly. If the spacing misses and the lag has seen three runs, the spacing to the run before the last is tried the same way, so a single false run between two true ones costs no symbol. The first lag to snap sets the mode and prefix. Lag 4,096 wins if both snap in the same cycle.
 
 With ``blind`` clear, the search skips this step and takes the mode and prefix from the bank configuration that the next symbol will use.
 
@@ -42,13 +64,13 @@ Boundary placement
 
 The correlator then restarts with the refine window
 
-   W = L - rolloff, clamped to 48 when the roll-off leaves fewer than 48 samples, to 1,024 at most, and rounded down to even.
+   W = max(L - rolloff, rolloff / 4), clamped to 48 at least and 1,024 at most, and rounded down to even.
 
-With this window the correlation is complete exactly when the window ends on a symbol's last sample. We take the running maximum of the score ``|P'|^2 - R'^2`` over a segment of samples. The score stays flat where the sample energy changes, which |P| alone does not, so short windows still peak at the end of the clean prefix. Only samples that qualify and reach |P|/R >= 1/2 (``|P'|^2 >= R'^2 / 4``) take part. Inside a tapered prefix the sample energy falls to about half, and there the score of plain data, whose R' is small, can beat a true peak whose metric is below 0.9. Over 48 samples data alone reaches 1/2 only about once in 100,000 samples.
+For a short roll-off the window is the clean prefix, and the correlation is complete exactly when the window ends on a symbol's last sample. A long taper is nearly flat over its last few dozen samples, so a short window there would peak anywhere along it. A quarter of the taper keeps the early side of the score steep. We take the running maximum of the score ``|P'|^2 - R'^2`` over a segment of samples. The score stays flat where the sample energy changes, which |P| alone does not, so short windows still peak at the end of the clean prefix. Only samples that qualify and reach |P|/R >= 0.71 (``|P'|^2 >= R'^2 / 2``) take part. The score of plain data is close to zero wherever R' is small, as in the dip of a tapered prefix, so a lower bar lets such a sample beat a true peak.
 
-The first segment starts at the first full-window sample and is N + L samples long. Each later segment runs from 64 samples before the expected next peak to 32 samples after it. A segment that ran on from the last peak would include that peak's falling edge, and with noise the edge can outscore the next peak. The 48-sample minimum is a compromise for a roll-off equal to the prefix. A 32-sample window sits on the flat top of the taper and its peak slides up to 40 samples early, while a 64-sample window starts to come out late.
+The first segment starts at the first full-window sample and is N + L samples long. Each later segment runs from 64 samples plus an eighth of the roll-off before the expected next peak to 32 samples after it. A segment that ran on from the last peak would include that peak's falling edge, and with noise the edge can outscore the next peak.
 
-If no sample of a segment takes part, the segment fails and the search restarts from the beginning. The expected position of the next peak is the current estimate plus N + L. A peak within ±32 samples of it is consistent, and it moves the estimate halfway towards itself, so the estimate is the mean of the first two peaks and a running average after that. The peak jitters by up to about 30 samples at 17 dB, almost all early, because the roll-off flattens the early side of the score. The search is accepted once ``acq_confirm`` consecutive peaks are consistent (the first peak counts as one, and 0 is taken as 1). After a blind hit the two runs already show one symbol period, so they count as one of the confirmations and the refine pass needs ``acq_confirm - 1`` peaks (at least one).
+If no sample of a segment takes part, the segment fails and the search restarts from the beginning. The expected position of the next peak is the current estimate plus N + L. A peak is consistent when it lies between 32 samples plus an eighth of the roll-off early and 32 samples late. It then moves the estimate halfway towards itself, so the estimate is the mean of the first two peaks and a running average after that. The peak jitters by up to about 30 samples at 17 dB with a short roll-off, almost all early, and under a long taper the early side is wider still. The search is accepted once ``acq_confirm`` consecutive peaks are consistent (the first peak counts as one, and 0 is taken as 1). After a blind hit the two runs already show one symbol period, so they count as one of the confirmations and the refine pass needs ``acq_confirm - 1`` peaks (at least one).
 
 P and R are summed over the consistent peaks of the accepted run, up to 15 of them, and the angle and metric are taken from the sums. With the roll-off equal to the prefix, the angle of a single 48-sample peak at 17 dB has an RMS error of about 250 of 2^16, and two peaks bring that below 200. The CORDIC takes the summed P shifted right by s - 2 + ceil(log2 of the number of peaks), which fits 18 bits. On acceptance, ``o_found`` pulses with:
 
@@ -60,7 +82,7 @@ P and R are summed over the consistent peaks of the accepted run, up to 15 of th
    * - ``mode``, ``prefix``
      - found, or programmed with blind search off
    * - ``boundary``
-     - count of the estimated peak sample plus one, the first sample of the next symbol's prefix, less one sample of lead
+     - count of the estimated peak sample plus one, the first sample of the next symbol's prefix, less the lead
    * - ``cfo_angle``
      - angle of the summed P, a full turn being 2^16, so the fractional carrier offset is ``cfo_angle / 2^16`` subcarriers
    * - ``metric``
@@ -68,16 +90,23 @@ P and R are summed over the consistent peaks of the accepted run, up to 15 of th
 
 ``o_mismatch`` pulses with ``o_found`` when the mode or prefix differs from the bank configuration that the next symbol will use. The channel then stays in search and the acquisition searches again.
 
-A late boundary would put the window into the next symbol, and an early one only moves it deeper into the prefix. Because the roll-off tapers the start of the prefix, the top of the peak is nearly flat there and the estimate tends to come out early. The exception is a roll-off equal to the prefix, where the 48-sample window lies on the taper and the estimate scatters by about ±6 samples. The boundary is therefore reported one sample early (``BOUNDARY_LEAD``).
+A late boundary would put the window into the next symbol, and an early one only moves it deeper into the prefix. Echoes inside the prefix carry the correlation a few samples past the end of the symbol, so the peak can come late. The boundary is therefore reported early by a lead of 1 sample (``BOUNDARY_LEAD``) plus a sixteenth of the clean prefix L - rolloff. For example, 4K with the 192 prefix and a roll-off of 64 gets a lead of 9 samples, and a roll-off equal to the prefix gets 1.
 
 Search time
 -----------
 
-The search needs the fill (N + 128 samples), two runs (up to two symbols after the first full peak), the refine window and the refine segments. The refine pass cannot use the peak of the second run, because its window fills after that peak has passed, so its first peak comes one symbol later. With ``acq_confirm`` = 1 that is at most about 4.1 symbols for every mode and prefix, and each further refine peak adds one symbol.
+The search needs the lag line to fill (N samples), two runs, the refine window and the refine segments. The refine pass cannot use the peak of the second run, because its window fills after that peak has passed, so its first peak comes one symbol later. With ``acq_confirm`` = 1 that is about 3 to 4.1 symbols for every mode and prefix, and each further refine peak adds one symbol.
 
-At the reset values (threshold 0.25, three confirmations) the refine pass needs two peaks. The worst start is a prefix that begins right at the channel reset, as in the first case of the sweep below. Its peak arrives before the lag line is full, the next two peaks give the runs, and the refine peaks are the fourth and fifth, so the search ends about 5.01 symbols after the reset (the fifth peak, the 32 samples after it and the report). This is just over the five symbols of the acquisition budget, and the unit test allows six symbols for these cases.
+At the reset values (threshold 0.25, three confirmations) the refine pass needs two peaks. A prefix that starts right at the entry into search is timed by its first peak, because that run is armed while the window is still filling, and the search ends about 4.0 symbols after the entry. The worst start is one where the first copy begins a little before the lag line fills, so its run is dropped and the next two peaks give the runs. The search then ends just under five symbols after the entry.
 
-.. list-table:: Acquisition unit test (``make test-frontend``)
+Acquisition unit test
+---------------------
+
+``make test-frontend`` runs 96 directed cases, replays the 41 sweep seeds that have missed at some point, and runs a seeded sweep. A case passes when the mode and prefix are right, ``o_mismatch`` is right, the search ends within five symbols of the channel reset, the boundary is at most 4 samples late and at most 2 samples plus a quarter of the clean prefix (L - rolloff) early (10 samples when the clean prefix is 32 samples or less), and the angle error is within ±400 of 2^16. A false detection counts as a miss. Every case prints its own ``PASS`` or ``FAIL`` line under its name.
+
+The directed cases use Gaussian symbol bodies at 17 dB SNR with a raised-cosine taper over the roll-off, whose overlap with the previous symbol is independent data. Samples arrive about every second cycle with occasional back-to-back pairs. The first six cases use a threshold of 0.5 and one confirmation:
+
+.. list-table:: First directed cases (``make test-frontend``)
    :header-rows: 1
 
    * - Mode, L, roll-off, offset
@@ -88,39 +117,84 @@ At the reset values (threshold 0.25, three confirmations) the refine pass needs 
    * - 4K, 192, 0, +0.10
      - blind
      - 4.05
-     - -1
+     - -13
      - 165
    * - 8K, 1,024, 128, -0.30
      - blind
-     - 3.78
-     - -4
-     - -27
+     - 3.79
+     - -78
+     - -3
    * - 4K, 512, 64, +0.45
      - blind
      - 3.25
-     - 0
-     - -76
+     - -30
+     - -24
    * - 8K, 192, 192, -0.05
      - blind
-     - 4.01
-     - 1
-     - -65
+     - 3.01
+     - 0
+     - -313
    * - 4K, 256, 0, +0.20
      - programmed
      - 2.00
-     - 1
-     - -48
+     - -17
+     - 56
    * - 8K, 768, 256, 0.00
      - blind
      - 3.29
-     - -44
-     - -68
+     - -67
+     - 10
 
-These six cases use a threshold of 0.5 and one confirmation, and must finish within five symbols. The test then sweeps the start phase over whole symbols at the reset values for 4K with the 192-sample prefix (roll-off 64, and roll-off equal to the prefix) and with the 1,024-sample prefix, with a few 8K cases. Those 88 cases took 4.02 to 5.01 symbols. The worst boundary errors were 3 samples late and 23 samples early, and the worst angle error was 305 (roll-off equal to the prefix).
+The other 90 directed cases run at the reset values. They sweep the start phase over a whole symbol for 4K with the 192 prefix (roll-off 64, and roll-off equal to the prefix) and with the 1,024 prefix, and add 8K cases with the prefix starting at the channel reset. All 90 finish within 4.98 symbols.
 
-A case passes when the mode and prefix are right, ``o_mismatch`` is right, the boundary is at most 4 samples late and at most 2 samples plus a quarter of the clean prefix (L - rolloff) early (10 samples when the clean prefix is 32 samples or less), and the angle error is within ±400 of 2^16. With the roll-off equal to the prefix the angle is the weakest of these, with an RMS error near 200 over two peaks, so a few cases in a hundred can be expected to miss it with other random streams.
+The sweep draws each case from its seed alone: the FFT size, a prefix from the reset candidate list, a roll-off from zero up to the prefix (zero in one case of eight and equal to the prefix in one of four), a start phase over the whole symbol and a carrier offset within ±0.5 subcarrier. It adds three echoes at -12, -18 and -24 dB with random phases, delayed by 0.15, 0.45 and 0.9 of the clean prefix, and noise at 35 dB SNR, and it runs at the reset values. The sweep has its own random generator, so a seed gives the same case in any position. ``make test-frontend`` runs seeds 1 to 300, and ``make sweep-acq`` runs more (``SWEEP`` cases from ``SWEEP_SEED``, by default 3,000 from seed 1,001).
 
-The stimulus is Gaussian symbol bodies at 17 dB SNR with a raised-cosine taper over the roll-off, and samples arrive about every second cycle with occasional back-to-back pairs.
+.. list-table:: Sweep results
+   :header-rows: 1
+
+   * - Target
+     - Cases
+     - Missed
+     - Search time (symbols)
+   * - ``make test-frontend`` (seeds 1 to 300)
+     - 300
+     - 3
+     - 3.94 to 5.77
+   * - ``make sweep-acq`` (seeds 1,001 to 4,000)
+     - 3,000
+     - 30
+     - 3.94 to 6.81
+
+Every missed seed is replayed as a directed case (``acq_seed_N``). Of the 3,300 sweep cases run so far, 33 missed (1.0 %), and one of them (seed 2,720) is a false detection of the 192 prefix for a 256 prefix. The misses fall into three groups:
+
+* A search that takes more than five symbols (up to 6.8), mostly with a roll-off of over half the prefix. Under a long taper a run is sometimes timed 40 or more samples off, or splits in two, and the search waits for a clean pair of runs. 8K with the roll-off equal to a 256 prefix is the weakest case.
+* A boundary up to 9 samples late with the roll-off equal to the prefix and echoes, where the lead is 1 sample.
+* A boundary slightly beyond the early bound (27 samples against 25 for a clean prefix of 92 samples, 13 against 10 for the roll-off equal to the 192 prefix), and one angle error of 437 with the roll-off equal to the 192 prefix.
+
+Proofs and timing
+-----------------
+
+Mutant row 1 of the mutant table changes the condition that writes the even sample of a pair (``if (in_valid_r && !pair_high_r)`` to ``||``). The extra writes land only where the register is rewritten before it is read, so the mutant is equivalent. ``make prove-mutant-01`` shows this on a copy of the sources. eqy proves every register of the mutant equal to the product's with the even-sample registers left unmatched, except the two pair registers loaded from them. Those hold only from a reset, which eqy cannot assume, so a PDR proof of both copies from one reset closes them.
+
+``syn/unit_timing.sh`` at the slow corner without wires gives these worst slacks at 2,441 ps:
+
+.. list-table:: Unit timing (``syn/unit_timing.sh``)
+   :header-rows: 1
+
+   * - Module
+     - Worst slack (ps)
+   * - ``jdb_acq``
+     - 989
+   * - ``jdb_acq_corr``
+     - 1,138
+   * - ``jdb_acq_metric``
+     - 1,216
+   * - ``jdb_acq_run``
+     - 1,383
+   * - ``jdb_acq_refine``
+     - 1,348
+   * - ``jdb_acq_report``
+     - 1,118
 
 Window schedule
 ---------------
@@ -188,4 +262,6 @@ Admission is work conserving. The worst load is both channels in 8K at the 192-s
 Verification
 ------------
 
-``make -f dv/unit/frontend/test.mk test-frontend`` runs the acquisition test above with assertions on, from random initial state. The input buffer and scheduler have concurrent assertions (no overwrite of unread words, start only when ready, first sample at block position 0, one start at a time). The buffer and scheduler have no unit test of their own yet.
+``make test-frontend`` runs the acquisition test above with assertions on, from random initial state. The top-level tests ``acq_first_valid_8k_cp1024`` and ``acq_first_valid_4k_cp192`` measure the time from the first input sample to the first output beat after a blind search at the reset values, against the scattered-pilot period of the invented tables plus 16 symbols (8 + 16). They measured 17.51 and 18.05 symbol periods, against 24.
+
+The input buffer and scheduler have concurrent assertions (no overwrite of unread words, start only when ready, first sample at block position 0, one start at a time). The buffer and scheduler have no unit test of their own yet.
