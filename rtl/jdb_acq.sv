@@ -243,14 +243,16 @@ module jdb_acq
     end
   end
 
-  // Boundary lead: BOUNDARY_LEAD and a sixteenth of the clean prefix
+  // Boundary lead: BOUNDARY_LEAD, a sixteenth of the clean prefix and 1/256 of the roll-off
   // Echoes inside the prefix carry the correlation a few samples past the symbol end, so
-  // the peak can come late. We spend a quarter of the early margin against that.
+  // the peak can come late. We spend a quarter of the early margin against that. A long taper
+  // scatters the peak by a few samples either way, hence the roll-off term.
   always_ff @(posedge i_clk) begin
     if (clean_len[PREFIX_W]) begin
-      lead_r <= PREFIX_W'(BOUNDARY_LEAD);
+      lead_r <= PREFIX_W'(BOUNDARY_LEAD) + PREFIX_W'(i_cfg.rolloff[PREFIX_W-1:8]);
     end else begin
-      lead_r <= PREFIX_W'(BOUNDARY_LEAD) + PREFIX_W'(clean_len[PREFIX_W-1:4]);
+      lead_r <= PREFIX_W'(BOUNDARY_LEAD) + PREFIX_W'(clean_len[PREFIX_W-1:4])
+          + PREFIX_W'(i_cfg.rolloff[PREFIX_W-1:8]);
     end
   end
 
