@@ -65,11 +65,10 @@ module jdb_acq_run
   logic spacing_alt_r;
   sample_count_t spacing_r;
   sample_count_t spacing_long_r;
-  sample_count_t spacing_mean_r;
 
   // Snap
   logic snap_busy_r;
-  logic [1:0] snap_retries_r;
+  logic snap_retry_r;
   logic snap_done_r;
   logic snap_range_r;
   logic [SNAP_W-1:0] snap_offset_r;
@@ -187,28 +186,24 @@ module jdb_acq_run
     if (fall_r) begin
       spacing_r <= (mark_r - mark_prev_r) >> 1;
       spacing_long_r <= (mark_r - mark_older_r) >> 1;
-      spacing_mean_r <= (mark_r - mark_older_r) >> 2;
       spacing_alt_r <= have_older_r;
     end
   end
 
   // Snap control
-  // When the spacing to the last run misses, the spacing to the run before it is tried, once
-  // as one period across a false run and once as the mean of two periods. The mean halves the
-  // timing error of a single spacing, which helps between close candidates such as 192 and
-  // 256.
+  // When the spacing to the last run misses, the spacing to the run before it is tried.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_active) begin
       snap_busy_r  <= 1'b0;
-      snap_retries_r <= '0;
-      snap_done_r <= 1'b0;
+      snap_retry_r <= 1'b0;
+      snap_done_r  <= 1'b0;
     end else begin
       snap_done_r <= 1'b0;
       if (spacing_valid_r) begin
-        snap_busy_r <= 1'b1;
-        snap_retries_r <= spacing_alt_r ? 2'd2 : 2'd0;
+        snap_busy_r  <= 1'b1;
+        snap_retry_r <= spacing_alt_r;
       end else if (snap_reload) begin
-        snap_retries_r <= snap_retries_r - 1'b1;
+        snap_retry_r <= 1'b0;
       end else if (snap_end) begin
         snap_busy_r <= 1'b0;
         snap_done_r <= 1'b1;
@@ -230,17 +225,8 @@ module jdb_acq_run
   assign snap_tol = SNAP_W'(SNAP_TOL) + SNAP_W'(snap_best_r >> 4);
   assign snap_pass_ok = snap_range_r && (snap_err_r <= snap_tol)
       && ((snap_err_r + SNAP_W'(SNAP_MARGIN)) <= snap_err2_r);
-  assign snap_reload = snap_end && (snap_retries_r != '0) && !snap_pass_ok;
-
-  always_comb begin
-    if (!snap_reload) begin
-      snap_spacing = spacing_r - sample_count_t'(LAG);
-    end else if (snap_retries_r == 2'd2) begin
-      snap_spacing = spacing_long_r - sample_count_t'(LAG);
-    end else begin
-      snap_spacing = spacing_mean_r - sample_count_t'(LAG);
-    end
-  end
+  assign snap_reload = snap_end && snap_retry_r && !snap_pass_ok;
+  assign snap_spacing = (snap_reload ? spacing_long_r : spacing_r) - sample_count_t'(LAG);
 
   always_ff @(posedge i_clk) begin
     if (spacing_valid_r || snap_reload) begin
