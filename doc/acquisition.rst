@@ -90,19 +90,19 @@ P and R are summed over the consistent peaks of the accepted run, up to 15 of th
 
 ``o_mismatch`` pulses with ``o_found`` when the mode or prefix differs from the bank configuration that the next symbol will use. The channel then stays in search and the acquisition searches again.
 
-A late boundary would put the window into the next symbol, and an early one only moves it deeper into the prefix. Echoes inside the prefix carry the correlation a few samples past the end of the symbol, so the peak can come late. The boundary is therefore reported early by a lead of 1 sample (``BOUNDARY_LEAD``) plus a sixteenth of the clean prefix L - rolloff. For example, 4K with the 192 prefix and a roll-off of 64 gets a lead of 9 samples, and a roll-off equal to the prefix gets 1.
+A late boundary would put the window into the next symbol, and an early one only moves it deeper into the prefix. Echoes inside the prefix carry the correlation a few samples past the end of the symbol, so the peak can come late. A long taper also scatters the peak by a few samples either way. The boundary is therefore reported early by a lead of 1 sample (``BOUNDARY_LEAD``) plus a sixteenth of the clean prefix L - rolloff plus 1/256 of the roll-off, rounded down. For example, the 192 prefix gets a lead of 9 samples with a roll-off of 64 and 1 sample with a roll-off of 192, and the 768 prefix with a roll-off of 768 gets 4.
 
 Search time
 -----------
 
 The search needs the lag line to fill (N samples), two runs, the refine window and the refine segments. The refine pass cannot use the peak of the second run, because its window fills after that peak has passed, so its first peak comes one symbol later. With ``acq_confirm`` = 1 that is about 3 to 4.1 symbols for every mode and prefix, and each further refine peak adds one symbol.
 
-At the reset values (threshold 0.25, three confirmations) the refine pass needs two peaks. A prefix that starts right at the entry into search is timed by its first peak, because that run is armed while the window is still filling, and the search ends about 4.0 symbols after the entry. The worst start is one where the first copy begins a little before the lag line fills, so its run is dropped and the next two peaks give the runs. The search then ends just under five symbols after the entry.
+At the reset values (threshold 0.25, three confirmations) the refine pass needs two peaks. A prefix that starts right at the entry into search is timed by its first peak, because that run is armed while the window is still filling, and the search ends about 4.0 symbols after the entry. The worst start is one where the first copy begins a little before the lag line fills, so its run is dropped and the next two peaks give the runs. The search then ends just under five symbols after the entry (4.98 in the directed cases). A badly timed run costs one more symbol, which is what most of the sweep misses below are.
 
 Acquisition unit test
 ---------------------
 
-``make test-frontend`` runs 96 directed cases, replays the 41 sweep seeds that have missed at some point, and runs a seeded sweep. A case passes when the mode and prefix are right, ``o_mismatch`` is right, the search ends within five symbols of the channel reset, the boundary is at most 4 samples late and at most 2 samples plus a quarter of the clean prefix (L - rolloff) early (10 samples when the clean prefix is 32 samples or less), and the angle error is within ±400 of 2^16. A false detection counts as a miss. Every case prints its own ``PASS`` or ``FAIL`` line under its name.
+``make test-frontend`` runs 96 directed cases, replays 43 sweep seeds that have missed at some point, and runs a seeded sweep. A case passes when the mode and prefix are right, ``o_mismatch`` is right, the search ends within five symbols of the channel reset, the boundary is at most 4 samples late and at most 2 samples plus a quarter of the clean prefix (L - rolloff) early (10 samples when the clean prefix is 32 samples or less), and the angle error is within ±400 of 2^16. A false detection counts as a miss. Every case prints its own ``PASS`` or ``FAIL`` line under its name.
 
 The directed cases use Gaussian symbol bodies at 17 dB SNR with a raised-cosine taper over the roll-off, whose overlap with the previous symbol is independent data. Samples arrive about every second cycle with occasional back-to-back pairs. The first six cases use a threshold of 0.5 and one confirmation:
 
@@ -142,7 +142,7 @@ The directed cases use Gaussian symbol bodies at 17 dB SNR with a raised-cosine 
    * - 8K, 768, 256, 0.00
      - blind
      - 3.29
-     - -67
+     - -68
      - 10
 
 The other 90 directed cases run at the reset values. They sweep the start phase over a whole symbol for 4K with the 192 prefix (roll-off 64, and roll-off equal to the prefix) and with the 1,024 prefix, and add 8K cases with the prefix starting at the channel reset. All 90 finish within 4.98 symbols.
@@ -158,18 +158,20 @@ The sweep draws each case from its seed alone: the FFT size, a prefix from the r
      - Search time (symbols)
    * - ``make test-frontend`` (seeds 1 to 300)
      - 300
-     - 3
+     - 2
      - 3.94 to 5.77
    * - ``make sweep-acq`` (seeds 1,001 to 4,000)
      - 3,000
-     - 30
+     - 27
      - 3.94 to 6.81
 
-Every missed seed is replayed as a directed case (``acq_seed_N``). Of the 3,300 sweep cases run so far, 33 missed (1.0 %), and one of them (seed 2,720) is a false detection of the 192 prefix for a 256 prefix. The misses fall into three groups:
+Every seed that has missed with this or an earlier version of the design is replayed as a directed case (``acq_seed_N``, 43 seeds, of which 34 still miss). With the design as it stands, 29 of the 3,300 sweep cases miss (0.9 %):
 
-* A search that takes more than five symbols (up to 6.8), mostly with a roll-off of over half the prefix. Under a long taper a run is sometimes timed 40 or more samples off, or splits in two, and the search waits for a clean pair of runs. 8K with the roll-off equal to a 256 prefix is the weakest case.
-* A boundary up to 9 samples late with the roll-off equal to the prefix and echoes, where the lead is 1 sample.
-* A boundary slightly beyond the early bound (27 samples against 25 for a clean prefix of 92 samples, 13 against 10 for the roll-off equal to the 192 prefix), and one angle error of 437 with the roll-off equal to the 192 prefix.
+* 19 searches take more than five symbols, at most 6.81. Most have a roll-off of over half the prefix or the 192 and 256 prefixes, where a run is sometimes timed 30 or more samples off and the search waits for a better pair of runs.
+* 6 boundaries are early beyond the bound by 1 to 6 samples, all with a roll-off of 185 samples or more.
+* 2 boundaries are late by 6 and 7 samples with the roll-off equal to the prefix.
+* One angle error is 437 of 2^16, with the roll-off equal to the 192 prefix.
+* One search (seed 2,720, 8K with the roll-off equal to a 256 prefix) reports the 192 prefix. A run timed about 50 samples off snapped to the wrong candidate, and the refine segments, which end 32 samples after the expected peak, clip the true peak to look consistent.
 
 Proofs and timing
 -----------------
@@ -184,7 +186,7 @@ Mutant row 1 of the mutant table changes the condition that writes the even samp
    * - Module
      - Worst slack (ps)
    * - ``jdb_acq``
-     - 989
+     - 979
    * - ``jdb_acq_corr``
      - 1,138
    * - ``jdb_acq_metric``
