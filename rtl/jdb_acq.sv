@@ -62,6 +62,8 @@ module jdb_acq
   sample_count_t c_count;
   logic c_full4;
   logic c_full8;
+  logic c_live4;
+  logic c_live8;
   logic signed [SUM_W-1:0] c_p4_re;
   logic signed [SUM_W-1:0] c_p4_im;
   logic signed [SUM_W-1:0] c_p8_re;
@@ -74,6 +76,7 @@ module jdb_acq
   logic m_valid;
   sample_count_t m_count;
   logic [LAGS-1:0] m_full;
+  logic [LAGS-1:0] m_live;
   logic [LAGS-1:0] m_qual;
   logic m_strong;
   logic signed [SQ_W:0] m_score;
@@ -97,7 +100,10 @@ module jdb_acq
   fft_mode_e mode_r;
   logic [PREFIX_W-1:0] prefix_r;
   logic [PREFIX_W:0] clean_len;
+  logic [PREFIX_W:0] taper_len;
+  logic [PREFIX_W:0] window_len;
   logic [PREFIX_W-1:0] refine_window;
+  logic [PREFIX_W-1:0] lead_r;
   logic eval_fail;
   logic eval_accept;
   sample_count_t ref_count;
@@ -141,6 +147,8 @@ module jdb_acq
       .o_count  (c_count),
       .o_full4  (c_full4),
       .o_full8  (c_full8),
+      .o_live4  (c_live4),
+      .o_live8  (c_live8),
       .o_p4_re  (c_p4_re),
       .o_p4_im  (c_p4_im),
       .o_p8_re  (c_p8_re),
@@ -161,6 +169,7 @@ module jdb_acq
       .i_valid    (c_valid),
       .i_count    (c_count),
       .i_full     ({c_full8, c_full4}),
+      .i_live     ({c_live8, c_live4}),
       .i_p4_re    (c_p4_re),
       .i_p4_im    (c_p4_im),
       .i_p8_re    (c_p8_re),
@@ -170,6 +179,7 @@ module jdb_acq
       .o_valid    (m_valid),
       .o_count    (m_count),
       .o_full     (m_full),
+      .o_live     (m_live),
       .o_qual     (m_qual),
       .o_strong   (m_strong),
       .o_score    (m_score),
@@ -197,6 +207,7 @@ module jdb_acq
         .i_valid      (m_valid),
         .i_qual       (m_qual[g]),
         .i_full       (m_full[g]),
+        .i_live       (m_live[g]),
         .i_count      (m_count),
         .i_cand_count (i_live.cand_count),
         .i_cand_prefix(i_live.cand_prefix),
@@ -210,16 +221,38 @@ module jdb_acq
   assign blind_mode = lag_hit[0] ? FFT_4K : FFT_8K;
   assign blind_prefix = lag_hit[0] ? lag_prefix[0] : lag_prefix[1];
 
-  // Refine window: the prefix less the roll-off, at least MIN_WINDOW, even
+  // Refine window: the prefix less the roll-off, but at least a quarter of the roll-off and
+  // MIN_WINDOW, even
+  // A long taper is nearly flat over its last few dozen samples, so a short window there
+  // peaks anywhere along it. A quarter of the taper keeps the early side of the score steep.
   assign clean_len = {1'b0, prefix_r} - {1'b0, i_cfg.rolloff};
+  assign taper_len = {3'b000, i_cfg.rolloff[PREFIX_W-1:2]};
 
   always_comb begin
-    if (clean_len[PREFIX_W] || (clean_len < (PREFIX_W + 1)'(MIN_WINDOW))) begin
+    if (clean_len[PREFIX_W] || (clean_len < taper_len)) begin
+      window_len = taper_len;
+    end else begin
+      window_len = clean_len;
+    end
+    if (window_len < (PREFIX_W + 1)'(MIN_WINDOW)) begin
       refine_window = PREFIX_W'(MIN_WINDOW);
-    end else if (clean_len > (PREFIX_W + 1)'(WIN_MAX)) begin
+    end else if (window_len > (PREFIX_W + 1)'(WIN_MAX)) begin
       refine_window = PREFIX_W'(WIN_MAX);
     end else begin
-      refine_window = {clean_len[PREFIX_W-1:1], 1'b0};
+      refine_window = {window_len[PREFIX_W-1:1], 1'b0};
+    end
+  end
+
+  // Boundary lead: BOUNDARY_LEAD, a sixteenth of the clean prefix and 1/256 of the roll-off
+  // Echoes inside the prefix carry the correlation a few samples past the symbol end, so
+  // the peak can come late. We spend a quarter of the early margin against that. A long taper
+  // scatters the peak by a few samples either way, hence the roll-off term.
+  always_ff @(posedge i_clk) begin
+    if (clean_len[PREFIX_W]) begin
+      lead_r <= PREFIX_W'(BOUNDARY_LEAD) + PREFIX_W'(i_cfg.rolloff[PREFIX_W-1:8]);
+    end else begin
+      lead_r <= PREFIX_W'(BOUNDARY_LEAD) + PREFIX_W'(clean_len[PREFIX_W-1:4])
+          + PREFIX_W'(i_cfg.rolloff[PREFIX_W-1:8]);
     end
   end
 
@@ -313,6 +346,7 @@ module jdb_acq
       .i_active      (state_r == ACQ_REFINE),
       .i_mode        (mode_r),
       .i_prefix      (prefix_r),
+      .i_rolloff     (i_cfg.rolloff),
       .i_confirm     (i_live.acq_confirm),
       .i_blind_found (blind_found_r),
       .i_valid       (m_valid),
@@ -335,7 +369,6 @@ module jdb_acq
   );
 
   jdb_acq_report #(
-      .BOUNDARY_LEAD(BOUNDARY_LEAD),
       .ACC_W        (ACC_W),
       .SHIFT_W      (SHIFT_W),
       .SHIFT_MAX    (SHIFT_MAX),
@@ -345,6 +378,7 @@ module jdb_acq
       .i_rst_n      (i_rst_n),
       .i_accept     (eval_accept && (state_r == ACQ_REFINE) && searching),
       .i_ref_count  (ref_count),
+      .i_lead       (lead_r),
       .i_acc_p_re   (acc_p_re),
       .i_acc_p_im   (acc_p_im),
       .i_acc_energy (acc_energy),

@@ -1,14 +1,17 @@
 // Blind timing of one lag: runs of qualifying samples and the prefix they imply.
-// A run starts with RISE_LEN qualifying samples after a full, non-qualifying one and ends at
-// the next non-qualifying sample. Its mark is the sum of its first and last counts, twice its
-// middle. The spacing of two marks less the lag is snapped to the nearest candidate prefix,
-// one candidate per cycle, and o_hit pulses when it lands within SNAP_TOL.
+// A run starts with RISE_LEN qualifying samples after a live, non-qualifying one and ends
+// after FALL_LEN non-qualifying ones. Its mark is the sum of its first and last counts, twice
+// its middle. The spacing of two marks less the lag is snapped to the nearest candidate
+// prefix, one candidate per cycle, and o_hit pulses when the snap is close and unambiguous.
 module jdb_acq_run
   import jdb_pkg::*;
 #(
     parameter int LAG = N_MIN,
     parameter int RISE_LEN = 64,
-    parameter int SNAP_TOL = 32
+    parameter int FALL_LEN = 16,
+    parameter int CUT_TOL = 40,
+    parameter int SNAP_TOL = 32,
+    parameter int SNAP_MARGIN = 16
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -16,6 +19,7 @@ module jdb_acq_run
     input logic i_valid,
     input logic i_qual,
     input logic i_full,
+    input logic i_live,
     input sample_count_t i_count,
     input logic [3:0] i_cand_count,
     input logic [CAND_MAX-1:0][PREFIX_W-1:0] i_cand_prefix,
@@ -24,6 +28,7 @@ module jdb_acq_run
 );
 
   localparam int STREAK_W = $clog2(RISE_LEN + 1);
+  localparam int GAP_W = $clog2(FALL_LEN);
   localparam int HOLD_W = IDX_W;
   localparam int CAND_IDX_W = $clog2(CAND_MAX);
   localparam int SNAP_W = PREFIX_W + 1;
@@ -31,6 +36,11 @@ module jdb_acq_run
 
   // Runs
   logic armed_r;
+  logic armed_cut_r;
+  logic run_cut_r;
+  logic mark_cut_r;
+  logic prev_cut_r;
+  logic cut_reject;
   logic in_run_r;
   logic rise;
   logic fall;
@@ -40,7 +50,12 @@ module jdb_acq_run
   logic have_older_r;
   logic [STREAK_W-1:0] streak_r;
   logic [HOLD_W-1:0] hold_r;
+  logic [GAP_W-1:0] gap_r;
+  sample_count_t gap_start_r;
+  sample_count_t run_end;
   sample_count_t rise_r;
+  sample_count_t length_r;
+  sample_count_t length_prev_r;
   sample_count_t mark_r;
   sample_count_t mark_prev_r;
   sample_count_t mark_older_r;
@@ -59,6 +74,7 @@ module jdb_acq_run
   logic [SNAP_W-1:0] snap_offset_r;
   logic [CAND_IDX_W:0] snap_idx_r;
   logic [SNAP_W-1:0] snap_err_r;
+  logic [SNAP_W-1:0] snap_err2_r;
   logic [PREFIX_W-1:0] snap_best_r;
   logic snap_end;
   logic snap_pass_ok;
@@ -67,16 +83,20 @@ module jdb_acq_run
   sample_count_t snap_spacing;
   logic [SNAP_W-1:0] snap_cand;
   logic [SNAP_W-1:0] snap_error;
+  logic [SNAP_W-1:0] snap_tol;
 
   // Run edges
   // Data alone clears a low threshold over the blind window now and then, but rarely for
   // RISE_LEN samples, while a prefix holds the metric up for well over that. The
   // non-qualifying sample in front keeps a window that fills inside a prefix from starting
-  // a run short of the true edge. After a run we wait half a symbol, so the ragged tail of
+  // a run short of the true edge. A run ends after FALL_LEN non-qualifying samples in a row
+  // and is timed from the first of them, because under a long taper the metric can dip
+  // for a few samples in mid-peak. After a run we wait half a symbol, so the ragged tail of
   // one peak counts once.
-  assign rise = i_valid && i_qual && armed_r && (streak_r == STREAK_W'(RISE_LEN - 1))
+  assign rise = i_valid && i_qual && armed_r && !in_run_r && (streak_r == STREAK_W'(RISE_LEN - 1))
       && (hold_r == '0);
-  assign fall = i_valid && !i_qual && in_run_r;
+  assign fall = i_valid && !i_qual && in_run_r && (gap_r == GAP_W'(FALL_LEN - 1));
+  assign run_end = (gap_r == '0) ? i_count : gap_start_r;
 
   // Until the first run, every qualifying sample outside a run reloads the hold, so the
   // ragged tail of a peak cut by the fill cannot start a run either.
@@ -91,15 +111,27 @@ module jdb_acq_run
       spacing_valid_r <= 1'b0;
       streak_r <= '0;
       hold_r <= '0;
+      gap_r <= '0;
     end else begin
       fall_r <= fall;
-      spacing_valid_r <= fall_r && have_prev_r;
+      spacing_valid_r <= fall_r && have_prev_r && !cut_reject;
+      if (cut_reject) begin
+        have_prev_r  <= 1'b0;
+        have_older_r <= 1'b0;
+      end
       if (i_valid) begin
         if (!i_qual) begin
-          armed_r  <= i_full;
+          armed_r <= i_live;
+          armed_cut_r <= !i_full;
           streak_r <= '0;
         end else if (armed_r && (streak_r != STREAK_W'(RISE_LEN))) begin
           streak_r <= streak_r + 1'b1;
+        end
+
+        if (i_qual || !in_run_r || fall) begin
+          gap_r <= '0;
+        end else begin
+          gap_r <= gap_r + 1'b1;
         end
 
         if (rise) begin
@@ -122,15 +154,34 @@ module jdb_acq_run
     end
   end
 
+  // Runs armed inside the fill
+  // The lag line fills with zero products, so a run can be armed where the window is not yet
+  // full of real products. That saves a symbol when a prefix starts just after the entry
+  // into search. But when the entry falls inside a prefix, the run that follows is cut at
+  // its start and its middle comes late. We drop such a run when it is shorter than the next
+  // one by more than CUT_TOL and a sixteenth of that length.
+  assign cut_reject = fall_r && have_prev_r && prev_cut_r
+      && ((length_prev_r + sample_count_t'(CUT_TOL) + (length_r >> 4)) < length_r);
+
   // Spacings to the last two runs, so one false run between two true ones costs nothing
   always_ff @(posedge i_clk) begin
     if (rise) begin
       rise_r <= i_count;
     end
+    if (i_valid && !i_qual && (gap_r == '0)) begin
+      gap_start_r <= i_count;
+    end
+    if (rise) begin
+      run_cut_r <= armed_cut_r;
+    end
     if (fall) begin
-      mark_r <= rise_r + i_count;
+      mark_r <= rise_r + run_end;
       mark_prev_r <= mark_r;
       mark_older_r <= mark_prev_r;
+      length_r <= run_end - rise_r;
+      length_prev_r <= length_r;
+      mark_cut_r <= run_cut_r;
+      prev_cut_r <= mark_cut_r;
     end
     if (fall_r) begin
       spacing_r <= (mark_r - mark_prev_r) >> 1;
@@ -168,7 +219,12 @@ module jdb_acq_run
       && (snap_idx_r < (CAND_IDX_W + 1)'(CAND_MAX));
 
   assign snap_end = snap_busy_r && !snap_live;
-  assign snap_pass_ok = snap_range_r && (snap_err_r <= SNAP_W'(SNAP_TOL));
+  // Longer prefixes get a wider tolerance, since their long tapers time runs less exactly.
+  // A spacing about as close to a second candidate is not taken, because one of the two
+  // runs was then timed badly.
+  assign snap_tol = SNAP_W'(SNAP_TOL) + SNAP_W'(snap_best_r >> 4);
+  assign snap_pass_ok = snap_range_r && (snap_err_r <= snap_tol)
+      && ((snap_err_r + SNAP_W'(SNAP_MARGIN)) <= snap_err2_r);
   assign snap_reload = snap_end && snap_retry_r && !snap_pass_ok;
   assign snap_spacing = (snap_reload ? spacing_long_r : spacing_r) - sample_count_t'(LAG);
 
@@ -178,12 +234,16 @@ module jdb_acq_run
       snap_range_r <= (snap_spacing < sample_count_t'(1 << (SNAP_W - 1)));
       snap_idx_r <= '0;
       snap_err_r <= '1;
+      snap_err2_r <= '1;
       snap_best_r <= '0;
     end else if (snap_busy_r) begin
       snap_idx_r <= snap_idx_r + 1'b1;
       if (snap_live && (snap_error < snap_err_r)) begin
         snap_err_r  <= snap_error;
+        snap_err2_r <= snap_err_r;
         snap_best_r <= snap_cand[PREFIX_W-1:0];
+      end else if (snap_live && (snap_error < snap_err2_r)) begin
+        snap_err2_r <= snap_error;
       end
     end
   end
