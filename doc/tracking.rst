@@ -115,7 +115,7 @@ Lock watch. In FILL and TRACK a symbol is bad when its best trial is not d = 0, 
 Loops
 -----
 
-Both loops update once per symbol on a fit that is ok, has a quality of at least ``FIT_THRESHOLD``, and arrives in FILL or TRACK. One shared multiplier runs the products, and an update takes about 20 cycles.
+Both loops update once per symbol on a fit that is ok, has a quality of at least ``FIT_THRESHOLD``, and arrives in FILL or TRACK. One shared multiplier runs the products, and an update takes about 30 cycles.
 
 The carrier loop is a proportional-integral loop on the per-symbol phase change e_c = ``phase_delta`` (turns × 2^32, wrapped to half a turn). The integral part accumulates into the NCO frequency and the proportional part is replaced on each update:
 
@@ -149,7 +149,18 @@ The pull-in happens once per lock and is always on in the acquisition gear. Unti
 
 The carrier loop has no pull-in, because its frequency starts from the acquisition's fractional estimate rather than from zero.
 
-The gear changes from acquisition to tracking once ``GEAR_COUNT`` fits have arrived since lock. The gear is held while an update runs, so every update uses the gains of the gear in effect when its fit arrived. With ``GEAR_COUNT`` = 5, the fifth fit after lock is still taken with the acquisition gains and the sixth with the tracking gains. The prediction for pass 1 is the last ok fit's ``phase_delta`` and ``delay_delta``, so each symbol's residual is the change in drift between two symbols. Everything returns to nominal (step 2.0, frequency zero, gear 0, prediction zero) on channel reset and when the channel enters SEARCH. A correction reaches the NCO and resampler about 20 cycles after the fit. The resampler phase step is then held until ``i_window_end`` (the last sample of a window written to the input buffer), so it lands in the prefix before the next window and never splits a symbol between two timings. Steps that are still held when the next one is computed are summed. Windows already in flight keep the old timing, which is why the loop gains must leave several symbols of phase margin.
+The gear changes from acquisition to tracking once ``GEAR_COUNT`` fits have arrived since lock. The gear is held while an update runs, so every update uses the gains of the gear in effect when its fit arrived. With ``GEAR_COUNT`` = 5, the fifth fit after lock is still taken with the acquisition gains and the sixth with the tracking gains. The prediction for pass 1 is the last ok fit's ``phase_delta`` and ``delay_delta``, so each symbol's residual is the change in drift between two symbols. Everything returns to nominal (step 2.0, frequency zero, gear 0, prediction zero) on channel reset and when the channel enters SEARCH.
+
+When a correction lands
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The fit of a symbol arrives at a time that depends on the shared FFT, because the frame may wait for the other channel's frames before admission. If a correction went to the front end as soon as it was computed, it would land on a different sample, and sometimes a different symbol, whenever the other channel's load changed. We therefore tie every correction to the channel's own symbol count. The update of the fit of symbol s is placed in a four-entry queue with the target s + D, where D is 3 in 4K mode and 2 in 8K mode (parameters ``APPLY_4K`` and ``APPLY_8K`` of ``jdb_loop``). At ``i_window_end`` (the last sample of a window written to the input buffer) for a symbol number that has reached the target, the new frequency, the new step and the phase step all take effect together. They therefore land in the gap before the next window and never split a symbol between two timings. The window symbol number comes from ``i_window_symbol``.
+
+D is set by the longest path from a window end to its fit. The frame is ready half a frame before the window ends and waits at most 12,288 cycles for admission (the scheduler bound). The FFT, the bank write and pass 1 add about 8,600 cycles, so the fit arrives at most about 20,900 cycles after the window end. That is less than three 4K symbols at the 192 prefix (25,728 cycles) and less than two 8K symbols (33,536 cycles). A fit can only come later when the output holds pass 1 back. Its correction then lands at the first window end after it is ready, which still depends only on the channel's own input and output.
+
+Before lock nothing is queued. The acquisition frequency and integer corrections reach the NCO in the cycle of ``o_nco_step``, because the generation count must mark the first sample at the new frequency.
+
+Because D symbols always pass before a correction takes effect, the fits of the next D symbols still measure the error it will remove. Each update therefore first subtracts what is in flight. The loop keeps the frequency change and phase step of its last four updates with their targets. For the fit of symbol m, every kept update with a target of m or later has not reached that symbol's window, so its phase step (divided by 2^7) is taken off e_t, and its frequency change times N + L is taken off e_c. This makes the gains behave as if the correction landed on the next symbol. With ``APPLY_4K`` and ``APPLY_8K`` both zero (the unit testbench, which applies every correction before the next fit) nothing is subtracted.
 
 Register fields
 ---------------

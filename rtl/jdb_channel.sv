@@ -54,6 +54,9 @@ module jdb_channel
   output chan_events_t   o_events
 );
 
+  localparam int LOOP_APPLY_4K = 3;
+  localparam int LOOP_APPLY_8K = 2;
+
   // Channel reset and state
   logic rst_n;
   chan_state_e state;
@@ -415,7 +418,12 @@ module jdb_channel
     .o_sp_phase       (sp_phase)
   );
 
-  jdb_loop u_loop (
+  // A correction lands three window ends after its symbol in 4K and two in 8K. That
+  // covers the worst path from a window end to its fit (admission wait, FFT and pass 1)
+  jdb_loop #(
+    .APPLY_4K (LOOP_APPLY_4K),
+    .APPLY_8K (LOOP_APPLY_8K)
+  ) u_loop (
     .i_clk             (i_clk),
     .i_rst_n           (rst_n),
     .i_state           (state),
@@ -428,6 +436,7 @@ module jdb_channel
     .i_int_corr        (int_corr),
     .i_fit             (fit),
     .i_window_end      (wr_valid && wr_last),
+    .i_window_symbol   (wr_tag.symbol),
     .o_nco_freq        (nco_freq),
     .o_nco_step        (nco_step),
     .o_nco_adj_valid   (nco_adj_valid),

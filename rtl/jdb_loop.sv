@@ -2,13 +2,18 @@
 // carrier loop is a proportional-integral loop on the per-symbol phase change and sets
 // the NCO frequency. The timing loop is a proportional-integral loop on the fitted delay,
 // with the proportional part as a one-shot resampler phase step and the integral part
-// (optionally plus a term coupled to the carrier frequency) on the resampler step. The
-// phase step is held until the current window has ended, so it lands in the prefix. In the
-// acquisition gear the step is set once from the measured drift, and the integral then
-// waits for the tracking gear while the phase steps pull the timing in.
+// (optionally plus a term coupled to the carrier frequency) on the resampler step. Once
+// locked, the result of the fit of symbol s waits in a short queue and reaches the front end
+// at the end of the window of symbol s + APPLY_4K (or APPLY_8K), so the channel's own
+// sample count fixes where it lands, whatever the shared FFT's load. In the acquisition
+// gear the step is set once from the measured drift, and the integral then waits for the
+// tracking gear while the phase steps pull the timing in.
 module jdb_loop
   import jdb_pkg::*;
-(
+#(
+    parameter int APPLY_4K = 0,
+    parameter int APPLY_8K = 0
+) (
     input logic i_clk,
     input logic i_rst_n,
     input chan_state_e i_state,
@@ -21,6 +26,7 @@ module jdb_loop
     input logic signed [4:0] i_int_corr,
     input fit_t i_fit,
     input logic i_window_end,
+    input sym_num_t i_window_symbol,
     output logic signed [31:0] o_nco_freq,
     output logic o_nco_step,
     output logic o_nco_adj_valid,
@@ -46,12 +52,35 @@ module jdb_loop
   localparam int RECIP_W = 21;
   localparam int RECIP_SHIFT = 32;
   localparam int PULL_SHIFT = 25;
+  localparam int QUEUE_DEPTH = 4;
+  localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
+  localparam int HISTORY_DEPTH = 4;
+  localparam int HISTORY_PTR_W = $clog2(HISTORY_DEPTH);
+  localparam int ADJ_TO_ERR_SHIFT = 7;
+  localparam bit COMPENSATE = (APPLY_4K > 0) || (APPLY_8K > 0);
 
   typedef logic signed [WORD_W-1:0] word_t;
   typedef logic signed [PROD_W-1:0] prod_t;
 
+  typedef struct packed {
+    sym_num_t symbol;
+    word_t freq;
+    logic [WORD_W-1:0] step;
+    word_t adj;
+  } correction_t;
+
+  typedef struct packed {
+    logic valid;
+    sym_num_t symbol;
+    word_t freq_change;
+    word_t adj;
+  } history_t;
+
   typedef enum logic [3:0] {
     LOOP_IDLE,
+    LOOP_COMP,
+    LOOP_COMP_MUL,
+    LOOP_COMP_WAIT,
     LOOP_MUL,
     LOOP_WAIT,
     LOOP_CAR_INT,
@@ -126,11 +155,33 @@ module jdb_loop
   word_t tim_int_r;
   word_t couple_r;
   word_t step_offset_r;
+  word_t adj_r;
   logic res_adj_valid_r;
   word_t res_adj_r;
-  logic adj_pending_r;
-  word_t adj_sum_r;
-  logic adj_release;
+
+  // Corrections waiting for their window end
+  sym_num_t fit_symbol_r;
+  correction_t queue_r[QUEUE_DEPTH];
+  logic [QUEUE_PTR_W:0] queue_count_r;
+  logic [QUEUE_PTR_W-1:0] queue_wr_r;
+  logic [QUEUE_PTR_W-1:0] queue_rd_r;
+  logic queue_push;
+  logic queue_pop;
+  correction_t queue_head;
+  correction_t queue_entry;
+  sym_num_t apply_symbol;
+  word_t applied_freq_r;
+  logic [WORD_W-1:0] applied_step_r;
+
+  // Corrections not yet seen by the symbol being fitted
+  history_t history_r[HISTORY_DEPTH];
+  logic [HISTORY_PTR_W-1:0] history_wr_r;
+  logic [HISTORY_PTR_W-1:0] comp_index_r;
+  history_t comp_entry;
+  logic comp_in_flight;
+  word_t comp_freq_r;
+  word_t comp_adj_r;
+  word_t freq_before_r;
 
   // Frequency pull-in
   logic [LENGTH_W-1:0] length;
@@ -224,6 +275,17 @@ module jdb_loop
     case (loop_state_r)
       LOOP_IDLE: begin
         if (fit_take) begin
+          loop_state_nxt = COMPENSATE ? LOOP_COMP : LOOP_MUL;
+        end
+      end
+      LOOP_COMP: begin
+        if (comp_index_r == HISTORY_PTR_W'(HISTORY_DEPTH - 1)) begin
+          loop_state_nxt = LOOP_COMP_MUL;
+        end
+      end
+      LOOP_COMP_MUL: loop_state_nxt = LOOP_COMP_WAIT;
+      LOOP_COMP_WAIT: begin
+        if (prod_valid) begin
           loop_state_nxt = LOOP_MUL;
         end
       end
@@ -268,7 +330,7 @@ module jdb_loop
       end else if (loop_state_r == LOOP_IDLE) begin
         op_r <= OP_CAR_KP;
       end
-      if (loop_state_r == LOOP_IDLE) begin
+      if ((loop_state_r == LOOP_IDLE) || (loop_state_r == LOOP_COMP_WAIT)) begin
         res_count_r <= '0;
       end else if (prod_valid) begin
         res_count_r <= res_count_r + 1'b1;
@@ -276,21 +338,68 @@ module jdb_loop
     end
   end
 
-  // Errors: the wrapped phase change and the timing error, positive when late
+  // Errors: the wrapped phase change and the timing error, positive when late. Both are
+  // reduced by the corrections that reach the front end after this symbol's window, so
+  // that a correction is not made a second time while it is in flight.
+  assign comp_entry = history_r[comp_index_r];
+  assign comp_in_flight = comp_entry.valid && sym_reached(comp_entry.symbol, fit_symbol_r);
+
   always_ff @(posedge i_clk) begin
     if (fit_take) begin
-      err_car_r   <= i_fit.phase_delta;
-      err_tim_r   <= -i_fit.delay;
+      err_car_r <= i_fit.phase_delta;
+      err_tim_r <= -i_fit.delay;
       err_drift_r <= -i_fit.delay_delta;
+      fit_symbol_r <= i_fit.symbol;
+      freq_before_r <= freq_r;
+    end
+    if (loop_state_r == LOOP_IDLE) begin
+      comp_index_r <= '0;
+      comp_freq_r <= '0;
+      comp_adj_r <= '0;
+    end else if (loop_state_r == LOOP_COMP) begin
+      comp_index_r <= comp_index_r + 1'b1;
+      if (comp_in_flight) begin
+        comp_freq_r <= sat_add(comp_freq_r, comp_entry.freq_change);
+        comp_adj_r <= sat_add(comp_adj_r, comp_entry.adj);
+      end
+    end
+    if ((loop_state_r == LOOP_COMP_WAIT) && prod_valid) begin
+      err_car_r <= err_car_r - prod[WORD_W-1:0];
+      err_tim_r <= sat_sub(err_tim_r, comp_adj_r >>> ADJ_TO_ERR_SHIFT);
+    end
+  end
+
+  // History of the last updates, kept after they are applied
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      history_wr_r <= '0;
+      for (int i = 0; i < HISTORY_DEPTH; i++) begin
+        history_r[i].valid <= 1'b0;
+      end
+    end else if (!locked || search_entry || i_acq_found) begin
+      history_wr_r <= '0;
+      for (int i = 0; i < HISTORY_DEPTH; i++) begin
+        history_r[i].valid <= 1'b0;
+      end
+    end else if (queue_push) begin
+      history_wr_r <= history_wr_r + 1'b1;
+      history_r[history_wr_r].valid <= 1'b1;
+      history_r[history_wr_r].symbol <= apply_symbol;
+      history_r[history_wr_r].freq_change <= freq_r - freq_before_r;
+      history_r[history_wr_r].adj <= adj_r;
     end
   end
 
   // Multiplier operands
   always_comb begin
-    mul_valid = (loop_state_r == LOOP_MUL) || ((loop_state_r == LOOP_COUPLE) && i_live.couple);
+    mul_valid = (loop_state_r == LOOP_MUL) || (loop_state_r == LOOP_COMP_MUL)
+        || ((loop_state_r == LOOP_COUPLE) && i_live.couple);
     mul_a = err_car_r;
     mul_b = word_t'({1'b0, car_kp});
-    if (loop_state_r == LOOP_COUPLE) begin
+    if (loop_state_r == LOOP_COMP_MUL) begin
+      mul_a = comp_freq_r;
+      mul_b = word_t'({{(WORD_W - LENGTH_W) {1'b0}}, length});
+    end else if (loop_state_r == LOOP_COUPLE) begin
       mul_a = freq_r;
       mul_b = i_live.couple_ratio;
     end else begin
@@ -379,44 +488,23 @@ module jdb_loop
     end
   end
 
-  // Timing loop. A phase step in the middle of a window would split the symbol between two
-  // timings, so the step waits for the window end. Two steps that meet are summed.
-  assign adj_release = adj_pending_r && i_window_end;
-
+  // Timing loop
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       step_r <= STEP_NOMINAL;
       tim_int_r <= '0;
       couple_r <= '0;
       step_offset_r <= '0;
-      res_adj_valid_r <= 1'b0;
-      res_adj_r <= '0;
-      adj_pending_r <= 1'b0;
-      adj_sum_r <= '0;
+      adj_r <= '0;
     end else if (search_entry || i_acq_found) begin
       step_r <= STEP_NOMINAL;
       tim_int_r <= '0;
       couple_r <= '0;
       step_offset_r <= '0;
-      res_adj_valid_r <= 1'b0;
-      adj_pending_r <= 1'b0;
     end else begin
-      res_adj_valid_r <= adj_release;
-      if (adj_release) begin
-        res_adj_r <= adj_sum_r;
-      end
-      if (loop_state_r == LOOP_TIM) begin
-        adj_pending_r <= 1'b1;
-      end else if (adj_release) begin
-        adj_pending_r <= 1'b0;
-      end
       case (loop_state_r)
         LOOP_TIM: begin
-          if (adj_pending_r && !adj_release) begin
-            adj_sum_r <= sat_add(adj_sum_r, sat_shift(tim_kp_prod_r, TIM_P_SHIFT));
-          end else begin
-            adj_sum_r <= sat_shift(tim_kp_prod_r, TIM_P_SHIFT);
-          end
+          adj_r <= sat_shift(tim_kp_prod_r, TIM_P_SHIFT);
           if (!pulled_r || gear_r) begin
             tim_int_r <= sat_add(tim_int_r, sat_shift(tim_ki_prod_r, TIM_I_SHIFT));
           end
@@ -443,6 +531,59 @@ module jdb_loop
         LOOP_STEP: step_r <= STEP_NOMINAL + step_offset_r;
         default:   ;
       endcase
+    end
+  end
+
+  // Correction queue. An update is queued as its last step completes and leaves at the
+  // end of the window it names, or at the first window end after that when the output
+  // has held pass 1 back. Before lock every change goes straight through.
+  assign apply_symbol = fit_symbol_r + sym_num_t'((mode_r == FFT_8K) ? APPLY_8K : APPLY_4K);
+  assign queue_push = (loop_state_r == LOOP_STEP);
+  assign queue_head = queue_r[queue_rd_r];
+  assign queue_pop = (queue_count_r != '0) && i_window_end
+      && sym_reached(i_window_symbol, queue_head.symbol);
+
+  always_comb begin
+    queue_entry.symbol = apply_symbol;
+    queue_entry.freq = freq_r;
+    queue_entry.step = STEP_NOMINAL + step_offset_r;
+    queue_entry.adj = adj_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (queue_push) begin
+      queue_r[queue_wr_r] <= queue_entry;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_count_r <= '0;
+      queue_wr_r <= '0;
+      queue_rd_r <= '0;
+      applied_freq_r <= '0;
+      applied_step_r <= STEP_NOMINAL;
+      res_adj_valid_r <= 1'b0;
+      res_adj_r <= '0;
+    end else if (!locked || search_entry || i_acq_found) begin
+      queue_count_r <= '0;
+      queue_wr_r <= '0;
+      queue_rd_r <= '0;
+      applied_freq_r <= freq_r;
+      applied_step_r <= step_r;
+      res_adj_valid_r <= 1'b0;
+    end else begin
+      res_adj_valid_r <= queue_pop;
+      if (queue_pop) begin
+        applied_freq_r <= queue_head.freq;
+        applied_step_r <= queue_head.step;
+        res_adj_r <= queue_head.adj;
+        queue_rd_r <= queue_rd_r + 1'b1;
+      end
+      if (queue_push) begin
+        queue_wr_r <= queue_wr_r + 1'b1;
+      end
+      queue_count_r <= queue_count_r + (QUEUE_PTR_W + 1)'(queue_push) - (QUEUE_PTR_W + 1)'(queue_pop);
     end
   end
 
@@ -510,9 +651,11 @@ module jdb_loop
     end
   end
 
-  assign o_nco_freq = freq_r;
+  // Before lock the NCO follows acquisition and integer corrections in the same cycle as
+  // o_nco_step, because the generation count must mark the first sample at the new frequency
+  assign o_nco_freq = locked ? applied_freq_r : freq_r;
   assign o_nco_step = nco_step_r;
-  assign o_res_step = step_r;
+  assign o_res_step = locked ? applied_step_r : step_r;
   assign o_res_adj_valid = res_adj_valid_r;
   assign o_res_adj = res_adj_r;
   assign o_pred_phase = pred_phase_r;
@@ -549,6 +692,10 @@ module jdb_loop
 
   a_adj_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_adj_valid |=> !o_res_adj_valid);
+
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      queue_push && locked |-> (queue_count_r < (QUEUE_PTR_W + 1)'(QUEUE_DEPTH)) || queue_pop);
 `endif
 
 endmodule
