@@ -68,9 +68,11 @@ Register mer_8k("mer_8k", 1, 8000000, [](Env& env) {
   check_mer(*rig, rig->tables.sp.period, 0.5);
 }, Set::Long);
 
-void load_both(Env& env, int symbols) {
+void load_both(Env& env, int symbols, int fft_size = 4096) {
   reset_and_check_id(env);
   LinkSpec spec;
+  spec.fft_size = fft_size;
+  note(format("both channels %dK at the %d prefix, %+.0f ppm", fft_size / 1024, spec.prefix, spec.ppm));
   auto ch0 = start_link(env, 0, "ch0", spec, seed_from_name(env.name() + "/0"));
   spec.cfo = -0.35;
   auto ch1 = start_link(env, 1, "ch1", spec, seed_from_name(env.name() + "/1"));
@@ -89,10 +91,21 @@ void load_both(Env& env, int symbols) {
   if (symbol_gaps(*ch0, 0) || symbol_gaps(*ch1, 0)) fail("symbol numbers missing at full load");
   check_mer(*ch0, ch0->tables.sp.period, 0.5);
   check_mer(*ch1, ch1->tables.sp.period, 0.5);
+
+  // The sources call into the rigs, which end here
+  for (int ch = 0; ch < 2; ch++) {
+    env.source[ch].enabled = false;
+    env.source[ch].generator = nullptr;
+    env.monitor[ch].symbols.clear();
+  }
 }
 
 Register two_channel_load("two_channel_load", 2, 4000000, [](Env& env) { load_both(env, 40); });
-Register two_channel_load_long("two_channel_load_long", 2, 20000000, [](Env& env) { load_both(env, 400); }, Set::Long);
+// The 8K pass is the FFT's heaviest load, about 400 of 409.6 Msps
+Register two_channel_load_long("two_channel_load_long", 2, 40000000, [](Env& env) {
+  load_both(env, 400);
+  load_both(env, 200, 8192);
+}, Set::Long);
 
 }  // namespace
 }  // namespace jdb
