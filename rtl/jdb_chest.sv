@@ -11,6 +11,8 @@ module jdb_chest
     input logic i_rst_n,
     input chan_state_e i_state,
     input logic i_gear,
+    input logic i_restart,
+    input sym_num_t i_restart_symbol,
     input logic i_sweep,
     output logic o_sweep_busy,
     input bank_cfg_t [1:0] i_bank_cfg,
@@ -142,9 +144,14 @@ module jdb_chest
   logic mer_prod_valid_r;
   logic signed [LOG_DIFF_W+16:0] mer_prod_r;
 
+  logic restart_r;
+  sym_num_t restart_symbol_r;
+
   // Symbol context, taken at the pass start from the symbol's own bank
   always_ff @(posedge i_clk) begin
     if (i_p2_start) begin
+      restart_r <= i_restart;
+      restart_symbol_r <= i_restart_symbol;
       ctx_r.update_ok <= 1'b0;
       ctx_r.symbol <= i_p2_tag.symbol;
       ctx_r.gain <= i_bank_cfg[i_p2_tag.cfg_bank].pilot_gain;
@@ -252,6 +259,8 @@ module jdb_chest
       .i_info      (i_info),
       .i_ctx       (ctx),
       .i_entry     (entry_in),
+      .i_restart   (restart_r),
+      .i_restart_symbol(restart_symbol_r),
       .o_meta_valid(meta_valid),
       .o_meta      (meta),
       .o_meta_ctx  (meta_ctx),

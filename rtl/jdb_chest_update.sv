@@ -13,6 +13,8 @@ module jdb_chest_update
     input sc_info_t   i_info,
     input beat_ctx_t  i_ctx,
     input est_entry_t i_entry,
+    input logic       i_restart,
+    input sym_num_t   i_restart_symbol,
 
     // Validity at the lead, early for the smoothing weights
     output logic      o_meta_valid,
@@ -50,6 +52,8 @@ module jdb_chest_update
   beat_ctx_t ctx_q[STAGES:1];
   est_entry_t old_q[STAGES:1];
   logic [STAGES:1] upd_q;
+  sym_num_t restart_age_r;
+  logic restart_r;
   logic [STAGES:1] fresh_q;
   logic [STAGES:1] known_q;
   iq18_t h_new_q[STAGES:4];
@@ -125,13 +129,16 @@ module jdb_chest_update
     prod_im_r <= y_im_sel * $signed({1'b0, i_ctx.gain});
     sign_r <= sign;
     age_r <= i_ctx.symbol - i_entry.symbol;
+    restart_age_r <= i_entry.symbol - i_restart_symbol;
+    restart_r <= i_restart;
   end
 
   // Stage 2: round the estimate, judge the age
   always_ff @(posedge i_clk) begin
     hls_r.re   <= round_gain(prod_re_r, sign_r, ctx_q[1].gain);
     hls_r.im   <= round_gain(prod_im_r, sign_r, ctx_q[1].gain);
-    fresh_q[2] <= old_q[1].valid && !age_r[SYM_W-1] && (age_r <= ctx_q[1].age_limit);
+    fresh_q[2] <= old_q[1].valid && !age_r[SYM_W-1] && (age_r <= ctx_q[1].age_limit)
+        && !(upd_q[1] && restart_r && restart_age_r[SYM_W-1]);
     known_q[2] <= (old_q[1].noise != '0);
   end
 
