@@ -84,6 +84,17 @@ or ``est_avg_track`` by gear, b is ``est_noise_avg``, e = |H_ls - h_old|^2 clamp
 2^27 - 1, and R is the old noise value. A noise result of zero is raised to one. A pilot
 update also sets ``valid`` and ``symbol``.
 
+Restart after lock. The windows before the loop's pulled-in resampler step takes effect
+run at the nominal rate, so at +10 ppm they carry about 0.04 sample of drift per 4K
+symbol and inter-carrier interference of about -29 dB at the band edges. Averaged into
+the store at 2^-3, that error would take many pattern periods to fade. Until the
+tracking gear (``i_restart``), a pilot therefore treats its entry as not fresh when the
+entry was last written before ``i_restart_symbol``, which is the first symbol whose
+window ran with the pulled step (or the current symbol + 1 before the pull is known).
+Non-pilot bins are not affected. In ``mer_budget`` this brings the added error of the
+second pattern period from 4.8e-6 to 3.4e-6 and of the whole run from 2.21e-6 to 1.78e-6
+(``make dv-long``).
+
 Noise and MER
 -------------
 

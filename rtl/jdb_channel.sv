@@ -153,6 +153,9 @@ module jdb_channel
   logic res_adj_valid;
   logic signed [31:0] res_adj;
   logic gear;
+  logic pull_landed;
+  sym_num_t pull_symbol;
+  sym_num_t est_restart_symbol;
 
   // Pass 2 data path
   p2_beat_t rot2_beat;
@@ -446,8 +449,16 @@ module jdb_channel
     .o_res_adj         (res_adj),
     .o_pred_phase      (pred_phase),
     .o_pred_delay      (pred_delay),
-    .o_gear            (gear)
+    .o_gear            (gear),
+    .o_pull_landed     (pull_landed),
+    .o_pull_symbol     (pull_symbol)
   );
+
+  // Until the pulled-in resampler step reaches the windows, the symbols carry the clock
+  // offset's drift and its inter-carrier interference at the band edges. Up to the
+  // tracking gear, a pilot therefore restarts any store entry last written before the
+  // first symbol with the new step, so nothing of those symbols stays in the average.
+  assign est_restart_symbol = pull_landed ? pull_symbol + 1'b1 : p2_tag.symbol + 1'b1;
 
   // Pass 2
   jdb_eq_derot u_eq_derot (
@@ -467,6 +478,8 @@ module jdb_channel
     .i_rst_n        (rst_n),
     .i_state        (state),
     .i_gear         (gear),
+    .i_restart      (!gear),
+    .i_restart_symbol (est_restart_symbol),
     .i_sweep        (sweep),
     .o_sweep_busy   (sweep_busy),
     .i_bank_cfg     (bank_cfg),
