@@ -14,6 +14,28 @@ TableSet link_tables(const LinkSpec& spec) {
   return tables;
 }
 
+LinkSpec mer_8k_spec() {
+  LinkSpec spec;
+  spec.fft_size = 8192;
+  spec.prefix = 1024;
+  spec.rolloff = 64;
+  spec.backoff = 8;
+  spec.snr_db = 45.0;
+  spec.echo_delays = {143, 428, 950};
+  return spec;
+}
+
+TableSet mer_8k_tables(const LinkSpec& spec) {
+  TableSet tables = link_tables(spec);
+  tables.exclude_range(1000, 1063);
+  tables.exclude_range(5200, 5231);
+  tables.exclude_range(6400, 6400);
+  tables.cp_list.erase(std::remove_if(tables.cp_list.begin(), tables.cp_list.end(),
+                                      [&](int k) { return tables.is_excluded(k); }),
+                       tables.cp_list.end());
+  return tables;
+}
+
 ChannelConfig link_channel(const LinkSpec& spec, const TableSet& tables, Rng& rng) {
   ChannelConfig config;
   config.snr_db = spec.snr_db;

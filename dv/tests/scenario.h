@@ -26,6 +26,9 @@ struct LinkSpec {
 
 // Tables with an exclusion band holding the interferer
 TableSet link_tables(const LinkSpec& spec);
+// The mer_8k link: 8K, 1,024 prefix, echoes to 950 samples, four exclusion bands, 45 dB
+LinkSpec mer_8k_spec();
+TableSet mer_8k_tables(const LinkSpec& spec);
 ChannelConfig link_channel(const LinkSpec& spec, const TableSet& tables, Rng& rng);
 std::unique_ptr<ChannelRig> make_rig(const std::string& label, const LinkSpec& spec, uint64_t seed,
                                      const TableSet* override_tables = nullptr);

@@ -51,18 +51,8 @@ Register clock_step_8k("clock_step_8k", 1, 20000000, [](Env& env) {
 // Echoes out to 950 samples and several exclusion bands at 45 dB
 Register mer_8k("mer_8k", 1, 8000000, [](Env& env) {
   reset_and_check_id(env);
-  LinkSpec spec = long_spec();
-  spec.snr_db = 45.0;
-  spec.rolloff = 64;
-  spec.backoff = 8;
-  spec.echo_delays = {143, 428, 950};
-  TableSet tables = link_tables(spec);
-  tables.exclude_range(1000, 1063);
-  tables.exclude_range(5200, 5231);
-  tables.exclude_range(6400, 6400);
-  tables.cp_list.erase(std::remove_if(tables.cp_list.begin(), tables.cp_list.end(),
-                                      [&](int k) { return tables.is_excluded(k); }),
-                       tables.cp_list.end());
+  const LinkSpec spec = mer_8k_spec();
+  const TableSet tables = mer_8k_tables(spec);
   auto rig = start_link(env, 0, "ch0", spec, seed_from_name(env.name()), &tables);
   run_symbols(env, *rig, 150, 150 + rig->tables.sp.period + 40);
   check_mer(*rig, rig->tables.sp.period, 0.5);

@@ -25,6 +25,7 @@ struct BudgetVariant {
   double timing_kp_acq = -1.0;  // acquisition-gear timing gains as fractions, as set up when negative
   double timing_ki_acq = -1.0;
   bool trace = false;           // loop registers and error terms of the first symbols
+  bool mer_8k = false;          // the mer_8k link in place of e2e_4k_cp192
 };
 
 struct Cell {
@@ -49,23 +50,24 @@ struct Share {
 // Returns the error added over the last four pattern periods
 double budget(Env& env, const BudgetVariant& variant) {
   reset_and_check_id(env);
-  LinkSpec spec;
+  LinkSpec spec = variant.mer_8k ? mer_8k_spec() : LinkSpec();
   spec.snr_db = variant.snr_db;
   spec.interferer = variant.interferer;
   spec.ppm = variant.ppm;
   spec.cfo = variant.cfo;
-  TableSet tables = link_tables(spec);
+  TableSet tables = variant.mer_8k ? mer_8k_tables(spec) : link_tables(spec);
+  const std::string source = variant.mer_8k ? "mer_8k" : "e2e_4k_cp192";
   tables.est_half = variant.est_half;
   tables.est_avg_acq = variant.est_avg_acq;
   tables.est_avg_track = variant.est_avg_track;
   tables.est_age_limit = variant.est_age_limit;
 
-  // The stimulus of e2e_4k_cp192, from its seed
-  Rng rng(seed_from_name("e2e_4k_cp192"));
+  // The stimulus of the source test, from its seed
+  Rng rng(seed_from_name(source));
   ChannelConfig config = link_channel(spec, tables, rng);
   config.phase_noise_step = variant.phase_noise_step;
   const int pattern_start = rng.range(0, tables.sp.period - 1);
-  auto rig = std::make_unique<ChannelRig>("ch0", tables, config, seed_from_name("e2e_4k_cp192"), pattern_start);
+  auto rig = std::make_unique<ChannelRig>("ch0", tables, config, seed_from_name(source), pattern_start);
   LiveSettings live = link_live_settings(tables.fft_size, tables.prefix);
   if (variant.gear_count >= 0) live.gear = static_cast<uint32_t>(variant.gear_count);
   if (variant.timing_kp_acq >= 0.0 || variant.timing_ki_acq >= 0.0) {
@@ -231,7 +233,7 @@ double budget(Env& env, const BudgetVariant& variant) {
 constexpr double ALLOWANCE = 3.86e-6;
 
 // The link as in CI. JDB_BUDGET changes the settings for one run, for example
-// JDB_BUDGET="snr=150 pn=0 ppm=0 half=0 track=6 age=200 gear=40 trace=1", and then
+// JDB_BUDGET="snr=150 pn=0 ppm=0 half=0 track=6 age=200 gear=40 trace=1 mer8k=1", and then
 // nothing is checked.
 Register mer_budget("mer_budget", 1, 4000000, [](Env& env) {
   BudgetVariant variant;
@@ -258,6 +260,7 @@ Register mer_budget("mer_budget", 1, 4000000, [](Env& env) {
       else if (key == "timki") variant.timing_ki_acq = value;
       else if (key == "symbols") variant.symbols = static_cast<int>(value);
       else if (key == "trace") variant.trace = value != 0.0;
+      else if (key == "mer8k") variant.mer_8k = value != 0.0;
       else fail("JDB_BUDGET key unknown: " + key);
     }
   }
