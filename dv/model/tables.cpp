@@ -77,7 +77,7 @@ TableSet load_tables(const std::string& path) {
     if (key == "fft_size") {
       fields >> tables.fft_size;
       tables.excluded.assign(tables.fft_size, 0);
-      tables.scale = (tables.fft_size == 8192) ? 0x035a : 0x02b4;
+      tables.scale = (tables.fft_size == 8192) ? 0x135a : 0x1ab4;
       sized = true;
     } else if (!sized) {
       throw std::runtime_error(path + ": fft_size must come first");

@@ -18,7 +18,7 @@ struct LinkSpec {
   double ppm = 10.0;
   bool echoes = true;
   bool interferer = true;
-  double interferer_db = 15.0;      // above a data cell; the FFT schedule keeps 6 dB of margin
+  double interferer_db = 25.0;      // above a data cell, about 5 dB below FFT saturation
   double interferer_offset = 0.0;  // from the centre of its band, in subcarriers
   int pattern_start = -1;          // random when negative
   std::vector<int> echo_delays;    // three delays in place of the default spread
