@@ -42,7 +42,32 @@ Register clock_step_8k("clock_step_8k", 1, 20000000, [](Env& env) {
   auto rig = start_link(env, 0, "ch0", long_spec(), seed_from_name(env.name()));
   run_symbols(env, *rig, 300, 300 + rig->tables.sp.period + 40);
   rig->channel.set_sco_ppm(-10.0);
-  run_symbols(env, *rig, 500, 520);
+  run_symbols(env, *rig, 250, 270);
+  rig->channel.set_sco_ppm(10.0);
+  run_symbols(env, *rig, 250, 270);
+  check_tracking(*rig, rig->tables.sp.period, 0.05);
+  if (read_counter(env, 0, JDB_EV_LOSS_OF_LOCK)) fail("lock lost over the clock step");
+  if (symbol_gaps(*rig, 0)) fail("symbols missing over the clock step");
+}, Set::Long);
+
+// The same steps with the step coupled to the carrier frequency. The carrier offset is
+// the one the +10 ppm crystal causes at 600 MHz and stays there, because the channel model
+// holds it fixed, so after each step the timing integral carries what the coupling misses.
+Register clock_step_8k_coupled("clock_step_8k_coupled", 1, 20000000, [](Env& env) {
+  reset_and_check_id(env);
+  LinkSpec spec = long_spec();
+  spec.cfo = -10e-6 * 600e6 / (204.8e6 / spec.fft_size);
+  auto rig = make_rig("ch0", spec, seed_from_name(env.name()));
+  LiveSettings live = link_live_settings(rig->tables.fft_size, rig->tables.prefix);
+  live.couple = true;
+  live.couple_ratio = 0x15D867C4;
+  bring_up(env, 0, rig->tables, live);
+  rig->attach(env, 0);
+  run_symbols(env, *rig, 300, 300 + rig->tables.sp.period + 40);
+  rig->channel.set_sco_ppm(-10.0);
+  run_symbols(env, *rig, 250, 270);
+  rig->channel.set_sco_ppm(10.0);
+  run_symbols(env, *rig, 250, 270);
   check_tracking(*rig, rig->tables.sp.period, 0.05);
   if (read_counter(env, 0, JDB_EV_LOSS_OF_LOCK)) fail("lock lost over the clock step");
   if (symbol_gaps(*rig, 0)) fail("symbols missing over the clock step");
