@@ -153,7 +153,7 @@ module jdb_channel
   logic res_adj_valid;
   logic signed [31:0] res_adj;
   logic gear;
-  logic pull_landed;
+  logic pull_valid;
   sym_num_t pull_symbol;
   sym_num_t est_restart_symbol;
 
@@ -450,7 +450,7 @@ module jdb_channel
     .o_pred_phase      (pred_phase),
     .o_pred_delay      (pred_delay),
     .o_gear            (gear),
-    .o_pull_landed     (pull_landed),
+    .o_pull_valid     (pull_valid),
     .o_pull_symbol     (pull_symbol)
   );
 
@@ -458,7 +458,7 @@ module jdb_channel
   // offset's drift and its inter-carrier interference at the band edges. Up to the
   // tracking gear, a pilot therefore restarts any store entry last written before the
   // first symbol with the new step, so nothing of those symbols stays in the average.
-  assign est_restart_symbol = pull_landed ? pull_symbol + 1'b1 : p2_tag.symbol + 1'b1;
+  assign est_restart_symbol = pull_valid ? pull_symbol + 1'b1 : p2_tag.symbol + 1'b1;
 
   // Pass 2
   jdb_eq_derot u_eq_derot (

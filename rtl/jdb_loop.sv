@@ -37,7 +37,7 @@ module jdb_loop
     output turn32_t o_pred_phase,
     output logic signed [31:0] o_pred_delay,
     output logic o_gear,
-    output logic o_pull_landed,
+    output logic o_pull_valid,
     output sym_num_t o_pull_symbol
 );
 
@@ -194,8 +194,6 @@ module jdb_loop
   logic [5:0] div_count_r;
   word_t err_drift_r;
   word_t pull_r;
-  word_t drift_ahead_r;
-  word_t pull_error_r;
   prod_t pull_prod_r;
   logic usable_prev_r;
   logic pull_now_r;
@@ -493,17 +491,6 @@ module jdb_loop
     end
   end
 
-  // Pull-in phase step. The windows up to the target still run at the old step, so the
-  // step that lands with the new rate removes the error those windows will have built up.
-  always_ff @(posedge i_clk) begin
-    if (loop_state_r == LOOP_CAR_INT) begin
-      drift_ahead_r <= (mode_r == FFT_8K) ? word_t'(err_drift_r * APPLY_8K) : word_t'(err_drift_r * APPLY_4K);
-    end
-    if (loop_state_r == LOOP_CAR_PROP) begin
-      pull_error_r <= sat_add(err_tim_r, drift_ahead_r);
-    end
-  end
-
   // Timing loop
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -520,11 +507,7 @@ module jdb_loop
     end else begin
       case (loop_state_r)
         LOOP_TIM: begin
-          if (pull_now_r) begin
-            adj_r <= sat_shift(prod_t'(pull_error_r) <<< GAIN_W, TIM_P_SHIFT);
-          end else begin
-            adj_r <= sat_shift(tim_kp_prod_r, TIM_P_SHIFT);
-          end
+          adj_r <= sat_shift(tim_kp_prod_r, TIM_P_SHIFT);
           if (!pulled_r || gear_r) begin
             tim_int_r <= sat_add(tim_int_r, sat_shift(tim_ki_prod_r, TIM_I_SHIFT));
           end
@@ -603,7 +586,8 @@ module jdb_loop
       if (queue_push) begin
         queue_wr_r <= queue_wr_r + 1'b1;
       end
-      queue_count_r <= queue_count_r + (QUEUE_PTR_W + 1)'(queue_push) - (QUEUE_PTR_W + 1)'(queue_pop);
+      queue_count_r <= queue_count_r + (QUEUE_PTR_W + 1)'(queue_push)
+          - (QUEUE_PTR_W + 1)'(queue_pop);
     end
   end
 
@@ -682,7 +666,7 @@ module jdb_loop
   assign o_pred_phase = pred_phase_r;
   assign o_pred_delay = pred_delay_r;
   assign o_gear = gear_r;
-  assign o_pull_landed = pulled_r;
+  assign o_pull_valid = pulled_r;
   assign o_pull_symbol = pull_symbol_r;
 
   // The carrier loop works on frequency only, because pass 2 removes every symbol's
