@@ -91,9 +91,10 @@ the store at 2^-3, that error would take many pattern periods to fade. Until the
 tracking gear (``i_restart``), a pilot therefore treats its entry as not fresh when the
 entry was last written before ``i_restart_symbol``, which is the first symbol whose
 window ran with the pulled step (or the current symbol + 1 before the pull is known).
-Non-pilot bins are not affected. In ``mer_budget`` this brings the added error of the
-second pattern period from 4.8e-6 to 3.4e-6 and of the whole run from 2.21e-6 to 1.78e-6
-(``make dv-long``).
+Non-pilot bins are not affected. With this rule the second pattern period of
+``mer_budget`` adds 3.7e-6 of error over the ideal receiver, inside the 3.86e-6
+allowance, where it added 4.8e-6 without it (``make dv-long``, the second figure taken
+with the earlier 15 dB interferer and FFT schedules).
 
 Noise and MER
 -------------

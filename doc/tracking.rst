@@ -158,7 +158,7 @@ When a correction lands
 
 The fit of a symbol arrives at a time that depends on the shared FFT, because the frame may wait for the other channel's frames before admission. If a correction went to the front end as soon as it was computed, it would land on a different sample, and sometimes a different symbol, whenever the other channel's load changed. We therefore tie every correction to the channel's own symbol count. The update of the fit of symbol s is placed in a four-entry queue with the target s + D, where D is 3 in 4K mode and 2 in 8K mode (parameters ``APPLY_4K`` and ``APPLY_8K`` of ``jdb_loop``). At ``i_window_end`` (the last sample of a window written to the input buffer) for a symbol number that has reached the target, the new frequency, the new step and the phase step all take effect together. They therefore land in the gap before the next window and never split a symbol between two timings. The window symbol number comes from ``i_window_symbol``.
 
-D is set by the longest path from a window end to its fit. The frame is ready half a frame before the window ends and waits at most 12,288 cycles for admission (the scheduler bound). The FFT, the bank write and pass 1 add about 8,600 cycles, so the fit arrives at most about 20,900 cycles after the window end. That is less than three 4K symbols at the 192 prefix (25,728 cycles) and less than two 8K symbols (33,536 cycles). A fit can only come later when the output holds pass 1 back. Its correction then lands at the first window end after it is ready, which still depends only on the channel's own input and output.
+D is set by the longest path from a window end to its fit. A 4K frame is reported ready N/2 - 64 samples, or 3,968 cycles, before its window ends, and waits at most 12,288 cycles for admission (the scheduler bound). Its last bin leaves the FFT 8,237 + 4,095 cycles after its first sample went in, and pass 1 then takes a few hundred cycles. The fit therefore arrives at most about 20,900 cycles after the window end. An 8K frame is ready 8,064 cycles before its window end and reads for twice as long, which comes to the same figure. That is less than three 4K symbols at the 192 prefix (25,728 cycles) and less than two 8K symbols (33,536 cycles). A fit can only come later when the output holds pass 1 back. Its correction then lands at the first window end after it is ready, which still depends only on the channel's own input and output.
 
 Before lock nothing is queued. The acquisition frequency and integer corrections reach the NCO in the cycle of ``o_nco_step``, because the generation count must mark the first sample at the new frequency.
 
