@@ -92,9 +92,9 @@ tracking gear (``i_restart``), a pilot therefore treats its entry as not fresh w
 entry was last written before ``i_restart_symbol``, which is the first symbol whose
 window ran with the pulled step (or the current symbol + 1 before the pull is known).
 Non-pilot bins are not affected. With this rule the second pattern period of
-``mer_budget`` adds 3.7e-6 of error over the ideal receiver, inside the 3.86e-6
+``mer_budget`` adds 3.0e-6 of error over the ideal receiver, inside the 3.86e-6
 allowance, where it added 4.8e-6 without it (``make dv-long``, the second figure taken
-with the earlier 15 dB interferer and FFT schedules).
+before the window lead and with the earlier 15 dB interferer and FFT schedules).
 
 Noise and MER
 -------------
