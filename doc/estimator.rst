@@ -84,6 +84,18 @@ or ``est_avg_track`` by gear, b is ``est_noise_avg``, e = |H_ls - h_old|^2 clamp
 2^27 - 1, and R is the old noise value. A noise result of zero is raised to one. A pilot
 update also sets ``valid`` and ``symbol``.
 
+Restart after lock. The windows before the loop's pulled-in resampler step takes effect
+run at the nominal rate, so at +10 ppm they carry about 0.04 sample of drift per 4K
+symbol and inter-carrier interference of about -29 dB at the band edges. Averaged into
+the store at 2^-3, that error would take many pattern periods to fade. Until the
+tracking gear (``i_restart``), a pilot therefore treats its entry as not fresh when the
+entry was last written before ``i_restart_symbol``, which is the first symbol whose
+window ran with the pulled step (or the current symbol + 1 before the pull is known).
+Non-pilot bins are not affected. With this rule the second pattern period of
+``mer_budget`` adds 3.0e-6 of error over the ideal receiver, inside the 3.86e-6
+allowance, where it added 4.8e-6 without it (``make dv-long``, the second figure taken
+before the window lead and with the earlier 15 dB interferer and FFT schedules).
+
 Noise and MER
 -------------
 

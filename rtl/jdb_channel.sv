@@ -54,6 +54,9 @@ module jdb_channel
   output chan_events_t   o_events
 );
 
+  localparam int LOOP_APPLY_4K = 3;
+  localparam int LOOP_APPLY_8K = 2;
+
   // Channel reset and state
   logic rst_n;
   chan_state_e state;
@@ -150,6 +153,9 @@ module jdb_channel
   logic res_adj_valid;
   logic signed [31:0] res_adj;
   logic gear;
+  logic pull_valid;
+  sym_num_t pull_symbol;
+  sym_num_t est_restart_symbol;
 
   // Pass 2 data path
   p2_beat_t rot2_beat;
@@ -415,7 +421,12 @@ module jdb_channel
     .o_sp_phase       (sp_phase)
   );
 
-  jdb_loop u_loop (
+  // A correction lands three window ends after its symbol in 4K and two in 8K. That
+  // covers the worst path from a window end to its fit (admission wait, FFT and pass 1)
+  jdb_loop #(
+    .APPLY_4K (LOOP_APPLY_4K),
+    .APPLY_8K (LOOP_APPLY_8K)
+  ) u_loop (
     .i_clk             (i_clk),
     .i_rst_n           (rst_n),
     .i_state           (state),
@@ -428,6 +439,7 @@ module jdb_channel
     .i_int_corr        (int_corr),
     .i_fit             (fit),
     .i_window_end      (wr_valid && wr_last),
+    .i_window_symbol   (wr_tag.symbol),
     .o_nco_freq        (nco_freq),
     .o_nco_step        (nco_step),
     .o_nco_adj_valid   (nco_adj_valid),
@@ -437,8 +449,16 @@ module jdb_channel
     .o_res_adj         (res_adj),
     .o_pred_phase      (pred_phase),
     .o_pred_delay      (pred_delay),
-    .o_gear            (gear)
+    .o_gear            (gear),
+    .o_pull_valid     (pull_valid),
+    .o_pull_symbol     (pull_symbol)
   );
+
+  // Until the pulled-in resampler step reaches the windows, the symbols carry the clock
+  // offset's drift and its inter-carrier interference at the band edges. Up to the
+  // tracking gear, a pilot therefore restarts any store entry last written before the
+  // first symbol with the new step, so nothing of those symbols stays in the average.
+  assign est_restart_symbol = pull_valid ? pull_symbol + 1'b1 : p2_tag.symbol + 1'b1;
 
   // Pass 2
   jdb_eq_derot u_eq_derot (
@@ -458,6 +478,8 @@ module jdb_channel
     .i_rst_n        (rst_n),
     .i_state        (state),
     .i_gear         (gear),
+    .i_restart      (!gear),
+    .i_restart_symbol (est_restart_symbol),
     .i_sweep        (sweep),
     .o_sweep_busy   (sweep_busy),
     .i_bank_cfg     (bank_cfg),

@@ -18,7 +18,7 @@ struct LinkSpec {
   double ppm = 10.0;
   bool echoes = true;
   bool interferer = true;
-  double interferer_db = 15.0;      // above a data cell; the FFT schedule keeps 6 dB of margin
+  double interferer_db = 25.0;      // above a data cell, about 5 dB below FFT saturation
   double interferer_offset = 0.0;  // from the centre of its band, in subcarriers
   int pattern_start = -1;          // random when negative
   std::vector<int> echo_delays;    // three delays in place of the default spread
@@ -26,6 +26,9 @@ struct LinkSpec {
 
 // Tables with an exclusion band holding the interferer
 TableSet link_tables(const LinkSpec& spec);
+// The mer_8k link: 8K, 1,024 prefix, echoes to 950 samples, four exclusion bands, 45 dB
+LinkSpec mer_8k_spec();
+TableSet mer_8k_tables(const LinkSpec& spec);
 ChannelConfig link_channel(const LinkSpec& spec, const TableSet& tables, Rng& rng);
 std::unique_ptr<ChannelRig> make_rig(const std::string& label, const LinkSpec& spec, uint64_t seed,
                                      const TableSet* override_tables = nullptr);

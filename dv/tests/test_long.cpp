@@ -52,7 +52,32 @@ Register clock_step_8k("clock_step_8k", 1, 20000000, [](Env& env) {
   auto rig = start_link(env, 0, "ch0", long_spec(), seed_from_name(env.name()));
   run_symbols(env, *rig, 300, 300 + rig->tables.sp.period + 40);
   rig->channel.set_sco_ppm(-10.0);
-  run_symbols(env, *rig, 500, 520);
+  run_symbols(env, *rig, 250, 270);
+  rig->channel.set_sco_ppm(10.0);
+  run_symbols(env, *rig, 250, 270);
+  check_tracking(*rig, rig->tables.sp.period, 0.05);
+  if (read_counter(env, 0, JDB_EV_LOSS_OF_LOCK)) fail("lock lost over the clock step");
+  if (symbol_gaps(*rig, 0)) fail("symbols missing over the clock step");
+}, Set::Long);
+
+// The same steps with the step coupled to the carrier frequency. The carrier offset is
+// the one the +10 ppm crystal causes at 600 MHz and stays there, because the channel model
+// holds it fixed, so after each step the timing integral carries what the coupling misses.
+Register clock_step_8k_coupled("clock_step_8k_coupled", 1, 20000000, [](Env& env) {
+  reset_and_check_id(env);
+  LinkSpec spec = long_spec();
+  spec.cfo = -10e-6 * 600e6 / (204.8e6 / spec.fft_size);
+  auto rig = make_rig("ch0", spec, seed_from_name(env.name()));
+  LiveSettings live = link_live_settings(rig->tables.fft_size, rig->tables.prefix);
+  live.couple = true;
+  live.couple_ratio = 0x15D867C4;
+  bring_up(env, 0, rig->tables, live);
+  rig->attach(env, 0);
+  run_symbols(env, *rig, 300, 300 + rig->tables.sp.period + 40);
+  rig->channel.set_sco_ppm(-10.0);
+  run_symbols(env, *rig, 250, 270);
+  rig->channel.set_sco_ppm(10.0);
+  run_symbols(env, *rig, 250, 270);
   check_tracking(*rig, rig->tables.sp.period, 0.05);
   if (read_counter(env, 0, JDB_EV_LOSS_OF_LOCK)) fail("lock lost over the clock step");
   if (symbol_gaps(*rig, 0)) fail("symbols missing over the clock step");
@@ -62,26 +87,18 @@ Register clock_step_8k("clock_step_8k", 1, 20000000, [](Env& env) {
 // Echoes out to 950 samples and several exclusion bands at 45 dB
 Register mer_8k("mer_8k", 1, 8000000, [](Env& env) {
   reset_and_check_id(env);
-  LinkSpec spec = long_spec();
-  spec.snr_db = 45.0;
-  spec.rolloff = 64;
-  spec.backoff = 8;
-  spec.echo_delays = {143, 428, 950};
-  TableSet tables = link_tables(spec);
-  tables.exclude_range(1000, 1063);
-  tables.exclude_range(5200, 5231);
-  tables.exclude_range(6400, 6400);
-  tables.cp_list.erase(std::remove_if(tables.cp_list.begin(), tables.cp_list.end(),
-                                      [&](int k) { return tables.is_excluded(k); }),
-                       tables.cp_list.end());
+  const LinkSpec spec = mer_8k_spec();
+  const TableSet tables = mer_8k_tables(spec);
   auto rig = start_link(env, 0, "ch0", spec, seed_from_name(env.name()), &tables);
   run_symbols(env, *rig, 150, 150 + rig->tables.sp.period + 40);
   check_mer(*rig, rig->tables.sp.period, 0.5);
 }, Set::Long);
 
-void load_both(Env& env, int symbols) {
+void load_both(Env& env, int symbols, int fft_size = 4096) {
   reset_and_check_id(env);
   LinkSpec spec;
+  spec.fft_size = fft_size;
+  note(format("both channels %dK at the %d prefix, %+.0f ppm", fft_size / 1024, spec.prefix, spec.ppm));
   auto ch0 = start_link(env, 0, "ch0", spec, seed_from_name(env.name() + "/0"));
   spec.cfo = -0.35;
   auto ch1 = start_link(env, 1, "ch1", spec, seed_from_name(env.name() + "/1"));
@@ -100,10 +117,21 @@ void load_both(Env& env, int symbols) {
   if (symbol_gaps(*ch0, 0) || symbol_gaps(*ch1, 0)) fail("symbol numbers missing at full load");
   check_mer(*ch0, ch0->tables.sp.period, 0.5);
   check_mer(*ch1, ch1->tables.sp.period, 0.5);
+
+  // The sources call into the rigs, which end here
+  for (int ch = 0; ch < 2; ch++) {
+    env.source[ch].enabled = false;
+    env.source[ch].generator = nullptr;
+    env.monitor[ch].symbols.clear();
+  }
 }
 
 Register two_channel_load("two_channel_load", 2, 4000000, [](Env& env) { load_both(env, 40); });
-Register two_channel_load_long("two_channel_load_long", 2, 20000000, [](Env& env) { load_both(env, 400); }, Set::Long);
+// The 8K pass is the FFT's heaviest load, about 400 of 409.6 Msps
+Register two_channel_load_long("two_channel_load_long", 2, 40000000, [](Env& env) {
+  load_both(env, 400);
+  load_both(env, 200, 8192);
+}, Set::Long);
 
 }  // namespace
 }  // namespace jdb
