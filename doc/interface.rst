@@ -313,6 +313,8 @@ Every return to SEARCH from another state bumps the epoch and, once the running 
 
 The epoch is 4 bits and reads 1 after the global reset. It counts one up in the first cycle of every channel reset that meets a running channel, so the new value can be read as soon as that reset ends, and at every return to SEARCH from another state. A channel reset that starts while another reset of the same channel (or the global reset) still holds the channel counts nothing.
 
+Once a channel is locked, a loop correction computed from symbol s takes effect at the end of the window of symbol s + 3 in 4K mode and s + 2 in 8K mode, counted in the channel's own samples, or at the next window end if its fit comes back later. The output of a locked channel therefore does not depend on the other channel's load, resets or state. Before lock, integer corrections and the return to SEARCH take effect when pass 2 decides them, so acquisition time can vary with the FFT's load.
+
 Tables, banks and commits
 -------------------------
 

@@ -143,6 +143,8 @@ module tb_chest
       .i_rst_n       (i_rst_n),
       .i_state       (chan_state_e'(i_state)),
       .i_gear        (i_gear),
+      .i_restart     (1'b0),
+      .i_restart_symbol ('0),
       .i_sweep       (i_sweep),
       .o_sweep_busy  (o_sweep_busy),
       .i_bank_cfg    (bank_cfg),

@@ -91,6 +91,7 @@ module tb_loop
       .i_int_corr      (i_int_corr),
       .i_fit           (fit),
       .i_window_end    (1'b1),
+      .i_window_symbol ('0),
       .o_nco_freq      (o_nco_freq),
       .o_nco_step      (o_nco_step),
       .o_nco_adj_valid (o_nco_adj_valid),
@@ -100,7 +101,9 @@ module tb_loop
       .o_res_adj       (o_res_adj),
       .o_pred_phase    (o_pred_phase),
       .o_pred_delay    (o_pred_delay),
-      .o_gear          (o_gear)
+      .o_gear          (o_gear),
+      .o_pull_valid    (),
+      .o_pull_symbol   ()
   );
 
 endmodule
