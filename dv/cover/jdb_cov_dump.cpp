@@ -1,8 +1,10 @@
 // Coverage data file of one simulation run
 #include <unistd.h>
 
+#include <algorithm>
 #include <cstdlib>
 #include <string>
+#include <vector>
 
 #include "svdpi.h"
 #include "verilated.h"
@@ -28,14 +30,17 @@ std::string model_name() {
 
 }  // namespace
 
+namespace {
+
 // JDB_COVERAGE_FILE names the file, or JDB_COVERAGE_DIR a folder for one file per model.
 // With neither set the run writes nothing, so a plain make test-<unit> leaves no data behind.
 // A harness can build several models one after another, each in its own context, so every
-// model writes its own context's points when its final() runs.
-extern "C" void jdb_cov_write() {
+// model writes its own context's points, once, when its final() runs or the run stops.
+void write_context(VerilatedContext* context) {
   static int models = 0;
-  const auto* scope = static_cast<const VerilatedScope*>(svGetScope());
-  VerilatedContext* context = scope ? scope->contextp() : Verilated::threadContextp();
+  static std::vector<VerilatedContext*> written;
+  if (std::find(written.begin(), written.end(), context) != written.end()) return;
+  written.push_back(context);
 
   std::string path;
   const char* file = std::getenv("JDB_COVERAGE_FILE");
@@ -56,3 +61,17 @@ extern "C" void jdb_cov_write() {
   context->coveragep()->write(path.c_str());
   context->coverageFilename(path);
 }
+
+VerilatedContext* scope_context() {
+  const auto* scope = static_cast<const VerilatedScope*>(svGetScope());
+  return scope ? scope->contextp() : Verilated::threadContextp();
+}
+
+// $fatal ends the run without final(), so a failing unit test would leave no data
+void write_at_exit(void* context) { write_context(static_cast<VerilatedContext*>(context)); }
+
+}  // namespace
+
+extern "C" void jdb_cov_arm() { Verilated::addExitCb(write_at_exit, scope_context()); }
+
+extern "C" void jdb_cov_write() { write_context(scope_context()); }
