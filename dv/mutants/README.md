@@ -10,5 +10,6 @@ Rows removed, each because its mutant does not elaborate or its line is gone:
 | 10 | `rtl/jdb_map_phase.sv:203` | the module was rewritten and the line no longer exists |
 | 2 | `rtl/jdb_loop.sv:168` | the line's text now appears more than once in the file, so the row no longer names one line |
 | 29 | `rtl/jdb_loop.sv:352` | the line's text now appears twice in the file, so the row no longer names one line |
+| 9 | `rtl/jdb_acq.sv:515` | the acquisition was split into several modules and the line no longer exists |
 
 `waivers.txt` lists surviving rows proved equivalent, with the reason; it holds at most two.
