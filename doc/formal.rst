@@ -45,7 +45,7 @@ The map is proved with every table read as a cut point (exclusion and coefficien
 * windows open outside search, after the table sweep, and never in two consecutive cycles,
 * a symbol done names a bank with a symbol started, and at most eight symbols are held,
 * a table request is held until its ack and dropped after it, and a commit or cancel never overlaps a table request (the register block runs one access at a time),
-* a cancel never comes in the cycle a window opens (prove task only, see Limits).
+* a cancel never comes in the cycle a window opens (prove task only; the cancel task allows it, see Limits).
 
 A symbol holds its bank from the cycle its window opens until its ``i_sym_done``. The in-flight count of each bank must equal the harness count of started symbols, so it never goes negative or wraps. A symbol that starts on the shadow bank must apply the commit at that start. No table of a bank (scalars, CP list, reference and exclusion bits, exclusion and coefficient RAMs) is written while a symbol holds that bank, while it is the active bank or while ``o_next_bank`` points at it. The sweep after global reset is left out because no symbol can run then. Together these mean that a symbol reads exactly one bank from its first bin to its last, and that the old bank after a commit is written again only once it has drained.
 
@@ -202,9 +202,9 @@ Times were measured with ``make -f formal/formal.mk formal``, which runs every j
    * - ``jdb_map_cancel``
      - the same harness with a cancel allowed when a window opens
      - abc pdr
-     - counterexample just after the 256-cycle table sweep
-     - fail (known issue)
-     - 5 s
+     - full proof
+     - pass
+     - 1 s
 
 The bounded scheduler job repeats the scheduler properties with another engine and reaches about six blocks. It adds no property of its own.
 
@@ -273,7 +273,7 @@ Without a fault ``reset_under_traffic`` passes. The SVA for the output states th
 Limits
 ------
 
-The map proof needs the assumption that a cancel never lands in the cycle a window opens, and the ``jdb_map_cancel`` job shows why. The window samples ``o_next_bank`` while the commit is pending, the cancel clears ``pending_r`` in the same cycle, and one cycle later the symbol starts tagged with the shadow bank without applying the commit. In that start cycle the shadow is not yet locked by the in-flight count, so a table write accepted then changes a bank that the symbol uses, and the symbol runs on the shadow's tables although the commit was cancelled. The job is on the known-issues list. A change of the map that remembers such a cancel for one cycle, keeps the shadow locked in that cycle and lets a start on the shadow then apply the commit (so the cancel is too late, as a cancel in the start cycle already is) was tried in a copy of the sources, and with it both map jobs pass.
+The ``jdb_map_prove`` job assumes that a cancel never lands in the cycle a window opens, and the ``jdb_map_cancel`` job drops that assumption. Before the map handled this case, that job found a counterexample. The window samples ``o_next_bank`` while the commit is pending, the cancel cleared ``pending_r`` in the same cycle, and one cycle later the symbol started tagged with the shadow bank without the commit applying. In that start cycle the shadow was not yet locked by the in-flight count, so a table write accepted then changed a bank that the symbol used. The map now remembers such a cancel for one cycle (``cancel_late_r``), keeps the shadow locked in that cycle and lets a start on the shadow apply the commit, so the cancel is too late, as a cancel in the start cycle already is. Both map jobs pass.
 
 The reorder, map and output harnesses read internal signals by hierarchical name and cut wires by name. A renamed signal stops its job at elaboration, which counts as a failure, and a renamed cut wire leaves the RAM or table in the model, which slows the proof but keeps it sound.
 

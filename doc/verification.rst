@@ -1,7 +1,7 @@
 Verification plan
 =================
 
-The block is verified at three levels. Units with arithmetic or rules of their own have a testbench each, checked against Python (NumPy and SciPy) or a C++ model written from their own description. The scheduler and the FIFO have SymbiYosys proofs at small sizes. The whole block runs in a C++ Verilator testbench in which a transmitter and channel model make the stimulus and one transaction-level model of the interface specification predicts every output symbol. Expected values never come from the design. Every test runs with assertions on and from random initial state (``+verilator+rand+reset+2``), and every top-level test has a cycle watchdog.
+The block is verified at three levels. Units with arithmetic or rules of their own have a testbench each, checked against Python (NumPy and SciPy) or a C++ model written from their own description. The FIFO, the FFT scheduler, the FFT tag queue, the symbol banks, the map's commit and the output register have SymbiYosys proofs. The whole block runs in a C++ Verilator testbench in which a transmitter and channel model make the stimulus and one transaction-level model of the interface specification predicts every output symbol. Expected values never come from the design. Every test runs with assertions on and from random initial state (``+verilator+rand+reset+2``), and every top-level test has a cycle watchdog.
 
 ``make test`` runs the unit tests, the proofs and the top-level CI set, and closes with ``N passed, N failed``. A test listed under `Known issues`_ is reported as ``XFAIL`` and does not fail the run, and a listed test that passes is reported as ``XPASS``.
 
@@ -55,7 +55,7 @@ Unit tests
 Proofs
 ------
 
-``make formal`` runs the SymbiYosys jobs listed in the Formal proofs page: order, loss and duplication in the FIFO, and admission, framing and progress in the FFT scheduler.
+``make formal`` runs the SymbiYosys jobs listed in the Formal proofs page: order, loss and duplication in the FIFO, admission, framing and progress in the FFT scheduler, order and marks in the FFT tag queue, bank ownership in the symbol banks, commit and table locking in the map, and the stream register's hold through a channel reset. Each property is also written as concurrent SVA in its module and runs in every simulation.
 
 Top-level tests
 ---------------
