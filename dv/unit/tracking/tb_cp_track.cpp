@@ -16,6 +16,8 @@ namespace {
 constexpr int kLatency = 3;
 constexpr int kStateTrack = 4;
 constexpr int kMinPilots = 4;
+constexpr int kMulLatency = 3;
+constexpr int kRecipLatency = 8;
 constexpr double kTwoPi = 6.283185307179586;
 
 struct Pilot {
@@ -41,6 +43,7 @@ struct Fit {
   double phase;
   double delay;
   double quality;
+  int weighted;
 };
 
 int clamp18(double v) {
@@ -85,7 +88,7 @@ Fit model_fit(const std::vector<Pilot>& pilots, const std::vector<int>& bin_re,
     q += w * r * r;
     weighted++;
   }
-  Fit fit{false, started ? phase0 : 0.0, started ? delay0 : 0.0, 0.0};
+  Fit fit{false, started ? phase0 : 0.0, started ? delay0 : 0.0, 0.0, weighted};
   double det = s0 * s2 - s1 * s1;
   if (weighted < kMinPilots || det <= 0) return fit;
   double a = (s2 * t0 - s1 * t1) / det;
@@ -96,6 +99,26 @@ Fit model_fit(const std::vector<Pilot>& pilots, const std::vector<int>& bin_re,
   fit.delay = delay0 + b;
   fit.quality = std::min(65535.0, std::max(0.0, 65536.0 * (1.0 - 16.0 * var)));
   return fit;
+}
+
+// Cycles from the solve start to its done. Every step takes one cycle, and a group of
+// products issues one per cycle and then waits for its own last product.
+int solve_cycles(bool enough_pilots) {
+  auto group = [](int products) { return products + kMulLatency; };
+
+  // Start, leading one, normalize
+  int cycles = 1 + 2;
+  if (!enough_pilots) return cycles + 1;
+
+  // Sum products, determinant, its reciprocal
+  cycles += group(6) + 3 + kRecipLatency;
+
+  // Phase and delay, then the residual products
+  cycles += group(2) + 1 + group(2) + 2;
+
+  // Loss product, quality, done
+  cycles += group(1) + 1 + 1;
+  return cycles;
 }
 
 }  // namespace
@@ -137,6 +160,10 @@ int main(int argc, char** argv) {
   top->i_cp_count = count;
   std::deque<Request> history(kLatency, Request{});
   std::vector<int> bin_re(n, 0), bin_im(n, 0);
+  long cycle = 0;
+  long solve_start_cycle = -1;
+  long solve_done_cycle = -1;
+  int solve_starts = 0;
 
   auto tick = [&]() {
     Request req{static_cast<bool>(top->o_cp_rd_en), top->o_cp_rd_ptr,
@@ -174,6 +201,14 @@ int main(int argc, char** argv) {
     top->eval();
     top->i_clk = 1;
     top->eval();
+
+    // Solver handshake
+    cycle++;
+    if (top->o_solve_start) {
+      solve_start_cycle = cycle;
+      solve_starts++;
+    }
+    if (top->o_solve_done && solve_done_cycle < 0) solve_done_cycle = cycle;
   };
 
   top->i_rst_n = 0;
@@ -193,6 +228,7 @@ int main(int argc, char** argv) {
   bool started = false;
   uint32_t hw_phase_prev = 0;
   int failures = 0;
+  int schedules_checked = 0;
   std::vector<Pilot> store = pilots;
 
   for (int s = 0; s < symbols; s++) {
@@ -233,6 +269,9 @@ int main(int argc, char** argv) {
     top->i_pred_phase = pred_phase_word;
     top->i_pred_delay = pred_delay_word;
     top->i_symbol = 100 + s;
+    solve_start_cycle = -1;
+    solve_done_cycle = -1;
+    solve_starts = 0;
     top->i_p1_start = 1;
     tick();
     top->i_p1_start = 0;
@@ -252,13 +291,24 @@ int main(int argc, char** argv) {
     double delay_err = hw_delay - expect.delay;
     double quality_err = double(top->o_fit_quality) - expect.quality;
     bool delta_ok = static_cast<uint32_t>(top->o_fit_phase - hw_phase_prev) == top->o_fit_phase_delta;
+
+    // Solve schedule, on full solves and on those stopped by the pilot count
+    bool enough_pilots = expect.weighted >= kMinPilots;
+    long solve_latency = solve_done_cycle - solve_start_cycle;
+    bool schedule_ok = true;
+    if (expect.ok || !enough_pilots) {
+      schedule_ok = (solve_starts == 1) && (solve_start_cycle >= 0) &&
+                    (solve_latency == solve_cycles(enough_pilots));
+      schedules_checked++;
+    }
     bool bad = (bool(top->o_fit_ok) != expect.ok) || std::fabs(phase_err) > tol_phase ||
                std::fabs(delay_err) > tol_delay || !delta_ok || top->o_fit_symbol != 100 + s ||
-               (expect.ok && std::fabs(quality_err) > tol_quality);
+               (expect.ok && std::fabs(quality_err) > tol_quality) || !schedule_ok;
     std::printf("%s symbol %d: ok %d/%d phase %.6f (%.2e) delay %.6f (%.2e) quality %u/%.0f, "
-                "%d cycles\n",
+                "%d cycles, solve %ld/%d\n",
                 bad ? "FAIL" : "pass", s, top->o_fit_ok, expect.ok, hw_phase, phase_err, hw_delay,
-                delay_err, top->o_fit_quality, expect.quality, cycles);
+                delay_err, top->o_fit_quality, expect.quality, cycles, solve_latency,
+                solve_cycles(enough_pilots));
     failures += bad;
     hw_phase_prev = top->o_fit_phase;
     model_phase = expect.phase;
@@ -269,6 +319,10 @@ int main(int argc, char** argv) {
 
   top->final();
   delete top;
+  if (schedules_checked < symbols / 2) {
+    std::printf("FAIL: solve schedule checked on %d of %d symbols\n", schedules_checked, symbols);
+    return 1;
+  }
   if (failures) {
     std::printf("FAIL: %d of %d symbols\n", failures, symbols);
     return 1;

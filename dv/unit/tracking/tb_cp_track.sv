@@ -33,7 +33,9 @@ module tb_cp_track
     output logic [31:0] o_fit_delay_delta,
     output logic [31:0] o_fit_phase,
     output logic [31:0] o_fit_delay,
-    output logic [15:0] o_fit_quality
+    output logic [15:0] o_fit_quality,
+    output logic o_solve_start,
+    output logic o_solve_done
 );
 
   bank_cfg_t [1:0] bank_cfg;
@@ -91,6 +93,10 @@ module tb_cp_track
   assign o_fit_phase = fit.phase;
   assign o_fit_delay = fit.delay;
   assign o_fit_quality = fit.quality;
+
+  // Solver handshake, for its schedule check
+  assign o_solve_start = u_dut.u_solve.i_start;
+  assign o_solve_done = u_dut.u_solve.o_done;
 
 `ifndef SYNTHESIS
   a_bank :
