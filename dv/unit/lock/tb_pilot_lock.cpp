@@ -6,6 +6,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <functional>
+#include <iterator>
 #include <memory>
 #include <numeric>
 #include <random>
@@ -99,6 +100,7 @@ struct SymbolPlan {
   bool cw = false;
   int cw_index = 0;
   bool silent = false;
+  bool pilots_only = false;
   bool fit_ok = true;
   int fit_quality = 60000;
 };
@@ -123,6 +125,7 @@ Bins make_bins(std::mt19937_64& rng, const Map& map, const Settings& s, const Sy
   if (!plan.silent) {
     for (int k = 0; k < n; k++) {
       if (map.excluded[k]) continue;
+      if (plan.pilots_only && !map.is_cp[k]) continue;
       const double rot = kPi / 4 + kPi / 2 * quadrant(rng);
       double amp = kDataAmp * (0.5 + level(rng) / 3.0) / 1.03;
       if (map.is_cp[k] || map.is_sp(k, plan.sp_index, s)) {
@@ -160,7 +163,8 @@ Bins make_bins(std::mt19937_64& rng, const Map& map, const Settings& s, const Sy
     }
   }
 
-  const double sigma = kDataAmp * std::pow(10.0, -s.snr_db / 20.0) / std::sqrt(2.0);
+  const double sigma =
+      plan.pilots_only ? 0.0 : kDataAmp * std::pow(10.0, -s.snr_db / 20.0) / std::sqrt(2.0);
   Bins bins;
   bins.re.resize(n);
   bins.im.resize(n);
@@ -711,6 +715,60 @@ bool test_cw_exclusion(const std::string& name, int true_offset) {
   return true;
 }
 
+// Noiseless continuous pilots alone, so every trial but the true offset sums to exactly zero
+bool test_pilots_only(const std::string& name, int true_offset) {
+  Settings s;
+  s.lock_confirm = 2;
+  Bench bench(name, s, seed_of(name));
+
+  // The other trials must be exactly zero, or the case proves nothing
+  SymbolPlan probe;
+  probe.pilots_only = true;
+  probe.offset = true_offset;
+  const TrialResult probe_trial =
+      model_trials(bench.map(), make_bins(bench.rng(), bench.map(), s, probe), s);
+  const int zero_trials = static_cast<int>(
+      std::count(std::begin(probe_trial.trial), std::end(probe_trial.trial), uint64_t{0}));
+  if (zero_trials != kTrials - 1 || probe_trial.offset != true_offset || !probe_trial.strong) {
+    std::printf("FAIL %s: stimulus gives %d zero trials, best %d, strong %d\n", name.c_str(),
+                zero_trials, probe_trial.offset, probe_trial.strong);
+    return false;
+  }
+
+  // Acquisition
+  bench.set_residual(true_offset);
+  bench.set_state(kCoarse);
+  Run run(bench, 20, 0);
+  run.shape = [](SymbolPlan& plan) { plan.pilots_only = true; };
+  for (auto& plan : run.windowed) run.shape(plan);
+  std::vector<int> corr;
+  bool locked = false;
+  for (int i = 0; i < 12 && !locked && bench.failure().empty(); i++) {
+    Observed seen = run.step();
+    corr.insert(corr.end(), seen.corr.begin(), seen.corr.end());
+    locked = seen.lock;
+  }
+  if (!bench.failure().empty()) return std::printf("FAIL %s: %s\n", name.c_str(), bench.failure().c_str()), false;
+  const bool corr_ok = true_offset == 0 ? corr.empty() : (corr.size() == 1 && corr[0] == true_offset);
+  if (!corr_ok || !locked) {
+    std::printf("FAIL %s: %zu corrections (first %d), lock %d\n", name.c_str(), corr.size(),
+                corr.empty() ? 0 : corr[0], locked);
+    return false;
+  }
+
+  // Tracking holds
+  bench.set_state(kTrack);
+  for (int i = 0; i < s.loss_count + 2 && bench.failure().empty(); i++) {
+    if (run.step().loss) {
+      std::printf("FAIL %s: loss while tracking clean pilots\n", name.c_str());
+      return false;
+    }
+  }
+  if (!bench.failure().empty()) return std::printf("FAIL %s: %s\n", name.c_str(), bench.failure().c_str()), false;
+  std::printf("PASS %s\n", name.c_str());
+  return true;
+}
+
 // Lock, then the scattered-pilot phase at a random pattern start
 bool lock_quickly(Bench& bench, Run& run, std::vector<Observed>* log = nullptr) {
   bench.set_state(kCoarse);
@@ -973,6 +1031,8 @@ int main(int argc, char** argv) {
       {"lock_int_sweep", [](const std::string& n) { return test_int_sweep(n); }},
       {"lock_cw_exclusion", [](const std::string& n) { return test_cw_exclusion(n, 0); }},
       {"lock_cw_exclusion_shift", [](const std::string& n) { return test_cw_exclusion(n, -2); }},
+      {"lock_pilots_only", [](const std::string& n) { return test_pilots_only(n, 0); }},
+      {"lock_pilots_only_shift", [](const std::string& n) { return test_pilots_only(n, 5); }},
       {"lock_sp_phase_a", [](const std::string& n) { return test_sp_phase(n, 128, 1, 128, 100); }},
       {"lock_sp_phase_b", [](const std::string& n) { return test_sp_phase(n, 64, 5, 64, 100); }},
       {"lock_sp_phase_c", [](const std::string& n) { return test_sp_phase(n, 48, 4, 12, 100); }},
