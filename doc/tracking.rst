@@ -245,6 +245,8 @@ Verification
      - every true offset from -8 to +8 is corrected once and locks
    * - ``lock_cw_exclusion``, ``_shift``
      - a tone 25 dB above data in an exclusion band four subcarriers above a continuous pilot never wins (the testbench first checks that it would win without the exclusion rule)
+   * - ``lock_pilots_only``, ``_shift``
+     - noiseless symbols with energy only at the continuous pilots, true offset 0 and +5, so every other trial sums to exactly zero: one correction (none at 0), lock, and no loss while tracking
    * - ``lock_sp_phase_a`` to ``_d``, ``_late``
      - scattered-pilot phase at a random pattern start for several spacings, shifts and periods, found on the second fill symbol and equal to the pattern index of the symbol in ``i_p2_tag``, also when the search ends after pass 2 has moved on
    * - ``lock_sp_last_bin``
