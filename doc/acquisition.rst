@@ -203,9 +203,9 @@ Window schedule
 
 When ``o_found`` arrives in search, the window takes the found mode N and prefix L and the backoff B of the bank that the next symbol will use. The first window starts at
 
-   boundary + L - B - 24 + w (N + L)
+   boundary + L - B + w (N + L)
 
-for the first w whose start is later than the count of the next sample to arrive. The 24 extra samples keep the window clear of the next symbol's edge, which the half-band filter's 119 taps spread over 29.5 samples either side. The window then takes N consecutive samples, and every later window starts N + L samples after the one before. The schedule never moves again, because the resampler absorbs all clock drift. It is dropped when the channel returns to search, and a new ``o_found`` in search replaces it.
+for the first w whose start is later than the count of the next sample to arrive. The window then takes N consecutive samples, and every later window starts N + L samples after the one before. The schedule never moves again, because the resampler absorbs all clock drift. It is dropped when the channel returns to search, and a new ``o_found`` in search replaces it.
 
 Windows are placed only outside search. A start that falls in search, or while the previous window is still writing, passes unused and gets no symbol number. Symbol numbers start at 0 after a channel reset and grow by one for every window, dropped ones included. ``o_next_symbol`` is the number of the next window and ``o_next_mode`` its size (4K before any acquisition).
 

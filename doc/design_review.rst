@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the architecture description. They worked concrete cases through it and reported the faults they could show. A second reading of the same plan later added the cases R16 to R21, and the changes made for synthesis, isolation and timing closure were read the same way (R22 to R26). Each row gives the failing case, its severity, the fix now in the design, and the test or run that covers it. A covering test named here that is still on the known-issues list in the verification plan does not yet show the fix working.
+The architecture was reviewed before design work by reviewers who had only the requirements and the architecture description. They worked concrete cases through it and reported the faults they could show. A second reading of the same plan later added the cases R16 to R21, and the changes made for synthesis, isolation and timing closure were read the same way (R22 to R25). Each row gives the failing case, its severity, the fix now in the design, and the test or run that covers it. A covering test named here that is still on the known-issues list in the verification plan does not yet show the fix working.
 
 .. list-table::
    :header-rows: 1
@@ -123,21 +123,16 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Once locked, a correction computed from symbol s takes effect at the end of the window of symbol s + 3 (4K) or s + 2 (8K), counted in the channel's own samples, and each new update subtracts the corrections still in flight.
      - ``isolation_compare`` (channel 0 beats identical with channel 1 idle and disturbed)
    * - R23
-     - 8K with backoff 8 and long echoes. The half-band filter spreads each symbol edge by up to 29.5 samples, so a window that ends only the backoff before the next symbol takes in its leading edge.
-     - Serious
-     - Every window starts 24 samples earlier than the programmed backoff alone would put it. Beyond 24 samples the filter holds less than -54 dB of its energy.
-     - ``mer_8k`` (``make dv-long``), ``e2e_4k_cp192``
-   * - R24
      - Firmware cancels a pending commit in the cycle a window takes the shadow bank. The symbol carries the new bank, but the commit is withdrawn, so the shadow is unlocked and a table write reaches the bank the symbol uses.
      - Serious
      - A cancel in that cycle is too late. The commit applies at that window's symbol and the shadow stays locked.
      - Proof ``jdb_map_cancel`` (``make formal``)
-   * - R25
+   * - R24
      - Pilots measured just after lock, before the pulled-in resampler step lands, carry the clock-offset error into the time-averaged store, which takes several pattern periods to forget it.
      - Minor
      - Until the tracking gear, a pilot restarts every store entry written before the pulled step took effect.
      - ``reset_burst_isolation``, ``mer_budget``
-   * - R26
+   * - R25
      - An interferer 20 dB above data inside an exclusion band saturates the FFT at the earlier schedules, and ingress in an exclusion band is often 20 to 30 dB above data.
      - Minor
      - Schedules halving seven stages carry a tone 25 dB above data with 5.1 dB (4K) and 1.9 dB (8K) of headroom.

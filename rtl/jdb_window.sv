@@ -1,9 +1,8 @@
 // FFT window placement and symbol numbering for one channel. When acquisition reports a
-// boundary, we put the first window start at boundary + L - B - FILTER_LEAD and step it
-// forward by whole symbols until it lies ahead of the sample count, after which it advances
-// by N + L per symbol and never moves again. Each window samples the next bank and the input
-// buffer's room at its first sample, then either writes N samples with a tag or is dropped
-// whole.
+// boundary, we put the first window start at boundary + L - B and step it forward by whole
+// symbols until it lies ahead of the sample count, after which it advances by N + L per
+// symbol and never moves again. Each window samples the next bank and the input buffer's
+// room at its first sample, then either writes N samples with a tag or is dropped whole.
 module jdb_window
   import jdb_pkg::*;
 #(
@@ -35,12 +34,6 @@ module jdb_window
 
   localparam int PERIOD_W = IDX_W + 1;
   localparam int OFFSET_W = PREFIX_W + 1;
-
-  // Every window starts this many samples earlier than the backoff alone asks. The
-  // half-band filter's 119 taps reach 29.5 samples ahead of its centre, so a window that
-  // ends close to the boundary takes in the next symbol through them. Beyond 24 samples
-  // the filter holds less than -54 dB of its energy.
-  localparam int FILTER_LEAD = 24;
 
   typedef enum logic [1:0] {
     SCHED_IDLE  = 2'd0,
@@ -152,8 +145,7 @@ module jdb_window
     start_r <= start_nxt;
     if (i_acq_found && (i_state == CH_SEARCH)) begin
       boundary_r <= i_acq_result.boundary;
-      offset_r <= OFFSET_W'(i_acq_result.prefix) - OFFSET_W'(i_bank_cfg[i_next_bank].backoff)
-          - OFFSET_W'(FILTER_LEAD);
+      offset_r <= OFFSET_W'(i_acq_result.prefix) - OFFSET_W'(i_bank_cfg[i_next_bank].backoff);
       period_r <= ((i_acq_result.mode == FFT_8K) ? PERIOD_W'(N_MAX) : PERIOD_W'(N_MIN))
           + PERIOD_W'(i_acq_result.prefix);
     end
