@@ -17,12 +17,12 @@ A two-channel DOCSIS 3.1 downstream OFDM receiver core in SystemVerilog. It take
 ## Features
 
 - 4K and 8K FFT modes at 204.8 Msps, cyclic prefixes of 192 to 1,024 samples, found blindly.
-- Half-band prefilter and an 8-tap cubic Farrow resampler with a 32-bit phase accumulator, so all clock drift is absorbed before the FFT and the window never moves after lock.
+- Half-band prefilter, a half-sample phase stage and an 8-tap cubic Farrow resampler with a 32-bit phase accumulator, so all clock drift is absorbed before the FFT and the window never moves after lock.
 - One shared radix-2^2 SDF FFT (18-bit datapath, per-stage scaling) time-shared between the channels.
-- Continuous-pilot tracking of common phase and delay, second-order carrier and timing loops with two gears.
+- Continuous-pilot tracking of common phase and delay, second-order carrier and timing loops with two gears, corrections applied at a symbol boundary fixed in each channel's own sample count.
 - Channel estimation from scattered and continuous pilots with a per-subcarrier store, time averaging, aging and smoothing that stops at exclusion edges.
 - One-tap equalizer with a Newton-Raphson reciprocal and an 8-bit reliability per subcarrier.
-- Double-buffered tables committed at a symbol number, per-channel reset, counters and interrupts.
+- Double-buffered tables committed at a symbol number, per-channel reset, counters, a per-channel MER threshold with its counter, and interrupts.
 - Two builds from one source list: large (`NUM_CHANNELS=2`) and small (`NUM_CHANNELS=1`).
 
 ## Layout
@@ -31,27 +31,30 @@ A two-channel DOCSIS 3.1 downstream OFDM receiver core in SystemVerilog. It take
 |---|---|
 | `rtl/` | the design, file lists `jdb_common.f` and `jdb_rx.f` |
 | `sw/` | `jdb_regs.h`, the register header |
-| `dv/` | the C++ Verilator testbench, models and top-level tests; `dv/unit/` holds the unit testbenches |
+| `dv/` | the C++ Verilator testbench, models and top-level tests; `dv/unit/` holds the unit testbenches, `dv/cover/` the coverage points and exclusions |
+| `formal/` | SymbiYosys harnesses and jobs |
 | `doc/` | specification (`interface.rst`), design description and unit pages, design review, verification plan |
-| `syn/` | OpenROAD flow configuration, constraints and the Yosys elaboration script |
-| `scripts/` | generators of the constant tables, the test runner and the mutant script |
+| `syn/` | OpenROAD flow configuration, constraints, the Yosys elaboration script and the timing and area reports |
+| `scripts/` | generators of the constant tables, the test and coverage runners and the mutant script |
 
 ## Building and testing
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, g++ and Python 3 with NumPy and SciPy (pinned in `scripts/requirements.txt`).
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, g++ and Python 3 with NumPy and SciPy (pinned in `scripts/requirements.txt`).
 
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops and bad nets |
 | `make test` | unit tests, proofs and the top-level CI set, closing with `N passed, N failed` |
-| `make formal` | SymbiYosys proofs of the FIFO and the FFT scheduler |
+| `make coverage` | line, branch and cover-point coverage of the data `make test` left, failing below 90% |
+| `make formal` | SymbiYosys proofs of the FIFO, FFT scheduler, FFT tag queue, symbol banks, map commit and output register |
 | `make mutants` | deliberate one-line faults run against the unit tests, see `dv/mutants/` |
-| `make dv-long` | the long top-level runs (2,000-symbol timing, clock step, 8K MER) |
-| `make unit-timing` | a slow-corner timing spot check of each unit, without wires (needs `FLOW_HOME`) |
-| `make synth` | synthesis and floorplan timing through the OpenROAD flow (needs `FLOW_HOME`) |
+| `make dv-long` | the long top-level runs (2,000-symbol timing, clock steps, 8K MER, two-channel load, window placement) |
+| `make sweep-acq` | the large acquisition sweep, 3,000 seeded cases |
+| `make unit-timing` | a slow-corner timing spot check of each unit without wires, with its cells, flops and area (needs `FLOW_HOME`) |
+| `make synth` | flat synthesis of both builds through the OpenROAD flow, the floorplan's first step and its slow-corner timing (needs `FLOW_HOME`) |
 
-`.ci/run` installs the Python packages and runs `make lint`, `make elab`, `make test` and `make mutants`.
+`.ci/run` installs the Python packages and runs `make lint`, `make elab`, `make test`, `make coverage` and `make mutants`.
 
 ## Measured results
 
@@ -59,24 +62,62 @@ Each figure names the target that measured it. Targets of the specification that
 
 | Figure | Value | Target |
 |---|---|---|
-| FFT error to signal, full-load OFDM, recommended schedules | 1.8e-8 (4K), 2.6e-8 (8K) | `make test-fft` |
+| FFT error to signal, full-load OFDM, schedules 0x02B4 and 0x035A | 1.8e-8 (4K), 2.6e-8 (8K) | `make test-fft` |
 | FFT rms error per component | 2.3 LSB (4K), 1.9 LSB (8K), bound 3.6 and 3.2 LSB | `make test-fft` |
 | Half-band stopband beyond ±108.8 MHz | -66.3 dB | `make test-resampler` |
 | Folded white noise at 45 dB in-band SNR | 3.5e-12 of signal | `make test-resampler` |
-| Farrow error power across ±96 MHz, worst fractional position | -65.7 dBc | `make test-resampler` |
-| Farrow peak error, any frequency and position | -53.6 dBc | `make test-resampler` |
-| Resampler output against ideal sampling, step 2.0 and ±10 ppm | -64.9 to -67.8 dBc | `make test-resampler` |
+| Farrow peak error, any frequency across ±96 MHz and any fractional position | -68.9 dBc (target -60 dBc) | `make test-resampler` |
+| Farrow error power across ±96 MHz, worst fractional position | -74.3 dBc | `make test-resampler` |
+| Resampler output against ideal sampling, step 2.0 and ±10 ppm | -68.9 to -69.9 dBc | `make test-resampler` |
 | Scheduler admission wait, worst of the load runs | 12,024 cycles (bound 12,288) | `make test-sched` |
-| Scheduler and FIFO proofs | 4 of 4 pass | `make formal` |
-| Worst unit slack at 2,441 ps, slow corner, no wires | +926 ps (`jdb_cp_track`) | `make unit-timing` |
-| Equalized MER, `e2e_4k_cp192` (45 dB SNR, three echoes, interferer in an exclusion band, +10 ppm) | 44.03 dB against 44.21 dB for the ideal receiver | `make dv-test` |
-| Equalized MER, `e2e_4k_cp1024` (35 dB SNR) | 34.04 dB against 34.27 dB | `make dv-test` |
-| Equalized MER, `two_channel_load` (both channels 4K, 192 prefix, +10 ppm) | 43.84 and 43.96 dB against 44.25 and 44.26 dB, no sample refused | `make dv-test` |
-| Residual timing error seen at the output, `e2e_4k_cp192` | 0.0002 sample rms | `make dv-test` |
-| First output symbol, `e2e_4k_cp192` | 17.6 symbols (limit 24) | `make dv-test` |
-| RMS timing error, 2,000 symbols at 8K with the 1,024 prefix, 35 dB SNR (`timing_8k_2000`) | 0.0049 sample, worst common phase 0.0028 rad | `make dv-long` |
+| Proofs | 10 of 10 pass | `make formal` |
+| Line and branch coverage of the RTL, cover points | @COVERAGE@ | `make coverage` |
+| Mutants | @MUTANTS@ | `make mutants` |
+| Worst unit slack at 2,441 ps, slow corner, no wires | +931 ps (`jdb_map`) | `make unit-timing` |
+| Equalized MER, `e2e_4k_cp192` (45 dB SNR, three echoes, tone 25 dB above data in an exclusion band, +10 ppm) | @E2E192@ | `make dv-test` |
+| Equalized MER, `e2e_4k_cp1024` (35 dB SNR) | @E2E1024@ | `make dv-test` |
+| Equalized MER, `two_channel_load` (both channels 4K, 192 prefix, +10 ppm) | @TCL@ | `make dv-test` |
+| Channel 0 output with channel 1 idle and disturbed (`isolation_compare`) | beat for beat identical | `make dv-test` |
+| First valid symbol, blind search, pattern period 8 (limit 24 symbols) | @FVS@ | `make dv-test` |
+| Acquisition sweep, 300 seeded cases in CI and 3,000 outside | 2 and 27 misses, search 3.94 to 6.81 symbols | `make test-frontend`, `make sweep-acq` |
+| Equalized MER, `mer_8k` (8K, four exclusion bands, echoes to 950 samples) | @MER8K@ | `make dv-long` |
+| Equalized MER, `two_channel_load_long` (400 symbols, both channels 4K/192, then 8K/192, +10 ppm) | @TCLL@ | `make dv-long` |
+| Timing error at the FFT input, `timing_8k_2000` (8K, 1,024 prefix, 35 dB, 1,992 symbols) | @TIMING@ | `make dv-long` |
+| Residual timing error seen at the output, `timing_8k_2000` | @SLOPE@ | `make dv-long` |
 
-The residual timing error is measured at the output, as the phase slope across subcarriers against the ideal receiver, so it shows the tracking error that reaches the constellation rather than the window position itself. The full design has not yet been through `make synth` or `make pnr`; see the known issues.
+The timing error at the FFT input is measured by a probe bound into each channel (Verification plan, Timing probe at the FFT input). The residual error at the output is the phase slope across subcarriers against the ideal receiver, so it shows the tracking error that reaches the constellation rather than the window position itself.
+
+### Synthesis
+
+Both builds are synthesized flat by `make synth` with `SYNTH_ARGS = -noabc`, and timed at the slow corner (WC) at 2,441 ps after the floorplan's first step, without wires and with ideal clocks. The flow's default limit of 4,096 bits for an inferred memory holds, so every larger array is a macro behind the RAM wrappers.
+
+@SYNTH@
+
+The small build has 55% of the large build's macro bits, not half, because the FFT and its delay lines are shared. Per unit, `make unit-timing` synthesizes each module alone with the RAM wrappers cut out, so its cells include neither macros nor the buffering of the whole design:
+
+| Unit | Cells | Flops | Area (µm²) | Slack (ps) |
+|---|---|---|---|---|
+| `jdb_halfband` | 51,949 | 7,426 | 7,890 | +1,357 |
+| `jdb_resampler` | 49,313 | 4,036 | 6,753 | +1,190 |
+| `jdb_derotator` | 15,038 | 870 | 1,915 | +948 |
+| `jdb_acq` | 59,647 | 5,077 | 7,753 | +1,018 |
+| `jdb_window` | 1,360 | 220 | 194 | +1,772 |
+| `jdb_fft_inbuf` | 3,502 | 725 | 525 | +1,698 |
+| `jdb_fft_sched` | 686 | 115 | 98 | +2,069 |
+| `jdb_fft` | 90,163 | 10,401 | 12,860 | +1,144 |
+| `jdb_reorder` | 1,555 | 478 | 275 | +1,845 |
+| `jdb_map` | 42,939 | 4,927 | 5,480 | +931 |
+| `jdb_cp_track` | 59,021 | 4,627 | 7,691 | +1,003 |
+| `jdb_pilot_lock` | 19,722 | 2,134 | 2,673 | +1,248 |
+| `jdb_loop` | 16,103 | 1,571 | 2,093 | +1,159 |
+| `jdb_eq_derot` | 20,296 | 1,461 | 2,692 | +988 |
+| `jdb_chest` | 151,039 | 17,731 | 21,221 | +1,020 |
+| `jdb_eq` | 28,221 | 2,229 | 3,710 | +1,189 |
+| `jdb_out` | 1,613 | 393 | 256 | +1,841 |
+| `jdb_chan_ctrl` | 190 | 19 | 24 | +1,918 |
+| `jdb_regs` | 9,870 | 1,842 | 1,490 | +1,536 |
+
+`make pnr` and the gate-level checks have not been run. See the known issues.
 
 ## Known issues
 

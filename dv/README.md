@@ -29,17 +29,17 @@ Every test has a fixed seed taken from its name and a cycle watchdog. A test tha
 
 The transmitter builds 4K and 8K symbols with prefix and raised-cosine roll-off at 204.8 Msps, with continuous and scattered pilots from the programmed generators, PLC and QAM data cells, and zeros on excluded subcarriers. The scattered-pilot pattern starts at a random index. The channel adds up to three echoes, then interpolates to the receiver's 409.6 MHz clock with a 128-tap windowed sinc at the set clock offset (which can change sign in mid-run), adds the interferer, carrier offset, phase noise and noise at the set in-band SNR, and scales to 16 bits with 12 dB of headroom.
 
-Firmware settings follow the unit descriptions. The estimator tables are designed by least squares over delays from zero to the prefix for `EST_HALF` = 8, the FFT schedules are the recommended ones, and the loop gains scale with the symbol length. `LOCK_THRESHOLD` is set to 2.0, because with scattered pilots every eighth subcarrier the true trial reads about 2.6 times the mean of the 17 trials, below the reset value of 4.0.
+Firmware settings follow the unit descriptions. The estimator tables are designed by least squares over delays from zero to the prefix for `EST_HALF` = 8, the FFT schedules are the recommended ones, and the loop gains scale with the symbol length. `LOCK_THRESHOLD` is set to 2.0, its reset value, because with scattered pilots every eighth subcarrier the true trial reads about 2.6 times the mean of the 17 trials. The `reset_values_*` tests leave the thresholds and loop gains at their reset values.
 
 The output checker ties each output symbol to a sent symbol by correlation on its first symbol after lock and by symbol number afterwards. For every symbol it checks the subcarrier list of the bank the model expects (index, type, count, order, `tlast`, a constant `tuser`, zero pad bits), that symbol numbers never go back, and that the symbol's own MER clears a 20 dB floor, which catches a corrupted or misnumbered symbol. MER is then compared with the ideal receiver's on the same data cells, from the output symbol one scattered-pilot period after the first on. By then every subcarrier's estimate has been refreshed at least once since the first output, which is the steady state that the MER target describes.
 
-Timing error at the FFT input has no port. It is measured at the output instead, as the phase slope across subcarriers of the equalized cells against the sent cells, converted to samples, less the same slope from the ideal receiver. This shows the timing error that the equalizer leaves uncorrected, which is what reaches the constellation.
+Timing error at the FFT input is measured by a probe bound into each channel (Verification plan, Timing probe at the FFT input). As a second measure, the phase slope across subcarriers of the equalized cells against the sent cells, converted to samples, less the same slope from the ideal receiver, shows the timing error that the equalizer leaves uncorrected, which is what reaches the constellation.
 
 ## Monitors
 
 | Monitor | Rule |
 |---|---|
-| Sample input | `o_sample_ready` equals the channel's reset one cycle earlier (port and global resets; register resets are checked around their writes). A refused sample outside reset is counted as dropped. |
+| Sample input | `o_sample_ready` equals the channel's reset one cycle earlier for global, port and register resets, the `RESET` bit followed from the cycle its write response is first offered. A sample refused while `o_sample_ready` should be high counts as dropped. |
 | AXI4-Stream | a stalled beat keeps `tvalid` and its data, also through a channel reset; no new beat from the second cycle of a channel reset; nothing offered in global reset; a symbol cut by a reset is closed, never joined to the next |
 | AXI4-Lite | responses hold while stalled, none without a request, no handshake in global reset |
 
@@ -72,16 +72,25 @@ The CI set (`dv-test`):
 | `commit_cp_list_locked` | small | commits that add, remove and re-seed continuous pilots while locked: no loss of lock, no missing symbol, MER |
 | `commit_rules` | small | commit before lock is late; commits 10 and 40,000 symbols behind are late (modular compare); a cancelled commit changes nothing |
 | `commit_on_lock_symbol` | small | a map switch committed for the lock symbol, found from a first run of the same stimulus |
+| `isolation_compare` | large | the same channel 0 stimulus run with channel 1 idle, then with channel 1 loading the FFT, reset eight times, switched to 8K and back, starved, faded and register-reset: channel 0's beats identical |
+| `mer_threshold` | small | MER threshold above and below the running MER: `MER_LOW` count against the symbols seen, one interrupt after a clear |
+| `mer_register_45db`, `mer_register_35db` | small | the `MER` register against the testbench's MER of the same symbols, within the specification's tolerance |
+| `reset_global`, `reset_channel_port`, `reset_channel_register` | small | each reset alone in mid-traffic, with a sample, an AXI4-Lite access and a stream handshake in the first cycle after it ends |
+| `reset_values_4k`, `reset_values_8k` | small | end to end with thresholds and loop gains left at their reset values |
+| `acq_first_valid_8k_cp1024`, `acq_first_valid_4k_cp192` | small | blind search at reset values: first output beat within one pattern period plus 16 symbols, mode and prefix found, no mismatch |
+| `cand_prefix_access` | small | every candidate prefix register written with random data and read back through its field mask |
 
 The long set (`dv-long`):
 
 | Test | Build | Checks |
 |---|---|---|
-| `timing_8k_2000` | small | 2,000 symbols, 8K, 1,024 prefix, 35 dB: RMS timing error below 0.02 sample, common phase within 0.05 rad, MER |
-| `clock_step_8k` | small | +10 ppm to -10 ppm after 300 symbols: timing, phase, lock and no missing symbol over the step |
+| `timing_8k_2000` | small | 2,000 symbols, 8K, 1,024 prefix, 35 dB: RMS timing error at the FFT input below 0.02 sample, common phase within 0.05 rad, MER |
+| `clock_step_8k` | small | +10 ppm to -10 ppm and back to +10 ppm: timing at the FFT input, phase, lock and no missing symbol over the steps |
+| `clock_step_8k_coupled` | small | the same steps with loop coupling on |
 | `mer_8k` | small | 8K, echoes to 950 samples, four exclusion bands, 45 dB: MER within 0.5 dB of the ideal receiver |
-| `two_channel_load_long` | large | the load test over 400 symbols |
+| `two_channel_load_long` | large | the load test over 400 symbols with both channels in 4K, then both in 8K at the 192 prefix: no sample refused, MER on both |
 | `mer_budget` | small | the `e2e_4k_cp192` stimulus with the error the receiver adds over the ideal receiver split into common gain, phase and slope, per-subcarrier static and fluctuating parts, cells near exclusions, and its course by pattern period: the last four periods within the 0.5 dB allowance (3.86e-6). `JDB_BUDGET` changes SNR, phase noise, clock and carrier offset, interferer, estimator and timing-gear settings for one run, which is then not checked |
 | `mer_budget_floor` | small | the same link without noise, phase noise or clock offset: added error below 1.6e-6 |
+| `window_probe_*` | small | first window position at the FFT input over sizes, roll-offs and backoffs, with and without echoes, against the acquisition bounds |
 
 A symbol-number wrap needs 65,536 symbols and is not run. The modular compare is covered by commits far behind the current symbol in `commit_rules`.
