@@ -26,6 +26,8 @@ struct BudgetVariant {
   double timing_ki_acq = -1.0;
   bool trace = false;           // loop registers and error terms of the first symbols
   bool mer_8k = false;          // the mer_8k link in place of e2e_4k_cp192
+  bool beside_cp = false;       // the interferer_beside_cp link, with its own settings
+  double tone_db = 25.0;        // its tone above data
 };
 
 struct Cell {
@@ -55,17 +57,35 @@ double budget(Env& env, const BudgetVariant& variant) {
   spec.interferer = variant.interferer;
   spec.ppm = variant.ppm;
   spec.cfo = variant.cfo;
+  if (variant.beside_cp) {
+    spec = LinkSpec();
+    spec.interferer = false;
+  }
   TableSet tables = variant.mer_8k ? mer_8k_tables(spec) : link_tables(spec);
-  const std::string source = variant.mer_8k ? "mer_8k" : "e2e_4k_cp192";
-  tables.est_half = variant.est_half;
-  tables.est_avg_acq = variant.est_avg_acq;
-  tables.est_avg_track = variant.est_avg_track;
-  tables.est_age_limit = variant.est_age_limit;
+  const std::string source = variant.mer_8k ? "mer_8k" : variant.beside_cp ? "interferer_beside_cp" : "e2e_4k_cp192";
+  int pilot = -1;
+  if (variant.beside_cp) {
+    pilot = tables.cp_list[tables.cp_list.size() / 3];
+    tables.exclude_range(pilot - 12, pilot - 1);
+    tables.cp_list.erase(std::remove_if(tables.cp_list.begin(), tables.cp_list.end(),
+                                        [&](int k) { return tables.is_excluded(k); }),
+                         tables.cp_list.end());
+  } else {
+    tables.est_half = variant.est_half;
+    tables.est_avg_acq = variant.est_avg_acq;
+    tables.est_avg_track = variant.est_avg_track;
+    tables.est_age_limit = variant.est_age_limit;
+  }
 
   // The stimulus of the source test, from its seed
   Rng rng(seed_from_name(source));
   ChannelConfig config = link_channel(spec, tables, rng);
-  config.phase_noise_step = variant.phase_noise_step;
+  if (variant.beside_cp) {
+    config.interferer_db = variant.tone_db;
+    config.interferer_index = pilot - 4 + 0.3;
+  } else {
+    config.phase_noise_step = variant.phase_noise_step;
+  }
   const int pattern_start = rng.range(0, tables.sp.period - 1);
   auto rig = std::make_unique<ChannelRig>("ch0", tables, config, seed_from_name(source), pattern_start);
   LiveSettings live = link_live_settings(tables.fft_size, tables.prefix);
@@ -131,6 +151,7 @@ double budget(Env& env, const BudgetVariant& variant) {
   Share total, common_gain, common_phase, slope, static_part, dynamic_part, edge_total, inner_total;
   std::vector<cplx> mean(n, 0.0);
   std::vector<int> count(n, 0);
+  std::vector<double> cell_total(n, 0.0);
   std::vector<std::vector<cplx>> residuals;
   for (auto& symbol : captured) {
     double sw = 0, sf = 0, sff = 0, sp = 0, sfp = 0;
@@ -169,6 +190,7 @@ double budget(Env& env, const BudgetVariant& variant) {
       side.sum += cell.power * std::norm(cell.error);
       side.signal += cell.power;
       mean[cell.index] += residual.back();
+      cell_total[cell.index] += std::norm(cell.error);
       count[cell.index]++;
     }
     residuals.push_back(std::move(residual));
@@ -197,6 +219,13 @@ double budget(Env& env, const BudgetVariant& variant) {
   std::string list;
   for (size_t i = 0; i < std::min<size_t>(worst.size(), 12); i++) list += format(" %d:%.1e", worst[i].second, worst[i].first);
   note("largest per-subcarrier static errors:" + list);
+  if (pilot >= 0) {
+    std::string near;
+    for (int k = pilot - 14; k <= pilot + 24; k++) {
+      if (k >= 0 && k < n && count[k]) near += format(" %d:%.1e/%.1e", k - pilot, std::norm(mean[k]), cell_total[k] / count[k]);
+    }
+    note("static/total error by distance from the pilot:" + near);
+  }
   for (Share* share : {&common_gain, &common_phase, &slope, &static_part, &dynamic_part}) share->signal = total.signal;
   note(format("added error %.3g: common gain %.3g, common phase %.3g, slope %.3g, per-subcarrier static %.3g, "
               "fluctuating %.3g",
@@ -261,6 +290,8 @@ Register mer_budget("mer_budget", 1, 4000000, [](Env& env) {
       else if (key == "symbols") variant.symbols = static_cast<int>(value);
       else if (key == "trace") variant.trace = value != 0.0;
       else if (key == "mer8k") variant.mer_8k = value != 0.0;
+      else if (key == "beside") variant.beside_cp = value != 0.0;
+      else if (key == "tone") variant.tone_db = value;
       else fail("JDB_BUDGET key unknown: " + key);
     }
   }
