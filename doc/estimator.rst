@@ -40,6 +40,18 @@ it back after both of its entries have been updated. Pass-1 reads take the RAM p
 first and answer three cycles later with the entry's ``h`` and ``valid``. Pass-1 and
 pass-2 traffic must not overlap.
 
+A pass-1 read reports a valid entry as invalid when its residual energy is large against
+its own power, so the phase fit gives that pilot no weight. We compare leading-one
+positions rather than products to keep the test in the read stage. With P the position
+of the leading one of the noise value and L that of the larger of \|Re h\| and \|Im h\|
+(a negative part taken as its ones' complement, L = 0 for a zero estimate), the entry
+is dropped when the noise is non-zero and P + 3 >= 2L. This always drops a pilot whose
+residual reaches 1/8 of its power and never one below 1/64. A typical case is a
+continuous pilot a few subcarriers from a strong tone inside an exclusion band. Its
+leakage rotates from symbol to symbol and would otherwise pull the common phase and
+delay of every symbol (``interferer_beside_cp``). The smoothing still uses the entry,
+because there it only touches its neighbours and a hole at the segment edge costs more.
+
 Learning and aging
 ------------------
 

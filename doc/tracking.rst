@@ -58,7 +58,7 @@ The angle of z is the symbol's phase at that pilot against the store, in turns. 
 
    r = \mathrm{wrap}\bigl(\arg z - (\phi_{m-1} + p_\phi) - (\tau_{m-1} + p_\tau - \beta)\, x\bigr)
 
-Here φ and τ are the unwrapped phase (turns) and delay (samples) of the previous symbol, p is the prediction from the loops and β is the window backoff from the tag. Pass 2 removes the backoff ramp before the store is updated, so the raw bins read here carry a ramp of -β·x turns against the store. It is taken out of the prediction only and never reaches φ, τ or the loops. With weights w = \|H\|² (zero where the store has no valid entry) we solve the weighted least-squares fit r ≈ a + b·x:
+Here φ and τ are the unwrapped phase (turns) and delay (samples) of the previous symbol, p is the prediction from the loops and β is the window backoff from the tag. Pass 2 removes the backoff ramp before the store is updated, so the raw bins read here carry a ramp of -β·x turns against the store. It is taken out of the prediction only and never reaches φ, τ or the loops. With weights w = \|H\|² (zero where the store has no valid entry or reports the pilot as an outlier, as described in "Channel estimator, equalizer and output", Store) we solve the weighted least-squares fit r ≈ a + b·x:
 
 .. math::
 

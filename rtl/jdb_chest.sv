@@ -46,6 +46,7 @@ module jdb_chest
   localparam int NOISE_SUM_W = NOISE_FIX_W + IDX_W;
   localparam int POWER_LOG_W = $clog2(POWER_SUM_W) + 8;
   localparam int NOISE_LOG_W = $clog2(NOISE_SUM_W) + 8;
+  localparam int P1_OUTLIER_MARGIN = 3;
   localparam int LOG_DIFF_W = POWER_LOG_W + 1;
   localparam int GAIN_LOG_W = $clog2(16) + 8;
   localparam int MER_LOG_W = LOG_DIFF_W + 1;
@@ -103,6 +104,12 @@ module jdb_chest
   logic [1:0] p1_pending_r;
   logic [1:0] p1_odd_r;
   est_word_t p1_word_r;
+  iq18_t p1_h;
+  noise_t p1_noise;
+  logic [17:0] p1_magnitude;
+  logic [5:0] p1_h_lead;
+  logic [5:0] p1_noise_lead;
+  logic p1_outlier;
 
   // Sweep and pass state
   logic pass_open_r;
@@ -311,6 +318,31 @@ module jdb_chest
       .o_count(write_count)
   );
 
+  // Pass-1 outliers. A pilot whose residual energy is above 1/8 of its own power (never
+  // one below 1/64) reads as having no estimate, so the phase fit gives it no weight. A
+  // continuous pilot beside a strong tone in an exclusion band would otherwise pull phase
+  // and delay. Leading-one positions stand in for the products to keep this in one stage.
+  always_comb begin
+    p1_h = p1_word_r[p1_odd_r[1]].h;
+    p1_noise = p1_word_r[p1_odd_r[1]].noise;
+    p1_magnitude = (p1_h.re[17] ? ~p1_h.re : p1_h.re) | (p1_h.im[17] ? ~p1_h.im : p1_h.im);
+    p1_h_lead = '0;
+    for (int b = 0; b < 17; b++) begin
+      if (p1_magnitude[b]) begin
+        p1_h_lead = 6'(b);
+      end
+    end
+    p1_noise_lead = '0;
+    for (int b = 0; b < NOISE_MANT_W; b++) begin
+      if (p1_noise.mant[b]) begin
+        p1_noise_lead = 6'(b);
+      end
+    end
+    p1_outlier = (p1_noise.mant != '0)
+        && (7'(p1_noise_lead) + 7'(p1_noise.exp) + 7'(P1_OUTLIER_MARGIN)
+            >= {p1_h_lead, 1'b0});
+  end
+
   // Pass-1 reads
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -318,7 +350,7 @@ module jdb_chest
       o_p1_valid   <= 1'b0;
     end else begin
       p1_pending_r <= {p1_pending_r[0], p1_go};
-      o_p1_valid   <= p1_pending_r[1] && p1_word_r[p1_odd_r[1]].valid;
+      o_p1_valid   <= p1_pending_r[1] && p1_word_r[p1_odd_r[1]].valid && !p1_outlier;
     end
   end
 
