@@ -81,19 +81,13 @@ The testbench pairs each checked output symbol with its window by symbol number,
      - Peak
      - Output slope, RMS
    * - ``timing_8k_2000``
-     - 67.3153
-     - +67.3153
+     - 14.2198
+     - +14.2198
+     - 0.0060
+     - 14.2895
      - 0.0048
-     - 67.3248
-     - 0.0049
-   * - ``clock_step_8k``
-     - 62.6546
-     - +62.6542
-     - 0.2405
-     - 62.8362
-     - 0.0008
 
-Both tests fail the limit on the mean alone. The window sits 62.7 and 67.3 samples after the ideal start, about one backoff (64), so it starts near the beginning of the useful part rather than one backoff ahead of it. In a 40-symbol run of the 4K link (roll-off 64, backoff 32), ``ACQ_BOUNDARY`` read 30.8 samples later than the transmitter model's prefix start, so the offset comes from where acquisition places the boundary on a tapered prefix. Pass 1 defines zero delay on the first fit after lock, so the loops hold this offset, and the output slope cannot show it. The spread about the mean is the tracking error proper, and in ``clock_step_8k`` it includes the symbols across the step from +10 to -10 ppm.
+The test fails the limit on the mean alone, and the spread about the mean is the tracking error proper. ``clock_step_8k`` and ``clock_step_8k_coupled`` stop on a symbol below the checker's MER floor before they report the probe. The ``window_probe_*`` tests of the long set measure the first window over sizes, roll-offs and backoffs. With a roll-off of zero the window sits at the backoff less the acquisition's boundary lead, within about 2 samples, which shows that the probe's own reference (the half-band and Farrow delays, the window schedule) is right. With a roll-off it comes out late by 0.40 to 0.55 of the roll-off, less the lead. The cause is in Known issues.
 
 Cover points
 ------------
@@ -278,24 +272,20 @@ Each line is a test that fails, a target that is not met, or a check that has no
 
 Failing tests:
 
-* ``commit_on_lock_symbol``: MER 43.84 dB against 44.34 dB for the ideal receiver, at the 0.5 dB limit.
-* ``int_offset_edge``: MER 43.67 dB against 44.27 dB at a carrier offset of +0.50 subcarrier, 0.1 dB outside the limit.
-* ``interferer_beside_cp``: MER 26.94 dB against 29.66 dB with a tone 25 dB above data beside a continuous pilot.
-* ``relock_after_fade``: MER 43.49 dB after re-lock against 44.19 dB. The cause has not been found.
-* ``reset_burst_isolation``: channel 0 MER 43.68 dB against 44.19 dB while channel 1 is reset eight times.
-* ``mer_register_45db``: over 40 symbols from one pattern period after the first output, the ``MER`` register reads 42.94 dB on average against 43.93 dB measured by the testbench on the same symbols, and 11 symbols are outside the 1.0 dB tolerance (worst -5.42 dB, the last at the 34th symbol). The low readings come in three of the eight scattered-pilot classes, the first ones estimated after the pattern phase is found. Their residual starts about 10 dB above the noise and falls by about 1.2 dB per pattern period, the (7/8)² decay of an error in the time average at ``EST_AVG_TRACK`` = 3. What puts the error into those first estimates has not been found.
-* ``mer_register_35db``: the same at 35 dB, 33.79 dB against 33.91 dB, 4 of 40 symbols outside 1.0 dB (worst -1.26 dB, the last at the 8th symbol).
-* Mutant row 1 survives ``test-frontend``. The changed write condition of the correlator's packed delay line is not seen by the acquisition test.
-* Mutant row 12 survives ``test-lock``. Extra reads of the scattered-pilot sum register file cannot be seen by the unit test, and no equivalence proof was run.
+* ``relock_after_fade``: MER 43.28 dB against 44.19 dB over the first symbols after re-lock. Fill ends one pattern period after the scattered-pilot phase is found, but the pulled-in resampler step reaches the windows only a few symbols into fill, so when output starts about half of the pilot phases in the estimator store were measured before the step, and each is restarted only when its pilot comes round again. The extra error falls one phase at a time over the first pattern period. The same happens after the first lock, where every other MER check starts one period later. Counting fill only from the symbol at which the step landed fixes it but delays the first output by about five symbols, which breaks the first-valid-symbol limit in ``int_offset_edge``, so it was not taken.
+* ``mer_register_45db`` and ``mer_register_35db``: the ``MER`` register misses the specification's 1 dB tolerance against the testbench's MER of the same symbol on up to 9 of 40 symbols (worst -1.8 dB at 45 dB and -1.3 dB at 35 dB). The low readings come in the scattered-pilot classes first estimated after the pattern phase is found, whose residual decays over the first pattern periods. What puts the error into those first estimates has not been found.
+* ``clock_step_8k`` and ``clock_step_8k_coupled`` (``make dv-long``): one symbol reaches 19.9 dB and 20.0 dB against the checker's 20 dB floor just after a 20 ppm step of the clock offset. The instant step leaves about -21 dB of inter-carrier interference per 8K symbol until the timing loop's integral catches up. Both tests also fail the timing target below.
+* ``timing_8k_2000`` (``make dv-long``): the timing error at the FFT input misses 0.02 sample on its mean, see below.
+* The ``window_probe_*`` tests with a roll-off above zero (``make dv-long``): the first window lies outside the acquisition test's bounds, late by up to half the roll-off.
+* 34 directed acquisition seeds (``acq_seed_*``) and 2 of the 300 CI sweep cases (``acq_sweep_*``) in ``test-frontend``, see below.
+* Mutant row 1 survives ``test-frontend``. ``make prove-mutant-01`` proves it equivalent to the product (eqy, and a proof from reset of the two pair-register partitions), but both waivers are taken.
 
-Targets not met or not measured:
+Targets not met:
 
-* Farrow error: the error power averaged across ±96 MHz is -65.7 dBc at the worst fractional position, but the peak error at the band edge is -53.6 dBc against the -60 dBc target. A cubic-in-mu Farrow cannot go below about -56.5 dB there (Half-band filter and resampler page).
-* Acquisition search at the register reset values takes up to 5.01 symbols at the worst start phase against a budget of 5 (``test-frontend`` allows 6). Over other seeds, 7 of 94 roll-off-equal-to-prefix cases miss on angle, boundary or detection.
-* Of the long set (``make dv-long``), only ``timing_8k_2000`` has been run on the current design: it passes with 0.0049 sample rms timing error and a worst common phase of 0.0028 rad over 1,992 symbols. The clock-offset step, the 8K MER run with four exclusion bands and the 400-symbol two-channel load have not been run.
-* ``make synth`` has not completed on the full design. The hierarchical flow stopped with a Yosys crash in ``opt_clean``, and the flat run of the small build was stopped after an hour in technology mapping. ``make pnr`` and the gate-level checks have not been run.
-* Proofs cover the FIFO and the FFT scheduler only. The tag queue, the output FIFO and the symbol bank reservations have assertions but no proof.
-* A full CI run took 10.3 minutes with eight cores available, just over the 10-minute aim (`CI time`_).
+* Timing error at the FFT input. The spread of the window about its mean is 0.006 sample rms over 1,992 symbols of ``timing_8k_2000``, well inside 0.02 sample, but the mean is tens of samples off the programmed backoff, so the rms misses the target by three orders of magnitude. Acquisition places the boundary about half a roll-off late, because its refine score normalizes the prefix correlation by the newest sample's energy alone, and the tapered cyclic suffix of each symbol still correlates at lag N for one roll-off past the symbol end. The boundary lead that acquisition adds for safety (1 + clean prefix/16 + roll-off/256 samples) moves the window early by a different amount. Nothing after lock moves the schedule back to the backoff. Two fixes were tried and reverted: adding half the roll-off to the lead removes the bias exactly but leaves the lead, which puts the ``mer_8k`` window into its 950-sample echo (42.06 dB against 44.20 dB), and a score normalized by the energy of both correlated samples removes the bias on average but scatters the boundary by ±20 to 30 samples. Meeting the target needs a correction of the window schedule after lock, for example from the pass-1 delay fit.
+* Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq``), 29 miss: 19 searches take more than 5 symbols (at most 6.81), 6 boundaries are 1 to 6 samples too early and 2 are 6 to 7 samples too late against the test's bounds, 1 angle error is 437 of 2^16, and 1 search reports a 192-sample prefix for a 256-sample one. The acquisition test's transmitter has no cyclic suffix, so it cannot see the late boundary under a roll-off.
+* ``make pnr`` and the gate-level checks have not been run. ``make synth`` stops after the floorplan's first step.
+* A full CI run takes more than the 10-minute aim with eight cores (`CI time`_).
 * The branch and line figures count Verilator's points only. Expressions inside an arm (the terms of a condition) are not measured, and the arms of an ``if`` that end in ``return`` inside a function cannot be measured with Verilator 5.052 (`Coverage`_).
 
 Weaknesses found by review or probes:
@@ -303,6 +293,8 @@ Weaknesses found by review or probes:
 * The pass-1 fit tolerances in ``test-tracking`` were widened from 5e-5 to 1e-4 sample after a noisy 8K symbol reached 7.5e-5. No fixed-point analysis backs either figure.
 * The acquisition boundary tolerance in ``test-frontend`` was set from the window requirement after the first results were seen.
 * The reliability check of the end-to-end tests (mean within 3 dB of the true SNR) is the testbench's own limit, because the specification does not bound it. ``reset_values_8k`` passes it with a mean error of -2.99 dB.
-* The FFT saturates with an interferer 20 dB above data at the recommended 4K schedule, so the end-to-end tests use 15 dB. Which interferer level the block must take has not been specified.
-* The clock-offset reversal is tested in the loop unit test with coupling off only.
+* The FFT schedules that carry a 25 dB tone (0x1AB4 and 0x135A) have not been run through ``test-fft``, which still measures the error bound with the earlier schedules. Their rounding error is estimated at 7e-7 (4K) and 2e-7 (8K) of the data power.
 * The timing pull-in margin is smallest at 8K and +10 ppm (0.38 ppm of 0.5 ppm in ``test-loop``), so an unlucky noise draw could exceed it.
+* The isolation of the channels holds only once a channel is locked. Before lock, integer corrections and the return to search take effect when pass 2 decides them, so acquisition time can depend on the other channel's load.
+* The half-band filter spreads each symbol edge by up to 29.5 samples either side, so a backoff below about 30 samples relies on the acquisition's boundary lead to keep the window clear of the next symbol.
+* The AXI4-Lite ready outputs are gated combinationally by ``i_rst_n``, so there is a path from that input port to the ``o_axil_*ready`` outputs. It meets timing with the port delays of the constraints (``make synth``).

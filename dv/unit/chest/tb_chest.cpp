@@ -1,5 +1,6 @@
 // Estimator unit test: drives pass 2, pass 1 and the sweep, and checks every output
 // against a model written from the estimator description.
+#include <algorithm>
 #include <cmath>
 #include <complex>
 #include <cstdint>
@@ -78,6 +79,22 @@ struct Expected {
 };
 
 int64_t noise_value(uint16_t noise) { return int64_t(noise & 0xfff) << (noise >> 12); }
+
+// Pass 1 drops a pilot whose residual energy reaches 2^-3 of its power, both taken on
+// their leading one, with a negative part as its ones' complement
+bool p1_outlier(const Entry& e) {
+  if ((e.noise & 0xfff) == 0) return false;
+  auto lead = [](int64_t v) {
+    int p = -1;
+    while (v) {
+      v >>= 1;
+      p++;
+    }
+    return p;
+  };
+  const int64_t magnitude = std::max<int64_t>(e.h_re < 0 ? -e.h_re - 1 : e.h_re, e.h_im < 0 ? -e.h_im - 1 : e.h_im);
+  return lead(noise_value(e.noise)) + 3 >= 2 * std::max(lead(magnitude), 0);
+}
 
 uint16_t noise_pack(int64_t value) {
   int lead = 63 - __builtin_clzll(uint64_t(value));
@@ -294,8 +311,9 @@ class Bench {
     for (size_t i = 0; i < p1_reads.size();) {
       if (p1_reads[i].due == cycle) {
         const Entry& e = model->store[p1_reads[i].addr];
-        if (!dut->o_p1_valid && e.valid) fail("pass-1 read: valid entry reads invalid");
-        if (dut->o_p1_valid && !e.valid) fail("pass-1 read: invalid entry reads valid");
+        const bool usable = e.valid && !p1_outlier(e);
+        if (!dut->o_p1_valid && usable) fail("pass-1 read: valid entry reads invalid");
+        if (dut->o_p1_valid && !usable) fail("pass-1 read: invalid or outlier entry reads valid");
         if (e.valid && (sext18(dut->o_p1_re) != e.h_re || sext18(dut->o_p1_im) != e.h_im)) {
           char text[160];
           std::snprintf(text, sizeof text, "pass-1 read of %d: %d,%d expected %d,%d", p1_reads[i].addr,

@@ -74,16 +74,16 @@ Each figure names the target that measured it. Targets of the specification that
 | Line and branch coverage of the RTL, cover points | @COVERAGE@ | `make coverage` |
 | Mutants | @MUTANTS@ | `make mutants` |
 | Worst unit slack at 2,441 ps, slow corner, no wires | +931 ps (`jdb_map`) | `make unit-timing` |
-| Equalized MER, `e2e_4k_cp192` (45 dB SNR, three echoes, tone 25 dB above data in an exclusion band, +10 ppm) | @E2E192@ | `make dv-test` |
-| Equalized MER, `e2e_4k_cp1024` (35 dB SNR) | @E2E1024@ | `make dv-test` |
-| Equalized MER, `two_channel_load` (both channels 4K, 192 prefix, +10 ppm) | @TCL@ | `make dv-test` |
+| Equalized MER, `e2e_4k_cp192` (45 dB SNR, three echoes, tone 25 dB above data in an exclusion band, +10 ppm) | 44.06 dB against 44.21 dB for the ideal receiver | `make dv-test` |
+| Equalized MER, `e2e_4k_cp1024` (35 dB SNR) | 34.00 dB against 34.27 dB | `make dv-test` |
+| Equalized MER, `two_channel_load` (both channels 4K, 192 prefix, +10 ppm) | 43.92 and 44.05 dB against 44.25 and 44.26 dB, no sample refused | `make dv-test` |
 | Channel 0 output with channel 1 idle and disturbed (`isolation_compare`) | beat for beat identical | `make dv-test` |
-| First valid symbol, blind search, pattern period 8 (limit 24 symbols) | @FVS@ | `make dv-test` |
+| First valid symbol, blind search, pattern period 8 (limit 24 symbols) | 16.63 symbols (8K, 1,024 prefix), 18.05 symbols (4K, 192 prefix) | `make dv-test` |
 | Acquisition sweep, 300 seeded cases in CI and 3,000 outside | 2 and 27 misses, search 3.94 to 6.81 symbols | `make test-frontend`, `make sweep-acq` |
-| Equalized MER, `mer_8k` (8K, four exclusion bands, echoes to 950 samples) | @MER8K@ | `make dv-long` |
-| Equalized MER, `two_channel_load_long` (400 symbols, both channels 4K/192, then 8K/192, +10 ppm) | @TCLL@ | `make dv-long` |
-| Timing error at the FFT input, `timing_8k_2000` (8K, 1,024 prefix, 35 dB, 1,992 symbols) | @TIMING@ | `make dv-long` |
-| Residual timing error seen at the output, `timing_8k_2000` | @SLOPE@ | `make dv-long` |
+| Equalized MER, `mer_8k` (8K, four exclusion bands, echoes to 950 samples) | 43.99 dB against 44.20 dB | `make dv-long` |
+| Equalized MER, `two_channel_load_long` (400 symbols, both channels 4K/192, then 8K/192, +10 ppm) | 44.12 and 44.12 dB (4K), 44.04 and 44.10 dB (8K) against 44.21 and 44.19 dB, no sample refused | `make dv-long` |
+| Timing error at the FFT input, `timing_8k_2000` (8K, 1,024 prefix, 35 dB, 1,992 symbols) | 14.22 sample rms against 0.02 (mean +14.22, spread about the mean 0.0060) | `make dv-long` |
+| Residual timing error seen at the output, `timing_8k_2000` | 0.0048 sample rms, worst common phase 0.0027 rad | `make dv-long` |
 
 The timing error at the FFT input is measured by a probe bound into each channel (Verification plan, Timing probe at the FFT input). The residual error at the output is the phase slope across subcarriers against the ideal receiver, so it shows the tracking error that reaches the constellation rather than the window position itself.
 
