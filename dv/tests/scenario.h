@@ -49,6 +49,11 @@ void check_acquisition(const ChannelRig& rig);
 void check_mer(const ChannelRig& rig, size_t skip, double margin_db);
 void check_no_drops(Env& env, int ch);
 
+// Runs a one-channel link that is already programmed and attached, then checks it end to
+// end: acquisition, every symbol against the model, MER, the acquisition result, the lock
+// interrupt, the counters and the reliability against the true SNR
+void check_clean_link(Env& env, ChannelRig& rig, const LinkSpec& spec, int symbols);
+
 }  // namespace jdb
 
 namespace jdb {

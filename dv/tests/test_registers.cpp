@@ -140,8 +140,7 @@ Register register_access("register_access", 1, 400000, [](Env& env) {
 });
 
 // A link with every live setting left at its reset value: only the shadow tables are
-// written and committed, and CTRL enables the channel. The checks are those of the
-// end-to-end tests.
+// written and committed, and CTRL enables the channel
 void reset_value_link(Env& env, const LinkSpec& spec, int symbols) {
   reset_and_check_id(env);
   auto rig = make_rig("ch0", spec, seed_from_name(env.name()));
@@ -167,63 +166,7 @@ void reset_value_link(Env& env, const LinkSpec& spec, int symbols) {
   env.write_ok(chan_addr(0, JDB_CTRL), JDB_CTRL_ENABLE | JDB_CTRL_BLIND);
   rig->attach(env, 0);
 
-  double echo_power = 0.0;
-  for (const auto& echo : rig->channel.config().echoes) echo_power += std::norm(echo.gain);
-  ChannelRig* raw = rig.get();
-  rig->checker.true_snr_db = [raw, echo_power, spec](int k) {
-    return spec.snr_db + db10(std::norm(raw->channel.channel_gain(k, raw->tables.fft_size)) / echo_power);
-  };
-
-  const int period = rig->tables.sp.period;
-  run_symbols(env, *rig, symbols, period + 16 + symbols + 8);
-  check_acquisition(*rig);
-  check_no_drops(env, 0);
-  check_mer(*rig, period, 0.5);
-
-  // Acquisition result and lock interrupt
-  const uint32_t result = env.read_ok(chan_addr(0, JDB_ACQ_RESULT));
-  const uint32_t found_prefix = jdb_get(result, JDB_ACQ_RESULT_PREFIX_SHIFT, JDB_ACQ_RESULT_PREFIX_MASK);
-  const bool found_8k = (result & JDB_ACQ_RESULT_MODE) != 0;
-  if (found_prefix != static_cast<uint32_t>(spec.prefix) || found_8k != (spec.fft_size == 8192)) {
-    fail(format("ACQ_RESULT 0x%08x, expected %dK and prefix %d", result, spec.fft_size / 1024, spec.prefix));
-  }
-  if (!(env.read_ok(JDB_IRQ_STATUS) & 1) || !env.dut().top.o_irq) fail("lock did not raise the interrupt");
-
-  // Symbols counted against symbols seen, with the output held still
-  env.monitor[0].policy.probability = 0.0;
-  env.step(64);
-  rig->drain(env);
-  const uint32_t counted = read_counter(env, 0, JDB_EV_SYMBOL_OUT);
-  if (counted != rig->reports.size()) fail(format("SYMBOL_OUT reads %u, %zu symbols seen", counted, rig->reports.size()));
-  env.monitor[0].policy.probability = 1.0;
-  const uint32_t locks = read_counter(env, 0, JDB_EV_LOCK);
-  const uint32_t mismatches = read_counter(env, 0, JDB_EV_MODE_MISMATCH);
-  if (locks != 1 || mismatches != 0) fail(format("LOCK count %u, MODE_MISMATCH count %u", locks, mismatches));
-
-  // Reliability: mean error over the symbols after three periods
-  double error = 0.0;
-  int cells = 0, zero = 0;
-  for (size_t i = 3 * period; i < rig->reports.size(); i++) {
-    error += rig->reports[i].reliability_error * rig->reports[i].reliability_cells;
-    cells += rig->reports[i].reliability_cells;
-    zero += rig->reports[i].reliability_zero;
-  }
-  const double mean = cells ? error / cells : 0.0;
-  note(format("reliability: mean error %+.2f dB over %d data cells, %d cells at 0", mean, cells, zero));
-  if (cells == 0 || std::fabs(mean) > 3.0 || zero > cells / 100) {
-    fail(format("reliability off the true SNR by %+.2f dB on average, %d of %d data cells at 0", mean, zero, cells + zero));
-  }
-
-  const uint32_t cuts = read_counter(env, 0, JDB_EV_FRAME_CUT);
-  const uint32_t window_drops = read_counter(env, 0, JDB_EV_WINDOW_DROP);
-  const uint32_t losses = read_counter(env, 0, JDB_EV_LOSS_OF_LOCK);
-  const uint32_t saturations = read_counter(env, 0, JDB_EV_FFT_SATURATION);
-  note(format("corrections=%u cuts=%u window_drops=%u losses=%u saturations=%u", read_counter(env, 0, JDB_EV_INT_CORRECTION),
-              cuts, window_drops, losses, saturations));
-  if (cuts || window_drops || losses || saturations) {
-    fail(format("errors counted on a clean link: cuts %u, window drops %u, losses %u, FFT saturations %u", cuts, window_drops,
-                losses, saturations));
-  }
+  check_clean_link(env, *rig, spec, symbols);
 }
 
 Register reset_values_4k("reset_values_4k", 1, 3000000, [](Env& env) {
