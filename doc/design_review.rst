@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the architecture description. They worked concrete cases through it and reported the faults they could show. A second reading of the same plan later added the cases R16 to R21, and the changes made for synthesis, isolation and timing closure were read the same way (R22 to R25). Each row gives the failing case, its severity, the fix now in the design, and the test or run that covers it. A covering test named here that is still on the known-issues list in the verification plan does not yet show the fix working.
+The architecture was reviewed before design work by reviewers who had only the requirements and the architecture description. They worked concrete cases through it and reported the faults they could show. A second reading of the same plan later added the cases R16 to R21, and the changes made for synthesis, isolation and timing closure were read the same way (R22 to R26). Each row gives the failing case, its severity, the fix now in the design, and the test or run that covers it. A covering test named here that is still on the known-issues list in the verification plan does not yet show the fix working.
 
 .. list-table::
    :header-rows: 1
@@ -137,3 +137,8 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Minor
      - Schedules halving seven stages carry a tone 25 dB above data with 5.1 dB (4K) and 1.9 dB (8K) of headroom.
      - ``e2e_4k_cp192`` (tone at 25 dB, no saturation counted)
+   * - R26
+     - A tone 25 dB above data sits in an exclusion band four subcarriers from a continuous pilot. The pilot carries leakage that rotates from symbol to symbol and enters the pass-1 fit with its full weight, so common phase and delay swing on every symbol.
+     - Serious
+     - A pass-1 read reports a pilot whose residual energy reaches an eighth of its power as invalid, so the fit gives it no weight.
+     - ``interferer_beside_cp``
