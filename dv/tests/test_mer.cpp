@@ -113,15 +113,16 @@ void mer_threshold(Env& env) {
   }
   if (read_counter(env, 0, JDB_EV_MER_LOW) != 0 || interrupt()) fail("MER_LOW counted or interrupted below the running MER");
 
-  // At the median of the latest symbols: the count follows the symbols' own readings
+  // Just above the median of the latest symbols, so that readings at the median count:
+  // the count follows the symbols' own readings
   std::sort(recent.begin(), recent.end());
-  const uint32_t median = recent[recent.size() / 2];
-  arm(median);
+  const uint32_t threshold = recent[recent.size() / 2] + 1;
+  arm(threshold);
   int expected = 0;
   bool cleared = false;
   for (int i = 0; i < 3 * run; i++) {
     const MerReading reading = next_symbol(env, *rig);
-    if (reading.raw < median) expected++;
+    if (reading.raw < threshold) expected++;
     const bool status = interrupt();
     if (status != (expected > 0 && !cleared)) fail(format("MER_LOW status %d after %d low symbols", status, expected));
     if (status) {
@@ -132,9 +133,9 @@ void mer_threshold(Env& env) {
     }
   }
   const uint32_t counted = read_counter(env, 0, JDB_EV_MER_LOW);
-  note(format("threshold %.2f dB: %u counted, %d of %d symbols below it", median / 4.0, counted, expected, 3 * run));
+  note(format("threshold %.2f dB: %u counted, %d of %d symbols below it", threshold / 4.0, counted, expected, 3 * run));
   if (counted != static_cast<uint32_t>(expected)) fail(format("MER_LOW reads %u, %d symbols below the threshold", counted, expected));
-  if (expected == 0 || expected == 3 * run) fail("the threshold at the median split no symbols, so the compare went unchecked");
+  if (expected == 0 || expected == 3 * run) fail("the threshold by the median split no symbols, so the compare went unchecked");
 
   // Above every symbol: each counts, the interrupt comes once, and again after a counter clear
   const uint32_t above = raws.back() + 24;
