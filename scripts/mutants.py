@@ -74,6 +74,8 @@ TOP_LEVEL_TEST = "dv-test"
 
 # A kill is a failed check, an assertion or the cycle watchdog, never a build error or time-out
 KILL_MARK = re.compile(r"\bFAIL\b|Assertion failed|watchdog")
+NAMED_FAIL = re.compile(r"^\s*FAIL\s+([\w.\-]+)")
+CASE_SUMMARY = re.compile(r": FAIL \(\d+ cases?\)")
 SKIP_FILES = re.compile(r"_pkg\.sv$|jdb_rx_top\.sv$|jdb_channel\.sv$|jdb_ram_sp\.sv$|jdb_rf_1r1w\.sv$")
 
 
@@ -201,6 +203,28 @@ def make_copy(row):
     return target
 
 
+def known_names():
+    names = set()
+    if KNOWN.exists():
+        for text in KNOWN.read_text().splitlines():
+            if text.strip() and not text.startswith("#"):
+                names.add(text.split()[0])
+    return names
+
+
+def fresh_failure(output):
+    """A failure that the unchanged sources do not show: a listed case failing again is no kill."""
+    known = known_names()
+    for line in output.splitlines():
+        if not KILL_MARK.search(line) or CASE_SUMMARY.search(line):
+            continue
+        named = NAMED_FAIL.match(line)
+        if named and named.group(1) in known:
+            continue
+        return True
+    return False
+
+
 def run_one(row):
     label = f"mutant_{int(row['id']):02d} {row['file']}:{row['line']}"
     copy = make_copy(row)
@@ -221,7 +245,7 @@ def run_one(row):
         )
         output = result.stdout + result.stderr
         (copy / "mutant.log").write_text(output)
-        caught = result.returncode != 0 and KILL_MARK.search(output) is not None
+        caught = result.returncode != 0 and fresh_failure(output)
     except subprocess.TimeoutExpired:
         caught = False
     if caught:
