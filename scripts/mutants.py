@@ -203,29 +203,33 @@ def make_copy(row):
     return target
 
 
-def known_names():
-    names = set()
-    if KNOWN.exists():
-        for text in KNOWN.read_text().splitlines():
-            if text.strip() and not text.startswith("#"):
-                names.add(text.split()[0])
-    return names
-
-
-def fresh_failure(output):
-    """A failure that the unchanged sources do not show: a listed case failing again is no kill."""
-    known = known_names()
+def failure_marks(output):
+    """The failures a run reports, each reduced to what names it (case, message or place)."""
+    marks = set()
     for line in output.splitlines():
         if not KILL_MARK.search(line) or CASE_SUMMARY.search(line):
             continue
         named = NAMED_FAIL.match(line)
-        if named and named.group(1) in known:
-            continue
-        return True
-    return False
+        marks.add(f"FAIL {named.group(1)}" if named else re.sub(r"\d+", "#", line.strip()))
+    return marks
 
 
-def run_one(row):
+def baseline_marks(test):
+    """Failures of one test on the unchanged sources, such as cases on the known-issues list."""
+    target = WORK / f"base_{test}"
+    if target.exists():
+        shutil.rmtree(target)
+    target.mkdir(parents=True)
+    archive = subprocess.run(["git", "archive", "HEAD"], capture_output=True, check=True).stdout
+    subprocess.run(["tar", "-x", "-C", str(target)], input=archive, check=True)
+    result = subprocess.run(["make", "--no-print-directory", test], cwd=target, capture_output=True, text=True,
+                            timeout=RUN_TIMEOUT_S)
+    marks = failure_marks(result.stdout + result.stderr) if result.returncode != 0 else set()
+    shutil.rmtree(target, ignore_errors=True)
+    return marks
+
+
+def run_one(row, baseline):
     label = f"mutant_{int(row['id']):02d} {row['file']}:{row['line']}"
     copy = make_copy(row)
     if copy is None:
@@ -245,7 +249,8 @@ def run_one(row):
         )
         output = result.stdout + result.stderr
         (copy / "mutant.log").write_text(output)
-        caught = result.returncode != 0 and fresh_failure(output)
+        # A failure that the unchanged sources also show is no kill
+        caught = result.returncode != 0 and bool(failure_marks(output) - baseline.get(row["test"], set()))
     except subprocess.TimeoutExpired:
         caught = False
     if caught:
@@ -266,7 +271,9 @@ def run(args):
                 known[key] = reason.strip()
     killed = survived = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, (caught, line) in zip(rows, pool.map(run_one, rows)):
+        tests = sorted({row["test"] for row in rows})
+        baseline = dict(zip(tests, pool.map(baseline_marks, tests)))
+        for row, (caught, line) in zip(rows, pool.map(lambda row: run_one(row, baseline), rows)):
             name = f"mutant_{int(row['id']):02d}"
             listed = not caught and (row["id"] in waived or name in known)
             if listed and line.startswith("FAIL"):

@@ -1,6 +1,6 @@
 # Mutants
 
-`table.csv` lists deliberate test bugs: one-line faults drawn by `scripts/mutants.py draw` on RTL lines picked with `shuf`, half in control logic, with each fault taken from a fixed operator list. `scripts/mutants.py run TEST...` applies each row whose catching test is listed to a copy of the sources under `build/mutants/` and runs that test there. A row is killed only when the test reports a failure, an assertion or its watchdog; a build error or a wall-clock time-out is no kill.
+`table.csv` lists deliberate test bugs: one-line faults drawn by `scripts/mutants.py draw` on RTL lines picked with `shuf`, half in control logic, with each fault taken from a fixed operator list. `scripts/mutants.py run TEST...` applies each row whose catching test is listed to a copy of the sources under `build/mutants/` and runs that test there. A row is killed only when the test reports a failure, an assertion or its watchdog that the same test does not report on the unchanged sources, which the run measures first, so a case on the known-issues list that fails anyway kills nothing. A build error or a wall-clock time-out is no kill.
 
 Rows removed, each because its mutant does not elaborate or its line is gone:
 
