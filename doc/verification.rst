@@ -265,6 +265,8 @@ Mutants
 
 ``dv/mutants/table.csv`` lists one-line faults planted on lines drawn with ``shuf`` across the units by ``scripts/mutants.py``. These are deliberate test bugs, applied to a copy of the sources and never to the product. Each row gives the old text, the new text and the test expected to catch it.
 
+``make mutants`` first runs each unit test on the unchanged sources and records what it reports as failing, which is empty except for the acquisition cases on the known-issues list. A mutant is killed only by a failure, an assertion or a watchdog that this first run did not show. Of the 31 rows, 27 are killed, rows 24 and 28 are waived as equivalent with their reasons in ``dv/mutants/waivers.txt``, and row 1 survives. ``make prove-mutant-01`` proves row 1 equivalent (eqy over the correlator, and a proof from reset of the two pair-register partitions that eqy cannot close), but both waivers are taken. Row 14 names the top-level set as its test and is not run, because ``make mutants`` runs the unit tests only. Rows 35 and 36 were drawn to replace row 9, whose line the split of the acquisition removed, and each needed a sharper unit check to be killed.
+
 Known issues
 ------------
 
