@@ -157,7 +157,7 @@ Only the files of ``rtl/jdb_rx.f`` and ``rtl/jdb_common.f`` count, summed over i
    * - the bodies of ``round_x`` (``jdb_acq_corr``), ``quarter_db`` (``jdb_chest``, ``jdb_eq``), ``tap_value`` (``jdb_chest_coef``), ``scale_down`` and ``round_out`` (``jdb_chest_smooth``), ``round_gain`` (``jdb_chest_update``), ``saturate`` (``jdb_cmult``, ``jdb_cordic_rot``, ``jdb_cordic_vec``), ``align`` and ``round_value`` (``jdb_eq``), ``sat_shift``, ``sat_sub`` and ``sat_add`` (``jdb_loop``) and ``sat_offset`` (``jdb_pilot_lock``)
      - Verilator 5.052 never counts the arms of an ``if`` that end in ``return`` inside a function, so these points read zero even when they run. A four-line function of that form, driven through every arm, shows the same. The function's own block point is left out with its body.
 
-The totals from ``make coverage``, after ``make test`` on this branch, are:
+The totals from ``make coverage``, after ``make test`` in a full CI run, are:
 
 .. list-table::
    :header-rows: 1
@@ -167,13 +167,13 @@ The totals from ``make coverage``, after ``make test`` on this branch, are:
      - Total
      - Figure
    * - lines
-     - 3,785
-     - 3,833
-     - 98.7%
+     - 3,904
+     - 3,959
+     - 98.6%
    * - branches
-     - 1,671
-     - 1,710
-     - 97.7%
+     - 1,707
+     - 1,758
+     - 97.1%
 
 Four files are below 90% in one measure:
 
@@ -188,7 +188,7 @@ Four files are below 90% in one measure:
      - 83.3%
    * - ``jdb_pilot_lock``
      - 94.8%
-     - 87.5%
+     - 85.0%
    * - ``jdb_rf_1r1w``
      - 100.0%
      - 85.7%
