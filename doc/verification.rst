@@ -223,42 +223,41 @@ The points that no test reaches are left in the figures, not excluded. Ten of th
 CI time
 -------
 
-``.ci/run`` prints the wall time of every step (``TIME`` lines). The models that ``make test`` builds are the ones whose data ``make coverage`` merges, so coverage adds about a second. The figures below come from clean clones of this branch, each run with an empty ``HOME`` on a shared 8-core machine with other jobs running, so they are upper bounds. The first two runs were made at the same time, one pinned to two cores with ``taskset -c 0,1`` and the other free to use all eight, before ``cand_prefix_access``, the reset tests and the exclusions were added. Both closed with ``188 passed, 1 failed``. The last run is of the final branch on eight cores, alone, and closed with ``197 passed, 2 failed``. The failures are mutant rows 9 and 34, whose lines in ``jdb_acq.sv`` and ``jdb_regs_chan.sv`` have moved since the table was drawn.
+``.ci/run`` prints the wall time of every step (``TIME`` lines). The models that ``make test`` builds are the ones whose data ``make coverage`` merges, so coverage adds about a second. Each figure below comes from a clean clone run with an empty ``HOME`` on the same 8-core machine, and all three runs closed with no failure. The two-core run was pinned with ``taskset -c 0,1`` while the six-core run used the other cores, so neither ran alone. The six-core run is of the final tree, and the other two are of the tree one change earlier, before ``make mutants`` started to run each unit test once on the unchanged sources, which adds about a third to that step.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - 8 cores
+     - 8 cores, alone
+     - 6 cores, beside the 2-core run
      - 2 cores
-     - 8 cores, final branch
    * - lint
      - 4 s
-     - 4 s
-     - 3 s
+     - 8 s
+     - 7 s
    * - elab
-     - 6 s
-     - 6 s
-     - 6 s
+     - 8 s
+     - 9 s
+     - 9 s
    * - test
-     - 498 s
-     - 770 s
-     - 468 s
+     - 634 s
+     - 741 s
+     - 963 s
    * - coverage
-     - 1 s
      - 0 s
+     - 2 s
      - 1 s
    * - mutants
-     - 245 s
-     - 426 s
-     - 141 s
+     - 146 s
+     - 305 s
+     - 523 s
    * - total
-     - 754 s (12.6 min)
-     - 1,206 s (20.1 min)
-     - 619 s (10.3 min)
+     - 792 s (13.2 min)
+     - 1,065 s (17.8 min)
+     - 1,503 s (25.1 min)
 
-The top-level CI set is not the long pole. Its slowest tests take under 30 s each and the whole set about two minutes with two jobs, so no test was shortened. Building the two top-level models one after the other took between 5 and 8.5 minutes in the builds made for this work, and that build sits inside the test step.
-
+The test step is the long pole. Most of it is the build of the two top-level models and of the unit models, and the acquisition test's 300-case sweep. With the extra unchanged run of each unit test, the two-core total is estimated at under 30 minutes, well inside the 120-minute limit, and the eight-core total stays within half an hour.
 
 Mutants
 -------
@@ -275,7 +274,7 @@ Each line is a test that fails, a target that is not met, or a check that has no
 Failing tests:
 
 * ``interferer_beside_cp``: MER 29.12 dB against 29.66 dB, 0.04 dB outside the 0.5 dB limit. Pass 1 now gives no weight to the pilot beside the tone, which took the test from 27.73 dB. It passed at 29.23 dB with the window 24 samples earlier, a lead that was removed again because it put the ``mer_8k`` window into its echoes. The remaining loss has not been split.
-* ``relock_after_fade``: MER 43.28 dB against 44.19 dB over the first symbols after re-lock. Fill ends one pattern period after the scattered-pilot phase is found, but the pulled-in resampler step reaches the windows only a few symbols into fill, so when output starts about half of the pilot phases in the estimator store were measured before the step, and each is restarted only when its pilot comes round again. The extra error falls one phase at a time over the first pattern period. The same happens after the first lock, where every other MER check starts one period later. Counting fill only from the symbol at which the step landed fixes it but delays the first output by about five symbols, which breaks the first-valid-symbol limit in ``int_offset_edge``, so it was not taken.
+* ``relock_after_fade``: MER 43.22 dB against 44.19 dB over the first symbols after re-lock. Fill ends one pattern period after the scattered-pilot phase is found, but the pulled-in resampler step reaches the windows only a few symbols into fill, so when output starts about half of the pilot phases in the estimator store were measured before the step, and each is restarted only when its pilot comes round again. The extra error falls one phase at a time over the first pattern period. The same happens after the first lock, where every other MER check starts one period later. Counting fill only from the symbol at which the step landed fixes it but delays the first output by about five symbols, which breaks the first-valid-symbol limit in ``int_offset_edge``, so it was not taken.
 * ``mer_register_45db`` and ``mer_register_35db``: the ``MER`` register misses the specification's 1 dB tolerance against the testbench's MER of the same symbol on up to 9 of 40 symbols (worst -1.8 dB at 45 dB and -1.3 dB at 35 dB). The low readings come in the scattered-pilot classes first estimated after the pattern phase is found, whose residual decays over the first pattern periods. What puts the error into those first estimates has not been found.
 * ``clock_step_8k`` and ``clock_step_8k_coupled`` (``make dv-long``): one symbol reaches 19.9 dB and 20.0 dB against the checker's 20 dB floor just after a 20 ppm step of the clock offset. The instant step leaves about -21 dB of inter-carrier interference per 8K symbol until the timing loop's integral catches up. Both tests also fail the timing target below.
 * ``timing_8k_2000`` (``make dv-long``): the timing error at the FFT input misses 0.02 sample on its mean, see below.
@@ -288,7 +287,7 @@ Targets not met:
 * Timing error at the FFT input. The spread of the window about its mean is 0.006 sample rms over 1,992 symbols of ``timing_8k_2000``, well inside 0.02 sample, but the mean is tens of samples off the programmed backoff, so the rms misses the target by three orders of magnitude. Acquisition places the boundary about half a roll-off late, because its refine score normalizes the prefix correlation by the newest sample's energy alone, and the tapered cyclic suffix of each symbol still correlates at lag N for one roll-off past the symbol end. The boundary lead that acquisition adds for safety (1 + clean prefix/16 + roll-off/256 samples) moves the window early by a different amount. Nothing after lock moves the schedule back to the backoff. Two fixes were tried and reverted: adding half the roll-off to the lead removes the bias exactly but leaves the lead, which puts the ``mer_8k`` window into its 950-sample echo (42.06 dB against 44.20 dB), and a score normalized by the energy of both correlated samples removes the bias on average but scatters the boundary by ±20 to 30 samples. Meeting the target needs a correction of the window schedule after lock, for example from the pass-1 delay fit.
 * Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq``), 29 miss: 19 searches take more than 5 symbols (at most 6.81), 6 boundaries are 1 to 6 samples too early and 2 are 6 to 7 samples too late against the test's bounds, 1 angle error is 437 of 2^16, and 1 search reports a 192-sample prefix for a 256-sample one. The acquisition test's transmitter has no cyclic suffix, so it cannot see the late boundary under a roll-off.
 * ``make pnr`` and the gate-level checks have not been run. ``make synth`` stops after the floorplan's first step.
-* A full CI run takes more than the 10-minute aim with eight cores (`CI time`_).
+* A full CI run takes 13 minutes with eight cores, over the 10-minute aim of the first CI steps but within the half hour set once coverage, proofs and mutants joined (`CI time`_).
 * The cover point of a clock-offset reversal (``c_clock_offset_reversal``) is reached by no CI test since the loops apply their corrections at a fixed window end. ``loop_clock_reversal`` in ``test-loop`` still passes, but why its step offset no longer crosses both 5 ppm marks in TRACK has not been found. ``clock_step_8k`` runs the reversal at the top level in the long set.
 * The branch and line figures count Verilator's points only. Expressions inside an arm (the terms of a condition) are not measured, and the arms of an ``if`` that end in ``return`` inside a function cannot be measured with Verilator 5.052 (`Coverage`_).
 

@@ -76,7 +76,7 @@ Each figure names the target that measured it. Targets of the specification that
 | Worst unit slack at 2,441 ps, slow corner, no wires | +931 ps (`jdb_map`) | `make unit-timing` |
 | Equalized MER, `e2e_4k_cp192` (45 dB SNR, three echoes, tone 25 dB above data in an exclusion band, +10 ppm) | 44.06 dB against 44.21 dB for the ideal receiver | `make dv-test` |
 | Equalized MER, `e2e_4k_cp1024` (35 dB SNR) | 34.00 dB against 34.27 dB | `make dv-test` |
-| Equalized MER, `two_channel_load` (both channels 4K, 192 prefix, +10 ppm) | 43.92 and 44.05 dB against 44.25 and 44.26 dB, no sample refused | `make dv-test` |
+| Equalized MER, `two_channel_load` (both channels 4K, 192 prefix, +10 ppm) | 43.88 and 44.04 dB against 44.25 and 44.26 dB, no sample refused | `make dv-test` |
 | Channel 0 output with channel 1 idle and disturbed (`isolation_compare`) | beat for beat identical | `make dv-test` |
 | First valid symbol, blind search, pattern period 8 (limit 24 symbols) | 16.63 symbols (8K, 1,024 prefix), 18.05 symbols (4K, 192 prefix) | `make dv-test` |
 | Acquisition sweep, 300 seeded cases in CI and 3,000 outside | 2 and 27 misses, search 3.94 to 6.81 symbols | `make test-frontend`, `make sweep-acq` |
