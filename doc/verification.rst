@@ -223,7 +223,7 @@ The points that no test reaches are left in the figures, not excluded. Ten of th
 CI time
 -------
 
-``.ci/run`` prints the wall time of every step (``TIME`` lines). The models that ``make test`` builds are the ones whose data ``make coverage`` merges, so coverage adds about a second. Each figure below comes from a clean clone run with an empty ``HOME`` on the same 8-core machine, and all three runs closed with no failure. The two-core run was pinned with ``taskset -c 0,1`` while the six-core run used the other cores, so neither ran alone. The six-core run is of the final tree, and the other two are of the tree one change earlier, before ``make mutants`` started to run each unit test once on the unchanged sources, which adds about a third to that step.
+``.ci/run`` prints the wall time of every step (``TIME`` lines). The models that ``make test`` builds are the ones whose data ``make coverage`` merges, so coverage adds about a second. Each figure below comes from a clean clone run with an empty ``HOME`` on the same 8-core machine, and all three runs closed with no failure. The two-core run was pinned with ``taskset -c 0,1`` while the six-core run used the other cores, so neither ran alone. The six-core run is of the final tree, and the other two are of the tree one change earlier, before ``make mutants`` started to run each unit test once more on the unchanged sources.
 
 .. list-table::
    :header-rows: 1
@@ -257,7 +257,7 @@ CI time
      - 1,065 s (17.8 min)
      - 1,503 s (25.1 min)
 
-The test step is the long pole. Most of it is the build of the two top-level models and of the unit models, and the acquisition test's 300-case sweep. With the extra unchanged run of each unit test, the two-core total is estimated at under 30 minutes, well inside the 120-minute limit, and the eight-core total stays within half an hour.
+The test step is the long pole. Most of it is the build of the two top-level models and of the unit models, and the acquisition test's 300-case sweep. With that extra run of each unit test, the two-core total is expected to stay under 30 minutes, well inside the 120-minute limit, and the eight-core total within half an hour.
 
 Mutants
 -------
