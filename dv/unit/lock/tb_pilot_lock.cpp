@@ -661,6 +661,26 @@ bool test_int_sweep(const std::string& name) {
   return true;
 }
 
+// Acquisition from COARSE: exactly one correction to the true offset (none at zero), then
+// lock within 12 symbols
+bool one_correction_then_lock(const std::string& name, Bench& bench, Run& run, int true_offset) {
+  std::vector<int> corr;
+  bool locked = false;
+  for (int i = 0; i < 12 && !locked && bench.failure().empty(); i++) {
+    Observed seen = run.step();
+    corr.insert(corr.end(), seen.corr.begin(), seen.corr.end());
+    locked = seen.lock;
+  }
+  if (!bench.failure().empty()) return std::printf("FAIL %s: %s\n", name.c_str(), bench.failure().c_str()), false;
+  const bool corr_ok = true_offset == 0 ? corr.empty() : (corr.size() == 1 && corr[0] == true_offset);
+  if (!corr_ok || !locked) {
+    std::printf("FAIL %s: %zu corrections (first %d), lock %d\n", name.c_str(), corr.size(),
+                corr.empty() ? 0 : corr[0], locked);
+    return false;
+  }
+  return true;
+}
+
 // Tone in an exclusion band four bins above a continuous pilot
 bool test_cw_exclusion(const std::string& name, int true_offset) {
   Settings s;
@@ -697,20 +717,7 @@ bool test_cw_exclusion(const std::string& name, int true_offset) {
     plan.cw_index = tone;
   };
   for (auto& plan : run.windowed) run.shape(plan);
-  std::vector<int> corr;
-  bool locked = false;
-  for (int i = 0; i < 12 && !locked && bench.failure().empty(); i++) {
-    Observed seen = run.step();
-    corr.insert(corr.end(), seen.corr.begin(), seen.corr.end());
-    locked = seen.lock;
-  }
-  if (!bench.failure().empty()) return std::printf("FAIL %s: %s\n", name.c_str(), bench.failure().c_str()), false;
-  const bool corr_ok = true_offset == 0 ? corr.empty() : (corr.size() == 1 && corr[0] == true_offset);
-  if (!corr_ok || !locked) {
-    std::printf("FAIL %s: %zu corrections (first %d), lock %d\n", name.c_str(), corr.size(),
-                corr.empty() ? 0 : corr[0], locked);
-    return false;
-  }
+  if (!one_correction_then_lock(name, bench, run, true_offset)) return false;
   std::printf("PASS %s\n", name.c_str());
   return true;
 }
@@ -741,20 +748,7 @@ bool test_pilots_only(const std::string& name, int true_offset) {
   Run run(bench, 20, 0);
   run.shape = [](SymbolPlan& plan) { plan.pilots_only = true; };
   for (auto& plan : run.windowed) run.shape(plan);
-  std::vector<int> corr;
-  bool locked = false;
-  for (int i = 0; i < 12 && !locked && bench.failure().empty(); i++) {
-    Observed seen = run.step();
-    corr.insert(corr.end(), seen.corr.begin(), seen.corr.end());
-    locked = seen.lock;
-  }
-  if (!bench.failure().empty()) return std::printf("FAIL %s: %s\n", name.c_str(), bench.failure().c_str()), false;
-  const bool corr_ok = true_offset == 0 ? corr.empty() : (corr.size() == 1 && corr[0] == true_offset);
-  if (!corr_ok || !locked) {
-    std::printf("FAIL %s: %zu corrections (first %d), lock %d\n", name.c_str(), corr.size(),
-                corr.empty() ? 0 : corr[0], locked);
-    return false;
-  }
+  if (!one_correction_then_lock(name, bench, run, true_offset)) return false;
 
   // Tracking holds
   bench.set_state(kTrack);
