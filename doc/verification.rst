@@ -296,7 +296,6 @@ Weaknesses found by review or probes:
 * The pass-1 fit tolerances in ``test-tracking`` were widened from 5e-5 to 1e-4 sample after a noisy 8K symbol reached 7.5e-5. No fixed-point analysis backs either figure.
 * The acquisition boundary tolerance in ``test-frontend`` was set from the window requirement after the first results were seen.
 * The reliability check of the end-to-end tests (mean within 3 dB of the true SNR) is the testbench's own limit, because the specification does not bound it. ``reset_values_8k`` passes it with a mean error of -2.99 dB.
-* The FFT schedules that carry a 25 dB tone (0x1AB4 and 0x135A) have not been run through ``test-fft``, which still measures the error bound with the earlier schedules. Their rounding error is estimated at 7e-7 (4K) and 2e-7 (8K) of the data power.
 * The timing pull-in margin is smallest at 8K and +10 ppm (0.38 ppm of 0.5 ppm in ``test-loop``), so an unlucky noise draw could exceed it.
 * The isolation of the channels holds only once a channel is locked. Before lock, integer corrections and the return to search take effect when pass 2 decides them, so acquisition time can depend on the other channel's load.
 * The half-band filter spreads each symbol edge by up to 29.5 samples either side, so a backoff below about 30 samples relies on the acquisition's boundary lead to keep the window clear of the next symbol.

@@ -14,6 +14,10 @@ FULL_SCALE = 2**17
 SCHEDULE_4K = 0x02B4
 SCHEDULE_8K = 0x035A
 MER_LIMIT = 1e-7
+# Recommended schedules, with room for a tone 25 dB above a data cell, and their error estimates
+RECOMMENDED = {4096: (0x1AB4, 7e-7), 8192: (0x135A, 2e-7)}
+TONE_DB = 25.0
+TONE_BANDS = {4096: (1400, 1463), 8192: (2800, 2927)}
 PEAK_FACTOR = 4.0
 TWIDDLE_STAGES = (2, 4, 6, 8, 10)
 
@@ -128,6 +132,27 @@ def ofdm_symbol(rng, size):
     return quantize(time), np.roll(active, -size // 2)
 
 
+def ofdm_with_tone(rng, size, tone_db):
+    """Full-load OFDM at 12 dB below full scale in total RMS, and its data cells."""
+    # The tone is put on the grid, where it grows coherently through every stage
+    guard = (size - (3800 if size == 4096 else 7600)) // 2
+    levels = np.arange(-63, 64, 2)
+    cells = rng.choice(levels, size) + 1j * rng.choice(levels, size)
+    cells /= np.sqrt(np.mean(np.abs(cells) ** 2))
+    index = np.arange(size)
+    pilots = (index % 128) == 5
+    cells[pilots] = 2.0 * rng.choice([-1.0, 1.0], pilots.sum())
+    low, high = TONE_BANDS[size]
+    band = (index >= low) & (index <= high)
+    data = (index >= guard) & (index < size - guard) & ~band
+    cells[~data] = 0
+    if tone_db is not None:
+        cells[(low + high + 1) // 2] = 10.0 ** (tone_db / 20.0)
+    time = np.fft.ifft(np.roll(cells, -size // 2))
+    time *= 8192.0 / np.sqrt(np.mean(np.abs(time) ** 2))
+    return quantize(time), np.roll(data, -size // 2)
+
+
 def gaussian(rng, size, sigma):
     return quantize(sigma * (rng.standard_normal(size) + 1j * rng.standard_normal(size)))
 
@@ -195,6 +220,12 @@ def build_plan(rng):
     frame(4096, x, safe_schedule(rng, x, random_scale()), 0, "impulse")
     x = gaussian(rng, 4096, 1024)
     frame(4096, x, safe_schedule(rng, x, random_scale()), 1, "noise")
+
+    # Recommended schedules, with and without the tone
+    for size, tone_db, channel in ((4096, None, 0), (8192, TONE_DB, 1), (8192, None, 0), (4096, TONE_DB, 1)):
+        schedule, limit = RECOMMENDED[size]
+        x, data = ofdm_with_tone(rng, size, tone_db)
+        frame(size, x, schedule, channel, "ofdm" if tone_db is None else "ofdm-tone", active=data, limit=limit)
     return plan
 
 
@@ -233,7 +264,8 @@ def generate(out_dir, seed):
         if "active" in f:
             np.save(out_dir / f"active_{number}.npy", f["active"])
         frames.append(dict(number=number, start=start, size=size, kind=f["kind"], tag=tag,
-                           cut=bool(f.get("cut_at")), expect_sat=bool(f.get("expect_sat"))))
+                           cut=bool(f.get("cut_at")), expect_sat=bool(f.get("expect_sat")),
+                           limit=f.get("limit", MER_LIMIT)))
         start += size
     with open(out_dir / "stim.txt", "w", encoding="ascii") as handle:
         handle.write(f"{cycles}\n")
@@ -273,7 +305,7 @@ def check(out_dir):
     discard_events = plan["discard"]
     chk = Checker()
     print(f"{'frame':>5} {'size':>5} {'kind':>10} {'scale':>6} {'rms err':>8} {'bound':>6} "
-          f"{'peak err':>8} {'bound':>6} {'err/signal':>10}")
+          f"{'peak err':>8} {'bound':>6} {'err/signal':>10} {'limit':>8} {'peak bin':>8}")
     expected_cycles = set()
     mer_worst = 0.0
     for f in plan["frames"]:
@@ -332,12 +364,14 @@ def check(out_dir):
         chk.expect(rms <= rms_bound, f"{name}: rms error {rms:.3f} over {rms_bound:.3f}")
         chk.expect(peak <= peak_bound, f"{name}: peak error {peak:.2f} over {peak_bound:.2f}")
         ratio = ""
-        if f["kind"] == "ofdm":
+        if f["kind"].startswith("ofdm"):
             active = np.load(out_dir / f"active_{number}.npy")
+            limit = f["limit"]
             mer = np.mean(np.abs(error[active]) ** 2) / np.mean(np.abs(reference[active]) ** 2)
             mer_worst = max(mer_worst, mer)
-            chk.expect(mer <= MER_LIMIT, f"{name}: error/signal {mer:.2e} over {MER_LIMIT:.0e}")
-            ratio = f"{mer:10.2e}"
+            chk.expect(mer <= limit, f"{name}: error/signal {mer:.2e} over {limit:.0e}")
+            largest = max(np.abs(got.real).max(), np.abs(got.imag).max())
+            ratio = f"{mer:10.2e} {limit:8.0e} {largest:8.0f}"
         print(f"{number:5d} {size:5d} {f['kind']:>10} {f['tag']['scale']:6x} {rms:8.3f} "
               f"{rms_bound:6.2f} {peak:8.2f} {peak_bound:6.1f} {ratio}")
 
