@@ -79,6 +79,7 @@ The CI set (`dv-test`):
 | `reset_values_4k`, `reset_values_8k` | small | end to end with thresholds and loop gains left at their reset values |
 | `acq_first_valid_8k_cp1024`, `acq_first_valid_4k_cp192` | small | blind search at reset values: first output beat within one pattern period plus 16 symbols, mode and prefix found, no mismatch |
 | `cand_prefix_access` | small | every candidate prefix register written with random data and read back through its field mask |
+| `clock_reversal_4k` | small | 4K, 192 prefix, clock offset stepped from +10 to -10 ppm and back while tracking: lock held with no new acquisition, no symbol missing or dropped, every symbol above the floor, and over symbols 100 to 199 after each step the window at the FFT input within 0.02 sample rms of its place before the steps, `RESAMPLER_STEP` within 0.5 ppm of the clock, MER within 0.5 dB of the ideal receiver |
 
 The long set (`dv-long`):
 
