@@ -1,0 +1,262 @@
+// Directed checks of interface rules that the other tests do not reach
+#include "registry.h"
+#include "scenario.h"
+
+namespace jdb {
+namespace {
+
+constexpr uint32_t ALL_EVENTS = (1u << JDB_EV_COUNT) - 1;
+
+std::unique_ptr<ChannelRig> tracking_link(Env& env) {
+  reset_and_check_id(env);
+  LinkSpec spec;
+  auto rig = start_link(env, 0, "ch0", spec, seed_from_name(env.name()));
+  run_symbols(env, *rig, 4, rig->tables.sp.period + 24);
+  return rig;
+}
+
+uint32_t int_status(Env& env) { return env.read_ok(chan_addr(0, JDB_INT_STATUS)); }
+
+// Counters with a nonzero count, as an event mask
+uint32_t counted_events(Env& env) {
+  uint32_t mask = 0;
+  for (uint32_t e = 0; e < JDB_EV_COUNT; e++) {
+    if (read_counter(env, 0, static_cast<int>(e))) mask |= 1u << e;
+  }
+  return mask;
+}
+
+// Stops the output and reports every symbol it has completed
+void hold_output(Env& env, ChannelRig& rig) {
+  env.monitor[0].policy.probability = 0.0;
+  env.step(64);
+  rig.drain(env);
+}
+
+// INT_STATUS against the counters, enables at both levels, W1C, and the fall of o_irq
+Register interrupt_rules("interrupt_rules", 1, 3000000, [](Env& env) {
+  auto rig = tracking_link(env);
+  std::string faults;
+
+  // Status bits follow events whether or not they are enabled
+  const uint32_t counted_before = counted_events(env);
+  const uint32_t status = int_status(env);
+  const uint32_t counted_after = counted_events(env);
+  note(format("INT_STATUS 0x%03x, counters nonzero 0x%03x then 0x%03x", status, counted_before, counted_after));
+  if ((counted_before & ~status) || (status & ~counted_after)) {
+    faults += format(" INT_STATUS 0x%03x against events counted 0x%03x;", status, counted_before);
+  }
+  if (!(status & (1u << JDB_EV_LOCK))) faults += " LOCK status not set after lock;";
+  if (env.read_ok(JDB_IRQ_STATUS) || env.dut().top.o_irq) faults += " interrupt with INT_ENABLE and IRQ_ENABLE at 0;";
+
+  // Reads leave the status alone
+  const uint32_t again = int_status(env);
+  if ((status & ~again) & ALL_EVENTS) faults += format(" INT_STATUS 0x%03x, then 0x%03x on a second read;", status, again);
+
+  // Channel enable alone shows in IRQ_STATUS but not on o_irq
+  env.write_ok(chan_addr(0, JDB_INT_ENABLE), 1u << JDB_EV_LOCK);
+  env.step(4);
+  if (env.read_ok(JDB_IRQ_STATUS) != 1u) faults += " IRQ_STATUS clear with LOCK pending and enabled;";
+  if (env.dut().top.o_irq) faults += " o_irq high with IRQ_ENABLE at 0;";
+  env.write_ok(JDB_IRQ_ENABLE, 1);
+  env.step(4);
+  if (!env.dut().top.o_irq) faults += " o_irq low with LOCK pending and both enables set;";
+
+  // Writing 0, and clearing a bit that is not enabled, leave the interrupt standing
+  env.write_ok(chan_addr(0, JDB_INT_STATUS), 0);
+  if (!(int_status(env) & (1u << JDB_EV_LOCK))) faults += " a write of 0 cleared LOCK status;";
+  env.write_ok(chan_addr(0, JDB_INT_STATUS), 1u << JDB_EV_ACQ_FOUND);
+  const uint32_t partial = int_status(env);
+  if (partial & (1u << JDB_EV_ACQ_FOUND)) faults += " ACQ_FOUND status not cleared by its W1C write;";
+  if (!(partial & (1u << JDB_EV_LOCK))) faults += " LOCK status cleared by a write to another bit;";
+  env.step(4);
+  if (!env.dut().top.o_irq) faults += " o_irq fell when a bit that is not enabled was cleared;";
+
+  // o_irq falls in the cycle after the clearing write's response is first offered
+  env.axil.random_delays = false;
+  auto clear = env.start_write(chan_addr(0, JDB_INT_STATUS), 1u << JDB_EV_LOCK);
+  env.run_until([&] { return env.dut().top.o_axil_bvalid != 0; }, 64, "the response to the LOCK clear");
+  const bool irq_at_response = env.dut().top.o_irq;
+  env.step(1);
+  const bool irq_after = env.dut().top.o_irq;
+  env.wait(clear);
+  env.axil.random_delays = true;
+  note(format("o_irq %d in the cycle the clearing response is first offered, %d in the next", irq_at_response, irq_after));
+  if (!irq_at_response || irq_after) faults += format(" o_irq %d then %d around the clearing response;", irq_at_response, irq_after);
+  if (env.read_ok(JDB_IRQ_STATUS)) faults += " IRQ_STATUS still set after LOCK was cleared;";
+
+  // A recurring event sets its bit again after a clear
+  env.write_ok(chan_addr(0, JDB_INT_STATUS), 1u << JDB_EV_SYMBOL_OUT);
+  env.write_ok(chan_addr(0, JDB_INT_ENABLE), 1u << JDB_EV_SYMBOL_OUT);
+  run_symbols(env, *rig, 1, 4);
+  env.step(4);
+  if (!(int_status(env) & (1u << JDB_EV_SYMBOL_OUT)) || !env.dut().top.o_irq) faults += " SYMBOL_OUT did not set its bit again;";
+
+  env.write_ok(chan_addr(0, JDB_INT_ENABLE), 0);
+  env.write_ok(JDB_IRQ_ENABLE, 0);
+  if (!faults.empty()) fail("interrupt rules:" + faults);
+});
+
+// A full-strobe write of any value clears one counter, a partial-strobe write is refused
+Register counter_clear("counter_clear", 1, 3000000, [](Env& env) {
+  auto rig = tracking_link(env);
+  std::string faults;
+
+  hold_output(env, *rig);
+  const uint32_t locks = read_counter(env, 0, JDB_EV_LOCK);
+  const uint32_t found = read_counter(env, 0, JDB_EV_ACQ_FOUND);
+  const uint32_t symbols = read_counter(env, 0, JDB_EV_SYMBOL_OUT);
+  if (symbols != rig->reports.size()) faults += format(" SYMBOL_OUT %u with %zu symbols seen;", symbols, rig->reports.size());
+
+  int resp = env.write(chan_addr(0, JDB_COUNTER(JDB_EV_SYMBOL_OUT)), 0, 0x1);
+  if (resp != JDB_RESP_SLVERR || read_counter(env, 0, JDB_EV_SYMBOL_OUT) != symbols) {
+    faults += format(" partial-strobe write to SYMBOL_OUT answered %d and left %u;", resp,
+                     read_counter(env, 0, JDB_EV_SYMBOL_OUT));
+  }
+  env.write_ok(chan_addr(0, JDB_COUNTER(JDB_EV_SYMBOL_OUT)), 0xdeadbeef);
+  env.write_ok(chan_addr(0, JDB_COUNTER(JDB_EV_LOCK)), 0xffffffff);
+  const uint32_t symbols_cleared = read_counter(env, 0, JDB_EV_SYMBOL_OUT);
+  const uint32_t locks_cleared = read_counter(env, 0, JDB_EV_LOCK);
+  const uint32_t found_kept = read_counter(env, 0, JDB_EV_ACQ_FOUND);
+  note(format("SYMBOL_OUT %u to %u, LOCK %u to %u, ACQ_FOUND %u to %u", symbols, symbols_cleared, locks, locks_cleared, found,
+              found_kept));
+  if (symbols_cleared || locks_cleared) faults += " a full-strobe write did not clear its counter;";
+  if (found_kept != found) faults += " clearing two counters changed ACQ_FOUND;";
+
+  // Counting goes on from zero
+  const size_t seen = rig->reports.size();
+  env.monitor[0].policy.probability = 1.0;
+  run_symbols(env, *rig, 6, 10);
+  hold_output(env, *rig);
+  const uint32_t counted = read_counter(env, 0, JDB_EV_SYMBOL_OUT);
+  if (counted != rig->reports.size() - seen) faults += format(" SYMBOL_OUT %u after the clear, %zu symbols seen;", counted, rig->reports.size() - seen);
+  env.monitor[0].policy.probability = 1.0;
+
+  if (!faults.empty()) fail("counter clear:" + faults);
+});
+
+// ENABLE = 0 returns to SEARCH with an epoch step and no event, and the channel locks again
+Register disable_and_relock("disable_and_relock", 1, 6000000, [](Env& env) {
+  auto rig = tracking_link(env);
+  const double clock_ppm = rig->channel.config().sco_ppm;
+  std::string faults;
+
+  const ChannelState before = read_state(env, 0);
+  const uint32_t locks = read_counter(env, 0, JDB_EV_LOCK);
+  const uint32_t losses = read_counter(env, 0, JDB_EV_LOSS_OF_LOCK);
+  const uint32_t found = read_counter(env, 0, JDB_EV_ACQ_FOUND);
+  const uint32_t ctrl = env.read_ok(chan_addr(0, JDB_CTRL));
+  env.step(env.rng().range(0, static_cast<int>(rig->symbol_cycles())));
+  rig->drain(env);
+  env.write_ok(chan_addr(0, JDB_CTRL), ctrl & ~JDB_CTRL_ENABLE);
+  const ChannelState off = read_state(env, 0);
+  note(format("STATE %d epoch %d before, %d epoch %d after ENABLE was cleared", before.state, before.epoch, off.state, off.epoch));
+  if (before.state != static_cast<int>(JDB_CH_TRACK)) faults += " not in TRACK before the disable;";
+  if (off.state != static_cast<int>(JDB_CH_SEARCH) || off.epoch != ((before.epoch + 1) & 0xf)) {
+    faults += format(" state %d epoch %d after the disable;", off.state, off.epoch);
+  }
+
+  // Symbols in flight end or are dropped whole, then nothing is output while disabled
+  run_all(env, {rig.get()}, 4 * rig->symbol_cycles());
+  const int64_t beats = env.monitor[0].beats;
+  run_all(env, {rig.get()}, 4 * rig->symbol_cycles());
+  const ChannelState idle = read_state(env, 0);
+  note(format("ACQ_FOUND %u while disabled, NCO_FREQ %d", read_counter(env, 0, JDB_EV_ACQ_FOUND) - found,
+              static_cast<int32_t>(env.read_ok(chan_addr(0, JDB_NCO_FREQ)))));
+  if (env.monitor[0].beats != beats) faults += format(" %lld beats while disabled;", static_cast<long long>(env.monitor[0].beats - beats));
+  if (!env.monitor[0].partial.beats.empty()) faults += format(" a symbol left open after %zu beats;", env.monitor[0].partial.beats.size());
+  if (idle.state != static_cast<int>(JDB_CH_SEARCH)) faults += format(" state %d while disabled;", idle.state);
+  if (read_counter(env, 0, JDB_EV_LOSS_OF_LOCK) != losses) faults += " the disable counted a loss of lock;";
+  check_no_drops(env, 0);
+  if (!faults.empty()) fail("disable:" + faults);
+
+  // Enabled again: acquisition, lock and output with no second epoch step
+  const size_t seen = rig->reports.size();
+  const int64_t last_symbol = rig->checker.last_symbol();
+  rig->checker.resync();
+  env.write_ok(chan_addr(0, JDB_CTRL), ctrl);
+  const int64_t limit = env.cycle() + (rig->tables.sp.period + 24) * rig->symbol_cycles();
+  while (read_state(env, 0).state != static_cast<int>(JDB_CH_TRACK)) {
+    if (env.cycle() > limit) fail("no TRACK after ENABLE was set again");
+    run_all(env, {rig.get()}, 2048);
+  }
+  const uint32_t step = env.read_ok(chan_addr(0, JDB_RESAMPLER_STEP));
+  note(format("TRACK again at cycle %lld, RESAMPLER_STEP 0x%08x (%+.2f ppm from 2.0), the clock needs %+.2f ppm",
+              static_cast<long long>(env.cycle()), step, (step / 2147483648.0 - 1.0) * 1e6, (1.0 / (1.0 + clock_ppm * 1e-6) - 1.0) * 1e6));
+  run_symbols(env, *rig, 6, rig->tables.sp.period + 30);
+  const ChannelState on = read_state(env, 0);
+  const uint32_t locks_after = read_counter(env, 0, JDB_EV_LOCK);
+  const uint32_t found_after = read_counter(env, 0, JDB_EV_ACQ_FOUND);
+  note(format("after the enable: state %d epoch %d, LOCK %u to %u, ACQ_FOUND %u to %u, output symbol %u after %lld", on.state,
+              on.epoch, locks, locks_after, found, found_after, rig->reports[seen].symbol, static_cast<long long>(last_symbol)));
+  if (on.state != static_cast<int>(JDB_CH_TRACK) || on.epoch != off.epoch) faults += format(" state %d epoch %d after re-lock;", on.state, on.epoch);
+  if (locks_after != locks + 1 || found_after <= found) faults += " the re-lock was not counted once;";
+  if (read_counter(env, 0, JDB_EV_LOSS_OF_LOCK) != losses) faults += " a loss of lock was counted;";
+  check_no_drops(env, 0);
+
+  if (!faults.empty()) fail("re-lock:" + faults);
+});
+
+// What a channel reset keeps and clears, and one epoch step for overlapping resets
+Register channel_reset_keeps("channel_reset_keeps", 1, 4000000, [](Env& env) {
+  auto rig = tracking_link(env);
+  std::string faults;
+
+  // Output held until the banks are full, so that no symbol's MER lands during the reads
+  env.monitor[0].policy.probability = 0.0;
+  env.step(4 * rig->symbol_cycles());
+  const ChannelState before = read_state(env, 0);
+  const uint32_t commit_before = commit_status(env, 0);
+  const uint32_t mer = env.read_ok(chan_addr(0, JDB_MER));
+  const uint32_t status = int_status(env);
+  const uint32_t losses = read_counter(env, 0, JDB_EV_LOSS_OF_LOCK);
+  note(format("before: epoch %d, COMMIT_STATUS 0x%x, MER 0x%x, INT_STATUS 0x%03x", before.epoch, commit_before, mer, status));
+  if (!(commit_before & JDB_COMMIT_STATUS_APPLIED) || !mer) faults += " no applied commit or no MER before the reset;";
+
+  // Port reset, the register reset written inside it, then the port released first
+  env.set_channel_reset_port(0, true);
+  env.step(env.rng().range(2, 200));
+  env.write_ok(chan_addr(0, JDB_CHAN_RESET), JDB_CHAN_RESET_RESET);
+  env.step(env.rng().range(2, 200));
+  env.set_channel_reset_port(0, false);
+  env.step(env.rng().range(2, 200));
+  env.write_ok(chan_addr(0, JDB_CHAN_RESET), 0);
+  const ChannelState first = read_state(env, 0);
+
+  // Register reset, then the port pulled inside it and held past its end
+  env.write_ok(chan_addr(0, JDB_CHAN_RESET), JDB_CHAN_RESET_RESET);
+  env.step(env.rng().range(2, 200));
+  env.set_channel_reset_port(0, true);
+  env.step(env.rng().range(2, 200));
+  env.write_ok(chan_addr(0, JDB_CHAN_RESET), 0);
+  env.step(env.rng().range(2, 200));
+  env.set_channel_reset_port(0, false);
+  env.step(2);
+  const ChannelState second = read_state(env, 0);
+
+  const uint32_t commit_after = commit_status(env, 0);
+  const uint32_t mer_after = env.read_ok(chan_addr(0, JDB_MER));
+  const uint32_t status_after = int_status(env);
+  note(format("after: epoch %d then %d, COMMIT_STATUS 0x%x, MER 0x%x, INT_STATUS 0x%03x", first.epoch, second.epoch, commit_after,
+              mer_after, status_after));
+  if (first.epoch != ((before.epoch + 1) & 0xf) || second.epoch != ((before.epoch + 2) & 0xf)) {
+    faults += format(" epoch %d, %d and %d over two overlapping pairs of resets;", before.epoch, first.epoch, second.epoch);
+  }
+  const uint32_t cleared = JDB_COMMIT_STATUS_PENDING | JDB_COMMIT_STATUS_APPLIED | JDB_COMMIT_STATUS_LATE;
+  if (commit_after & cleared) faults += format(" COMMIT_STATUS 0x%x keeps PENDING, APPLIED or LATE;", commit_after);
+  if ((commit_after ^ commit_before) & JDB_COMMIT_STATUS_ACTIVE_BANK) faults += " ACTIVE_BANK changed;";
+  if (mer_after != mer) faults += format(" MER 0x%x became 0x%x;", mer, mer_after);
+  if (status & ~status_after) faults += format(" INT_STATUS lost bits 0x%03x;", status & ~status_after);
+  if (read_counter(env, 0, JDB_EV_LOSS_OF_LOCK) != losses) faults += " a channel reset counted a loss of lock;";
+
+  // The link comes back
+  env.monitor[0].policy.probability = 1.0;
+  rig->drain(env);
+  rig->checker.restart();
+  run_symbols(env, *rig, 4, rig->tables.sp.period + 24);
+
+  if (!faults.empty()) fail("channel reset:" + faults);
+});
+
+}  // namespace
+}  // namespace jdb

@@ -79,6 +79,10 @@ The CI set (`dv-test`):
 | `reset_values_4k`, `reset_values_8k` | small | end to end with thresholds and loop gains left at their reset values |
 | `acq_first_valid_8k_cp1024`, `acq_first_valid_4k_cp192` | small | blind search at reset values: first output beat within one pattern period plus 16 symbols, mode and prefix found, no mismatch |
 | `cand_prefix_access` | small | every candidate prefix register written with random data and read back through its field mask |
+| `interrupt_rules` | small | `INT_STATUS` set for exactly the events counted since reset with nothing enabled, reads without side effects, `IRQ_STATUS` and `o_irq` behind their own enables, a write of 0 and a clear of another bit leave the interrupt, `o_irq` falls in the cycle after the clearing response is first offered, a recurring event sets its bit again |
+| `counter_clear` | small | a partial-strobe write to a counter refused and the count kept, a full-strobe write of any value clears only its own counter, `SYMBOL_OUT` then counts the symbols seen from zero |
+| `disable_and_relock` | small | `ENABLE` cleared while tracking: SEARCH with the epoch one up and no event, no beat while disabled and no symbol left open, then enabled again: one more lock, the same epoch, every symbol checked |
+| `channel_reset_keeps` | small | a port and a register reset overlapping both ways step the epoch once each, `PENDING`, `APPLIED` and `LATE` cleared, `ACTIVE_BANK`, `MER` and `INT_STATUS` kept, no loss of lock counted |
 | `clock_reversal_4k` | small | 4K, 192 prefix, clock offset stepped from +10 to -10 ppm and back while tracking: lock held with no new acquisition, no symbol missing or dropped, every symbol above the floor, and over symbols 100 to 199 after each step the window at the FFT input within 0.02 sample rms of its place before the steps, `RESAMPLER_STEP` within 0.5 ppm of the clock, MER within 0.5 dB of the ideal receiver |
 
 The long set (`dv-long`):
