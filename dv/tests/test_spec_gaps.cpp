@@ -258,5 +258,72 @@ Register channel_reset_keeps("channel_reset_keeps", 1, 4000000, [](Env& env) {
   if (!faults.empty()) fail("channel reset:" + faults);
 });
 
+// A commit written while the channel is held in reset, by the port and by the register
+Register commit_in_reset("commit_in_reset", 1, 4000000, [](Env& env) {
+  auto rig = tracking_link(env);
+  std::string faults;
+  const uint32_t before = commit_status(env, 0);
+
+  for (int pass = 0; pass < 2; pass++) {
+    const bool by_port = pass == 0;
+    if (by_port) {
+      env.set_channel_reset_port(0, true);
+    } else {
+      env.write_ok(chan_addr(0, JDB_CHAN_RESET), JDB_CHAN_RESET_RESET);
+    }
+    env.step(env.rng().range(2, 100));
+    commit(env, 0, static_cast<uint16_t>(env.rng().range(0, 65535)));
+    env.step(env.rng().range(2, 100));
+    const uint32_t held = commit_status(env, 0);
+    if (by_port) {
+      env.set_channel_reset_port(0, false);
+    } else {
+      env.write_ok(chan_addr(0, JDB_CHAN_RESET), 0);
+    }
+    env.step(2);
+    const uint32_t after = commit_status(env, 0);
+    note(format("%s reset: COMMIT_STATUS 0x%x before, 0x%x in reset after the commit, 0x%x after", by_port ? "port" : "register",
+                before, held, after));
+    if ((held | after) & JDB_COMMIT_STATUS_PENDING) faults += format(" commit pending after a %s reset;", by_port ? "port" : "register");
+    if ((after ^ before) & JDB_COMMIT_STATUS_ACTIVE_BANK) faults += " ACTIVE_BANK changed;";
+
+    // The link comes back on its own tables, which the checker holds it to
+    rig->drain(env);
+    rig->checker.restart();
+    run_symbols(env, *rig, 4, rig->tables.sp.period + 24);
+  }
+  const uint32_t last = commit_status(env, 0);
+  if ((last ^ before) & JDB_COMMIT_STATUS_ACTIVE_BANK) faults += " ACTIVE_BANK changed after the link came back;";
+  if (last & JDB_COMMIT_STATUS_PENDING) faults += " a commit applied or pending at the end;";
+
+  if (!faults.empty()) fail("commit in reset:" + faults);
+});
+
+// A write and a read offered in the same cycle: the read sees the written value
+Register axil_write_then_read("axil_write_then_read", 1, 200000, [](Env& env) {
+  reset_and_check_id(env);
+  std::string faults;
+  const uint32_t addresses[] = {JDB_GLOBAL_BASE + JDB_SCRATCH, chan_addr(0, JDB_MER_THRESHOLD), chan_addr(0, JDB_EST_AGE_LIMIT)};
+  const uint32_t masks[] = {0xffffffffu, JDB_MER_THRESHOLD_MASK, 0xffffu};
+  for (int i = 0; i < 24; i++) {
+    const int which = i % 3;
+    const uint32_t old_value = static_cast<uint32_t>(env.rng().bits()) & masks[which];
+    const uint32_t new_value = static_cast<uint32_t>(env.rng().bits()) & masks[which];
+    env.write_ok(addresses[which], old_value);
+    env.step(env.rng().range(0, 4));
+    env.axil.random_delays = false;
+    auto write = env.start_write(addresses[which], new_value);
+    auto read = env.start_side_read(addresses[which]);
+    env.wait(write);
+    env.wait(read);
+    env.axil.random_delays = true;
+    if (read->rdata != new_value || read->resp != JDB_RESP_OKAY || write->resp != JDB_RESP_OKAY) {
+      faults += format(" 0x%05x: read 0x%08x beside the write of 0x%08x over 0x%08x;", addresses[which], read->rdata, new_value,
+                       old_value);
+    }
+  }
+  if (!faults.empty()) fail("write and read in one cycle:" + faults);
+});
+
 }  // namespace
 }  // namespace jdb
