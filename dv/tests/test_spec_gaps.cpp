@@ -299,6 +299,32 @@ Register commit_in_reset("commit_in_reset", 1, 4000000, [](Env& env) {
   if (!faults.empty()) fail("commit in reset:" + faults);
 });
 
+// CP list entries that are not above the one before them are left out of the type stream
+Register cp_list_out_of_order("cp_list_out_of_order", 1, 3000000, [](Env& env) {
+  reset_and_check_id(env);
+  LinkSpec spec;
+  auto rig = make_rig("ch0", spec, seed_from_name(env.name()));
+
+  // One entry below its predecessor and one repeat, programmed but absent from the model's list
+  TableSet programmed = rig->tables;
+  const int low = programmed.cp_list[10] - 17;
+  programmed.cp_list.insert(programmed.cp_list.begin() + 11, low);
+  const int repeated = programmed.cp_list[21];
+  programmed.cp_list.insert(programmed.cp_list.begin() + 22, repeated);
+  note(format("CP list of %zu entries with %d after %d and %d twice", programmed.cp_list.size(), low, programmed.cp_list[10],
+              repeated));
+  if (rig->tables.is_cp(low) || rig->tables.is_excluded(low) || rig->tables.is_plc(low)) fail(format("subcarrier %d is not a plain cell", low));
+
+  bring_up(env, 0, programmed, link_live_settings(programmed.fft_size, programmed.prefix));
+  rig->attach(env, 0);
+  const int period = rig->tables.sp.period;
+  run_symbols(env, *rig, 40, period + 16 + 40 + 8);
+  check_acquisition(*rig);
+  check_mer(*rig, period, 0.5);
+  check_no_drops(env, 0);
+  if (read_counter(env, 0, JDB_EV_LOSS_OF_LOCK)) fail("lock lost");
+});
+
 // A write and a read offered in the same cycle: the read sees the written value
 Register axil_write_then_read("axil_write_then_read", 1, 200000, [](Env& env) {
   reset_and_check_id(env);
