@@ -299,6 +299,35 @@ Register commit_in_reset("commit_in_reset", 1, 4000000, [](Env& env) {
   if (!faults.empty()) fail("commit in reset:" + faults);
 });
 
+// The 4-bit epoch wraps from 15 to 0 over a run of channel resets, and the link still locks
+Register epoch_wrap("epoch_wrap", 1, 4000000, [](Env& env) {
+  auto rig = tracking_link(env);
+  std::string faults;
+
+  const int start = read_state(env, 0).epoch;
+  std::string seen;
+  for (int i = 1; i <= 17; i++) {
+    env.step(env.rng().range(100, 3000));
+    const ChannelState state = pulse_channel_reset_register(env, 0, env.rng().range(2, 50));
+    const int want = (start + i) & 0xf;
+    seen += format(" %d", state.epoch);
+    if (state.epoch != want || state.state != static_cast<int>(JDB_CH_SEARCH)) {
+      faults += format(" reset %d: state %d epoch %d, expected SEARCH and epoch %d;", i, state.state, state.epoch, want);
+    }
+  }
+  note(format("epoch %d, then after each reset:%s", start, seen.c_str()));
+
+  rig->drain(env);
+  rig->checker.restart();
+  run_symbols(env, *rig, 8, rig->tables.sp.period + 24);
+  const ChannelState last = read_state(env, 0);
+  if (last.state != static_cast<int>(JDB_CH_TRACK) || last.epoch != ((start + 17) & 0xf)) {
+    faults += format(" state %d epoch %d after the link came back;", last.state, last.epoch);
+  }
+  check_no_drops(env, 0);
+  if (!faults.empty()) fail("epoch wrap:" + faults);
+});
+
 // CP list entries that are not above the one before them are left out of the type stream
 Register cp_list_out_of_order("cp_list_out_of_order", 1, 3000000, [](Env& env) {
   reset_and_check_id(env);
