@@ -97,6 +97,43 @@ Register interrupt_rules("interrupt_rules", 1, 3000000, [](Env& env) {
   if (!faults.empty()) fail("interrupt rules:" + faults);
 });
 
+// o_irq rises two cycles after the event, here the tlast handshake that counts SYMBOL_OUT
+Register irq_rise("irq_rise", 1, 3000000, [](Env& env) {
+  auto rig = tracking_link(env);
+  env.monitor[0].policy.probability = 0.0;
+  env.step(64);
+  env.write_ok(chan_addr(0, JDB_INT_STATUS), ALL_EVENTS);
+  env.write_ok(chan_addr(0, JDB_INT_ENABLE), 1u << JDB_EV_SYMBOL_OUT);
+  env.write_ok(JDB_IRQ_ENABLE, 1);
+  env.step(4);
+  if (env.dut().top.o_irq) fail("o_irq high with the output held and SYMBOL_OUT status cleared");
+
+  // Output released up to the cycle in which the last beat of a symbol is taken
+  env.monitor[0].policy.probability = 1.0;
+  env.step(1);
+  const int64_t limit = env.cycle() + 2 * rig->symbol_cycles();
+  while (!(env.dut().tvalid(0) && env.dut().tlast(0) && env.dut().tready(0))) {
+    if (env.dut().top.o_irq) fail(format("o_irq high at cycle %lld before any tlast was taken", static_cast<long long>(env.cycle())));
+    if (env.cycle() > limit) fail("no tlast beat taken");
+    env.step(1);
+  }
+  const int64_t event = env.cycle();
+  std::string levels;
+  bool level[3] = {};
+  int64_t rise = -1;
+  for (int i = 0; i < 64 && rise < 0; i++) {
+    const bool high = env.dut().top.o_irq;
+    if (i < 3) level[i] = high;
+    if (high) rise = env.cycle() - event;
+    levels += high ? "1" : "0";
+    env.step(1);
+  }
+  note(format("o_irq from the tlast cycle on: %s (first high %lld cycles after it)", levels.c_str(), static_cast<long long>(rise)));
+  if (level[0] || level[1] || !level[2]) fail(format("o_irq %d %d %d from the tlast cycle on, expected 0 0 1; first high %lld cycles after it", level[0], level[1], level[2], static_cast<long long>(rise)));
+  rig->drain(env);
+  env.write_ok(JDB_IRQ_ENABLE, 0);
+});
+
 // A full-strobe write of any value clears one counter, a partial-strobe write is refused
 Register counter_clear("counter_clear", 1, 3000000, [](Env& env) {
   auto rig = tracking_link(env);
@@ -326,6 +363,59 @@ Register epoch_wrap("epoch_wrap", 1, 4000000, [](Env& env) {
   }
   check_no_drops(env, 0);
   if (!faults.empty()) fail("epoch wrap:" + faults);
+});
+
+// IRQ_STATUS and o_irq per channel, with both channels locked
+Register irq_per_channel("irq_per_channel", 2, 6000000, [](Env& env) {
+  reset_and_check_id(env);
+  LinkSpec spec;
+  auto ch0 = start_link(env, 0, "ch0", spec, seed_from_name(env.name() + "/0"));
+  spec.cfo = -0.35;
+  auto ch1 = start_link(env, 1, "ch1", spec, seed_from_name(env.name() + "/1"));
+  const int64_t end = env.cycle() + (ch0->tables.sp.period + 30) * ch0->symbol_cycles();
+  while (ch0->reports.size() < 2 || ch1->reports.size() < 2) {
+    if (env.cycle() > end) fail(format("%zu and %zu symbols checked", ch0->reports.size(), ch1->reports.size()));
+    env.step(256);
+    ch0->drain(env);
+    ch1->drain(env);
+  }
+
+  // LOCK is pending on both channels; each step below sets one enable and reads the result
+  std::string faults;
+  auto expect = [&](const char* when, uint32_t irq_status, bool irq) {
+    env.step(4);
+    const uint32_t seen = env.read_ok(JDB_IRQ_STATUS);
+    const bool level = env.dut().top.o_irq;
+    note(format("%s: IRQ_STATUS 0x%x, o_irq %d", when, seen, level));
+    if (seen != irq_status || level != irq) faults += format(" %s: IRQ_STATUS 0x%x o_irq %d, expected 0x%x and %d;", when, seen, level, irq_status, irq);
+  };
+  const uint32_t lock = 1u << JDB_EV_LOCK;
+  expect("nothing enabled", 0, false);
+  env.write_ok(chan_addr(1, JDB_INT_ENABLE), lock);
+  expect("channel 1 LOCK enabled", 2, false);
+  env.write_ok(JDB_IRQ_ENABLE, 1);
+  expect("IRQ_ENABLE for channel 0 only", 2, false);
+  env.write_ok(JDB_IRQ_ENABLE, 2);
+  expect("IRQ_ENABLE for channel 1 only", 2, true);
+  env.write_ok(chan_addr(0, JDB_INT_ENABLE), lock);
+  env.write_ok(JDB_IRQ_ENABLE, 1);
+  expect("both LOCK enabled, IRQ_ENABLE for channel 0", 3, true);
+  env.write_ok(chan_addr(0, JDB_INT_STATUS), lock);
+  expect("channel 0 LOCK cleared", 2, false);
+  env.write_ok(JDB_IRQ_ENABLE, 3);
+  expect("IRQ_ENABLE for both", 2, true);
+  env.write_ok(chan_addr(1, JDB_INT_STATUS), lock);
+  expect("channel 1 LOCK cleared", 0, false);
+  if ((env.read_ok(chan_addr(1, JDB_INT_STATUS)) & lock) || (env.read_ok(chan_addr(0, JDB_INT_STATUS)) & lock)) faults += " LOCK status left set;";
+  env.write_ok(JDB_IRQ_ENABLE, 0);
+
+  // The sources call into the rigs, which end here
+  for (int ch = 0; ch < 2; ch++) {
+    env.source[ch].enabled = false;
+    env.source[ch].generator = nullptr;
+    env.monitor[ch].symbols.clear();
+  }
+  if (!faults.empty()) fail("interrupts per channel:" + faults);
 });
 
 // CP list entries that are not above the one before them are left out of the type stream

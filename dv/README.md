@@ -80,6 +80,8 @@ The CI set (`dv-test`):
 | `acq_first_valid_8k_cp1024`, `acq_first_valid_4k_cp192` | small | blind search at reset values: first output beat within one pattern period plus 16 symbols, mode and prefix found, no mismatch |
 | `cand_prefix_access` | small | every candidate prefix register written with random data and read back through its field mask |
 | `interrupt_rules` | small | `INT_STATUS` set for exactly the events counted since reset with nothing enabled, reads without side effects, `IRQ_STATUS` and `o_irq` behind their own enables, a write of 0 and a clear of another bit leave the interrupt, `o_irq` falls in the cycle after the clearing response is first offered, a recurring event sets its bit again |
+| `irq_rise` | small | `o_irq` low in the cycle of the `tlast` handshake that counts `SYMBOL_OUT` and in the next, high in the one after |
+| `irq_per_channel` | large | both channels locked with `LOCK` pending: `IRQ_STATUS` bit per channel behind its own `INT_ENABLE`, `o_irq` only where `IRQ_ENABLE` shares a bit, each channel's clear acting on its own bit |
 | `counter_clear` | small | a partial-strobe write to a counter refused and the count kept, a full-strobe write of any value clears only its own counter, `SYMBOL_OUT` then counts the symbols seen from zero |
 | `disable_and_relock` | small | `ENABLE` cleared while tracking: SEARCH with the epoch one up and no event, no beat while disabled and no symbol left open, then enabled again: one more lock, the same epoch, every symbol checked |
 | `channel_reset_keeps` | small | a port and a register reset overlapping both ways step the epoch once each, `PENDING`, `APPLIED` and `LATE` cleared, `ACTIVE_BANK`, `MER` and `INT_STATUS` kept, no loss of lock counted |
