@@ -444,6 +444,41 @@ Register cp_list_out_of_order("cp_list_out_of_order", 1, 3000000, [](Env& env) {
   if (read_counter(env, 0, JDB_EV_LOSS_OF_LOCK)) fail("lock lost");
 });
 
+// Table accesses in the first cycle after a global reset wait for the clearing sweep
+Register table_access_in_sweep("table_access_in_sweep", 1, 200000, [](Env& env) {
+  std::string faults;
+  reset_and_check_id(env);
+  env.write_ok(chan_addr(0, JDB_COEF(7)), 0x2222);
+
+  // A write straight out of reset lands after the sweep and stays
+  env.axil.random_delays = false;
+  env.global_reset(16);
+  int64_t released = env.cycle();
+  auto write = env.start_write(chan_addr(0, JDB_COEF(5)), 0x1234);
+  env.wait(write);
+  const int64_t write_wait = write->done_cycle - released;
+  env.axil.random_delays = true;
+  const uint32_t kept = env.read_ok(chan_addr(0, JDB_COEF(5)));
+  const uint32_t neighbour = env.read_ok(chan_addr(0, JDB_COEF(6)));
+
+  // A read straight out of reset returns the cleared entry
+  env.write_ok(chan_addr(0, JDB_COEF(7)), 0x2222);
+  env.axil.random_delays = false;
+  env.global_reset(16);
+  released = env.cycle();
+  auto read = env.start_read(chan_addr(0, JDB_COEF(7)));
+  env.wait(read);
+  const int64_t read_wait = read->done_cycle - released;
+  env.axil.random_delays = true;
+
+  note(format("write answered %lld cycles after the reset, then COEF5 0x%x and COEF6 0x%x; read answered %lld cycles after the "
+              "reset with 0x%x", static_cast<long long>(write_wait), kept, neighbour, static_cast<long long>(read_wait), read->rdata));
+  if (write->resp != JDB_RESP_OKAY || write_wait < 255) faults += " write not held for the sweep;";
+  if (kept != 0x1234 || neighbour != 0) faults += " the write did not outlast the sweep;";
+  if (read->resp != JDB_RESP_OKAY || read_wait < 255 || read->rdata != 0) faults += " read not held for the sweep or not cleared;";
+  if (!faults.empty()) fail("table access in the sweep:" + faults);
+});
+
 // A write and a read offered in the same cycle: the read sees the written value
 Register axil_write_then_read("axil_write_then_read", 1, 200000, [](Env& env) {
   reset_and_check_id(env);
