@@ -87,9 +87,9 @@ The testbench pairs each checked output symbol with its window by symbol number,
      - 14.2895
      - 0.0048
 
-The test fails the limit on the mean alone, and the spread about the mean is the tracking error proper.
+The test fails the limit on the mean alone, and the spread about the mean is the tracking error proper. ``clock_step_8k`` and ``clock_step_8k_coupled`` stop on a symbol below the checker's MER floor before they report the probe. The ``window_probe_*`` tests of the long set measure the first window over sizes, roll-offs and backoffs. With a roll-off of zero the window sits at the backoff less the acquisition's boundary lead, within about 2 samples, which shows that the probe's own reference (the half-band and Farrow delays, the window schedule) is right. With a roll-off it comes out late by 0.40 to 0.55 of the roll-off, less the lead. The cause is in Known issues.
 
-``clock_reversal_4k`` in the CI set steps the clock offset of a tracking 4K link with the 192 prefix from +10 to -10 ppm and back, each step instant. The acquisition offset sits under every window alike, so the test measures the window against its own place before the steps (its mean over 32 symbols from the 100th output symbol). Over symbols 100 to 199 after each step, which is the stretch that ``loop_clock_reversal`` in ``test-loop`` checks, the rms of the window start about that place must stay below 0.02 sample. ``RESAMPLER_STEP`` must be within 0.5 ppm of the step that the channel's clock needs and beyond the 5 ppm marks of the cover point, and the MER of the stretch within 0.5 dB of the ideal receiver. Lock must hold with no new acquisition or epoch, and no symbol may be missing or dropped.
+``clock_reversal_4k`` in the CI set steps the clock offset of a tracking 4K link with the 192 prefix from +10 to -10 ppm and back, each step instant. The acquisition offset sits under every window alike, so the test measures the window against its own place before the steps (its mean over 32 symbols from the 100th output symbol). Over symbols 100 to 199 after each step, which is the stretch that ``loop_clock_reversal`` in ``test-loop`` checks, the rms of the window start about that place must stay below 0.02 sample. ``RESAMPLER_STEP`` must be within 0.5 ppm of the step that the channel's clock needs (the bound of the loop's pull-in tests) and beyond the 5 ppm marks of the cover point, and the MER of the stretch within 0.5 dB of the ideal receiver. Lock must hold with no new acquisition or epoch, and no symbol may be missing or dropped.
 
 .. list-table:: Clock offset reversal, 4K with the 192 prefix (``make dv-test``)
    :header-rows: 1
@@ -97,8 +97,8 @@ The test fails the limit on the mean alone, and the spread about the mean is the
    * - Stretch
      - Output symbols
      - Step offset, read and needed (ppm)
-     - Window moved
-     - RMS about its place
+     - Window moved (samples)
+     - RMS about its place (samples)
      - MER, ideal (dB)
    * - before the steps
      - 100 to 131
@@ -119,7 +119,7 @@ The test fails the limit on the mean alone, and the spread about the mean is the
      - 0.0161
      - 44.09, 44.21
 
-The step offset has the opposite sign to the clock offset, because it counts input samples per output sample. The absolute mean of the window is +23.17 samples throughout, which is the acquisition offset of Known issues. The worst symbol reaches 26.05 dB, against the checker's 20 dB floor, two symbols after the step back. An earlier version of the test measured symbols 100 to 131 after each step and read 0.0239 and 0.0243 sample, with the step offset still 0.3 ppm short, so the loop takes more than 100 symbols to settle from a 20 ppm step with the tracking gains that the testbench programs. ``clock_step_8k`` and ``clock_step_8k_coupled`` stop on a symbol below the checker's MER floor before they report the probe. The ``window_probe_*`` tests of the long set measure the first window over sizes, roll-offs and backoffs. With a roll-off of zero the window sits at the backoff less the acquisition's boundary lead, within about 2 samples, which shows that the probe's own reference (the half-band and Farrow delays, the window schedule) is right. With a roll-off it comes out late by 0.40 to 0.55 of the roll-off, less the lead. The cause is in Known issues.
+The step offset has the opposite sign to the clock offset, because it counts input samples per output sample. The absolute mean of the window is +23.17 samples throughout, which is the acquisition offset of Known issues. The worst symbol reaches 26.05 dB against the checker's 20 dB floor, at output symbol 334 just after the step back. An earlier version of the test measured symbols 100 to 131 after each step and read 0.0239 and 0.0243 sample, with the step offset still 0.3 ppm short, so the loop takes more than 100 symbols to settle from a 20 ppm step with the tracking gains that the testbench programs.
 
 Cover points
 ------------
@@ -308,7 +308,7 @@ Failing tests:
 * ``interferer_beside_cp``: MER 29.12 dB against 29.66 dB, 0.04 dB outside the 0.5 dB limit. Pass 1 now gives no weight to the pilot beside the tone, which took the test from 27.73 dB. It passed at 29.23 dB with the window 24 samples earlier, a lead that was removed again because it put the ``mer_8k`` window into its echoes. The remaining loss has not been split.
 * ``relock_after_fade``: MER 43.22 dB against 44.19 dB over the first symbols after re-lock. Fill ends one pattern period after the scattered-pilot phase is found, but the pulled-in resampler step reaches the windows only a few symbols into fill, so when output starts about half of the pilot phases in the estimator store were measured before the step, and each is restarted only when its pilot comes round again. The extra error falls one phase at a time over the first pattern period. The same happens after the first lock, where every other MER check starts one period later. Counting fill only from the symbol at which the step landed fixes it but delays the first output by about five symbols, which breaks the first-valid-symbol limit in ``int_offset_edge``, so it was not taken.
 * ``mer_register_45db`` and ``mer_register_35db``: the ``MER`` register misses the specification's 1 dB tolerance against the testbench's MER of the same symbol on up to 9 of 40 symbols (worst -1.8 dB at 45 dB and -1.3 dB at 35 dB). The low readings come in the scattered-pilot classes first estimated after the pattern phase is found, whose residual decays over the first pattern periods. What puts the error into those first estimates has not been found.
-* ``disable_and_relock``: after ``ENABLE`` is cleared in TRACK and set again, the first output symbol of the new lock reaches 15.9 dB against the checker's 20 dB floor. ``RESAMPLER_STEP`` enters TRACK at -3.80 ppm from 2.0 where the clock needs -10.00 ppm, as if the pull-in of the new lock did not take effect. The channel-reset tests re-lock the same link with every symbol above the floor, so some state that a channel reset clears survives the disable. Acquisition also keeps running while ``ENABLE`` is 0, so ``ACQ_FOUND`` counts and ``NCO_FREQ`` follows each find although the channel stays in SEARCH. The specification does not say whether a disabled channel searches, so only the re-lock is checked.
+* ``disable_and_relock``: after ``ENABLE`` is cleared in TRACK and set again, the first output symbol of the new lock reaches 15.9 dB against the checker's 20 dB floor. ``RESAMPLER_STEP`` enters TRACK at -3.80 ppm from 2.0 where the clock needs -10.00 ppm, as if the pull-in of the new lock did not take effect. The channel-reset tests re-lock a link with the same settings with every symbol above the floor, so some state that a channel reset clears survives the disable. Acquisition also keeps running while ``ENABLE`` is 0, so ``ACQ_FOUND`` counts and ``NCO_FREQ`` follows each find although the channel stays in SEARCH. The specification does not say whether a disabled channel searches, so only the re-lock is checked.
 * ``cp_list_out_of_order``: with one CP list entry below the entry before it (820 after 837), the MER is 29.97 dB against 44.26 dB for the ideal receiver. Every output symbol has the types that the model gives with the entry skipped, so the type stream follows the specification, but the output keeps a residual delay of 0.0128 sample rms, as if the pass-1 fit still used the skipped entry (a data cell) as a pilot. The specification states the skip for the type stream only, so whether pass 1 must skip such an entry as well is for the specification to settle.
 * ``irq_rise``: ``o_irq`` rises three cycles after the cycle in which the ``tlast`` beat that counts ``SYMBOL_OUT`` is taken, where the test expects two, from "it rises two cycles after the event". The fall after a clearing write matches its rule to the cycle (``interrupt_rules``). The specification does not say whether the handshake cycle or the cycle after it is the event, so either the design is one cycle late or the rule needs that cycle named.
 * ``clock_step_8k`` and ``clock_step_8k_coupled`` (``make dv-long``): one symbol reaches 19.9 dB and 20.0 dB against the checker's 20 dB floor just after a 20 ppm step of the clock offset. The instant step leaves about -21 dB of inter-carrier interference per 8K symbol until the timing loop's integral catches up. Both tests also fail the timing target below.
