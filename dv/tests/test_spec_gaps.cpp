@@ -234,6 +234,56 @@ Register disable_and_relock("disable_and_relock", 1, 6000000, [](Env& env) {
   if (!faults.empty()) fail("re-lock:" + faults);
 });
 
+// A commit that changes the prefix while tracking: loss of lock, then re-acquisition on the new bank
+Register prefix_change_relock("prefix_change_relock", 1, 6000000, [](Env& env) {
+  auto rig = tracking_link(env);
+  std::string faults;
+  const ChannelState before = read_state(env, 0);
+  const uint32_t bank = commit_status(env, 0) & JDB_COMMIT_STATUS_ACTIVE_BANK;
+
+  // Commit ahead of the output, in the device, the transmitter and the model
+  TableSet changed = rig->tables;
+  changed.prefix = 256;
+  program_shadow(env, 0, changed);
+  rig->drain(env);
+  const int64_t at = rig->checker.last_symbol() + 8;
+  schedule_change(*rig, at, changed);
+  commit(env, 0, static_cast<uint16_t>(at));
+
+  // Output stops at the switch; the checker then finds the new stream again
+  const int64_t limit = env.cycle() + 16 * rig->symbol_cycles();
+  while (read_counter(env, 0, JDB_EV_LOSS_OF_LOCK) == 0) {
+    if (env.cycle() > limit) fail(format("no loss of lock within 16 symbols of the commit at %lld", static_cast<long long>(at)));
+    run_all(env, {rig.get()}, 1024);
+  }
+  const ChannelState dropped = read_state(env, 0);
+  const int64_t last_old = rig->checker.last_symbol();
+  rig->checker.resync();
+  const size_t first_new = rig->reports.size();
+  run_symbols(env, *rig, rig->tables.sp.period + 24, 2 * rig->tables.sp.period + 24 + 16);
+
+  const ChannelState after = read_state(env, 0);
+  const uint32_t status = commit_status(env, 0);
+  const uint32_t result = env.read_ok(chan_addr(0, JDB_ACQ_RESULT));
+  const uint32_t found_prefix = jdb_get(result, JDB_ACQ_RESULT_PREFIX_SHIFT, JDB_ACQ_RESULT_PREFIX_MASK);
+  const uint32_t losses = read_counter(env, 0, JDB_EV_LOSS_OF_LOCK);
+  const uint32_t locks = read_counter(env, 0, JDB_EV_LOCK);
+  note(format("commit at %lld: last old symbol %lld, first new %u; epoch %d, %d, %d; COMMIT_STATUS 0x%x; ACQ_RESULT 0x%x; LOSS %u, "
+              "LOCK %u",
+              static_cast<long long>(at), static_cast<long long>(last_old), rig->reports[first_new].symbol, before.epoch,
+              dropped.epoch, after.epoch, status, result, losses, locks));
+  if (last_old >= at) faults += " a symbol at or after the switch was output before the re-lock;";
+  if (rig->checker.last_symbol() < at) faults += " no symbol after the switch;";
+  if (dropped.epoch != ((before.epoch + 1) & 0xf) || after.epoch != dropped.epoch) faults += " epoch not stepped exactly once;";
+  if (!(status & JDB_COMMIT_STATUS_APPLIED) || (status & JDB_COMMIT_STATUS_LATE) || (status & JDB_COMMIT_STATUS_ACTIVE_BANK) == bank) {
+    faults += format(" COMMIT_STATUS 0x%x after the switch;", status);
+  }
+  if (found_prefix != 256 || losses != 1 || locks != 2 || after.state != static_cast<int>(JDB_CH_TRACK)) faults += " re-acquisition;";
+  check_no_drops(env, 0);
+  check_mer(*rig, first_new + rig->tables.sp.period, 0.5);
+  if (!faults.empty()) fail("prefix change:" + faults);
+});
+
 // What a channel reset keeps and clears, and one epoch step for overlapping resets
 Register channel_reset_keeps("channel_reset_keeps", 1, 4000000, [](Env& env) {
   auto rig = tracking_link(env);

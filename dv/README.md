@@ -84,6 +84,7 @@ The CI set (`dv-test`):
 | `irq_per_channel` | large | both channels locked with `LOCK` pending: `IRQ_STATUS` bit per channel behind its own `INT_ENABLE`, `o_irq` only where `IRQ_ENABLE` shares a bit, each channel's clear acting on its own bit |
 | `counter_clear` | small | a partial-strobe write to a counter refused and the count kept, a full-strobe write of any value clears only its own counter, `SYMBOL_OUT` then counts the symbols seen from zero |
 | `disable_and_relock` | small | `ENABLE` cleared while tracking: SEARCH with the epoch one up and no event, no beat while disabled and no symbol left open, then enabled again: one more lock, the same epoch, every symbol checked |
+| `prefix_change_relock` | small | a commit from the 192 to the 256 prefix while tracking: applied on time, `LOSS_OF_LOCK` and one epoch step, no old-bank symbol at or after the switch, re-acquisition of the new prefix, every symbol checked, MER within 0.5 dB of the ideal receiver from one pattern period after the first new output |
 | `channel_reset_keeps` | small | a port and a register reset overlapping both ways step the epoch once each, `PENDING`, `APPLIED` and `LATE` cleared, `ACTIVE_BANK`, `MER` and `INT_STATUS` kept, no loss of lock counted |
 | `commit_in_reset` | small | a commit written while the channel is held by the port and then by the register is ignored: never pending, `ACTIVE_BANK` kept, the link back on its own tables |
 | `epoch_wrap` | small | 17 register channel resets of a running channel: the epoch one up each time and from 15 to 0, then lock and every symbol checked |
