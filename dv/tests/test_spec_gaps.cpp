@@ -1,4 +1,6 @@
 // Directed checks of interface rules that the other tests do not reach
+#include <algorithm>
+
 #include "registry.h"
 #include "scenario.h"
 
@@ -527,6 +529,60 @@ Register table_access_in_sweep("table_access_in_sweep", 1, 200000, [](Env& env) 
   if (kept != 0x1234 || neighbour != 0) faults += " the write did not outlast the sweep;";
   if (read->resp != JDB_RESP_OKAY || read_wait < 255 || read->rdata != 0) faults += " read not held for the sweep or not cleared;";
   if (!faults.empty()) fail("table access in the sweep:" + faults);
+});
+
+// The pilot-reference expansion ends within 1,500 cycles of the last write that starts it
+Register expansion_time("expansion_time", 1, 400000, [](Env& env) {
+  reset_and_check_id(env);
+  std::string faults;
+
+  // 8K, a full CP list reaching the last subcarrier and a 16-bit generator
+  LfsrConfig lfsr;
+  lfsr.poly = 0xB400 >> 4 | 0x8001;
+  lfsr.seed = 0x5a3c;
+  lfsr.length = 16;
+  std::vector<int> list;
+  for (uint32_t i = 0; i < JDB_CP_LIST_ENTRIES; i++) list.push_back(static_cast<int>(i * 8191 / (JDB_CP_LIST_ENTRIES - 1)));
+  std::vector<uint32_t> excluded(JDB_EXCL_WORDS);
+  for (auto& word : excluded) word = static_cast<uint32_t>(env.rng().bits()) & static_cast<uint32_t>(env.rng().bits());
+  env.write_ok(chan_addr(0, JDB_MODE), JDB_MODE_8K);
+  env.write_ok(chan_addr(0, JDB_CP_LFSR_POLY), lfsr.poly);
+  env.write_ok(chan_addr(0, JDB_CP_LFSR_SEED), lfsr.seed);
+  env.write_ok(chan_addr(0, JDB_CP_LFSR_LENGTH), static_cast<uint32_t>(lfsr.length));
+  for (uint32_t word = 0; word < JDB_EXCL_WORDS; word++) env.write_ok(chan_addr(0, JDB_EXCL(word)), excluded[word]);
+  env.write_ok(chan_addr(0, JDB_CP_COUNT), JDB_CP_LIST_ENTRIES);
+
+  // Each last write restarts the expansion, so the time is taken from it
+  int64_t worst = 0;
+  for (uint32_t i = 0; i < JDB_CP_LIST_ENTRIES; i++) {
+    auto write = env.start_write(chan_addr(0, JDB_CP_LIST(i)), static_cast<uint32_t>(list[i]));
+    env.wait(write);
+    if (i % 16 != 15) continue;
+    env.axil.random_delays = false;
+    int64_t clear = -1;
+    while (clear < 0) {
+      auto read = env.start_read(chan_addr(0, JDB_TABLE_STATUS));
+      env.wait(read);
+      if (!(read->rdata & JDB_TABLE_STATUS_EXPAND_BUSY)) clear = read->done_cycle;
+      if (env.cycle() - write->done_cycle > 20000) fail("EXPAND_BUSY still set 20,000 cycles after a CP list write");
+    }
+    env.axil.random_delays = true;
+    worst = std::max(worst, clear - write->done_cycle);
+  }
+  note(format("EXPAND_BUSY seen clear at most %lld cycles after the last write's response", static_cast<long long>(worst)));
+  if (worst > 1500) faults += format(" expansion took up to %lld cycles;", static_cast<long long>(worst));
+
+  // Reference and excluded bits of every entry against the generator
+  const std::vector<uint8_t> refs = lfsr_sequence(lfsr, 8192);
+  int wrong = 0;
+  for (uint32_t i = 0; i < JDB_CP_LIST_ENTRIES; i++) {
+    const int k = list[i];
+    const uint32_t want = static_cast<uint32_t>(k) | (refs[k] ? JDB_CP_LIST_REF : 0u) |
+                          (((excluded[k / 32] >> (k % 32)) & 1u) ? JDB_CP_LIST_EXCLUDED : 0u);
+    const uint32_t seen = env.read_ok(chan_addr(0, JDB_CP_LIST(i)));
+    if (seen != want && wrong++ < 3) faults += format(" CP_LIST%u reads 0x%x, expected 0x%x;", i, seen, want);
+  }
+  if (!faults.empty()) fail("expansion:" + faults);
 });
 
 // A write and a read offered in the same cycle: the read sees the written value

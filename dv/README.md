@@ -89,6 +89,7 @@ The CI set (`dv-test`):
 | `commit_in_reset` | small | a commit written while the channel is held by the port and then by the register is ignored: never pending, `ACTIVE_BANK` kept, the link back on its own tables |
 | `epoch_wrap` | small | 17 register channel resets of a running channel: the epoch one up each time and from 15 to 0, then lock and every symbol checked |
 | `cp_list_out_of_order` | small | a CP list programmed with one entry below its predecessor and one repeated entry: both left out of the type stream, every symbol against the model, MER within 0.5 dB of the ideal receiver |
+| `expansion_time` | small | 8K, 128 CP list entries out to subcarrier 8,191, a 16-bit generator and a random exclusion bitmap: `EXPAND_BUSY` clear within 1,500 cycles of the write that last restarts the expansion, reference and excluded bits of every entry against the generator model |
 | `table_access_in_sweep` | small | a coefficient write and a coefficient read in the first cycle after the global reset: both answered after the 256-cycle sweep, the write kept and the read cleared |
 | `axil_write_then_read` | small | a write and a read of the same register offered in the same cycle, on the global page, a live setting and a bank scalar: the read returns the new value |
 | `clock_reversal_4k` | small | 4K, 192 prefix, clock offset stepped from +10 to -10 ppm and back while tracking: lock held with no new acquisition, no symbol missing or dropped, every symbol above the floor, and over symbols 100 to 199 after each step the window at the FFT input within 0.02 sample rms of its place before the steps, `RESAMPLER_STEP` within 0.5 ppm of the clock, MER within 0.5 dB of the ideal receiver |
