@@ -743,7 +743,7 @@ Counters are read-only in effect and clear on write: any write with full strobes
 Interrupts
 ----------
 
-``INT_STATUS`` bit e is set by event e whether or not it is enabled, and cleared by writing 1 to it. An event in the same cycle as the clearing write leaves the bit set. ``MER_LOW`` (bit 11) is the exception. Its bit is set only by the event that takes the ``MER_LOW`` counter to 1, which is the first low symbol after a global reset or after the counter was cleared, so a link that stays poor interrupts once and not at every symbol. Firmware re-arms it by clearing the counter. A channel interrupts when any bit is set in both ``INT_STATUS`` and ``INT_ENABLE``, which shows in the global ``IRQ_STATUS``. ``o_irq`` is high while ``IRQ_STATUS`` and ``IRQ_ENABLE`` share a set bit. It is a registered level. It rises two cycles after the event and falls in the cycle after the response to the clearing write is first offered.
+``INT_STATUS`` bit e is set by event e whether or not it is enabled, and cleared by writing 1 to it. An event in the same cycle as the clearing write leaves the bit set. ``MER_LOW`` (bit 11) is the exception. Its bit is set only by the event that takes the ``MER_LOW`` counter to 1, which is the first low symbol after a global reset or after the counter was cleared, so a link that stays poor interrupts once and not at every symbol. Firmware re-arms it by clearing the counter. A channel interrupts when any bit is set in both ``INT_STATUS`` and ``INT_ENABLE``, which shows in the global ``IRQ_STATUS``. ``o_irq`` is high while ``IRQ_STATUS`` and ``IRQ_ENABLE`` share a set bit. It is a registered level. It rises two cycles after the event (for ``SYMBOL_OUT``, the cycle in which the ``tlast`` beat is taken) and falls in the cycle after the response to the clearing write is first offered.
 
 Requests that meet
 ------------------

@@ -107,16 +107,18 @@ module jdb_out
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_axis_tvalid <= 1'b0;
-      o_symbol_out  <= 1'b0;
     end else begin
       if (load) begin
         o_axis_tvalid <= 1'b1;
       end else if (accept) begin
         o_axis_tvalid <= 1'b0;
       end
-      o_symbol_out <= accept && o_axis_tlast;
     end
   end
+
+  // The counter and the interrupt status take the handshake itself, so that the
+  // interrupt rises two cycles after the last beat is taken
+  assign o_symbol_out = accept && o_axis_tlast;
 
   always_ff @(posedge i_clk) begin
     if (load) begin
