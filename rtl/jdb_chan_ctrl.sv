@@ -2,7 +2,8 @@
 // The channel reset is the registered AND of the global reset, the port reset and the
 // register bit, so the sample input opens in the second cycle after the last reset cycle.
 // The state machine walks SEARCH, COARSE, PILOT_LOCK, FILL and TRACK, and any return to
-// SEARCH bumps the epoch and asks for a sweep.
+// SEARCH bumps the epoch and asks for a sweep. FILL lasts a pattern period past the
+// scattered-pilot phase, and longer if the pulled-in resampler step landed late.
 module jdb_chan_ctrl
   import jdb_pkg::*;
 (
@@ -16,6 +17,8 @@ module jdb_chan_ctrl
     input logic i_acq_mismatch,
     input logic i_lock,
     input logic i_sp_phase_valid,
+    input logic i_pull_valid,
+    input sym_num_t i_pull_symbol,
     input logic i_loss,
     input logic i_mode_change,
     input logic i_p2_done,
@@ -30,7 +33,13 @@ module jdb_chan_ctrl
     output logic o_loss_event
 );
 
-  localparam int FILL_W = 9;
+  localparam int FILL_W = 10;
+
+  // FILL waits for a full pattern period of symbols with the pulled step, but ends once the
+  // next symbol lies this far past one period after the epoch's first symbol. With the
+  // search inside its 5-symbol budget and about 2.2 symbols from a window to its first
+  // output beat, the first output then stays within one period plus 16 symbols of the start.
+  localparam int STEP_WAIT_LIMIT = 7;
 
   // Channel reset
   logic reset_cause;
@@ -55,8 +64,18 @@ module jdb_chan_ctrl
   chan_state_e state_nxt;
   logic [FILL_W-1:0] fill_count_r;
   logic [FILL_W-1:0] fill_count_nxt;
+  logic [FILL_W-1:0] settled_count_r;
+  logic [FILL_W-1:0] settled_count_nxt;
+  logic [FILL_W-1:0] epoch_count_r;
+  logic [FILL_W-1:0] epoch_count_nxt;
   logic phase_found_r;
   logic phase_found_nxt;
+  sym_num_t restart_symbol_r;
+  logic pull_valid_r;
+  logic landed_r;
+  logic [FILL_W-1:0] wait_limit_r;
+  logic wait_over_r;
+  logic fill_done;
   logic current_done;
   logic locked;
   logic leave;
@@ -66,20 +85,29 @@ module jdb_chan_ctrl
 
   assign current_done = i_p2_done && (i_p2_tag.epoch == o_epoch);
   assign locked = (state_r == CH_PILOT_LOCK) || (state_r == CH_FILL) || (state_r == CH_TRACK);
-  assign done_period = i_bank_cfg[i_p2_tag.cfg_bank].sp_period;
+  assign done_period = FILL_W'(i_bank_cfg[i_p2_tag.cfg_bank].sp_period);
 
   always_comb begin
     state_nxt = state_r;
     fill_count_nxt = fill_count_r;
+    settled_count_nxt = settled_count_r;
+    epoch_count_nxt = epoch_count_r;
     phase_found_nxt = phase_found_r;
+    fill_done = 1'b0;
     leave = 1'b0;
     lock_event = 1'b0;
     loss_event = 1'b0;
+
+    // Symbols of the epoch, saturating
+    if (current_done && (epoch_count_r != '1)) begin
+      epoch_count_nxt = epoch_count_r + 1'b1;
+    end
 
     unique case (state_r)
       CH_SEARCH: begin
         if (i_enable && i_acq_found && !i_acq_mismatch) begin
           state_nxt = CH_COARSE;
+          epoch_count_nxt = '0;
         end
       end
 
@@ -93,6 +121,7 @@ module jdb_chan_ctrl
         if (i_lock) begin
           state_nxt = CH_FILL;
           fill_count_nxt = '0;
+          settled_count_nxt = '0;
           phase_found_nxt = 1'b0;
           lock_event = 1'b1;
         end
@@ -103,7 +132,12 @@ module jdb_chan_ctrl
           phase_found_nxt = 1'b1;
         end else if (phase_found_r && current_done) begin
           fill_count_nxt = fill_count_r + 1'b1;
-          if (fill_count_nxt >= done_period) begin
+          if (landed_r) begin
+            settled_count_nxt = settled_count_r + 1'b1;
+          end
+          fill_done = (fill_count_nxt >= done_period)
+              && ((settled_count_nxt >= done_period) || wait_over_r);
+          if (fill_done) begin
             state_nxt = CH_TRACK;
           end
         end
@@ -139,11 +173,33 @@ module jdb_chan_ctrl
     if (!rst_n_r) begin
       state_r <= CH_SEARCH;
       fill_count_r <= '0;
+      settled_count_r <= '0;
+      epoch_count_r <= '0;
       phase_found_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       fill_count_r <= fill_count_nxt;
+      settled_count_r <= settled_count_nxt;
+      epoch_count_r <= epoch_count_nxt;
       phase_found_r <= phase_found_nxt;
+    end
+  end
+
+  // Landing and wait tests, registered to keep the symbol arithmetic out of the state
+  // update. The tag and the pull settle thousands of cycles before the pass ends.
+  always_ff @(posedge i_clk) begin
+    if (!rst_n_r) begin
+      restart_symbol_r <= '0;
+      pull_valid_r <= 1'b0;
+      landed_r <= 1'b0;
+      wait_limit_r <= '0;
+      wait_over_r <= 1'b0;
+    end else begin
+      restart_symbol_r <= i_pull_symbol + 1'b1;
+      pull_valid_r <= i_pull_valid;
+      landed_r <= pull_valid_r && sym_reached(i_p2_tag.symbol, restart_symbol_r);
+      wait_limit_r <= done_period + FILL_W'(STEP_WAIT_LIMIT - 1);
+      wait_over_r <= (epoch_count_r >= wait_limit_r);
     end
   end
 
@@ -182,7 +238,7 @@ module jdb_chan_ctrl
 
   assign o_sweep = sweep;
 
-  // Only the epoch, bank and period are read from the tag and banks
+  // Only the epoch, symbol, bank and period are read from the tag and banks
   logic unused_ok;
   assign unused_ok = &{1'b0, i_p2_tag, i_bank_cfg};
 
@@ -199,6 +255,11 @@ module jdb_chan_ctrl
   assert property (@(posedge i_clk) disable iff (!rst_n_r) o_lock_event |-> state_r == CH_PILOT_LOCK);
   a_loss_leaves :
   assert property (@(posedge i_clk) disable iff (!rst_n_r) o_loss_event |=> state_r == CH_SEARCH);
+  a_settled_in_fill :
+  assert property (@(posedge i_clk) disable iff (!rst_n_r) settled_count_r <= fill_count_r);
+  a_track_after_period :
+  assert property (@(posedge i_clk) disable iff (!rst_n_r)
+      (state_r == CH_FILL) && (state_nxt == CH_TRACK) |-> fill_count_nxt >= done_period);
   a_epoch_on_leave :
   assert property (@(posedge i_clk) disable iff (!rst_n_r) leave |=> o_epoch == $past(
       o_epoch

@@ -183,6 +183,8 @@ module jdb_channel
     .i_acq_mismatch   (acq_mismatch),
     .i_lock           (pl_lock),
     .i_sp_phase_valid (sp_phase_valid),
+    .i_pull_valid     (pull_valid),
+    .i_pull_symbol    (pull_symbol),
     .i_loss           (pl_loss),
     .i_mode_change    (map_mode_change),
     .i_p2_done        (p2_done),

@@ -140,6 +140,8 @@ module jdb_control_tb
       .i_acq_mismatch  (1'b0),
       .i_lock          (i_lock),
       .i_sp_phase_valid(i_sp_phase_valid),
+      .i_pull_valid    (1'b0),
+      .i_pull_symbol   ('0),
       .i_loss          (i_loss),
       .i_mode_change   (mode_change),
       .i_p2_done       (i_p2_done),
