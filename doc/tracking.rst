@@ -145,7 +145,7 @@ Left to the integral alone, a clock offset of 10 ppm takes tens of symbols to ac
 
 The symbol length N + L is counted in output samples, and an input sample is half an output sample, which gives the factor 2^7 between the two formats. The integral is set to the new step offset less C, so the step is exactly the pulled value whether or not coupling is on. The windows measured by that fit ran at the nominal step, because the updates of the first fit have not reached the resampler yet. For example, at +10 ppm in 4K mode with the 192 prefix the drift is -0.0429 sample per symbol (``delay_delta`` = -719,407), R = 1,001,624, and the step becomes 0x8000_0000 + 21,474 (the true offset is 21,475).
 
-The loop reports the pull on ``o_pull_valid``, with the symbol whose window end it lands on as ``o_pull_symbol``. The estimator uses it to restart the store entries written before the new step took effect (Channel estimator page).
+The loop reports the pull on ``o_pull_valid``, with the symbol whose window end it lands on as ``o_pull_symbol``. The estimator uses it to restart the store entries written before the new step took effect (Channel estimator page). The channel control uses it to hold FILL until a whole pattern period of symbols has run with the new step (same page, Restart after lock).
 
 The pull-in happens once per lock and is always on in the acquisition gear. Until the gear changes, the integral then holds its value and only the phase steps work on the timing error that built up before the new step reached the resampler. Integrating that error would push the step off again by several ppm. The tracking gear runs the normal second-order loop from the pulled value. R comes from a restoring division of one bit per cycle, which restarts on ``i_acq_found`` with the found mode and prefix and finishes 33 cycles later, long before the first fit. The product uses the shared multiplier, so an update takes one cycle more.
 
