@@ -1,4 +1,4 @@
-// MER of the first output symbols after a first lock, with the window timing that led to them
+// MER of the first output symbols after a lock, with the window timing that led to them
 #include <cmath>
 #include <map>
 
@@ -30,14 +30,14 @@ void note_window_course(const ChannelRig& rig) {
   }
 }
 
-// The relock_after_fade link from its first lock. The other MER checks skip the first
-// pattern period, so this is the one that sees the store as output starts.
-Register first_symbols_after_lock("first_symbols_after_lock", 1, 3000000, [](Env& env) {
-  LinkSpec spec;
+// MER of the first output symbols of a link from a global reset, against the ideal receiver
+void check_first_symbols(Env& env, const LinkSpec& spec, const std::string& stimulus, uint32_t corrections) {
   reset_and_check_id(env);
-  auto rig = start_link(env, 0, "ch0", spec, seed_from_name("relock_after_fade"));
+  auto rig = start_link(env, 0, "ch0", spec, seed_from_name(stimulus));
   run_symbols(env, *rig, FIRST_SYMBOLS, rig->tables.sp.period + 16 + FIRST_SYMBOLS + 8);
   check_acquisition(*rig);
+  const uint32_t counted = read_counter(env, 0, JDB_EV_INT_CORRECTION);
+  if (counted != corrections) fail(format("%u integer corrections before lock, the link needs %u", counted, corrections));
   note_window_course(*rig);
 
   for (const auto& report : rig->reports) {
@@ -48,7 +48,20 @@ Register first_symbols_after_lock("first_symbols_after_lock", 1, 3000000, [](Env
   const std::vector<SymbolReport> early(rig->reports.begin(), rig->reports.begin() + FIRST_SYMBOLS);
   const MerSummary first = summarize(early, 0);
   note(format("first %zu symbols after lock: MER %.2f dB, ideal %.2f dB", FIRST_SYMBOLS, first.dut_db, first.ideal_db));
-  if (first.dut_db < first.ideal_db - 0.5) fail(format("MER %.2f dB after the first lock, ideal %.2f dB", first.dut_db, first.ideal_db));
+  if (first.dut_db < first.ideal_db - 0.5) fail(format("MER %.2f dB over the first symbols, ideal %.2f dB", first.dut_db, first.ideal_db));
+}
+
+// The relock_after_fade link from its first lock. The other MER checks skip the first
+// pattern period, so these are the ones that see the store as output starts.
+Register first_symbols_after_lock("first_symbols_after_lock", 1, 3000000, [](Env& env) {
+  check_first_symbols(env, LinkSpec(), "relock_after_fade", 0);
+});
+
+// The int_offset_edge link at -0.5 subcarrier, which locks after one integer correction
+Register first_symbols_after_correction("first_symbols_after_correction", 1, 3000000, [](Env& env) {
+  LinkSpec spec;
+  spec.cfo = -0.5;
+  check_first_symbols(env, spec, "int_offset_edgecfo-0.50", 1);
 });
 
 }  // namespace
