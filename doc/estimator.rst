@@ -112,19 +112,21 @@ A restarted entry is only refreshed when its pilot comes round again. On the 4K 
 with the 192 prefix the pull is taken on the fit of the third fill symbol and reaches
 the windows four symbols later (``APPLY_4K`` = 3), which is five symbols after the
 scattered-pilot phase is found on the second fill symbol. A fill of one pattern period
-after the phase would therefore start output while half of the scattered-pilot phases
-in the store still come from windows at the nominal step. After a first lock as after a
-re-lock, this cost the first 8 output symbols 0.87 dB against the ideal receiver, which
-is outside the specification's 0.5 dB. Channel control therefore also waits, before
-TRACK, until one pattern period of symbols has completed pass 2 with the pulled step
-(``i_pull_valid`` and ``i_pull_symbol`` of ``jdb_chan_ctrl``). The wait is cut short
-when the next symbol would lie more than ``STEP_WAIT_LIMIT`` (7) symbols past one
-pattern period after the first windowed symbol of the epoch. A search inside its budget
-of 5 symbols then still gives its first output within one pattern period plus 16 symbols
-of the start. A lock that took longer, for example after an integer correction, can
-still start output with a few stale phases. With the wait, ``relock_after_fade`` measures
-43.85 dB against 44.20 dB and the first valid symbol comes at most at 22.34 symbols
-against 24 (``make dv-test``).
+after the phase would therefore start output while half of the scattered-pilot phases in
+the store still come from windows at the nominal step. That left the first 8 output
+symbols 0.87 dB below the ideal receiver after the first lock and 0.97 dB after a
+re-lock, against the specification's 0.5 dB. Channel control therefore also waits,
+before TRACK, until one pattern period of symbols has completed pass 2 with the pulled
+step (``i_pull_valid`` and ``i_pull_symbol`` of ``jdb_chan_ctrl``). The wait ends early
+once the next symbol lies ``STEP_WAIT_LIMIT`` (7) symbols past one pattern period after
+the first windowed symbol of the epoch. A search inside its budget of 5 symbols then
+still gives its first output within one pattern period plus 16 symbols of the start. A
+lock that took longer, for example after an integer correction, still starts output with
+a few stale phases (``first_symbols_after_correction``, listed in the Verification plan,
+Known issues). With the wait, the first 8 output symbols measure 43.85 dB against 44.22
+dB after the first lock (``first_symbols_after_lock``) and 43.85 dB against 44.20 dB
+after a re-lock (``relock_after_fade``), and the first valid symbol comes at most 22.34
+symbols after the start, against 24 (``make dv-test``).
 
 Noise and MER
 -------------

@@ -274,6 +274,7 @@ Each line is a test that fails, a target that is not met, or a check that has no
 Failing tests:
 
 * ``interferer_beside_cp``: MER 29.12 dB against 29.66 dB, 0.04 dB outside the 0.5 dB limit. Pass 1 now gives no weight to the pilot beside the tone, which took the test from 27.73 dB. It passed at 29.23 dB with the window 24 samples earlier, a lead that was removed again because it put the ``mer_8k`` window into its echoes. The remaining loss has not been split.
+* ``first_symbols_after_correction``: MER 43.55 dB against 44.19 dB over the first 8 output symbols of a link that locks after one integer correction. Fill waits until a pattern period of symbols has run with the pulled-in resampler step, but the correction delays the lock by three symbols, so the wait ends early to keep the first valid symbol within its limit (21.86 symbols against 24). Three scattered-pilot phases in the store then still come from windows at the nominal step when output starts. Pulling the step on the first usable fit after lock instead of the second would land it one symbol earlier.
 * ``mer_register_45db`` and ``mer_register_35db``: the ``MER`` register misses the specification's 1 dB tolerance against the testbench's MER of the same symbol on up to 9 of 40 symbols (worst -1.8 dB at 45 dB and -1.3 dB at 35 dB). The low readings come in the scattered-pilot classes first estimated after the pattern phase is found, whose residual decays over the first pattern periods. What puts the error into those first estimates has not been found.
 * ``clock_step_8k`` and ``clock_step_8k_coupled`` (``make dv-long``): one symbol reaches 19.9 dB and 20.0 dB against the checker's 20 dB floor just after a 20 ppm step of the clock offset. The instant step leaves about -21 dB of inter-carrier interference per 8K symbol until the timing loop's integral catches up. Both tests also fail the timing target below.
 * ``timing_8k_2000`` (``make dv-long``): the timing error at the FFT input misses 0.02 sample on its mean, see below.
