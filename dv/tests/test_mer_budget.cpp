@@ -28,6 +28,7 @@ struct BudgetVariant {
   bool mer_8k = false;          // the mer_8k link in place of e2e_4k_cp192
   bool beside_cp = false;       // the interferer_beside_cp link, with its own settings
   double tone_db = 25.0;        // its tone above data
+  int mer_register = 0;         // the link of mer_register_45db (1) or mer_register_35db (2), with the MER register
 };
 
 struct Cell {
@@ -35,6 +36,8 @@ struct Cell {
   cplx error;   // output less the ideal receiver's, over the sent cell
   double power;  // of the sent cell
   bool edge;
+  cplx ideal_error;  // ideal receiver less the sent cell, over the sent cell
+  int distance;      // to the nearest excluded subcarrier or band end, up to 99
 };
 
 struct SymbolCells {
@@ -61,8 +64,18 @@ double budget(Env& env, const BudgetVariant& variant) {
     spec = LinkSpec();
     spec.interferer = false;
   }
+  if (variant.mer_register) {
+    spec = LinkSpec();
+    if (variant.mer_register == 2) {
+      spec.prefix = 1024;
+      spec.rolloff = 128;
+      spec.backoff = 64;
+      spec.snr_db = 35.0;
+    }
+  }
   TableSet tables = variant.mer_8k ? mer_8k_tables(spec) : link_tables(spec);
-  const std::string source = variant.mer_8k ? "mer_8k" : variant.beside_cp ? "interferer_beside_cp" : "e2e_4k_cp192";
+  std::string source = variant.mer_8k ? "mer_8k" : variant.beside_cp ? "interferer_beside_cp" : "e2e_4k_cp192";
+  if (variant.mer_register) source = variant.mer_register == 2 ? "mer_register_35db" : "mer_register_45db";
   int pilot = -1;
   if (variant.beside_cp) {
     pilot = tables.cp_list[tables.cp_list.size() / 3];
@@ -70,12 +83,11 @@ double budget(Env& env, const BudgetVariant& variant) {
     tables.cp_list.erase(std::remove_if(tables.cp_list.begin(), tables.cp_list.end(),
                                         [&](int k) { return tables.is_excluded(k); }),
                          tables.cp_list.end());
-  } else {
-    tables.est_half = variant.est_half;
-    tables.est_avg_acq = variant.est_avg_acq;
-    tables.est_avg_track = variant.est_avg_track;
-    tables.est_age_limit = variant.est_age_limit;
   }
+  tables.est_half = variant.est_half;
+  tables.est_avg_acq = variant.est_avg_acq;
+  tables.est_avg_track = variant.est_avg_track;
+  tables.est_age_limit = variant.est_age_limit;
 
   // The stimulus of the source test, from its seed
   Rng rng(seed_from_name(source));
@@ -83,7 +95,7 @@ double budget(Env& env, const BudgetVariant& variant) {
   if (variant.beside_cp) {
     config.interferer_db = variant.tone_db;
     config.interferer_index = pilot - 4 + 0.3;
-  } else {
+  } else if (!variant.mer_register) {
     config.phase_noise_step = variant.phase_noise_step;
   }
   const int pattern_start = rng.range(0, tables.sp.period - 1);
@@ -104,9 +116,14 @@ double budget(Env& env, const BudgetVariant& variant) {
   const int n = tables.fft_size;
   std::vector<SymbolCells> captured;
   std::vector<std::vector<Beat>> pending;
+  std::vector<uint32_t> mer_raw;
   const int64_t end = env.cycle() + (tables.sp.period + 24 + variant.symbols) * rig->symbol_cycles();
   while (static_cast<int>(rig->reports.size()) < variant.symbols && env.cycle() < end) {
     env.step(256);
+    // The register holds the MER of the symbol just ended until the next pass 2 ends
+    if (variant.mer_register && !env.monitor[0].symbols.empty()) {
+      mer_raw.push_back(env.read_ok(chan_addr(0, JDB_MER)) & JDB_MER_MASK);
+    }
     for (const auto& symbol : env.monitor[0].symbols) pending.push_back(symbol.beats);
     const size_t first = rig->reports.size();
     rig->drain(env);
@@ -134,9 +151,15 @@ double budget(Env& env, const BudgetVariant& variant) {
         const cplx value(static_cast<int16_t>(beat.data & 0xffff) / 4096.0,
                          static_cast<int16_t>((beat.data >> 16) & 0xffff) / 4096.0);
         const cplx x(sent.cells[index]);
-        bool edge = false;
-        for (int d = -8; d <= 8 && !edge; d++) edge = index + d < 0 || index + d >= n || tables.is_excluded(index + d);
-        out.cells.push_back(Cell{index, (value - ideal.equalized[index]) / x, std::norm(x), edge});
+        int distance = 99;
+        for (int d = 1; d < distance; d++) {
+          for (int side : {-d, d}) {
+            const int k = index + side;
+            if (k < 0 || k >= n || tables.is_excluded(k)) distance = std::min(distance, d);
+          }
+        }
+        out.cells.push_back(Cell{index, (value - ideal.equalized[index]) / x, std::norm(x), distance <= 8,
+                                 (ideal.equalized[index] - x) / x, distance});
       }
       captured.push_back(std::move(out));
     }
@@ -146,6 +169,18 @@ double budget(Env& env, const BudgetVariant& variant) {
 
   const size_t skip = tables.sp.period;
   check_mer(*rig, skip, 99.0);
+
+  // MER register against the data cells, symbol by symbol, from the first symbol that
+  // mer_register checks
+  if (variant.mer_register) {
+    std::string line;
+    for (size_t r = skip + 1; r < std::min(mer_raw.size(), rig->reports.size()); r++) {
+      const SymbolReport& report = rig->reports[r];
+      if (report.error_power <= 0.0 || report.signal_power <= 0.0) continue;
+      line += format(" %zu:%+.2f", r, mer_raw[r] / 4.0 - db10(report.signal_power / report.error_power));
+    }
+    note("MER register less the testbench's MER by output symbol:" + line);
+  }
 
   // Per symbol, fit a complex common term and a phase slope to the error
   Share total, common_gain, common_phase, slope, static_part, dynamic_part, edge_total, inner_total;
@@ -235,6 +270,58 @@ double budget(Env& env, const BudgetVariant& variant) {
               edge_total.value(), edge_signal > 0 ? edge_static / edge_signal : 0.0, inner_total.value(),
               100.0 * edge_total.signal / total.signal));
 
+  // MER lost against the ideal receiver, by distance from an exclusion. The loss of a cell
+  // is its own error less the ideal one, which is the added error plus twice its
+  // correlation with the ideal receiver's error (a tone's leakage is in both).
+  auto loss_split = [&](size_t from, size_t to, const std::string& label) {
+    const int bounds[] = {8, 32, 99};
+    double signal = 0.0, own = 0.0, ideal_sum = 0.0;
+    double added[3] = {}, cross[3] = {}, zone_ideal[3] = {};
+    for (const auto& symbol : captured) {
+      if (symbol.report < from || symbol.report >= to) continue;
+      for (const auto& cell : symbol.cells) {
+        int zone = 0;
+        while (cell.distance > bounds[zone]) zone++;
+        const cplx total_error = cell.error + cell.ideal_error;
+        signal += cell.power;
+        own += cell.power * std::norm(total_error);
+        ideal_sum += cell.power * std::norm(cell.ideal_error);
+        added[zone] += cell.power * std::norm(cell.error);
+        cross[zone] += cell.power * 2.0 * std::real(cell.error * std::conj(cell.ideal_error));
+        zone_ideal[zone] += cell.power * std::norm(cell.ideal_error);
+      }
+    }
+    if (signal <= 0.0 || own <= 0.0 || ideal_sum <= 0.0) return;
+    std::string zones;
+    const char* names[] = {"1-8", "9-32", "beyond"};
+    for (int z = 0; z < 3; z++) {
+      zones += format(", %s: ideal %.3g added %.3g cross %+.3g", names[z], zone_ideal[z] / signal, added[z] / signal,
+                      cross[z] / signal);
+    }
+    note(format("%s: MER %.2f dB, ideal %.2f dB, loss %.3g of the signal%s", label.c_str(), db10(signal / own),
+                db10(signal / ideal_sum), (own - ideal_sum) / signal, zones.c_str()));
+  };
+  if (variant.beside_cp) {
+    loss_split(skip, skip + 4, "symbols checked by interferer_beside_cp");
+    std::vector<double> own(n, 0.0), ideal_only(n, 0.0), power(n, 0.0);
+    for (const auto& symbol : captured) {
+      if (symbol.report < skip || symbol.report >= skip + 4) continue;
+      for (const auto& cell : symbol.cells) {
+        own[cell.index] += cell.power * std::norm(cell.error + cell.ideal_error);
+        ideal_only[cell.index] += cell.power * std::norm(cell.ideal_error);
+        power[cell.index] += cell.power;
+      }
+    }
+    std::string near;
+    for (int k = pilot - 40; k <= pilot + 40; k++) {
+      if (k >= 0 && k < n && power[k] > 0.0) near += format(" %d:%.1e", k - pilot, (own[k] - ideal_only[k]) / power[k]);
+    }
+    note("loss of the checked symbols by distance from the pilot, over the cell's power:" + near);
+  }
+  for (size_t first = 0; first < captured.size(); first += tables.sp.period) {
+    loss_split(first, first + tables.sp.period, format("output symbols %zu to %zu", first, first + tables.sp.period - 1));
+  }
+
   // Added error by blocks of one pattern period, to show convergence
   std::string line;
   const size_t tail = captured.size() - std::min(captured.size(), static_cast<size_t>(4 * tables.sp.period));
@@ -292,6 +379,7 @@ Register mer_budget("mer_budget", 1, 4000000, [](Env& env) {
       else if (key == "mer8k") variant.mer_8k = value != 0.0;
       else if (key == "beside") variant.beside_cp = value != 0.0;
       else if (key == "tone") variant.tone_db = value;
+      else if (key == "register") variant.mer_register = static_cast<int>(value);
       else fail("JDB_BUDGET key unknown: " + key);
     }
   }
