@@ -180,6 +180,21 @@ double budget(Env& env, const BudgetVariant& variant) {
       line += format(" %zu:%+.2f", r, mer_raw[r] / 4.0 - db10(report.signal_power / report.error_power));
     }
     note("MER register less the testbench's MER by output symbol:" + line);
+
+    // The register averages the channel power over the pilots, the data cells see the
+    // noise divided by each subcarrier's own power, so a selective channel reads high
+    double arithmetic = 0.0, inverse = 0.0;
+    int cells = 0;
+    for (int k = 0; k < n; k++) {
+      if (tables.is_excluded(k)) continue;
+      const double power = std::norm(rig->channel.channel_gain(k, n));
+      arithmetic += power;
+      inverse += 1.0 / power;
+      cells++;
+    }
+    if (cells > 0) {
+      note(format("channel power, arithmetic over harmonic mean: %.2f dB", db10(arithmetic * inverse / cells / cells)));
+    }
   }
 
   // Per symbol, fit a complex common term and a phase slope to the error
