@@ -9,7 +9,7 @@ result for the AXI4-Stream port. All three sit in pass 2 of a channel and never 
 Store
 -----
 
-The store holds 8,192 entries, two per RAM word (4,096 words of 138 bits). Each entry
+The store holds 8,192 entries, two per RAM word (4,096 words of 144 bits). Each entry
 contains:
 
 .. list-table::
@@ -27,6 +27,9 @@ contains:
    * - ``symbol``
      - 16
      - symbol number of the last update
+   * - ``count``
+     - 3
+     - pilots in the running mean less one, up to 7
    * - ``noise``
      - 16
      - time-averaged residual energy, zero until a residual has been seen
@@ -75,26 +78,53 @@ it grows too old, and a number wrap can never bring it back.
    * - Case
      - New ``h``
      - New ``noise``
+     - New ``count``
    * - pilot, old entry not fresh
      - H_ls
+     - 0
      - 0
    * - pilot, fresh, noise 0
      - h + step(H_ls - h)
      - e
+     - count + 1 while running, else unchanged
    * - pilot, fresh, noise known
      - h + step(H_ls - h)
      - R + floor((e - R) / 2^b)
+     - count + 1 while running, else unchanged
    * - not a pilot, fresh
+     - unchanged
      - unchanged
      - unchanged
    * - not a pilot, not fresh
      - unchanged, entry invalid
      - 0
+     - 0
 
-Here step(x) = floor((x + 2^(a-1)) / 2^a) (x itself for a = 0), a is ``est_avg_acq``
-or ``est_avg_track`` by gear, b is ``est_noise_avg``, e = |H_ls - h_old|^2 clamped to
-2^27 - 1, and R is the old noise value. A noise result of zero is raised to one. A pilot
-update also sets ``valid`` and ``symbol``.
+Here a is ``est_avg_acq`` or ``est_avg_track`` by gear, b is ``est_noise_avg``,
+e = |H_ls - h_old|^2 clamped to 2^27 - 1, and R is the old noise value. A noise result of
+zero is raised to one. A pilot update also sets ``valid`` and ``symbol``.
+
+The time average starts as a running mean and turns into a first-order average with
+coefficient 2^-a. The incoming pilot is number m = count + 2 of the mean, and the update
+is running when count < 7 and m <= 2^a. Then
+
+   step(x) = floor((x s + 2^15) / 2^16)
+
+with s = round(2^16 / m) while running (32,768, 21,845, 16,384, 13,107, 10,923, 9,362
+and 8,192 for m = 2 to 8) and s = 2^(16-a) after, which is the rounded 2^-a share (x
+itself for a = 0). For example, with a = 3 an entry takes 1/2, 1/3 and so on to 1/8 of
+each residual, then 1/8 from there. An entry averaged in the acquisition gear (a = 1)
+stops counting at count = 1, so after the gear change to a = 3 it continues with 1/3.
+
+We start this way because a first-order average begun from one pilot keeps
+(1 - 2^-a)^(2n) of that pilot's noise after n more updates, still a quarter after five
+updates at a = 3. A scattered pilot comes round once per pattern period, so an entry
+restarted after lock would carry that noise for about the first 50 output symbols,
+while a running mean reaches the steady-state noise within 2^a updates. The gain shows
+most where the pilots see more than noise. In ``interferer_beside_cp`` the leakage of
+the tone reaches the scattered pilots beside the band at up to a quarter of their power,
+and the MER of the checked symbols rose from 29.12 dB to 29.26 dB against the ideal
+receiver's 29.66 dB (``make dv-test``).
 
 Restart after lock. The windows before the loop's pulled-in resampler step takes effect
 run at the nominal rate, so at +10 ppm they carry about 0.04 sample of drift per 4K
@@ -122,13 +152,21 @@ until a subcarrier has had two pilot updates in a row while fresh.
 The symbol MER is reported at the end of each pass 2 from the pilots that had a residual
 in that symbol:
 
-   MER = 10 log10( g^2 sum |h_new|^2 / sum max(e, 1) (1 - 2^-(a+1)) )
+   MER = 10 log10( g^2 sum |h_new|^2 / sum sigma^2 )
 
 in unsigned quarter-decibel steps, rounded, saturated to 0..65,535, with ``o_mer_valid``
 pulsed once. Here g = ``pilot_gain`` / 2^15 scales the noise of a pilot estimate to that
 of a data cell, and e is the symbol's own residual energy, so the MER follows each symbol
-rather than the slow noise averages. A symbol without such pilots reports nothing. The logarithms use a 64-entry
-table, so the result is within one step of the exact value.
+rather than the slow noise averages. Each residual is corrected for the noise of the
+average it was taken against. With E = max(e, 1),
+
+   sigma^2 = E - floor(E s / 2^16) for a running update (s as in step, so E (1 - 1/m))
+
+   sigma^2 = E - floor(E / 2^(a+1)) otherwise
+
+because against a running mean of m - 1 pilots the residual holds 1 + 1/(m - 1) times
+the variance of one pilot. A symbol without such pilots reports nothing. The logarithms
+use a 64-entry table, so the result is within one step of the exact value.
 
 Smoothing
 ---------

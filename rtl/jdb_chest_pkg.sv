@@ -16,11 +16,15 @@ package jdb_chest_pkg;
     logic [NOISE_MANT_W-1:0] mant;
   } noise_t;
 
+  // Pilot updates in the entry's running mean, less one, up to 7
+  localparam int MEAN_COUNT_W = 3;
+
   typedef struct packed {
-    noise_t   noise;
-    sym_num_t symbol;
-    logic     valid;
-    iq18_t    h;
+    noise_t                  noise;
+    logic [MEAN_COUNT_W-1:0] count;
+    sym_num_t                symbol;
+    logic                    valid;
+    iq18_t                   h;
   } est_entry_t;
 
   typedef est_entry_t [1:0] est_word_t;

@@ -36,6 +36,11 @@ module jdb_chest_update
   localparam int STAGES = UPDATE_STAGES;
   localparam int META_STAGE = UPDATE_META_STAGE;
   localparam int GAIN_FRAC = 15;
+  localparam int SHARE_FRAC = 16;
+  localparam int SHARE_W = SHARE_FRAC + 1;
+  localparam int STEP_PROD_W = 19 + SHARE_W + 1;
+  localparam int MER_PROD_W = NOISE_FIX_W + SHARE_W;
+  localparam logic [MEAN_COUNT_W-1:0] MEAN_COUNT_MAX = '1;
   localparam int PROD_W = 18 + 17;
   localparam int DIFF_W = 19;
   localparam int SQ_W = 2 * DIFF_W;
@@ -56,7 +61,12 @@ module jdb_chest_update
   logic restart_r;
   logic [STAGES:1] fresh_q;
   logic [STAGES:1] known_q;
-  iq18_t [STAGES:4] h_new_q;
+  logic [STAGES:2] running_q;
+  logic [SHARE_W-1:0] share_r;
+  logic [3:0] mean_next;
+  logic [6:3][3:0] mean_q;
+  iq18_t [STAGES:5] h_new_q;
+  iq18_t [4:3] hls_q;
 
   // Stage results
   logic sign;
@@ -69,6 +79,12 @@ module jdb_chest_update
   iq18_t hls_r;
   logic signed [DIFF_W-1:0] diff_re_r;
   logic signed [DIFF_W-1:0] diff_im_r;
+  logic signed [STEP_PROD_W-1:0] step_re_r;
+  logic signed [STEP_PROD_W-1:0] step_im_r;
+  logic [SHARE_W-1:0] mer_share_r;
+  logic [MER_PROD_W-1:0] mer_prod_r;
+  logic [NOISE_FIX_W-1:0] x_8_r;
+  logic [NOISE_FIX_W-1:0] sigma_steady_r;
   logic signed [SQ_W-1:0] sq_re_r;
   logic signed [SQ_W-1:0] sq_im_r;
   logic [NOISE_FIX_W-1:0] x_r;
@@ -79,10 +95,10 @@ module jdb_chest_update
   logic [NOISE_FIX_W-1:0] x_6_r;
   logic [NOISE_FIX_W-1:0] x_7_r;
   logic [NOISE_FIX_W-1:0] r_old_6_r;
-  logic [STAGES:6][35:0] power_r;
+  logic [STAGES:7][35:0] power_r;
   logic [NOISE_FIX_W-1:0] r_new_r;
   logic [NOISE_FIX_W-1:0] r_new_8_r;
-  logic [STAGES:8][NOISE_FIX_W-1:0] sigma_r;
+  logic [NOISE_FIX_W-1:0] sigma_r;
   logic [POS_W-1:0] lead_pos;
   logic [NOISE_EXP_W-1:0] exp_r;
   noise_t noise_new_r;
@@ -111,10 +127,14 @@ module jdb_chest_update
       upd_q[s]  <= upd_q[s-1];
     end
     for (int s = 3; s <= STAGES; s++) begin
-      fresh_q[s] <= fresh_q[s-1];
-      known_q[s] <= known_q[s-1];
+      fresh_q[s]   <= fresh_q[s-1];
+      known_q[s]   <= known_q[s-1];
+      running_q[s] <= running_q[s-1];
     end
-    for (int s = 5; s <= STAGES; s++) begin
+    for (int s = 4; s <= 6; s++) begin
+      mean_q[s] <= mean_q[s-1];
+    end
+    for (int s = 6; s <= STAGES; s++) begin
       h_new_q[s] <= h_new_q[s-1];
     end
   end
@@ -141,12 +161,25 @@ module jdb_chest_update
     fresh_q[2] <= old_q[1].valid && !age_r[SYM_W-1] && (age_r <= ctx_q[1].age_limit)
         && !(upd_q[1] && restart_r && restart_age_r[SYM_W-1]);
     known_q[2] <= (old_q[1].noise != '0);
+    running_q[2] <= running_mean(old_q[1].count, ctx_q[1].avg_shift);
   end
 
-  // Stage 3: residual against the old average
+  assign mean_next = 4'(old_q[2].count) + 4'd2;
+
+  // Stage 3: residual against the old average, and the share of it that the average
+  // takes. An entry starts as a running mean, 1/m for its m-th pilot, until 1/m would
+  // fall below 2^-a, because a 2^-a average started from one pilot keeps most of that
+  // pilot's noise for dozens of updates.
   always_ff @(posedge i_clk) begin
     diff_re_r <= DIFF_W'(hls_r.re) - DIFF_W'(old_q[2].h.re);
     diff_im_r <= DIFF_W'(hls_r.im) - DIFF_W'(old_q[2].h.im);
+    hls_q[3] <= hls_r;
+    mean_q[3] <= mean_next;
+    if (running_q[2]) begin
+      share_r <= mean_share(mean_next);
+    end else begin
+      share_r <= SHARE_W'(1) << (SHARE_FRAC - 32'(ctx_q[2].avg_shift));
+    end
   end
 
   assign o_meta_valid = valid_q[META_STAGE];
@@ -156,35 +189,36 @@ module jdb_chest_update
   assign o_meta.excluded = info_q[META_STAGE].excluded;
   assign o_meta.valid = upd_q[META_STAGE] || fresh_q[META_STAGE];
 
-  // Stage 4: new average and squared residual
+  // Stage 4: step of the average and squared residual
   always_ff @(posedge i_clk) begin
-    if (!upd_q[3]) begin
-      h_new_q[4] <= old_q[3].h;
-    end else if (!fresh_q[3]) begin
-      h_new_q[4].re <= 18'(diff_re_r + DIFF_W'(old_q[3].h.re));
-      h_new_q[4].im <= 18'(diff_im_r + DIFF_W'(old_q[3].h.im));
-    end else begin
-      h_new_q[4].re <= old_q[3].h.re + 18'(average_step(diff_re_r, ctx_q[3].avg_shift));
-      h_new_q[4].im <= old_q[3].h.im + 18'(average_step(diff_im_r, ctx_q[3].avg_shift));
-    end
-    sq_re_r <= diff_re_r * diff_re_r;
-    sq_im_r <= diff_im_r * diff_im_r;
+    hls_q[4]  <= hls_q[3];
+    step_re_r <= diff_re_r * $signed({1'b0, share_r});
+    step_im_r <= diff_im_r * $signed({1'b0, share_r});
+    sq_re_r   <= diff_re_r * diff_re_r;
+    sq_im_r   <= diff_im_r * diff_im_r;
   end
 
-  // Stage 5: residual energy, old average widened, estimate power
+  // Stage 5: new average, residual energy, old noise average widened
   always_ff @(posedge i_clk) begin
+    if (!upd_q[4]) begin
+      h_new_q[5] <= old_q[4].h;
+    end else if (!fresh_q[4]) begin
+      h_new_q[5] <= hls_q[4];
+    end else begin
+      h_new_q[5].re <= add_step(old_q[4].h.re, step_re_r);
+      h_new_q[5].im <= add_step(old_q[4].h.im, step_im_r);
+    end
     x_r <= clamp_energy(SQ_W'(sq_re_r) + SQ_W'(sq_im_r));
     r_old_r <= noise_value(old_q[4].noise);
-    hp_re_r <= h_new_q[4].re * h_new_q[4].re;
-    hp_im_r <= h_new_q[4].im * h_new_q[4].im;
   end
 
-  // Stage 6: step of the noise average
+  // Stage 6: step of the noise average, estimate power
   always_ff @(posedge i_clk) begin
     t_r <= RES_W'(x_r) - RES_W'(r_old_r);
     x_6_r <= x_r;
     r_old_6_r <= r_old_r;
-    power_r[6] <= 36'(hp_re_r) + 36'(hp_im_r);
+    hp_re_r <= h_new_q[5].re * h_new_q[5].re;
+    hp_im_r <= h_new_q[5].im * h_new_q[5].im;
   end
 
   // Stage 7: new noise average. The step is floored, which biases the average low by
@@ -196,14 +230,18 @@ module jdb_chest_update
       r_new_r <= nonzero(x_6_r);
     end
     x_7_r <= nonzero(x_6_r);
-    for (int s = 7; s <= STAGES; s++) begin
+    mer_share_r <= mean_share(mean_q[6]);
+    power_r[7] <= 36'(hp_re_r) + 36'(hp_im_r);
+    for (int s = 8; s <= STAGES; s++) begin
       power_r[s] <= power_r[s-1];
     end
   end
 
   // Stage 8: exponent, and the variance of one observation for the MER. The MER takes this
   // symbol's own residual rather than the noise average, which would carry the error of
-  // the first estimates after lock for hundreds of symbols.
+  // the first estimates after lock for hundreds of symbols. Against a running mean of
+  // m - 1 pilots the residual holds 1 + 1/(m - 1) times that variance, so we keep
+  // 1 - 1/m of it, and 1 - 2^-(a+1) once the average is exponential.
   always_comb begin
     lead_pos = '0;
     for (int b = 0; b < NOISE_FIX_W; b++) begin
@@ -217,8 +255,13 @@ module jdb_chest_update
     exp_r <= (lead_pos >= POS_W'(NOISE_MANT_W)) ?
         NOISE_EXP_W'(lead_pos - POS_W'(NOISE_MANT_W - 1)) : '0;
     r_new_8_r <= r_new_r;
-    sigma_r[8] <= x_7_r - (x_7_r >> (ctx_q[7].avg_shift + 4'd1));
-    sigma_r[9] <= sigma_r[8];
+    mer_prod_r <= MER_PROD_W'(x_7_r) * MER_PROD_W'(mer_share_r);
+    x_8_r <= x_7_r;
+    sigma_steady_r <= x_7_r - (x_7_r >> (ctx_q[7].avg_shift + 4'd1));
+  end
+
+  always_ff @(posedge i_clk) begin
+    sigma_r <= running_q[8] ? x_8_r - NOISE_FIX_W'(mer_prod_r >> SHARE_FRAC) : sigma_steady_r;
   end
 
   // Stage 9: pack the noise word, beside the entry
@@ -239,6 +282,13 @@ module jdb_chest_update
     o_entry.valid = upd_q[STAGES] || fresh_q[STAGES];
     o_entry.symbol = upd_q[STAGES] ? ctx_q[STAGES].symbol : old_q[STAGES].symbol;
     o_entry.noise = noise_new_r;
+    if (!fresh_q[STAGES]) begin
+      o_entry.count = '0;
+    end else if (upd_q[STAGES] && running_q[STAGES]) begin
+      o_entry.count = old_q[STAGES].count + 1'b1;
+    end else begin
+      o_entry.count = old_q[STAGES].count;
+    end
   end
 
   assign o_lead_valid = valid_q[STAGES];
@@ -254,7 +304,7 @@ module jdb_chest_update
 
   assign o_mer_valid = valid_q[STAGES] && upd_q[STAGES] && fresh_q[STAGES];
   assign o_mer_power = power_r[STAGES];
-  assign o_mer_noise = sigma_r[STAGES];
+  assign o_mer_noise = sigma_r;
 
   // Round (p + sign * g) / 2^15 and saturate to 18 bits
   function automatic logic signed [17:0] round_gain(input logic signed [PROD_W-1:0] prod,
@@ -275,12 +325,33 @@ module jdb_chest_update
     return head[17:0];
   endfunction
 
-  // Rounded 2^-a share of a difference
-  function automatic logic signed [DIFF_W-1:0] average_step(input logic signed [DIFF_W-1:0] diff,
-                                                            input logic [3:0] shift);
-    logic signed [DIFF_W:0] biased;
-    biased = (DIFF_W + 1)'(diff) + (shift == '0 ? '0 : (DIFF_W + 1)'(1) <<< (shift - 4'd1));
-    return DIFF_W'(biased >>> shift);
+  // The m-th pilot of an entry still joins a running mean when 1/m is at least 2^-a
+  function automatic logic running_mean(input logic [MEAN_COUNT_W-1:0] count,
+                                        input logic [3:0] shift);
+    logic [3:0] mean;
+    mean = 4'(count) + 4'd2;
+    return (count != MEAN_COUNT_MAX) && ((16'(1) << shift) >= 16'(mean));
+  endfunction
+
+  // 1/m in Q1.16, rounded, for m = 2..8
+  function automatic logic [SHARE_W-1:0] mean_share(input logic [3:0] mean);
+    case (mean)
+      4'd2: return SHARE_W'(32768);
+      4'd3: return SHARE_W'(21845);
+      4'd4: return SHARE_W'(16384);
+      4'd5: return SHARE_W'(13107);
+      4'd6: return SHARE_W'(10923);
+      4'd7: return SHARE_W'(9362);
+      default: return SHARE_W'(8192);
+    endcase
+  endfunction
+
+  // h + floor((d * share + 2^15) / 2^16), as one three-input add
+  function automatic logic signed [17:0] add_step(input logic signed [17:0] h,
+                                                  input logic signed [STEP_PROD_W-1:0] prod);
+    logic signed [STEP_PROD_W-1:0] sum;
+    sum = (STEP_PROD_W'(h) <<< SHARE_FRAC) + prod + STEP_PROD_W'(1 << (SHARE_FRAC - 1));
+    return 18'(sum >>> SHARE_FRAC);
   endfunction
 
   function automatic logic [NOISE_FIX_W-1:0] clamp_energy(input logic signed [SQ_W-1:0] energy);

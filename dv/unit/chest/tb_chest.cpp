@@ -37,7 +37,14 @@ struct Entry {
   bool valid = false;
   uint16_t symbol = 0;
   uint16_t noise = 0;
+  int count = 0;  // pilots in the running mean, less one, up to 7
 };
+
+// 1/m in Q1.16 for the m-th pilot of a running mean
+int mean_share(int m) {
+  static const int share[] = {0, 0, 32768, 21845, 16384, 13107, 10923, 9362, 8192};
+  return share[m];
+}
 
 struct Info {
   bool excluded = false;
@@ -134,6 +141,7 @@ class Model {
         if (!fresh) {
           e.valid = false;
           e.noise = 0;
+          e.count = 0;
         }
         continue;
       }
@@ -148,12 +156,15 @@ class Model {
         e.h_re = ls_re;
         e.h_im = ls_im;
         e.noise = 0;
+        e.count = 0;
       } else {
         int d_re = ls_re - e.h_re;
         int d_im = ls_im - e.h_im;
-        auto step = [&](int d) {
-          return avg == 0 ? d : int(floor_div_pow2(int64_t(d) + (1 << (avg - 1)), avg));
-        };
+        // Running mean while 1/m is at least 2^-a, then 2^-a
+        const int m = e.count + 2;
+        const bool running = e.count < 7 && (1 << avg) >= m;
+        const int share = running ? mean_share(m) : 1 << (16 - avg);
+        auto step = [&](int d) { return int(floor_div_pow2(int64_t(d) * share + (1 << 15), 16)); };
         e.h_re += step(d_re);
         e.h_im += step(d_im);
         int64_t x = std::min<int64_t>(int64_t(d_re) * d_re + int64_t(d_im) * d_im, NOISE_MAX);
@@ -166,7 +177,10 @@ class Model {
         e.noise = noise_pack(r);
         mer_power += double(e.h_re) * e.h_re + double(e.h_im) * e.h_im;
         const int64_t residual = std::max<int64_t>(x, 1);
-        mer_noise += double(residual - (residual >> (avg + 1)));
+        const int64_t kept =
+            running ? residual - ((residual * mean_share(m)) >> 16) : residual - (residual >> (avg + 1));
+        mer_noise += double(kept);
+        if (running) ++e.count;
         ++mer_terms;
       }
       e.valid = true;
