@@ -150,9 +150,10 @@ is sigma_p^2 / g^2. Zero on ``o_noise`` means no noise estimate yet, which is th
 until a subcarrier has had two pilot updates in a row while fresh.
 
 The symbol MER is reported at the end of each pass 2 from the pilots that had a residual
-in that symbol:
+in that symbol. It is the mean over those P pilots of each pilot's noise over its own
+channel power:
 
-   MER = 10 log10( g^2 sum |h_new|^2 / sum sigma^2 )
+   MER = 10 log10( g^2 P / sum (sigma^2 / |h_new|^2) )
 
 in unsigned quarter-decibel steps, rounded, saturated to 0..65,535, with ``o_mer_valid``
 pulsed once. Here g = ``pilot_gain`` / 2^15 scales the noise of a pilot estimate to that
@@ -165,8 +166,32 @@ average it was taken against. With E = max(e, 1),
    sigma^2 = E - floor(E / 2^(a+1)) otherwise
 
 because against a running mean of m - 1 pilots the residual holds 1 + 1/(m - 1) times
-the variance of one pilot. A symbol without such pilots reports nothing. The logarithms
-use a 64-entry table, so the result is within one step of the exact value.
+the variance of one pilot.
+
+We divide per pilot because a data cell sees the noise divided by the power of its own
+subcarrier, so the MER of the data cells follows the harmonic mean of the channel power.
+The ratio of the sums (arithmetic mean of |h|^2 over the noise) reads high on a
+frequency-selective channel. With the three echoes of ``mer_register_45db`` the two means
+are 0.74 dB apart, and that form read about 0.7 dB above the testbench in the steady
+state (``mer_budget`` in ``make dv-long``, run with ``JDB_BUDGET="register=1"``).
+
+Each ratio is taken from the reciprocal of |h_new|^2 (mantissa and exponent, as in the
+smoothing) times sigma^2, kept with 28 fraction bits, raised to at least one LSB and
+saturated below 2^12 (also for a zero estimate). The sums are closed ten cycles after
+the symbol's last beat at the lead, when the last pilot's ratio is in, and the MER is
+still ready well before the ``tlast`` beat reaches the output. A symbol without such
+pilots reports nothing. The logarithms use a 64-entry table, so the result is within one
+step of the exact value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Link (``make dv-test``)
+     - ``MER`` less the testbench's MER, 40 symbols
+   * - ``mer_register_45db``
+     - mean +0.19 dB, worst +0.74 dB
+   * - ``mer_register_35db``
+     - mean +0.24 dB, worst +0.70 dB
 
 Smoothing
 ---------

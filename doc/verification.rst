@@ -274,7 +274,6 @@ Each line is a test that fails, a target that is not met, or a check that has no
 Failing tests:
 
 * ``relock_after_fade``: MER 43.22 dB against 44.19 dB over the first symbols after re-lock. Fill ends one pattern period after the scattered-pilot phase is found, but the pulled-in resampler step reaches the windows only a few symbols into fill, so when output starts about half of the pilot phases in the estimator store were measured before the step, and each is restarted only when its pilot comes round again. The extra error falls one phase at a time over the first pattern period. The same happens after the first lock, where every other MER check starts one period later. Counting fill only from the symbol at which the step landed fixes it but delays the first output by about five symbols, which breaks the first-valid-symbol limit in ``int_offset_edge``, so it was not taken.
-* ``mer_register_45db`` and ``mer_register_35db``: the ``MER`` register reads up to 1.49 dB (45 dB) and 1.46 dB (35 dB) above the testbench's MER of the same symbol, on 12 and 18 of 40 symbols. The register follows the specification's formula, which divides the channel power averaged over the pilots by the noise, while the data cells see the noise divided by each subcarrier's own power. With the three echoes of these links the arithmetic mean of the channel power is 0.74 dB above the harmonic mean (``mer_budget`` with ``JDB_BUDGET="register=1"``), so the register sits about 0.7 dB above the testbench in the steady state and crosses 1 dB with the spread of single symbols. The earlier low readings of the first 45 symbols came from residuals against entries restarted after lock, which the running-mean start of the estimator removed.
 * ``clock_step_8k`` and ``clock_step_8k_coupled`` (``make dv-long``): one symbol reaches 19.9 dB and 20.0 dB against the checker's 20 dB floor just after a 20 ppm step of the clock offset. The instant step leaves about -21 dB of inter-carrier interference per 8K symbol until the timing loop's integral catches up. Both tests also fail the timing target below.
 * ``timing_8k_2000`` (``make dv-long``): the timing error at the FFT input misses 0.02 sample on its mean, see below.
 * The ``window_probe_*`` tests with a roll-off above zero (``make dv-long``): the first window lies outside the acquisition test's bounds, late by up to half the roll-off.

@@ -42,16 +42,26 @@ module jdb_chest
   localparam int PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
   localparam int WRITE_DEPTH = 8;
   localparam int WRITE_COUNT_W = $clog2(WRITE_DEPTH + 1);
-  localparam int POWER_SUM_W = 36 + IDX_W;
-  localparam int NOISE_SUM_W = NOISE_FIX_W + IDX_W;
-  localparam int POWER_LOG_W = $clog2(POWER_SUM_W) + 8;
-  localparam int NOISE_LOG_W = $clog2(NOISE_SUM_W) + 8;
+  localparam int RECIP_OUT_W = 18;
+  localparam int RECIP_SHIFT_W = $clog2(36 + 1);
+  localparam int RECIP_LATENCY = 8;
+  localparam int RATIO_FRAC = 28;
+  localparam int RATIO_W = 40;
+  localparam int RATIO_PROD_W = NOISE_FIX_W + RECIP_OUT_W;
+  localparam int RATIO_LATENCY = RECIP_LATENCY + 2;
+  localparam int COUNT_SUM_W = IDX_W + 1;
+  localparam int RATIO_SUM_W = RATIO_W + IDX_W;
+  localparam int COUNT_LOG_W = $clog2(COUNT_SUM_W) + 8;
+  localparam int RATIO_LOG_W = $clog2(RATIO_SUM_W) + 8;
   localparam int P1_OUTLIER_MARGIN = 3;
-  localparam int LOG_DIFF_W = POWER_LOG_W + 1;
+  localparam int LOG_DIFF_W = RATIO_LOG_W + 1;
   localparam int GAIN_LOG_W = $clog2(16) + 8;
   localparam int MER_LOG_W = LOG_DIFF_W + 1;
-  // log2 of 2^30, the scale of g^2 with g in Q1.15
-  localparam logic [GAIN_LOG_W:0] GAIN_SQ_ONE = (GAIN_LOG_W + 1)'(30 * 256);
+  // log2 of 2^30 / 2^28, the scale of g^2 with g in Q1.15 over that of the ratios
+  localparam logic [GAIN_LOG_W:0] GAIN_SQ_ONE = (GAIN_LOG_W + 1)'((30 - RATIO_FRAC) * 256);
+  localparam int RATIO_LIFT = RATIO_FRAC - (RECIP_OUT_W - 1);
+  localparam int RATIO_WIDE_W = RATIO_PROD_W + RATIO_LIFT;
+  localparam logic [RATIO_W-1:0] RATIO_MAX = '1;
   // 40 log10(2) in Q4.12: quarter decibels per unit of log2
   localparam logic [15:0] QDB_PER_LOG2 = 16'd49321;
   localparam int QDB_SHIFT = 12 + 8;
@@ -138,18 +148,31 @@ module jdb_chest
   logic coef_loading;
 
   // MER
-  logic [POWER_SUM_W-1:0] power_sum_r;
-  logic [NOISE_SUM_W-1:0] noise_sum_r;
-  logic [IDX_W:0] term_count_r;
+  logic mer_close;
+  logic [RATIO_LATENCY:1] close_q;
+  logic [RECIP_LATENCY:1][NOISE_FIX_W-1:0] sigma_q;
+  logic recip_valid;
+  logic [RECIP_OUT_W-1:0] recip_mant;
+  logic [RECIP_SHIFT_W-1:0] recip_shift;
+  logic recip_zero;
+  logic prod_valid_r;
+  logic [RATIO_PROD_W-1:0] ratio_prod_r;
+  logic [RECIP_SHIFT_W-1:0] ratio_shift_r;
+  logic ratio_zero_r;
+  logic [15:0] gain_close_r;
+  logic ratio_valid_r;
+  logic [RATIO_W-1:0] ratio_r;
+  logic [RATIO_SUM_W-1:0] ratio_sum_r;
+  logic [COUNT_SUM_W-1:0] term_count_r;
   logic mer_go_r;
-  logic [POWER_SUM_W-1:0] power_total_r;
-  logic [NOISE_SUM_W-1:0] noise_total_r;
-  logic power_log_valid;
-  logic [POWER_LOG_W-1:0] power_log;
-  logic power_zero;
-  logic noise_log_valid;
-  logic [NOISE_LOG_W-1:0] noise_log;
-  logic noise_zero;
+  logic [COUNT_SUM_W-1:0] count_total_r;
+  logic [RATIO_SUM_W-1:0] ratio_total_r;
+  logic count_log_valid;
+  logic [COUNT_LOG_W-1:0] count_log;
+  logic count_zero;
+  logic ratio_log_valid;
+  logic [RATIO_LOG_W-1:0] ratio_log;
+  logic ratio_zero;
   logic [15:0] gain_total_r;
   logic gain_log_valid;
   logic [GAIN_LOG_W-1:0] gain_log;
@@ -437,56 +460,100 @@ module jdb_chest
       .o_noise         (o_noise)
   );
 
-  // Symbol MER over the pilots that had a residual
+  // Symbol MER over the pilots that had a residual, as the mean of each pilot's noise over
+  // its own channel power. The ratio comes from the reciprocal of |h|^2, so the symbol's
+  // close waits for the last pilot's ratio.
+  assign mer_close = lead_valid && lead.meta.present && lead.beat.last;
+
+  jdb_recip #(
+      .IN_W (36),
+      .OUT_W(RECIP_OUT_W)
+  ) u_ratio_recip (
+      .i_clk  (i_clk),
+      .i_valid(mer_term_valid),
+      .i_x    (mer_term_power),
+      .o_valid(recip_valid),
+      .o_mant (recip_mant),
+      .o_shift(recip_shift),
+      .o_zero (recip_zero)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (mer_close) begin
+      gain_close_r <= lead_ctx.gain;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sigma_q[1] <= mer_term_noise;
+    for (int s = 2; s <= RECIP_LATENCY; s++) begin
+      sigma_q[s] <= sigma_q[s-1];
+    end
+  end
+
+  // Ratio sigma^2 / |h|^2 = sigma^2 mant / 2^(17 + shift), kept with 28 fraction bits
+  always_ff @(posedge i_clk) begin
+    ratio_prod_r  <= RATIO_PROD_W'(sigma_q[RECIP_LATENCY]) * RATIO_PROD_W'(recip_mant);
+    ratio_shift_r <= recip_shift;
+    ratio_zero_r  <= recip_zero;
+  end
+
+  always_ff @(posedge i_clk) begin
+    ratio_r <= ratio_zero_r ? RATIO_MAX : scale_ratio(ratio_prod_r, ratio_shift_r);
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      power_sum_r <= '0;
-      noise_sum_r <= '0;
+      close_q <= '0;
+      prod_valid_r <= 1'b0;
+      ratio_valid_r <= 1'b0;
+      ratio_sum_r <= '0;
       term_count_r <= '0;
       mer_go_r <= 1'b0;
     end else begin
+      close_q <= {close_q[RATIO_LATENCY-1:1], mer_close};
+      prod_valid_r <= recip_valid;
+      ratio_valid_r <= prod_valid_r;
       mer_go_r <= 1'b0;
-      if (lead_valid && lead.meta.present && lead.beat.last) begin
-        power_sum_r <= '0;
-        noise_sum_r <= '0;
+      if (close_q[RATIO_LATENCY]) begin
+        ratio_sum_r <= '0;
         term_count_r <= '0;
-        mer_go_r <= (term_count_r != '0) || mer_term_valid;
-      end else if (mer_term_valid) begin
-        power_sum_r  <= power_sum_r + POWER_SUM_W'(mer_term_power);
-        noise_sum_r  <= noise_sum_r + NOISE_SUM_W'(mer_term_noise);
+        mer_go_r <= (term_count_r != '0) || ratio_valid_r;
+      end else if (ratio_valid_r) begin
+        ratio_sum_r  <= ratio_sum_r + RATIO_SUM_W'(ratio_r);
         term_count_r <= term_count_r + 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (lead_valid && lead.meta.present && lead.beat.last) begin
-      power_total_r <= power_sum_r + (mer_term_valid ? POWER_SUM_W'(mer_term_power) : '0);
-      noise_total_r <= noise_sum_r + (mer_term_valid ? NOISE_SUM_W'(mer_term_noise) : '0);
-      gain_total_r  <= lead_ctx.gain;
+    if (close_q[RATIO_LATENCY]) begin
+      count_total_r <= term_count_r + COUNT_SUM_W'(ratio_valid_r);
+      ratio_total_r <= ratio_sum_r + (ratio_valid_r ? RATIO_SUM_W'(ratio_r) : '0);
+      gain_total_r  <= gain_close_r;
     end
   end
 
   jdb_eq_log2 #(
-      .IN_W(POWER_SUM_W)
-  ) u_power_log (
+      .IN_W(COUNT_SUM_W)
+  ) u_count_log (
       .i_clk  (i_clk),
       .i_valid(mer_go_r),
-      .i_x    (power_total_r),
-      .o_valid(power_log_valid),
-      .o_log  (power_log),
-      .o_zero (power_zero)
+      .i_x    (count_total_r),
+      .o_valid(count_log_valid),
+      .o_log  (count_log),
+      .o_zero (count_zero)
   );
 
   jdb_eq_log2 #(
-      .IN_W(NOISE_SUM_W)
-  ) u_noise_log (
+      .IN_W(RATIO_SUM_W)
+  ) u_ratio_log (
       .i_clk  (i_clk),
       .i_valid(mer_go_r),
-      .i_x    (noise_total_r),
-      .o_valid(noise_log_valid),
-      .o_log  (noise_log),
-      .o_zero (noise_zero)
+      .i_x    (ratio_total_r),
+      .o_valid(ratio_log_valid),
+      .o_log  (ratio_log),
+      .o_zero (ratio_zero)
   );
 
   // The pilot estimates carry the noise scaled by g^2, so g^2 is put back to give the MER of
@@ -509,7 +576,7 @@ module jdb_chest
       mer_prod_valid_r <= 1'b0;
       o_mer_valid <= 1'b0;
     end else begin
-      mer_ratio_valid_r <= power_log_valid;
+      mer_ratio_valid_r <= count_log_valid;
       mer_diff_valid_r <= mer_ratio_valid_r;
       mer_prod_valid_r <= mer_diff_valid_r;
       o_mer_valid <= mer_prod_valid_r;
@@ -517,13 +584,28 @@ module jdb_chest
   end
 
   always_ff @(posedge i_clk) begin
-    mer_ratio_r <= LOG_DIFF_W'(power_log) - LOG_DIFF_W'(noise_log);
+    mer_ratio_r <= LOG_DIFF_W'(count_log) - LOG_DIFF_W'(ratio_log);
     mer_gain_r <= MER_LOG_W'({gain_log, 1'b0}) - MER_LOG_W'(GAIN_SQ_ONE);
-    mer_void_r <= power_zero || gain_zero;
+    mer_void_r <= count_zero || gain_zero;
     mer_diff_r <= mer_void_r ? '0 : MER_LOG_W'(mer_ratio_r) + mer_gain_r;
     mer_prod_r <= mer_diff_r * $signed({1'b0, QDB_PER_LOG2});
     o_mer <= quarter_db(mer_prod_r);
   end
+
+  // prod 2^(11 - shift), floored, raised to one and saturated
+  function automatic logic [RATIO_W-1:0] scale_ratio(input logic [RATIO_PROD_W-1:0] prod,
+                                                     input logic [RECIP_SHIFT_W-1:0] shift);
+    logic [RATIO_WIDE_W-1:0] shifted;
+    logic [RATIO_W-1:0] ratio;
+    shifted = (RATIO_WIDE_W'(prod) << RATIO_LIFT) >> shift;
+    ratio = shifted[RATIO_W-1:0];
+    if (shifted > RATIO_WIDE_W'(RATIO_MAX)) begin
+      ratio = RATIO_MAX;
+    end else if (shifted == '0) begin
+      ratio = RATIO_W'(1);
+    end
+    return ratio;
+  endfunction
 
   function automatic logic [15:0] quarter_db(input logic signed [MER_LOG_W+16:0] value);
     logic signed [MER_LOG_W+16:0] rounded;
@@ -554,10 +636,10 @@ module jdb_chest
     i_p1_rd_en |-> !fetch_active_r && !pass_open_r);
   a_coef_loaded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_valid |-> !coef_loading);
-  a_noise_not_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !noise_log_valid || !noise_zero);
+  a_ratio_not_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !ratio_log_valid || !ratio_zero);
   a_logs_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) power_log_valid == gain_log_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_log_valid == gain_log_valid);
   a_write_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_count <= WRITE_COUNT_W'(WRITE_DEPTH));
 `endif

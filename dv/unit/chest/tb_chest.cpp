@@ -113,8 +113,7 @@ class Model {
  public:
   std::vector<Entry> store = std::vector<Entry>(N_MAX);
   std::vector<std::vector<int>> coef = std::vector<std::vector<int>>(2, std::vector<int>(256, 0));
-  double mer_power = 0.0;
-  double mer_noise = 0.0;
+  double mer_ratio = 0.0;  // sum of each pilot's noise over its channel power
   int mer_terms = 0;
 
   void sweep() {
@@ -127,7 +126,7 @@ class Model {
     const int n = sym.n;
     const int avg = sym.gear ? set.avg_track : set.avg_acq;
     const bool learn = sym.state == CH_FILL || sym.state == CH_TRACK;
-    mer_power = mer_noise = 0.0;
+    mer_ratio = 0.0;
     mer_terms = 0;
 
     // Update every entry the pass touches
@@ -175,11 +174,14 @@ class Model {
         }
         if (r == 0) r = 1;
         e.noise = noise_pack(r);
-        mer_power += double(e.h_re) * e.h_re + double(e.h_im) * e.h_im;
+        const double power = double(e.h_re) * e.h_re + double(e.h_im) * e.h_im;
         const int64_t residual = std::max<int64_t>(x, 1);
         const int64_t kept =
             running ? residual - ((residual * mean_share(m)) >> 16) : residual - (residual >> (avg + 1));
-        mer_noise += double(kept);
+        // Ratios are kept with 28 fraction bits, at least one LSB, below 2^12
+        const double lsb = std::ldexp(1.0, -28);
+        const double ratio_max = std::ldexp(1.0, 12) - lsb;
+        mer_ratio += power == 0.0 ? ratio_max : std::min(std::max(double(kept) / power, lsb), ratio_max);
         if (running) ++e.count;
         ++mer_terms;
       }
@@ -542,7 +544,7 @@ int main(int argc, char** argv) {
       bench.fail("MER not reported once");
     } else {
       const double g = set.gain / 32768.0;
-      double exact = 40.0 * std::log10(g * g * model.mer_power / model.mer_noise);
+      double exact = 40.0 * std::log10(g * g * model.mer_terms / model.mer_ratio);
       if (std::abs(bench.mer_seen[0] - std::max(exact, 0.0)) > 1.0) {
         char text[96];
         std::snprintf(text, sizeof text, "symbol %d: MER %d quarter dB, expected %.2f", s, bench.mer_seen[0], exact);
