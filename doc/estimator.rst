@@ -120,7 +120,7 @@ We start this way because a first-order average begun from one pilot keeps
 (1 - 2^-a)^(2n) of that pilot's noise after n more updates, still a quarter after five
 updates at a = 3. A scattered pilot comes round once per pattern period, so an entry
 restarted after lock would carry that noise for about the first 50 output symbols,
-while a running mean reaches the steady-state noise within 2^a updates. The gain shows
+while a running mean of n pilots keeps 1/n of each. The gain shows
 most where the pilots see more than noise. In ``interferer_beside_cp`` the leakage of
 the tone reaches the scattered pilots beside the band at up to a quarter of their power,
 and the MER of the checked symbols rose from 29.12 dB to 29.26 dB against the ideal
