@@ -1,5 +1,4 @@
 Verification plan
-=================
 
 The block is verified at three levels. Units with arithmetic or rules of their own have a testbench each, checked against Python (NumPy and SciPy) or a C++ model written from their own description. The FIFO, the FFT scheduler, the FFT tag queue, the symbol banks, the map's commit and the output register have SymbiYosys proofs. The whole block runs in a C++ Verilator testbench in which a transmitter and channel model make the stimulus and one transaction-level model of the interface specification predicts every output symbol. Expected values never come from the design. Every test runs with assertions on and from random initial state (``+verilator+rand+reset+2``), and every top-level test has a cycle watchdog.
 
@@ -305,9 +304,7 @@ Each line is a test that fails, a target that is not met, or a check that has no
 
 Failing tests:
 
-* ``interferer_beside_cp``: MER 29.12 dB against 29.66 dB, 0.04 dB outside the 0.5 dB limit. Pass 1 now gives no weight to the pilot beside the tone, which took the test from 27.73 dB. It passed at 29.23 dB with the window 24 samples earlier, a lead that was removed again because it put the ``mer_8k`` window into its echoes. The remaining loss has not been split.
 * ``first_symbols_after_correction``: MER 43.55 dB against 44.19 dB over the first 8 output symbols of a link that locks after one integer correction. Fill waits until a pattern period of symbols has run with the pulled-in resampler step, but the correction delays the lock by three symbols, so the wait ends early to keep the first valid symbol within its limit (21.86 symbols against 24). Three scattered-pilot phases in the store then still come from windows at the nominal step when output starts. Pulling the step on the first usable fit after lock instead of the second would land it one symbol earlier.
-* ``mer_register_45db`` and ``mer_register_35db``: the ``MER`` register misses the specification's 1 dB tolerance against the testbench's MER of the same symbol on up to 9 of 40 symbols (worst -1.8 dB at 45 dB and -1.3 dB at 35 dB). The low readings come in the scattered-pilot classes first estimated after the pattern phase is found, whose residual decays over the first pattern periods. What puts the error into those first estimates has not been found.
 * ``disable_and_relock``: after ``ENABLE`` is cleared in TRACK and set again, the first output symbol of the new lock reaches 15.9 dB against the checker's 20 dB floor. ``RESAMPLER_STEP`` enters TRACK at -3.80 ppm from 2.0 where the clock needs -10.00 ppm, as if the pull-in of the new lock did not take effect. The channel-reset tests re-lock a link with the same settings with every symbol above the floor, so some state that a channel reset clears survives the disable. Acquisition also keeps running while ``ENABLE`` is 0, so ``ACQ_FOUND`` counts and ``NCO_FREQ`` follows each find although the channel stays in SEARCH. The specification does not say whether a disabled channel searches, so only the re-lock is checked.
 * ``cp_list_out_of_order``: with one CP list entry below the entry before it (820 after 837), the MER is 29.97 dB against 44.26 dB for the ideal receiver. Every output symbol has the types that the model gives with the entry skipped, so the type stream follows the specification, but the output keeps a residual delay of 0.0128 sample rms, as if the pass-1 fit still used the skipped entry (a data cell) as a pilot. The specification states the skip for the type stream only, so whether pass 1 must skip such an entry as well is for the specification to settle.
 * ``clock_step_8k`` and ``clock_step_8k_coupled`` (``make dv-long``): one symbol reaches 19.9 dB and 20.0 dB against the checker's 20 dB floor just after a 20 ppm step of the clock offset. The instant step leaves about -21 dB of inter-carrier interference per 8K symbol until the timing loop's integral catches up. Both tests also fail the timing target below.

@@ -37,7 +37,14 @@ struct Entry {
   bool valid = false;
   uint16_t symbol = 0;
   uint16_t noise = 0;
+  int count = 0;  // pilots in the running mean, less one, up to 7
 };
+
+// 1/m in Q1.16 for the m-th pilot of a running mean
+int mean_share(int m) {
+  static const int share[] = {0, 0, 32768, 21845, 16384, 13107, 10923, 9362, 8192};
+  return share[m];
+}
 
 struct Info {
   bool excluded = false;
@@ -106,8 +113,7 @@ class Model {
  public:
   std::vector<Entry> store = std::vector<Entry>(N_MAX);
   std::vector<std::vector<int>> coef = std::vector<std::vector<int>>(2, std::vector<int>(256, 0));
-  double mer_power = 0.0;
-  double mer_noise = 0.0;
+  double mer_ratio = 0.0;  // sum of each pilot's noise over its channel power
   int mer_terms = 0;
 
   void sweep() {
@@ -120,7 +126,7 @@ class Model {
     const int n = sym.n;
     const int avg = sym.gear ? set.avg_track : set.avg_acq;
     const bool learn = sym.state == CH_FILL || sym.state == CH_TRACK;
-    mer_power = mer_noise = 0.0;
+    mer_ratio = 0.0;
     mer_terms = 0;
 
     // Update every entry the pass touches
@@ -134,6 +140,7 @@ class Model {
         if (!fresh) {
           e.valid = false;
           e.noise = 0;
+          e.count = 0;
         }
         continue;
       }
@@ -148,12 +155,15 @@ class Model {
         e.h_re = ls_re;
         e.h_im = ls_im;
         e.noise = 0;
+        e.count = 0;
       } else {
         int d_re = ls_re - e.h_re;
         int d_im = ls_im - e.h_im;
-        auto step = [&](int d) {
-          return avg == 0 ? d : int(floor_div_pow2(int64_t(d) + (1 << (avg - 1)), avg));
-        };
+        // Running mean while 1/m is at least 2^-a, then 2^-a
+        const int m = e.count + 2;
+        const bool running = e.count < 7 && (1 << avg) >= m;
+        const int share = running ? mean_share(m) : 1 << (16 - avg);
+        auto step = [&](int d) { return int(floor_div_pow2(int64_t(d) * share + (1 << 15), 16)); };
         e.h_re += step(d_re);
         e.h_im += step(d_im);
         int64_t x = std::min<int64_t>(int64_t(d_re) * d_re + int64_t(d_im) * d_im, NOISE_MAX);
@@ -164,9 +174,15 @@ class Model {
         }
         if (r == 0) r = 1;
         e.noise = noise_pack(r);
-        mer_power += double(e.h_re) * e.h_re + double(e.h_im) * e.h_im;
+        const double power = double(e.h_re) * e.h_re + double(e.h_im) * e.h_im;
         const int64_t residual = std::max<int64_t>(x, 1);
-        mer_noise += double(residual - (residual >> (avg + 1)));
+        const int64_t kept =
+            running ? residual - ((residual * mean_share(m)) >> 16) : residual - (residual >> (avg + 1));
+        // Ratios are kept with 28 fraction bits, at least one LSB, below 2^12
+        const double lsb = std::ldexp(1.0, -28);
+        const double ratio_max = std::ldexp(1.0, 12) - lsb;
+        mer_ratio += power == 0.0 ? ratio_max : std::min(std::max(double(kept) / power, lsb), ratio_max);
+        if (running) ++e.count;
         ++mer_terms;
       }
       e.valid = true;
@@ -528,7 +544,7 @@ int main(int argc, char** argv) {
       bench.fail("MER not reported once");
     } else {
       const double g = set.gain / 32768.0;
-      double exact = 40.0 * std::log10(g * g * model.mer_power / model.mer_noise);
+      double exact = 40.0 * std::log10(g * g * model.mer_terms / model.mer_ratio);
       if (std::abs(bench.mer_seen[0] - std::max(exact, 0.0)) > 1.0) {
         char text[96];
         std::snprintf(text, sizeof text, "symbol %d: MER %d quarter dB, expected %.2f", s, bench.mer_seen[0], exact);
