@@ -276,7 +276,7 @@ A channel moves through five states, readable in ``STATE``.
      - integer carrier offset trials on the continuous pilots
    * - 3
      - FILL
-     - locked; scattered-pilot phase search, then estimator fill for one pattern period
+     - locked; scattered-pilot phase search, then estimator fill for at least one pattern period
    * - 4
      - TRACK
      - locked; every symbol is output
@@ -298,7 +298,7 @@ A channel moves through five states, readable in ``STATE``.
      - lock declared (``LOCK`` event): the integer offset read zero for ``LOCK_CONFIRM`` symbols
    * - FILL
      - TRACK
-     - ``SP_PERIOD`` symbols have completed pass 2 after the scattered-pilot phase was found
+     - ``SP_PERIOD`` symbols have completed pass 2 after the scattered-pilot phase was found, and ``SP_PERIOD`` symbols have completed pass 2 with the loop's pulled-in resampler step, unless the next symbol is ``SP_PERIOD`` + 7 symbols after the epoch's first windowed symbol
    * - PILOT_LOCK, FILL, TRACK
      - SEARCH
      - loss of lock, or a commit that changes ``MODE`` or ``PREFIX`` applies (``LOSS_OF_LOCK`` event in both cases)
@@ -668,25 +668,25 @@ No AXI4-Lite handshake is accepted while the global reset is asserted (all ready
 Symbol MER
 ----------
 
-The block measures the MER of every output symbol from its pilots, so that firmware can watch the link without looking at the stream. The channel estimator compares each pilot's least-squares estimate with the time average held for that subcarrier, and the MER is the channel power over the residual of that symbol's pilots, scaled to a data cell of unit power.
+The block measures the MER of every output symbol from its pilots, so that firmware can watch the link without looking at the stream. The channel estimator compares each pilot's least-squares estimate with the time average held for that subcarrier, and the MER is the inverse of the pilots' mean noise, each pilot's noise taken over its own channel power and scaled to a data cell of unit power.
 
 For symbol m, let P be its pilots (continuous and scattered, not excluded) whose estimator entry was fresh before the update, so that they had a residual (Channel estimator, equalizer and output page, Learning and aging). Then
 
-   MER = 10·log10(g² · Σ \|h_k\|² / Σ σ_k²), summed over the pilots k in P
+   MER = 10·log10(g² · \|P\| / Σ σ_k² / \|h_k\|²), summed over the pilots k in P, where \|P\| is their number
 
 with
 
 * h_k the subcarrier's new time-averaged estimate,
-* σ_k² = e_k · (1 − 2^−(a+1)) the noise of one pilot estimate, from the pilot's residual energy in this symbol e_k = \|H_ls − h_old\|² (clamped to 2^27 − 1 and raised to at least 1) and the averaging shift a in use (``EST_AVG_ACQ`` or ``EST_AVG_TRACK``),
+* σ_k² = e_k · (1 − q_k) the noise of one pilot estimate, from the pilot's residual energy in this symbol e_k = \|H_ls − h_old\|² (clamped to 2^27 − 1 and raised to at least 1), with q_k = 1/m when the update was the m-th pilot of the entry's running mean and q_k = 2^−(a+1) otherwise, a being the averaging shift in use (``EST_AVG_ACQ`` or ``EST_AVG_TRACK``),
 * g = ``PILOT_GAIN`` / 2^15, which is 1/A of the symbol's own bank.
 
-The factor 1 − 2^−(a+1) removes the share of the residual that comes from the noise left in the time average h_old. A pilot estimate carries the noise of its cell divided by A, so the factor g² brings the ratio to the noise of a data cell. The sums are taken in the estimator's fixed-point units, and only their ratio matters. We use each symbol's own residuals rather than the per-subcarrier noise averages (which the equalizer uses for the reliability), so that a symbol hit by a noise burst shows in its own MER.
+The factor 1 − q_k removes the share of the residual that comes from the noise left in the time average h_old. A pilot estimate carries the noise of its cell divided by A, so the factor g² brings the ratio to the noise of a data cell. Each pilot's noise is divided by its own channel power because a data cell sees its noise divided by the power of its subcarrier after equalization. The sums are taken in the estimator's fixed-point units, and only their ratio matters. We use each symbol's own residuals rather than the per-subcarrier noise averages (which the equalizer uses for the reliability), so that a symbol hit by a noise burst shows in its own MER.
 
 The result is unsigned, in quarter decibels, rounded, with negative values reading 0 and a range up to 16,383.75 dB. For example 44.25 dB reads 177 (0xB1). The logarithms use a 64-entry table, so the value is within one step (0.25 dB) of the formula evaluated on the fixed-point sums.
 
 Only output symbols (those whose pass 2 starts in TRACK) update ``MER`` and meet the threshold. A symbol without any pilot in P has no MER, leaves the register unchanged and is never counted. The MER of a symbol is ready at the end of its pass 2, before its ``tlast`` beat is offered, and the register holds it until the next output symbol's MER is ready. ``MER`` reads 0 after a global reset and keeps its value through a channel reset.
 
-``MER`` estimates the MER of the data cells, 10·log10(Σ\|X\|² / Σ\|Y − X\|²) over the data cells of the same symbol with X sent and Y output. On a link whose impairment is mainly white noise, with echoes inside the prefix and the estimator in the steady state (one scattered-pilot period after the first output symbol), the two must agree within 1.0 dB for every symbol. The register sees little of the error that the receiver itself adds, and it averages the channel power across subcarriers rather than the noise after equalization, which is why they can differ.
+``MER`` estimates the MER of the data cells, 10·log10(Σ\|X\|² / Σ\|Y − X\|²) over the data cells of the same symbol with X sent and Y output. On a link whose impairment is mainly white noise, with echoes inside the prefix and the estimator in the steady state (one scattered-pilot period after the first output symbol), the two must agree within 1.0 dB for every symbol. The register sees little of the error that the receiver itself adds, which is why they can differ.
 
 Every output symbol whose MER is below ``MER_THRESHOLD`` (compared as unsigned quarter decibels, strictly below) counts one in the ``MER_LOW`` counter. ``MER_THRESHOLD`` is a live setting, so a new value applies to the first symbol whose MER is ready after the write. At its reset value of 0 nothing is ever counted. For example, with ``MER_THRESHOLD`` = 140 (35 dB) a symbol measured at 34.75 dB counts and one at 35.00 dB does not.
 
