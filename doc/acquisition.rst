@@ -102,7 +102,7 @@ At the reset values (threshold 0.25, three confirmations) the refine pass needs 
 Acquisition unit test
 ---------------------
 
-``make test-frontend`` runs 96 directed cases, replays 43 sweep seeds that have missed at some point, and runs a seeded sweep. A case passes when the mode and prefix are right, ``o_mismatch`` is right, the search ends within five symbols of the channel reset, the boundary is at most 4 samples late and at most 2 samples plus a quarter of the clean prefix (L - rolloff) early (10 samples when the clean prefix is 32 samples or less), and the angle error is within ±400 of 2^16. A false detection counts as a miss. Every case prints its own ``PASS`` or ``FAIL`` line under its name.
+``make test-frontend`` runs 96 directed cases, replays 43 sweep seeds that have missed at some point, and runs a seeded sweep. It then repeats 34 directed cases and the whole sweep with a cyclic suffix (below). A case passes when the mode and prefix are right, ``o_mismatch`` is right, the search ends within five symbols of the channel reset, the boundary is at most 4 samples late and at most 2 samples plus a quarter of the clean prefix (L - rolloff) early (10 samples when the clean prefix is 32 samples or less), and the angle error is within ±400 of 2^16. A false detection counts as a miss. Every case prints its own ``PASS`` or ``FAIL`` line under its name.
 
 The directed cases use Gaussian symbol bodies at 17 dB SNR with a raised-cosine taper over the roll-off, whose overlap with the previous symbol is independent data. Samples arrive about every second cycle with occasional back-to-back pairs. The first six cases use a threshold of 0.5 and one confirmation:
 
@@ -172,6 +172,54 @@ Every seed that has missed with this or an earlier version of the design is repl
 * 2 boundaries are late by 6 and 7 samples with the roll-off equal to the prefix.
 * One angle error is 437 of 2^16, with the roll-off equal to the 192 prefix.
 * One search (seed 2,720, 8K with the roll-off equal to a 256 prefix) reports the 192 prefix. A run timed about 50 samples off snapped to the wrong candidate, and the refine segments, which end 32 samples after the expected peak, clip the true peak to look consistent.
+
+Suffix results
+~~~~~~~~~~~~~~
+
+The top-level transmitter sends a tapered cyclic suffix. Each symbol is extended by the first roll-off samples of its body, tapered down by the falling half of the raised cosine, and the extension is added to the next symbol's tapered prefix. The prefix correlation therefore holds for one roll-off past the end of the symbol, which plain independent data in the taper does not show. The cases named ``..._sfx`` and ``acq_sfx_sweep_N`` build their stimulus the same way: the overlap of each prefix is the previous body's first samples instead of independent data. The sweep with the suffix draws exactly the case of the plain sweep with the same seed, so the two can be compared seed by seed.
+
+``dv/unit/frontend/boundary_table.py`` groups the boundary errors of a ``make test-frontend`` log by roll-off (or by prefix or size). Over seeds 1 to 300, with the boundary score described above:
+
+.. list-table:: Boundary error in samples by roll-off, sweep seeds 1 to 300 (``make test-frontend``)
+   :header-rows: 1
+
+   * - Roll-off
+     - Cases
+     - Without suffix: mean, range
+     - With suffix: mean, range
+     - With suffix: late beyond 4
+   * - 0
+     - 40
+     - -35, -66 to -12
+     - -35, -65 to -12
+     - 0
+   * - below L/4
+     - 48
+     - -41, -71 to -9
+     - +13, -57 to +76
+     - 27
+   * - L/4 to L/2
+     - 45
+     - -26, -89 to -7
+     - +73, +16 to +219
+     - 45
+   * - L/2 to 3L/4
+     - 46
+     - -27, -65 to -7
+     - +169, +52 to +301
+     - 46
+   * - 3L/4 to L
+     - 46
+     - -11, -42 to +1
+     - +179, +49 to +405
+     - 46
+   * - L
+     - 75
+     - -3, -7 to +2
+     - +203, +66 to +445
+     - 75
+
+With the suffix the boundary comes out late wherever the roll-off is more than a few dozen samples, as at the top level, and 239 of the 300 cases miss. Of the 34 directed cases with the suffix, 26 miss, all late. Each of these is listed as a known failure with its figure.
 
 Proofs and timing
 -----------------

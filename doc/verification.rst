@@ -280,12 +280,13 @@ Failing tests:
 * ``timing_8k_2000`` (``make dv-long``): the timing error at the FFT input misses 0.02 sample on its mean, see below.
 * The ``window_probe_*`` tests with a roll-off above zero (``make dv-long``): the first window lies outside the acquisition test's bounds, late by up to half the roll-off.
 * 34 directed acquisition seeds (``acq_seed_*``) and 2 of the 300 CI sweep cases (``acq_sweep_*``) in ``test-frontend``, see below.
+* 26 of the 34 directed acquisition cases with a cyclic suffix (``acq_*_sfx``) and 239 of the 300 sweep cases with a suffix (``acq_sfx_sweep_*``) in ``test-frontend``: the boundary comes out late by about half the roll-off, the same bias as the ``window_probe_*`` tests (Acquisition page, suffix results).
 * Mutant row 1 survives ``test-frontend``. ``make prove-mutant-01`` proves it equivalent to the product (eqy, and a proof from reset of the two pair-register partitions), but both waivers are taken.
 
 Targets not met:
 
 * Timing error at the FFT input. The spread of the window about its mean is 0.006 sample rms over 1,992 symbols of ``timing_8k_2000``, well inside 0.02 sample, but the mean is tens of samples off the programmed backoff, so the rms misses the target by three orders of magnitude. Acquisition places the boundary about half a roll-off late, because its refine score normalizes the prefix correlation by the newest sample's energy alone, and the tapered cyclic suffix of each symbol still correlates at lag N for one roll-off past the symbol end. The boundary lead that acquisition adds for safety (1 + clean prefix/16 + roll-off/256 samples) moves the window early by a different amount. Nothing after lock moves the schedule back to the backoff. Two fixes were tried and reverted: adding half the roll-off to the lead removes the bias exactly but leaves the lead, which puts the ``mer_8k`` window into its 950-sample echo (42.06 dB against 44.20 dB), and a score normalized by the energy of both correlated samples removes the bias on average but scatters the boundary by ±20 to 30 samples. Meeting the target needs a correction of the window schedule after lock, for example from the pass-1 delay fit.
-* Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq``), 29 miss: 19 searches take more than 5 symbols (at most 6.81), 6 boundaries are 1 to 6 samples too early and 2 are 6 to 7 samples too late against the test's bounds, 1 angle error is 437 of 2^16, and 1 search reports a 192-sample prefix for a 256-sample one. The acquisition test's transmitter has no cyclic suffix, so it cannot see the late boundary under a roll-off.
+* Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq``), 29 miss: 19 searches take more than 5 symbols (at most 6.81), 6 boundaries are 1 to 6 samples too early and 2 are 6 to 7 samples too late against the test's bounds, 1 angle error is 437 of 2^16, and 1 search reports a 192-sample prefix for a 256-sample one. The sweep with a cyclic suffix in ``make test-frontend`` shows the late boundary under a roll-off that the top level sees.
 * ``make pnr`` and the gate-level checks have not been run. ``make synth`` stops after the floorplan's first step.
 * A full CI run takes 13 minutes with eight cores, over the 10-minute aim of the first CI steps but within the half hour set once coverage, proofs and mutants joined (`CI time`_).
 * The cover point of a clock-offset reversal (``c_clock_offset_reversal``) is reached by no CI test since the loops apply their corrections at a fixed window end. ``loop_clock_reversal`` in ``test-loop`` still passes, but why its step offset no longer crosses both 5 ppm marks in TRACK has not been found. ``clock_step_8k`` runs the reversal at the top level in the long set.

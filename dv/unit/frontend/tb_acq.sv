@@ -50,11 +50,16 @@ module tb_acq;
   real echo_im[ECHOES];
   real hist_re[HISTORY];
   real hist_im[HISTORY];
+  logic suffix = 1'b0;
+  real tail_re[HISTORY];
+  real tail_im[HISTORY];
   longint unsigned sent;
   int failures = 0;
   int cases = 0;
   int sweep_cases = 0;
   int sweep_misses = 0;
+  int suffix_cases = 0;
+  int suffix_misses = 0;
   real worst_time = 0.0;
 
   // Sweep cases draw from their own generator, seeded by the case, because the simulator's
@@ -86,7 +91,15 @@ module tb_acq;
     return 16'($rtoi(value));
   endfunction
 
+  // The first roll-off samples of the body are kept, because with a suffix they are sent
+  // again, tapered down, over the next symbol's prefix
   task automatic new_symbol();
+    if (suffix) begin
+      for (int i = 0; i < sym_roll; i++) begin
+        tail_re[i] = body_re[i];
+        tail_im[i] = body_im[i];
+      end
+    end
     for (int i = 0; i < sym_n; i++) begin
       body_re[i] = LEVEL * gauss() / 1.414;
       body_im[i] = LEVEL * gauss() / 1.414;
@@ -94,8 +107,10 @@ module tb_acq;
     sym_pos = 0;
   endtask
 
-  // Prefix samples inside the roll-off are tapered in and overlap the previous symbol's tail.
-  // Echoes are added to the clean signal before the carrier offset and the noise.
+  // Prefix samples inside the roll-off are tapered in and overlap the previous symbol's tail,
+  // which is independent data or, with a suffix, the previous body's first samples tapered
+  // out as the transmitter sends them. Echoes are added to the clean signal before the
+  // carrier offset and the noise.
   task automatic next_sample(output iq16_t value);
     real re;
     real im;
@@ -110,7 +125,11 @@ module tb_acq;
     end else begin
       idx = sym_pos - sym_l;
     end
-    if (sym_pos < sym_roll) begin
+    if (sym_pos < sym_roll && suffix) begin
+      phase = 0.5 - 0.5 * $cos(PI * (real'(sym_pos) + 0.5) / real'(sym_roll));
+      re = phase * body_re[idx] + (1.0 - phase) * tail_re[sym_pos];
+      im = phase * body_im[idx] + (1.0 - phase) * tail_im[sym_pos];
+    end else if (sym_pos < sym_roll) begin
       phase = 0.5 - 0.5 * $cos(PI * (real'(sym_pos) + 0.5) / real'(sym_roll));
       re = phase * body_re[idx] + (1.0 - phase) * LEVEL * gauss() / 1.414;
       im = phase * body_im[idx] + (1.0 - phase) * LEVEL * gauss() / 1.414;
@@ -138,7 +157,8 @@ module tb_acq;
                           input real offset, input logic blind, input int start,
                           input int threshold = 32768, input int confirm = 1,
                           input real noise_level = NOISE_17DB, input logic echoes = 1'b0,
-                          input string name = "", output logic ok);
+                          input string name = "", input logic with_suffix = 1'b0,
+                          output logic ok);
     iq16_t value;
     int period;
     int limit;
@@ -149,6 +169,7 @@ module tb_acq;
     int boundary_err;
     int early_limit;
     real found_time;
+    string tags;
     string label;
 
     sym_n = (mode == FFT_8K) ? N_MAX : N_MIN;
@@ -164,6 +185,11 @@ module tb_acq;
     // A late boundary puts the window into the next symbol, an early one only deeper into
     // the prefix, so early is allowed up to a quarter of the clean prefix
     early_limit = 2 + ((prefix > rolloff + 32) ? (prefix - rolloff) / 4 : 8);
+    suffix = with_suffix;
+    // With a suffix the first prefix overlaps the tail of a symbol sent before the case
+    if (suffix) begin
+      new_symbol();
+    end
     new_symbol();
     sym_pos = start;
     first_sym = period - start;
@@ -210,8 +236,12 @@ module tb_acq;
       end
     end
 
+    // Tags go through string variables, because a conditional between string literals
+    // prints padded to the longer one
+    tags = blind ? "" : "_prog";
+    if (with_suffix) tags = {tags, "_sfx"};
     label = (name != "") ? name : $sformatf("acq_%0dk_l%0d_r%0d_s%0d_c%0d%s",
-        (mode == FFT_8K) ? 8 : 4, prefix, rolloff, start, confirm, blind ? "" : "_prog");
+        (mode == FFT_8K) ? 8 : 4, prefix, rolloff, start, confirm, tags);
     cases++;
     ok = (found_at != 0);
     if (ok) begin
@@ -230,30 +260,33 @@ module tb_acq;
           && (found_at <= longint'(BUDGET * period))
           && (mismatch == ((result.mode != cfg.mode) || (result.prefix != cfg.prefix)));
       $display(
-          "%s %s mode=%0d L=%0d roll=%0d cfo=%0.3f blind=%0d start=%0d confirm=%0d noise=%0.0f echoes=%0d: found after %0.2f symbols, mode=%0d L=%0d boundary err=%0d angle err=%0d (of %0d) metric=%0d mismatch=%0d",
+          "%s %s mode=%0d L=%0d roll=%0d cfo=%0.3f blind=%0d start=%0d confirm=%0d noise=%0.0f echoes=%0d suffix=%0d: found after %0.2f symbols, mode=%0d L=%0d boundary err=%0d angle err=%0d (of %0d) metric=%0d mismatch=%0d",
           ok ? "PASS" : "FAIL", label, mode, prefix, rolloff, offset, blind, start, confirm, noise_level,
-          echoes, found_time, result.mode, result.prefix, boundary_err, phase_err, expect_angle,
+          echoes, with_suffix, found_time, result.mode, result.prefix, boundary_err, phase_err, expect_angle,
           result.metric, mismatch);
     end else begin
       $display(
-          "FAIL %s mode=%0d L=%0d roll=%0d cfo=%0.3f blind=%0d start=%0d confirm=%0d noise=%0.0f echoes=%0d: nothing found in %0d samples",
-          label, mode, prefix, rolloff, offset, blind, start, confirm, noise_level, echoes, limit);
+          "FAIL %s mode=%0d L=%0d roll=%0d cfo=%0.3f blind=%0d start=%0d confirm=%0d noise=%0.0f echoes=%0d suffix=%0d: nothing found in %0d samples",
+          label, mode, prefix, rolloff, offset, blind, start, confirm, noise_level, echoes,
+          with_suffix, limit);
     end
     if (!ok) failures++;
   endtask
 
   task automatic check_case(input fft_mode_e mode, input int prefix, input int rolloff,
                             input real offset, input logic blind, input int start,
-                            input int threshold = 32768, input int confirm = 1);
+                            input int threshold = 32768, input int confirm = 1,
+                            input logic with_suffix = 1'b0);
     logic ok;
     run_case(mode, prefix, rolloff, offset, blind, start, threshold, confirm, NOISE_17DB, 1'b0, "",
-             ok);
+             with_suffix, ok);
   endtask
 
   // Sweep case drawn from its seed alone, so a miss can be replayed as a directed case
   // Three echoes inside the prefix at -12, -18 and -24 dB with random phases, 35 dB SNR,
   // register reset values (threshold 0.25, three confirmations).
-  task automatic sweep_case(input int seed, input string prefix_name = "acq_sweep");
+  task automatic sweep_case(input int seed, input string prefix_name = "acq_sweep",
+                            input logic with_suffix = 1'b0);
     fft_mode_e mode;
     int prefix;
     int rolloff;
@@ -288,10 +321,14 @@ module tb_acq;
     end
 
     run_case(mode, prefix, rolloff, offset, 1'b1, start, 16384, 3, NOISE_35DB, 1'b1,
-             $sformatf("%s_%0d", prefix_name, seed), ok);
+             $sformatf("%s_%0d", prefix_name, seed), with_suffix, ok);
     if (prefix_name == "acq_sweep") begin
       sweep_cases++;
       if (!ok) sweep_misses++;
+    end
+    if (prefix_name == "acq_sfx_sweep") begin
+      suffix_cases++;
+      if (!ok) suffix_misses++;
     end
   endtask
 
@@ -355,8 +392,34 @@ module tb_acq;
       sweep_case(sweep_seed + k);
     end
 
+    // Directed cases with the transmitter's cyclic suffix
+    check_case(FFT_4K, 192, 0, 0.10, 1'b1, 100, 32768, 1, 1'b1);
+    check_case(FFT_8K, 1024, 128, -0.30, 1'b1, 3000, 32768, 1, 1'b1);
+    check_case(FFT_4K, 512, 64, 0.45, 1'b1, 4000, 32768, 1, 1'b1);
+    check_case(FFT_8K, 192, 192, -0.05, 1'b1, 50, 32768, 1, 1'b1);
+    check_case(FFT_4K, 256, 0, 0.20, 1'b0, 1000, 32768, 1, 1'b1);
+    check_case(FFT_8K, 768, 256, 0.0, 1'b1, 7000, 32768, 1, 1'b1);
+    for (int start = 0; start < 4288; start += 536) begin
+      check_case(FFT_4K, 192, 64, 0.30, 1'b1, start, 16384, 3, 1'b1);
+      check_case(FFT_4K, 192, 192, 0.30, 1'b1, start, 16384, 3, 1'b1);
+    end
+    for (int start = 0; start < 5120; start += 640) begin
+      check_case(FFT_4K, 1024, 128, 0.30, 1'b1, start, 16384, 3, 1'b1);
+    end
+    check_case(FFT_8K, 192, 64, 0.30, 1'b1, 0, 16384, 3, 1'b1);
+    check_case(FFT_8K, 256, 128, -0.20, 1'b1, 5000, 16384, 3, 1'b1);
+    check_case(FFT_8K, 256, 256, 0.20, 1'b1, 2000, 16384, 3, 1'b1);
+    check_case(FFT_8K, 1024, 128, -0.30, 1'b1, 0, 16384, 3, 1'b1);
+
+    // Seeded sweep with the suffix, the same cases as the sweep above
+    for (int k = 0; k < sweep_count; k++) begin
+      sweep_case(sweep_seed + k, "acq_sfx_sweep", 1'b1);
+    end
+
     $display("tb_acq: %0d cases, worst search %0.3f symbols, sweep %0d cases from seed %0d, %0d missed",
              cases, worst_time, sweep_cases, sweep_seed, sweep_misses);
+    $display("tb_acq: suffix sweep %0d cases from seed %0d, %0d missed", suffix_cases, sweep_seed,
+             suffix_misses);
     if (failures == 0) begin
       $display("tb_acq: PASS");
       $finish;
