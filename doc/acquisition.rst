@@ -10,8 +10,9 @@ While the channel is in search, every sample is rounded to 12-bit I and Q (divid
 
 * ``p4[n] = x[n] conj(x[n-4096])`` and ``p8[n] = x[n] conj(x[n-8192])``, rounded to 16 bits (product divided by 2^8),
 * ``e[n] = |x[n]|^2``, rounded the same way,
+* ``q[n] = |x[n-N]|^2`` for the lag N that the search has chosen (``lag_r``), rounded the same way and zero until that lag's line holds real samples,
 
-and sum each over a moving window of the last W samples. The term leaving the window is read back from a product delay line (512 words of two samples). The sums ``P4``, ``P8`` and ``R`` are 26 bits wide. W is even and lies between 32 and 1,024.
+and sum each over a moving window of the last W samples. The term leaving the window is read back from a product delay line (512 words of two samples, 192 bits). The sums ``P4``, ``P8``, ``R`` and ``Q`` are 26 bits wide. W is even and lies between 32 and 1,024.
 
 Until a lag's delay line holds real samples, that lag's products are zero. Two flags travel with every sample of each lag. The window is *live* once W samples have entered it since the last restart and the lag's line holds real samples for the current one. It is *full* once the line held real samples for all W of them. For lag 4,096 a window becomes live after 4,096 samples of search and full after 4,096 + W, and for lag 8,192 after 8,192 and 8,192 + W. Outside search the correlator is idle and its delay lines refill on the next entry.
 
@@ -27,11 +28,11 @@ The acquisition is split over six modules:
    * - ``jdb_acq_corr``
      - delay lines, products and moving sums
    * - ``jdb_acq_metric``
-     - scaling, squares, threshold compare and refine score
+     - scaling, squares, threshold compare and the two refine scores
    * - ``jdb_acq_run``
      - blind timing and prefix snap of one lag (one instance per lag)
    * - ``jdb_acq_refine``
-     - refine segments, peak evaluation and the sums over consistent peaks
+     - refine segments, peak evaluation with the suffix check, and the sums over consistent peaks
    * - ``jdb_acq_report``
      - angle CORDIC, reciprocal of R and the metric
 
@@ -66,9 +67,34 @@ The correlator then restarts with the refine window
 
    W = max(L - rolloff, rolloff / 4), clamped to 48 at least and 1,024 at most, and rounded down to even.
 
-For a short roll-off the window is the clean prefix, and the correlation is complete exactly when the window ends on a symbol's last sample. A long taper is nearly flat over its last few dozen samples, so a short window there would peak anywhere along it. A quarter of the taper keeps the early side of the score steep. We take the running maximum of the score ``|P'|^2 - R'^2`` over a segment of samples. The score stays flat where the sample energy changes, which |P| alone does not, so short windows still peak at the end of the clean prefix. Only samples that qualify and reach |P|/R >= 0.71 (``|P'|^2 >= R'^2 / 2``) take part. The score of plain data is close to zero wherever R' is small, as in the dip of a tapered prefix, so a lower bar lets such a sample beat a true peak.
+For a short roll-off the window is the clean prefix, and the correlation is complete exactly when the window ends on a symbol's last sample. A long taper is nearly flat over its last few dozen samples, so a short window there would peak anywhere along it. A quarter of the taper keeps the early side of the score steep. Over a segment of samples we take the running maxima of two scores:
 
-The first segment starts at the first full-window sample and is N + L samples long. Each later segment runs from 64 samples plus an eighth of the roll-off before the expected next peak to 32 samples after it. A segment that ran on from the last peak would include that peak's falling edge, and with noise the edge can outscore the next peak.
+* the newest-sample score ``|P'|^2 - R'^2``, which stays flat where the sample energy changes, which |P| alone does not, so short windows still peak at the end of the clean prefix,
+* the boundary score ``|P'|^2 - max(R', Q')^2``, with ``Q' = Q >> s``.
+
+Only samples that qualify and reach |P|/R >= 0.71 (``|P'|^2 >= R'^2 / 2``) take part. The score of plain data is close to zero wherever R' is small, as in the dip of a tapered prefix, so a lower bar lets such a sample beat a true peak.
+
+The transmitter extends every symbol by a cyclic suffix, the first roll-off samples of its body tapered down, and adds it to the next symbol's tapered prefix. Past the end of a symbol the newest samples therefore still correlate with the samples N earlier, while their energy dips to half where the two tapers cross. P then exceeds R, and the newest-sample score keeps rising for about half the roll-off past the symbol end. This was the late boundary seen at the top level. Q does not dip there, so the boundary score falls on both sides of the clean prefix, and by Cauchy-Schwarz it never exceeds zero. Without a suffix both scores peak at the end of the clean prefix. The newest-sample peak is the steadier of the two, because the boundary score is also pulled late by echoes and, without a suffix, pushed early by noise in Q - R. So we report the newest-sample peak and correct it only where a suffix shows:
+
+.. list-table:: Peak taken for each segment
+   :header-rows: 1
+
+   * - Window
+     - Suffix taken when
+     - Peak
+   * - longer than the clean prefix (W > L - rolloff)
+     - the roll-off is 8 samples or more, and the newest-sample peak is at least rolloff/8 samples after the boundary-score peak
+     - the boundary-score peak, moved back by that spread but at most half the overhang W - (L - rolloff)
+   * - the clean prefix
+     - the same, and either the roll-off is 64 samples or more and the shift below lies within ±32 samples, or the two peaks are at least rolloff/4 apart and the delayed energy at the newest-sample peak exceeds the newest by rolloff/16 in samples (``16 (Q' - R') W > rolloff R'``) and by about six standard deviations of its noise (``(Q' - R')^2 W >= -64 S``, with S the boundary score at its peak)
+     - the newest-sample peak, moved back by half the roll-off plus the suffix lead less the lead (both below)
+   * - any
+     - no suffix
+     - the newest-sample peak, as without a suffix
+
+With a window longer than the clean prefix the window cannot fit between the tapers, and over a suffix the boundary score centres it on the clean prefix instead of ending it there, so its peak comes late by half the overhang. The dip test keeps a noisy peak from being taken for a suffix where a wrong shift would cost a symbol or the early bound. Without a suffix the boundary score at its peak is about ``-2 s^2 R'^2``, with s^2 the power of the noise and the echoes against the signal, and Q' - R' has a variance of about ``4 s^2 R'^2 / W``. The margin of six standard deviations is wide because the newest-sample score peaks where R' happens to be low, so even without a suffix Q' - R' is biased upwards at its peak. With four, one case in the 3,000 of ``make sweep-acq`` (seed 3,864, the 192 prefix with a roll-off of 76 and echoes) took its echoes for a suffix. Where the shift is small the dip is often too shallow to show against echoes (the 1,024 prefix with a roll-off of 64 or 128 and echoes at -12 dB), and a wrong shift stays within the consistency tolerance, so the spread alone decides there.
+
+The first segment starts at the first full-window sample and is N + L samples long. Each later segment runs from 64 samples plus an eighth of the roll-off before the expected next peak to 32 samples after it. A segment that ran on from the last peak would include that peak's falling edge, and with noise the edge can outscore the next peak. When the newest-sample score is still at its maximum over the last 8 samples of a later segment, the segment is stretched once, by the overhang or a quarter of the roll-off, whichever is more, when the window is longer than the clean prefix, and by five eighths of the roll-off otherwise. The newest-sample peak over a suffix then lies inside the segment. Without a suffix the peak up to the unstretched end is the one reported, so a stretch changes only the time at which the segment is evaluated.
 
 If no sample of a segment takes part, the segment fails and the search restarts from the beginning. The expected position of the next peak is the current estimate plus N + L. A peak is consistent when it lies between 32 samples plus an eighth of the roll-off early and 32 samples late. It then moves the estimate halfway towards itself, so the estimate is the mean of the first two peaks and a running average after that. The peak jitters by up to about 30 samples at 17 dB with a short roll-off, almost all early, and under a long taper the early side is wider still. The search is accepted once ``acq_confirm`` consecutive peaks are consistent (the first peak counts as one, and 0 is taken as 1). After a blind hit the two runs already show one symbol period, so they count as one of the confirmations and the refine pass needs ``acq_confirm - 1`` peaks (at least one).
 
@@ -91,6 +117,8 @@ P and R are summed over the consistent peaks of the accepted run, up to 15 of th
 ``o_mismatch`` pulses with ``o_found`` when the mode or prefix differs from the bank configuration that the next symbol will use. The channel then stays in search and the acquisition searches again.
 
 A late boundary would put the window into the next symbol, and an early one only moves it deeper into the prefix. Echoes inside the prefix carry the correlation a few samples past the end of the symbol, so the peak can come late. A long taper also scatters the peak by a few samples either way. The boundary is therefore reported early by a lead of 1 sample (``BOUNDARY_LEAD``) plus a sixteenth of the clean prefix L - rolloff plus 1/256 of the roll-off, rounded down. For example, the 192 prefix gets a lead of 9 samples with a roll-off of 64 and 1 sample with a roll-off of 192, and the 768 prefix with a roll-off of 768 gets 4.
+
+A peak moved back over a suffix with the clean prefix as its window scatters with the taper rather than with the echoes, so it gets a suffix lead of its own: 5 samples (``BOUNDARY_LEAD`` plus ``SUFFIX_MARGIN``) plus an eighth of the shorter of the roll-off and the clean prefix. The correction folds the difference of the two leads into its shift. For the 1,024 prefix with a roll-off of 64 the suffix lead is 13 samples against a lead of 61, so the shift is 32 + 13 - 61 = -16 and the peak moves later. For the 192 prefix with a roll-off of 96 it is 17 against 7, a shift of 58.
 
 Search time
 -----------
@@ -176,9 +204,9 @@ Every seed that has missed with this or an earlier version of the design is repl
 Suffix results
 ~~~~~~~~~~~~~~
 
-The top-level transmitter sends a tapered cyclic suffix. Each symbol is extended by the first roll-off samples of its body, tapered down by the falling half of the raised cosine, and the extension is added to the next symbol's tapered prefix. The prefix correlation therefore holds for one roll-off past the end of the symbol, which plain independent data in the taper does not show. The cases named ``..._sfx`` and ``acq_sfx_sweep_N`` build their stimulus the same way: the overlap of each prefix is the previous body's first samples instead of independent data. The sweep with the suffix draws exactly the case of the plain sweep with the same seed, so the two can be compared seed by seed.
+The top-level transmitter sends a tapered cyclic suffix. Each symbol is extended by the first roll-off samples of its body, tapered down by the falling half of the raised cosine, and the extension is added to the next symbol's tapered prefix. The prefix correlation therefore holds for one roll-off past the end of the symbol, which plain independent data in the taper does not show. The cases named ``..._sfx`` and ``acq_sfx_sweep_N`` build their stimulus the same way: the overlap of each prefix is the previous body's first samples instead of independent data. The sweep with the suffix draws exactly the case of the plain sweep with the same seed, so the two can be compared seed by seed, and ``make sweep-acq`` runs it over its seeds as well.
 
-``dv/unit/frontend/boundary_table.py`` groups the boundary errors of a ``make test-frontend`` log by roll-off (or by prefix or size). Over seeds 1 to 300, with the boundary score described above:
+``dv/unit/frontend/boundary_table.py`` groups the boundary errors of a ``make test-frontend`` log by roll-off (or by prefix or size). Over seeds 1 to 300 it gives the figures below. The column for the earlier design is the one whose boundary was the plain newest-sample peak.
 
 .. list-table:: Boundary error in samples by roll-off, sweep seeds 1 to 300 (``make test-frontend``)
    :header-rows: 1
@@ -186,47 +214,47 @@ The top-level transmitter sends a tapered cyclic suffix. Each symbol is extended
    * - Roll-off
      - Cases
      - Without suffix: mean, range
-     - With suffix: mean, range
-     - With suffix: late beyond 4
+     - With suffix, earlier design: mean, range, late
+     - With suffix: mean, range, late, early
    * - 0
      - 40
      - -35, -66 to -12
-     - -35, -65 to -12
-     - 0
+     - -35, -65 to -12, 0
+     - -35, -65 to -12, 0, 0
    * - below L/4
      - 48
      - -41, -71 to -9
-     - +13, -57 to +76
-     - 27
+     - +13, -57 to +76, 27
+     - -8, -57 to +40, 9, 0
    * - L/4 to L/2
      - 45
      - -26, -89 to -7
-     - +73, +16 to +219
-     - 45
+     - +73, +16 to +219, 45
+     - -20, -75 to +23, 7, 0
    * - L/2 to 3L/4
      - 46
      - -27, -65 to -7
-     - +169, +52 to +301
-     - 46
+     - +169, +52 to +301, 46
+     - -43, -98 to -5, 0, 3
    * - 3L/4 to L
      - 46
      - -11, -42 to +1
-     - +179, +49 to +405
-     - 46
+     - +179, +49 to +405, 46
+     - -16, -130 to +24, 7, 10
    * - L
      - 75
      - -3, -7 to +2
-     - +203, +66 to +445
-     - 75
+     - +203, +66 to +445, 75
+     - -3, -11 to +4, 0, 1
 
-With the suffix the boundary comes out late wherever the roll-off is more than a few dozen samples, as at the top level, and 239 of the 300 cases miss. Of the 34 directed cases with the suffix, 26 miss, all late. Each of these is listed as a known failure with its figure.
+Without a suffix every case passes or misses as with the earlier design, over the directed cases, seeds 1 to 300 and the 3,000 seeds of ``make sweep-acq``. Of those 3,300 sweep cases, 170 end their search up to 0.09 symbol later because a segment was stretched, and 12 report a boundary up to 17 samples apart, where the check took echoes for a suffix with a roll-off of 64 to 99 and a small shift. The directed cases draw their data from the simulator's generator, so their figures move with any change of the design. With the suffix, 47 of the 300 cases miss (239 with the earlier design) and 16 of the 34 directed cases (26 before). Twelve of the sweep misses take more than five symbols, at most 6.42, mostly because one peak of a search was corrected and the next was not. Twenty have a roll-off between three quarters of the prefix and the prefix, where the window is about a quarter of the taper. With the clean prefix as the window the newest-sample score then peaks earlier than half the roll-off, so the correction overshoots (at worst 130 samples early against a bound of 65). With a window just longer than the clean prefix the centred boundary score comes out up to 24 samples late. Most of the rest have a roll-off below half the prefix and come out 6 to 40 samples late, because at 35 dB with echoes the dip test does not pass and the peak is left as it is. Of the directed misses, 9 are the 192 prefix with a roll-off of 64 at 17 dB, 19 to 26 samples late or one symbol slow for the same reason. Each miss is listed as a known failure with its figure.
 
 Proofs and timing
 -----------------
 
 Mutant row 1 of the mutant table changes the condition that writes the even sample of a pair (``if (in_valid_r && !pair_high_r)`` to ``||``). The extra writes land only where the register is rewritten before it is read, so the mutant is equivalent. ``make prove-mutant-01`` shows this on a copy of the sources. eqy proves every register of the mutant equal to the product's with the even-sample registers left unmatched, except the two pair registers loaded from them. Those hold only from a reset, which eqy cannot assume, so a PDR proof of both copies from one reset closes them.
 
-``syn/unit_timing.sh`` at the slow corner without wires gives these worst slacks at 2,441 ps:
+``syn/unit_timing.sh`` at the slow corner without wires gives these worst slacks at 2,441 ps, measured with the suffix correction in place:
 
 .. list-table:: Unit timing (``syn/unit_timing.sh``)
    :header-rows: 1
@@ -234,17 +262,17 @@ Mutant row 1 of the mutant table changes the condition that writes the even samp
    * - Module
      - Worst slack (ps)
    * - ``jdb_acq``
-     - 979
+     - 993
    * - ``jdb_acq_corr``
-     - 1,138
+     - 1,110
    * - ``jdb_acq_metric``
-     - 1,216
+     - 1,190
    * - ``jdb_acq_run``
      - 1,383
    * - ``jdb_acq_refine``
-     - 1,348
+     - 1,211
    * - ``jdb_acq_report``
-     - 1,118
+     - 1,041
 
 Window schedule
 ---------------
@@ -312,6 +340,6 @@ Admission is work conserving. The worst load is both channels in 8K at the 192-s
 Verification
 ------------
 
-``make test-frontend`` runs the acquisition test above with assertions on, from random initial state. The top-level tests ``acq_first_valid_8k_cp1024`` and ``acq_first_valid_4k_cp192`` measure the time from the first input sample to the first output beat after a blind search at the reset values, against the scattered-pilot period of the invented tables plus 16 symbols (8 + 16). They measured 17.51 and 18.05 symbol periods, against 24.
+``make test-frontend`` runs the acquisition test above with assertions on, from random initial state. The top-level tests ``acq_first_valid_8k_cp1024`` and ``acq_first_valid_4k_cp192`` measure the time from the first input sample to the first output beat after a blind search at the reset values, against the scattered-pilot period of the invented tables plus 16 symbols (8 + 16). They measured 16.63 and 18.05 symbol periods, against 24, the same before and after the suffix correction.
 
 The input buffer and scheduler have concurrent assertions (no overwrite of unread words, start only when ready, first sample at block position 0, one start at a time). The buffer and scheduler have no unit test of their own yet.

@@ -3,7 +3,9 @@
 // sample, and a sample qualifies when |P|/R clears the threshold. The blind pass times each
 // lag's runs of qualifying samples and snaps their spacing less N to a candidate prefix. The
 // refine pass then correlates over the prefix less the roll-off, places the boundary on the
-// per-symbol maximum of |P|^2 - R^2 and reads the carrier offset from P summed over the peaks.
+// per-symbol maximum of |P|^2 - R^2, moved back where the transmitter's cyclic suffix shows
+// against the maximum of |P|^2 - max(R, Q)^2 (Q the energy of the delayed samples), and
+// reads the carrier offset from P summed over the peaks.
 module jdb_acq
   import jdb_pkg::*;
 #(
@@ -12,7 +14,8 @@ module jdb_acq
     parameter int SNAP_TOL = 32,
     parameter int REFINE_TOL = 32,
     parameter int RISE_LEN = 64,
-    parameter int BOUNDARY_LEAD = 1
+    parameter int BOUNDARY_LEAD = 1,
+    parameter int SUFFIX_MARGIN = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -69,6 +72,7 @@ module jdb_acq
   logic signed [SUM_W-1:0] c_p8_re;
   logic signed [SUM_W-1:0] c_p8_im;
   logic [SUM_W-1:0] c_energy;
+  logic [SUM_W-1:0] c_energy_old;
   logic [SUM_SCALE_W-1:0] c_scale;
 
   // Metric
@@ -80,9 +84,12 @@ module jdb_acq
   logic [LAGS-1:0] m_qual;
   logic m_strong;
   logic signed [SQ_W:0] m_score;
+  logic signed [SQ_W:0] m_newest_score;
   logic signed [SUM_W-1:0] m_p_re;
   logic signed [SUM_W-1:0] m_p_im;
   logic [SUM_W-1:0] m_energy;
+  logic [RED_W-1:0] m_level;
+  logic [RED_W-1:0] m_old_level;
   logic [SUM_SCALE_W-1:0] m_scale;
   logic m_full_sel;
   logic m_qual_sel;
@@ -103,7 +110,12 @@ module jdb_acq
   logic [PREFIX_W:0] taper_len;
   logic [PREFIX_W:0] window_len;
   logic [PREFIX_W-1:0] refine_window;
+  logic [PREFIX_W:0] overhang;
+  logic [PREFIX_W-1:0] overhang_r;
   logic [PREFIX_W-1:0] lead_r;
+  logic [PREFIX_W-4:0] short_eighth_r;
+  logic [PREFIX_W:0] suffix_lead_r;
+  sample_count_t suffix_shift_r;
   logic eval_fail;
   logic eval_accept;
   sample_count_t ref_count;
@@ -140,6 +152,7 @@ module jdb_acq
       .i_run    (searching),
       .i_restart(corr_restart),
       .i_window (window_r),
+      .i_lag    (lag_r),
       .i_valid  (i_valid),
       .i_sample (i_sample),
       .i_count  (count_r),
@@ -154,6 +167,7 @@ module jdb_acq
       .o_p8_re  (c_p8_re),
       .o_p8_im  (c_p8_im),
       .o_energy (c_energy),
+      .o_energy_old(c_energy_old),
       .o_scale  (c_scale)
   );
 
@@ -175,6 +189,7 @@ module jdb_acq
       .i_p8_re    (c_p8_re),
       .i_p8_im    (c_p8_im),
       .i_energy   (c_energy),
+      .i_energy_old(c_energy_old),
       .i_scale    (c_scale),
       .o_valid    (m_valid),
       .o_count    (m_count),
@@ -183,9 +198,12 @@ module jdb_acq
       .o_qual     (m_qual),
       .o_strong   (m_strong),
       .o_score    (m_score),
+      .o_newest_score(m_newest_score),
       .o_p_re     (m_p_re),
       .o_p_im     (m_p_im),
       .o_energy   (m_energy),
+      .o_level    (m_level),
+      .o_old_level(m_old_level),
       .o_scale    (m_scale)
   );
 
@@ -243,6 +261,13 @@ module jdb_acq
     end
   end
 
+  // Overhang of the refine window past the clean prefix
+  assign overhang = {1'b0, refine_window} - (clean_len[PREFIX_W] ? '0 : clean_len);
+
+  always_ff @(posedge i_clk) begin
+    overhang_r <= overhang[PREFIX_W] ? '0 : overhang[PREFIX_W-1:0];
+  end
+
   // Boundary lead: BOUNDARY_LEAD, a sixteenth of the clean prefix and 1/256 of the roll-off
   // Echoes inside the prefix carry the correlation a few samples past the symbol end, so
   // the peak can come late. We spend a quarter of the early margin against that. A long taper
@@ -254,6 +279,24 @@ module jdb_acq
       lead_r <= PREFIX_W'(BOUNDARY_LEAD) + PREFIX_W'(clean_len[PREFIX_W-1:4])
           + PREFIX_W'(i_cfg.rolloff[PREFIX_W-1:8]);
     end
+  end
+
+  // Suffix lead: BOUNDARY_LEAD, SUFFIX_MARGIN and an eighth of the shorter of the roll-off
+  // and the clean prefix
+  // A peak moved back by half the roll-off over a suffix scatters with the taper rather
+  // than with echoes, so it gets a lead of its own. The refine pass takes the difference of
+  // the two leads into the same shift.
+  always_ff @(posedge i_clk) begin
+    if (clean_len[PREFIX_W]) begin
+      short_eighth_r <= '0;
+    end else if (clean_len[PREFIX_W-1:0] < i_cfg.rolloff) begin
+      short_eighth_r <= clean_len[PREFIX_W-1:3];
+    end else begin
+      short_eighth_r <= i_cfg.rolloff[PREFIX_W-1:3];
+    end
+    suffix_lead_r <= (PREFIX_W + 1)'(i_cfg.rolloff[PREFIX_W-1:1]) + (PREFIX_W + 1)'(short_eighth_r)
+        + (PREFIX_W + 1)'(BOUNDARY_LEAD + SUFFIX_MARGIN);
+    suffix_shift_r <= sample_count_t'(suffix_lead_r) - sample_count_t'(lead_r);
   end
 
   // Search state
@@ -338,6 +381,7 @@ module jdb_acq
       .SUM_W      (SUM_W),
       .SUM_SCALE_W(SUM_SCALE_W),
       .SQ_W       (SQ_W),
+      .RED_W      (RED_W),
       .HITS_W     (HITS_W),
       .ANGLE_HEAD (ANGLE_HEAD)
   ) u_refine (
@@ -347,6 +391,9 @@ module jdb_acq
       .i_mode        (mode_r),
       .i_prefix      (prefix_r),
       .i_rolloff     (i_cfg.rolloff),
+      .i_window      (window_r),
+      .i_overhang    (overhang_r),
+      .i_suffix_shift(suffix_shift_r),
       .i_confirm     (i_live.acq_confirm),
       .i_blind_found (blind_found_r),
       .i_valid       (m_valid),
@@ -355,9 +402,12 @@ module jdb_acq
       .i_qual        (m_qual_sel),
       .i_strong      (m_strong),
       .i_score       (m_score),
+      .i_newest_score(m_newest_score),
       .i_p_re        (m_p_re),
       .i_p_im        (m_p_im),
       .i_energy      (m_energy),
+      .i_level       (m_level),
+      .i_old_level   (m_old_level),
       .i_scale       (m_scale),
       .o_fail        (eval_fail),
       .o_accept      (eval_accept),

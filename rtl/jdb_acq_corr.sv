@@ -1,9 +1,10 @@
 // Prefix autocorrelation at lags 4,096 and 8,192 over a moving window of W samples. Samples
 // are rounded to 12 bits and kept in pairs in two cascaded 4,096-sample delay lines, each a
-// single-port RAM read and rewritten once per pair. The lag products and the sample energy
-// are summed over the window, and the product leaving the window is read back from a product
-// delay line in RAM. A restart clears the sums and takes a new window length. The sums leave
-// with their scale, ceil(log2 W), so the metric can keep the same bits for every window.
+// single-port RAM read and rewritten once per pair. The lag products, the sample energy and
+// the energy of the selected lag's delayed sample are summed over the window, and the product
+// leaving the window is read back from a product delay line in RAM. A restart clears the
+// sums and takes a new window length. The sums leave with their scale, ceil(log2 W), so the
+// metric can keep the same bits for every window.
 module jdb_acq_corr
   import jdb_pkg::*;
 #(
@@ -18,6 +19,7 @@ module jdb_acq_corr
     input logic i_run,
     input logic i_restart,
     input logic [PREFIX_W-1:0] i_window,
+    input fft_mode_e i_lag,
     input logic i_valid,
     input iq16_t i_sample,
     input sample_count_t i_count,
@@ -32,6 +34,7 @@ module jdb_acq_corr
     output logic signed [SUM_W-1:0] o_p8_re,
     output logic signed [SUM_W-1:0] o_p8_im,
     output logic [SUM_W-1:0] o_energy,
+    output logic [SUM_W-1:0] o_energy_old,
     output logic [SUM_SCALE_W-1:0] o_scale
 );
 
@@ -42,7 +45,7 @@ module jdb_acq_corr
   localparam int LINE_ADDR_W = $clog2(LINE_DEPTH);
   localparam int PROD_DEPTH = WIN_MAX / 2;
   localparam int PROD_ADDR_W = $clog2(PROD_DEPTH);
-  localparam int TERMS = 5;
+  localparam int TERMS = 6;
   localparam int TERMS_W = TERMS * PROD_W;
   localparam int MUL_W = 2 * X_W;
   localparam int DROP = MUL_W - PROD_W;
@@ -57,8 +60,9 @@ module jdb_acq_corr
     logic signed [X_W-1:0] re;
   } iq_x_t;
 
-  // Product terms in RAM order: energy, long lag, short lag
+  // Product terms in RAM order: delayed energy, energy, long lag, short lag
   typedef struct packed {
+    logic [PROD_W-1:0] energy_old;
     logic [PROD_W-1:0] energy;
     logic signed [PROD_W-1:0] p8_im;
     logic signed [PROD_W-1:0] p8_re;
@@ -110,6 +114,7 @@ module jdb_acq_corr
   iq_x_t lane_x;
   iq_x_t lane_x4;
   iq_x_t lane_x8;
+  iq_x_t lane_old;
 
   // Window control
   logic restart_pend_r;
@@ -128,6 +133,7 @@ module jdb_acq_corr
   logic m1_sub_r;
   logic m1_lag4_r;
   logic m1_lag8_r;
+  logic m1_lag_old_r;
   logic m1_full4_r;
   logic m1_full8_r;
   logic m1_live4_r;
@@ -145,6 +151,8 @@ module jdb_acq_corr
   logic signed [MUL_W-1:0] m1_ad8_r;
   logic signed [MUL_W-1:0] m1_aa_r;
   logic signed [MUL_W-1:0] m1_bb_r;
+  logic signed [MUL_W-1:0] m1_cc_r;
+  logic signed [MUL_W-1:0] m1_dd_r;
 
   // Product stage
   logic m2_valid_r;
@@ -334,6 +342,7 @@ module jdb_acq_corr
   assign lane_x = lane_x_r[lane_sel];
   assign lane_x4 = lane_x4_r[lane_sel];
   assign lane_x8 = lane_x8_r[lane_sel];
+  assign lane_old = (i_lag == FFT_8K) ? lane_x8 : lane_x4;
 
   // Sum scale, ceil(log2 W), travels with the sums because a restart can change W
   always_comb begin
@@ -385,7 +394,7 @@ module jdb_acq_corr
     end
   end
 
-  // Multiply: x conj(x delayed), and |x|^2
+  // Multiply: x conj(x delayed), |x|^2 and |x delayed|^2
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       m1_valid_r <= 1'b0;
@@ -406,12 +415,15 @@ module jdb_acq_corr
       m1_ad8_r <= MUL_W'(lane_x.re) * MUL_W'(lane_x8.im);
       m1_aa_r <= MUL_W'(lane_x.re) * MUL_W'(lane_x.re);
       m1_bb_r <= MUL_W'(lane_x.im) * MUL_W'(lane_x.im);
+      m1_cc_r <= MUL_W'(lane_old.re) * MUL_W'(lane_old.re);
+      m1_dd_r <= MUL_W'(lane_old.im) * MUL_W'(lane_old.im);
       m1_old_r <= lane_old_r[lane_sel];
       m1_count_r <= lane_count_r[lane_sel];
       m1_clear_r <= restart_pend_r;
       m1_sub_r <= !restart_pend_r && (fill_r >= window);
       m1_lag4_r <= lag4_ok;
       m1_lag8_r <= lag8_ok;
+      m1_lag_old_r <= (i_lag == FFT_8K) ? lag8_ok : lag4_ok;
       m1_full4_r <= !restart_pend_r && lag4_ok && (full4_r >= window - 1'b1);
       m1_full8_r <= !restart_pend_r && lag8_ok && (full8_r >= window - 1'b1);
       m1_live4_r <= !restart_pend_r && lag4_ok && (fill_r >= window - 1'b1);
@@ -444,6 +456,9 @@ module jdb_acq_corr
           (MUL_W + 1)'(m1_bc8_r) - (MUL_W + 1)'(m1_ad8_r)
       ) : '0;
       m2_new_r.energy <= round_prod((MUL_W + 1)'(m1_aa_r) + (MUL_W + 1)'(m1_bb_r));
+      m2_new_r.energy_old <= m1_lag_old_r ? round_prod(
+          (MUL_W + 1)'(m1_cc_r) + (MUL_W + 1)'(m1_dd_r)
+      ) : '0;
       m2_old_r <= m1_sub_r ? m1_old_r : '0;
       m2_count_r <= m1_count_r;
       m2_clear_r <= m1_clear_r;
@@ -501,6 +516,7 @@ module jdb_acq_corr
       d_diff_r[2] <= DIFF_W'(m2_new_r.p8_re) - DIFF_W'(m2_old_r.p8_re);
       d_diff_r[3] <= DIFF_W'(m2_new_r.p8_im) - DIFF_W'(m2_old_r.p8_im);
       d_diff_r[4] <= DIFF_W'({1'b0, m2_new_r.energy}) - DIFF_W'({1'b0, m2_old_r.energy});
+      d_diff_r[5] <= DIFF_W'({1'b0, m2_new_r.energy_old}) - DIFF_W'({1'b0, m2_old_r.energy_old});
       d_count_r   <= m2_count_r;
       d_clear_r   <= m2_clear_r;
       d_full4_r   <= m2_full4_r;
@@ -539,6 +555,7 @@ module jdb_acq_corr
   assign o_p8_re  = sum_r[2];
   assign o_p8_im  = sum_r[3];
   assign o_energy = sum_r[4];
+  assign o_energy_old = sum_r[5];
 
 `ifndef SYNTHESIS
   a_pair_spacing :
@@ -553,6 +570,9 @@ module jdb_acq_corr
 
   a_energy_positive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !o_energy[SUM_W-1]);
+
+  a_energy_old_positive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !o_energy_old[SUM_W-1]);
 `endif
 
 endmodule

@@ -1,6 +1,7 @@
-// Qualifying test and refine score on the correlator sums, five stages per sample.
+// Qualifying test and refine scores on the correlator sums, five stages per sample.
 // The sums are scaled down by their window scale to 16 bits and squared, and |P'|^2 of each
 // lag is compared with (threshold R')^2 where the window is live. The selected lag also gets
+// the boundary score |P'|^2 - max(R', Q')^2, where Q' is the energy of the delayed samples,
 // the score |P'|^2 - R'^2 and the strong flag |P'|^2 >= R'^2 / 2, and its unscaled sums
 // travel alongside.
 module jdb_acq_metric
@@ -25,6 +26,7 @@ module jdb_acq_metric
     input logic signed [SUM_W-1:0] i_p8_re,
     input logic signed [SUM_W-1:0] i_p8_im,
     input logic [SUM_W-1:0] i_energy,
+    input logic [SUM_W-1:0] i_energy_old,
     input logic [SUM_SCALE_W-1:0] i_scale,
     output logic o_valid,
     output sample_count_t o_count,
@@ -33,9 +35,12 @@ module jdb_acq_metric
     output logic [LAGS-1:0] o_qual,
     output logic o_strong,
     output logic signed [SQ_W:0] o_score,
+    output logic signed [SQ_W:0] o_newest_score,
     output logic signed [SUM_W-1:0] o_p_re,
     output logic signed [SUM_W-1:0] o_p_im,
     output logic [SUM_W-1:0] o_energy,
+    output logic [RED_W-1:0] o_level,
+    output logic [RED_W-1:0] o_old_level,
     output logic [SUM_SCALE_W-1:0] o_scale
 );
 
@@ -48,6 +53,7 @@ module jdb_acq_metric
   logic signed [RED_W-1:0] s_p8_re_r;
   logic signed [RED_W-1:0] s_p8_im_r;
   logic [RED_W-1:0] s_level_r;
+  logic [RED_W-1:0] s_old_level_r;
   sample_count_t s_count_r;
   logic [LAGS-1:0] s_full_r;
   logic [LAGS-1:0] s_live_r;
@@ -65,10 +71,14 @@ module jdb_acq_metric
   logic [DEPTH-1:0][SUM_W-1:0] q_p_im_r;
   logic [DEPTH-1:0][SUM_W-1:0] q_energy_r;
   logic [DEPTH-1:0][SUM_SCALE_W-1:0] q_scale_r;
+  logic [DEPTH-1:0][RED_W-1:0] q_new_level_r;
+  logic [DEPTH-1:0][RED_W-1:0] q_old_level_r;
   logic [LAGS-1:0][SQ_W-1:0] q_sq_re_r;
   logic [LAGS-1:0][SQ_W-1:0] q_sq_im_r;
   logic [SQ_W-1:0] q_scaled_r;
   logic [2:0][SQ_W-1:0] q_rsq_r;
+  logic [SQ_W-1:0] q_osq_r;
+  logic [1:0][SQ_W-1:0] q_msq_r;
   logic [LAGS-1:0][SQ_W-1:0] q_psq2_r;
   logic [RED_W-1:0] q_level_r;
   logic [LAGS-1:0][SQ_W-1:0] q_psq3_r;
@@ -93,6 +103,7 @@ module jdb_acq_metric
       s_p8_re_r  <= RED_W'(i_p8_re >>> i_scale);
       s_p8_im_r  <= RED_W'(i_p8_im >>> i_scale);
       s_level_r  <= RED_W'(i_energy >> i_scale);
+      s_old_level_r <= RED_W'(i_energy_old >> i_scale);
       s_count_r  <= i_count;
       s_full_r   <= i_full;
       s_live_r   <= i_live;
@@ -110,6 +121,7 @@ module jdb_acq_metric
       q_sq_im_r[1] <= SQ_W'(SQ_W'(s_p8_im_r) * SQ_W'(s_p8_im_r));
       q_scaled_r <= SQ_W'(i_threshold) * SQ_W'(s_level_r);
       q_rsq_r[0] <= SQ_W'(s_level_r) * SQ_W'(s_level_r);
+      q_osq_r <= SQ_W'(s_old_level_r) * SQ_W'(s_old_level_r);
       q_count_r[0] <= s_count_r;
       q_full_r[0] <= s_full_r;
       q_live_r[0] <= s_live_r;
@@ -117,6 +129,8 @@ module jdb_acq_metric
       q_p_im_r[0] <= s_p_im_r;
       q_energy_r[0] <= s_energy_r;
       q_scale_r[0] <= s_scale_r;
+      q_new_level_r[0] <= s_level_r;
+      q_old_level_r[0] <= s_old_level_r;
     end
 
     // Sum of squares
@@ -125,12 +139,14 @@ module jdb_acq_metric
         q_psq2_r[g] <= q_sq_re_r[g] + q_sq_im_r[g];
       end
       q_level_r <= q_scaled_r[SQ_W-1:RED_W];
+      q_msq_r[0] <= (q_osq_r > q_rsq_r[0]) ? q_osq_r : q_rsq_r[0];
     end
 
     // Threshold level squared
     if (q_valid_r[1]) begin
       q_psq3_r <= q_psq2_r;
       q_tsq_r  <= SQ_W'(q_level_r) * SQ_W'(q_level_r);
+      q_msq_r[1] <= q_msq_r[0];
     end
 
     // Compare
@@ -138,7 +154,8 @@ module jdb_acq_metric
       for (int g = 0; g < LAGS; g++) begin
         o_qual[g] <= q_live_r[2][g] && (q_psq3_r[g] >= q_tsq_r);
       end
-      o_score  <= (SQ_W + 1)'(q_psq_sel) - (SQ_W + 1)'(q_rsq_r[2]);
+      o_score  <= (SQ_W + 1)'(q_psq_sel) - (SQ_W + 1)'(q_msq_r[1]);
+      o_newest_score <= (SQ_W + 1)'(q_psq_sel) - (SQ_W + 1)'(q_rsq_r[2]);
       o_strong <= q_psq_sel >= (q_rsq_r[2] >> 1);
     end
 
@@ -157,6 +174,8 @@ module jdb_acq_metric
         q_p_im_r[s]   <= q_p_im_r[s-1];
         q_energy_r[s] <= q_energy_r[s-1];
         q_scale_r[s]  <= q_scale_r[s-1];
+        q_new_level_r[s] <= q_new_level_r[s-1];
+        q_old_level_r[s] <= q_old_level_r[s-1];
       end
     end
   end
@@ -171,6 +190,8 @@ module jdb_acq_metric
   assign o_p_im = q_p_im_r[DEPTH-1];
   assign o_energy = q_energy_r[DEPTH-1];
   assign o_scale = q_scale_r[DEPTH-1];
+  assign o_level = q_new_level_r[DEPTH-1];
+  assign o_old_level = q_old_level_r[DEPTH-1];
 
   // The threshold product keeps its upper half
   logic unused_ok;
@@ -180,6 +201,10 @@ module jdb_acq_metric
   a_scaled_energy_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid |-> ((i_energy >> i_scale) >> RED_W) == '0);
+
+  a_scaled_old_energy_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> ((i_energy_old >> i_scale) >> RED_W) == '0);
 `endif
 
 endmodule
