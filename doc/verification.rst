@@ -81,85 +81,13 @@ The testbench pairs each checked output symbol with its window by symbol number,
      - Peak
      - Output slope, RMS
    * - ``timing_8k_2000``
-     - 13.7813
-     - -13.7813
-     - 0.0059
-     - 13.7954
+     - 14.2198
+     - +14.2198
+     - 0.0060
+     - 14.2895
      - 0.0048
 
-The test fails the limit on the mean alone, and the spread about the mean is the tracking error proper. ``clock_step_8k`` and ``clock_step_8k_coupled`` stop on a symbol below the checker's MER floor before they report the probe. The ``window_probe_*`` tests of the long set measure the first window over sizes, roll-offs and backoffs. With a roll-off of zero the window sits at the backoff less the acquisition's boundary lead, within about 2 samples, which shows that the probe's own reference (the half-band and Farrow delays, the window schedule) is right. With a roll-off the window used to come out late by 0.40 to 0.55 of the roll-off, less the lead, because the transmitter's cyclic suffix carried the acquisition's refine score past the end of each symbol. The acquisition now finds the suffix and corrects for it (Acquisition page, boundary placement), and every first window lies inside the acquisition test's bounds:
-
-.. list-table:: First window in 204.8 Msps samples from the backoff, positive when late (``make dv-long``)
-   :header-rows: 1
-
-   * - Test
-     - Bounds
-     - Before the suffix correction
-     - Now
-   * - ``window_probe_4k_l192_r0_b0``
-     - -50 to +4
-     - -13.0
-     - -13.0
-   * - ``window_probe_4k_l192_r0_b48``
-     - -50 to +4
-     - -11.5
-     - -11.5
-   * - ``window_probe_4k_l192_r96_b0``
-     - -26 to +4
-     - +31.3
-     - +2.3
-   * - ``window_probe_4k_l192_r96_b48``
-     - -26 to +4
-     - +42.1
-     - -15.9
-   * - ``window_probe_4k_l192_r192_b0``
-     - -10 to +4
-     - +100.9
-     - -1.1
-   * - ``window_probe_4k_l192_r192_b48``
-     - -10 to +4
-     - +82.3
-     - -1.7
-   * - ``window_probe_8k_l256_r0_b0``
-     - -66 to +4
-     - -17.2
-     - -17.2
-   * - ``window_probe_8k_l256_r0_b64``
-     - -66 to +4
-     - -15.3
-     - -15.3
-   * - ``window_probe_8k_l256_r128_b0``
-     - -34 to +4
-     - +50.6
-     - -18.3
-   * - ``window_probe_8k_l256_r128_b64``
-     - -34 to +4
-     - +58.0
-     - -18.0
-   * - ``window_probe_8k_l256_r256_b0``
-     - -10 to +4
-     - +100.6
-     - -5.4
-   * - ``window_probe_8k_l256_r256_b64``
-     - -10 to +4
-     - +111.6
-     - -1.4
-   * - ``window_probe_8k_l1024_r0_b64``
-     - -258 to +4
-     - -64.5
-     - -64.5
-   * - ``window_probe_8k_l1024_r64_b8_echoes``
-     - -242 to +4
-     - -21.1
-     - -5.1
-   * - ``window_probe_8k_l1024_r128_b64``
-     - -226 to +4
-     - +1.6
-     - -26.4
-   * - ``window_probe_8k_l1024_r128_b64_echoes``
-     - -226 to +4
-     - +12.7
-     - -15.3
+The test fails the limit on the mean alone, and the spread about the mean is the tracking error proper. ``clock_step_8k`` and ``clock_step_8k_coupled`` stop on a symbol below the checker's MER floor before they report the probe. The ``window_probe_*`` tests of the long set measure the first window over sizes, roll-offs and backoffs. With a roll-off of zero the window sits at the backoff less the acquisition's boundary lead, within about 2 samples, which shows that the probe's own reference (the half-band and Farrow delays, the window schedule) is right. With a roll-off it comes out late by 0.40 to 0.55 of the roll-off, less the lead. The cause is in Known issues.
 
 Cover points
 ------------
