@@ -46,7 +46,7 @@ include dv/cover/cover.mk
 -include formal/formal.mk
 
 UNIT_TESTS := test-common test-resampler test-fft test-frontend test-sched test-control \
-  test-tracking test-lock test-loop test-chest test-eq
+  test-tracking test-lock test-loop test-chest test-eq test-align
 
 # Unit tests, proofs and the top-level set; the closing line counts them all
 test:

@@ -44,6 +44,9 @@ rtl/jdb_chest_update.sv
 rtl/jdb_chest_coef.sv
 rtl/jdb_chest_smooth.sv
 rtl/jdb_chest.sv
+rtl/jdb_align_pkg.sv
+rtl/jdb_align_solve.sv
+rtl/jdb_align.sv
 rtl/jdb_eq.sv
 rtl/jdb_out.sv
 rtl/jdb_chan_ctrl.sv

@@ -1,0 +1,571 @@
+// Discriminator against a double-precision model of the window sums, residuals and stage rules
+#include <algorithm>
+#include <cmath>
+#include <complex>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_align.h"
+#include "verilated.h"
+
+namespace {
+
+using cplx = std::complex<double>;
+
+constexpr double kTwoPi = 6.283185307179586;
+constexpr int kStateSearch = 0;
+constexpr int kStateFill = 3;
+constexpr int kStateTrack = 4;
+constexpr int kWindows = 4;
+constexpr int kFine = 3;
+constexpr int kPadBeats = 8;
+// o_valid after the cycle that takes the last estimate beat
+constexpr int kLatency = 41;
+constexpr int kSettled = 6;
+
+// Window half-widths N >> shift and the stage rules, in samples
+const int kWindowShift[kWindows] = {8, 6, 4, 1};
+const double kStepIn[kWindows - 1] = {8.0, 4.0, 0.5};
+const double kHold[kWindows] = {0.0, 24.0, 6.0, 1.0};
+constexpr double kConverged = 1.0 / 16.0;
+constexpr double kOffsetMax = 127.0;
+constexpr double kQ24 = 16777216.0;
+constexpr double kWeightOne = 65536.0;
+constexpr double kDeltaMax = 2147483647.0 / 16777216.0;
+
+struct Echo {
+  int delay;
+  double level_db;
+};
+
+struct Case {
+  std::string name;
+  bool is_8k;
+  std::vector<double> offsets;
+  bool echoes;
+  double snr_db;
+  bool centre_band;
+  double missing;
+  int symbols;
+  int restart_symbol;
+  double amplitude;
+};
+
+struct Symbol {
+  std::vector<int> re;
+  std::vector<int> im;
+  std::vector<bool> active;
+  std::vector<bool> excluded;
+  std::vector<bool> est_valid;
+};
+
+struct Window {
+  double a_re = 0, a_im = 0, b_re = 0, b_im = 0;
+  double s0 = 0, s1 = 0, s2 = 0;
+  double sum_bound = 0;
+  int count = 0;
+  bool ok = false;
+  double delta = 0;
+};
+
+struct Checks {
+  double sum_worst = 0;
+  double moment_worst = 0;
+  double delta_worst = 0;
+  double offset_worst = 0;
+  double truth_worst = 0;
+  int settle_worst = 0;
+  int symbols = 0;
+  int failures = 0;
+};
+
+int clamp18(double v) {
+  long r = std::lround(v);
+  return static_cast<int>(std::min(131071L, std::max(-131072L, r)));
+}
+
+int64_t sext(uint64_t v, int width) {
+  const uint64_t mask = (1ULL << width) - 1;
+  v &= mask;
+  if ((v >> (width - 1)) & 1) v |= ~mask;
+  return static_cast<int64_t>(v);
+}
+
+// Residual delay of one window from its sums, in samples
+double residual(int shift, double a_re, double a_im, double b_re, double b_im, double s0,
+                double s1, double s2) {
+  const double num = a_re * b_im - a_im * b_re;
+  const double power = a_re * a_re + a_im * a_im;
+  const double spread = s0 * s2 - s1 * s1;
+  const double delta = std::ldexp(1.0, shift) / kTwoPi * num * s0 * s0 / (power * spread);
+  // Saturated to the Q8.24 range
+  return std::max(-kDeltaMax, std::min(kDeltaMax, delta));
+}
+
+Window model_window(int w, const Symbol& sym, int n, double d) {
+  Window r;
+  const int half = n >> kWindowShift[w];
+  for (int k = 0; k < n; k++) {
+    if (!sym.active[k]) continue;
+    const int f = k - n / 2;
+    if (std::abs(f) >= half) continue;
+    const double x = double(f) / half;
+    const double base = 1.0 - x * x;
+    const double weight = (w == kFine) ? base : base * base;
+    const cplx h(sym.re[k], sym.im[k]);
+    const cplx g = h * std::polar(1.0, -kTwoPi * f * d / n);
+    r.a_re += weight * g.real();
+    r.a_im += weight * g.imag();
+    r.b_re += weight * x * g.real();
+    r.b_im += weight * x * g.imag();
+    r.s0 += weight;
+    r.s1 += weight * x;
+    r.s2 += weight * x * x;
+    // Rounded term, rotation (CORDIC and 18-bit angle) and Q1.16 weight of each term
+    r.sum_bound += weight * (1.0 + 4.3e-5 * std::abs(h)) + 0.5 + 3.1e-5 * std::abs(h);
+    r.count++;
+  }
+  const double power = r.a_re * r.a_re + r.a_im * r.a_im;
+  const double spread = r.s0 * r.s2 - r.s1 * r.s1;
+  r.ok = r.s0 >= half / 2.0 && power > 0 && spread > 0;
+  if (r.ok) r.delta = residual(kWindowShift[w], r.a_re, r.a_im, r.b_re, r.b_im, r.s0, r.s1, r.s2);
+  return r;
+}
+
+// Stage choice and update, as the rules in the Tracking page give them
+struct Tracker {
+  int stage = 0;
+  double offset = 0;
+
+  void restart() {
+    stage = 0;
+    offset = 0;
+  }
+
+  int pick(const Window* win) const {
+    int p = stage;
+    for (int i = 0; i < kWindows - 1; i++) {
+      if (p > 0 && (!win[p].ok || std::fabs(win[p].delta) > kHold[p])) p--;
+    }
+    for (int i = 0; i < kWindows - 1; i++) {
+      if (p < kFine && (!win[p].ok || !(std::fabs(win[p].delta) > kStepIn[p]))) p++;
+    }
+    return p;
+  }
+};
+
+class Bench {
+ public:
+  explicit Bench(uint64_t seed) : rng_(seed) {
+    dut_ = new Vtb_align;
+    dut_->i_clk = 0;
+    dut_->i_rst_n = 0;
+    dut_->i_state = kStateSearch;
+    idle();
+    for (int i = 0; i < 8; i++) tick();
+    dut_->i_rst_n = 1;
+    tick();
+  }
+  ~Bench() {
+    dut_->final();
+    delete dut_;
+  }
+
+  bool run(const Case& c);
+
+ private:
+  Vtb_align* dut_;
+  std::mt19937_64 rng_;
+  int64_t cycle_ = 0;
+  uint16_t symbol_number_ = 0;
+
+  // Results seen on the current symbol
+  bool seen_valid_ = false;
+  int64_t valid_cycle_ = 0;
+  int out_symbol_ = 0, out_stage_ = 0;
+  bool out_ok_ = false;
+  double out_offset_ = 0;
+  Window rtl_[kWindows];
+  int feeds_ = 0, results_ = 0;
+
+  double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
+  double gauss() { return std::normal_distribution<double>(0.0, 1.0)(rng_); }
+  uint64_t junk() { return rng_(); }
+
+  void idle() {
+    dut_->i_p2_start = 0;
+    dut_->i_valid = 0;
+    dut_->i_pad = junk() & 1;
+    dut_->i_first = junk() & 1;
+    dut_->i_last = junk() & 1;
+    dut_->i_index = junk() & 0x1fff;
+    dut_->i_bin = junk() & 0xfffffffffULL;
+    dut_->i_info = junk() & 0x3f;
+    dut_->i_est_re = junk() & 0x3ffff;
+    dut_->i_est_im = junk() & 0x3ffff;
+    dut_->i_est_valid = junk() & 1;
+  }
+
+  void tick() {
+    dut_->i_clk = 0;
+    dut_->eval();
+    dut_->i_clk = 1;
+    dut_->eval();
+    cycle_++;
+    sample();
+  }
+
+  void sample() {
+    if (dut_->o_feed_valid) {
+      Window& w = rtl_[dut_->o_feed_window];
+      w.a_re = double(sext(dut_->o_feed_a_re, 33));
+      w.a_im = double(sext(dut_->o_feed_a_im, 33));
+      w.b_re = double(sext(dut_->o_feed_b_re, 33));
+      w.b_im = double(sext(dut_->o_feed_b_im, 33));
+      w.s0 = double(sext(dut_->o_feed_s0, 31)) / kWeightOne;
+      w.s1 = double(sext(dut_->o_feed_s1, 31)) / kWeightOne;
+      w.s2 = double(sext(dut_->o_feed_s2, 31)) / kWeightOne;
+      feeds_++;
+    }
+    if (dut_->o_window_valid) {
+      Window& w = rtl_[dut_->o_window];
+      w.ok = dut_->o_window_ok;
+      w.delta = double(static_cast<int32_t>(dut_->o_window_delta)) / kQ24;
+      results_++;
+    }
+    if (dut_->o_valid) {
+      seen_valid_ = true;
+      valid_cycle_ = cycle_;
+      out_symbol_ = dut_->o_symbol;
+      out_ok_ = dut_->o_ok;
+      out_stage_ = dut_->o_stage;
+      out_offset_ = double(static_cast<int32_t>(dut_->o_offset)) / kQ24;
+    }
+  }
+
+  void wait(int cycles) {
+    for (int i = 0; i < cycles; i++) {
+      idle();
+      tick();
+    }
+  }
+
+  Symbol make_symbol(const Case& c, double eps, const std::vector<Echo>& echoes,
+                     const std::vector<double>& echo_phase, double phase);
+  int64_t drive(const Case& c, const Symbol& sym, int state, int restart_beat);
+};
+
+std::vector<bool> link_exclusions(const Case& c) {
+  const int n = c.is_8k ? 8192 : 4096;
+  std::vector<bool> ex(n, false);
+  auto band = [&](int lo, int hi) {
+    for (int k = lo; k <= hi; k++) ex[k] = true;
+  };
+  if (c.is_8k) {
+    band(0, 295);
+    band(7896, 8191);
+    band(2800, 2927);
+    if (c.centre_band) {
+      band(4090, 4101);
+      band(5200, 5231);
+    }
+  } else {
+    band(0, 147);
+    band(3948, 4095);
+    band(1400, 1463);
+    if (c.centre_band) {
+      band(2045, 2050);
+      band(2600, 2615);
+    }
+  }
+  return ex;
+}
+
+Symbol Bench::make_symbol(const Case& c, double eps, const std::vector<Echo>& echoes,
+                          const std::vector<double>& echo_phase, double phase) {
+  const int n = c.is_8k ? 8192 : 4096;
+  Symbol s;
+  s.excluded = link_exclusions(c);
+  s.re.assign(n, 0);
+  s.im.assign(n, 0);
+  s.active.assign(n, false);
+  s.est_valid.assign(n, false);
+  const double sigma = c.amplitude * std::pow(10.0, -c.snr_db / 20.0) / std::sqrt(2.0);
+  for (int k = 0; k < n; k++) {
+    const int f = k - n / 2;
+    cplx h = std::polar(1.0, kTwoPi * f * eps / n);
+    for (size_t i = 0; i < echoes.size(); i++) {
+      h += std::polar(std::pow(10.0, echoes[i].level_db / 20.0),
+                      echo_phase[i] + kTwoPi * f * (eps - echoes[i].delay) / n);
+    }
+    h *= std::polar(c.amplitude, phase);
+    s.est_valid[k] = uniform() >= c.missing;
+    if (s.excluded[k] || !s.est_valid[k]) {
+      s.re[k] = static_cast<int>(sext(junk(), 18));
+      s.im[k] = static_cast<int>(sext(junk(), 18));
+    } else {
+      s.re[k] = clamp18(h.real() + sigma * gauss());
+      s.im[k] = clamp18(h.imag() + sigma * gauss());
+      s.active[k] = true;
+    }
+  }
+  return s;
+}
+
+// One symbol of estimate beats with random gaps, then the pad beats. Returns the cycle that
+// took the last beat.
+int64_t Bench::drive(const Case& c, const Symbol& sym, int state, int restart_beat) {
+  const int n = c.is_8k ? 8192 : 4096;
+  dut_->i_state = state;
+  idle();
+  dut_->i_p2_start = 1;
+  dut_->i_mode = c.is_8k;
+  dut_->i_symbol = symbol_number_;
+  dut_->i_tag_other = junk() & 0x7ffffffffULL;
+  tick();
+  wait(20 + static_cast<int>(junk() % 40));
+  int64_t last_cycle = 0;
+  for (int k = 0; k < n + kPadBeats; k++) {
+    while (uniform() < 0.1) {
+      idle();
+      tick();
+    }
+    if (k == restart_beat) {
+      dut_->i_state = kStateSearch;
+      wait(3);
+      dut_->i_state = kStateFill;
+    }
+    idle();
+    dut_->i_valid = 1;
+    if (k < n) {
+      dut_->i_pad = 0;
+      dut_->i_first = k == 0;
+      dut_->i_last = k == n - 1;
+      dut_->i_index = k;
+      dut_->i_info = (sym.excluded[k] ? 0x20 : 0) | (junk() & 0x1f);
+      dut_->i_est_valid = sym.est_valid[k];
+      dut_->i_est_re = sym.re[k] & 0x3ffff;
+      dut_->i_est_im = sym.im[k] & 0x3ffff;
+    } else {
+      dut_->i_pad = 1;
+      dut_->i_first = 0;
+      dut_->i_last = 0;
+      dut_->i_index = k & 0x1fff;
+    }
+    tick();
+    if (k == n - 1) last_cycle = cycle_;
+  }
+  return last_cycle;
+}
+
+bool Bench::run(const Case& c) {
+  const int n = c.is_8k ? 8192 : 4096;
+  Checks chk;
+  Tracker model;
+  int latency_bad = 0, latency_seen = -1;
+  auto fail = [&](const char* what, int trial, int s, double got, double want, double bound) {
+    if (chk.failures < 8) {
+      std::printf("  %s: trial %d symbol %d got %.6f want %.6f bound %.6f\n", what, trial, s, got,
+                  want, bound);
+    }
+    chk.failures++;
+  };
+
+  // Three echoes as the link scenario places them: 0.15, 0.45 and 0.9 of the room left by
+  // the prefix less roll-off and backoff (8K: 1,024, 128, 64; 4K: 192, 64, 32)
+  std::vector<Echo> echoes;
+  if (c.echoes) {
+    const int room = c.is_8k ? 1024 - 128 - 64 : 192 - 64 - 32;
+    const double fractions[3] = {0.15, 0.45, 0.9};
+    const double levels[3] = {-12.0, -18.0, -24.0};
+    for (int i = 0; i < 3; i++) echoes.push_back(Echo{int(room * fractions[i]), levels[i]});
+  }
+
+  for (size_t trial = 0; trial < c.offsets.size(); trial++) {
+    const double eps = c.offsets[trial];
+    std::vector<double> echo_phase;
+    for (size_t i = 0; i < echoes.size(); i++) echo_phase.push_back(kTwoPi * uniform());
+    const double phase = kTwoPi * uniform();
+
+    // Restart from SEARCH
+    dut_->i_state = kStateSearch;
+    wait(10);
+    model.restart();
+    int settled_at = -1;
+    int since = 0;
+    auto segment_end = [&](int s) {
+      if (since <= kSettled) return;
+      if (settled_at < 0 || settled_at > kSettled) {
+        fail("settling", int(trial), s, settled_at, kSettled, 0);
+      } else {
+        chk.settle_worst = std::max(chk.settle_worst, settled_at);
+      }
+    };
+
+    for (int s = 0; s < c.symbols; s++) {
+      const Symbol sym = make_symbol(c, eps, echoes, echo_phase, phase);
+      const int state = (s < 2) ? kStateFill : kStateTrack;
+      const bool restart = s == c.restart_symbol;
+      seen_valid_ = false;
+      feeds_ = 0;
+      results_ = 0;
+      const int64_t last = drive(c, sym, restart ? kStateFill : state, restart ? n / 2 : -1);
+      wait(kLatency + 10);
+      const int64_t gap = 150 + static_cast<int64_t>(junk() % 200);
+      wait(static_cast<int>(gap));
+      symbol_number_++;
+
+      if (restart) {
+        // The symbol in flight is dropped and the estimate starts again
+        if (seen_valid_) fail("o_valid after a restart", int(trial), s, 1, 0, 0);
+        segment_end(s);
+        model.restart();
+        settled_at = -1;
+        since = 0;
+        continue;
+      }
+      if (!seen_valid_) {
+        fail("no o_valid", int(trial), s, 0, 1, 0);
+        continue;
+      }
+      const int latency = static_cast<int>(valid_cycle_ - last);
+      latency_seen = latency;
+      if (latency != kLatency) latency_bad++;
+      if (feeds_ != kWindows || results_ != kWindows) fail("window count", int(trial), s, feeds_, kWindows, 0);
+
+      // Model windows at the delay the RTL rotated by, which the last symbol checked
+      Window win[kWindows];
+      for (int w = 0; w < kWindows; w++) win[w] = model_window(w, sym, n, model.offset);
+      double step_bound = 0;
+      for (int w = 0; w < kWindows; w++) {
+        const Window& r = rtl_[w];
+        const double sum_err = std::max({std::fabs(r.a_re - win[w].a_re), std::fabs(r.a_im - win[w].a_im),
+                                         std::fabs(r.b_re - win[w].b_re), std::fabs(r.b_im - win[w].b_im)});
+        const double sum_bound = win[w].sum_bound;
+        chk.sum_worst = std::max(chk.sum_worst, sum_err / std::max(1.0, sum_bound));
+        if (sum_err > sum_bound) fail("window sum", int(trial), s, sum_err, 0, sum_bound);
+        // Q1.16 weights: truncation of F^2 - f^2 and two rounded products per subcarrier
+        const double moment_err = std::max({std::fabs(r.s0 - win[w].s0), std::fabs(r.s1 - win[w].s1),
+                                            std::fabs(r.s2 - win[w].s2)});
+        const double moment_bound = win[w].count * 4.0 / kWeightOne;
+        chk.moment_worst = std::max(chk.moment_worst, moment_err / std::max(1e-12, moment_bound));
+        if (moment_err > moment_bound) fail("window moment", int(trial), s, moment_err, 0, moment_bound);
+        if (r.ok != win[w].ok) {
+          fail("window ok", int(trial), s, r.ok, win[w].ok, 0);
+          continue;
+        }
+        if (!r.ok) continue;
+        // The solve on the RTL sums: 18-bit mantissas through the chain
+        const double ref = residual(kWindowShift[w], r.a_re, r.a_im, r.b_re, r.b_im, r.s0, r.s1, r.s2);
+        const double ratio = std::hypot(r.b_re, r.b_im) / std::hypot(r.a_re, r.a_im);
+        const double delta_bound =
+            std::ldexp(1.0, kWindowShift[w]) * 1e-4 * (1.0 + ratio * ratio) + 2e-4 * std::fabs(ref) + 1e-6;
+        chk.delta_worst = std::max(chk.delta_worst, std::fabs(r.delta - ref) / delta_bound);
+        if (std::fabs(r.delta - ref) > delta_bound) {
+          fail("window residual", int(trial), s, r.delta, ref, delta_bound);
+          std::printf("    window %d sums %.0f %.0f %.0f %.0f %.6f %.6f %.6f\n", w, r.a_re, r.a_im, r.b_re, r.b_im, r.s0, r.s1, r.s2);
+        }
+        // The same residual from the model's own sums differs by the sum errors
+        const double model_bound = delta_bound + std::ldexp(1.0, kWindowShift[w]) * 2.0 *
+                                                     (sum_bound / std::hypot(win[w].a_re, win[w].a_im)) /
+                                                     (win[w].s2 / win[w].s0 - std::pow(win[w].s1 / win[w].s0, 2));
+        if (w == model.pick(win)) step_bound = model_bound;
+      }
+
+      // Stage choice and update
+      const int pick = model.pick(win);
+      if (win[pick].ok) model.offset = std::min(kOffsetMax, std::max(-kOffsetMax, model.offset + win[pick].delta));
+      const bool ok = pick == kFine && win[kFine].ok && std::fabs(win[kFine].delta) <= kConverged;
+      const int stage = (pick == 0) ? 0 : (pick == kFine) ? 2 : 1;
+      model.stage = pick;
+
+      if (out_symbol_ != int(uint16_t(symbol_number_ - 1))) fail("o_symbol", int(trial), s, out_symbol_, symbol_number_ - 1, 0);
+      if (out_stage_ != stage) fail("o_stage", int(trial), s, out_stage_, stage, 0);
+      if (out_ok_ != ok) fail("o_ok", int(trial), s, out_ok_, ok, 0);
+      const double offset_err = std::fabs(out_offset_ - model.offset);
+      const double offset_bound = step_bound + 1e-6;
+      chk.offset_worst = std::max(chk.offset_worst, offset_err / offset_bound);
+      if (offset_err > offset_bound) fail("o_offset", int(trial), s, out_offset_, model.offset, offset_bound);
+      model.offset = out_offset_;
+
+      // Accuracy against the true direct-path delay
+      const double limit = c.echoes ? 0.005 : 0.002;
+      const double truth_err = std::fabs(out_offset_ - eps);
+      if (truth_err <= limit && out_ok_) {
+        if (settled_at < 0) settled_at = since + 1;
+      } else {
+        settled_at = -1;
+      }
+      chk.symbols++;
+      since++;
+      if (since >= kSettled) {
+        chk.truth_worst = std::max(chk.truth_worst, truth_err);
+        if (truth_err > limit || !out_ok_) fail("accuracy", int(trial), s, out_offset_, eps, limit);
+      }
+    }
+    segment_end(c.symbols);
+  }
+  if (latency_bad) fail("latency", 0, 0, latency_seen, kLatency, 0);
+
+  std::printf("  %d symbols, latency %d cycles\n", chk.symbols, latency_seen);
+  std::printf("  worst over bound: sums %.3f, moments %.3f, residuals %.3f, offset %.3f\n", chk.sum_worst,
+              chk.moment_worst, chk.delta_worst, chk.offset_worst);
+  std::printf("  worst error from symbol %d on %.5f sample (limit %.3f), settled by symbol %d\n", kSettled,
+              chk.truth_worst, c.echoes ? 0.005 : 0.002, chk.settle_worst);
+  std::printf("%s %s\n", chk.failures ? "FAIL" : "PASS", c.name.c_str());
+  return chk.failures == 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint64_t seed = 1;
+  std::string only;
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    if (arg.rfind("+seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 6, nullptr, 10);
+    if (arg.rfind("+case=", 0) == 0) only = arg.substr(6);
+  }
+  std::mt19937_64 pick(seed * 7919);
+  auto spread = [&](double range, int count) {
+    std::vector<double> v;
+    for (int i = 0; i < count; i++) {
+      const double base = -range + 2.0 * range * i / (count - 1);
+      const double frac = std::uniform_real_distribution<double>(0.0, 1.0)(pick);
+      v.push_back(std::max(-range, std::min(range, base + (i == 0 ? frac : i == count - 1 ? -frac : frac - 0.5))));
+    }
+    return v;
+  };
+
+  std::vector<Case> cases = {
+      {"single_8k", true, spread(60, 9), false, 45, false, 0.0, 8, -1, 6000},
+      {"single_4k", false, spread(30, 9), false, 45, false, 0.0, 8, -1, 6000},
+      {"noise35_8k", true, spread(60, 5), false, 35, false, 0.0, 8, -1, 3000},
+      {"noise35_4k", false, spread(30, 5), false, 35, false, 0.0, 8, -1, 3000},
+      {"echoes_8k", true, spread(60, 9), true, 35, false, 0.0, 8, -1, 5000},
+      {"echoes_4k", false, spread(30, 9), true, 35, false, 0.0, 8, -1, 5000},
+      {"exclusion_8k", true, spread(60, 5), true, 35, true, 0.05, 8, -1, 5000},
+      {"exclusion_4k", false, spread(30, 5), true, 45, true, 0.05, 8, -1, 5000},
+      {"restart", true, spread(40, 3), false, 45, false, 0.02, 12, 4, 4000},
+  };
+
+  int failed = 0, ran = 0;
+  for (const Case& c : cases) {
+    if (!only.empty() && c.name != only) continue;
+    std::printf("%s\n", c.name.c_str());
+    Bench bench(seed + ran);
+    if (!bench.run(c)) failed++;
+    ran++;
+  }
+  if (ran == 0) {
+    std::printf("FAIL no case ran\n");
+    return 1;
+  }
+  std::printf("%d of %d cases passed\n", ran - failed, ran);
+  return failed ? 1 : 0;
+}
