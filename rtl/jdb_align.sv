@@ -131,6 +131,9 @@ module jdb_align
   logic signed [31:0] solve_delta;
   logic signed [31:0] delta_r[WINDOWS];
   logic [WINDOWS-1:0] window_ok_r;
+  logic [WINDOWS-1:0] fall_r;
+  logic [WINDOWS-1:0] rise_r;
+  logic [WINDOWS-1:0] settled_r;
   logic decide_r;
   logic [WINDOW_W-1:0] stage_r;
   window_t pick;
@@ -333,25 +336,29 @@ module jdb_align
       .o_delta (solve_delta)
   );
 
+  // Each result is compared with its window's limits as it arrives
   always_ff @(posedge i_clk) begin
     if (solve_valid) begin
       delta_r[solve_window] <= solve_delta;
       window_ok_r[solve_window] <= solve_ok;
+      fall_r[solve_window] <= !solve_ok || above(solve_delta, hold_limit(solve_window));
+      rise_r[solve_window] <= !solve_ok || !above(solve_delta, step_limit(solve_window));
+      settled_r[solve_window] <= solve_ok && !above(solve_delta, CONVERGED);
     end
   end
 
   // Stage choice: fall back while the window in use is out of range, then step in while
-  // its residual is small. A window without enough weight passes its turn either way.
+  // its residual is small. A window without enough weight passes its turn either way, and
+  // when the chosen one has none, d and the stage stay as they are.
   always_comb begin
     pick = stage_r;
     for (int i = 0; i < FINE; i++) begin
-      if (pick != '0 && (!window_ok_r[pick] || above(delta_r[pick], hold_limit(pick)))) begin
+      if (pick != '0 && fall_r[pick]) begin
         pick = pick - 1'b1;
       end
     end
     for (int i = 0; i < FINE; i++) begin
-      if (pick != window_t'(FINE)
-          && (!window_ok_r[pick] || !above(delta_r[pick], step_limit(pick)))) begin
+      if (pick != window_t'(FINE) && rise_r[pick]) begin
         pick = pick + 1'b1;
       end
     end
@@ -371,8 +378,7 @@ module jdb_align
     pick_r <= pick;
     pick_delta_r <= delta_r[pick];
     pick_ok_r <= window_ok_r[pick];
-    converged_r <= pick == window_t'(FINE) && window_ok_r[FINE]
-                   && !above(delta_r[FINE], CONVERGED);
+    converged_r <= pick == window_t'(FINE) && settled_r[FINE];
   end
 
   // Update and outputs
@@ -396,10 +402,14 @@ module jdb_align
         end else begin
           offset_r <= 32'(offset_sum);
         end
-        stage_r <= pick_r;
+        if (pick_ok_r) begin
+          stage_r <= pick_r;
+          o_stage <= stage_code(pick_r);
+        end else begin
+          o_stage <= stage_code(stage_r);
+        end
         o_symbol <= symbol_r;
         o_ok <= converged_r;
-        o_stage <= (pick_r == '0) ? 2'd0 : (pick_r == window_t'(FINE)) ? 2'd2 : 2'd1;
       end
     end
   end
@@ -437,6 +447,16 @@ module jdb_align
     logic signed [WX_W+F_W-1:0] product;
     product = (WX_W + F_W)'(wx) * (WX_W + F_W)'(f);
     return wx_t'(product >>> log_half);
+  endfunction
+
+  // Both middle windows report as mid
+  function automatic logic [1:0] stage_code(input window_t window);
+    if (window == '0) begin
+      return 2'd0;
+    end else if (window == window_t'(FINE)) begin
+      return 2'd2;
+    end
+    return 2'd1;
   endfunction
 
   function automatic logic above(input logic signed [31:0] delta, input logic signed [31:0] limit);

@@ -53,6 +53,7 @@ struct Case {
   int symbols;
   int restart_symbol;
   double amplitude;
+  int empty_symbols;
 };
 
 struct Symbol {
@@ -255,7 +256,7 @@ class Bench {
   }
 
   Symbol make_symbol(const Case& c, double eps, const std::vector<Echo>& echoes,
-                     const std::vector<double>& echo_phase, double phase);
+                     const std::vector<double>& echo_phase, double phase, bool empty);
   int64_t drive(const Case& c, const Symbol& sym, int state, int restart_beat);
 };
 
@@ -286,7 +287,7 @@ std::vector<bool> link_exclusions(const Case& c) {
 }
 
 Symbol Bench::make_symbol(const Case& c, double eps, const std::vector<Echo>& echoes,
-                          const std::vector<double>& echo_phase, double phase) {
+                          const std::vector<double>& echo_phase, double phase, bool empty) {
   const int n = c.is_8k ? 8192 : 4096;
   Symbol s;
   s.excluded = link_exclusions(c);
@@ -303,7 +304,7 @@ Symbol Bench::make_symbol(const Case& c, double eps, const std::vector<Echo>& ec
                       echo_phase[i] + kTwoPi * f * (eps - echoes[i].delay) / n);
     }
     h *= std::polar(c.amplitude, phase);
-    s.est_valid[k] = uniform() >= c.missing;
+    s.est_valid[k] = !empty && uniform() >= c.missing;
     if (s.excluded[k] || !s.est_valid[k]) {
       s.re[k] = static_cast<int>(sext(junk(), 18));
       s.im[k] = static_cast<int>(sext(junk(), 18));
@@ -334,6 +335,16 @@ int64_t Bench::drive(const Case& c, const Symbol& sym, int state, int restart_be
       idle();
       tick();
     }
+    // A stray pad beat with an index inside the band must never count
+    if (k < n && uniform() < 0.002) {
+      idle();
+      dut_->i_valid = 1;
+      dut_->i_pad = 1;
+      dut_->i_first = 0;
+      dut_->i_last = 0;
+      dut_->i_index = n / 2 + static_cast<int>(junk() % 64) - 32;
+      tick();
+    }
     if (k == restart_beat) {
       dut_->i_state = kStateSearch;
       wait(3);
@@ -354,7 +365,6 @@ int64_t Bench::drive(const Case& c, const Symbol& sym, int state, int restart_be
       dut_->i_pad = 1;
       dut_->i_first = 0;
       dut_->i_last = 0;
-      dut_->i_index = k & 0x1fff;
     }
     tick();
     if (k == n - 1) last_cycle = cycle_;
@@ -407,7 +417,9 @@ bool Bench::run(const Case& c) {
     };
 
     for (int s = 0; s < c.symbols; s++) {
-      const Symbol sym = make_symbol(c, eps, echoes, echo_phase, phase);
+      // Early fill symbols can find the store empty
+      const bool empty = s < c.empty_symbols;
+      const Symbol sym = make_symbol(c, eps, echoes, echo_phase, phase, empty);
       const int state = (s < 2) ? kStateFill : kStateTrack;
       const bool restart = s == c.restart_symbol;
       seen_valid_ = false;
@@ -480,8 +492,8 @@ bool Bench::run(const Case& c) {
       const int pick = model.pick(win);
       if (win[pick].ok) model.offset = std::min(kOffsetMax, std::max(-kOffsetMax, model.offset + win[pick].delta));
       const bool ok = pick == kFine && win[kFine].ok && std::fabs(win[kFine].delta) <= kConverged;
-      const int stage = (pick == 0) ? 0 : (pick == kFine) ? 2 : 1;
-      model.stage = pick;
+      if (win[pick].ok) model.stage = pick;
+      const int stage = (model.stage == 0) ? 0 : (model.stage == kFine) ? 2 : 1;
 
       if (out_symbol_ != int(uint16_t(symbol_number_ - 1))) fail("o_symbol", int(trial), s, out_symbol_, symbol_number_ - 1, 0);
       if (out_stage_ != stage) fail("o_stage", int(trial), s, out_stage_, stage, 0);
@@ -501,6 +513,7 @@ bool Bench::run(const Case& c) {
         settled_at = -1;
       }
       chk.symbols++;
+      if (empty) continue;
       since++;
       if (since >= kSettled) {
         chk.truth_worst = std::max(chk.truth_worst, truth_err);
@@ -543,15 +556,15 @@ int main(int argc, char** argv) {
   };
 
   std::vector<Case> cases = {
-      {"single_8k", true, spread(60, 9), false, 45, false, 0.0, 8, -1, 6000},
-      {"single_4k", false, spread(30, 9), false, 45, false, 0.0, 8, -1, 6000},
-      {"noise35_8k", true, spread(60, 5), false, 35, false, 0.0, 8, -1, 3000},
-      {"noise35_4k", false, spread(30, 5), false, 35, false, 0.0, 8, -1, 3000},
-      {"echoes_8k", true, spread(60, 9), true, 35, false, 0.0, 8, -1, 5000},
-      {"echoes_4k", false, spread(30, 9), true, 35, false, 0.0, 8, -1, 5000},
-      {"exclusion_8k", true, spread(60, 5), true, 35, true, 0.05, 8, -1, 5000},
-      {"exclusion_4k", false, spread(30, 5), true, 45, true, 0.05, 8, -1, 5000},
-      {"restart", true, spread(40, 3), false, 45, false, 0.02, 12, 4, 4000},
+      {"single_8k", true, spread(60, 9), false, 45, false, 0.0, 8, -1, 6000, 0},
+      {"single_4k", false, spread(30, 9), false, 45, false, 0.0, 8, -1, 6000, 0},
+      {"noise35_8k", true, spread(60, 5), false, 35, false, 0.0, 8, -1, 3000, 0},
+      {"noise35_4k", false, spread(30, 5), false, 35, false, 0.0, 8, -1, 3000, 0},
+      {"echoes_8k", true, spread(60, 9), true, 35, false, 0.0, 8, -1, 5000, 0},
+      {"echoes_4k", false, spread(30, 9), true, 35, false, 0.0, 8, -1, 5000, 0},
+      {"exclusion_8k", true, spread(60, 5), true, 35, true, 0.05, 10, -1, 5000, 2},
+      {"exclusion_4k", false, spread(30, 5), true, 45, true, 0.05, 10, -1, 5000, 2},
+      {"restart", true, spread(40, 3), false, 45, false, 0.02, 12, 4, 4000, 0},
   };
 
   int failed = 0, ran = 0;
