@@ -39,7 +39,8 @@ module jdb_align
   localparam int G_AT = CORDIC_AT + (CORDIC_ITER + 1) / 2 + 2;
   localparam int WEIGHT_AT = G_AT - 4;
   localparam int ACC_AT = G_AT + 3;
-  localparam int PHASE_W = 37;
+  localparam int PHASE_DROP = 5;
+  localparam int PHASE_W = 32;
   localparam int SQ_W = 2 * IDX_W;
   localparam int PROD_W = WEIGHT_W + G_W + 1;
   localparam int WX_W = WEIGHT_W + 1;
@@ -48,10 +49,10 @@ module jdb_align
   // Stage rules in Q8.24 samples: move to the next finer window when the residual of the
   // window in use is below STEP_IN, fall back when it is above HOLD
   localparam logic signed [31:0] STEP_IN_0 = 32'sd8 <<< 24;
-  localparam logic signed [31:0] STEP_IN_1 = 32'sd4 <<< 24;
+  localparam logic signed [31:0] STEP_IN_1 = 32'sd2 <<< 24;
   localparam logic signed [31:0] STEP_IN_2 = 32'sd1 <<< 23;
-  localparam logic signed [31:0] HOLD_1 = 32'sd24 <<< 24;
-  localparam logic signed [31:0] HOLD_2 = 32'sd6 <<< 24;
+  localparam logic signed [31:0] HOLD_1 = 32'sd16 <<< 24;
+  localparam logic signed [31:0] HOLD_2 = 32'sd4 <<< 24;
   localparam logic signed [31:0] HOLD_3 = 32'sd1 <<< 24;
   localparam logic signed [31:0] CONVERGED = 32'sd1 <<< 20;
   localparam logic signed [32:0] OFFSET_MAX = 33'sd127 <<< 24;
@@ -80,6 +81,7 @@ module jdb_align
 
   // Rotation by exp(-j 2 pi f d / N)
   logic signed [31:0] offset_r;
+  logic signed [31-PHASE_DROP:0] offset_top;
   // Bits below the rounding bit of the angle drop out
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [PHASE_W-1:0] phase_prod_r;
@@ -119,9 +121,8 @@ module jdb_align
   logic sym_ok_r;
   logic pending_r;
   sym_num_t symbol_r;
-  logic feed_r;
-  window_t feed_window_r;
-  fft_mode_e feed_mode_r;
+  logic solve_start_r;
+  fft_mode_e solve_mode_r;
   logic live_r;
 
   // Window results and the decision
@@ -172,13 +173,16 @@ module jdb_align
     est_q <= {est_q[CORDIC_AT-1:1], i_est};
   end
 
-  // Rotation angle -f d / N in turns, rounded to 18 bits
+  // Rotation angle -f d / N in turns, rounded to 18 bits. The low bits of d move the angle
+  // by less than a quarter of its LSB, so they are left out of the product.
+  assign offset_top = offset_r[31:PHASE_DROP];
+
   always_ff @(posedge i_clk) begin
-    phase_prod_r <= PHASE_W'(ctx_q[1].f) * PHASE_W'(offset_r);
+    phase_prod_r <= PHASE_W'(ctx_q[1].f) * PHASE_W'(offset_top);
   end
 
-  assign angle_8k = phase_prod_r[36:19] + ANGLE_W'(phase_prod_r[18]);
-  assign angle_4k = phase_prod_r[35:18] + ANGLE_W'(phase_prod_r[17]);
+  assign angle_8k = phase_prod_r[31:14] + ANGLE_W'(phase_prod_r[13]);
+  assign angle_4k = phase_prod_r[30:13] + ANGLE_W'(phase_prod_r[12]);
 
   always_ff @(posedge i_clk) begin
     angle_r <= (ctx_q[2].mode == FFT_8K) ? -angle_8k : -angle_4k;
@@ -284,8 +288,7 @@ module jdb_align
     if (!i_rst_n || !running) begin
       sym_ok_r <= 1'b0;
       pending_r <= 1'b0;
-      feed_r <= 1'b0;
-      feed_window_r <= '0;
+      solve_start_r <= 1'b0;
       live_r <= 1'b0;
     end else begin
       if (i_p2_start) begin
@@ -297,14 +300,10 @@ module jdb_align
       if (ctx_in.valid && ctx_in.last && (sym_ok_r || ctx_in.first)) begin
         pending_r <= 1'b1;
       end
+      solve_start_r <= ctx_q[ACC_AT-1].valid && ctx_q[ACC_AT-1].last && pending_r;
       if (ctx_q[ACC_AT-1].valid && ctx_q[ACC_AT-1].last && pending_r) begin
         sym_ok_r <= 1'b0;
-        feed_r <= 1'b1;
-        feed_window_r <= '0;
         live_r <= 1'b1;
-      end else if (feed_r) begin
-        feed_r <= feed_window_r != window_t'(FINE);
-        feed_window_r <= feed_window_r + 1'b1;
       end
       if (apply_r) begin
         pending_r <= 1'b0;
@@ -318,18 +317,17 @@ module jdb_align
       symbol_r <= i_p2_tag.symbol;
     end
     if (ctx_q[ACC_AT-1].valid && ctx_q[ACC_AT-1].last) begin
-      feed_mode_r <= ctx_q[ACC_AT-1].mode;
+      solve_mode_r <= ctx_q[ACC_AT-1].mode;
     end
   end
 
-  // Window solve, one window per cycle
+  // Window solve, one window after the other
   jdb_align_solve u_solve (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_valid (feed_r),
-      .i_window(feed_window_r),
-      .i_mode  (feed_mode_r),
-      .i_sums  (sums_r[feed_window_r]),
+      .i_start (solve_start_r),
+      .i_mode  (solve_mode_r),
+      .i_sums  (sums_r),
       .o_valid (solve_valid),
       .o_window(solve_window),
       .o_ok    (solve_ok),

@@ -23,13 +23,12 @@ package jdb_align_pkg;
     moment_t s2;
   } align_sums_t;
 
-  // The half-width of window w is N >> (WINDOW_SHIFT + 2 w) for the first three windows
-  // (N/256, N/64, N/16) and N/2 for the fine window
+  // Half-width of each window as N >> shift: N/128, N/32, N/8 and the whole band
   function automatic logic [3:0] window_shift(input window_t window);
     case (window)
-      2'd0: return 4'd8;
-      2'd1: return 4'd6;
-      2'd2: return 4'd4;
+      2'd0: return 4'd7;
+      2'd1: return 4'd5;
+      2'd2: return 4'd3;
       default: return 4'd1;
     endcase
   endfunction

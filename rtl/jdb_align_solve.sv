@@ -1,60 +1,81 @@
-// Residual delay of one discriminator window. We take the sums of one window per cycle,
-// normalize them, and form delta = den/(2 pi) Im{conj(A) B} S0^2 / (|A|^2 (S0 S2 - S1^2))
-// in OFDM samples, Q8.24, with den = N over the half-width. Every step is a fixed
-// pipeline stage with mantissa and exponent, so the latency does not depend on the data.
+// Residual delay of each discriminator window, once per symbol. For every window in turn
+// we normalize the sums and form delta = den/(2 pi) Im{conj(A) B} S0^2 / (|A|^2 (S0 S2 - S1^2))
+// in OFDM samples, Q8.24, with den = N over the half-width. One multiplier and one
+// reciprocal are sequenced through a fixed schedule, so the latency does not depend on data.
 module jdb_align_solve
   import jdb_pkg::*;
   import jdb_align_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_valid,
-    input  window_t                   i_window,
-    input  fft_mode_e                 i_mode,
-    input  align_sums_t               i_sums,
-    output logic                      o_valid,
-    output window_t                   o_window,
-    output logic                      o_ok,
-    output logic signed [31:0]        o_delta
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    input  logic                                     i_start,
+    input  fft_mode_e                                i_mode,
+    input  align_sums_t        [(1 << WINDOW_W)-1:0] i_sums,
+    output logic                                     o_valid,
+    output window_t                                  o_window,
+    output logic                                     o_ok,
+    output logic signed        [               31:0] o_delta
 );
 
-  localparam int LATENCY = 20;
+  localparam int LAST_WINDOW = (1 << WINDOW_W) - 1;
   localparam int MANT_W = 18;
-  localparam int PROD_W = 2 * MANT_W;
-  localparam int WIDE_W = PROD_W + 1;
+  localparam int MUL_A_W = 20;
+  localparam int MUL_B_W = 19;
+  // The A operand stays below 2^19 in magnitude, so every product fits one bit short of
+  // the full width
+  localparam int MUL_W = MUL_A_W + MUL_B_W - 1;
+  localparam int WIDE_W = 2 * MANT_W + 1;
   localparam int EXP_W = 8;
   localparam int LEAD_W = 6;
-  localparam int RECIP_EXP_W = $clog2(PROD_W + 1);
+  localparam int RECIP_IN_W = 2 * MANT_W;
+  localparam int RECIP_EXP_W = $clog2(RECIP_IN_W + 1);
   localparam int RECIP_FRAC = MANT_W - 1;
-  localparam int RECIP_AT = 8;
   localparam int Q_SHIFT = 16;
-  localparam int QH_W = PROD_W - Q_SHIFT;
-  localparam int DELTA_PROD_W = QH_W + MANT_W;
+  localparam int DELTA_PROD_W = 38;
   localparam int OFFSET_FRAC = 24;
+  localparam int STEP_W = 5;
   // 2^19 / (2 pi), so den / (2 pi) = SCALE 2^(log2 den - 19)
-  localparam logic [MANT_W-1:0] SCALE = 18'd83443;
+  localparam logic signed [MUL_B_W-1:0] SCALE = 19'sd83443;
   localparam int SCALE_SHIFT = 19;
   localparam logic signed [31:0] DELTA_MAX = 32'sh7fff_ffff;
   localparam logic signed [31:0] DELTA_MIN = -32'sh7fff_ffff;
 
+  // Schedule of one window. A product issued in step t is in prod_r in step t + 2.
+  localparam logic [STEP_W-1:0] ST_LEAD = 5'd0;
+  localparam logic [STEP_W-1:0] ST_NORM = 5'd1;
+  localparam logic [STEP_W-1:0] ST_CROSS_1 = 5'd2;
+  localparam logic [STEP_W-1:0] ST_CROSS_2 = 5'd3;
+  localparam logic [STEP_W-1:0] ST_POWER_1 = 5'd4;
+  localparam logic [STEP_W-1:0] ST_POWER_2 = 5'd5;
+  localparam logic [STEP_W-1:0] ST_MOMENT_1 = 5'd6;
+  localparam logic [STEP_W-1:0] ST_MOMENT_2 = 5'd7;
+  localparam logic [STEP_W-1:0] ST_MOMENT_0 = 5'd8;
+  localparam logic [STEP_W-1:0] ST_TERMS_LEAD = 5'd11;
+  localparam logic [STEP_W-1:0] ST_TERMS_NORM = 5'd12;
+  localparam logic [STEP_W-1:0] ST_X = 5'd13;
+  localparam logic [STEP_W-1:0] ST_Y = 5'd14;
+  localparam logic [STEP_W-1:0] ST_RECIP = 5'd16;
+  localparam logic [STEP_W-1:0] ST_X_NORM = 5'd17;
+  localparam logic [STEP_W-1:0] ST_Q = 5'd24;
+  localparam logic [STEP_W-1:0] ST_SCALE = 5'd26;
+  localparam logic [STEP_W-1:0] ST_DELTA_LEAD = 5'd28;
+  localparam logic [STEP_W-1:0] ST_LAST = 5'd29;
+
   typedef logic signed [MANT_W-1:0] mant_t;
   typedef logic signed [EXP_W-1:0] exp_t;
+  typedef logic signed [WIDE_W-1:0] wide_t;
 
-  logic [LATENCY:1] valid_q;
-  window_t [LATENCY:1] window_q;
-  logic [LATENCY:2] ok_q;
+  // Sequence
+  logic busy_r;
+  window_t window_r;
+  logic [STEP_W-1:0] step_r;
+  align_sums_t sums;
+  logic [ACC_W-1:0] range_ab;
 
-  // Stage 1: sums and the ranges of both groups
-  align_sums_t sums_r;
-  logic [ACC_W-1:0] range_ab_r;
-  logic [3:0] log_half_r;
-
-  // Stage 2: normalizing shifts
-  align_sums_t sums_2_r;
+  // Normalized sums
   logic [LEAD_W-1:0] shift_ab_r;
   logic [LEAD_W-1:0] shift_s_r;
-
-  // Stage 3: mantissas
+  logic weight_ok_r;
   mant_t a_re_r;
   mant_t a_im_r;
   mant_t b_re_r;
@@ -63,176 +84,195 @@ module jdb_align_solve
   mant_t s1_r;
   mant_t s2_r;
 
-  // Stage 4: products
-  logic signed [PROD_W-1:0] cross_1_r;
-  logic signed [PROD_W-1:0] cross_2_r;
-  logic signed [PROD_W-1:0] power_1_r;
-  logic signed [PROD_W-1:0] power_2_r;
-  logic signed [PROD_W-1:0] moment_1_r;
-  logic signed [PROD_W-1:0] moment_2_r;
-  logic signed [PROD_W-1:0] moment_0_r;
+  // Shared multiplier
+  logic signed [MUL_A_W-1:0] mul_a;
+  logic signed [MUL_B_W-1:0] mul_b;
+  logic signed [MUL_A_W-1:0] mul_a_r;
+  logic signed [MUL_B_W-1:0] mul_b_r;
+  logic signed [MUL_W-1:0] prod_r;
+  wide_t prod;
 
-  // Stage 5: numerator, power, spread and S0^2
-  logic signed [WIDE_W-1:0] num_r;
-  logic signed [WIDE_W-1:0] power_r;
-  logic signed [WIDE_W-1:0] spread_r;
-  logic signed [WIDE_W-1:0] s0_sq_r;
-
-  // Stage 6: normalizing shifts
-  logic signed [WIDE_W-1:0] num_6_r;
-  logic signed [WIDE_W-1:0] power_6_r;
-  logic signed [WIDE_W-1:0] spread_6_r;
-  logic signed [WIDE_W-1:0] s0_sq_6_r;
+  // Im{conj(A) B}, |A|^2, S0 S2 - S1^2 and S0^2
+  wide_t num_r;
+  wide_t power_r;
+  wide_t spread_r;
+  wide_t s0_sq_r;
   logic [LEAD_W-1:0] shift_num_r;
   logic [LEAD_W-1:0] shift_power_r;
   logic [LEAD_W-1:0] shift_spread_r;
   logic [LEAD_W-1:0] shift_s0_sq_r;
-
-  // Stage 7: mantissas
   mant_t num_m_r;
   logic [MANT_W-1:0] power_m_r;
   logic [MANT_W-1:0] spread_m_r;
   logic [MANT_W-1:0] s0_sq_m_r;
-  exp_t num_e_r;
-  exp_t den_e_r;
-
-  // Stage 8: X = num S0^2 and Y = |A|^2 (S0 S2 - S1^2)
-  logic signed [WIDE_W-1:0] x_r;
-  logic [PROD_W-1:0] y_r;
   exp_t x_e_r;
   exp_t y_e_r;
+  logic terms_ok_r;
 
-  // Stages 9 and 10: X mantissa, then held for the reciprocal
-  logic signed [WIDE_W-1:0] x_9_r;
+  // X = num S0^2 over Y = |A|^2 (S0 S2 - S1^2)
+  wide_t x_r;
   logic [LEAD_W-1:0] shift_x_r;
-  exp_t [RECIP_AT+8:9] x_e_q;
-  exp_t [RECIP_AT+8:9] y_e_q;
-  mant_t [RECIP_AT+8:10] x_m_q;
-
+  mant_t x_m_r;
+  exp_t x_e_norm_r;
   logic recip_valid;
   logic [MANT_W-1:0] recip_mant;
   logic [RECIP_EXP_W-1:0] recip_shift;
   logic recip_zero;
-
-  // Stage 17: quotient
-  logic signed [PROD_W-1:0] q_r;
   exp_t q_e_r;
-
-  // Stage 18: scaled by den / (2 pi)
-  logic signed [DELTA_PROD_W-1:0] delta_prod_r;
   exp_t delta_e_r;
+  logic quotient_ok_r;
 
-  // Stage 19: range of the result
-  logic signed [DELTA_PROD_W-1:0] delta_prod_19_r;
-  exp_t delta_e_19_r;
+  // Result
+  logic signed [DELTA_PROD_W-1:0] delta_prod_r;
   logic [LEAD_W-1:0] delta_lead_r;
 
-  // Carry
+  assign sums = i_sums[window_r];
+  assign range_ab = magnitude(sums.a_re) | magnitude(sums.a_im) | magnitude(sums.b_re)
+                    | magnitude(sums.b_im);
+  assign prod = wide_t'(prod_r);
+
+  // Sequence: every window takes ST_LAST + 1 steps
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[LATENCY-1:1], i_valid};
+      busy_r <= 1'b0;
+      window_r <= '0;
+      step_r <= '0;
+    end else if (i_start) begin
+      busy_r <= 1'b1;
+      window_r <= '0;
+      step_r <= '0;
+    end else if (busy_r) begin
+      if (step_r == ST_LAST) begin
+        step_r <= '0;
+        window_r <= window_r + 1'b1;
+        busy_r <= window_r != window_t'(LAST_WINDOW);
+      end else begin
+        step_r <= step_r + 1'b1;
+      end
     end
   end
 
+  // Normalize A and B together, and the weight sums on S0. A window with less than half
+  // of its full weight is not used.
   always_ff @(posedge i_clk) begin
-    window_q[1] <= i_window;
-    for (int s = 2; s <= LATENCY; s++) begin
-      window_q[s] <= window_q[s-1];
+    if (step_r == ST_LEAD) begin
+      shift_ab_r <= fit_shift(leading_one(WIDE_W'(range_ab)), LEAD_W'(MANT_W - 2));
+      shift_s_r <= fit_shift(leading_one(WIDE_W'(sums.s0)), LEAD_W'(MANT_W - 2));
+      weight_ok_r <= sums.s0 >= (moment_t'(1) <<< ({1'b0, window_log(window_r, i_mode)} + 5'd15));
+    end
+    if (step_r == ST_NORM) begin
+      a_re_r <= mant_t'(sums.a_re >>> shift_ab_r);
+      a_im_r <= mant_t'(sums.a_im >>> shift_ab_r);
+      b_re_r <= mant_t'(sums.b_re >>> shift_ab_r);
+      b_im_r <= mant_t'(sums.b_im >>> shift_ab_r);
+      s0_r <= mant_t'(sums.s0 >>> shift_s_r);
+      s1_r <= mant_t'(sums.s1 >>> shift_s_r);
+      s2_r <= mant_t'(sums.s2 >>> shift_s_r);
     end
   end
 
-  // Stage 1
-  always_ff @(posedge i_clk) begin
-    sums_r <= i_sums;
-    range_ab_r <= magnitude(i_sums.a_re) | magnitude(i_sums.a_im) | magnitude(i_sums.b_re)
-                  | magnitude(i_sums.b_im);
-    log_half_r <= window_log(i_window, i_mode);
+  // Operands by step
+  always_comb begin
+    mul_a = '0;
+    mul_b = '0;
+    unique case (step_r)
+      ST_CROSS_1: begin
+        mul_a = MUL_A_W'(a_re_r);
+        mul_b = MUL_B_W'(b_im_r);
+      end
+      ST_CROSS_2: begin
+        mul_a = MUL_A_W'(a_im_r);
+        mul_b = MUL_B_W'(b_re_r);
+      end
+      ST_POWER_1: begin
+        mul_a = MUL_A_W'(a_re_r);
+        mul_b = MUL_B_W'(a_re_r);
+      end
+      ST_POWER_2: begin
+        mul_a = MUL_A_W'(a_im_r);
+        mul_b = MUL_B_W'(a_im_r);
+      end
+      ST_MOMENT_1: begin
+        mul_a = MUL_A_W'(s0_r);
+        mul_b = MUL_B_W'(s2_r);
+      end
+      ST_MOMENT_2: begin
+        mul_a = MUL_A_W'(s1_r);
+        mul_b = MUL_B_W'(s1_r);
+      end
+      ST_MOMENT_0: begin
+        mul_a = MUL_A_W'(s0_r);
+        mul_b = MUL_B_W'(s0_r);
+      end
+      ST_X: begin
+        mul_a = MUL_A_W'(num_m_r);
+        mul_b = $signed({1'b0, s0_sq_m_r});
+      end
+      ST_Y: begin
+        mul_a = MUL_A_W'($signed({1'b0, power_m_r}));
+        mul_b = $signed({1'b0, spread_m_r});
+      end
+      ST_Q: begin
+        mul_a = MUL_A_W'(x_m_r);
+        mul_b = $signed({1'b0, recip_mant});
+      end
+      ST_SCALE: begin
+        mul_a = MUL_A_W'(prod >>> Q_SHIFT);
+        mul_b = SCALE;
+      end
+      default: begin
+      end
+    endcase
   end
 
-  // Stage 2. A window with less than half of its full weight left is not used.
   always_ff @(posedge i_clk) begin
-    sums_2_r <= sums_r;
-    shift_ab_r <= fit_shift(leading_one(WIDE_W'(range_ab_r)), LEAD_W'(MANT_W - 2));
-    shift_s_r <= fit_shift(leading_one(WIDE_W'(sums_r.s0)), LEAD_W'(MANT_W - 2));
-    ok_q[2] <= sums_r.s0 >= (moment_t'(1) <<< ({1'b0, log_half_r} + 5'd15));
+    mul_a_r <= mul_a;
+    mul_b_r <= mul_b;
+    prod_r  <= MUL_W'(mul_a_r) * MUL_W'(mul_b_r);
   end
 
-  // Stage 3
+  // Sums of products
   always_ff @(posedge i_clk) begin
-    a_re_r <= mant_t'(sums_2_r.a_re >>> shift_ab_r);
-    a_im_r <= mant_t'(sums_2_r.a_im >>> shift_ab_r);
-    b_re_r <= mant_t'(sums_2_r.b_re >>> shift_ab_r);
-    b_im_r <= mant_t'(sums_2_r.b_im >>> shift_ab_r);
-    s0_r <= mant_t'(sums_2_r.s0 >>> shift_s_r);
-    s1_r <= mant_t'(sums_2_r.s1 >>> shift_s_r);
-    s2_r <= mant_t'(sums_2_r.s2 >>> shift_s_r);
-    ok_q[3] <= ok_q[2];
+    unique case (step_r)
+      ST_CROSS_1 + 5'd2: num_r <= prod;
+      ST_CROSS_2 + 5'd2: num_r <= num_r - prod;
+      ST_POWER_1 + 5'd2: power_r <= prod;
+      ST_POWER_2 + 5'd2: power_r <= power_r + prod;
+      ST_MOMENT_1 + 5'd2: spread_r <= prod;
+      ST_MOMENT_2 + 5'd2: spread_r <= spread_r - prod;
+      ST_MOMENT_0 + 5'd2: s0_sq_r <= prod;
+      default: begin
+      end
+    endcase
   end
 
-  // Stage 4
+  // Mantissas of the four terms
   always_ff @(posedge i_clk) begin
-    cross_1_r <= a_re_r * b_im_r;
-    cross_2_r <= a_im_r * b_re_r;
-    power_1_r <= a_re_r * a_re_r;
-    power_2_r <= a_im_r * a_im_r;
-    moment_1_r <= s0_r * s2_r;
-    moment_2_r <= s1_r * s1_r;
-    moment_0_r <= s0_r * s0_r;
-    ok_q[4] <= ok_q[3];
+    if (step_r == ST_TERMS_LEAD) begin
+      shift_num_r <= fit_shift(leading_one(magnitude_wide(num_r)), LEAD_W'(MANT_W - 2));
+      shift_power_r <= fit_shift(leading_one(power_r), LEAD_W'(MANT_W - 1));
+      shift_spread_r <= fit_shift(leading_one(spread_r), LEAD_W'(MANT_W - 1));
+      shift_s0_sq_r <= fit_shift(leading_one(s0_sq_r), LEAD_W'(MANT_W - 1));
+    end
+    if (step_r == ST_TERMS_NORM) begin
+      num_m_r <= mant_t'(num_r >>> shift_num_r);
+      power_m_r <= MANT_W'(power_r >>> shift_power_r);
+      spread_m_r <= MANT_W'(spread_r >>> shift_spread_r);
+      s0_sq_m_r <= MANT_W'(s0_sq_r >>> shift_s0_sq_r);
+      x_e_r <= exp_t'(shift_num_r) + exp_t'(shift_s0_sq_r);
+      y_e_r <= exp_t'(shift_power_r) + exp_t'(shift_spread_r);
+      terms_ok_r <= weight_ok_r && power_r != '0 && spread_r > '0;
+    end
   end
 
-  // Stage 5
-  always_ff @(posedge i_clk) begin
-    num_r <= WIDE_W'(cross_1_r) - WIDE_W'(cross_2_r);
-    power_r <= WIDE_W'(power_1_r) + WIDE_W'(power_2_r);
-    spread_r <= WIDE_W'(moment_1_r) - WIDE_W'(moment_2_r);
-    s0_sq_r <= WIDE_W'(moment_0_r);
-    ok_q[5] <= ok_q[4];
-  end
-
-  // Stage 6
-  always_ff @(posedge i_clk) begin
-    num_6_r <= num_r;
-    power_6_r <= power_r;
-    spread_6_r <= spread_r;
-    s0_sq_6_r <= s0_sq_r;
-    shift_num_r <= fit_shift(leading_one(magnitude_wide(num_r)), LEAD_W'(MANT_W - 2));
-    shift_power_r <= fit_shift(leading_one(power_r), LEAD_W'(MANT_W - 1));
-    shift_spread_r <= fit_shift(leading_one(spread_r), LEAD_W'(MANT_W - 1));
-    shift_s0_sq_r <= fit_shift(leading_one(s0_sq_r), LEAD_W'(MANT_W - 1));
-    ok_q[6] <= ok_q[5] && power_r != '0 && spread_r > '0;
-  end
-
-  // Stage 7
-  always_ff @(posedge i_clk) begin
-    num_m_r <= mant_t'(num_6_r >>> shift_num_r);
-    power_m_r <= MANT_W'(power_6_r >>> shift_power_r);
-    spread_m_r <= MANT_W'(spread_6_r >>> shift_spread_r);
-    s0_sq_m_r <= MANT_W'(s0_sq_6_r >>> shift_s0_sq_r);
-    num_e_r <= exp_t'(shift_num_r) + exp_t'(shift_s0_sq_r);
-    den_e_r <= exp_t'(shift_power_r) + exp_t'(shift_spread_r);
-    ok_q[7] <= ok_q[6];
-  end
-
-  // Stage 8
-  always_ff @(posedge i_clk) begin
-    x_r <= num_m_r * $signed({1'b0, s0_sq_m_r});
-    y_r <= power_m_r * spread_m_r;
-    x_e_r <= num_e_r;
-    y_e_r <= den_e_r;
-    ok_q[8] <= ok_q[7];
-  end
-
-  // Stages 9 to 16: 1/Y beside the X mantissa
+  // 1/Y beside the X mantissa
   jdb_recip #(
-      .IN_W (PROD_W),
+      .IN_W (RECIP_IN_W),
       .OUT_W(MANT_W)
   ) u_recip (
       .i_clk  (i_clk),
-      .i_valid(valid_q[RECIP_AT]),
-      .i_x    (y_r),
+      .i_valid(busy_r && step_r == ST_RECIP),
+      .i_x    (RECIP_IN_W'(prod_r)),
       .o_valid(recip_valid),
       .o_mant (recip_mant),
       .o_shift(recip_shift),
@@ -240,62 +280,57 @@ module jdb_align_solve
   );
 
   always_ff @(posedge i_clk) begin
-    x_9_r <= x_r;
-    shift_x_r <= fit_shift(leading_one(magnitude_wide(x_r)), LEAD_W'(MANT_W - 2));
-    x_e_q[9] <= x_e_r;
-    y_e_q[9] <= y_e_r;
-    x_m_q[10] <= mant_t'(x_9_r >>> shift_x_r);
-    x_e_q[10] <= x_e_q[9] + exp_t'(shift_x_r);
-    y_e_q[10] <= y_e_q[9];
-    for (int s = 11; s <= RECIP_AT + 8; s++) begin
-      x_m_q[s] <= x_m_q[s-1];
-      x_e_q[s] <= x_e_q[s-1];
-      y_e_q[s] <= y_e_q[s-1];
+    if (step_r == ST_X + 5'd2) begin
+      x_r <= prod;
     end
-    for (int s = 9; s <= RECIP_AT + 8; s++) begin
-      ok_q[s] <= ok_q[s-1];
+    if (step_r == ST_RECIP) begin
+      shift_x_r <= fit_shift(leading_one(magnitude_wide(x_r)), LEAD_W'(MANT_W - 2));
+    end
+    if (step_r == ST_X_NORM) begin
+      x_m_r <= mant_t'(x_r >>> shift_x_r);
+      x_e_norm_r <= x_e_r + exp_t'(shift_x_r);
     end
   end
 
-  // Stage 17: q = X/Y = xm mant 2^(xe - ye - shift - 17)
+  // q = X/Y = x_m mant 2^(x_e - y_e - shift - 17), then scaled by den / (2 pi)
   always_ff @(posedge i_clk) begin
-    q_r <= x_m_q[RECIP_AT+8] * $signed({1'b0, recip_mant});
-    q_e_r <= x_e_q[RECIP_AT+8] - y_e_q[RECIP_AT+8] - exp_t'(recip_shift) - exp_t'(RECIP_FRAC);
-    ok_q[17] <= ok_q[16] && recip_valid && !recip_zero;
+    if (step_r == ST_Q) begin
+      q_e_r <= x_e_norm_r - y_e_r - exp_t'(recip_shift) - exp_t'(RECIP_FRAC);
+      quotient_ok_r <= terms_ok_r && !recip_zero;
+    end
+    if (step_r == ST_SCALE) begin
+      delta_e_r <= q_e_r + exp_t'(Q_SHIFT) + exp_t'(window_shift(window_r)) - exp_t'(SCALE_SHIFT)
+                   + exp_t'(OFFSET_FRAC);
+    end
+    if (step_r == ST_DELTA_LEAD) begin
+      delta_prod_r <= DELTA_PROD_W'(prod_r);
+      delta_lead_r <= leading_one(magnitude_wide(prod));
+    end
   end
 
-  // Stage 18
+  // Result in Q8.24, saturated
   always_ff @(posedge i_clk) begin
-    delta_prod_r <= QH_W'(q_r >>> Q_SHIFT) * $signed({1'b0, SCALE});
-    delta_e_r <= q_e_r + exp_t'(Q_SHIFT) + exp_t'(window_shift(window_q[17]))
-                 - exp_t'(SCALE_SHIFT) + exp_t'(OFFSET_FRAC);
-    ok_q[18] <= ok_q[17];
+    if (!i_rst_n) begin
+      o_valid <= 1'b0;
+    end else begin
+      o_valid <= busy_r && step_r == ST_LAST;
+    end
   end
 
-  // Stage 19
   always_ff @(posedge i_clk) begin
-    delta_prod_19_r <= delta_prod_r;
-    delta_e_19_r <= delta_e_r;
-    delta_lead_r <= leading_one(magnitude_wide(WIDE_W'(delta_prod_r)));
-    ok_q[19] <= ok_q[18];
+    if (busy_r && step_r == ST_LAST) begin
+      o_window <= window_r;
+      o_ok <= quotient_ok_r;
+      o_delta <= to_offset(delta_prod_r, delta_e_r, delta_lead_r);
+    end
   end
-
-  // Stage 20: Q8.24, saturated
-  always_ff @(posedge i_clk) begin
-    o_delta <= to_offset(delta_prod_19_r, delta_e_19_r, delta_lead_r);
-    ok_q[20] <= ok_q[19];
-  end
-
-  assign o_valid = valid_q[LATENCY];
-  assign o_window = window_q[LATENCY];
-  assign o_ok = ok_q[LATENCY];
 
   // Ones' complement magnitude, enough to place the leading one
   function automatic logic [ACC_W-1:0] magnitude(input acc_t value);
     return value[ACC_W-1] ? ~value : value;
   endfunction
 
-  function automatic logic signed [WIDE_W-1:0] magnitude_wide(input logic signed [WIDE_W-1:0] value);
+  function automatic wide_t magnitude_wide(input wide_t value);
     return value[WIDE_W-1] ? ~value : value;
   endfunction
 
@@ -338,8 +373,12 @@ module jdb_align_solve
   endfunction
 
 `ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r);
+
   a_recip_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_q[16] |-> recip_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   busy_r && step_r == ST_Q |-> recip_valid);
 `endif
 
 endmodule

@@ -24,13 +24,13 @@ constexpr int kWindows = 4;
 constexpr int kFine = 3;
 constexpr int kPadBeats = 8;
 // o_valid after the cycle that takes the last estimate beat
-constexpr int kLatency = 41;
+constexpr int kLatency = 139;
 constexpr int kSettled = 6;
 
 // Window half-widths N >> shift and the stage rules, in samples
-const int kWindowShift[kWindows] = {8, 6, 4, 1};
-const double kStepIn[kWindows - 1] = {8.0, 4.0, 0.5};
-const double kHold[kWindows] = {0.0, 24.0, 6.0, 1.0};
+const int kWindowShift[kWindows] = {7, 5, 3, 1};
+const double kStepIn[kWindows - 1] = {8.0, 2.0, 0.5};
+const double kHold[kWindows] = {0.0, 16.0, 4.0, 1.0};
 constexpr double kConverged = 1.0 / 16.0;
 constexpr double kOffsetMax = 127.0;
 constexpr double kQ24 = 16777216.0;
@@ -126,8 +126,8 @@ Window model_window(int w, const Symbol& sym, int n, double d) {
     r.s0 += weight;
     r.s1 += weight * x;
     r.s2 += weight * x * x;
-    // Rounded term, rotation (CORDIC and 18-bit angle) and Q1.16 weight of each term
-    r.sum_bound += weight * (1.0 + 4.3e-5 * std::abs(h)) + 0.5 + 3.1e-5 * std::abs(h);
+    // Rounded term, rotation (CORDIC, 18-bit angle and d to 2^-19 sample) and Q1.16 weight
+    r.sum_bound += weight * (1.0 + 5e-5 * std::abs(h)) + 0.5 + 3.1e-5 * std::abs(h);
     r.count++;
   }
   const double power = r.a_re * r.a_re + r.a_im * r.a_im;
@@ -221,16 +221,20 @@ class Bench {
   }
 
   void sample() {
-    if (dut_->o_feed_valid) {
-      Window& w = rtl_[dut_->o_feed_window];
-      w.a_re = double(sext(dut_->o_feed_a_re, 33));
-      w.a_im = double(sext(dut_->o_feed_a_im, 33));
-      w.b_re = double(sext(dut_->o_feed_b_re, 33));
-      w.b_im = double(sext(dut_->o_feed_b_im, 33));
-      w.s0 = double(sext(dut_->o_feed_s0, 31)) / kWeightOne;
-      w.s1 = double(sext(dut_->o_feed_s1, 31)) / kWeightOne;
-      w.s2 = double(sext(dut_->o_feed_s2, 31)) / kWeightOne;
-      feeds_++;
+    if (dut_->o_solve_start) {
+      for (int window = 0; window < kWindows; window++) {
+        dut_->i_peek_window = window;
+        dut_->eval();
+        Window& w = rtl_[window];
+        w.a_re = double(sext(dut_->o_feed_a_re, 33));
+        w.a_im = double(sext(dut_->o_feed_a_im, 33));
+        w.b_re = double(sext(dut_->o_feed_b_re, 33));
+        w.b_im = double(sext(dut_->o_feed_b_im, 33));
+        w.s0 = double(sext(dut_->o_feed_s0, 31)) / kWeightOne;
+        w.s1 = double(sext(dut_->o_feed_s1, 31)) / kWeightOne;
+        w.s2 = double(sext(dut_->o_feed_s2, 31)) / kWeightOne;
+        feeds_++;
+      }
     }
     if (dut_->o_window_valid) {
       Window& w = rtl_[dut_->o_window];
@@ -328,7 +332,7 @@ int64_t Bench::drive(const Case& c, const Symbol& sym, int state, int restart_be
   dut_->i_symbol = symbol_number_;
   dut_->i_tag_other = junk() & 0x7ffffffffULL;
   tick();
-  wait(20 + static_cast<int>(junk() % 40));
+  wait(static_cast<int>(junk() % 40));
   int64_t last_cycle = 0;
   for (int k = 0; k < n + kPadBeats; k++) {
     while (uniform() < 0.1) {
@@ -426,9 +430,9 @@ bool Bench::run(const Case& c) {
       feeds_ = 0;
       results_ = 0;
       const int64_t last = drive(c, sym, restart ? kStateFill : state, restart ? n / 2 : -1);
-      wait(kLatency + 10);
-      const int64_t gap = 150 + static_cast<int64_t>(junk() % 200);
-      wait(static_cast<int>(gap));
+      // The next symbol may follow right after the result
+      for (int i = 0; i < kLatency + 10 && !seen_valid_; i++) wait(1);
+      wait(static_cast<int>(junk() % 100));
       symbol_number_++;
 
       if (restart) {
@@ -504,6 +508,10 @@ bool Bench::run(const Case& c) {
       if (offset_err > offset_bound) fail("o_offset", int(trial), s, out_offset_, model.offset, offset_bound);
       model.offset = out_offset_;
 
+      if (std::getenv("ALIGN_TRACE")) {
+        std::printf("    trial %d symbol %d eps %.4f offset %.4f stage %d ok %d residuals %.3f %.3f %.3f %.4f\n", int(trial), s,
+                    eps, out_offset_, out_stage_, out_ok_, rtl_[0].delta, rtl_[1].delta, rtl_[2].delta, rtl_[3].delta);
+      }
       // Accuracy against the true direct-path delay
       const double limit = c.echoes ? 0.005 : 0.002;
       const double truth_err = std::fabs(out_offset_ - eps);

@@ -25,8 +25,8 @@ module tb_align
     output logic               o_ok,
     output logic        [ 1:0] o_stage,
     output logic signed [31:0] o_offset,
-    output logic               o_feed_valid,
-    output logic        [ 1:0] o_feed_window,
+    output logic               o_solve_start,
+    input  logic        [ 1:0] i_peek_window,
     output logic signed [32:0] o_feed_a_re,
     output logic signed [32:0] o_feed_a_im,
     output logic signed [32:0] o_feed_b_re,
@@ -68,10 +68,9 @@ module tb_align
       .o_offset   (o_offset)
   );
 
-  // Window sums as the solve takes them, one window per cycle
-  assign feed_sums = u_dut.sums_r[u_dut.feed_window_r];
-  assign o_feed_valid = u_dut.feed_r;
-  assign o_feed_window = u_dut.feed_window_r;
+  // Window sums, held from the start of the solve until the next symbol
+  assign feed_sums = u_dut.sums_r[i_peek_window];
+  assign o_solve_start = u_dut.solve_start_r;
   assign o_feed_a_re = feed_sums.a_re;
   assign o_feed_a_im = feed_sums.a_im;
   assign o_feed_b_re = feed_sums.b_re;
