@@ -24,6 +24,10 @@ Every symbol of a channel lands in one of the channel's two symbol banks and the
      - scattered-pilot residue sums and pattern index
    * - ``jdb_loop``
      - carrier and timing loops
+   * - ``jdb_align``
+     - fine-timing discriminator on the estimate stream
+   * - ``jdb_align_solve``
+     - residual delay of each discriminator window, sequenced once per symbol
 
 Symbol banks
 ------------
@@ -163,6 +167,117 @@ D is set by the longest path from a window end to its fit. A 4K frame is reporte
 Before lock nothing is queued. The acquisition frequency and integer corrections reach the NCO in the cycle of ``o_nco_step``, because the generation count must mark the first sample at the new frequency.
 
 Because D symbols always pass before a correction takes effect, the fits of the next D symbols still measure the error it will remove. Each update therefore first subtracts what is in flight. The loop keeps the frequency change and phase step of its last four updates with their targets. For the fit of symbol m, every kept update with a target of m or later has not reached that symbol's window, so its phase step (divided by 2^7) is taken off e_t, and its frequency change times N + L is taken off e_c. This makes the gains behave as if the correction landed on the next symbol. With ``APPLY_4K`` and ``APPLY_8K`` both zero (the unit testbench, which applies every correction before the next fit) nothing is subtracted.
+
+Window alignment, discriminator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The loops hold the windows where the first store symbol found them, and the acquisition places that point a few to tens of samples off the direct path. ``jdb_align`` measures where the strongest path sits in the channel estimate, so that the timing loop can move the windows onto it. It reads the estimator's output stream (``est_value`` and ``est_valid`` beside ``est_beat`` and ``est_info``), which is in the store frame. Pass 2 has removed the backoff ramp and the tracked delay, so a window that starts exactly the backoff before the direct path sees the direct path at delay zero. A window that is late by ε samples sees the estimate turn as exp(+j2π f ε/N) with f = k - N/2, the same sign as the pass-1 delay, and ``jdb_align`` reports ε. ε does not change when the loop moves the resampler, because pass 2 keeps the store frame fixed. A phase slope or power centroid cannot be used here, because the echoes inside the prefix pull both by many samples.
+
+Every valid estimate of a symbol is turned back by the current estimate d and summed over a window of half-width F with a weight w(x), x = f/F:
+
+.. math::
+
+   G = H_s\, e^{-j2\pi f d/N}, \quad A = \sum w G, \quad B = \sum w x G, \quad
+   S_j = \sum w x^j
+
+.. math::
+
+   \delta = \frac{N/F}{2\pi} \cdot
+   \frac{\mathrm{Im}\{\overline{A} B\}\, S_0^2}{|A|^2 \,(S_0 S_2 - S_1^2)}
+
+Im{conj(A) B} is proportional to the slope of the power of the windowed impulse response at d, so d + δ moves towards the nearest peak. For a single path at d + δ the result is exact to first order. S_1 and S_2 come from the same weights as A and B, so missing subcarriers do not bias it, and an echo only enters through the window's sidelobes. Only subcarriers that are not excluded and have a valid estimate count. Pad beats never do.
+
+.. list-table:: Windows
+   :header-rows: 1
+
+   * - Window
+     - Half-width F
+     - Weight
+     - Step in at or below
+     - Fall back above
+   * - 0 (coarse)
+     - N/128
+     - (1 - x²)²
+     - 8 samples
+     -
+   * - 1 (mid)
+     - N/32
+     - (1 - x²)²
+     - 2 samples
+     - 16 samples
+   * - 2 (mid)
+     - N/8
+     - (1 - x²)²
+     - 0.5 sample
+     - 4 samples
+   * - 3 (fine)
+     - N/2, the whole band
+     - 1 - x²
+     -
+     - 1 sample
+
+For a single path a window keeps the sign of its residual out to roughly three quarters of N/F, so the coarse window covers the ±60 samples the unit test starts from and the fine window only about ±1.5 samples. All four windows are summed in every symbol at the same d. After the last beat we start from the window in use, fall back while its residual is above its fall-back limit, then step in while its residual is at or below its step-in limit, and d moves by the residual of the window where this stops. A window with less than half of its full weight (S_0 < F/2) is passed over in both directions. When the chosen window has no weight either, d and the stage stay as they are. Each residual saturates at ±128 samples and d at ±127.
+
+We use four windows where three were planned. An echo inside a window's main lobe pulls that window's answer towards it, and every window must leave the next finer one well inside its pull-in. With the 4K link echoes (14, 43 and 86 samples at -12, -18 and -24 dB) the coarser windows are pulled by several samples, so two middle windows, each four times finer than the one before, bridge the gap to the fine window. The step-in limits lie above the bias that these echoes leave in each window. Because all windows see the same symbol, the next window takes over in the same symbol instead of after a count of quiet symbols, and a window that has handed over is no longer consulted, so its bias does no harm. The fine window uses 1 - x², which gives the edges of an exclusion band inside the band less weight against the whole than (1 - x²)² does. The echoes leak into the fine window mainly through those edges.
+
+The result of a symbol leaves as one pulse on ``o_valid`` exactly 139 cycles after the cycle that takes its last estimate beat. The next symbol's first beat must not arrive before that pulse, because it is turned by the new d, and an assertion checks this. In the channel the gap is at least ``P2_PIPE_MAX`` cycles plus pass 1. d returns to zero and the coarse window is used again on channel reset and whenever the channel is not in FILL or TRACK. A symbol only counts when the channel runs from its first beat to its result, so a restart drops the symbol in flight.
+
+.. list-table:: Outputs of ``jdb_align``
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``o_valid``
+     - one-cycle pulse per symbol, 139 cycles after its last estimate beat
+   * - ``o_symbol``
+     - ``i_p2_tag.symbol`` of the measured symbol
+   * - ``o_offset``
+     - d after the update, OFDM samples, signed Q8.24, positive when the windows are late, saturated to ±127
+   * - ``o_stage``
+     - window in use: 0 coarse, 1 either mid window, 2 fine
+   * - ``o_ok``
+     - the fine window is in use and its residual is at most 1/16 sample, so the loop can act on the result
+
+The unit takes one beat per cycle. The rotation uses ``jdb_cordic_rot`` with an 18-bit angle, and the weights are formed from f² in Q1.16. Each window keeps seven sums. ``jdb_align_solve`` then takes the windows one after the other through a fixed 30-step schedule with one multiplier, 18-bit mantissas and ``jdb_recip``, so the latency does not depend on the data.
+
+An exclusion band that removes more than half of the coarse window's weight around the band centre leaves the pull-in of the N/32 window, roughly ±24 samples. If an echo were stronger than the direct path, the windows would be aligned to the echo.
+
+``make test-align`` drives ``jdb_align`` with estimate streams of the 4K and 8K links (band edges and one exclusion band as in the link tables), random gaps, stray pad beats, random values on excluded and missing entries, and the next symbol as soon as the result is out. A double-precision model in the testbench forms every window's sums at the delay the unit turned by, then the residuals and the stage rules. Per symbol the checks are:
+
+* every sum within Σ w (1 + 5·10^-5 \|H\|) + 0.5 + 3.1·10^-5 \|H\| over the window's terms (rounding, rotation and weight quantization), and every weight sum within 4·2^-16 per term;
+* every residual within 10^-4 (N/F)(1 + \|B\|²/\|A\|²) + 2·10^-4 \|δ\| of the same formula applied to the unit's own sums;
+* ``o_offset`` within the bound that the chosen window's sums carry into its residual, and ``o_stage``, ``o_ok``, ``o_symbol`` and the latency exactly;
+* from the sixth symbol after a restart, ``o_ok`` set and ``o_offset`` within 0.002 sample of the true delay without echoes and 0.005 with them.
+
+.. list-table:: Discriminator tests (``make test-align``, seed 1)
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Worst error from symbol 6 (samples)
+     - Settled by symbol
+   * - ``single_8k``, ``single_4k``
+     - one path at nine offsets across ±60 (8K) and ±30 (4K) samples with random fractions, 45 dB
+     - 0.00007, 0.00010
+     - 3, 3
+   * - ``noise35_8k``, ``noise35_4k``
+     - the same at five offsets, 35 dB
+     - 0.00012, 0.00033
+     - 3, 3
+   * - ``echoes_8k``, ``echoes_4k``
+     - the three echoes of the link scenario at random phases (8K: 124, 374 and 748 samples, 4K: 14, 43 and 86), 35 dB
+     - 0.00030, 0.00275
+     - 5, 6
+   * - ``exclusion_8k``, ``exclusion_4k``
+     - echoes, a second exclusion band, a narrow one holding the centre, 5 % missing estimates and two leading symbols without any valid estimate, 35 dB (8K) and 45 dB (4K)
+     - 0.00050, 0.00249
+     - 4, 4
+   * - ``restart``
+     - the channel leaves FILL in the middle of the fifth symbol, which must give no result, and the estimate starts again from zero
+     - 0.00005
+     - 3
+
+A symbol counts as settled when ``o_ok`` is set and the error is within the limit from that symbol on.
 
 Register fields
 ---------------
