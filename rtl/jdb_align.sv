@@ -1,8 +1,7 @@
-// Fine-timing discriminator. Every valid estimate of a symbol is rotated to the current
-// delay estimate d and summed into four nested windows around the band centre, each
-// giving h(d) and its derivative. After the last beat each window yields the residual
-// delay of the strongest path it sees, and the finest window that is in range moves d.
-// The result is the delay of the strongest path in the store frame (the window error).
+// Fine-timing discriminator. Every valid estimate of a symbol is turned back by the current
+// delay estimate d and summed into four nested windows around the band centre, which give
+// the windowed impulse response at d and its slope. After the last beat each window yields
+// the residual delay of the strongest path it sees, and the finest window in range moves d.
 module jdb_align
   import jdb_pkg::*;
   import jdb_align_pkg::*;
@@ -47,7 +46,7 @@ module jdb_align
   localparam logic signed [PROD_W-1:0] TERM_ROUND = PROD_W'(1) <<< (WEIGHT_FRAC - 1);
 
   // Stage rules in Q8.24 samples: move to the next finer window when the residual of the
-  // window in use is below STEP_IN, fall back when it is above HOLD
+  // window in use is at most STEP_IN, fall back when it is above HOLD
   localparam logic signed [31:0] STEP_IN_0 = 32'sd8 <<< 24;
   localparam logic signed [31:0] STEP_IN_1 = 32'sd2 <<< 24;
   localparam logic signed [31:0] STEP_IN_2 = 32'sd1 <<< 23;
