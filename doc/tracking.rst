@@ -220,7 +220,7 @@ For a single path a window keeps the sign of its residual out to roughly three q
 
 We use four windows where three were planned. An echo inside a window's main lobe pulls that window's answer towards it, and every window must leave the next finer one well inside its pull-in. With the 4K link echoes (14, 43 and 86 samples at -12, -18 and -24 dB) the coarser windows are pulled by several samples, so two middle windows, each four times finer than the one before, bridge the gap to the fine window. The step-in limits lie above the bias that these echoes leave in each window. Because all windows see the same symbol, the next window takes over in the same symbol instead of after a count of quiet symbols, and a window that has handed over is no longer consulted, so its bias does no harm. The fine window uses 1 - x², which gives the edges of an exclusion band inside the band less weight against the whole than (1 - x²)² does. The echoes leak into the fine window mainly through those edges.
 
-The result of a symbol leaves as one pulse on ``o_valid`` exactly 139 cycles after the cycle that takes its last estimate beat. The next symbol's first beat must not arrive before that pulse, because it is turned by the new d, and an assertion checks this. In the channel the gap is at least ``P2_PIPE_MAX`` cycles plus pass 1. d returns to zero and the coarse window is used again on channel reset and whenever the channel is not in FILL or TRACK. A symbol only counts when the channel runs from its first beat to its result, so a restart drops the symbol in flight.
+The result of a symbol leaves as one pulse on ``o_valid`` exactly 94 cycles after the cycle that takes its last estimate beat. The next symbol's first beat must not arrive before that pulse, because it is turned by the new d, and an assertion checks this. In the channel the gap is at least ``P2_PIPE_MAX`` cycles plus pass 1. d returns to zero and the coarse window is used again on channel reset and whenever the channel is not in FILL or TRACK. A symbol only counts when the channel runs from its first beat to its result, so a restart drops the symbol in flight.
 
 .. list-table:: Outputs of ``jdb_align``
    :header-rows: 1
@@ -228,7 +228,7 @@ The result of a symbol leaves as one pulse on ``o_valid`` exactly 139 cycles aft
    * - Signal
      - Meaning
    * - ``o_valid``
-     - one-cycle pulse per symbol, 139 cycles after its last estimate beat
+     - one-cycle pulse per symbol, 94 cycles after its last estimate beat
    * - ``o_symbol``
      - ``i_p2_tag.symbol`` of the measured symbol
    * - ``o_offset``
@@ -238,7 +238,7 @@ The result of a symbol leaves as one pulse on ``o_valid`` exactly 139 cycles aft
    * - ``o_ok``
      - the fine window is in use and its residual is at most 1/16 sample, so the loop can act on the result
 
-The unit takes one beat per cycle. The rotation uses ``jdb_cordic_rot`` with an 18-bit angle, and the weights are formed from f² in Q1.16. Each window keeps seven sums. ``jdb_align_solve`` then takes the windows one after the other through a fixed 30-step schedule with one multiplier, 18-bit mantissas and ``jdb_recip``, so the latency does not depend on the data.
+The unit takes one beat per cycle. The rotation uses ``jdb_cordic_rot`` with an 18-bit angle, and the weights are formed from f² in Q1.16. Each window keeps seven sums. ``jdb_align_solve`` then takes each window through a fixed 30-step schedule with one multiplier, 18-bit mantissas and ``jdb_recip``. A new window starts every 15 steps while the one before waits for its reciprocal, and the latency does not depend on the data.
 
 An exclusion band that removes more than half of the coarse window's weight around the band centre leaves the pull-in of the N/32 window, roughly ±24 samples. If an echo were stronger than the direct path, the windows would be aligned to the echo.
 
@@ -258,23 +258,23 @@ An exclusion band that removes more than half of the coarse window's weight arou
      - Settled by symbol
    * - ``single_8k``, ``single_4k``
      - one path at nine offsets across ±60 (8K) and ±30 (4K) samples with random fractions, 45 dB
-     - 0.00007, 0.00010
-     - 3, 3
+     - 0.00006, 0.00012
+     - 4, 3
    * - ``noise35_8k``, ``noise35_4k``
      - the same at five offsets, 35 dB
-     - 0.00012, 0.00033
-     - 3, 3
+     - 0.00020, 0.00023
+     - 4, 3
    * - ``echoes_8k``, ``echoes_4k``
      - the three echoes of the link scenario at random phases (8K: 124, 374 and 748 samples, 4K: 14, 43 and 86), 35 dB
-     - 0.00030, 0.00275
-     - 5, 6
+     - 0.00037, 0.00258
+     - 4, 5
    * - ``exclusion_8k``, ``exclusion_4k``
      - echoes, a second exclusion band, a narrow one holding the centre, 5 % missing estimates and two leading symbols without any valid estimate, 35 dB (8K) and 45 dB (4K)
-     - 0.00050, 0.00249
-     - 4, 4
+     - 0.00116, 0.00199
+     - 6, 5
    * - ``restart``
      - the channel leaves FILL in the middle of the fifth symbol, which must give no result, and the estimate starts again from zero
-     - 0.00005
+     - 0.00003
      - 3
 
 A symbol counts as settled when ``o_ok`` is set and the error is within the limit from that symbol on.

@@ -1,7 +1,8 @@
-// Residual delay of each discriminator window, once per symbol. For every window in turn
-// we normalize the sums and form delta = den/(2 pi) Im{conj(A) B} S0^2 / (|A|^2 (S0 S2 - S1^2))
-// in OFDM samples, Q8.24, with den = N over the half-width. One multiplier and one
-// reciprocal are sequenced through a fixed schedule, so the latency does not depend on data.
+// Residual delay of each discriminator window, once per symbol. For every window we
+// normalize the sums and form delta = den/(2 pi) Im{conj(A) B} S0^2 / (|A|^2 (S0 S2 - S1^2))
+// in OFDM samples, Q8.24, with den = N over the half-width. One multiplier and one reciprocal
+// follow a fixed 30-step schedule per window, and a window starts every 15 steps, while the
+// one before waits for its reciprocal.
 module jdb_align_solve
   import jdb_pkg::*;
   import jdb_align_pkg::*;
@@ -33,42 +34,49 @@ module jdb_align_solve
   localparam int Q_SHIFT = 16;
   localparam int DELTA_PROD_W = 38;
   localparam int OFFSET_FRAC = 24;
-  localparam int STEP_W = 5;
+  localparam int SLOT_W = 4;
+  localparam logic [SLOT_W-1:0] SLOT_LAST = 4'd14;
   // 2^19 / (2 pi), so den / (2 pi) = SCALE 2^(log2 den - 19)
   localparam logic signed [MUL_B_W-1:0] SCALE = 19'sd83443;
   localparam int SCALE_SHIFT = 19;
   localparam logic signed [31:0] DELTA_MAX = 32'sh7fff_ffff;
   localparam logic signed [31:0] DELTA_MIN = -32'sh7fff_ffff;
 
-  // Schedule of one window. A product issued in step t is in prod_r in step t + 2.
-  localparam logic [STEP_W-1:0] ST_LEAD = 5'd0;
-  localparam logic [STEP_W-1:0] ST_NORM = 5'd1;
-  localparam logic [STEP_W-1:0] ST_CROSS_1 = 5'd2;
-  localparam logic [STEP_W-1:0] ST_CROSS_2 = 5'd3;
-  localparam logic [STEP_W-1:0] ST_POWER_1 = 5'd4;
-  localparam logic [STEP_W-1:0] ST_POWER_2 = 5'd5;
-  localparam logic [STEP_W-1:0] ST_MOMENT_1 = 5'd6;
-  localparam logic [STEP_W-1:0] ST_MOMENT_2 = 5'd7;
-  localparam logic [STEP_W-1:0] ST_MOMENT_0 = 5'd8;
-  localparam logic [STEP_W-1:0] ST_TERMS_LEAD = 5'd11;
-  localparam logic [STEP_W-1:0] ST_TERMS_NORM = 5'd12;
-  localparam logic [STEP_W-1:0] ST_X = 5'd13;
-  localparam logic [STEP_W-1:0] ST_Y = 5'd14;
-  localparam logic [STEP_W-1:0] ST_RECIP = 5'd16;
-  localparam logic [STEP_W-1:0] ST_X_NORM = 5'd17;
-  localparam logic [STEP_W-1:0] ST_Q = 5'd24;
-  localparam logic [STEP_W-1:0] ST_SCALE = 5'd26;
-  localparam logic [STEP_W-1:0] ST_DELTA_LEAD = 5'd28;
-  localparam logic [STEP_W-1:0] ST_LAST = 5'd29;
+  // Schedule of one window in two halves of 15 slots. A product issued in one slot is in
+  // prod_r two slots later, and the halves of two windows share the multiplier without
+  // collision (first half 2 to 8, 13 and 14, second half 9 and 11).
+  localparam logic [SLOT_W-1:0] ST_LEAD = 4'd0;
+  localparam logic [SLOT_W-1:0] ST_NORM = 4'd1;
+  localparam logic [SLOT_W-1:0] ST_CROSS_1 = 4'd2;
+  localparam logic [SLOT_W-1:0] ST_CROSS_2 = 4'd3;
+  localparam logic [SLOT_W-1:0] ST_POWER_1 = 4'd4;
+  localparam logic [SLOT_W-1:0] ST_POWER_2 = 4'd5;
+  localparam logic [SLOT_W-1:0] ST_MOMENT_1 = 4'd6;
+  localparam logic [SLOT_W-1:0] ST_MOMENT_2 = 4'd7;
+  localparam logic [SLOT_W-1:0] ST_MOMENT_0 = 4'd8;
+  localparam logic [SLOT_W-1:0] ST_TERMS_LEAD = 4'd11;
+  localparam logic [SLOT_W-1:0] ST_TERMS_NORM = 4'd12;
+  localparam logic [SLOT_W-1:0] ST_X = 4'd13;
+  localparam logic [SLOT_W-1:0] ST_Y = 4'd14;
+  localparam logic [SLOT_W-1:0] ST_X_TAKE = 4'd0;
+  localparam logic [SLOT_W-1:0] ST_RECIP = 4'd1;
+  localparam logic [SLOT_W-1:0] ST_X_NORM = 4'd2;
+  localparam logic [SLOT_W-1:0] ST_Q = 4'd9;
+  localparam logic [SLOT_W-1:0] ST_SCALE = 4'd11;
+  localparam logic [SLOT_W-1:0] ST_DELTA_LEAD = 4'd13;
+  localparam logic [SLOT_W-1:0] ST_LAST = 4'd14;
 
   typedef logic signed [MANT_W-1:0] mant_t;
   typedef logic signed [EXP_W-1:0] exp_t;
   typedef logic signed [WIDE_W-1:0] wide_t;
 
-  // Sequence
-  logic busy_r;
-  window_t window_r;
-  logic [STEP_W-1:0] step_r;
+  // Sequence: the first half of one window beside the second half of the one before
+  logic first_run_r;
+  logic second_run_r;
+  window_t first_window_r;
+  window_t second_window_r;
+  logic [SLOT_W-1:0] slot_r;
+  logic busy;
   align_sums_t sums;
   logic [ACC_W-1:0] range_ab;
 
@@ -126,28 +134,34 @@ module jdb_align_solve
   logic signed [DELTA_PROD_W-1:0] delta_prod_r;
   logic [LEAD_W-1:0] delta_lead_r;
 
-  assign sums = i_sums[window_r];
+  assign busy = first_run_r || second_run_r;
+  assign sums = i_sums[first_window_r];
   assign range_ab = magnitude(sums.a_re) | magnitude(sums.a_im) | magnitude(sums.b_re)
                     | magnitude(sums.b_im);
   assign prod = wide_t'(prod_r);
 
-  // Sequence: every window takes ST_LAST + 1 steps
+  // Sequence
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_r <= 1'b0;
-      window_r <= '0;
-      step_r <= '0;
+      first_run_r <= 1'b0;
+      second_run_r <= 1'b0;
+      first_window_r <= '0;
+      second_window_r <= '0;
+      slot_r <= '0;
     end else if (i_start) begin
-      busy_r <= 1'b1;
-      window_r <= '0;
-      step_r <= '0;
-    end else if (busy_r) begin
-      if (step_r == ST_LAST) begin
-        step_r <= '0;
-        window_r <= window_r + 1'b1;
-        busy_r <= window_r != window_t'(LAST_WINDOW);
+      first_run_r <= 1'b1;
+      second_run_r <= 1'b0;
+      first_window_r <= '0;
+      slot_r <= '0;
+    end else if (busy) begin
+      if (slot_r == SLOT_LAST) begin
+        slot_r <= '0;
+        first_run_r <= first_run_r && first_window_r != window_t'(LAST_WINDOW);
+        first_window_r <= first_window_r + 1'b1;
+        second_run_r <= first_run_r;
+        second_window_r <= first_window_r;
       end else begin
-        step_r <= step_r + 1'b1;
+        slot_r <= slot_r + 1'b1;
       end
     end
   end
@@ -155,12 +169,13 @@ module jdb_align_solve
   // Normalize A and B together, and the weight sums on S0. A window with less than half
   // of its full weight is not used.
   always_ff @(posedge i_clk) begin
-    if (step_r == ST_LEAD) begin
+    if (slot_r == ST_LEAD) begin
       shift_ab_r <= fit_shift(leading_one(WIDE_W'(range_ab)), LEAD_W'(MANT_W - 2));
       shift_s_r <= fit_shift(leading_one(WIDE_W'(sums.s0)), LEAD_W'(MANT_W - 2));
-      weight_ok_r <= sums.s0 >= (moment_t'(1) <<< ({1'b0, window_log(window_r, i_mode)} + 5'd15));
+      weight_ok_r <= sums.s0 >= (moment_t'(1) <<< ({1'b0, window_log(first_window_r, i_mode)}
+                                                    + 5'd15));
     end
-    if (step_r == ST_NORM) begin
+    if (slot_r == ST_NORM) begin
       a_re_r <= mant_t'(sums.a_re >>> shift_ab_r);
       a_im_r <= mant_t'(sums.a_im >>> shift_ab_r);
       b_re_r <= mant_t'(sums.b_re >>> shift_ab_r);
@@ -171,11 +186,11 @@ module jdb_align_solve
     end
   end
 
-  // Operands by step
+  // Operands by slot
   always_comb begin
     mul_a = '0;
     mul_b = '0;
-    unique case (step_r)
+    unique case (slot_r)
       ST_CROSS_1: begin
         mul_a = MUL_A_W'(a_re_r);
         mul_b = MUL_B_W'(b_im_r);
@@ -233,14 +248,14 @@ module jdb_align_solve
 
   // Sums of products
   always_ff @(posedge i_clk) begin
-    unique case (step_r)
-      ST_CROSS_1 + 5'd2: num_r <= prod;
-      ST_CROSS_2 + 5'd2: num_r <= num_r - prod;
-      ST_POWER_1 + 5'd2: power_r <= prod;
-      ST_POWER_2 + 5'd2: power_r <= power_r + prod;
-      ST_MOMENT_1 + 5'd2: spread_r <= prod;
-      ST_MOMENT_2 + 5'd2: spread_r <= spread_r - prod;
-      ST_MOMENT_0 + 5'd2: s0_sq_r <= prod;
+    unique case (slot_r)
+      ST_CROSS_1 + 4'd2: num_r <= prod;
+      ST_CROSS_2 + 4'd2: num_r <= num_r - prod;
+      ST_POWER_1 + 4'd2: power_r <= prod;
+      ST_POWER_2 + 4'd2: power_r <= power_r + prod;
+      ST_MOMENT_1 + 4'd2: spread_r <= prod;
+      ST_MOMENT_2 + 4'd2: spread_r <= spread_r - prod;
+      ST_MOMENT_0 + 4'd2: s0_sq_r <= prod;
       default: begin
       end
     endcase
@@ -248,13 +263,13 @@ module jdb_align_solve
 
   // Mantissas of the four terms
   always_ff @(posedge i_clk) begin
-    if (step_r == ST_TERMS_LEAD) begin
+    if (slot_r == ST_TERMS_LEAD) begin
       shift_num_r <= fit_shift(leading_one(magnitude_wide(num_r)), LEAD_W'(MANT_W - 2));
       shift_power_r <= fit_shift(leading_one(power_r), LEAD_W'(MANT_W - 1));
       shift_spread_r <= fit_shift(leading_one(spread_r), LEAD_W'(MANT_W - 1));
       shift_s0_sq_r <= fit_shift(leading_one(s0_sq_r), LEAD_W'(MANT_W - 1));
     end
-    if (step_r == ST_TERMS_NORM) begin
+    if (slot_r == ST_TERMS_NORM) begin
       num_m_r <= mant_t'(num_r >>> shift_num_r);
       power_m_r <= MANT_W'(power_r >>> shift_power_r);
       spread_m_r <= MANT_W'(spread_r >>> shift_spread_r);
@@ -271,7 +286,7 @@ module jdb_align_solve
       .OUT_W(MANT_W)
   ) u_recip (
       .i_clk  (i_clk),
-      .i_valid(busy_r && step_r == ST_RECIP),
+      .i_valid(second_run_r && slot_r == ST_RECIP),
       .i_x    (RECIP_IN_W'(prod_r)),
       .o_valid(recip_valid),
       .o_mant (recip_mant),
@@ -280,13 +295,13 @@ module jdb_align_solve
   );
 
   always_ff @(posedge i_clk) begin
-    if (step_r == ST_X + 5'd2) begin
+    if (slot_r == ST_X_TAKE) begin
       x_r <= prod;
     end
-    if (step_r == ST_RECIP) begin
+    if (slot_r == ST_RECIP) begin
       shift_x_r <= fit_shift(leading_one(magnitude_wide(x_r)), LEAD_W'(MANT_W - 2));
     end
-    if (step_r == ST_X_NORM) begin
+    if (slot_r == ST_X_NORM) begin
       x_m_r <= mant_t'(x_r >>> shift_x_r);
       x_e_norm_r <= x_e_r + exp_t'(shift_x_r);
     end
@@ -294,15 +309,15 @@ module jdb_align_solve
 
   // q = X/Y = x_m mant 2^(x_e - y_e - shift - 17), then scaled by den / (2 pi)
   always_ff @(posedge i_clk) begin
-    if (step_r == ST_Q) begin
+    if (slot_r == ST_Q) begin
       q_e_r <= x_e_norm_r - y_e_r - exp_t'(recip_shift) - exp_t'(RECIP_FRAC);
       quotient_ok_r <= terms_ok_r && !recip_zero;
     end
-    if (step_r == ST_SCALE) begin
-      delta_e_r <= q_e_r + exp_t'(Q_SHIFT) + exp_t'(window_shift(window_r)) - exp_t'(SCALE_SHIFT)
-                   + exp_t'(OFFSET_FRAC);
+    if (slot_r == ST_SCALE) begin
+      delta_e_r <= q_e_r + exp_t'(Q_SHIFT) + exp_t'(window_shift(second_window_r))
+                   - exp_t'(SCALE_SHIFT) + exp_t'(OFFSET_FRAC);
     end
-    if (step_r == ST_DELTA_LEAD) begin
+    if (slot_r == ST_DELTA_LEAD) begin
       delta_prod_r <= DELTA_PROD_W'(prod_r);
       delta_lead_r <= leading_one(magnitude_wide(prod));
     end
@@ -313,13 +328,13 @@ module jdb_align_solve
     if (!i_rst_n) begin
       o_valid <= 1'b0;
     end else begin
-      o_valid <= busy_r && step_r == ST_LAST;
+      o_valid <= second_run_r && slot_r == ST_LAST;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (busy_r && step_r == ST_LAST) begin
-      o_window <= window_r;
+    if (second_run_r && slot_r == ST_LAST) begin
+      o_window <= second_window_r;
       o_ok <= quotient_ok_r;
       o_delta <= to_offset(delta_prod_r, delta_e_r, delta_lead_r);
     end
@@ -374,11 +389,11 @@ module jdb_align_solve
 
 `ifndef SYNTHESIS
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy);
 
   a_recip_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   busy_r && step_r == ST_Q |-> recip_valid);
+                   second_run_r && slot_r == ST_Q |-> recip_valid);
 `endif
 
 endmodule

@@ -24,7 +24,7 @@ constexpr int kWindows = 4;
 constexpr int kFine = 3;
 constexpr int kPadBeats = 8;
 // o_valid after the cycle that takes the last estimate beat
-constexpr int kLatency = 139;
+constexpr int kLatency = 94;
 constexpr int kSettled = 6;
 
 // Window half-widths N >> shift and the stage rules, in samples
