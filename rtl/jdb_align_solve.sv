@@ -58,6 +58,8 @@ module jdb_align_solve
   localparam logic [SLOT_W-1:0] ST_TERMS_NORM = 4'd12;
   localparam logic [SLOT_W-1:0] ST_X = 4'd13;
   localparam logic [SLOT_W-1:0] ST_Y = 4'd14;
+
+  // Second half
   localparam logic [SLOT_W-1:0] ST_X_TAKE = 4'd0;
   localparam logic [SLOT_W-1:0] ST_RECIP = 4'd1;
   localparam logic [SLOT_W-1:0] ST_X_NORM = 4'd2;
