@@ -216,7 +216,7 @@ Im{conj(A) B} is proportional to the slope of the power of the windowed impulse 
      -
      - 1 sample
 
-For a single path a window keeps the sign of its residual out to roughly three quarters of N/F, so the coarse window covers the ±60 samples the unit test starts from and the fine window only about ±1.5 samples. All four windows are summed in every symbol at the same d. After the last beat we start from the window in use, fall back while its residual is above its fall-back limit, then step in while its residual is at or below its step-in limit, and d moves by the residual of the window where this stops. A window with less than half of its full weight (S_0 < F/2) is passed over in both directions. When the chosen window has no weight either, d and the stage stay as they are. Each residual saturates at ±128 samples and d at ±127.
+For a single path a window keeps the sign of its residual out to roughly three quarters of N/F, so the coarse window covers the ±60 samples the unit test starts from and the fine window only about ±1.5 samples. All four windows are summed in every symbol at the same d. After the last beat we start from the window in use, fall back while its residual is above its fall-back limit, then step in while its residual is at or below its step-in limit, and d moves by the residual of the window where this stops. A window needs a weight sum S_0 of at least F/32, which a store that holds only one scattered-pilot phase (every eighth subcarrier) still gives. A window with less weight falls back, and only the coarse window may be passed over on the way in. A finer window that is far from its path can settle on a sidelobe, so it must never be reached past a middle window that could not measure. When the chosen window has no weight, d and the stage stay as they are. Each residual saturates at ±128 samples and d at ±127.
 
 We use four windows where three were planned. An echo inside a window's main lobe pulls that window's answer towards it, and every window must leave the next finer one well inside its pull-in. With the 4K link echoes (14, 43 and 86 samples at -12, -18 and -24 dB) the coarser windows are pulled by several samples, so two middle windows, each four times finer than the one before, bridge the gap to the fine window. The step-in limits lie above the bias that these echoes leave in each window. Because all windows see the same symbol, the next window takes over in the same symbol instead of after a count of quiet symbols, and a window that has handed over is no longer consulted, so its bias does no harm. The fine window uses 1 - x², which gives the edges of an exclusion band inside the band less weight against the whole than (1 - x²)² does. The echoes leak into the fine window mainly through those edges.
 
@@ -240,7 +240,7 @@ The result of a symbol leaves as one pulse on ``o_valid`` exactly 94 cycles afte
 
 The unit takes one beat per cycle. The rotation uses ``jdb_cordic_rot`` with an 18-bit angle, and the weights are formed from f² in Q1.16. Each window keeps seven sums. ``jdb_align_solve`` then takes each window through a fixed 30-step schedule with one multiplier, 18-bit mantissas and ``jdb_recip``. A new window starts every 15 steps while the one before waits for its reciprocal, and the latency does not depend on the data.
 
-An exclusion band that removes more than half of the coarse window's weight around the band centre leaves the pull-in of the N/32 window, roughly ±24 samples. If an echo were stronger than the direct path, the windows would be aligned to the echo.
+An exclusion band that removes nearly all of the coarse window's weight around the band centre leaves the pull-in of the N/32 window, roughly ±24 samples. If an echo were stronger than the direct path, the windows would be aligned to the echo.
 
 ``make test-align`` drives ``jdb_align`` with estimate streams of the 4K and 8K links (band edges and one exclusion band as in the link tables), random gaps, stray pad beats, random values on excluded and missing entries, and the next symbol as soon as the result is out. A double-precision model in the testbench forms every window's sums at the delay the unit turned by, then the residuals and the stage rules. Per symbol the checks are:
 
@@ -272,9 +272,13 @@ An exclusion band that removes more than half of the coarse window's weight arou
      - echoes, a second exclusion band, a narrow one holding the centre, 5 % missing estimates and two leading symbols without any valid estimate, 35 dB (8K) and 45 dB (4K)
      - 0.00116, 0.00199
      - 6, 5
+   * - ``filling_8k``, ``filling_4k``
+     - echoes at nine offsets, the first symbol without valid estimates, then a store that fills one scattered-pilot phase (every eighth subcarrier) per symbol, 35 dB
+     - 0.00034, 0.00272
+     - 5, 4
    * - ``restart``
      - the channel leaves FILL in the middle of the fifth symbol, which must give no result, and the estimate starts again from zero
-     - 0.00003
+     - 0.00007
      - 3
 
 A symbol counts as settled when ``o_ok`` is set and the error is within the limit from that symbol on.

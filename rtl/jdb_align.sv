@@ -339,14 +339,16 @@ module jdb_align
       delta_r[solve_window] <= solve_delta;
       window_ok_r[solve_window] <= solve_ok;
       fall_r[solve_window] <= !solve_ok || above(solve_delta, hold_limit(solve_window));
-      rise_r[solve_window] <= !solve_ok || !above(solve_delta, step_limit(solve_window));
+      rise_r[solve_window] <= solve_ok ? !above(solve_delta, step_limit(solve_window))
+                                       : solve_window == '0;
       settled_r[solve_window] <= solve_ok && !above(solve_delta, CONVERGED);
     end
   end
 
-  // Stage choice: fall back while the window in use is out of range, then step in while
-  // its residual is small. A window without enough weight passes its turn either way, and
-  // when the chosen one has none, d and the stage stay as they are.
+  // Stage choice: fall back while the window in use is out of range or has no weight, then
+  // step in while its residual is small. Only the coarse window may be passed over without
+  // weight, because a finer window far from its path can settle on a sidelobe. When the
+  // chosen window has no weight, d and the stage stay as they are.
   always_comb begin
     pick = stage_r;
     for (int i = 0; i < FINE; i++) begin

@@ -168,14 +168,14 @@ module jdb_align_solve
     end
   end
 
-  // Normalize A and B together, and the weight sums on S0. A window with less than half
-  // of its full weight is not used.
+  // Normalize A and B together, and the weight sums on S0. A window with less than F/32 of
+  // weight is not used.
   always_ff @(posedge i_clk) begin
     if (slot_r == ST_LEAD) begin
       shift_ab_r <= fit_shift(leading_one(WIDE_W'(range_ab)), LEAD_W'(MANT_W - 2));
       shift_s_r <= fit_shift(leading_one(WIDE_W'(sums.s0)), LEAD_W'(MANT_W - 2));
       weight_ok_r <= sums.s0 >= (moment_t'(1) <<< ({1'b0, window_log(first_window_r, i_mode)}
-                                                    + 5'd15));
+                                                    + 5'd11));
     end
     if (slot_r == ST_NORM) begin
       a_re_r <= mant_t'(sums.a_re >>> shift_ab_r);

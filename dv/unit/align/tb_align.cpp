@@ -54,6 +54,8 @@ struct Case {
   int restart_symbol;
   double amplitude;
   int empty_symbols;
+  // The store fills one scattered-pilot phase (every eighth subcarrier) per symbol
+  bool filling;
 };
 
 struct Symbol {
@@ -132,7 +134,7 @@ Window model_window(int w, const Symbol& sym, int n, double d) {
   }
   const double power = r.a_re * r.a_re + r.a_im * r.a_im;
   const double spread = r.s0 * r.s2 - r.s1 * r.s1;
-  r.ok = r.s0 >= half / 2.0 && power > 0 && spread > 0;
+  r.ok = r.s0 >= half / 32.0 && power > 0 && spread > 0;
   if (r.ok) r.delta = residual(kWindowShift[w], r.a_re, r.a_im, r.b_re, r.b_im, r.s0, r.s1, r.s2);
   return r;
 }
@@ -153,7 +155,9 @@ struct Tracker {
       if (p > 0 && (!win[p].ok || std::fabs(win[p].delta) > kHold[p])) p--;
     }
     for (int i = 0; i < kWindows - 1; i++) {
-      if (p < kFine && (!win[p].ok || !(std::fabs(win[p].delta) > kStepIn[p]))) p++;
+      if (p == kFine) break;
+      const bool rise = win[p].ok ? !(std::fabs(win[p].delta) > kStepIn[p]) : p == 0;
+      if (rise) p++;
     }
     return p;
   }
@@ -260,7 +264,7 @@ class Bench {
   }
 
   Symbol make_symbol(const Case& c, double eps, const std::vector<Echo>& echoes,
-                     const std::vector<double>& echo_phase, double phase, bool empty);
+                     const std::vector<double>& echo_phase, double phase, int phases);
   int64_t drive(const Case& c, const Symbol& sym, int state, int restart_beat);
 };
 
@@ -291,7 +295,7 @@ std::vector<bool> link_exclusions(const Case& c) {
 }
 
 Symbol Bench::make_symbol(const Case& c, double eps, const std::vector<Echo>& echoes,
-                          const std::vector<double>& echo_phase, double phase, bool empty) {
+                          const std::vector<double>& echo_phase, double phase, int phases) {
   const int n = c.is_8k ? 8192 : 4096;
   Symbol s;
   s.excluded = link_exclusions(c);
@@ -308,7 +312,7 @@ Symbol Bench::make_symbol(const Case& c, double eps, const std::vector<Echo>& ec
                       echo_phase[i] + kTwoPi * f * (eps - echoes[i].delay) / n);
     }
     h *= std::polar(c.amplitude, phase);
-    s.est_valid[k] = !empty && uniform() >= c.missing;
+    s.est_valid[k] = k % 8 < phases && uniform() >= c.missing;
     if (s.excluded[k] || !s.est_valid[k]) {
       s.re[k] = static_cast<int>(sext(junk(), 18));
       s.im[k] = static_cast<int>(sext(junk(), 18));
@@ -421,9 +425,10 @@ bool Bench::run(const Case& c) {
     };
 
     for (int s = 0; s < c.symbols; s++) {
-      // Early fill symbols can find the store empty
+      // Early fill symbols can find the store empty or partly filled
       const bool empty = s < c.empty_symbols;
-      const Symbol sym = make_symbol(c, eps, echoes, echo_phase, phase, empty);
+      const int phases = empty ? 0 : c.filling ? std::min(8, s - c.empty_symbols + 1) : 8;
+      const Symbol sym = make_symbol(c, eps, echoes, echo_phase, phase, phases);
       const int state = (s < 2) ? kStateFill : kStateTrack;
       const bool restart = s == c.restart_symbol;
       seen_valid_ = false;
@@ -564,15 +569,17 @@ int main(int argc, char** argv) {
   };
 
   std::vector<Case> cases = {
-      {"single_8k", true, spread(60, 9), false, 45, false, 0.0, 8, -1, 6000, 0},
-      {"single_4k", false, spread(30, 9), false, 45, false, 0.0, 8, -1, 6000, 0},
-      {"noise35_8k", true, spread(60, 5), false, 35, false, 0.0, 8, -1, 3000, 0},
-      {"noise35_4k", false, spread(30, 5), false, 35, false, 0.0, 8, -1, 3000, 0},
-      {"echoes_8k", true, spread(60, 9), true, 35, false, 0.0, 8, -1, 5000, 0},
-      {"echoes_4k", false, spread(30, 9), true, 35, false, 0.0, 8, -1, 5000, 0},
-      {"exclusion_8k", true, spread(60, 5), true, 35, true, 0.05, 10, -1, 5000, 2},
-      {"exclusion_4k", false, spread(30, 5), true, 45, true, 0.05, 10, -1, 5000, 2},
-      {"restart", true, spread(40, 3), false, 45, false, 0.02, 12, 4, 4000, 0},
+      {"single_8k", true, spread(60, 9), false, 45, false, 0.0, 8, -1, 6000, 0, false},
+      {"single_4k", false, spread(30, 9), false, 45, false, 0.0, 8, -1, 6000, 0, false},
+      {"noise35_8k", true, spread(60, 5), false, 35, false, 0.0, 8, -1, 3000, 0, false},
+      {"noise35_4k", false, spread(30, 5), false, 35, false, 0.0, 8, -1, 3000, 0, false},
+      {"echoes_8k", true, spread(60, 9), true, 35, false, 0.0, 8, -1, 5000, 0, false},
+      {"echoes_4k", false, spread(30, 9), true, 35, false, 0.0, 8, -1, 5000, 0, false},
+      {"exclusion_8k", true, spread(60, 5), true, 35, true, 0.05, 10, -1, 5000, 2, false},
+      {"exclusion_4k", false, spread(30, 5), true, 45, true, 0.05, 10, -1, 5000, 2, false},
+      {"filling_8k", true, spread(60, 9), true, 35, false, 0.0, 10, -1, 5000, 1, true},
+      {"filling_4k", false, spread(30, 9), true, 35, false, 0.0, 10, -1, 5000, 1, true},
+      {"restart", true, spread(40, 3), false, 45, false, 0.02, 12, 4, 4000, 0, false},
   };
 
   int failed = 0, ran = 0;
