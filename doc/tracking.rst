@@ -281,7 +281,7 @@ A window error beyond the coarse window's pull-in (roughly ±95 samples for a si
      - 0.00007
      - 3
 
-A symbol counts as settled when ``o_ok`` is set and the error is within the limit from that symbol on.
+A symbol counts as settled when ``o_ok`` is set and the error is within the limit from that symbol on. ``make test-align`` runs seeds 1 and 2, and the table gives seed 1.
 
 Register fields
 ---------------

@@ -7,6 +7,7 @@ ALIGN_RTL := rtl/jdb_pkg.sv rtl/jdb_cordic_pkg.sv rtl/jdb_recip_seed_pkg.sv rtl/
 .PHONY: test-align
 test-align: $(ALIGN_BUILD)/Vtb_align
 	$(ALIGN_BUILD)/Vtb_align +verilator+rand+reset+2 +seed=1
+	$(ALIGN_BUILD)/Vtb_align +verilator+rand+reset+2 +seed=2
 
 $(ALIGN_BUILD)/Vtb_align: $(ALIGN_RTL) dv/unit/align/tb_align.cpp dv/unit/align/test.mk $(COV_DEPS)
 	@mkdir -p $(ALIGN_BUILD)
