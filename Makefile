@@ -75,7 +75,7 @@ synth:
 # Slow-corner spot check of each unit without wires, see syn/unit_timing.sh
 TIMED_UNITS := jdb_halfband jdb_resampler jdb_derotator jdb_acq jdb_window jdb_fft_inbuf \
   jdb_fft_sched jdb_fft jdb_reorder jdb_map jdb_cp_track jdb_pilot_lock jdb_loop jdb_eq_derot \
-  jdb_chest jdb_eq jdb_out jdb_chan_ctrl jdb_regs
+  jdb_chest jdb_align jdb_eq jdb_out jdb_chan_ctrl jdb_regs
 
 unit-timing:
 	@for unit in $(TIMED_UNITS); do syn/unit_timing.sh $$unit || exit 1; done

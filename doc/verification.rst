@@ -50,6 +50,10 @@ Unit tests
      - estimator and equalizer
      - C++ model of the estimator rules, double-precision equalizer
      - segments, short segments, holes, aging across a symbol-number wrap, sweep from random RAM, reliability
+   * - ``test-align``
+     - fine-timing discriminator
+     - double-precision model of the window sums, residuals and stage rules
+     - offsets across ±60 (8K) and ±30 (4K) samples, 35 and 45 dB, the link's echoes, exclusions, missing and filling store, restart
 
 Proofs
 ------

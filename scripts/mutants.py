@@ -59,6 +59,7 @@ UNIT_TESTS = {
     "jdb_eq_derot": "test-common",
     "jdb_eq": "test-eq",
     "jdb_chest": "test-chest",
+    "jdb_align": "test-align",
     "jdb_acq": "test-frontend",
     "jdb_map": "test-control",
     "jdb_regs": "test-control",
