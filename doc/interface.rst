@@ -240,7 +240,7 @@ Each subcarrier of symbol m takes exactly one type, from the bank that the symbo
 
 Here j(m) is the symbol's scattered-pilot pattern index, 0 to ``SP_PERIOD`` − 1. It follows the transmitter's own pattern counter, which the receiver cannot see, so the receiver finds it after lock from the pilot energy in each residue class modulo ``SP_SPACING``. From then on j advances by one per symbol number and wraps at ``SP_PERIOD`` of each symbol's bank. The pattern fields must satisfy 1 ≤ ``SP_SPACING``, ``SP_OFFSET`` < ``SP_SPACING``, ``SP_SHIFT`` < ``SP_SPACING`` and 1 ≤ ``SP_PERIOD``. ``SP_SPACING`` = 0 turns scattered pilots off. Tests must generate j(m) from the transmitter's symbol count with a random start.
 
-The CP list must be ascending, with every entry below N. An entry that is not above the one before it is skipped in the type stream.
+The CP list must be ascending, with every entry below N. An entry that breaks the order is skipped by every unit that reads the list, which is the type stream (and with it the pilot lock and the estimator) and the pass-1 fit. The list is walked alongside the subcarriers and passes at most one entry per subcarrier, so the rule is kept as a position p that starts below subcarrier 0. An entry e above p is a continuous pilot and sets p to e. Any other entry is skipped and moves p on by one. For example, the lists 100, 90, 120 and 100, 100, 120 both give the pilots 100 and 120. The list 100, 100, 101 gives only 100, because the skipped repeat has moved p to 101.
 
 Pilot references
 ----------------

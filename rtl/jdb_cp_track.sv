@@ -298,18 +298,45 @@ module jdb_cp_track
   assign o_cp_rd_bank = bank_r;
   assign o_cp_rd_ptr  = ptr_r;
 
+  // Entries out of order. The type stream passes one list entry per subcarrier, so an
+  // entry it skips still moves its position on by one. We keep the same position here,
+  // one bit wider than an index, so that the fit uses exactly the stream's pilots.
+  logic list_entry;
+  logic list_begun_r;
+  logic [IDX_W:0] list_pos_r;
+  logic entry_used;
+
+  assign list_entry = list_pipe_r[P1_RD_LATENCY-1];
+  assign entry_used = !list_begun_r || ({1'b0, i_cp_rd_index} > list_pos_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      list_begun_r <= 1'b0;
+    end else if ((state_r == CP_IDLE) && i_p1_start) begin
+      list_begun_r <= 1'b0;
+    end else if (list_entry) begin
+      list_begun_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (list_entry) begin
+      list_pos_r <= entry_used ? {1'b0, i_cp_rd_index} : list_pos_r + 1'b1;
+    end
+  end
+
   // Bin and store reads for every pilot outside the exclusions
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_en_r <= 1'b0;
     end else begin
-      rd_en_r <= list_pipe_r[P1_RD_LATENCY-1] && !i_cp_rd_excluded;
+      rd_en_r <= list_entry && entry_used && !i_cp_rd_excluded;
     end
   end
 
   always_ff @(posedge i_clk) begin
     rd_addr_r <= i_cp_rd_index;
-    rd_side_r[0].valid <= list_pipe_r[P1_RD_LATENCY-1] && !i_cp_rd_excluded;
+    rd_side_r[0].valid <= list_entry && entry_used && !i_cp_rd_excluded;
     rd_side_r[0].ref_bit <= i_cp_rd_ref;
     rd_side_r[0].x <= index_to_x(i_cp_rd_index, mode_r);
     for (int s = 1; s <= P1_RD_LATENCY; s++) begin

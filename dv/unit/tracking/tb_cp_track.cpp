@@ -121,6 +121,20 @@ int solve_cycles(bool enough_pilots) {
   return cycles;
 }
 
+// Entries of a CP list that are pilots, found as the type stream finds them: walking the
+// subcarriers with one list entry passed at most per subcarrier
+std::vector<bool> stream_pilots(const std::vector<Pilot>& list, int n) {
+  std::vector<bool> used(list.size(), false);
+  size_t ptr = 0;
+  for (int k = 0; k < n && ptr < list.size(); k++) {
+    if (list[ptr].index <= k) {
+      used[ptr] = list[ptr].index == k;
+      ptr++;
+    }
+  }
+  return used;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -154,10 +168,47 @@ int main(int argc, char** argv) {
     pilots.push_back(p);
   }
 
+  // Programmed list with entries out of order, on data cells that have store estimates:
+  // one below its predecessor, a repeat and the subcarrier after it, and two in a row
+  std::vector<Pilot> list;
+  for (int i = 0; i < count; i++) {
+    list.push_back(pilots[i]);
+    Pilot extra = pilots[i];
+    extra.excluded = false;
+    extra.est_valid = true;
+    if (i == 20) {
+      extra.index -= 17;
+      list.push_back(extra);
+    } else if (i == 40) {
+      list.push_back(extra);
+      extra.index++;
+      list.push_back(extra);
+    } else if (i == 60) {
+      extra.index -= 5;
+      list.push_back(extra);
+      extra.index += 2;
+      list.push_back(extra);
+    }
+  }
+  const int list_count = static_cast<int>(list.size());
+  const std::vector<bool> used = stream_pilots(list, n);
+  auto model_pilots = [&]() {
+    std::vector<Pilot> kept;
+    for (int i = 0; i < list_count; i++) {
+      if (used[i]) kept.push_back(list[i]);
+    }
+    return kept;
+  };
+  pilots = model_pilots();
+  if (static_cast<int>(pilots.size()) != count) {
+    std::printf("FAIL: %zu of %d list entries are pilots, expected %d\n", pilots.size(), list_count, count);
+    return 1;
+  }
+
   auto* top = new Vtb_cp_track;
   top->i_state = kStateTrack;
   top->i_mode = mode;
-  top->i_cp_count = count;
+  top->i_cp_count = list_count;
   std::deque<Request> history(kLatency, Request{});
   std::vector<int> bin_re(n, 0), bin_im(n, 0);
   long cycle = 0;
@@ -171,8 +222,8 @@ int main(int argc, char** argv) {
                 static_cast<bool>(top->o_store_rd_en), top->o_store_rd_addr};
     history.push_back(req);
     const Request& old = history.front();
-    if (old.cp_en && old.cp_ptr < count) {
-      const Pilot& p = pilots[old.cp_ptr];
+    if (old.cp_en && old.cp_ptr < list_count) {
+      const Pilot& p = list[old.cp_ptr];
       top->i_cp_index = p.index;
       top->i_cp_ref = p.ref;
       top->i_cp_excluded = p.excluded;
@@ -181,14 +232,16 @@ int main(int argc, char** argv) {
       top->i_cp_ref = rng() & 1;
       top->i_cp_excluded = rng() & 1;
     }
-    top->i_bin_re = (old.bin_en ? bin_re[old.bin_addr] : static_cast<int>(rng())) & 0x3ffff;
-    top->i_bin_im = (old.bin_en ? bin_im[old.bin_addr] : static_cast<int>(rng())) & 0x3ffff;
+    // A request made before the reset took hold can carry any address, and reads 0
+    const bool bin_outside = old.bin_en && old.bin_addr >= n;
+    top->i_bin_re = (bin_outside ? 0 : old.bin_en ? bin_re[old.bin_addr] : static_cast<int>(rng())) & 0x3ffff;
+    top->i_bin_im = (bin_outside ? 0 : old.bin_en ? bin_im[old.bin_addr] : static_cast<int>(rng())) & 0x3ffff;
     top->i_est_re = rng() & 0x3ffff;
     top->i_est_im = rng() & 0x3ffff;
     top->i_est_valid = rng() & 1;
     if (old.store_en) {
       top->i_est_valid = 0;
-      for (const Pilot& p : pilots) {
+      for (const Pilot& p : list) {
         if (p.index == old.store_addr) {
           top->i_est_re = p.est_re & 0x3ffff;
           top->i_est_im = p.est_im & 0x3ffff;
@@ -229,7 +282,7 @@ int main(int argc, char** argv) {
   uint32_t hw_phase_prev = 0;
   int failures = 0;
   int schedules_checked = 0;
-  std::vector<Pilot> store = pilots;
+  std::vector<Pilot> store = list;
 
   for (int s = 0; s < symbols; s++) {
     double dphase = 0.07 + 0.01 * gauss(rng);
@@ -243,7 +296,8 @@ int main(int argc, char** argv) {
       pred_delay = 0.0;
     }
     bool no_store = (s == 4);
-    for (Pilot& p : pilots) p.est_valid = no_store ? false : store[&p - &pilots[0]].est_valid;
+    for (Pilot& p : list) p.est_valid = no_store ? false : store[&p - &list[0]].est_valid;
+    pilots = model_pilots();
 
     for (int k = 0; k < n; k++) {
       bin_re[k] = clamp18(4000 * gauss(rng));
