@@ -311,6 +311,8 @@ A channel moves through five states, readable in ``STATE``.
 
 Every return to SEARCH from another state bumps the epoch and, once the running pass has ended, sweeps the estimator store invalid. Symbols already in flight carry the old epoch, so they are discarded and never written to the store or output. The lock symbol is the symbol whose pass 2 declared lock. It and every later symbol use the bank in their own tag, as always. The first output symbol is the first whose pass 2 starts in TRACK.
 
+A channel with ``ENABLE`` = 0 is idle. It stays in SEARCH with its acquisition stopped, so it finds nothing and, once the symbols in flight have ended, counts no event. ``NCO_FREQ`` then reads 0 and ``RESAMPLER_STEP`` reads 0x80000000 (a step of 2.0). Its input still accepts samples, and its registers and tables can be written. When ``ENABLE`` is set again, the search starts afresh from that state and the epoch is not stepped again.
+
 The epoch is 4 bits and reads 1 after the global reset. It counts one up in the first cycle of every channel reset that meets a running channel, so the new value can be read as soon as that reset ends, and at every return to SEARCH from another state. A channel reset that starts while another reset of the same channel (or the global reset) still holds the channel counts nothing.
 
 Once a channel is locked, a loop correction computed from symbol s takes effect at the end of the window of symbol s + 3 in 4K mode and s + 2 in 8K mode, counted in the channel's own samples, or at the next window end if its fit comes back later. The output of a locked channel therefore does not depend on the other channel's load, resets or state. Before lock, integer corrections and the return to SEARCH take effect when pass 2 decides them, so acquisition time can vary with the FFT's load.

@@ -305,7 +305,6 @@ Each line is a test that fails, a target that is not met, or a check that has no
 Failing tests:
 
 * ``first_symbols_after_correction``: MER 43.55 dB against 44.19 dB over the first 8 output symbols of a link that locks after one integer correction. Fill waits until a pattern period of symbols has run with the pulled-in resampler step, but the correction delays the lock by three symbols, so the wait ends early to keep the first valid symbol within its limit (21.86 symbols against 24). Three scattered-pilot phases in the store then still come from windows at the nominal step when output starts. Pulling the step on the first usable fit after lock instead of the second would land it one symbol earlier.
-* ``disable_and_relock``: after ``ENABLE`` is cleared in TRACK and set again, the first output symbol of the new lock reaches 15.9 dB against the checker's 20 dB floor. ``RESAMPLER_STEP`` enters TRACK at -3.80 ppm from 2.0 where the clock needs -10.00 ppm, as if the pull-in of the new lock did not take effect. The channel-reset tests re-lock a link with the same settings with every symbol above the floor, so some state that a channel reset clears survives the disable. Acquisition also keeps running while ``ENABLE`` is 0, so ``ACQ_FOUND`` counts and ``NCO_FREQ`` follows each find although the channel stays in SEARCH. The specification does not say whether a disabled channel searches, so only the re-lock is checked.
 * ``clock_step_8k`` and ``clock_step_8k_coupled`` (``make dv-long``): one symbol reaches 19.9 dB and 20.0 dB against the checker's 20 dB floor just after a 20 ppm step of the clock offset. The instant step leaves about -21 dB of inter-carrier interference per 8K symbol until the timing loop's integral catches up. Both tests also fail the timing target below.
 * ``timing_8k_2000`` (``make dv-long``): the timing error at the FFT input misses 0.02 sample on its mean, see below.
 * The ``window_probe_*`` tests with a roll-off above zero (``make dv-long``): the first window lies outside the acquisition test's bounds, late by up to half the roll-off.

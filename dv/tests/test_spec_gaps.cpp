@@ -174,7 +174,7 @@ Register counter_clear("counter_clear", 1, 3000000, [](Env& env) {
   if (!faults.empty()) fail("counter clear:" + faults);
 });
 
-// ENABLE = 0 returns to SEARCH with an epoch step and no event, and the channel locks again
+// ENABLE = 0 returns to SEARCH with an epoch step and no event, the channel idles, and it locks again
 Register disable_and_relock("disable_and_relock", 1, 6000000, [](Env& env) {
   auto rig = tracking_link(env);
   const double clock_ppm = rig->channel.config().sco_ppm;
@@ -195,13 +195,23 @@ Register disable_and_relock("disable_and_relock", 1, 6000000, [](Env& env) {
     faults += format(" state %d epoch %d after the disable;", off.state, off.epoch);
   }
 
-  // Symbols in flight end or are dropped whole, then nothing is output while disabled
+  // Symbols in flight end or are dropped whole, then nothing is output or counted while disabled
   run_all(env, {rig.get()}, 4 * rig->symbol_cycles());
   const int64_t beats = env.monitor[0].beats;
+  uint32_t counts[JDB_EV_COUNT];
+  for (uint32_t e = 0; e < JDB_EV_COUNT; e++) counts[e] = read_counter(env, 0, static_cast<int>(e));
   run_all(env, {rig.get()}, 4 * rig->symbol_cycles());
   const ChannelState idle = read_state(env, 0);
-  note(format("ACQ_FOUND %u while disabled, NCO_FREQ %d", read_counter(env, 0, JDB_EV_ACQ_FOUND) - found,
-              static_cast<int32_t>(env.read_ok(chan_addr(0, JDB_NCO_FREQ)))));
+  const uint32_t found_idle = read_counter(env, 0, JDB_EV_ACQ_FOUND) - found;
+  const int32_t nco_idle = static_cast<int32_t>(env.read_ok(chan_addr(0, JDB_NCO_FREQ)));
+  const uint32_t step_idle = env.read_ok(chan_addr(0, JDB_RESAMPLER_STEP));
+  note(format("ACQ_FOUND %u while disabled, NCO_FREQ %d, RESAMPLER_STEP 0x%08x", found_idle, nco_idle, step_idle));
+  if (found_idle) faults += format(" ACQ_FOUND counted %u while disabled;", found_idle);
+  if (nco_idle != 0 || step_idle != 0x80000000u) faults += " NCO_FREQ or RESAMPLER_STEP not nominal while disabled;";
+  for (uint32_t e = 0; e < JDB_EV_COUNT; e++) {
+    const uint32_t now = read_counter(env, 0, static_cast<int>(e));
+    if (now != counts[e]) faults += format(" counter %u went from %u to %u while disabled;", e, counts[e], now);
+  }
   if (env.monitor[0].beats != beats) faults += format(" %lld beats while disabled;", static_cast<long long>(env.monitor[0].beats - beats));
   if (!env.monitor[0].partial.beats.empty()) faults += format(" a symbol left open after %zu beats;", env.monitor[0].partial.beats.size());
   if (idle.state != static_cast<int>(JDB_CH_SEARCH)) faults += format(" state %d while disabled;", idle.state);
