@@ -184,6 +184,7 @@ Register disable_and_relock("disable_and_relock", 1, 6000000, [](Env& env) {
   const uint32_t locks = read_counter(env, 0, JDB_EV_LOCK);
   const uint32_t losses = read_counter(env, 0, JDB_EV_LOSS_OF_LOCK);
   const uint32_t found = read_counter(env, 0, JDB_EV_ACQ_FOUND);
+  const int32_t nco_tracking = static_cast<int32_t>(env.read_ok(chan_addr(0, JDB_NCO_FREQ)));
   const uint32_t ctrl = env.read_ok(chan_addr(0, JDB_CTRL));
   env.step(env.rng().range(0, static_cast<int>(rig->symbol_cycles())));
   rig->drain(env);
@@ -230,8 +231,10 @@ Register disable_and_relock("disable_and_relock", 1, 6000000, [](Env& env) {
     run_all(env, {rig.get()}, 2048);
   }
   const uint32_t step = env.read_ok(chan_addr(0, JDB_RESAMPLER_STEP));
-  note(format("TRACK again at cycle %lld, RESAMPLER_STEP 0x%08x (%+.2f ppm from 2.0), the clock needs %+.2f ppm",
-              static_cast<long long>(env.cycle()), step, (step / 2147483648.0 - 1.0) * 1e6, (1.0 / (1.0 + clock_ppm * 1e-6) - 1.0) * 1e6));
+  note(format("TRACK again at cycle %lld, RESAMPLER_STEP 0x%08x (%+.2f ppm from 2.0), the clock needs %+.2f ppm; NCO_FREQ %d, "
+              "%d before the disable",
+              static_cast<long long>(env.cycle()), step, (step / 2147483648.0 - 1.0) * 1e6, (1.0 / (1.0 + clock_ppm * 1e-6) - 1.0) * 1e6,
+              static_cast<int32_t>(env.read_ok(chan_addr(0, JDB_NCO_FREQ))), nco_tracking));
   run_symbols(env, *rig, 6, rig->tables.sp.period + 30);
   const ChannelState on = read_state(env, 0);
   const uint32_t locks_after = read_counter(env, 0, JDB_EV_LOCK);
