@@ -41,7 +41,7 @@ Unit tests
    * - ``test-tracking``
      - pass-1 fit and symbol banks
      - double-precision weighted least squares
-     - fitted phase and delay, solve cycle count against a schedule model, excluded and missing pilots, bank reservation, frame filtering, pass order
+     - fitted phase and delay, solve cycle count against a schedule model, excluded and missing pilots, CP list entries out of order (skipped as the type stream skips them), bank reservation, frame filtering, pass order
    * - ``test-lock``, ``test-loop``
      - pilot lock and loops
      - C++ model of the lock rules and a closed-loop plant
