@@ -141,7 +141,8 @@ module jdb_acq
     end
   end
 
-  assign searching = (i_state == CH_SEARCH);
+  // A disabled channel stays in SEARCH but holds the search idle
+  assign searching = (i_state == CH_SEARCH) && i_live.enable;
 
   jdb_acq_corr #(
       .SUM_W  (SUM_W),

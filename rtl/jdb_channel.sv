@@ -76,7 +76,6 @@ module jdb_channel
   logic [GEN_W-1:0] nco_gen;
 
   // Acquisition and window
-  chan_state_e acq_state;
   logic acq_hit;
   logic acq_miss;
   logic acq_found;
@@ -240,9 +239,7 @@ module jdb_channel
     .o_nco_gen         (nco_gen)
   );
 
-  // The acquisition searches only in SEARCH, so a disabled channel shows it another state
-  // to hold it idle. A find already on its way when ENABLE falls is dropped as well.
-  assign acq_state = i_live.enable ? state : CH_COARSE;
+  // A find already on its way when ENABLE falls is dropped
   assign acq_found = acq_hit && i_live.enable;
   assign acq_mismatch = acq_miss && i_live.enable;
 
@@ -251,7 +248,7 @@ module jdb_channel
     .i_rst_n    (rst_n),
     .i_valid    (rot_valid),
     .i_sample   (rot_sample),
-    .i_state    (acq_state),
+    .i_state    (state),
     .i_live     (i_live),
     .i_cfg      (bank_cfg[next_bank]),
     .o_found    (acq_hit),

@@ -195,6 +195,7 @@ module tb_acq;
     first_sym = period - start;
 
     live = '0;
+    live.enable = 1'b1;
     live.blind = blind;
     live.cand_count = 4'd5;
     live.cand_prefix[0] = 11'd192;
