@@ -1,10 +1,8 @@
 // Coverage data file of one simulation run
 #include <unistd.h>
 
-#include <algorithm>
 #include <cstdlib>
 #include <string>
-#include <vector>
 
 #include "svdpi.h"
 #include "verilated.h"
@@ -38,9 +36,6 @@ namespace {
 // model writes its own context's points, once, when its final() runs or the run stops.
 void write_context(VerilatedContext* context) {
   static int models = 0;
-  static std::vector<VerilatedContext*> written;
-  if (std::find(written.begin(), written.end(), context) != written.end()) return;
-  written.push_back(context);
 
   std::string path;
   const char* file = std::getenv("JDB_COVERAGE_FILE");
@@ -74,4 +69,10 @@ void write_at_exit(void* context) { write_context(static_cast<VerilatedContext*>
 
 extern "C" void jdb_cov_arm() { Verilated::addExitCb(write_at_exit, scope_context()); }
 
-extern "C" void jdb_cov_write() { write_context(scope_context()); }
+// A later model's context can reuse a freed one's address, so final() drops the exit
+// callback it armed instead of keeping a list of contexts already written
+extern "C" void jdb_cov_write() {
+  VerilatedContext* context = scope_context();
+  Verilated::removeExitCb(write_at_exit, context);
+  write_context(context);
+}
