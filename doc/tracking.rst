@@ -164,6 +164,43 @@ Before lock nothing is queued. The acquisition frequency and integer corrections
 
 Because D symbols always pass before a correction takes effect, the fits of the next D symbols still measure the error it will remove. Each update therefore first subtracts what is in flight. The loop keeps the frequency change and phase step of its last four updates with their targets. For the fit of symbol m, every kept update with a target of m or later has not reached that symbol's window, so its phase step (divided by 2^7) is taken off e_t, and its frequency change times N + L is taken off e_c. This makes the gains behave as if the correction landed on the next symbol. With ``APPLY_4K`` and ``APPLY_8K`` both zero (the unit testbench, which applies every correction before the next fit) nothing is subtracted.
 
+Window alignment
+~~~~~~~~~~~~~~~~
+
+The fit measures delay only against the estimator store, whose frame is fixed by the first store symbol, so the loops hold the windows wherever the acquisition put them. The alignment discriminator (``jdb_align``) measures once per symbol where the strongest path sits in the store frame, as an offset ε in OFDM samples (Q8.24, positive when the windows are late). The loop moves the resampler until the windows sit on the programmed backoff of that path. The window start in the channel's own sample count never moves, and the resampler absorbs the shift as it absorbs the drift.
+
+Because pass 2 keeps the store frame fixed, ε does not shrink as the windows move. It is a target, and the loop keeps the total A it has issued since lock. A measurement with ``o_ok`` set, in the tracking gear, issues a step from the remainder r = ε - A:
+
+.. list-table:: Alignment step
+   :header-rows: 1
+
+   * - Remainder
+     - Step
+   * - \|r\| up to 2^-8 sample
+     - none
+   * - 2^-8 to 1 sample
+     - r/4, which averages the measurement noise over a few symbols
+   * - 1 to 8 samples
+     - r
+   * - above 8 samples
+     - ±8 samples (``ALIGN_MAX``)
+
+For example, windows that are 14.22 samples late get 8 samples on the first measurement, 6.22 on the next and then quarters of what is left.
+
+A step is tied to a window end like every other correction. The measurement of symbol s names the window end of symbol s + D_A, with D_A = 4 in 4K and 2 in 8K (parameters ``ALIGN_4K`` and ``ALIGN_8K``). The measurement comes after pass 2, which starts once the fit is in (at most about 20,900 cycles after the window end, see above) and takes 128 setup cycles, N + 8 beats and the estimator and discriminator pipelines. That comes to about 25,300 cycles in 4K, too close to three 4K symbols at the 192 prefix (25,728 cycles), so we wait four (34,304). In 8K it comes to about 29,400 cycles, less than two 8K symbols (33,536). A step whose window end has already passed, because the output held a pass back, is moved to the next window end, and targets always increase, so at most one step lands on a window end.
+
+At its window end the step goes to the resampler after the loop's own phase step, in pieces of at most 0.875 sample (1.75 input samples, so that the step plus the adjustment stays within the resampler's 0 to 4 input samples). Each adjustment waits 12 cycles and then three resampler outputs after the previous one. Every accumulator update therefore takes at most one adjustment, and the spare pair that an adjustment may use is free again before the next one. With an unbroken input a piece takes about 18 cycles, or 9 output samples, so a full 8-sample step with the phase step needs about 100 output samples of the gap. That is well within the shortest prefix of 192, and an assertion (``a_align_before_window``) checks that the sequence has ended when the next window opens.
+
+A step that lands at the window end of symbol T moves the delay of symbol T + 1 and every later symbol by -step. Three things take it into account:
+
+* The prediction ``o_pred_delay`` is the drift alone, and for the pass 1 of symbol T + 1 it also carries the jump, so the fit's residual stays within its two-sample rule. The drift is taken from each ok fit as ``delay_delta`` plus the step that landed on that symbol.
+* The timing error becomes e_t = -``delay`` - A(m), where A(m) is the sum of the steps with a target before symbol m. The loop finds it as A less the steps still in flight for m, which it reads from its last eight steps while it subtracts its own corrections in flight. The proportional and integral parts therefore only ever see the drift.
+* The pull-in's drift is taken without the step that landed on the symbol.
+
+The jump is matched to the symbol directly after the target. If that symbol never reaches pass 1 (a cut or dropped frame), the next fit sees the jump without a prediction. A step of more than about one sample then fails that fit's two-sample rule, which only happens in the first few symbols after the gear change.
+
+Everything returns to zero on channel reset, on leaving FILL and TRACK, and on an acquisition result. The loop reports the total that has landed as ``o_align_total`` (OFDM samples Q8.24, positive when the windows have moved earlier). We propose to read it as ``WINDOW_ALIGN`` at channel offset 0x134, read-only, [31:0] signed with the same format and reset value 0.
+
 Register fields
 ---------------
 
@@ -273,4 +310,6 @@ Verification
      - coupling on with the carrier offset that the ±10 ppm crystal causes: the coupled term carries the clock offset and the timing integral stays within 10 % of it
    * - ``loop_pull_p10``, ``_m10``, ``loop_pull_4k_p10``, ``_m10``
      - ±10 ppm at 8K with the 1,024 prefix and at 4K with the 192 prefix: from the update on the second fit after lock to the end of 60 symbols, the step stays within 0.5 ppm of the plant's clock
+   * - ``loop_align_8k``, ``loop_align_4k``
+     - windows late by 14.22 samples at 8K with the 1,024 prefix and +5 ppm, and early by 6.3 samples at 4K with the 192 prefix and -5 ppm, with measurement noise of ±0.01 sample, one measurement in ten not ok and six stale measurements whose window end has passed: every adjustment after a window end against a testbench model of the alignment rules and of the loop (pieces exact, phase step within 1 LSB, step and frequency as above), at least three resampler outputs between adjustments, all before the next window, the prediction and ``o_align_total`` exact, the windows within 0.02 sample RMS of the offset over the last 20 of 70 symbols, and zero after SEARCH
 

@@ -7,12 +7,16 @@
 // at the end of the window of symbol s + APPLY_4K (or APPLY_8K), so the channel's own
 // sample count fixes where it lands, whatever the shared FFT's load. In the acquisition
 // gear the step is set once from the measured drift, and the integral then waits for the
-// tracking gear while the phase steps pull the timing in.
+// tracking gear while the phase steps pull the timing in. In the tracking gear the window
+// alignment moves the resampler so that the windows sit on the programmed backoff of the
+// strongest path, in steps paced through the gap after a window.
 module jdb_loop
   import jdb_pkg::*;
 #(
     parameter int APPLY_4K = 0,
-    parameter int APPLY_8K = 0
+    parameter int APPLY_8K = 0,
+    parameter int ALIGN_4K = 0,
+    parameter int ALIGN_8K = 0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -27,6 +31,13 @@ module jdb_loop
     input fit_t i_fit,
     input logic i_window_end,
     input sym_num_t i_window_symbol,
+    input logic i_window_start,
+    input logic i_res_valid,
+    input sym_num_t i_p1_symbol,
+    input logic i_align_valid,
+    input sym_num_t i_align_symbol,
+    input logic i_align_ok,
+    input logic signed [31:0] i_align_offset,
     output logic signed [31:0] o_nco_freq,
     output logic o_nco_step,
     output logic o_nco_adj_valid,
@@ -38,7 +49,8 @@ module jdb_loop
     output logic signed [31:0] o_pred_delay,
     output logic o_gear,
     output logic o_pull_valid,
-    output sym_num_t o_pull_symbol
+    output sym_num_t o_pull_symbol,
+    output logic signed [31:0] o_align_total
 );
 
   localparam int WORD_W = 32;
@@ -61,6 +73,27 @@ module jdb_loop
   localparam int ADJ_TO_ERR_SHIFT = 7;
   localparam bit COMPENSATE = (APPLY_4K > 0) || (APPLY_8K > 0);
 
+  // Window alignment, in OFDM samples Q8.24 unless named otherwise
+  localparam int ALIGN_DEPTH = 8;
+  localparam int ALIGN_PTR_W = $clog2(ALIGN_DEPTH);
+  localparam int SCAN_W = ALIGN_PTR_W;
+  localparam logic signed [WORD_W-1:0] ALIGN_DEAD = 32'sh0001_0000;
+  localparam logic signed [WORD_W-1:0] ALIGN_FULL = 32'sh0100_0000;
+  localparam logic signed [WORD_W-1:0] ALIGN_MAX = 32'sh0800_0000;
+  localparam int ALIGN_SHIFT = 2;
+  // A piece of 0.875 sample (1.75 input samples) keeps the resampler's step plus
+  // adjustment inside 0 to 4 input samples at any clock offset we track
+  localparam logic signed [WORD_W-1:0] PIECE_MAX = 32'sh00E0_0000;
+  localparam int PACE_CYCLES = 12;
+  localparam int PACE_OUTPUTS = 3;
+  localparam int PACE_W = 4;
+
+  // Re-pull in the tracking gear on a drift of more than 1/16 sample per symbol (6.8 ppm
+  // at 8K with the 1,024 prefix), then not again for REPULL_HOLD fits
+  localparam logic signed [WORD_W-1:0] REPULL_DRIFT = 32'sh0010_0000;
+  localparam int REPULL_HOLD = 8;
+  localparam int HOLD_W = $clog2(REPULL_HOLD + 1);
+
   typedef logic signed [WORD_W-1:0] word_t;
   typedef logic signed [PROD_W-1:0] prod_t;
 
@@ -74,9 +107,17 @@ module jdb_loop
   typedef struct packed {
     logic valid;
     sym_num_t symbol;
+    sym_num_t after;
     word_t freq_change;
     word_t adj;
   } history_t;
+
+  typedef struct packed {
+    logic valid;
+    sym_num_t target;
+    sym_num_t after;
+    word_t amount;
+  } align_t;
 
   typedef enum logic [3:0] {
     LOOP_IDLE,
@@ -178,12 +219,64 @@ module jdb_loop
   // Corrections not yet seen by the symbol being fitted
   history_t history_r[HISTORY_DEPTH];
   logic [HISTORY_PTR_W-1:0] history_wr_r;
-  logic [HISTORY_PTR_W-1:0] comp_index_r;
+  logic [SCAN_W-1:0] comp_index_r;
   history_t comp_entry;
   logic comp_in_flight;
+  logic comp_landed;
   word_t comp_freq_r;
   word_t comp_adj_r;
+  word_t comp_tim_r;
   word_t freq_before_r;
+
+  // Window alignment: measurement, issue and bookkeeping
+  logic align_take;
+  logic align_req_r;
+  word_t align_offset_r;
+  sym_num_t align_symbol_r;
+  logic align_diff_r;
+  word_t align_remain_r;
+  logic align_step_valid_r;
+  word_t align_step_r;
+  sym_num_t align_target_r;
+  logic align_write;
+  logic align_hold;
+  sym_num_t align_target_final;
+  align_t align_r[ALIGN_DEPTH];
+  logic [ALIGN_PTR_W-1:0] align_wr_r;
+  logic [ALIGN_PTR_W-1:0] align_land_r;
+  logic [ALIGN_PTR_W:0] align_pending_r;
+  logic align_land;
+  sym_num_t align_head_target;
+  word_t align_head_amount;
+  word_t align_issued_r;
+  word_t align_landed_total_r;
+  word_t align_inflight_r;
+  word_t align_landed_r;
+  sym_num_t align_last_target_r;
+  logic window_seen_r;
+  sym_num_t window_done_r;
+  word_t align_scan_amount;
+  logic align_scan_in_flight;
+
+  // Alignment jump in the prediction of the symbol it lands on
+  word_t pred_jump_r[ALIGN_DEPTH];
+  logic [ALIGN_DEPTH-1:0] p1_match;
+  logic [ALIGN_DEPTH-1:0] fit_match;
+  word_t pred_delay_out;
+  word_t fit_jump;
+  word_t fit_jump_r;
+  word_t fit_delta_r;
+  logic fit_ok_r;
+
+  // Landing sequence: the loop's phase step, then the alignment in paced pieces
+  logic seq_active_r;
+  word_t seq_remain_r;
+  word_t seq_piece_r;
+  logic seq_fresh_r;
+  logic [PACE_W-1:0] pace_cycles_r;
+  logic [1:0] pace_outputs_r;
+  logic pace_done;
+  logic piece_emit;
 
   // Frequency pull-in
   logic [LENGTH_W-1:0] length;
@@ -197,6 +290,9 @@ module jdb_loop
   prod_t pull_prod_r;
   logic usable_prev_r;
   logic pull_now_r;
+  logic repull_now_r;
+  logic [HOLD_W-1:0] repull_hold_r;
+  word_t comp_drift_r;
   logic pulled_r;
   sym_num_t pull_symbol_r;
 
@@ -278,11 +374,11 @@ module jdb_loop
     case (loop_state_r)
       LOOP_IDLE: begin
         if (fit_take) begin
-          loop_state_nxt = COMPENSATE ? LOOP_COMP : LOOP_MUL;
+          loop_state_nxt = LOOP_COMP;
         end
       end
       LOOP_COMP: begin
-        if (comp_index_r == HISTORY_PTR_W'(HISTORY_DEPTH - 1)) begin
+        if (comp_index_r == SCAN_W'(ALIGN_DEPTH - 1)) begin
           loop_state_nxt = LOOP_COMP_MUL;
         end
       end
@@ -343,9 +439,17 @@ module jdb_loop
 
   // Errors: the wrapped phase change and the timing error, positive when late. Both are
   // reduced by the corrections that reach the front end after this symbol's window, so
-  // that a correction is not made a second time while it is in flight.
-  assign comp_entry = history_r[comp_index_r];
-  assign comp_in_flight = comp_entry.valid && sym_reached(comp_entry.symbol, fit_symbol_r);
+  // that a correction is not made a second time while it is in flight. The timing error
+  // also drops the alignment that had landed by this symbol's window, so that the loop
+  // only ever sees the drift.
+  assign comp_entry = history_r[comp_index_r[HISTORY_PTR_W-1:0]];
+  assign comp_in_flight = COMPENSATE && (comp_index_r < SCAN_W'(HISTORY_DEPTH))
+      && comp_entry.valid && sym_reached(comp_entry.symbol, fit_symbol_r);
+  assign comp_landed = COMPENSATE && (comp_index_r < SCAN_W'(HISTORY_DEPTH))
+      && comp_entry.valid && (comp_entry.after == fit_symbol_r);
+  assign align_scan_amount = align_r[comp_index_r].amount;
+  assign align_scan_in_flight = align_r[comp_index_r].valid
+      && sym_reached(align_r[comp_index_r].target, fit_symbol_r);
 
   always_ff @(posedge i_clk) begin
     if (fit_take) begin
@@ -359,16 +463,39 @@ module jdb_loop
       comp_index_r <= '0;
       comp_freq_r <= '0;
       comp_adj_r <= '0;
+      comp_drift_r <= '0;
+      align_inflight_r <= '0;
     end else if (loop_state_r == LOOP_COMP) begin
       comp_index_r <= comp_index_r + 1'b1;
       if (comp_in_flight) begin
         comp_freq_r <= sat_add(comp_freq_r, comp_entry.freq_change);
         comp_adj_r <= sat_add(comp_adj_r, comp_entry.adj);
       end
+      if (comp_landed) begin
+        comp_drift_r <= comp_entry.adj >>> ADJ_TO_ERR_SHIFT;
+      end
+      if (align_scan_in_flight) begin
+        align_inflight_r <= sat_add(align_inflight_r, align_scan_amount);
+      end
     end
+
+    // The pull-in measures the drift without the alignment and the phase step that
+    // landed on this symbol
+    if ((loop_state_r == LOOP_COMP) && (comp_index_r == '0)) begin
+      err_drift_r <= sat_sub(err_drift_r, fit_jump_r);
+    end
+    if (loop_state_r == LOOP_COMP_MUL) begin
+      err_drift_r <= sat_add(err_drift_r, comp_drift_r);
+    end
+
+    // The product arrives three cycles after LOOP_COMP_MUL, so comp_tim_r is ready
+    if (loop_state_r == LOOP_COMP_MUL) begin
+      align_landed_r <= sat_sub(align_issued_r, align_inflight_r);
+    end
+    comp_tim_r <= sat_add(comp_adj_r >>> ADJ_TO_ERR_SHIFT, align_landed_r);
     if ((loop_state_r == LOOP_COMP_WAIT) && prod_valid) begin
       err_car_r <= err_car_r - prod[WORD_W-1:0];
-      err_tim_r <= sat_sub(err_tim_r, comp_adj_r >>> ADJ_TO_ERR_SHIFT);
+      err_tim_r <= sat_sub(err_tim_r, comp_tim_r);
     end
   end
 
@@ -388,6 +515,7 @@ module jdb_loop
       history_wr_r <= history_wr_r + 1'b1;
       history_r[history_wr_r].valid <= 1'b1;
       history_r[history_wr_r].symbol <= apply_symbol;
+      history_r[history_wr_r].after <= apply_symbol + 1'b1;
       history_r[history_wr_r].freq_change <= freq_r - freq_before_r;
       history_r[history_wr_r].adj <= adj_r;
     end
@@ -508,7 +636,11 @@ module jdb_loop
       case (loop_state_r)
         LOOP_TIM: begin
           adj_r <= sat_shift(tim_kp_prod_r, TIM_P_SHIFT);
-          if (!pulled_r || gear_r) begin
+          // After a re-pull the integral waits while the phase steps take out the error
+          // that built up before the new step landed, as after the first pull-in
+          if (repull_now_r) begin
+            tim_int_r <= sat_add(tim_int_r, sat_shift(pull_prod_r, PULL_SHIFT));
+          end else if ((!pulled_r || gear_r) && (repull_hold_r == '0)) begin
             tim_int_r <= sat_add(tim_int_r, sat_shift(tim_ki_prod_r, TIM_I_SHIFT));
           end
           pull_r <= sat_shift(pull_prod_r, PULL_SHIFT);
@@ -576,18 +708,174 @@ module jdb_loop
       applied_step_r <= step_r;
       res_adj_valid_r <= 1'b0;
     end else begin
-      res_adj_valid_r <= queue_pop;
+      res_adj_valid_r <= queue_pop || piece_emit;
       if (queue_pop) begin
         applied_freq_r <= queue_head.freq;
         applied_step_r <= queue_head.step;
         res_adj_r <= queue_head.adj;
         queue_rd_r <= queue_rd_r + 1'b1;
+      end else if (piece_emit) begin
+        res_adj_r <= seq_piece_r <<< ADJ_TO_ERR_SHIFT;
       end
       if (queue_push) begin
         queue_wr_r <= queue_wr_r + 1'b1;
       end
       queue_count_r <= queue_count_r + (QUEUE_PTR_W + 1)'(queue_push)
           - (QUEUE_PTR_W + 1)'(queue_pop);
+    end
+  end
+
+  // Window alignment. A measurement asks for the part of its offset that has not been
+  // issued yet. Offsets above one sample are issued whole up to ALIGN_MAX per symbol,
+  // smaller ones a quarter at a time to average the measurement noise.
+  assign align_take = i_align_valid && i_align_ok && locked && gear_r;
+  assign align_hold = i_window_end || fit_take || (loop_state_r == LOOP_COMP)
+      || (loop_state_r == LOOP_COMP_MUL);
+  assign align_write = align_step_valid_r && !align_hold;
+
+  // A target window that has already ended moves to the next one, so the landing still
+  // depends only on the channel's own sample count
+  always_comb begin
+    align_target_final = align_target_r;
+    if (window_seen_r && sym_reached(window_done_r, align_target_r)) begin
+      align_target_final = window_done_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !locked || search_entry || i_acq_found) begin
+      align_req_r <= 1'b0;
+      align_diff_r <= 1'b0;
+      align_step_valid_r <= 1'b0;
+      align_issued_r <= '0;
+      align_last_target_r <= '0;
+      window_seen_r <= 1'b0;
+      window_done_r <= '0;
+    end else begin
+      if (i_window_end) begin
+        window_seen_r <= 1'b1;
+        window_done_r <= i_window_symbol;
+      end
+
+      // Measurement
+      if (align_take) begin
+        align_req_r <= 1'b1;
+        align_offset_r <= i_align_offset;
+        align_symbol_r <= i_align_symbol;
+      end else if (!align_diff_r && !align_step_valid_r) begin
+        align_req_r <= 1'b0;
+      end
+
+      // Remainder against the total issued
+      align_diff_r <= align_req_r && !align_take && !align_diff_r && !align_step_valid_r;
+      if (align_req_r && !align_diff_r && !align_step_valid_r) begin
+        align_remain_r <= sat_sub(align_offset_r, align_issued_r);
+        align_target_r <= align_symbol_r
+            + sym_num_t'((mode_r == FFT_8K) ? ALIGN_8K : ALIGN_4K);
+      end
+
+      // Step and target
+      if (align_diff_r) begin
+        align_step_valid_r <= (align_remain_r > ALIGN_DEAD) || (align_remain_r < -ALIGN_DEAD);
+        if (align_remain_r > ALIGN_MAX) begin
+          align_step_r <= ALIGN_MAX;
+        end else if (align_remain_r < -ALIGN_MAX) begin
+          align_step_r <= -ALIGN_MAX;
+        end else if ((align_remain_r > ALIGN_FULL) || (align_remain_r < -ALIGN_FULL)) begin
+          align_step_r <= align_remain_r;
+        end else begin
+          align_step_r <= align_remain_r >>> ALIGN_SHIFT;
+        end
+        if (!sym_reached(align_target_r, align_last_target_r + 1'b1)) begin
+          align_target_r <= align_last_target_r + 1'b1;
+        end
+      end
+
+      // Issue
+      if (align_write) begin
+        align_step_valid_r <= 1'b0;
+        align_issued_r <= sat_add(align_issued_r, align_step_r);
+        align_last_target_r <= align_target_final;
+      end
+    end
+  end
+
+  // Issued alignments, kept after they land for the fits that follow
+  assign align_head_target = align_r[align_land_r].target;
+  assign align_head_amount = align_r[align_land_r].amount;
+  assign align_land = (align_pending_r != '0) && i_window_end
+      && sym_reached(i_window_symbol, align_head_target);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !locked || search_entry || i_acq_found) begin
+      align_wr_r <= '0;
+      align_land_r <= '0;
+      align_pending_r <= '0;
+      align_landed_total_r <= '0;
+      for (int i = 0; i < ALIGN_DEPTH; i++) begin
+        align_r[i].valid <= 1'b0;
+      end
+    end else begin
+      if (align_write) begin
+        align_wr_r <= align_wr_r + 1'b1;
+        align_r[align_wr_r].valid <= 1'b1;
+        align_r[align_wr_r].target <= align_target_final;
+        align_r[align_wr_r].after <= align_target_final + 1'b1;
+        align_r[align_wr_r].amount <= align_step_r;
+      end
+      if (align_land) begin
+        align_land_r <= align_land_r + 1'b1;
+        align_landed_total_r <= sat_add(align_landed_total_r, align_head_amount);
+      end
+      align_pending_r <= align_pending_r + (ALIGN_PTR_W + 1)'(align_write)
+          - (ALIGN_PTR_W + 1)'(align_land);
+    end
+  end
+
+  // Landing sequence. The loop's phase step goes first, then pieces of at most PIECE_MAX.
+  // Every adjustment waits until three resampler outputs issued after the previous one
+  // have appeared, so that each accumulator update takes at most one adjustment and the
+  // spare pair an adjustment may use is free again.
+  assign pace_done = (pace_cycles_r == '0) && (pace_outputs_r == '0);
+  assign piece_emit = seq_active_r && pace_done && !seq_fresh_r && !res_adj_valid_r
+      && !queue_pop && (seq_remain_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !locked || search_entry || i_acq_found) begin
+      seq_active_r <= 1'b0;
+      seq_remain_r <= '0;
+      seq_piece_r <= '0;
+      seq_fresh_r <= 1'b0;
+      pace_cycles_r <= '0;
+      pace_outputs_r <= '0;
+    end else begin
+      seq_fresh_r <= align_land || piece_emit;
+      if (align_land) begin
+        seq_active_r <= 1'b1;
+        seq_remain_r <= -align_head_amount;
+      end else if (piece_emit) begin
+        seq_remain_r <= seq_remain_r - seq_piece_r;
+      end else if (seq_active_r && pace_done && !seq_fresh_r && !res_adj_valid_r
+          && (seq_remain_r == '0)) begin
+        seq_active_r <= 1'b0;
+      end
+
+      if (seq_remain_r > PIECE_MAX) begin
+        seq_piece_r <= PIECE_MAX;
+      end else if (seq_remain_r < -PIECE_MAX) begin
+        seq_piece_r <= -PIECE_MAX;
+      end else begin
+        seq_piece_r <= seq_remain_r;
+      end
+
+      if (res_adj_valid_r) begin
+        pace_cycles_r <= PACE_W'(PACE_CYCLES);
+        pace_outputs_r <= 2'(PACE_OUTPUTS);
+      end else if (pace_cycles_r != '0) begin
+        pace_cycles_r <= pace_cycles_r - 1'b1;
+      end else if ((pace_outputs_r != '0) && i_res_valid) begin
+        pace_outputs_r <= pace_outputs_r - 1'b1;
+      end
     end
   end
 
@@ -618,17 +906,36 @@ module jdb_loop
     end
   end
 
-  // Pull-in on the second of two usable fits in a row, once per lock
+  // Pull-in on the second of two usable fits in a row, once per lock. In the tracking gear
+  // a drift well beyond the noise means the clock has stepped, and the step moves by the
+  // measured drift at once instead of waiting for the integral.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       usable_prev_r <= 1'b0;
       pull_now_r <= 1'b0;
       pulled_r <= 1'b0;
+      repull_now_r <= 1'b0;
+      repull_hold_r <= '0;
     end else if (!locked) begin
       usable_prev_r <= 1'b0;
       pull_now_r <= 1'b0;
       pulled_r <= 1'b0;
+      repull_now_r <= 1'b0;
+      repull_hold_r <= '0;
     end else begin
+      if (fit_take) begin
+        repull_now_r <= 1'b0;
+        if (repull_hold_r != '0) begin
+          repull_hold_r <= repull_hold_r - 1'b1;
+        end
+      end
+      if ((loop_state_r == LOOP_COMP_WAIT) && prod_valid) begin
+        repull_now_r <= gear_r && (repull_hold_r == '0)
+            && ((err_drift_r > REPULL_DRIFT) || (err_drift_r < -REPULL_DRIFT));
+      end
+      if ((loop_state_r == LOOP_STEP) && repull_now_r) begin
+        repull_hold_r <= HOLD_W'(REPULL_HOLD);
+      end
       if (i_fit.valid) begin
         usable_prev_r <= fit_usable;
       end
@@ -642,17 +949,52 @@ module jdb_loop
     end
   end
 
-  // Prediction for the next symbol's fit
+  // Prediction for the next symbol's fit. The delay prediction is the drift without the
+  // alignment, and a symbol on which an alignment lands gets its jump on top.
+  always_comb begin
+    for (int i = 0; i < ALIGN_DEPTH; i++) begin
+      p1_match[i] = align_r[i].valid && (align_r[i].after == i_p1_symbol);
+      fit_match[i] = align_r[i].valid && (align_r[i].after == i_fit.symbol);
+    end
+    pred_delay_out = pred_delay_r;
+    fit_jump = '0;
+    for (int i = 0; i < ALIGN_DEPTH; i++) begin
+      if (p1_match[i]) begin
+        pred_delay_out = pred_jump_r[i];
+      end
+      if (fit_match[i]) begin
+        fit_jump = align_r[i].amount;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < ALIGN_DEPTH; i++) begin
+      pred_jump_r[i] <= sat_sub(pred_delay_r, align_r[i].amount);
+    end
+    if (i_fit.valid) begin
+      fit_jump_r <= fit_jump;
+      fit_delta_r <= i_fit.delay_delta;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pred_phase_r <= '0;
       pred_delay_r <= '0;
+      fit_ok_r <= 1'b0;
     end else if (search_entry || !locked) begin
       pred_phase_r <= '0;
       pred_delay_r <= '0;
-    end else if (i_fit.valid && i_fit.ok) begin
-      pred_phase_r <= i_fit.phase_delta;
-      pred_delay_r <= i_fit.delay_delta;
+      fit_ok_r <= 1'b0;
+    end else begin
+      fit_ok_r <= i_fit.valid && i_fit.ok;
+      if (i_fit.valid && i_fit.ok) begin
+        pred_phase_r <= i_fit.phase_delta;
+      end
+      if (fit_ok_r) begin
+        pred_delay_r <= sat_add(fit_delta_r, fit_jump_r);
+      end
     end
   end
 
@@ -664,10 +1006,11 @@ module jdb_loop
   assign o_res_adj_valid = res_adj_valid_r;
   assign o_res_adj = res_adj_r;
   assign o_pred_phase = pred_phase_r;
-  assign o_pred_delay = pred_delay_r;
+  assign o_pred_delay = pred_delay_out;
   assign o_gear = gear_r;
   assign o_pull_valid = pulled_r;
   assign o_pull_symbol = pull_symbol_r;
+  assign o_align_total = align_landed_total_r;
 
   // The carrier loop works on frequency only, because pass 2 removes every symbol's
   // common phase
@@ -676,7 +1019,7 @@ module jdb_loop
 
   // Modes come from the acquisition result, not from the table banks
   logic unused_ok;
-  assign unused_ok = &{1'b0, i_bank_cfg, i_next_bank, i_live, i_acq_result, i_fit};
+  assign unused_ok = &{1'b0, i_bank_cfg, i_next_bank, i_live, i_acq_result, i_fit, i_window_start};
 
 `ifndef SYNTHESIS
   a_corr_before_lock :
@@ -703,6 +1046,18 @@ module jdb_loop
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       queue_push && locked |-> (queue_count_r < (QUEUE_PTR_W + 1)'(QUEUE_DEPTH)) || queue_pop);
+
+  // An alignment that has not landed is never overwritten
+  a_align_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      align_write |-> (align_pending_r < (ALIGN_PTR_W + 1)'(ALIGN_DEPTH)) || align_land);
+
+  a_align_land_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) align_land |-> !seq_active_r);
+
+  // Every piece has been taken by the resampler before the next window opens
+  a_align_before_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_start |-> !seq_active_r);
 `endif
 
 endmodule

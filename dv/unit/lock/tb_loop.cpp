@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <deque>
 #include <functional>
+#include <map>
 #include <memory>
 #include <random>
 #include <string>
@@ -52,6 +53,8 @@ struct LoopModel {
   int64_t couple = 0;
   bool usable_prev = false;
   bool pulled = false;
+  int repull_hold = 0;
+  int repulls = 0;
 
   struct Out {
     int64_t freq;
@@ -69,16 +72,27 @@ struct LoopModel {
     Out out;
     out.freq = integral + prop;
     int64_t tim_int = step_prev - kStepNominal - couple;
-    if (!pulled || track) tim_int += floor_shift(g.tim_ki * e_tim, 16);
+    const int64_t length = (s.mode_8k ? 8192 : 4096) + s.prefix;
+    const int64_t recip = (int64_t(1) << 32) / length;
+    const int64_t drift = -int64_t(delay_delta);
+
+    // In the tracking gear a drift beyond 1/16 sample per symbol moves the step by the
+    // drift at once, then not again for eight fits
+    if (repull_hold > 0) repull_hold--;
+    if (track && repull_hold == 0 && std::llabs(drift) > (int64_t(1) << 20)) {
+      tim_int += floor_shift(drift * recip, 25);
+      repull_hold = 8;
+      repulls++;
+    } else if ((!pulled || track) && repull_hold == 0) {
+      tim_int += floor_shift(g.tim_ki * e_tim, 16);
+    }
     out.adj = floor_shift(g.tim_kp * e_tim, 9);
     couple = s.couple ? floor_shift(out.freq * int64_t(s.couple_ratio), 31) : 0;
     out.step = kStepNominal + tim_int + couple;
 
     // Pull-in: the step becomes nominal less the measured drift per output sample
     if (usable_prev && !track && !pulled) {
-      const int64_t length = (s.mode_8k ? 8192 : 4096) + s.prefix;
-      const int64_t recip = (int64_t(1) << 32) / length;
-      out.step = kStepNominal + floor_shift(-int64_t(delay_delta) * recip, 25);
+      out.step = kStepNominal + floor_shift(drift * recip, 25);
       pulled = true;
     }
     return out;
@@ -94,6 +108,9 @@ class Bench {
     dut_->i_clk = 0;
     dut_->i_rst_n = 0;
     dut_->i_state = kSearch;
+    // Every cycle is a window end of symbol 0 unless a case drives the windows itself
+    dut_->i_window_end = 1;
+    dut_->i_window_symbol = 0;
     apply_settings();
     for (int i = 0; i < 6; i++) tick();
     dut_->i_rst_n = 1;
@@ -124,11 +141,18 @@ class Bench {
     if (dut_->o_res_adj_valid) {
       adj_pulses_++;
       last_adj_ = int32_t(dut_->o_res_adj);
+      pulses_.push_back({cycles_, last_adj_});
     }
+    if (dut_->i_res_valid) outputs_.push_back(cycles_);
     dut_->i_clk = 0;
     dut_->eval();
     cycles_++;
   }
+
+  struct Pulse {
+    long cycle;
+    int64_t value;
+  };
 
   void idle(int cycles) {
     for (int i = 0; i < cycles; i++) tick();
@@ -140,6 +164,7 @@ class Bench {
     if (state != kFill && state != kTrack) {
       model_.usable_prev = false;
       model_.pulled = false;
+      model_.repull_hold = 0;
     }
   }
 
@@ -223,10 +248,15 @@ class Bench {
   }
 
   const std::string& failure() const { return failure_; }
+  Vtb_loop& dut() { return *dut_; }
+  long cycles() const { return cycles_; }
+  std::vector<Pulse>& pulses() { return pulses_; }
+  std::vector<long>& outputs() { return outputs_; }
   long nco_steps() const { return nco_steps_; }
   long adj_pulses() const { return adj_pulses_; }
   int64_t last_adj() const { return last_adj_; }
   bool gear() const { return dut_->o_gear; }
+  int repulls() const { return model_.repulls; }
   Settings& settings() { return s_; }
   std::mt19937_64& rng() { return rng_; }
 
@@ -241,6 +271,8 @@ class Bench {
   long nco_steps_ = 0;
   long adj_pulses_ = 0;
   int64_t last_adj_ = 0;
+  std::vector<Pulse> pulses_;
+  std::vector<long> outputs_;
 };
 
 uint64_t seed_of(const std::string& name) {
@@ -447,9 +479,9 @@ bool test_track(const std::string& name, bool couple, double ppm, double carrier
     }
   };
   if (!closed_loop(name, bench, plant, symbols, event, trace, 0.01)) return false;
-  std::printf("  %s: peak timing %.3f, after step %.3f, final %.4f, rms %.4f sample, carrier %.5f turn\n",
+  std::printf("  %s: peak timing %.3f, after step %.3f, final %.4f, rms %.4f sample, carrier %.5f turn, %d re-pulls\n",
               name.c_str(), trace.tau_peak, peak_after_step, trace.tau_end, trace.tau_rms_end,
-              trace.carrier_end);
+              trace.carrier_end, bench.repulls());
   if (trace.tau_rms_end > 0.02) return report(name, false, "timing error did not settle");
   if (trace.carrier_end > 0.002) return report(name, false, "carrier error did not settle");
   if (trace.tau_peak > 1.0) return report(name, false, "timing error over one sample");
@@ -525,6 +557,264 @@ bool test_gear(const std::string& name) {
   return report(name, true, "");
 }
 
+
+// Window alignment as the tracking document gives it: what a measurement issues, which
+// window end it lands on, and the pieces the resampler receives
+struct AlignModel {
+  static constexpr int64_t kDead = int64_t(1) << 16;
+  static constexpr int64_t kFull = int64_t(1) << 24;
+  static constexpr int64_t kMax = int64_t(8) << 24;
+  static constexpr int64_t kPiece = 0xE00000;
+  int delay_symbols = 0;
+  int64_t issued = 0;
+  int last_target = -1;
+  std::map<int, int64_t> by_target;
+
+  void measure(int symbol, int64_t offset, int last_window_end) {
+    const int64_t remain = offset - issued;
+    if (std::llabs(remain) <= kDead) return;
+    int64_t step = remain;
+    if (remain > kMax) {
+      step = kMax;
+    } else if (remain < -kMax) {
+      step = -kMax;
+    } else if (std::llabs(remain) <= kFull) {
+      step = floor_shift(remain, 2);
+    }
+    int target = std::max(symbol + delay_symbols, last_target + 1);
+    target = std::max(target, last_window_end + 1);
+    by_target[target] = step;
+    issued += step;
+    last_target = target;
+  }
+
+  // Sum of the alignments whose window end comes before symbol m's window
+  int64_t landed_before(int m) const {
+    int64_t sum = 0;
+    for (const auto& [target, amount] : by_target) {
+      if (target < m) sum += amount;
+    }
+    return sum;
+  }
+
+  int64_t landing_on(int m) const {
+    const auto it = by_target.find(m - 1);
+    return it == by_target.end() ? 0 : it->second;
+  }
+
+  // Resampler pieces in input samples Q2.30, positive later, so a late window moves back
+  std::vector<int64_t> pieces(int target) const {
+    std::vector<int64_t> out;
+    const auto it = by_target.find(target);
+    if (it == by_target.end()) return out;
+    int64_t remain = -it->second;
+    while (remain != 0) {
+      const int64_t piece = std::max(-kPiece, std::min(kPiece, remain));
+      out.push_back(piece * 128);
+      remain -= piece;
+    }
+    return out;
+  }
+};
+
+// Alignment in closed loop: windows late by a fixed offset in the store frame, a clock
+// offset for the loop to track, and the resampler adjustments moving the plant. The
+// pieces, the prediction, the loop's outputs and the applied total are checked against
+// the models, and the windows must end on the offset.
+bool test_align(const std::string& name, bool mode_8k, int prefix, double offset, double ppm) {
+  constexpr int kSymbols = 70;
+  constexpr int kLateFrom = 30;
+  constexpr int kLateTo = 36;
+  constexpr int kBodyCycles = 300;
+  Settings s;
+  s.mode_8k = mode_8k;
+  s.prefix = prefix;
+  s.gear_count = 4;
+  Bench bench(s, seed_of(name));
+  Vtb_loop& d = bench.dut();
+  const int n = mode_8k ? 8192 : 4096;
+  const double length = n + prefix;
+  const double ideal = kTwo31 * (1.0 + ppm * 1e-6);
+  std::normal_distribution<double> noise(0.0, 1.0);
+  std::uniform_real_distribution<double> jitter(-0.01, 0.01);
+  std::uniform_int_distribution<int> percent(0, 99);
+  AlignModel align;
+  align.delay_symbols = mode_8k ? 2 : 4;
+  LoopModel loop;
+  char why[240];
+
+  d.i_window_end = 0;
+  bench.set_state(kSearch);
+  bench.idle(4);
+  bench.acq_found(mode_8k, 0);
+  bench.set_state(kPilotLock);
+  bench.idle(40);
+  bench.set_state(kFill);
+
+  double tau = 0.0;
+  double tau_ref = 0.0;
+  double last_delay = 0.0;
+  int fits = 0;
+  int64_t clean_pred = 0;
+  bool prop_pending = false;
+  LoopModel::Out prop_want{};
+  double late_sq = 0.0;
+  int late_count = 0;
+  int pieces_seen = 0;
+
+  for (int m = 0; m < kSymbols; m++) {
+    if (m == 6) bench.set_state(kTrack);
+
+    // Window end of symbol m-1, then the gap of one prefix before window m opens
+    if (m > 0) {
+      const size_t first = bench.pulses().size();
+      d.i_window_end = 1;
+      d.i_window_symbol = m - 1;
+      bench.tick();
+      d.i_window_end = 0;
+      for (int k = 0; k < prefix; k++) {
+        d.i_res_valid = 1;
+        bench.tick();
+        d.i_res_valid = 0;
+        bench.tick();
+      }
+      const size_t last = bench.pulses().size();
+      d.i_window_start = 1;
+      bench.tick();
+      d.i_window_start = 0;
+
+      std::vector<int64_t> want;
+      if (prop_pending) want.push_back(prop_want.adj);
+      const std::vector<int64_t> pieces = align.pieces(m - 1);
+      want.insert(want.end(), pieces.begin(), pieces.end());
+      pieces_seen += int(pieces.size());
+      if (last - first != want.size()) {
+        std::snprintf(why, sizeof why, "window end %d: %zu adjustments, model %zu", m - 1,
+                      last - first, want.size());
+        return report(name, false, why);
+      }
+      for (size_t i = 0; i < want.size(); i++) {
+        const Bench::Pulse& pulse = bench.pulses()[first + i];
+        const bool is_prop = prop_pending && i == 0;
+        if (std::llabs(pulse.value - want[i]) > (is_prop ? 1 : 0)) {
+          std::snprintf(why, sizeof why, "window end %d: adjustment %zu is %lld, model %lld", m - 1,
+                        i, (long long)pulse.value, (long long)want[i]);
+          return report(name, false, why);
+        }
+        // Three resampler outputs issued after the previous adjustment must have appeared
+        if (i > 0) {
+          const long from = bench.pulses()[first + i - 1].cycle + 13;
+          const long outputs = std::count_if(bench.outputs().begin(), bench.outputs().end(),
+                                             [&](long c) { return c >= from && c < pulse.cycle; });
+          if (outputs < 3) {
+            std::snprintf(why, sizeof why, "window end %d: adjustment %zu after %ld outputs", m - 1,
+                          i, outputs);
+            return report(name, false, why);
+          }
+        }
+        tau -= double(pulse.value) / kTwo31;
+      }
+      bench.outputs().clear();
+      if (prop_pending) {
+        if (std::llabs(bench.freq() - prop_want.freq) > 2 || std::llabs(bench.step() - prop_want.step) > 3) {
+          std::snprintf(why, sizeof why, "symbol %d: frequency %lld step %lld, model %lld %lld", m - 1,
+                        (long long)bench.freq(), (long long)bench.step(), (long long)prop_want.freq,
+                        (long long)prop_want.step);
+          return report(name, false, why);
+        }
+        prop_pending = false;
+      }
+      if (int64_t(int32_t(d.o_align_total)) != align.landed_before(m)) {
+        std::snprintf(why, sizeof why, "window end %d: applied alignment %d, model %lld", m - 1,
+                      int32_t(d.o_align_total), (long long)align.landed_before(m));
+        return report(name, false, why);
+      }
+    }
+
+    // Window m at the step in effect
+    tau -= (double(bench.step()) - ideal) / kTwo31 * length;
+    if (m == 0) tau_ref = tau;
+
+    // Pass 1 of symbol m: the prediction is the drift plus the jump landing on m
+    d.i_p1_symbol = m;
+    bench.idle(2);
+    const int64_t want_pred = clean_pred - align.landing_on(m);
+    if (int64_t(int32_t(d.o_pred_delay)) != want_pred) {
+      std::snprintf(why, sizeof why, "symbol %d: prediction %d, model %lld", m, int32_t(d.o_pred_delay),
+                    (long long)want_pred);
+      return report(name, false, why);
+    }
+
+    // Fit of symbol m against the store frame set by symbol 0
+    const double delay = -(tau - tau_ref) + 0.002 * noise(bench.rng());
+    const double delay_delta = m == 0 ? 0.0 : delay - last_delay;
+    last_delay = delay;
+    const int32_t delay_word = wrap32(std::llround(delay * 16777216.0));
+    const int32_t delta_word = wrap32(std::llround(delay_delta * 16777216.0));
+    const bool ok = m < 3 || percent(bench.rng()) >= 5;
+    const bool track = fits >= s.gear_count;
+    const int64_t freq_prev = bench.freq();
+    const int64_t step_prev = bench.step();
+    d.i_fit_valid = 1;
+    d.i_fit_ok = ok;
+    d.i_fit_quality = 60000;
+    d.i_fit_symbol = m;
+    d.i_fit_phase_delta = 0;
+    d.i_fit_phase = 0;
+    d.i_fit_delay_delta = static_cast<uint32_t>(delta_word);
+    d.i_fit_delay = static_cast<uint32_t>(delay_word);
+    bench.tick();
+    d.i_fit_valid = 0;
+    bench.idle(kSymbolCycles);
+    fits++;
+    if (ok) {
+      // The loop sees the fit without the alignment that had landed by its window
+      const int64_t landed = align.landed_before(m);
+      prop_want = loop.update(s, track, freq_prev, step_prev, 0,
+                              wrap32(int64_t(delta_word) + align.landing_on(m)),
+                              wrap32(int64_t(delay_word) + landed));
+      prop_pending = true;
+      clean_pred = int64_t(delta_word) + align.landing_on(m);
+    }
+    loop.usable_prev = ok;
+
+    // Alignment measurement of symbol m, or of an older symbol to force a late target
+    const int measured = (m >= kLateFrom && m < kLateTo) ? m - align.delay_symbols : m;
+    const bool align_ok = percent(bench.rng()) >= 10;
+    const double reading = offset + jitter(bench.rng());
+    const int64_t reading_word = std::llround(reading * 16777216.0);
+    d.i_align_valid = 1;
+    d.i_align_symbol = measured;
+    d.i_align_ok = align_ok;
+    d.i_align_offset = static_cast<uint32_t>(wrap32(reading_word));
+    bench.tick();
+    d.i_align_valid = 0;
+    bench.idle(kBodyCycles);
+    if (align_ok && fits >= s.gear_count) align.measure(measured, reading_word, m - 1);
+
+    // Where the window really sits against the offset, from the plant
+    const double late = offset - (tau - tau_ref);
+    if (m >= kSymbols - 20) {
+      late_sq += late * late;
+      late_count++;
+    }
+  }
+
+  const double late_rms = std::sqrt(late_sq / late_count);
+  std::printf("  %s: applied %.4f samples for an offset of %.4f, %d pieces, window error %.4f rms over the last %d\n",
+              name.c_str(), int32_t(d.o_align_total) / 16777216.0, offset, pieces_seen, late_rms,
+              late_count);
+  if (pieces_seen < 10) return report(name, false, "alignment hardly split");
+  if (late_rms > 0.02) return report(name, false, "windows did not settle on the offset");
+
+  bench.set_state(kSearch);
+  bench.idle(4);
+  if (d.o_align_total != 0 || d.o_pred_delay != 0) {
+    return report(name, false, "search did not clear the alignment");
+  }
+  return report(name, true, "");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -550,6 +840,8 @@ int main(int argc, char** argv) {
       {"loop_pull_4k_p10", [](const std::string& n) { return test_pull(n, false, 192, 10.0); }},
       {"loop_pull_4k_m10", [](const std::string& n) { return test_pull(n, false, 192, -10.0); }},
       {"loop_coupled_m10", [](const std::string& n) { return test_track(n, true, -10.0, 0.0, false); }},
+      {"loop_align_8k", [](const std::string& n) { return test_align(n, true, 1024, 14.22, 5.0); }},
+      {"loop_align_4k", [](const std::string& n) { return test_align(n, false, 192, -6.3, -5.0); }},
   };
   int failed = 0;
   for (const Case& c : cases) {

@@ -24,12 +24,22 @@ module tb_loop
     input logic i_int_corr_valid,
     input logic [4:0] i_int_corr,
     input logic i_fit_valid,
+    input logic [15:0] i_fit_symbol,
     input logic i_fit_ok,
     input logic [31:0] i_fit_phase_delta,
     input logic [31:0] i_fit_delay_delta,
     input logic [31:0] i_fit_phase,
     input logic [31:0] i_fit_delay,
     input logic [15:0] i_fit_quality,
+    input logic i_window_end,
+    input logic [15:0] i_window_symbol,
+    input logic i_window_start,
+    input logic i_res_valid,
+    input logic [15:0] i_p1_symbol,
+    input logic i_align_valid,
+    input logic [15:0] i_align_symbol,
+    input logic i_align_ok,
+    input logic [31:0] i_align_offset,
     output logic [31:0] o_nco_freq,
     output logic o_nco_step,
     output logic o_nco_adj_valid,
@@ -38,7 +48,8 @@ module tb_loop
     output logic [31:0] o_res_adj,
     output logic [31:0] o_pred_phase,
     output logic [31:0] o_pred_delay,
-    output logic o_gear
+    output logic o_gear,
+    output logic [31:0] o_align_total
 );
 
   live_cfg_t live;
@@ -76,9 +87,13 @@ module tb_loop
     fit.phase = i_fit_phase;
     fit.delay = i_fit_delay;
     fit.quality = i_fit_quality;
+    fit.symbol = i_fit_symbol;
   end
 
-  jdb_loop u_dut (
+  jdb_loop #(
+      .ALIGN_4K(4),
+      .ALIGN_8K(2)
+  ) u_dut (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_state         (chan_state_e'(i_state)),
@@ -90,8 +105,15 @@ module tb_loop
       .i_int_corr_valid(i_int_corr_valid),
       .i_int_corr      (i_int_corr),
       .i_fit           (fit),
-      .i_window_end    (1'b1),
-      .i_window_symbol ('0),
+      .i_window_end    (i_window_end),
+      .i_window_symbol (i_window_symbol),
+      .i_window_start  (i_window_start),
+      .i_res_valid     (i_res_valid),
+      .i_p1_symbol     (i_p1_symbol),
+      .i_align_valid   (i_align_valid),
+      .i_align_symbol  (i_align_symbol),
+      .i_align_ok      (i_align_ok),
+      .i_align_offset  (i_align_offset),
       .o_nco_freq      (o_nco_freq),
       .o_nco_step      (o_nco_step),
       .o_nco_adj_valid (o_nco_adj_valid),
@@ -103,7 +125,8 @@ module tb_loop
       .o_pred_delay    (o_pred_delay),
       .o_gear          (o_gear),
       .o_pull_valid    (),
-      .o_pull_symbol   ()
+      .o_pull_symbol   (),
+      .o_align_total   (o_align_total)
   );
 
 endmodule
