@@ -56,6 +56,8 @@ module jdb_channel
 
   localparam int LOOP_APPLY_4K = 3;
   localparam int LOOP_APPLY_8K = 2;
+  localparam int LOOP_ALIGN_4K = 4;
+  localparam int LOOP_ALIGN_8K = 2;
 
   // Channel reset and state
   logic rst_n;
@@ -156,6 +158,14 @@ module jdb_channel
   logic pull_valid;
   sym_num_t pull_symbol;
   sym_num_t est_restart_symbol;
+
+  // Window alignment
+  logic align_valid;
+  sym_num_t align_symbol;
+  logic align_ok;
+  logic [1:0] align_stage;
+  logic signed [31:0] align_offset;
+  logic signed [31:0] align_total;
 
   // Pass 2 data path
   p2_beat_t rot2_beat;
@@ -422,10 +432,13 @@ module jdb_channel
   );
 
   // A correction lands three window ends after its symbol in 4K and two in 8K. That
-  // covers the worst path from a window end to its fit (admission wait, FFT and pass 1)
+  // covers the worst path from a window end to its fit (admission wait, FFT and pass 1).
+  // An alignment comes from pass 2, a whole 4K pass later, and lands one window later.
   jdb_loop #(
     .APPLY_4K (LOOP_APPLY_4K),
-    .APPLY_8K (LOOP_APPLY_8K)
+    .APPLY_8K (LOOP_APPLY_8K),
+    .ALIGN_4K (LOOP_ALIGN_4K),
+    .ALIGN_8K (LOOP_ALIGN_8K)
   ) u_loop (
     .i_clk             (i_clk),
     .i_rst_n           (rst_n),
@@ -440,6 +453,13 @@ module jdb_channel
     .i_fit             (fit),
     .i_window_end      (wr_valid && wr_last),
     .i_window_symbol   (wr_tag.symbol),
+    .i_window_start    (wr_valid && wr_first),
+    .i_res_valid       (res_valid),
+    .i_p1_symbol       (p1_tag.symbol),
+    .i_align_valid     (align_valid),
+    .i_align_symbol    (align_symbol),
+    .i_align_ok        (align_ok),
+    .i_align_offset    (align_offset),
     .o_nco_freq        (nco_freq),
     .o_nco_step        (nco_step),
     .o_nco_adj_valid   (nco_adj_valid),
@@ -450,8 +470,9 @@ module jdb_channel
     .o_pred_phase      (pred_phase),
     .o_pred_delay      (pred_delay),
     .o_gear            (gear),
-    .o_pull_valid     (pull_valid),
-    .o_pull_symbol     (pull_symbol)
+    .o_pull_valid      (pull_valid),
+    .o_pull_symbol     (pull_symbol),
+    .o_align_total     (align_total)
   );
 
   // Until the pulled-in resampler step reaches the windows, the symbols carry the clock
@@ -502,6 +523,23 @@ module jdb_channel
     .o_p1_valid     (store_rd_valid),
     .o_mer_valid    (mer_valid),
     .o_mer          (mer)
+  );
+
+  jdb_align u_align (
+    .i_clk       (i_clk),
+    .i_rst_n     (rst_n),
+    .i_state     (state),
+    .i_p2_start  (p2_start),
+    .i_p2_tag    (p2_tag),
+    .i_beat      (est_beat),
+    .i_info      (est_info),
+    .i_est       (est_value),
+    .i_est_valid (est_valid),
+    .o_valid     (align_valid),
+    .o_symbol    (align_symbol),
+    .o_ok        (align_ok),
+    .o_stage     (align_stage),
+    .o_offset    (align_offset)
   );
 
   jdb_eq u_eq (
@@ -569,6 +607,10 @@ module jdb_channel
     o_events.acq_found = acq_found;
     o_events.mer_ready = mer_valid && p2_emit;
   end
+
+  // The discriminator stage and the applied alignment have no status field yet
+  logic unused_ok;
+  assign unused_ok = &{1'b0, align_stage, align_total};
 
 `ifndef SYNTHESIS
   // The emit flag belongs to the symbol whose MER is ready only while its pass runs

@@ -28,10 +28,15 @@ void check_tracking(const ChannelRig& rig, size_t skip, double max_phase) {
 }
 
 // Window starts from the bound probe against the channel model, the target's own quantity
-void check_window_timing(const Env& env, const ChannelRig& rig, size_t skip) {
+WindowTiming note_window_timing(const Env& env, const ChannelRig& rig, size_t skip) {
   const WindowTiming timing = window_timing(env, rig, skip);
   note(format("timing error at the FFT input %.4f samples rms, peak %.4f, mean %+.4f, rms about the mean %.4f over %d symbols",
               timing.rms, timing.peak, timing.mean, timing.spread, timing.symbols));
+  return timing;
+}
+
+void check_window_timing(const Env& env, const ChannelRig& rig, size_t skip) {
+  const WindowTiming timing = note_window_timing(env, rig, skip);
   if (timing.rms >= 0.02) fail(format("RMS timing error at the FFT input %.4f samples, limit 0.02", timing.rms));
 }
 
@@ -58,6 +63,8 @@ Register clock_step_8k("clock_step_8k", 1, 20000000, [](Env& env) {
   check_tracking(*rig, rig->tables.sp.period, 0.05);
   if (read_counter(env, 0, JDB_EV_LOSS_OF_LOCK)) fail("lock lost over the clock step");
   if (symbol_gaps(*rig, 0)) fail("symbols missing over the clock step");
+  // The target is for a steady clock, so the figures over both steps are only reported
+  note_window_timing(env, *rig, rig->tables.sp.period);
 }, Set::Long);
 
 // The same steps with the step coupled to the carrier frequency. The carrier offset is
@@ -92,6 +99,8 @@ Register mer_8k("mer_8k", 1, 8000000, [](Env& env) {
   auto rig = start_link(env, 0, "ch0", spec, seed_from_name(env.name()), &tables);
   run_symbols(env, *rig, 150, 150 + rig->tables.sp.period + 40);
   check_mer(*rig, rig->tables.sp.period, 0.5);
+  // The timing target is for the 35 dB case of timing_8k_2000, so here it is only reported
+  note_window_timing(env, *rig, rig->tables.sp.period);
 }, Set::Long);
 
 void load_both(Env& env, int symbols, int fft_size = 4096) {
