@@ -153,6 +153,8 @@ The loop reports the pull on ``o_pull_valid``, with the symbol whose window end 
 
 The pull-in happens once per lock and is always on in the acquisition gear. Until the gear changes, the integral then holds its value and only the phase steps work on the timing error that built up before the new step reached the resampler. Integrating that error would push the step off again by several ppm. The tracking gear runs the normal second-order loop from the pulled value. R comes from a restoring division of one bit per cycle, which restarts on ``i_acq_found`` with the found mode and prefix and finishes 33 cycles later, long before the first fit. The product uses the shared multiplier, so an update takes one cycle more.
 
+In the tracking gear the loop pulls again when the clock steps. A fit whose drift, taken without the phase step and the alignment that landed on its symbol, exceeds 1/16 sample per symbol (6.8 ppm at 8K with the 1,024 prefix, 14.6 ppm at 4K with the 192 prefix) moves the integral by the same product as the first pull-in, relative to the step in use, instead of its normal integral update. The integral then holds for the next eight fits (``REPULL_HOLD``) while the phase steps take out the error that built up before the new step landed, and no further re-pull is allowed in that time. In steady tracking the drift is a few thousandths of a sample, so the rule never fires on noise. For example, a step from -10 to +10 ppm at 8K with the 1,024 prefix gives a drift of about 0.18 sample on the first fit after it.
+
 The carrier loop has no pull-in, because its frequency starts from the acquisition's fractional estimate rather than from zero.
 
 The gear changes from acquisition to tracking once ``GEAR_COUNT`` fits have arrived since lock. The gear is held while an update runs, so every update uses the gains of the gear in effect when its fit arrived. With ``GEAR_COUNT`` = 5, the fifth fit after lock is still taken with the acquisition gains and the sixth with the tracking gains. The prediction for pass 1 is the last ok fit's ``phase_delta`` and ``delay_delta``, so each symbol's residual is the change in drift between two symbols. Everything returns to nominal (step 2.0, frequency zero, gear 0, prediction zero) on channel reset and when the channel enters SEARCH.
@@ -191,7 +193,7 @@ Because pass 2 keeps the store frame fixed, ε does not shrink as the windows mo
 
 For example, windows that are 14.22 samples late get 8 samples on the first measurement, 6.22 on the next and then quarters of what is left.
 
-A step is tied to a window end like every other correction. The measurement of symbol s names the window end of symbol s + D_A, with D_A = 4 in 4K and 2 in 8K (parameters ``ALIGN_4K`` and ``ALIGN_8K``). The measurement comes after pass 2, which starts once the fit is in (at most about 20,900 cycles after the window end, see above) and takes 128 setup cycles, N + 8 beats and the estimator and discriminator pipelines. That comes to about 25,300 cycles in 4K, too close to three 4K symbols at the 192 prefix (25,728 cycles), so we wait four (34,304). In 8K it comes to about 29,400 cycles, less than two 8K symbols (33,536). A step whose window end has already passed, because the output held a pass back, is moved to the next window end, and targets always increase, so at most one step lands on a window end.
+A step is tied to a window end like every other correction. The measurement of symbol s names the window end of symbol s + D_A, with D_A = 4 in 4K and 2 in 8K (parameters ``ALIGN_4K`` and ``ALIGN_8K``). The measurement comes after pass 2, which starts once the fit is in (at most about 20,900 cycles after the window end, see above) and takes 128 setup cycles, N + 8 beats and the estimator and discriminator pipelines. With the discriminator's 139 cycles that comes to about 25,400 cycles in 4K, too close to three 4K symbols at the 192 prefix (25,728 cycles), so we wait four (34,304). In 8K it comes to about 29,500 cycles, less than two 8K symbols (33,536). A step whose window end has already passed, because the output held a pass back, is moved to the next window end, and targets always increase, so at most one step lands on a window end.
 
 At its window end the step goes to the resampler after the loop's own phase step, in pieces of at most 0.875 sample (1.75 input samples, so that the step plus the adjustment stays within the resampler's 0 to 4 input samples). Each adjustment waits 12 cycles and then three resampler outputs after the previous one. Every accumulator update therefore takes at most one adjustment, and the spare pair that an adjustment may use is free again before the next one. With an unbroken input a piece takes about 18 cycles, or 9 output samples, so a full 8-sample step with the phase step needs about 100 output samples of the gap. That is well within the shortest prefix of 192, and an assertion (``a_align_before_window``) checks that the sequence has ended when the next window opens.
 
@@ -420,7 +422,7 @@ Verification
    * - ``loop_track_p10``, ``_m10``
      - ±10 ppm and a carrier offset, coupling off: RMS timing error below 0.02 sample over the last 100 of 300 symbols, carrier error below 0.002 turn per symbol, and timing error never over one sample
    * - ``loop_clock_reversal``
-     - the same with the clock offset stepped from +10 to -10 ppm at symbol 200 of 400
+     - the same with the clock offset stepped from +10 to -10 ppm at symbol 200 of 400, with the re-pull and the held integral in the testbench model
    * - ``loop_coupled_p10``, ``_m10``
      - coupling on with the carrier offset that the ±10 ppm crystal causes: the coupled term carries the clock offset and the timing integral stays within 10 % of it
    * - ``loop_pull_p10``, ``_m10``, ``loop_pull_4k_p10``, ``_m10``

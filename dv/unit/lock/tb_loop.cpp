@@ -482,6 +482,8 @@ bool test_track(const std::string& name, bool couple, double ppm, double carrier
   std::printf("  %s: peak timing %.3f, after step %.3f, final %.4f, rms %.4f sample, carrier %.5f turn, %d re-pulls\n",
               name.c_str(), trace.tau_peak, peak_after_step, trace.tau_end, trace.tau_rms_end,
               trace.carrier_end, bench.repulls());
+  // The clock step is met by exactly one re-pull, and steady tracking never re-pulls
+  if (bench.repulls() != (reverse ? 1 : 0)) return report(name, false, "re-pulls do not follow the clock steps");
   if (trace.tau_rms_end > 0.02) return report(name, false, "timing error did not settle");
   if (trace.carrier_end > 0.002) return report(name, false, "carrier error did not settle");
   if (trace.tau_peak > 1.0) return report(name, false, "timing error over one sample");
