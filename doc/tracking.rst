@@ -153,7 +153,7 @@ The loop reports the pull on ``o_pull_valid``, with the symbol whose window end 
 
 The pull-in happens once per lock and is always on in the acquisition gear. Until the gear changes, the integral then holds its value and only the phase steps work on the timing error that built up before the new step reached the resampler. Integrating that error would push the step off again by several ppm. The tracking gear runs the normal second-order loop from the pulled value. R comes from a restoring division of one bit per cycle, which restarts on ``i_acq_found`` with the found mode and prefix and finishes 33 cycles later, long before the first fit. The product uses the shared multiplier, so an update takes one cycle more.
 
-In the tracking gear the loop pulls again when the clock steps. A fit whose drift, taken without the phase step and the alignment that landed on its symbol, exceeds 1/16 sample per symbol (6.8 ppm at 8K with the 1,024 prefix, 14.6 ppm at 4K with the 192 prefix) moves the integral by the same product as the first pull-in, relative to the step in use, instead of its normal integral update. The integral then holds for the next eight fits (``REPULL_HOLD``) while the phase steps take out the error that built up before the new step landed, and no further re-pull is allowed in that time. In steady tracking the drift is a few thousandths of a sample, so the rule never fires on noise. For example, a step from -10 to +10 ppm at 8K with the 1,024 prefix gives a drift of about 0.18 sample on the first fit after it.
+In the tracking gear the loop pulls again when the clock steps. When two usable fits in a row show a drift, taken without the phase step and the alignment that landed on their symbols, of more than 1/16 sample per symbol (6.8 ppm at 8K with the 1,024 prefix, 14.6 ppm at 4K with the 192 prefix), the second one moves the integral by the same product as the first pull-in, relative to the step in use, instead of its normal integral update. The first fit is not used because the clock may have stepped in the middle of its symbol, so that it shows only part of the drift. The integral then holds for the next eight fits (``REPULL_HOLD``) while the phase steps take out the error that built up before the new step landed, and no further re-pull is allowed in that time. In steady tracking the drift is a few thousandths of a sample, so the rule never fires on noise. For example, a step from -10 to +10 ppm at 8K with the 1,024 prefix gives a drift of about 0.18 sample on the first fit after it.
 
 The carrier loop has no pull-in, because its frequency starts from the acquisition's fractional estimate rather than from zero.
 

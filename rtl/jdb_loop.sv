@@ -291,6 +291,8 @@ module jdb_loop
   logic usable_prev_r;
   logic pull_now_r;
   logic repull_now_r;
+  logic repull_over;
+  logic repull_over_r;
   logic [HOLD_W-1:0] repull_hold_r;
   word_t comp_drift_r;
   logic pulled_r;
@@ -907,20 +909,26 @@ module jdb_loop
   end
 
   // Pull-in on the second of two usable fits in a row, once per lock. In the tracking gear
-  // a drift well beyond the noise means the clock has stepped, and the step moves by the
-  // measured drift at once instead of waiting for the integral.
+  // a drift well beyond the noise on two usable fits in a row means the clock has stepped,
+  // and the step moves by the second fit's drift instead of waiting for the integral. The
+  // first fit is not used, because the step may have come in the middle of its symbol.
+  assign repull_over = gear_r && (repull_hold_r == '0)
+      && ((err_drift_r > REPULL_DRIFT) || (err_drift_r < -REPULL_DRIFT));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       usable_prev_r <= 1'b0;
       pull_now_r <= 1'b0;
       pulled_r <= 1'b0;
       repull_now_r <= 1'b0;
+      repull_over_r <= 1'b0;
       repull_hold_r <= '0;
     end else if (!locked) begin
       usable_prev_r <= 1'b0;
       pull_now_r <= 1'b0;
       pulled_r <= 1'b0;
       repull_now_r <= 1'b0;
+      repull_over_r <= 1'b0;
       repull_hold_r <= '0;
     end else begin
       if (fit_take) begin
@@ -930,8 +938,8 @@ module jdb_loop
         end
       end
       if ((loop_state_r == LOOP_COMP_WAIT) && prod_valid) begin
-        repull_now_r <= gear_r && (repull_hold_r == '0)
-            && ((err_drift_r > REPULL_DRIFT) || (err_drift_r < -REPULL_DRIFT));
+        repull_over_r <= repull_over && !repull_over_r;
+        repull_now_r <= repull_over && repull_over_r;
       end
       if ((loop_state_r == LOOP_STEP) && repull_now_r) begin
         repull_hold_r <= HOLD_W'(REPULL_HOLD);

@@ -54,6 +54,7 @@ struct LoopModel {
   bool usable_prev = false;
   bool pulled = false;
   int repull_hold = 0;
+  bool over_prev = false;
   int repulls = 0;
 
   struct Out {
@@ -76,10 +77,13 @@ struct LoopModel {
     const int64_t recip = (int64_t(1) << 32) / length;
     const int64_t drift = -int64_t(delay_delta);
 
-    // In the tracking gear a drift beyond 1/16 sample per symbol moves the step by the
-    // drift at once, then not again for eight fits
+    // In the tracking gear a drift beyond 1/16 sample per symbol on two usable fits in a
+    // row moves the step by the second one's drift, then not again for eight fits
     if (repull_hold > 0) repull_hold--;
-    if (track && repull_hold == 0 && std::llabs(drift) > (int64_t(1) << 20)) {
+    const bool over = track && repull_hold == 0 && std::llabs(drift) > (int64_t(1) << 20);
+    const bool repull = over && over_prev;
+    over_prev = over && !over_prev;
+    if (repull) {
       tim_int += floor_shift(drift * recip, 25);
       repull_hold = 8;
       repulls++;
@@ -165,6 +169,7 @@ class Bench {
       model_.usable_prev = false;
       model_.pulled = false;
       model_.repull_hold = 0;
+      model_.over_prev = false;
     }
   }
 
