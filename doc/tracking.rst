@@ -193,7 +193,7 @@ Because pass 2 keeps the store frame fixed, ε does not shrink as the windows mo
 
 For example, windows that are 14.22 samples late get 8 samples on the first measurement, 6.22 on the next and then quarters of what is left.
 
-A step is tied to a window end like every other correction. The measurement of symbol s names the window end of symbol s + D_A, with D_A = 4 in 4K and 2 in 8K (parameters ``ALIGN_4K`` and ``ALIGN_8K``). The measurement comes after pass 2, which starts once the fit is in (at most about 20,900 cycles after the window end, see above) and takes 128 setup cycles, N + 8 beats and the estimator and discriminator pipelines. With the discriminator's 139 cycles that comes to about 25,400 cycles in 4K, too close to three 4K symbols at the 192 prefix (25,728 cycles), so we wait four (34,304). In 8K it comes to about 29,500 cycles, less than two 8K symbols (33,536). A step whose window end has already passed, because the output held a pass back, is moved to the next window end, and targets always increase, so at most one step lands on a window end.
+A step is tied to a window end like every other correction. The measurement of symbol s names the window end of symbol s + D_A, with D_A = 4 in 4K and 2 in 8K (parameters ``ALIGN_4K`` and ``ALIGN_8K``). The measurement comes after pass 2, which starts once the fit is in (at most about 20,900 cycles after the window end, see above) and takes 128 setup cycles, N + 8 beats and the estimator and discriminator pipelines. With the discriminator's 94 cycles that comes to about 25,300 cycles in 4K, too close to three 4K symbols at the 192 prefix (25,728 cycles), so we wait four (34,304). In 8K it comes to about 29,400 cycles, less than two 8K symbols (33,536). A step whose window end has already passed, because the output held a pass back, is moved to the next window end, and targets always increase, so at most one step lands on a window end.
 
 At its window end the step goes to the resampler after the loop's own phase step, in pieces of at most 0.875 sample (1.75 input samples, so that the step plus the adjustment stays within the resampler's 0 to 4 input samples). Each adjustment waits 12 cycles and then three resampler outputs after the previous one. Every accumulator update therefore takes at most one adjustment, and the spare pair that an adjustment may use is free again before the next one. With an unbroken input a piece takes about 18 cycles, or 9 output samples, so a full 8-sample step with the phase step needs about 100 output samples of the gap. That is well within the shortest prefix of 192, and an assertion (``a_align_before_window``) checks that the sequence has ended when the next window opens.
 
