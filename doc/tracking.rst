@@ -175,7 +175,7 @@ Window alignment
 
 The fit measures delay only against the estimator store, whose frame is fixed by the first store symbol, so the loops hold the windows wherever the acquisition put them. The alignment discriminator (``jdb_align``) measures once per symbol where the strongest path sits in the store frame, as an offset ε in OFDM samples (Q8.24, positive when the windows are late). The loop moves the resampler until the windows sit on the programmed backoff of that path. The window start in the channel's own sample count never moves, and the resampler absorbs the shift as it absorbs the drift.
 
-Because pass 2 keeps the store frame fixed, ε does not shrink as the windows move. It is a target, and the loop keeps the total A it has issued since lock. A measurement with ``o_ok`` set, in the tracking gear, issues a step from the remainder r = ε - A:
+Because pass 2 keeps the store frame fixed, ε does not shrink as the windows move. It is a target, and the loop keeps the total A it has issued since lock. A measurement with ``o_ok`` set, in FILL or TRACK, issues a step from the remainder r = ε - A. Steps are taken from FILL on, so that the windows are in place before the output symbols that the MER and timing checks count:
 
 .. list-table:: Alignment step
    :header-rows: 1
@@ -199,11 +199,9 @@ At its window end the step goes to the resampler after the loop's own phase step
 
 A step that lands at the window end of symbol T moves the delay of symbol T + 1 and every later symbol by -step. Three things take it into account:
 
-* The prediction ``o_pred_delay`` is the drift alone, and for the pass 1 of symbol T + 1 it also carries the jump, so the fit's residual stays within its two-sample rule. The drift is taken from each ok fit as ``delay_delta`` plus the step that landed on that symbol.
+* The prediction ``o_pred_delay`` is the drift alone, plus the jump for a pass 1 whose window follows a landing, so the fit's residual stays within its two-sample rule. Every window start records the total landed so far in one of eight slots (by the low bits of its symbol number), and a pass 1 gets the difference between its own slot and the record of the previous pass 1. A symbol without a pass in between (a cut or dropped frame) therefore loses no jump. The slots are prepared every cycle, so the prediction is a register behind a mux on the symbol number. The drift is taken from each ok fit as ``delay_delta`` plus the same difference.
 * The timing error becomes e_t = -``delay`` - A(m), where A(m) is the sum of the steps with a target before symbol m. The loop finds it as A less the steps still in flight for m, which it reads from its last eight steps while it subtracts its own corrections in flight. The proportional and integral parts therefore only ever see the drift.
-* The pull-in's drift is taken without the step that landed on the symbol.
-
-The jump is matched to the symbol directly after the target. If that symbol never reaches pass 1 (a cut or dropped frame), the next fit sees the jump without a prediction. A step of more than about one sample then fails that fit's two-sample rule, which only happens in the first few symbols after the gear change.
+* The pull-in's drift is taken without the steps that landed since the previous pass.
 
 Everything returns to zero on channel reset, on leaving FILL and TRACK, and on an acquisition result. The loop reports the total that has landed as ``o_align_total`` (OFDM samples Q8.24, positive when the windows have moved earlier). We propose to read it as ``WINDOW_ALIGN`` at channel offset 0x134, read-only, [31:0] signed with the same format and reset value 0.
 

@@ -455,6 +455,7 @@ module jdb_channel
     .i_window_symbol   (wr_tag.symbol),
     .i_window_start    (wr_valid && wr_first),
     .i_res_valid       (res_valid),
+    .i_p1_start        (p1_start),
     .i_p1_symbol       (p1_tag.symbol),
     .i_align_valid     (align_valid),
     .i_align_symbol    (align_symbol),

@@ -7,9 +7,9 @@
 // at the end of the window of symbol s + APPLY_4K (or APPLY_8K), so the channel's own
 // sample count fixes where it lands, whatever the shared FFT's load. In the acquisition
 // gear the step is set once from the measured drift, and the integral then waits for the
-// tracking gear while the phase steps pull the timing in. In the tracking gear the window
-// alignment moves the resampler so that the windows sit on the programmed backoff of the
-// strongest path, in steps paced through the gap after a window.
+// tracking gear while the phase steps pull the timing in. From lock on, the window alignment
+// moves the resampler so that the windows sit on the programmed backoff of the strongest
+// path, in steps paced through the gap after a window.
 module jdb_loop
   import jdb_pkg::*;
 #(
@@ -33,6 +33,7 @@ module jdb_loop
     input sym_num_t i_window_symbol,
     input logic i_window_start,
     input logic i_res_valid,
+    input logic i_p1_start,
     input sym_num_t i_p1_symbol,
     input logic i_align_valid,
     input sym_num_t i_align_symbol,
@@ -87,6 +88,8 @@ module jdb_loop
   localparam int PACE_CYCLES = 12;
   localparam int PACE_OUTPUTS = 3;
   localparam int PACE_W = 4;
+  localparam int SLOTS = 8;
+  localparam int SLOT_W = $clog2(SLOTS);
 
   // Re-pull in the tracking gear on a drift of more than 1/16 sample per symbol (6.8 ppm
   // at 8K with the 1,024 prefix), then not again for REPULL_HOLD fits
@@ -115,7 +118,6 @@ module jdb_loop
   typedef struct packed {
     logic valid;
     sym_num_t target;
-    sym_num_t after;
     word_t amount;
   } align_t;
 
@@ -259,11 +261,12 @@ module jdb_loop
   logic align_scan_in_flight;
 
   // Alignment jump in the prediction of the symbol it lands on
-  word_t pred_jump_r[ALIGN_DEPTH];
-  logic [ALIGN_DEPTH-1:0] p1_match;
-  logic [ALIGN_DEPTH-1:0] fit_match;
-  word_t pred_delay_out;
-  word_t fit_jump;
+  word_t window_landed_r[SLOTS];
+  word_t slot_jump_r[SLOTS];
+  word_t slot_pred_r[SLOTS];
+  word_t p1_landed_r;
+  word_t p1_jump_r;
+  logic [SLOT_W-1:0] p1_slot;
   word_t fit_jump_r;
   word_t fit_delta_r;
   logic fit_ok_r;
@@ -730,7 +733,7 @@ module jdb_loop
   // Window alignment. A measurement asks for the part of its offset that has not been
   // issued yet. Offsets above one sample are issued whole up to ALIGN_MAX per symbol,
   // smaller ones a quarter at a time to average the measurement noise.
-  assign align_take = i_align_valid && i_align_ok && locked && gear_r;
+  assign align_take = i_align_valid && i_align_ok && locked;
   assign align_hold = i_window_end || fit_take || (loop_state_r == LOOP_COMP)
       || (loop_state_r == LOOP_COMP_MUL);
   assign align_write = align_step_valid_r && !align_hold;
@@ -822,7 +825,6 @@ module jdb_loop
         align_wr_r <= align_wr_r + 1'b1;
         align_r[align_wr_r].valid <= 1'b1;
         align_r[align_wr_r].target <= align_target_final;
-        align_r[align_wr_r].after <= align_target_final + 1'b1;
         align_r[align_wr_r].amount <= align_step_r;
       end
       if (align_land) begin
@@ -958,30 +960,38 @@ module jdb_loop
   end
 
   // Prediction for the next symbol's fit. The delay prediction is the drift without the
-  // alignment, and a symbol on which an alignment lands gets its jump on top.
-  always_comb begin
-    for (int i = 0; i < ALIGN_DEPTH; i++) begin
-      p1_match[i] = align_r[i].valid && (align_r[i].after == i_p1_symbol);
-      fit_match[i] = align_r[i].valid && (align_r[i].after == i_fit.symbol);
-    end
-    pred_delay_out = pred_delay_r;
-    fit_jump = '0;
-    for (int i = 0; i < ALIGN_DEPTH; i++) begin
-      if (p1_match[i]) begin
-        pred_delay_out = pred_jump_r[i];
+  // alignment. Every window start records the alignment landed so far, and a pass 1 gets
+  // on top the alignment that landed between its window and the window of the previous
+  // pass 1, so that a symbol without a pass in between (a cut frame) loses no jump. The
+  // slots are indexed by the low symbol bits, because a pass 1 follows its window within
+  // a few symbols.
+  assign p1_slot = i_p1_symbol[SLOT_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !locked || search_entry || i_acq_found) begin
+      p1_landed_r <= '0;
+      p1_jump_r <= '0;
+      for (int i = 0; i < SLOTS; i++) begin
+        window_landed_r[i] <= '0;
       end
-      if (fit_match[i]) begin
-        fit_jump = align_r[i].amount;
+    end else begin
+      if (i_window_start) begin
+        window_landed_r[i_window_symbol[SLOT_W-1:0]] <= align_landed_total_r;
+      end
+      if (i_p1_start) begin
+        p1_landed_r <= window_landed_r[p1_slot];
+        p1_jump_r <= slot_jump_r[p1_slot];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < ALIGN_DEPTH; i++) begin
-      pred_jump_r[i] <= sat_sub(pred_delay_r, align_r[i].amount);
+    for (int i = 0; i < SLOTS; i++) begin
+      slot_jump_r[i] <= sat_sub(window_landed_r[i], p1_landed_r);
+      slot_pred_r[i] <= sat_sub(pred_delay_r, slot_jump_r[i]);
     end
     if (i_fit.valid) begin
-      fit_jump_r <= fit_jump;
+      fit_jump_r <= p1_jump_r;
       fit_delta_r <= i_fit.delay_delta;
     end
   end
@@ -1014,7 +1024,7 @@ module jdb_loop
   assign o_res_adj_valid = res_adj_valid_r;
   assign o_res_adj = res_adj_r;
   assign o_pred_phase = pred_phase_r;
-  assign o_pred_delay = pred_delay_out;
+  assign o_pred_delay = slot_pred_r[p1_slot];
   assign o_gear = gear_r;
   assign o_pull_valid = pulled_r;
   assign o_pull_symbol = pull_symbol_r;
@@ -1027,7 +1037,8 @@ module jdb_loop
 
   // Modes come from the acquisition result, not from the table banks
   logic unused_ok;
-  assign unused_ok = &{1'b0, i_bank_cfg, i_next_bank, i_live, i_acq_result, i_fit, i_window_start};
+  assign unused_ok = &{1'b0, i_bank_cfg, i_next_bank, i_live, i_acq_result, i_fit, i_window_symbol,
+      i_p1_symbol};
 
 `ifndef SYNTHESIS
   a_corr_before_lock :
@@ -1059,6 +1070,23 @@ module jdb_loop
   a_align_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       align_write |-> (align_pending_r < (ALIGN_PTR_W + 1)'(ALIGN_DEPTH)) || align_land);
+
+  // The slot of a pass 1 still holds its own window's record
+  sym_num_t window_start_symbol_r;
+  logic window_started_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !locked) begin
+      window_started_r <= 1'b0;
+    end else if (i_window_start) begin
+      window_started_r <= 1'b1;
+      window_start_symbol_r <= i_window_symbol;
+    end
+  end
+
+  a_slot_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_p1_start && locked && window_started_r
+      |-> (window_start_symbol_r - i_p1_symbol) < sym_num_t'(SLOTS));
 
   a_align_land_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) align_land |-> !seq_active_r);

@@ -604,10 +604,6 @@ struct AlignModel {
     return sum;
   }
 
-  int64_t landing_on(int m) const {
-    const auto it = by_target.find(m - 1);
-    return it == by_target.end() ? 0 : it->second;
-  }
 
   // Resampler pieces in input samples Q2.30, positive later, so a late window moves back
   std::vector<int64_t> pieces(int target) const {
@@ -627,11 +623,14 @@ struct AlignModel {
 // Alignment in closed loop: windows late by a fixed offset in the store frame, a clock
 // offset for the loop to track, and the resampler adjustments moving the plant. The
 // pieces, the prediction, the loop's outputs and the applied total are checked against
-// the models, and the windows must end on the offset.
+// the models, and the windows must end on the offset. Two symbols get no pass, as after
+// a cut frame, while the first steps land.
 bool test_align(const std::string& name, bool mode_8k, int prefix, double offset, double ppm) {
   constexpr int kSymbols = 70;
   constexpr int kLateFrom = 30;
   constexpr int kLateTo = 36;
+  const int skip_from = mode_8k ? 3 : 5;
+  const int skip_to = skip_from + 2;
   constexpr int kBodyCycles = 300;
   Settings s;
   s.mode_8k = mode_8k;
@@ -663,6 +662,7 @@ bool test_align(const std::string& name, bool mode_8k, int prefix, double offset
   double last_delay = 0.0;
   int fits = 0;
   int64_t clean_pred = 0;
+  int last_pass = -1;
   bool prop_pending = false;
   LoopModel::Out prop_want{};
   double late_sq = 0.0;
@@ -687,6 +687,7 @@ bool test_align(const std::string& name, bool mode_8k, int prefix, double offset
       }
       const size_t last = bench.pulses().size();
       d.i_window_start = 1;
+      d.i_window_symbol = m;
       bench.tick();
       d.i_window_start = 0;
 
@@ -742,15 +743,27 @@ bool test_align(const std::string& name, bool mode_8k, int prefix, double offset
     tau -= (double(bench.step()) - ideal) / kTwo31 * length;
     if (m == 0) tau_ref = tau;
 
-    // Pass 1 of symbol m: the prediction is the drift plus the jump landing on m
+    // A cut frame: the window was there, but the symbol gets no pass and no measurement
+    if (m >= skip_from && m < skip_to) {
+      bench.idle(kSymbolCycles + kBodyCycles);
+      continue;
+    }
+
+    // Pass 1 of symbol m: the prediction is the drift plus every jump that landed since
+    // the window of the previous pass
+    const int64_t jump = align.landed_before(m) - (last_pass < 0 ? 0 : align.landed_before(last_pass));
     d.i_p1_symbol = m;
     bench.idle(2);
-    const int64_t want_pred = clean_pred - align.landing_on(m);
+    const int64_t want_pred = clean_pred - jump;
     if (int64_t(int32_t(d.o_pred_delay)) != want_pred) {
       std::snprintf(why, sizeof why, "symbol %d: prediction %d, model %lld", m, int32_t(d.o_pred_delay),
                     (long long)want_pred);
       return report(name, false, why);
     }
+    d.i_p1_start = 1;
+    bench.tick();
+    d.i_p1_start = 0;
+    last_pass = m;
 
     // Fit of symbol m against the store frame set by symbol 0
     const double delay = -(tau - tau_ref) + 0.002 * noise(bench.rng());
@@ -778,10 +791,10 @@ bool test_align(const std::string& name, bool mode_8k, int prefix, double offset
       // The loop sees the fit without the alignment that had landed by its window
       const int64_t landed = align.landed_before(m);
       prop_want = loop.update(s, track, freq_prev, step_prev, 0,
-                              wrap32(int64_t(delta_word) + align.landing_on(m)),
+                              wrap32(int64_t(delta_word) + jump),
                               wrap32(int64_t(delay_word) + landed));
       prop_pending = true;
-      clean_pred = int64_t(delta_word) + align.landing_on(m);
+      clean_pred = int64_t(delta_word) + jump;
     }
     loop.usable_prev = ok;
 
@@ -797,7 +810,7 @@ bool test_align(const std::string& name, bool mode_8k, int prefix, double offset
     bench.tick();
     d.i_align_valid = 0;
     bench.idle(kBodyCycles);
-    if (align_ok && fits >= s.gear_count) align.measure(measured, reading_word, m - 1);
+    if (align_ok) align.measure(measured, reading_word, m - 1);
 
     // Where the window really sits against the offset, from the plant
     const double late = offset - (tau - tau_ref);
