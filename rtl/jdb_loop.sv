@@ -1072,21 +1072,20 @@ module jdb_loop
       align_write |-> (align_pending_r < (ALIGN_PTR_W + 1)'(ALIGN_DEPTH)) || align_land);
 
   // The slot of a pass 1 still holds its own window's record
-  sym_num_t window_start_symbol_r;
-  logic window_started_r;
+  sym_num_t slot_symbol_r[SLOTS];
+  logic [SLOTS-1:0] slot_written_r;
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !locked) begin
-      window_started_r <= 1'b0;
+    if (!i_rst_n || !locked || search_entry || i_acq_found) begin
+      slot_written_r <= '0;
     end else if (i_window_start) begin
-      window_started_r <= 1'b1;
-      window_start_symbol_r <= i_window_symbol;
+      slot_written_r[i_window_symbol[SLOT_W-1:0]] <= 1'b1;
+      slot_symbol_r[i_window_symbol[SLOT_W-1:0]] <= i_window_symbol;
     end
   end
 
   a_slot_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_p1_start && locked && window_started_r
-      |-> (window_start_symbol_r - i_p1_symbol) < sym_num_t'(SLOTS));
+      i_p1_start && locked && slot_written_r[p1_slot] |-> slot_symbol_r[p1_slot] == i_p1_symbol);
 
   a_align_land_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) align_land |-> !seq_active_r);
