@@ -81,13 +81,21 @@ The testbench pairs each checked output symbol with its window by symbol number,
      - Peak
      - Output slope, RMS
    * - ``timing_8k_2000``
-     - 14.2198
-     - +14.2198
-     - 0.0060
-     - 14.2895
-     - 0.0048
+     - 0.0067
+     - +0.0029
+     - 0.0061
+     - 0.0727
+     - 0.0049
+   * - ``mer_8k`` (45 dB, echoes to 950 samples, reported only)
+     - 0.0152
+     - +0.0019
+     - 0.0151
+     - 0.0672
+     - 0.0002
 
-The test fails the limit on the mean alone, and the spread about the mean is the tracking error proper. ``clock_step_8k`` and ``clock_step_8k_coupled`` stop on a symbol below the checker's MER floor before they report the probe. The ``window_probe_*`` tests of the long set measure the first window over sizes, roll-offs and backoffs. With a roll-off of zero the window sits at the backoff less the acquisition's boundary lead, within about 2 samples, which shows that the probe's own reference (the half-band and Farrow delays, the window schedule) is right. With a roll-off it comes out late by 0.40 to 0.55 of the roll-off, less the lead. The cause is in Known issues.
+Before the window alignment (Tracking page, Window alignment) ``timing_8k_2000`` read 14.2198 rms with a mean of +14.2198, a spread of 0.0060 and a peak of 14.2895, so the target was missed on the mean alone, and ``mer_8k`` read 23.8250 rms with a mean of -23.8250, a spread of 0.0151 and a peak of 23.8399. The alignment moves the windows onto the backoff during fill, and what is left is the tracking error proper. ``clock_step_8k`` and ``clock_step_8k_coupled`` stop on a symbol below the checker's MER floor before they report the probe.
+
+The ``window_probe_*`` tests of the long set measure the first checked window over sizes, roll-offs and backoffs, and print the last one too. With a roll-off of zero the acquisition puts the window at the backoff less its boundary lead, within about 2 samples, which shows that the probe's own reference (the half-band and Farrow delays, the window schedule) is right. With a roll-off it comes out late by 0.40 to 0.55 of the roll-off, less the lead. The alignment takes out both within a few symbols of fill, so 10 of the 16 cases end within 0.03 sample, but the first checked window is not always reached in time. The cause and the cases that do not settle are in Known issues.
 
 Cover points
 ------------
@@ -273,18 +281,16 @@ Each line is a test that fails, a target that is not met, or a check that has no
 
 Failing tests:
 
-* ``interferer_beside_cp``: MER 29.12 dB against 29.66 dB, 0.04 dB outside the 0.5 dB limit. Pass 1 now gives no weight to the pilot beside the tone, which took the test from 27.73 dB. It passed at 29.23 dB with the window 24 samples earlier, a lead that was removed again because it put the ``mer_8k`` window into its echoes. The remaining loss has not been split.
 * ``relock_after_fade``: MER 43.22 dB against 44.19 dB over the first symbols after re-lock. Fill ends one pattern period after the scattered-pilot phase is found, but the pulled-in resampler step reaches the windows only a few symbols into fill, so when output starts about half of the pilot phases in the estimator store were measured before the step, and each is restarted only when its pilot comes round again. The extra error falls one phase at a time over the first pattern period. The same happens after the first lock, where every other MER check starts one period later. Counting fill only from the symbol at which the step landed fixes it but delays the first output by about five symbols, which breaks the first-valid-symbol limit in ``int_offset_edge``, so it was not taken.
 * ``mer_register_45db`` and ``mer_register_35db``: the ``MER`` register misses the specification's 1 dB tolerance against the testbench's MER of the same symbol on up to 9 of 40 symbols (worst -1.8 dB at 45 dB and -1.3 dB at 35 dB). The low readings come in the scattered-pilot classes first estimated after the pattern phase is found, whose residual decays over the first pattern periods. What puts the error into those first estimates has not been found.
-* ``clock_step_8k`` and ``clock_step_8k_coupled`` (``make dv-long``): one symbol reaches 19.9 dB and 20.0 dB against the checker's 20 dB floor just after a 20 ppm step of the clock offset. The instant step leaves about -21 dB of inter-carrier interference per 8K symbol until the timing loop's integral catches up. Both tests also fail the timing target below.
-* ``timing_8k_2000`` (``make dv-long``): the timing error at the FFT input misses 0.02 sample on its mean, see below.
-* The ``window_probe_*`` tests with a roll-off above zero (``make dv-long``): the first window lies outside the acquisition test's bounds, late by up to half the roll-off.
+* ``clock_step_8k`` and ``clock_step_8k_coupled`` (``make dv-long``): one symbol falls below the checker's 20 dB floor (symbol 562 at 19.9 dB, and symbol 314 at 20.0 dB before rounding). It is the symbol in which the 20 ppm step of the clock offset falls, so its two parts are sampled at different rates and it carries about -21 dB of inter-carrier interference before any correction can land. The re-pull of the tracking gear (Tracking page, Loops) sets the step from the second fit after the step, which shortens the time the following symbols carry that interference, but no loop can reach the symbol of the step itself.
+* Nine ``window_probe_*`` tests with a roll-off above zero (``make dv-long``): the first checked window lies outside the acquisition test's bounds, late by up to half the roll-off, because the window alignment has not always finished by the first output symbol. Five of them end within 0.03 sample. In four the windows do not settle within the 24 symbols: 4K at the 192 prefix with a roll-off of 192 (65 and 72 samples late at the end, from 101 and 82), and two where the discriminator reads the wrong offset and the windows move further late (4K, roll-off 96, backoff 48 reads -19.1 samples for a window 42 samples late and ends at +61, and 8K at the 256 prefix with a roll-off of 256 and backoff 64 ends at +165).
 * 34 directed acquisition seeds (``acq_seed_*``) and 2 of the 300 CI sweep cases (``acq_sweep_*``) in ``test-frontend``, see below.
 * Mutant row 1 survives ``test-frontend``. ``make prove-mutant-01`` proves it equivalent to the product (eqy, and a proof from reset of the two pair-register partitions), but both waivers are taken.
 
 Targets not met:
 
-* Timing error at the FFT input. The spread of the window about its mean is 0.006 sample rms over 1,992 symbols of ``timing_8k_2000``, well inside 0.02 sample, but the mean is tens of samples off the programmed backoff, so the rms misses the target by three orders of magnitude. Acquisition places the boundary about half a roll-off late, because its refine score normalizes the prefix correlation by the newest sample's energy alone, and the tapered cyclic suffix of each symbol still correlates at lag N for one roll-off past the symbol end. The boundary lead that acquisition adds for safety (1 + clean prefix/16 + roll-off/256 samples) moves the window early by a different amount. Nothing after lock moves the schedule back to the backoff. Two fixes were tried and reverted: adding half the roll-off to the lead removes the bias exactly but leaves the lead, which puts the ``mer_8k`` window into its 950-sample echo (42.06 dB against 44.20 dB), and a score normalized by the energy of both correlated samples removes the bias on average but scatters the boundary by ±20 to 30 samples. Meeting the target needs a correction of the window schedule after lock, for example from the pass-1 delay fit.
+* Acquisition boundary. Acquisition places the boundary about half a roll-off late, because its refine score normalizes the prefix correlation by the newest sample's energy alone, and the tapered cyclic suffix of each symbol still correlates at lag N for one roll-off past the symbol end. The boundary lead that acquisition adds for safety (1 + clean prefix/16 + roll-off/256 samples) moves the window early by a different amount. Two fixes were tried and reverted: adding half the roll-off to the lead removes the bias exactly but leaves the lead, which puts the ``mer_8k`` window into its 950-sample echo (42.06 dB against 44.20 dB), and a score normalized by the energy of both correlated samples removes the bias on average but scatters the boundary by ±20 to 30 samples. The window alignment after lock now takes the offset out (``timing_8k_2000`` meets the timing target, see the table above), but the first windows still carry it, and offsets of about 40 samples or more in 4K are not always measured right (``window_probe_*`` above).
 * Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq``), 29 miss: 19 searches take more than 5 symbols (at most 6.81), 6 boundaries are 1 to 6 samples too early and 2 are 6 to 7 samples too late against the test's bounds, 1 angle error is 437 of 2^16, and 1 search reports a 192-sample prefix for a 256-sample one. The acquisition test's transmitter has no cyclic suffix, so it cannot see the late boundary under a roll-off.
 * ``make pnr`` and the gate-level checks have not been run. ``make synth`` stops after the floorplan's first step.
 * A full CI run takes 13 minutes with eight cores, over the 10-minute aim of the first CI steps but within the half hour set once coverage, proofs and mutants joined (`CI time`_).
