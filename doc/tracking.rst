@@ -199,7 +199,7 @@ At its window end the step goes to the resampler after the loop's own phase step
 
 A step that lands at the window end of symbol T moves the delay of symbol T + 1 and every later symbol by -step. Three things take it into account:
 
-* The prediction ``o_pred_delay`` is the drift alone, plus the jump for a pass 1 whose window follows a landing, so the fit's residual stays within its two-sample rule. Every window start records the total landed so far in one of eight slots (by the low bits of its symbol number), and a pass 1 gets the difference between its own slot and the record of the previous pass 1. A symbol without a pass in between (a cut or dropped frame) therefore loses no jump. The slots are prepared every cycle, so the prediction is a register behind a mux on the symbol number. The drift is taken from each ok fit as ``delay_delta`` plus the same difference.
+* The prediction ``o_pred_delay`` is the drift alone, plus the jump for a pass 1 whose window follows a landing, so the fit's residual stays within its two-sample rule. Each kept step also holds the total issued up to and including it. Because targets increase, the newest kept step with a target before symbol q gives the total landed ahead of the window of q, and a pass 1 gets that total less the one of the previous pass 1. A symbol without a pass in between (a cut frame) and a pass held back by the output, while later windows go by, therefore lose no jump. The prediction for every kept step is ready in a register, so a pass 1 only adds a 16-bit compare and a mux ahead of the fit's first adder. The drift is taken from each ok fit as ``delay_delta`` plus the same difference.
 * The timing error becomes e_t = -``delay`` - A(m), where A(m) is the sum of the steps with a target before symbol m. The loop finds it as A less the steps still in flight for m, which it reads from its last eight steps while it subtracts its own corrections in flight. The proportional and integral parts therefore only ever see the drift.
 * The pull-in's drift is taken without the steps that landed since the previous pass.
 

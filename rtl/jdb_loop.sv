@@ -88,8 +88,6 @@ module jdb_loop
   localparam int PACE_CYCLES = 12;
   localparam int PACE_OUTPUTS = 3;
   localparam int PACE_W = 4;
-  localparam int SLOTS = 8;
-  localparam int SLOT_W = $clog2(SLOTS);
 
   // Re-pull in the tracking gear on a drift of more than 1/16 sample per symbol (6.8 ppm
   // at 8K with the 1,024 prefix), then not again for REPULL_HOLD fits
@@ -119,6 +117,7 @@ module jdb_loop
     logic valid;
     sym_num_t target;
     word_t amount;
+    word_t total;
   } align_t;
 
   typedef enum logic [3:0] {
@@ -261,12 +260,18 @@ module jdb_loop
   logic align_scan_in_flight;
 
   // Alignment jump in the prediction of the symbol it lands on
-  word_t window_landed_r[SLOTS];
-  word_t slot_jump_r[SLOTS];
-  word_t slot_pred_r[SLOTS];
+  word_t align_base_r;
+  word_t entry_jump_r[ALIGN_DEPTH];
+  word_t entry_pred_r[ALIGN_DEPTH];
+  word_t base_jump_r;
+  word_t base_pred_r;
+  logic [ALIGN_DEPTH-1:0] p1_before;
+  logic [ALIGN_DEPTH-1:0] p1_pick;
+  word_t p1_pred;
+  word_t p1_total;
+  word_t p1_jump;
   word_t p1_landed_r;
   word_t p1_jump_r;
-  logic [SLOT_W-1:0] p1_slot;
   word_t fit_jump_r;
   word_t fit_delta_r;
   logic fit_ok_r;
@@ -817,6 +822,7 @@ module jdb_loop
       align_land_r <= '0;
       align_pending_r <= '0;
       align_landed_total_r <= '0;
+      align_base_r <= '0;
       for (int i = 0; i < ALIGN_DEPTH; i++) begin
         align_r[i].valid <= 1'b0;
       end
@@ -826,6 +832,10 @@ module jdb_loop
         align_r[align_wr_r].valid <= 1'b1;
         align_r[align_wr_r].target <= align_target_final;
         align_r[align_wr_r].amount <= align_step_r;
+        align_r[align_wr_r].total <= sat_add(align_issued_r, align_step_r);
+        if (align_r[align_wr_r].valid) begin
+          align_base_r <= align_r[align_wr_r].total;
+        end
       end
       if (align_land) begin
         align_land_r <= align_land_r + 1'b1;
@@ -960,36 +970,47 @@ module jdb_loop
   end
 
   // Prediction for the next symbol's fit. The delay prediction is the drift without the
-  // alignment. Every window start records the alignment landed so far, and a pass 1 gets
-  // on top the alignment that landed between its window and the window of the previous
-  // pass 1, so that a symbol without a pass in between (a cut frame) loses no jump. The
-  // slots are indexed by the low symbol bits, because a pass 1 follows its window within
-  // a few symbols.
-  assign p1_slot = i_p1_symbol[SLOT_W-1:0];
+  // alignment, plus what landed between the window of the previous pass 1 and this one.
+  // The alignments kept are in target order, so the newest with a target before this
+  // symbol gives the total landed ahead of its window, and the steps that land after an
+  // older symbol's window but before its pass (a cut frame, an output stall) all count.
+  // The predictions for every choice are ready in registers, so a pass 1 only adds a
+  // 16-bit compare and a mux ahead of the fit's first adder.
+  always_comb begin
+    for (int i = 0; i < ALIGN_DEPTH; i++) begin
+      p1_before[i] = align_r[i].valid && !sym_reached(align_r[i].target, i_p1_symbol);
+    end
+    for (int i = 0; i < ALIGN_DEPTH; i++) begin
+      p1_pick[i] = p1_before[i] && ((ALIGN_PTR_W'(i + 1) == align_wr_r)
+          || !p1_before[(i+1)%ALIGN_DEPTH]);
+    end
+    p1_pred = (p1_pick == '0) ? base_pred_r : '0;
+    p1_total = (p1_pick == '0) ? align_base_r : '0;
+    p1_jump = (p1_pick == '0) ? base_jump_r : '0;
+    for (int i = 0; i < ALIGN_DEPTH; i++) begin
+      p1_pred = p1_pred | (p1_pick[i] ? entry_pred_r[i] : '0);
+      p1_total = p1_total | (p1_pick[i] ? align_r[i].total : '0);
+      p1_jump = p1_jump | (p1_pick[i] ? entry_jump_r[i] : '0);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !locked || search_entry || i_acq_found) begin
       p1_landed_r <= '0;
       p1_jump_r <= '0;
-      for (int i = 0; i < SLOTS; i++) begin
-        window_landed_r[i] <= '0;
-      end
-    end else begin
-      if (i_window_start) begin
-        window_landed_r[i_window_symbol[SLOT_W-1:0]] <= align_landed_total_r;
-      end
-      if (i_p1_start) begin
-        p1_landed_r <= window_landed_r[p1_slot];
-        p1_jump_r <= slot_jump_r[p1_slot];
-      end
+    end else if (i_p1_start) begin
+      p1_landed_r <= p1_total;
+      p1_jump_r <= p1_jump;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < SLOTS; i++) begin
-      slot_jump_r[i] <= sat_sub(window_landed_r[i], p1_landed_r);
-      slot_pred_r[i] <= sat_sub(pred_delay_r, slot_jump_r[i]);
+    for (int i = 0; i < ALIGN_DEPTH; i++) begin
+      entry_jump_r[i] <= sat_sub(align_r[i].total, p1_landed_r);
+      entry_pred_r[i] <= sat_sub(pred_delay_r, entry_jump_r[i]);
     end
+    base_jump_r <= sat_sub(align_base_r, p1_landed_r);
+    base_pred_r <= sat_sub(pred_delay_r, base_jump_r);
     if (i_fit.valid) begin
       fit_jump_r <= p1_jump_r;
       fit_delta_r <= i_fit.delay_delta;
@@ -1024,7 +1045,7 @@ module jdb_loop
   assign o_res_adj_valid = res_adj_valid_r;
   assign o_res_adj = res_adj_r;
   assign o_pred_phase = pred_phase_r;
-  assign o_pred_delay = slot_pred_r[p1_slot];
+  assign o_pred_delay = p1_pred;
   assign o_gear = gear_r;
   assign o_pull_valid = pulled_r;
   assign o_pull_symbol = pull_symbol_r;
@@ -1037,8 +1058,8 @@ module jdb_loop
 
   // Modes come from the acquisition result, not from the table banks
   logic unused_ok;
-  assign unused_ok = &{1'b0, i_bank_cfg, i_next_bank, i_live, i_acq_result, i_fit, i_window_symbol,
-      i_p1_symbol};
+  assign unused_ok = &{1'b0, i_bank_cfg, i_next_bank, i_live, i_acq_result, i_fit,
+      i_window_start};
 
 `ifndef SYNTHESIS
   a_corr_before_lock :
@@ -1070,22 +1091,6 @@ module jdb_loop
   a_align_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       align_write |-> (align_pending_r < (ALIGN_PTR_W + 1)'(ALIGN_DEPTH)) || align_land);
-
-  // The slot of a pass 1 still holds its own window's record
-  sym_num_t slot_symbol_r[SLOTS];
-  logic [SLOTS-1:0] slot_written_r;
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !locked || search_entry || i_acq_found) begin
-      slot_written_r <= '0;
-    end else if (i_window_start) begin
-      slot_written_r[i_window_symbol[SLOT_W-1:0]] <= 1'b1;
-      slot_symbol_r[i_window_symbol[SLOT_W-1:0]] <= i_window_symbol;
-    end
-  end
-
-  a_slot_fresh :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_p1_start && locked && slot_written_r[p1_slot] |-> slot_symbol_r[p1_slot] == i_p1_symbol);
 
   a_align_land_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) align_land |-> !seq_active_r);
