@@ -155,6 +155,8 @@ The loop reports the pull on ``o_pull_valid``, with the symbol whose window end 
 
 The pull-in happens once per lock and is always on in the acquisition gear. Until the gear changes, the integral then holds its value and only the phase steps work on the timing error that built up before the new step reached the resampler. Integrating that error would push the step off again by several ppm. The tracking gear runs the normal second-order loop from the pulled value. R comes from a restoring division of one bit per cycle, which restarts on ``i_acq_found`` with the found mode and prefix and finishes 33 cycles later, long before the first fit. The product uses the shared multiplier, so an update takes one cycle more.
 
+In the tracking gear the loop pulls again when the clock steps. When two usable fits in a row show a drift, taken without the phase step and the alignment that landed on their symbols, of more than 1/16 sample per symbol (6.8 ppm at 8K with the 1,024 prefix, 14.6 ppm at 4K with the 192 prefix), the second one moves the integral by the same product as the first pull-in, relative to the step in use, instead of its normal integral update. The first fit is not used because the clock may have stepped in the middle of its symbol, so that it shows only part of the drift. The integral then holds for the next eight fits (``REPULL_HOLD``) while the phase steps take out the error that built up before the new step landed, and no further re-pull is allowed in that time. In steady tracking the drift is a few thousandths of a sample, so the rule never fires on noise. For example, a step from -10 to +10 ppm at 8K with the 1,024 prefix gives a drift of about 0.18 sample on the first fit after it.
+
 The carrier loop has no pull-in, because its frequency starts from the acquisition's fractional estimate rather than from zero.
 
 The gear changes from acquisition to tracking once ``GEAR_COUNT`` fits have arrived since lock. The gear is held while an update runs, so every update uses the gains of the gear in effect when its fit arrived. With ``GEAR_COUNT`` = 5, the fifth fit after lock is still taken with the acquisition gains and the sixth with the tracking gains. The prediction for pass 1 is the last ok fit's ``phase_delta`` and ``delay_delta``, so each symbol's residual is the change in drift between two symbols. Everything returns to nominal (step 2.0, frequency zero, gear 0, prediction zero) on channel reset and when the channel enters SEARCH.
@@ -169,6 +171,41 @@ D is set by the longest path from a window end to its fit. A 4K frame is reporte
 Before lock nothing is queued. The acquisition frequency and integer corrections reach the NCO in the cycle of ``o_nco_step``, because the generation count must mark the first sample at the new frequency.
 
 Because D symbols always pass before a correction takes effect, the fits of the next D symbols still measure the error it will remove. Each update therefore first subtracts what is in flight. The loop keeps the frequency change and phase step of its last four updates with their targets. For the fit of symbol m, every kept update with a target of m or later has not reached that symbol's window, so its phase step (divided by 2^7) is taken off e_t, and its frequency change times N + L is taken off e_c. This makes the gains behave as if the correction landed on the next symbol. With ``APPLY_4K`` and ``APPLY_8K`` both zero (the unit testbench, which applies every correction before the next fit) nothing is subtracted.
+
+Window alignment
+~~~~~~~~~~~~~~~~
+
+The fit measures delay only against the estimator store, whose frame is fixed by the first store symbol, so the loops hold the windows wherever the acquisition put them. The alignment discriminator (``jdb_align``) measures once per symbol where the strongest path sits in the store frame, as an offset ε in OFDM samples (Q8.24, positive when the windows are late). The loop moves the resampler until the windows sit on the programmed backoff of that path. The window start in the channel's own sample count never moves, and the resampler absorbs the shift as it absorbs the drift.
+
+Because pass 2 keeps the store frame fixed, ε does not shrink as the windows move. It is a target, and the loop keeps the total A it has issued since lock. A measurement with ``o_ok`` set, in FILL or TRACK, issues a step from the remainder r = ε - A. Steps are taken from FILL on, so that the windows are in place before the output symbols that the MER and timing checks count:
+
+.. list-table:: Alignment step
+   :header-rows: 1
+
+   * - Remainder
+     - Step
+   * - \|r\| up to 2^-8 sample
+     - none
+   * - 2^-8 to 1 sample
+     - r/4, which averages the measurement noise over a few symbols
+   * - 1 to 8 samples
+     - r
+   * - above 8 samples
+     - ±8 samples (``ALIGN_MAX``)
+
+For example, windows that are 14.22 samples late get 8 samples on the first measurement, 6.22 on the next and then quarters of what is left.
+
+A step is tied to a window end like every other correction. The measurement of symbol s names the window end of symbol s + D_A, with D_A = 4 in 4K and 2 in 8K (parameters ``ALIGN_4K`` and ``ALIGN_8K``). The measurement comes after pass 2, which starts once the fit is in (at most about 20,900 cycles after the window end, see above) and takes 128 setup cycles, N + 8 beats and the estimator and discriminator pipelines. With the discriminator's 94 cycles that comes to about 25,300 cycles in 4K, too close to three 4K symbols at the 192 prefix (25,728 cycles), so we wait four (34,304). In 8K it comes to about 29,400 cycles, less than two 8K symbols (33,536). A step whose window end has already passed, because the output held a pass back, is moved to the next window end, and targets always increase, so at most one step lands on a window end.
+
+At its window end the step goes to the resampler after the loop's own phase step, in pieces of at most 0.875 sample (1.75 input samples, so that the step plus the adjustment stays within the resampler's 0 to 4 input samples). Each adjustment waits 12 cycles and then three resampler outputs after the previous one. Every accumulator update therefore takes at most one adjustment, and the spare pair that an adjustment may use is free again before the next one. With an unbroken input a piece takes about 18 cycles, or 9 output samples, so a full 8-sample step with the phase step needs about 100 output samples of the gap. That is well within the shortest prefix of 192, and an assertion (``a_align_before_window``) checks that the sequence has ended when the next window opens.
+
+A step that lands at the window end of symbol T moves the delay of symbol T + 1 and every later symbol by -step. Three things take it into account:
+
+* The prediction ``o_pred_delay`` is the drift alone, plus the jump for a pass 1 whose window follows a landing, so the fit's residual stays within its two-sample rule. Each kept step also holds the total issued up to and including it. Because targets increase, the newest kept step with a target before symbol q gives the total landed ahead of the window of q, and a pass 1 gets that total less the one of the previous pass 1. A symbol without a pass in between (a cut frame) and a pass held back by the output, while later windows go by, therefore lose no jump. The prediction for every kept step is ready in a register, so a pass 1 only adds a 16-bit compare and a mux ahead of the fit's first adder. The drift is taken from each ok fit as ``delay_delta`` plus the same difference.
+* The timing error becomes e_t = -``delay`` - A(m), where A(m) is the sum of the steps with a target before symbol m. The loop finds it as A less the steps still in flight for m, which it reads from its last eight steps while it subtracts its own corrections in flight. The proportional and integral parts therefore only ever see the drift.
+* The pull-in's drift is taken without the steps that landed since the previous pass.
+
+Everything returns to zero on channel reset, on leaving FILL and TRACK, and on an acquisition result. The loop reports the total that has landed as ``o_align_total`` (OFDM samples Q8.24, positive when the windows have moved earlier). We propose to read it as ``WINDOW_ALIGN`` at channel offset 0x134, read-only, [31:0] signed with the same format and reset value 0.
 
 Window alignment, discriminator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -389,9 +426,11 @@ Verification
    * - ``loop_track_p10``, ``_m10``
      - ±10 ppm and a carrier offset, coupling off: RMS timing error below 0.02 sample over the last 100 of 300 symbols, carrier error below 0.002 turn per symbol, and timing error never over one sample
    * - ``loop_clock_reversal``
-     - the same with the clock offset stepped from +10 to -10 ppm at symbol 200 of 400
+     - the same with the clock offset stepped from +10 to -10 ppm at symbol 200 of 400, with the re-pull and the held integral in the testbench model
    * - ``loop_coupled_p10``, ``_m10``
      - coupling on with the carrier offset that the ±10 ppm crystal causes: the coupled term carries the clock offset and the timing integral stays within 10 % of it
    * - ``loop_pull_p10``, ``_m10``, ``loop_pull_4k_p10``, ``_m10``
      - ±10 ppm at 8K with the 1,024 prefix and at 4K with the 192 prefix: from the update on the second fit after lock to the end of 60 symbols, the step stays within 0.5 ppm of the plant's clock
+   * - ``loop_align_8k``, ``loop_align_4k``
+     - windows late by 14.22 samples at 8K with the 1,024 prefix and +5 ppm, and early by 6.3 samples at 4K with the 192 prefix and -5 ppm, with measurement noise of ±0.01 sample, one measurement in ten not ok and six stale measurements whose window end has passed: every adjustment after a window end against a testbench model of the alignment rules and of the loop (pieces exact, phase step within 1 LSB, step and frequency as above), at least three resampler outputs between adjustments, all before the next window, the prediction and ``o_align_total`` exact, the windows within 0.02 sample RMS of the offset over the last 20 of 70 symbols, and zero after SEARCH
 
