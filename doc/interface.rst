@@ -520,6 +520,10 @@ The reset values lock the 4K and 8K links without any live setting written. A fi
      - ``FIT_DELAY``
      - RO
      - [31:0] unwrapped phase slope
+   * - 0x134
+     - ``WINDOW_ALIGN``
+     - RO
+     - [31:0] total shift that the window alignment has given the resampler since lock, signed OFDM samples Q8.24, positive when the windows moved earlier (0 outside FILL and TRACK)
    * - 0x140 + 4·e, e = 0..11
      - counters
      - RW

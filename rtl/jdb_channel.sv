@@ -598,6 +598,7 @@ module jdb_channel
     o_status.mer = mer;
     o_status.fit_phase = fit.phase;
     o_status.fit_delay = fit.delay;
+    o_status.window_align = align_total;
     o_status.commit = commit_status;
   end
 
@@ -619,7 +620,7 @@ module jdb_channel
 
   // The discriminator stage and the applied alignment have no status field yet
   logic unused_ok;
-  assign unused_ok = &{1'b0, align_stage, align_total};
+  assign unused_ok = &{1'b0, align_stage};
 
 `ifndef SYNTHESIS
   // The emit flag belongs to the symbol whose MER is ready only while its pass runs

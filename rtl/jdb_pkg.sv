@@ -247,6 +247,7 @@ package jdb_pkg;
     logic [15:0] mer;
     turn32_t fit_phase;
     logic signed [31:0] fit_delay;
+    logic signed [31:0] window_align;
     commit_status_t commit;
   } chan_status_t;
 

@@ -50,6 +50,7 @@ module jdb_regs_chan
   localparam logic [WORD_W-1:0] W_MER = 8'h4A;
   localparam logic [WORD_W-1:0] W_FIT_PHASE = 8'h4B;
   localparam logic [WORD_W-1:0] W_FIT_DELAY = 8'h4C;
+  localparam logic [WORD_W-1:0] W_WINDOW_ALIGN = 8'h4D;
   localparam logic [WORD_W-1:0] W_COUNTER_FIRST = 8'h50;
   localparam logic [WORD_W-1:0] W_COUNTER_LAST = 8'h5B;
   localparam logic [WORD_W-1:0] W_INT_STATUS = 8'h60;
@@ -142,7 +143,7 @@ module jdb_regs_chan
           readable = 1'b1;
         end
         W_COMMIT_STATUS, W_STATE, W_ACQ_RESULT, W_ACQ_BOUNDARY, W_ACQ_CFO, W_NCO_FREQ,
-        W_RESAMPLER_STEP, W_MER, W_FIT_PHASE, W_FIT_DELAY: begin
+        W_RESAMPLER_STEP, W_MER, W_FIT_PHASE, W_FIT_DELAY, W_WINDOW_ALIGN: begin
           readable = 1'b1;
         end
         default: begin
@@ -368,6 +369,7 @@ module jdb_regs_chan
         W_MER_THRESHOLD: o_rdata[15:0] = mer_threshold_r;
         W_FIT_PHASE: o_rdata = i_status.fit_phase;
         W_FIT_DELAY: o_rdata = i_status.fit_delay;
+        W_WINDOW_ALIGN: o_rdata = i_status.window_align;
         W_INT_STATUS: o_rdata[NUM_EVENTS-1:0] = int_status_r;
         W_INT_ENABLE: o_rdata[NUM_EVENTS-1:0] = int_enable_r;
         default: begin

@@ -140,6 +140,7 @@
 #define JDB_MER_MASK 0x0000FFFFu
 #define JDB_FIT_PHASE 0x12Cu
 #define JDB_FIT_DELAY 0x130u
+#define JDB_WINDOW_ALIGN 0x134u
 
 /* Channel page: counters, clear on write */
 #define JDB_COUNTER(e) (0x140u + 4u * (uint32_t)(e))

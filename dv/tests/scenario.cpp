@@ -87,9 +87,10 @@ void reset_and_check_id(Env& env) {
 void dump_status(Env& env, int ch) {
   auto r = [&](uint32_t offset) { return env.read_ok(chan_addr(ch, offset)); };
   note(format("channel %d: STATE 0x%08x ACQ_RESULT 0x%08x ACQ_BOUNDARY %u ACQ_CFO 0x%08x NCO_FREQ %d RESAMPLER_STEP 0x%08x "
-              "MER 0x%x FIT_PHASE %d FIT_DELAY %d COMMIT_STATUS 0x%x",
+              "MER 0x%x FIT_PHASE %d FIT_DELAY %d WINDOW_ALIGN %d COMMIT_STATUS 0x%x",
               ch, r(JDB_STATE), r(JDB_ACQ_RESULT), r(JDB_ACQ_BOUNDARY), r(JDB_ACQ_CFO), static_cast<int32_t>(r(JDB_NCO_FREQ)),
               r(JDB_RESAMPLER_STEP), r(JDB_MER), static_cast<int32_t>(r(JDB_FIT_PHASE)), static_cast<int32_t>(r(JDB_FIT_DELAY)),
+              static_cast<int32_t>(r(JDB_WINDOW_ALIGN)),
               r(JDB_COMMIT_STATUS)));
   std::string counters;
   const char* names[JDB_EV_COUNT] = {"lock", "loss", "window_drop", "cut", "collision", "saturation", "late", "mismatch",

@@ -184,6 +184,9 @@ static void test_access_rules() {
     resp = axi_write(JDB_ID, 1);
     CHECK(resp == JDB_RESP_SLVERR, "read-only write, response %d", resp);
     CHECK(axi_write(chan(JDB_STATE), 1) == JDB_RESP_SLVERR, "status write");
+    CHECK(axi_write(chan(JDB_WINDOW_ALIGN), 1) == JDB_RESP_SLVERR, "WINDOW_ALIGN write");
+    axi_read(chan(JDB_WINDOW_ALIGN), &resp);
+    CHECK(resp == JDB_RESP_OKAY, "WINDOW_ALIGN read, response %d", resp);
     CHECK(axi_write(chan(JDB_TABLE_STATUS), 1) == JDB_RESP_SLVERR, "table status write");
     CHECK(axi_write(chan(JDB_CAR_GAIN_TRACK), 0xBEEF1234) == JDB_RESP_OKAY, "gain write");
     CHECK(axi_read(chan(JDB_CAR_GAIN_TRACK)) == 0xBEEF1234, "gain read back");
