@@ -84,21 +84,21 @@ The testbench pairs each checked output symbol with its window by symbol number,
      - Peak
      - Output slope, RMS
    * - ``timing_8k_2000``
-     - 0.0067
-     - +0.0029
-     - 0.0061
-     - 0.0727
+     - 0.0055
+     - +0.0019
+     - 0.0052
+     - 0.0572
      - 0.0049
    * - ``mer_8k`` (45 dB, echoes to 950 samples, reported only)
-     - 0.0152
-     - +0.0019
-     - 0.0151
-     - 0.0672
+     - 0.0129
+     - +0.0018
+     - 0.0128
+     - 0.0544
      - 0.0002
 
 Before the window alignment (Tracking page, Window alignment) ``timing_8k_2000`` read 14.2198 rms with a mean of +14.2198, a spread of 0.0060 and a peak of 14.2895, so the target was missed on the mean alone, and ``mer_8k`` read 23.8250 rms with a mean of -23.8250, a spread of 0.0151 and a peak of 23.8399. The alignment moves the windows onto the backoff during fill, and what is left is the tracking error proper. ``clock_step_8k`` and ``clock_step_8k_coupled`` stop on a symbol below the checker's MER floor before they report the probe.
 
-The ``window_probe_*`` tests of the long set measure the first checked window over sizes, roll-offs and backoffs, and print the last one too. With a roll-off of zero the acquisition puts the window at the backoff less its boundary lead, within about 2 samples, which shows that the probe's own reference (the half-band and Farrow delays, the window schedule) is right. With a roll-off it comes out late by 0.40 to 0.55 of the roll-off, less the lead. The alignment takes out both within a few symbols of fill, so 12 of the 16 cases end within 0.03 sample, but the first checked window is not always reached in time. The cause and the cases that do not settle are in Known issues.
+The ``window_probe_*`` tests of the long set measure the first checked window over sizes, roll-offs and backoffs, and print the last one and ``WINDOW_ALIGN`` too. With a roll-off of zero the acquisition puts the window at the backoff less its boundary lead, within about 2 samples, which shows that the probe's own reference (the half-band and Farrow delays, the window schedule) is right. The acquisition now corrects the late boundary that the transmitter's cyclic suffix caused (Acquisition page), and the window alignment takes out the lead and the rest during fill, so in all 16 cases the first checked window lies within 0.13 sample of the backoff (-0.63 sample in the 8K case with the 1,024 prefix and no roll-off, whose lead is 65 samples) and the last within 0.03 sample.
 
 ``clock_reversal_4k`` in the CI set steps the clock offset of a tracking 4K link with the 192 prefix from +10 to -10 ppm and back, each step instant. The acquisition offset sits under every window alike, so the test measures the window against its own place before the steps (its mean over 32 symbols from the 100th output symbol). Over symbols 100 to 199 after each step, which is the stretch that ``loop_clock_reversal`` in ``test-loop`` checks, the rms of the window start about that place must stay below 0.02 sample. ``RESAMPLER_STEP`` must be within 0.5 ppm of the step that the channel's clock needs (the bound of the loop's pull-in tests) and beyond the 5 ppm marks of the cover point, and the MER of the stretch within 0.5 dB of the ideal receiver. Lock must hold with no new acquisition or epoch, and no symbol may be missing or dropped.
 
@@ -317,14 +317,13 @@ Each line is a test that fails, a target that is not met, or a check that has no
 Failing tests:
 
 * ``first_symbols_after_correction``: MER 43.55 dB against 44.19 dB over the first 8 output symbols of a link that locks after one integer correction. Fill waits until a pattern period of symbols has run with the pulled-in resampler step, but the correction delays the lock by three symbols, so the wait ends early to keep the first valid symbol within its limit (21.86 symbols against 24). Three scattered-pilot phases in the store then still come from windows at the nominal step when output starts. Pulling the step on the first usable fit after lock instead of the second would land it one symbol earlier.
-* ``clock_step_8k`` and ``clock_step_8k_coupled`` (``make dv-long``): one symbol falls below the checker's 20 dB floor (symbol 562 at 19.9 dB, and symbol 314 at 20.0 dB before rounding). It is the symbol in which the 20 ppm step of the clock offset falls, so its two parts are sampled at different rates and it carries about -21 dB of inter-carrier interference before any correction can land. The re-pull of the tracking gear (Tracking page, Loops) sets the step from the second fit after the step, which shortens the time the following symbols carry that interference, but no loop can reach the symbol of the step itself.
+* ``clock_step_8k`` and ``clock_step_8k_coupled`` (``make dv-long``): one symbol falls below the checker's 20 dB floor (in both, symbol 566 at 20.0 dB before rounding, the symbol of the -10 to +10 ppm step). The instant step falls inside that symbol, so its two parts are sampled at different rates and it carries about -21 dB of inter-carrier interference before any correction can land. The re-pull of the tracking gear (Tracking page, Loops) sets the step from the second fit after the step, which shortens the time the following symbols carry that interference, but no loop can reach the symbol of the step itself. Because the test stops at that symbol, it reports no timing figure for the run.
 * 34 directed acquisition seeds (``acq_seed_*``) and 2 of the 300 CI sweep cases (``acq_sweep_*``) in ``test-frontend``, see below.
 * 16 of the 34 directed acquisition cases with a cyclic suffix (``acq_*_sfx``) and 47 of the 300 sweep cases with a suffix (``acq_sfx_sweep_*``) in ``test-frontend``. Most have a roll-off above three quarters of the prefix, where the suffix correction overshoots, or are cases where the correction does not apply (the 192 prefix with a roll-off of 64 at 17 dB, and roll-offs below half the prefix with echoes), so the boundary stays late (Acquisition page, suffix results).
 * Mutant row 1 survives ``test-frontend``. ``make prove-mutant-01`` proves it equivalent to the product (eqy, and a proof from reset of the two pair-register partitions), but both waivers are taken.
 
 Targets not met:
 
-* Acquisition boundary. The acquisition used to place the boundary about half a roll-off late, because its refine score normalized the prefix correlation by the newest samples' energy alone and the transmitter's tapered cyclic suffix still correlates at lag N for one roll-off past the symbol end. It now finds the suffix and corrects for it (Acquisition page, boundary placement), and the boundary lead that acquisition adds for safety (1 + clean prefix/16 + roll-off/256 samples) puts the first windows early of the backoff. The window alignment after lock (Tracking page) takes out what is left, so ``timing_8k_2000`` meets the timing target (table above), but the first windows still carry the acquisition's error.
 * Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq``), 29 miss: 19 searches take more than 5 symbols (at most 6.81), 6 boundaries are 1 to 6 samples too early and 2 are 6 to 7 samples too late against the test's bounds, 1 angle error is 437 of 2^16, and 1 search reports a 192-sample prefix for a 256-sample one. With the transmitter's cyclic suffix, 47 of the 300 sweep cases of ``make test-frontend`` and 476 of the 3,000 of ``make sweep-acq`` miss, against 239 and 2,369 before the acquisition corrected for the suffix (Acquisition page, suffix results).
 * ``make pnr`` and the gate-level checks have not been run. ``make synth`` stops after the floorplan's first step.
 * A full CI run takes 13 minutes with eight cores, over the 10-minute aim of the first CI steps but within the half hour set once coverage, proofs and mutants joined (`CI time`_).
@@ -336,7 +335,9 @@ Weaknesses found by review or probes:
 * The acquisition boundary tolerance in ``test-frontend`` was set from the window requirement after the first results were seen.
 * The thresholds of the acquisition's suffix check (an eighth and a quarter of the roll-off apart, a dip of a sixteenth of the roll-off and six standard deviations, and no dip test for a roll-off of 64 or more with a shift within 32 samples) and its suffix lead were chosen against the ``test-frontend`` sweep and tightened until the plain cases of ``make sweep-acq`` were unchanged. No analysis bounds how often a channel outside these sweeps takes echoes for a suffix.
 * The reliability check of the end-to-end tests (mean within 3 dB of the true SNR) is the testbench's own limit, because the specification does not bound it. ``reset_values_8k`` passes it with a mean error of -2.99 dB.
-* ``loop_clock_reversal`` in ``test-loop`` passes, but since the loops apply their corrections at a fixed window end its step offset no longer crosses both 5 ppm marks in TRACK, and why has not been found. The cover point of a clock-offset reversal is reached by ``clock_reversal_4k`` at the top level.
+* The discriminator of the window alignment (``jdb_align``) pulls in from about ±95 samples in 8K. Beyond that, or from about 40 samples in 4K with a backoff (a 4K case with a roll-off of 96 and a backoff of 48 read -19.1 for a window 42 samples late before the acquisition corrected for the suffix), it can settle on a wrong peak with ``o_ok`` set and move the windows further late. The acquisition now leaves the first windows within a few samples, so no test reaches this, but nothing in the design detects it.
+* ``jdb_align`` is large for what it does (87,885 cells and 11,191 µm² alone in ``make unit-timing``, close to ``jdb_fft``), because each of its four windows keeps its own sums and its rotator runs on every beat.
+* ``tb_cp_track`` (``test-tracking``) fails symbol 0 with ``+seed=3`` and ``+seed=6`` and a noisy symbol 8 with ``+seed=9`` on the unchanged test and RTL. The CI seeds 1 and 2 pass, and the cause has not been found.
 * The timing pull-in margin is smallest at 8K and +10 ppm (0.38 ppm of 0.5 ppm in ``test-loop``), so an unlucky noise draw could exceed it.
 * The isolation of the channels holds only once a channel is locked. Before lock, integer corrections and the return to search take effect when pass 2 decides them, so acquisition time can depend on the other channel's load.
 * The half-band filter spreads each symbol edge by up to 29.5 samples either side, so a backoff below about 30 samples relies on the acquisition's boundary lead to keep the window clear of the next symbol.
