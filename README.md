@@ -10,6 +10,7 @@ A two-channel DOCSIS 3.1 downstream OFDM receiver core in SystemVerilog. It take
                                    acquisition                                pass 1: CP fit -> loops
                                                                               pass 2: derotate -> estimator
                                                                                       -> equalizer -> AXI4-Stream
+                                                                         estimator -> window alignment -> loops
  map (two table banks, pilot LFSRs) feeds window, FFT tag, pass 1, pilot lock and pass 2
  registers (AXI4-Lite): live settings, shadow tables, commits, status, counters, interrupts
 ```
@@ -20,6 +21,7 @@ A two-channel DOCSIS 3.1 downstream OFDM receiver core in SystemVerilog. It take
 - Half-band prefilter, a half-sample phase stage and an 8-tap cubic Farrow resampler with a 32-bit phase accumulator, so all clock drift is absorbed before the FFT and the window never moves after lock.
 - One shared radix-2^2 SDF FFT (18-bit datapath, per-stage scaling) time-shared between the channels.
 - Continuous-pilot tracking of common phase and delay, second-order carrier and timing loops with two gears, corrections applied at a symbol boundary fixed in each channel's own sample count.
+- Window alignment after lock: a discriminator finds the strongest path in the channel estimate, and the resampler moves the windows onto the programmed backoff of that path (`WINDOW_ALIGN` reads the shift).
 - Channel estimation from scattered and continuous pilots with a per-subcarrier store, time averaging, aging and smoothing that stops at exclusion edges.
 - One-tap equalizer with a Newton-Raphson reciprocal and an 8-bit reliability per subcarrier.
 - Double-buffered tables committed at a symbol number, per-channel reset, counters, a per-channel MER threshold with its counter, and interrupts.
@@ -63,7 +65,8 @@ Each figure names the target that measured it. Targets of the specification that
 | Figure | Value | Target |
 |---|---|---|
 | FFT error to signal, full-load OFDM, schedules 0x02B4 and 0x035A | 1.8e-8 (4K), 2.6e-8 (8K) | `make test-fft` |
-| FFT rms error per component | 2.3 LSB (4K), 1.9 LSB (8K), bound 3.6 and 3.2 LSB | `make test-fft` |
+| FFT rms error per component, schedules 0x02B4 and 0x035A | 2.3 LSB (4K), 1.9 LSB (8K), bound 3.6 and 3.2 LSB | `make test-fft` |
+| FFT error to data power at the recommended schedules 0x1AB4 and 0x135A, full-load OFDM with and without a tone 25 dB above data | 3.7e-8 to 5.2e-8 (4K, limit 7e-7), 6.0e-8 (8K, limit 2e-7), no saturation | `make test-fft` |
 | Half-band stopband beyond ±108.8 MHz | -66.3 dB | `make test-resampler` |
 | Folded white noise at 45 dB in-band SNR | 3.5e-12 of signal | `make test-resampler` |
 | Farrow peak error, any frequency across ±96 MHz and any fractional position | -68.9 dBc (target -60 dBc) | `make test-resampler` |
@@ -74,16 +77,17 @@ Each figure names the target that measured it. Targets of the specification that
 | Line and branch coverage of the RTL, cover points | 98.6% of lines (3,904 of 3,959), 97.1% of branches (1,707 of 1,758), 19 of 20 cover points hit | `make coverage` |
 | Mutants | 31 rows: 27 killed, 2 waived as equivalent, row 1 proved equivalent (`make prove-mutant-01`) with no waiver left, row 14, whose catching test is the top-level set, not run | `make mutants` |
 | Worst unit slack at 2,441 ps, slow corner, no wires | +931 ps (`jdb_map`) | `make unit-timing` |
-| Equalized MER, `e2e_4k_cp192` (45 dB SNR, three echoes, tone 25 dB above data in an exclusion band, +10 ppm) | 44.06 dB against 44.21 dB for the ideal receiver | `make dv-test` |
-| Equalized MER, `e2e_4k_cp1024` (35 dB SNR) | 34.00 dB against 34.27 dB | `make dv-test` |
-| Equalized MER, `two_channel_load` (both channels 4K, 192 prefix, +10 ppm) | 43.88 and 44.04 dB against 44.25 and 44.26 dB, no sample refused | `make dv-test` |
+| Equalized MER, `e2e_4k_cp192` (45 dB SNR, three echoes, tone 25 dB above data in an exclusion band, +10 ppm) | 44.11 dB against 44.21 dB for the ideal receiver | `make dv-test` |
+| Equalized MER, `e2e_4k_cp1024` (35 dB SNR) | 34.10 dB against 34.27 dB | `make dv-test` |
+| Equalized MER, `two_channel_load` (both channels 4K, 192 prefix, +10 ppm) | 44.02 and 44.09 dB against 44.26 and 44.25 dB, no sample refused | `make dv-test` |
 | Channel 0 output with channel 1 idle and disturbed (`isolation_compare`) | beat for beat identical | `make dv-test` |
-| First valid symbol, blind search, pattern period 8 (limit 24 symbols) | 16.63 symbols (8K, 1,024 prefix), 18.05 symbols (4K, 192 prefix) | `make dv-test` |
+| First valid symbol, blind search, pattern period 8 (limit 24 symbols) | 20.63 symbols (8K, 1,024 prefix), 21.87 symbols (4K, 192 prefix), at most 22.34 over the CI set | `make dv-test` |
 | Acquisition sweep, 300 seeded cases in CI and 3,000 outside | 2 and 27 misses, search 3.94 to 6.81 symbols | `make test-frontend`, `make sweep-acq` |
-| Equalized MER, `mer_8k` (8K, four exclusion bands, echoes to 950 samples) | 43.99 dB against 44.20 dB | `make dv-long` |
-| Equalized MER, `two_channel_load_long` (400 symbols, both channels 4K/192, then 8K/192, +10 ppm) | 44.12 and 44.12 dB (4K), 44.04 and 44.10 dB (8K) against 44.21 and 44.19 dB, no sample refused | `make dv-long` |
-| Timing error at the FFT input, `timing_8k_2000` (8K, 1,024 prefix, 35 dB, 1,992 symbols) | 14.22 sample rms against 0.02 (mean +14.22, spread about the mean 0.0060) | `make dv-long` |
-| Residual timing error seen at the output, `timing_8k_2000` | 0.0048 sample rms, worst common phase 0.0027 rad | `make dv-long` |
+| Equalized MER, `mer_8k` (8K, four exclusion bands, echoes to 950 samples) | 44.08 dB against 44.20 dB | `make dv-long` |
+| Equalized MER, `two_channel_load_long` (400 symbols, both channels 4K/192, then 8K/192, +10 ppm) | 44.13 and 44.13 dB (4K), 44.06 and 44.11 dB (8K) against 44.21 and 44.19 dB, no sample refused | `make dv-long` |
+| Timing error at the FFT input, `timing_8k_2000` (8K, 1,024 prefix, 35 dB, 1,992 symbols) | 0.0055 sample rms against 0.02 (mean +0.0019, spread about the mean 0.0052, peak 0.0572) | `make dv-long` |
+| Residual timing error seen at the output, `timing_8k_2000` | 0.0049 sample rms, worst common phase 0.0025 rad | `make dv-long` |
+| First window after lock, `window_probe_*` (16 cases of size, prefix, roll-off, backoff and echoes) | within 0.13 sample of the backoff (-0.63 with a 65-sample boundary lead), last window within 0.03 sample | `make dv-long` |
 
 The timing error at the FFT input is measured by a probe bound into each channel (Verification plan, Timing probe at the FFT input). The residual error at the output is the phase slope across subcarriers against the ideal receiver, so it shows the tracking error that reaches the constellation rather than the window position itself.
 
