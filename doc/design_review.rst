@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the architecture description. They worked concrete cases through it and reported the faults they could show. A second reading of the same plan later added the cases R16 to R21, and the changes made for synthesis, isolation and timing closure were read the same way (R22 to R26). Each row gives the failing case, its severity, the fix now in the design, and the test or run that covers it. A covering test named here that is still on the known-issues list in the verification plan does not yet show the fix working.
+The architecture was reviewed before design work by reviewers who had only the requirements and the architecture description. They worked concrete cases through it and reported the faults they could show. A second reading of the same plan later added the cases R16 to R21, and the changes made for synthesis, isolation and timing closure were read the same way (R22 to R26). The window alignment after lock and the changes around lock and re-enable were worked through the same way, partly by the tests that first showed the cases (R27 to R32). Each row gives the failing case, its severity, the fix now in the design, and the test or run that covers it. A covering test named here that is still on the known-issues list in the verification plan does not yet show the fix working.
 
 .. list-table::
    :header-rows: 1
@@ -142,3 +142,33 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Serious
      - A pass-1 read reports a pilot whose residual energy reaches an eighth of its power as invalid, so the fit gives it no weight.
      - ``interferer_beside_cp``
+   * - R27
+     - The acquisition places the boundary tens of samples off the backoff (about half the roll-off late under the transmitter's tapered cyclic suffix, less its lead), and the pass-1 fit measures delay only against the estimator store, whose frame the first store symbol fixes. Nothing after lock can see the error, so the windows stay off the backoff for the whole link.
+     - Serious
+     - The acquisition detects the suffix and moves its peak back. After lock a discriminator (``jdb_align``) measures where the strongest path of the channel estimate sits, and the loop moves the resampler by the difference in paced steps, so the window start in the channel's own count never moves.
+     - ``timing_8k_2000``, ``window_probe_*`` (``make dv-long``), ``test-align``, ``loop_align_4k``, ``loop_align_8k``
+   * - R28
+     - An alignment step lands on a window whose frame is then cut by an input gap. Its jump was attached to that symbol's pass-1 prediction, so the jump is lost and the next fit sees a delay change of several samples and fails the two-sample rule.
+     - Serious
+     - The loop records the jump of each step by the window start it lands on and looks it up by the symbol number that pass 1 reports.
+     - ``input_gap_cut``
+   * - R29
+     - TREADY held low for several symbols lets later windows pass before pass 1 of an earlier symbol runs, so the prediction took the jump of the wrong window.
+     - Serious
+     - The jump for a pass-1 symbol is taken from the kept steps by their target symbol, not from the newest one.
+     - ``axis_backpressure``
+   * - R30
+     - A window error beyond the discriminator's pull-in (about ±95 samples in 8K, less in 4K with a backoff) makes it settle on a sidelobe with its ``ok`` flag set, so the alignment moves the windows further late into the next symbol.
+     - Serious
+     - None in the discriminator. The acquisition's suffix correction keeps the first windows within a few samples in every case tested. Listed as a weakness in the verification plan.
+     - ``window_probe_*`` (within the pull-in only)
+   * - R31
+     - ``ENABLE`` is cleared in TRACK and set again. Acquisition kept searching while disabled and moved the NCO, so the find at re-enable was measured on corrected samples and the new lock took a wrong resampler step.
+     - Serious
+     - A disabled channel holds its search idle and drops a find already on its way, so a re-enable starts from a clean search.
+     - ``disable_and_relock``
+   * - R32
+     - A CP list entry below its predecessor is skipped by the type stream, but pass 1 still read it as a continuous pilot, a data cell, so every fit carried a wrong phase.
+     - Serious
+     - Every user of the CP list skips the same entries, by one rule in the specification.
+     - ``cp_list_out_of_order``, ``test-tracking``
