@@ -150,10 +150,10 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - R28
      - An alignment step lands on a window whose frame is then cut by an input gap. Its jump was attached to that symbol's pass-1 prediction, so the jump is lost and the next fit sees a delay change of several samples and fails the two-sample rule.
      - Serious
-     - The loop records the jump of each step by the window start it lands on and looks it up by the symbol number that pass 1 reports.
+     - The loop records the jump of each step against the window start it lands on, so a cut frame loses none.
      - ``input_gap_cut``
    * - R29
-     - TREADY held low for several symbols lets later windows pass before pass 1 of an earlier symbol runs, so the prediction took the jump of the wrong window.
+     - TREADY held low for several symbols lets later windows pass before pass 1 of an earlier symbol runs, so the jump of that symbol could be lost before its prediction was formed.
      - Serious
      - The jump for a pass-1 symbol is taken from the kept steps by their target symbol, not from the newest one.
      - ``axis_backpressure``
