@@ -12,7 +12,7 @@ SLANG ?= slang
 YOSYS ?= yosys
 PYTHON ?= python3
 
-.PHONY: all lint elab test coverage mutants synth unit-timing clean
+.PHONY: all lint elab test coverage mutants synth unit-timing pnr clean
 
 all: lint elab test
 
@@ -44,6 +44,7 @@ include dv/cover/cover.mk
 -include $(wildcard dv/unit/*/test.mk)
 -include dv/tests.mk
 -include formal/formal.mk
+-include dv/gate/gate.mk
 
 UNIT_TESTS := test-common test-resampler test-fft test-frontend test-sched test-control \
   test-tracking test-lock test-loop test-chest test-eq
@@ -79,6 +80,14 @@ TIMED_UNITS := jdb_halfband jdb_resampler jdb_derotator jdb_acq jdb_window jdb_f
 
 unit-timing:
 	@for unit in $(TIMED_UNITS); do syn/unit_timing.sh $$unit || exit 1; done
+
+# Place and route of one unit at a time, smallest first, to detailed route at both corners.
+# Units past about 40,000 cells are left out of the list, see the verification plan.
+PNR_UNITS := jdb_chan_ctrl jdb_fft_sched jdb_window jdb_reorder jdb_out jdb_fft_inbuf jdb_regs \
+  jdb_derotator jdb_loop jdb_pilot_lock jdb_eq_derot jdb_eq
+
+pnr:
+	@$(MAKE) --no-print-directory -C syn pnr PNR_UNITS="$(PNR_UNITS)" PNR_WORK=$(CURDIR)/$(BUILD)/pnr
 
 clean:
 	rm -rf $(BUILD)

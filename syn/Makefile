@@ -1,4 +1,5 @@
 # Synthesis and layout through the OpenROAD flow scripts
+SHELL := /bin/bash
 ROOT := $(abspath ..)
 ifndef FLOW_HOME
 $(error FLOW_HOME must point at the OpenROAD flow scripts)
@@ -10,7 +11,16 @@ FLOW = $(MAKE) -C $(WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/con
 RESULTS = $(WORK)/results/asap7/jdb_rx_$(CHANNELS)ch/base
 REPORTS = $(WORK)/reports/asap7/jdb_rx_$(CHANNELS)ch/base
 
-.PHONY: synth pnr
+# Layout of one unit at a time, each in its own folder under PNR_WORK
+PNR_WORK ?= $(ROOT)/build/pnr
+PNR_CORES ?= 2
+PNR_UNITS ?= jdb_chan_ctrl
+UNIT_FLOW = $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+  JDB_ROOT=$(ROOT) WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)
+UNIT_REPORTS = $(PNR_WORK)/reports/asap7/$*/base
+UNIT_RESULTS = $(PNR_WORK)/results/asap7/$*/base
+
+.PHONY: synth pnr pnr-summary
 
 # Synthesis, the floorplan's first step and its slow-corner timing. Without wires the
 # timing does not change with macro placement, so the rest of the floorplan is left to pnr.
@@ -23,6 +33,41 @@ synth:
 	python3 $(ROOT)/syn/synth_summary.py $(REPORTS)/synth_stat.txt | tee $(REPORTS)/synth_summary.txt
 	sed -n '/^== Summary/,/^== Worst path$$/p' $(REPORTS)/timing_floorplan.txt
 
+# Every unit in turn, then one table. A unit that stops early still gets its row, so the
+# table shows every failure of the run and not only the first.
 pnr:
-	mkdir -p $(WORK)
-	$(FLOW) grt
+	@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || true; done
+	@$(MAKE) --no-print-directory pnr-summary
+
+pnr-summary:
+	@python3 $(ROOT)/syn/pnr_summary.py table --work $(PNR_WORK) $(PNR_UNITS) \
+	  | tee $(PNR_WORK)/pnr_summary.txt; exit $${PIPESTATUS[0]}
+
+# One unit to detailed route and its report. The die is sized from the synthesized area and
+# the port count, because the register and table buses of some small units need more pins
+# than a die at the config's utilization has room for.
+pnr-%:
+	@mkdir -p $(PNR_WORK)/logs/asap7/$*/base $(UNIT_REPORTS)
+	@rm -f $(UNIT_REPORTS)/pnr_report.txt $(UNIT_REPORTS)/pnr_time.txt
+	@echo "pnr: $* $(JDB_PARAMS)"
+	@start=$$(date +%s); \
+	  $(UNIT_FLOW) JDB_TOP=$* synth > $(PNR_WORK)/logs/asap7/$*/base/pnr_flow.log 2>&1 \
+	  && utilization=$$(python3 $(ROOT)/syn/pnr_summary.py utilization \
+	       --config-utilization $(CORE_UTILIZATION_MAX) $(UNIT_RESULTS)/1_2_yosys.v \
+	       $(UNIT_REPORTS)/synth_stat.txt) \
+	  && echo "pnr: $* core utilization $$utilization%" \
+	  && $(UNIT_FLOW) JDB_TOP=$* CORE_UTILIZATION=$$utilization route \
+	       >> $(PNR_WORK)/logs/asap7/$*/base/pnr_flow.log 2>&1 \
+	  && $(UNIT_FLOW) JDB_TOP=$* RUN_SCRIPT=$(ROOT)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report run \
+	       > $(UNIT_REPORTS)/pnr_report.txt 2>&1; \
+	  status=$$?; \
+	  echo "seconds $$(( $$(date +%s) - start ))" > $(UNIT_REPORTS)/pnr_time.txt; \
+	  if [ $$status -ne 0 ]; then tail -5 $(PNR_WORK)/logs/asap7/$*/base/pnr_flow.log; fi; \
+	  exit $$status
+
+# Synthesis of one unit alone, for the gate-level checks
+pnr-netlist-%:
+	@mkdir -p $(PNR_WORK)/logs/asap7/$*/base
+	$(UNIT_FLOW) JDB_TOP=$* synth > $(PNR_WORK)/logs/asap7/$*/base/pnr_netlist.log 2>&1
+
+CORE_UTILIZATION_MAX = $(shell sed -n 's/^export CORE_UTILIZATION *= *//p' $(ROOT)/syn/config.mk)

@@ -1,14 +1,22 @@
-# OpenROAD flow configuration for jdb_rx_top on ASAP7
+# OpenROAD flow configuration for jdb_rx_top and its units on ASAP7
 export PLATFORM = asap7
-export DESIGN_NAME = jdb_rx_top
-export DESIGN_NICKNAME = jdb_rx_$(JDB_CHANNELS)ch
 
 JDB_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 JDB_CHANNELS ?= 2
+JDB_TOP ?= jdb_rx_top
+
+# A unit keeps its own name and takes its parameters from JDB_PARAMS (NAME VALUE pairs)
+export DESIGN_NAME = $(JDB_TOP)
+ifeq ($(JDB_TOP),jdb_rx_top)
+export DESIGN_NICKNAME = jdb_rx_$(JDB_CHANNELS)ch
+export VERILOG_TOP_PARAMS = NUM_CHANNELS $(JDB_CHANNELS)
+else
+export DESIGN_NICKNAME = $(JDB_TOP)
+export VERILOG_TOP_PARAMS = $(JDB_PARAMS)
+endif
 
 export VERILOG_FILES = $(addprefix $(JDB_ROOT)/,$(shell sed -e '/^-f/d' $(JDB_ROOT)/rtl/jdb_common.f) $(shell sed -e '/^-f/d' $(JDB_ROOT)/rtl/jdb_rx.f))
 export VERILOG_DEFINES = -D SYNTHESIS -D JDB_ASAP7_MACROS
-export VERILOG_TOP_PARAMS = NUM_CHANNELS $(JDB_CHANNELS)
 export SDC_FILE = $(JDB_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
