@@ -43,27 +43,34 @@ pnr-summary:
 	@python3 $(ROOT)/syn/pnr_summary.py table --work $(PNR_WORK) $(PNR_UNITS) \
 	  | tee $(PNR_WORK)/pnr_summary.txt; exit $${PIPESTATUS[0]}
 
-# One unit to detailed route and its report. The die is sized from the synthesized area and
-# the port count, because the register and table buses of some small units need more pins
-# than a die at the config's utilization has room for.
+# One unit to detailed route, then its reports. The die is sized from the synthesized area
+# and the port count, because the register and table buses of some small units need more
+# pins than a die at the config's utilization has room for.
 pnr-%:
 	@mkdir -p $(PNR_WORK)/logs/asap7/$*/base $(UNIT_REPORTS)
-	@rm -f $(UNIT_REPORTS)/pnr_report.txt $(UNIT_REPORTS)/pnr_time.txt
+	@rm -f $(UNIT_REPORTS)/pnr_*.txt
 	@echo "pnr: $* $(JDB_PARAMS)"
-	@start=$$(date +%s); \
-	  $(UNIT_FLOW) JDB_TOP=$* synth > $(PNR_WORK)/logs/asap7/$*/base/pnr_flow.log 2>&1 \
+	@start=$$(date +%s); log=$(PNR_WORK)/logs/asap7/$*/base/pnr_flow.log; \
+	  $(UNIT_FLOW) JDB_TOP=$* synth > $$log 2>&1 \
 	  && utilization=$$(python3 $(ROOT)/syn/pnr_summary.py utilization \
 	       --config-utilization $(CORE_UTILIZATION_MAX) $(UNIT_RESULTS)/1_2_yosys.v \
 	       $(UNIT_REPORTS)/synth_stat.txt) \
 	  && echo "pnr: $* core utilization $$utilization%" \
-	  && $(UNIT_FLOW) JDB_TOP=$* CORE_UTILIZATION=$$utilization route \
-	       >> $(PNR_WORK)/logs/asap7/$*/base/pnr_flow.log 2>&1 \
-	  && $(UNIT_FLOW) JDB_TOP=$* RUN_SCRIPT=$(ROOT)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report run \
-	       > $(UNIT_REPORTS)/pnr_report.txt 2>&1; \
+	  && $(UNIT_FLOW) JDB_TOP=$* CORE_UTILIZATION=$$utilization route >> $$log 2>&1; \
 	  status=$$?; \
 	  echo "seconds $$(( $$(date +%s) - start ))" > $(UNIT_REPORTS)/pnr_time.txt; \
-	  if [ $$status -ne 0 ]; then tail -5 $(PNR_WORK)/logs/asap7/$*/base/pnr_flow.log; fi; \
-	  exit $$status
+	  if [ $$status -ne 0 ]; then tail -5 $$log; exit $$status; fi
+	@$(MAKE) --no-print-directory pnr-report-$*
+
+# Extraction, the route figures and both corners together, then each corner alone
+pnr-report-%:
+	@$(UNIT_FLOW) JDB_TOP=$* RUN_SCRIPT=$(ROOT)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report \
+	  run > $(UNIT_REPORTS)/pnr_report.txt 2>&1
+	@for corner in WC BC; do \
+	  $(UNIT_FLOW) JDB_TOP=$* JDB_CORNER=$$corner RUN_SCRIPT=$(ROOT)/syn/pnr_corner.tcl \
+	    RUN_LOG_NAME_STEM=pnr_corner_$$corner run > $(UNIT_REPORTS)/pnr_corner_$$corner.txt 2>&1 \
+	    || exit 1; \
+	done
 
 # Synthesis of one unit alone, for the gate-level checks
 pnr-netlist-%:

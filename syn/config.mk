@@ -41,5 +41,8 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
+export PRE_CTS_TCL = $(JDB_ROOT)/syn/pnr_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(JDB_ROOT)/syn/pnr_hold.tcl
+
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.5

@@ -82,6 +82,22 @@ def unit_row(work, unit):
             continue
         row[key] = float(found[0]) if "." in found[0] else int(found[0])
 
+    # Each slack is the worse of the two corners together and the corner alone
+    for corner in ("WC", "BC"):
+        alone = reports / f"pnr_corner_{corner}.txt"
+        text = alone.read_text().splitlines() if alone.exists() else []
+        if f"== End {corner}" not in text:
+            row["problems"].append(f"{corner} timing alone missing or incomplete")
+            continue
+        for delay, key in (("max", "setup"), ("min", "hold")):
+            pattern = re.compile(rf"^alone {delay} {corner} (-?[\d.]+)$")
+            found = [float(m.group(1)) for line in text if (m := pattern.match(line))]
+            name = f"{key}_{corner.lower()}"
+            if len(found) != 1:
+                row["problems"].append(f"{name} alone not parsed")
+            elif name in row:
+                row[name] = min(row[name], found[0])
+
     # The router's own count in its log, checked against the entries of its report
     route_log = logs / "5_2_route.log"
     counts = []

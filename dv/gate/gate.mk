@@ -1,9 +1,9 @@
 # Gate-level checks of unit netlists, outside CI. Run from the repository root.
 
 GATE_BUILD := $(BUILD)/gate
-GATE_PNR_WORK ?= $(CURDIR)/$(BUILD)/pnr
-# synth for the flow's synthesized netlist, route for the routed one
+# synth for the flow's synthesized netlist, route for the routed one of make pnr
 GATE_STAGE ?= synth
+GATE_PNR_WORK = $(CURDIR)/$(BUILD)/$(if $(filter route,$(GATE_STAGE)),pnr,gate/flow)
 GATE_X_UNITS ?= jdb_fft_sched
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(addprefix $(GATE_CELL_DIR)/asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v \
@@ -11,9 +11,9 @@ GATE_CELLS = $(addprefix $(GATE_CELL_DIR)/asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF
 GATE_MACROS = dv/unit/common/fakeram_models.sv
 gate_netlist = $(GATE_PNR_WORK)/results/asap7/$(1)/base/$(if $(filter route,$(GATE_STAGE)),5_route.v,1_2_yosys.v)
 
-.PHONY: gate gate-sim gate-x gate-netlist-%
+.PHONY: gate gate-sim gate-x gate-dv
 
-gate: gate-sim gate-x
+gate: gate-sim gate-x gate-dv
 
 # The unit's netlist from the flow, renamed so that a shell with the RTL ports can take its
 # place. The routed netlist is written by make pnr.
@@ -66,3 +66,39 @@ gate-x-%: gate-netlist-%
 	@vvp -n $(GATE_BUILD)/$(GATE_STAGE)/$*/gate_x.vvp > $(GATE_BUILD)/$(GATE_STAGE)/$*/run.log 2>&1; \
 	  grep -E '^(NOTE|PASS|FAIL)' $(GATE_BUILD)/$(GATE_STAGE)/$*/run.log | head -40; \
 	  grep -q '^PASS gate-x' $(GATE_BUILD)/$(GATE_STAGE)/$*/run.log
+
+# Top-level small build with the listed units replaced by their netlists. A test passes when
+# it passes and its beat digests equal those of the RTL build. The timing probe reads signals
+# inside jdb_window, which must therefore stay in RTL here.
+GATE_DV_UNITS ?= jdb_chan_ctrl jdb_reorder jdb_out jdb_fft_inbuf
+GATE_DV_TEST ?= e2e_4k_cp192
+GATE_DV_DIR = $(GATE_BUILD)/$(GATE_STAGE)/dv
+
+gate-dv: $(addprefix gate-netlist-,$(GATE_DV_UNITS))
+	@mkdir -p $(GATE_DV_DIR)
+	@for unit in $(GATE_DV_UNITS); do \
+	  python3 dv/gate/gate_shell.py --module $$unit rtl/$$unit.sv > $(GATE_DV_DIR)/$${unit}_shell.sv \
+	    || exit 1; \
+	done
+	@sed -e '/^-f/d' rtl/jdb_common.f rtl/jdb_rx.f \
+	  $(foreach unit,$(GATE_DV_UNITS),| grep -v -x 'rtl/$(unit).sv') > $(GATE_DV_DIR)/rtl.f
+	@echo "gate-dv: small build with $(GATE_DV_UNITS) as $(GATE_STAGE) netlists"
+	@$(DV_VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --timescale 1ns/1ps -f $(GATE_DV_DIR)/rtl.f \
+	  $(foreach unit,$(GATE_DV_UNITS),$(GATE_DV_DIR)/$(unit)_shell.sv $(GATE_BUILD)/$(GATE_STAGE)/$(unit)/netlist.v) \
+	  $(GATE_CELLS) $(GATE_MACROS) $(DV_PROBE) --top-module jdb_rx_top -GNUM_CHANNELS=1 --Mdir $(GATE_DV_DIR)/small \
+	  -CFLAGS "$(DV_CFLAGS) -DJDB_DV_CHANNELS=1" $(abspath $(DV_SOURCES)) > $(GATE_DV_DIR)/build.log 2>&1 \
+	  || { tail -30 $(GATE_DV_DIR)/build.log; echo "FAIL gate-dv: build"; exit 1; }
+	@$(MAKE) --no-print-directory -f dv/tests.mk $(DV_BUILD)/small/Vjdb_rx_top
+	@$(DV_BUILD)/small/Vjdb_rx_top --test $(GATE_DV_TEST) +verilator+rand+reset+2 > $(GATE_DV_DIR)/rtl.log 2>&1; \
+	  $(GATE_DV_DIR)/small/Vjdb_rx_top --test $(GATE_DV_TEST) +verilator+rand+reset+2 > $(GATE_DV_DIR)/gate.log 2>&1; \
+	  grep -E '^(PASS|FAIL|NOTE beat digest)' $(GATE_DV_DIR)/gate.log; \
+	  grep '^NOTE beat digest' $(GATE_DV_DIR)/rtl.log > $(GATE_DV_DIR)/rtl.digest; \
+	  grep '^NOTE beat digest' $(GATE_DV_DIR)/gate.log > $(GATE_DV_DIR)/gate.digest; \
+	  if ! grep -qx 'PASS $(GATE_DV_TEST)' $(GATE_DV_DIR)/gate.log; then \
+	    echo "FAIL gate-dv: $(GATE_DV_TEST) fails with the netlists"; exit 1; \
+	  elif [ ! -s $(GATE_DV_DIR)/rtl.digest ] || ! cmp -s $(GATE_DV_DIR)/rtl.digest $(GATE_DV_DIR)/gate.digest; then \
+	    echo "FAIL gate-dv: beat digests differ from the RTL build"; cat $(GATE_DV_DIR)/rtl.digest; exit 1; \
+	  else \
+	    echo "PASS gate-dv: $(GATE_DV_TEST) with the same beat digests as the RTL build"; \
+	  fi
