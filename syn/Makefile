@@ -45,12 +45,14 @@ pnr-summary:
 
 # One unit to detailed route, then its reports. The die is sized from the synthesized area
 # and the port count, because the register and table buses of some small units need more
-# pins than a die at the config's utilization has room for.
+# pins than a die at the config's utilization has room for. The run time is kept from the
+# last run that routed the unit, so a rerun that only reports leaves it as it was.
 pnr-%:
 	@mkdir -p $(PNR_WORK)/logs/asap7/$*/base $(UNIT_REPORTS)
-	@rm -f $(UNIT_REPORTS)/pnr_*.txt
+	@rm -f $(UNIT_REPORTS)/pnr_report.txt $(UNIT_REPORTS)/pnr_corner_*.txt
 	@echo "pnr: $* $(JDB_PARAMS)"
 	@start=$$(date +%s); log=$(PNR_WORK)/logs/asap7/$*/base/pnr_flow.log; \
+	  touch $(UNIT_REPORTS)/pnr_start; \
 	  $(UNIT_FLOW) JDB_TOP=$* synth > $$log 2>&1 \
 	  && utilization=$$(python3 $(ROOT)/syn/pnr_summary.py utilization \
 	       --config-utilization $(CORE_UTILIZATION_MAX) $(UNIT_RESULTS)/1_2_yosys.v \
@@ -58,7 +60,9 @@ pnr-%:
 	  && echo "pnr: $* core utilization $$utilization%" \
 	  && $(UNIT_FLOW) JDB_TOP=$* CORE_UTILIZATION=$$utilization route >> $$log 2>&1; \
 	  status=$$?; \
-	  echo "seconds $$(( $$(date +%s) - start ))" > $(UNIT_REPORTS)/pnr_time.txt; \
+	  if [ $$status -ne 0 ] || [ $(UNIT_RESULTS)/5_route.odb -nt $(UNIT_REPORTS)/pnr_start ]; then \
+	    echo "seconds $$(( $$(date +%s) - start ))" > $(UNIT_REPORTS)/pnr_time.txt; \
+	  fi; \
 	  if [ $$status -ne 0 ]; then tail -5 $$log; exit $$status; fi
 	@$(MAKE) --no-print-directory pnr-report-$*
 
