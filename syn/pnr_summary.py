@@ -57,6 +57,21 @@ VIOLATIONS = re.compile(r"Total number of violations = (\d+)|Number of violation
 DRC_ENTRY = re.compile(r"^\s*violation type:", re.IGNORECASE)
 
 
+def flow_stop(log):
+    """The step at which the flow stopped and its first error."""
+    if not log.exists():
+        return "no flow log"
+    text = log.read_text(errors="replace")
+    steps = re.findall(r"^Running \S+, stage (\S+)$", text, re.MULTILINE)
+    errors = re.findall(r"^\[ERROR [A-Z]+-\d+\].*$", text, re.MULTILINE)
+    where = f"flow stopped in {steps[-1]}" if steps else "flow stopped"
+    if errors:
+        return f"{where}: {errors[0]}"
+    if "terminated by signal" in text:
+        return f"{where}: terminated by a signal"
+    return where
+
+
 def unit_row(work, unit):
     reports = work / "reports/asap7" / unit / "base"
     logs = work / "logs/asap7" / unit / "base"
@@ -71,7 +86,7 @@ def unit_row(work, unit):
     report = reports / "pnr_report.txt"
     lines = report.read_text().splitlines() if report.exists() else []
     if not lines:
-        row["problems"].append("no layout report, see pnr_flow.log")
+        row["problems"].append("no layout report, " + flow_stop(logs / "pnr_flow.log"))
     elif lines and not any(line == "== End" for line in lines):
         row["problems"].append("layout report incomplete")
     for key, pattern in FIGURES.items():
@@ -87,7 +102,8 @@ def unit_row(work, unit):
         alone = reports / f"pnr_corner_{corner}.txt"
         text = alone.read_text().splitlines() if alone.exists() else []
         if f"== End {corner}" not in text:
-            row["problems"].append(f"{corner} timing alone missing or incomplete")
+            if lines:
+                row["problems"].append(f"{corner} timing alone missing or incomplete")
             continue
         for delay, key in (("max", "setup"), ("min", "hold")):
             pattern = re.compile(rf"^alone {delay} {corner} (-?[\d.]+)$")
