@@ -16,7 +16,11 @@ PNR_WORK ?= $(ROOT)/build/pnr
 PNR_CORES ?= 2
 PNR_UNITS ?= jdb_chan_ctrl
 UNIT_FLOW = $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
-  JDB_ROOT=$(ROOT) WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)
+  JDB_ROOT=$(ROOT) WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) JDB_PARAMS="$(PNR_PARAMS_$*)"
+
+# A unit runs with its parameter defaults unless its instance in jdb_channel sets others,
+# which must then be copied here
+PNR_PARAMS_jdb_loop = APPLY_4K 3 APPLY_8K 2
 UNIT_REPORTS = $(PNR_WORK)/reports/asap7/$*/base
 UNIT_RESULTS = $(PNR_WORK)/results/asap7/$*/base
 
@@ -50,7 +54,7 @@ pnr-summary:
 pnr-%:
 	@mkdir -p $(PNR_WORK)/logs/asap7/$*/base $(UNIT_REPORTS)
 	@rm -f $(UNIT_REPORTS)/pnr_report.txt $(UNIT_REPORTS)/pnr_corner_*.txt
-	@echo "pnr: $* $(JDB_PARAMS)"
+	@echo "pnr: $* $(PNR_PARAMS_$*)"
 	@start=$$(date +%s); log=$(PNR_WORK)/logs/asap7/$*/base/pnr_flow.log; \
 	  touch $(UNIT_REPORTS)/pnr_start; \
 	  $(UNIT_FLOW) JDB_TOP=$* synth > $$log 2>&1 \
