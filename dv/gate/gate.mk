@@ -70,7 +70,8 @@ gate-x-%: gate-netlist-%
 # Top-level small build with the listed units replaced by their netlists. A test passes when
 # it passes and its beat digests equal those of the RTL build. The timing probe reads signals
 # inside jdb_window, which must therefore stay in RTL here.
-GATE_DV_UNITS ?= jdb_chan_ctrl jdb_reorder jdb_out jdb_fft_inbuf
+GATE_DV_UNITS ?= jdb_chan_ctrl jdb_reorder jdb_out jdb_fft_inbuf jdb_derotator jdb_pilot_lock jdb_eq_derot \
+  jdb_eq
 GATE_DV_TEST ?= e2e_4k_cp192
 GATE_DV_DIR = $(GATE_BUILD)/$(GATE_STAGE)/dv
 
