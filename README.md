@@ -53,6 +53,8 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, 
 | `make sweep-acq` | the large acquisition sweep, 3,000 seeded cases |
 | `make unit-timing` | a slow-corner timing spot check of each unit without wires, with its cells, flops and area (needs `FLOW_HOME`) |
 | `make synth` | flat synthesis of both builds through the OpenROAD flow, the floorplan's first step and its slow-corner timing (needs `FLOW_HOME`) |
+| `make pnr` | place and route of the units in `PNR_UNITS`, one at a time, to detailed route, with a table of routed nets, router violations and setup and hold slack at both corners (needs `FLOW_HOME`, outside CI) |
+| `make gate` | gate-level checks of unit netlists: `gate-sim`, `gate-x` and `gate-dv` (needs `FLOW_HOME` and Icarus, outside CI) |
 
 `.ci/run` installs the Python packages and runs `make lint`, `make elab`, `make test`, `make coverage` and `make mutants`.
 
@@ -74,6 +76,11 @@ Each figure names the target that measured it. Targets of the specification that
 | Line and branch coverage of the RTL, cover points | 98.6% of lines (3,904 of 3,959), 97.1% of branches (1,707 of 1,758), 19 of 20 cover points hit | `make coverage` |
 | Mutants | 31 rows: 27 killed, 2 waived as equivalent, row 1 proved equivalent (`make prove-mutant-01`) with no waiver left, row 14, whose catching test is the top-level set, not run | `make mutants` |
 | Worst unit slack at 2,441 ps, slow corner, no wires | +931 ps (`jdb_map`) | `make unit-timing` |
+| Units routed with no unrouted net, no router violation and no negative slack at WC and BC, 2,441 ps | 5 of the 7 run (`jdb_chan_ctrl`, `jdb_fft_sched`, `jdb_window`, `jdb_out`, `jdb_regs`), of the 12 in `PNR_UNITS` | `make pnr` |
+| Worst routed slack of those units | setup +835.3 ps WC (`jdb_regs`), hold +5.2 ps WC (`jdb_fft_sched`), hold +4.0 ps BC (`jdb_out`) | `make pnr` |
+| Scheduler netlist (synthesized and routed) through its unit test | 9 passed, 0 failed | `make gate-sim` |
+| Unit netlists left with every control output known after reset from X | 12 of 12 synthesized, 5 of 5 routed | `make gate-x` |
+| `e2e_4k_cp192` with eight units as synthesized netlists, and with two as routed netlists | passes, beat digest equal to the RTL build | `make gate-dv` |
 | Equalized MER, `e2e_4k_cp192` (45 dB SNR, three echoes, tone 25 dB above data in an exclusion band, +10 ppm) | 44.06 dB against 44.21 dB for the ideal receiver | `make dv-test` |
 | Equalized MER, `e2e_4k_cp1024` (35 dB SNR) | 34.00 dB against 34.27 dB | `make dv-test` |
 | Equalized MER, `two_channel_load` (both channels 4K, 192 prefix, +10 ppm) | 43.88 and 44.04 dB against 44.25 and 44.26 dB, no sample refused | `make dv-test` |
@@ -131,7 +138,9 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | `jdb_chan_ctrl` | 190 | 19 | 24 | +1,918 |
 | `jdb_regs` | 9,870 | 1,842 | 1,490 | +1,536 |
 
-`make pnr` and the gate-level checks have not been run. See the known issues.
+### Place and route
+
+`make pnr` places and routes the units one at a time through the stock OpenROAD flow scripts, from the one configuration `syn/config.mk` (the unit is given as `JDB_TOP`) and the one constraint file `syn/constraint.sdc`, and stops after detailed route. It times every routed unit at the WC and BC corners after OpenRCX extraction and fails on any unrouted net, router violation, negative slack or unreadable report. `make gate` runs the gate-level checks on unit netlists. The per-unit figures, the two settings in which the layout differs from a plain run of the flow, and what has not been run are in the verification plan (Layout, Gate-level checks).
 
 ## Known issues
 
