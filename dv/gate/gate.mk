@@ -4,7 +4,7 @@ GATE_BUILD := $(BUILD)/gate
 # synth for the flow's synthesized netlist, route for the routed one of make pnr
 GATE_STAGE ?= synth
 GATE_PNR_WORK = $(CURDIR)/$(BUILD)/$(if $(filter route,$(GATE_STAGE)),pnr,gate/flow)
-GATE_X_UNITS ?= jdb_fft_sched
+GATE_X_UNITS ?= $(PNR_UNITS)
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(addprefix $(GATE_CELL_DIR)/asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v \
   OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v) dv/gate/asap7_flops.v
@@ -53,7 +53,11 @@ gate-sim: gate-netlist-jdb_fft_sched
 
 # Every flop starts at X in Icarus, reset is held for eight cycles with the other inputs at
 # zero, and every control output must then be known for 32 cycles
-gate-x: $(addprefix gate-x-,$(GATE_X_UNITS))
+gate-x:
+	@test -n "$(strip $(GATE_X_UNITS))" || { echo "FAIL gate-x: no units listed"; exit 1; }
+	@status=0; for unit in $(GATE_X_UNITS); do \
+	  $(MAKE) --no-print-directory gate-x-$$unit || status=1; \
+	done; exit $$status
 
 gate-x-%: gate-netlist-%
 	@echo "gate-x: $* $(GATE_STAGE) netlist"
