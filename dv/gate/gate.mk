@@ -46,7 +46,7 @@ gate-sim: gate-netlist-jdb_fft_sched
 	  || { tail -30 $(GATE_SIM_DIR)/build.log; echo "FAIL gate-sim: build"; exit 1; }
 	@$(GATE_SIM_DIR)/obj/Vtb_sched +verilator+rand+reset+2 +verilator+seed+$(SCHED_SEED) \
 	  > $(GATE_SIM_DIR)/run.log 2>&1; status=$$?; cat $(GATE_SIM_DIR)/run.log; \
-	  if ! grep -qE '^[0-9]+ passed, 0 failed$$' $(GATE_SIM_DIR)/run.log; then \
+	  if ! grep -qE '^[1-9][0-9]* passed, 0 failed$$' $(GATE_SIM_DIR)/run.log; then \
 	    echo "FAIL gate-sim: jdb_fft_sched netlist"; [ $$status -ne 0 ] || status=1; \
 	  fi; \
 	  exit $$status
