@@ -82,7 +82,7 @@ unit-timing:
 	@for unit in $(TIMED_UNITS); do syn/unit_timing.sh $$unit || exit 1; done
 
 # Place and route of one unit at a time, smallest first, to detailed route at both corners.
-# Units past about 40,000 cells are left out of the list, see the verification plan.
+# Units past about 40,000 cells are left out of the list.
 PNR_UNITS := jdb_chan_ctrl jdb_fft_sched jdb_window jdb_reorder jdb_out jdb_fft_inbuf jdb_regs \
   jdb_derotator jdb_loop jdb_pilot_lock jdb_eq_derot jdb_eq
 

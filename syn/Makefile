@@ -21,6 +21,7 @@ UNIT_FLOW = $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT
 # A unit runs with its parameter defaults unless its instance in jdb_channel sets others,
 # which must then be copied here
 PNR_PARAMS_jdb_loop = APPLY_4K 3 APPLY_8K 2
+
 UNIT_REPORTS = $(PNR_WORK)/reports/asap7/$*/base
 UNIT_RESULTS = $(PNR_WORK)/results/asap7/$*/base
 
