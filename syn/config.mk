@@ -41,6 +41,10 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
+# Hold is repaired against placement and global-route wire estimates, and the routed wires
+# of jdb_pilot_lock then left a flop-to-regfile path 3.4 ps short at BC, so we repair with
+# 20 ps in hand
+export HOLD_SLACK_MARGIN = 20
 export PRE_CTS_TCL = $(JDB_ROOT)/syn/pnr_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(JDB_ROOT)/syn/pnr_hold.tcl
 
