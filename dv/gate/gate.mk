@@ -59,9 +59,16 @@ gate-x:
 	  $(MAKE) --no-print-directory gate-x-$$unit || status=1; \
 	done; exit $$status
 
+# Valid and request flags inside packed struct ports, by bit of the flattened bus
+# (p2_beat_t is 53 bits with valid on top, tbus_req_t 50 bits, commit_req_t 18 bits)
+GATE_X_CONTROL_jdb_reorder = o_p2_issue[52] o_p2_beat[52]
+GATE_X_CONTROL_jdb_eq_derot = o_beat[52]
+GATE_X_CONTROL_jdb_regs = o_tbus[49] o_tbus[99] o_commit[17:16] o_commit[35:34]
+
 gate-x-%: gate-netlist-%
 	@echo "gate-x: $* $(GATE_STAGE) netlist"
-	@python3 dv/gate/gate_x_tb.py --module $*_netlist $(GATE_BUILD)/$(GATE_STAGE)/$*/netlist.v \
+	@python3 dv/gate/gate_x_tb.py --module $*_netlist --control $(GATE_X_CONTROL_$*) \
+	  -- $(GATE_BUILD)/$(GATE_STAGE)/$*/netlist.v \
 	  > $(GATE_BUILD)/$(GATE_STAGE)/$*/tb_gate_x.v
 	@iverilog -g2012 -o $(GATE_BUILD)/$(GATE_STAGE)/$*/gate_x.vvp -s tb_gate_x \
 	  $(GATE_BUILD)/$(GATE_STAGE)/$*/tb_gate_x.v $(GATE_BUILD)/$(GATE_STAGE)/$*/netlist.v \

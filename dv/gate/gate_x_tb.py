@@ -35,6 +35,8 @@ def main():
     parser.add_argument("--module", required=True)
     parser.add_argument("--reset-cycles", type=int, default=8)
     parser.add_argument("--check-cycles", type=int, default=32)
+    parser.add_argument("--control", nargs="*", default=[],
+                        help="control bits inside struct ports, as NAME[BIT] or NAME[HIGH:LOW]")
     parser.add_argument("netlist")
     args = parser.parse_args()
 
@@ -52,6 +54,15 @@ def main():
     payload = [(w, n) for w, n in outputs if n in qualifier]
     data = [(w, n) for w, n in outputs if (w, n) not in control and n not in qualifier]
     resets = [n for d, w, n in all_ports if d == "input" and RESET.search(n)]
+    # Flags of packed struct ports, which the netlist flattens into plain buses
+    fields = []
+    for spec in args.control:
+        match = re.fullmatch(r"(\w+)\[(\d+)(?::(\d+))?\]", spec)
+        if not match or match.group(1) not in names:
+            sys.exit(f"{args.netlist}: control bit {spec} is not an output of {args.module}")
+        high, low = int(match.group(2)), int(match.group(3) or match.group(2))
+        fields.append((high - low + 1, spec))
+    control += fields
     if not control or not resets:
         sys.exit(f"{args.netlist}: {args.module} has no control output or no reset input")
 
