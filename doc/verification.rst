@@ -269,7 +269,7 @@ Mutants
 Layout
 ------
 
-``make pnr`` places and routes the units one at a time through the stock OpenROAD flow scripts on ASAP7, from synthesis to detailed route. Every unit uses the one configuration ``syn/config.mk``, which takes the unit's name as ``JDB_TOP``, and the one constraint file ``syn/constraint.sdc``. Every unit is clocked by ``i_clk``, so the constraints apply unchanged: a 2,441 ps clock and, on every other port, a maximum delay of 610 ps and a minimum delay of 49 ps. Each unit keeps its parameter defaults, which for ``jdb_fft_sched`` and ``jdb_regs`` are those of the large build, except ``jdb_loop``, which takes the parameters of its instance in ``jdb_channel`` (``PNR_PARAMS_jdb_loop`` in ``syn/Makefile``). The flow runs with ``NUM_CORES=2``, and each unit has its own folder under ``build/pnr``. The table below is also written to ``build/pnr/pnr_summary.txt``.
+``make pnr`` places and routes the units one at a time through the stock OpenROAD flow scripts on ASAP7, from synthesis to detailed route. Every unit uses the one configuration ``syn/config.mk``, which takes the unit's name as ``JDB_TOP``, and the one constraint file ``syn/constraint.sdc``. Every unit is clocked by ``i_clk``, so the constraints apply unchanged: a 2,441 ps clock and, on every other port, a maximum delay of 610 ps and a minimum delay of 49 ps. Each unit keeps its parameter defaults (for ``jdb_fft_sched`` and ``jdb_regs`` those of the large build), except ``jdb_loop``, which takes the parameters of its instance in ``jdb_channel`` (``PNR_PARAMS_jdb_loop`` in ``syn/Makefile``). The flow runs with ``NUM_CORES=2``, and each unit has its own folder under ``build/pnr``. The table below is also written to ``build/pnr/pnr_summary.txt``.
 
 Three settings differ from a plain run of the flow:
 
@@ -277,7 +277,7 @@ Three settings differ from a plain run of the flow:
 * Hold buffers. The minimum input delay of 49 ps is counted from an ideal clock, while a unit with RAM macros has 250 to 500 ps of clock insertion delay at its flops and macro pins, so most input paths need hold buffers. The first run of ``jdb_reorder`` stopped in CTS when the resizer reached its default budget of hold buffers (20% of the instances) with 787 endpoints still failing. ``syn/pnr_hold.tcl`` raises the budget to 100% before CTS and global route. ``jdb_chan_ctrl``, ``jdb_fft_sched``, ``jdb_window`` and ``jdb_out`` ran before that change, and none of them reached the default budget (at most 443 hold buffers, in ``jdb_out``), so the budget did not limit them.
 * Hold margin. The flow repairs hold against wire estimates and by default with no margin. The first run of ``jdb_pilot_lock`` routed cleanly but missed hold at BC by 3.4 ps (0.1 ps with the BC libraries alone), on the path from the flop ``add_class_r[5]`` of ``jdb_lock_sp`` to the write address of a ``fakeregfile_128x64`` macro, whose hold time is 50 ps. The register drives the macro's write address directly, as a RAM write port should be driven, so the fix belongs to the flow, and ``syn/config.mk`` now sets ``HOLD_SLACK_MARGIN`` to 20 ps. Only the second run of ``jdb_pilot_lock`` has used it. The other units in the table ran with no margin.
 
-After route, ``syn/pnr_report.tcl`` extracts the wires with OpenRCX, counts the cells, macros and signal nets that have no wire, and reads the worst setup and hold slack at the WC (slow) and BC (fast) corners together, as the flow sets them up. With both corners loaded, OpenSTA warns that the XOR, XNOR and half-adder arcs of the fast library do not match those of the slow one, so ``syn/pnr_corner.tcl`` times each corner again with only its own libraries. Each slack in the table is the worse of the two runs. At WC the two runs agree. At BC the corner alone is mostly the lower, by up to 31 ps in setup and 3.2 ps in hold, so the joint analysis alone would have been slightly optimistic there. The violation count is read from the router's log and must equal the number of entries in its DRC report. A unit fails on an unrouted net, a router violation, a negative slack, or a report line that is missing or cannot be parsed, and ``make pnr`` then fails.
+After route, ``syn/pnr_report.tcl`` extracts the wires with OpenRCX, counts the cells, macros and signal nets that have no wire, and reads the worst setup and hold slack at the WC (slow) and BC (fast) corners together, as the flow sets them up. With both corners loaded, OpenSTA warns that the XOR, XNOR and half-adder arcs of the fast library do not match those of the slow one, so ``syn/pnr_corner.tcl`` times each corner again with only its own libraries. Each slack in the table is the worse of the two runs. At WC the two runs agree. At BC the corner alone is mostly the lower, by up to 31 ps in setup and 4.5 ps in hold, so the joint analysis alone would have been slightly optimistic there. The violation count is read from the router's log and must equal the number of entries in its DRC report. A unit fails on an unrouted net, a router violation, a negative slack, or a report line that is missing or cannot be parsed, and ``make pnr`` then fails.
 
 Results of ``make pnr`` at 2,441 ps (cells after route, without fill and tap cells, slack in ps):
 
@@ -385,15 +385,15 @@ Results of ``make pnr`` at 2,441 ps (cells after route, without fill and tap cel
      - 16.8
      - pass
    * - ``jdb_pilot_lock``
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - FAIL: no run time, no layout report, flow stopped in 3_3_place_gp
+     - 20,447
+     - 2
+     - 0
+     - +359.9
+     - +57.8
+     - +875.3
+     - +9.0
+     - 20.4
+     - pass
    * - ``jdb_eq_derot``
      - 24,617
      - 0
@@ -438,7 +438,7 @@ Gate-level checks
      - ``jdb_fft_sched``, synthesized and routed
      - ``test-sched`` 9 passed, 0 failed, with both netlists
    * - ``make gate-x``
-     - synthesized: ``jdb_chan_ctrl``, ``jdb_fft_sched``, ``jdb_window``, ``jdb_reorder``, ``jdb_out``, ``jdb_fft_inbuf``, ``jdb_regs``, ``jdb_derotator``, ``jdb_loop``, ``jdb_pilot_lock``, ``jdb_eq_derot``, ``jdb_eq``, and routed: ``jdb_chan_ctrl``, ``jdb_fft_sched``, ``jdb_window``, ``jdb_out``, ``jdb_regs``, ``jdb_derotator``, ``jdb_loop``, ``jdb_eq_derot``
+     - synthesized: ``jdb_chan_ctrl``, ``jdb_fft_sched``, ``jdb_window``, ``jdb_reorder``, ``jdb_out``, ``jdb_fft_inbuf``, ``jdb_regs``, ``jdb_derotator``, ``jdb_loop``, ``jdb_pilot_lock``, ``jdb_eq_derot``, ``jdb_eq``, and routed: ``jdb_chan_ctrl``, ``jdb_fft_sched``, ``jdb_window``, ``jdb_out``, ``jdb_regs``, ``jdb_derotator``, ``jdb_loop``, ``jdb_pilot_lock``, ``jdb_eq_derot``
      - every control output known, in every netlist
    * - ``make gate-dv``
      - synthesized: ``jdb_chan_ctrl``, ``jdb_reorder``, ``jdb_out``, ``jdb_fft_inbuf``, ``jdb_derotator``, ``jdb_pilot_lock``, ``jdb_eq_derot``, ``jdb_eq`` together, and routed: ``jdb_chan_ctrl``, ``jdb_out``, ``jdb_derotator`` together
@@ -468,7 +468,7 @@ Targets not met:
 
 * Timing error at the FFT input. The spread of the window about its mean is 0.006 sample rms over 1,992 symbols of ``timing_8k_2000``, well inside 0.02 sample, but the mean is tens of samples off the programmed backoff, so the rms misses the target by three orders of magnitude. Acquisition places the boundary about half a roll-off late, because its refine score normalizes the prefix correlation by the newest sample's energy alone, and the tapered cyclic suffix of each symbol still correlates at lag N for one roll-off past the symbol end. The boundary lead that acquisition adds for safety (1 + clean prefix/16 + roll-off/256 samples) moves the window early by a different amount. Nothing after lock moves the schedule back to the backoff. Two fixes were tried and reverted: adding half the roll-off to the lead removes the bias exactly but leaves the lead, which puts the ``mer_8k`` window into its 950-sample echo (42.06 dB against 44.20 dB), and a score normalized by the energy of both correlated samples removes the bias on average but scatters the boundary by ±20 to 30 samples. Meeting the target needs a correction of the window schedule after lock, for example from the pass-1 delay fit.
 * Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq``), 29 miss: 19 searches take more than 5 symbols (at most 6.81), 6 boundaries are 1 to 6 samples too early and 2 are 6 to 7 samples too late against the test's bounds, 1 angle error is 437 of 2^16, and 1 search reports a 192-sample prefix for a 256-sample one. The acquisition test's transmitter has no cyclic suffix, so it cannot see the late boundary under a roll-off.
-* ``make pnr`` has routed eight of the 12 units in its list without a failure (`Layout`_). ``jdb_reorder`` and ``jdb_fft_inbuf`` have not been routed, and ``jdb_eq`` was not reached in the time of the run. The seven units past about 40,000 cells and the whole design have not been placed, and ``make synth`` stops after the floorplan's first step.
+* ``make pnr`` has routed nine of the 12 units in its list without a failure, ``jdb_pilot_lock`` on its second run (`Layout`_). ``jdb_reorder`` and ``jdb_fft_inbuf`` have not been routed, and ``jdb_eq`` was not reached in the time of the run. The seven units past about 40,000 cells and the whole design have not been placed, and ``make synth`` stops after the floorplan's first step.
 * The gate-level checks have run on unit netlists only (`Gate-level checks`_). The netlist of the whole design has not been simulated.
 * A full CI run takes 13 minutes with eight cores, over the 10-minute aim of the first CI steps but within the half hour set once coverage, proofs and mutants joined (`CI time`_).
 * The cover point of a clock-offset reversal (``c_clock_offset_reversal``) is reached by no CI test since the loops apply their corrections at a fixed window end. ``loop_clock_reversal`` in ``test-loop`` still passes, but why its step offset no longer crosses both 5 ppm marks in TRACK has not been found. ``clock_step_8k`` runs the reversal at the top level in the long set.

@@ -76,10 +76,10 @@ Each figure names the target that measured it. Targets of the specification that
 | Line and branch coverage of the RTL, cover points | 98.6% of lines (3,904 of 3,959), 97.1% of branches (1,707 of 1,758), 19 of 20 cover points hit | `make coverage` |
 | Mutants | 31 rows: 27 killed, 2 waived as equivalent, row 1 proved equivalent (`make prove-mutant-01`) with no waiver left, row 14, whose catching test is the top-level set, not run | `make mutants` |
 | Worst unit slack at 2,441 ps, slow corner, no wires | +931 ps (`jdb_map`) | `make unit-timing` |
-| Units routed with no unrouted net, no router violation and no negative slack at WC and BC, 2,441 ps | 8 of the 11 run (`jdb_chan_ctrl`, `jdb_fft_sched`, `jdb_window`, `jdb_out`, `jdb_regs`, `jdb_derotator`, `jdb_loop`, `jdb_eq_derot`), of the 12 in `PNR_UNITS` | `make pnr` |
-| Worst routed slack of those units | setup +547.8 ps WC (`jdb_eq_derot`) and +973.9 ps BC (`jdb_loop`), hold +5.2 ps WC (`jdb_fft_sched`) and +4.0 ps BC (`jdb_out`) | `make pnr` |
+| Units routed with no unrouted net, no router violation and no negative slack at WC and BC, 2,441 ps | 9 of the 11 units run (`jdb_chan_ctrl`, `jdb_fft_sched`, `jdb_window`, `jdb_out`, `jdb_regs`, `jdb_derotator`, `jdb_loop`, `jdb_pilot_lock` on its second run, `jdb_eq_derot`), of the 12 in `PNR_UNITS` | `make pnr` |
+| Worst routed slack of those units | setup +359.9 ps WC (`jdb_pilot_lock`) and +875.3 ps BC (`jdb_pilot_lock`), hold +5.2 ps WC (`jdb_fft_sched`) and +4.0 ps BC (`jdb_out`) | `make pnr` |
 | Scheduler netlist (synthesized and routed) through its unit test | 9 passed, 0 failed | `make gate-sim` |
-| Unit netlists left with every control output known after reset from X | 12 of 12 synthesized, 8 of 8 routed | `make gate-x` |
+| Unit netlists left with every control output known after reset from X | 12 of 12 synthesized, 9 of 9 routed | `make gate-x` |
 | `e2e_4k_cp192` with eight units as synthesized netlists, and with three as routed netlists | passes, beat digest equal to the RTL build | `make gate-dv` |
 | Equalized MER, `e2e_4k_cp192` (45 dB SNR, three echoes, tone 25 dB above data in an exclusion band, +10 ppm) | 44.06 dB against 44.21 dB for the ideal receiver | `make dv-test` |
 | Equalized MER, `e2e_4k_cp1024` (35 dB SNR) | 34.00 dB against 34.27 dB | `make dv-test` |
