@@ -1,0 +1,116 @@
+# Gate-level checks of unit netlists, outside CI. Run from the repository root.
+
+GATE_BUILD := $(BUILD)/gate
+# synth for the flow's synthesized netlist, route for the routed one of make pnr
+GATE_STAGE ?= synth
+GATE_PNR_WORK = $(CURDIR)/$(BUILD)/$(if $(filter route,$(GATE_STAGE)),pnr,gate/flow)
+GATE_X_UNITS ?= $(PNR_UNITS)
+GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS = $(addprefix $(GATE_CELL_DIR)/asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v \
+  OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v) dv/gate/asap7_flops.v
+GATE_MACROS = dv/unit/common/fakeram_models.sv
+gate_netlist = $(GATE_PNR_WORK)/results/asap7/$(1)/base/$(if $(filter route,$(GATE_STAGE)),5_route.v,1_2_yosys.v)
+
+.PHONY: gate gate-sim gate-x gate-dv
+
+gate: gate-sim gate-x gate-dv
+
+# The unit's netlist from the flow, renamed so that a shell with the RTL ports can take its
+# place. The routed netlist is written by make pnr.
+gate-netlist-%:
+	@test -n "$(FLOW_HOME)" || { echo "FAIL gate: FLOW_HOME is not set"; exit 1; }
+	@if [ "$(GATE_STAGE)" = route ]; then \
+	  test -f $(call gate_netlist,$*) || { echo "FAIL gate: no routed netlist of $*, run make pnr"; exit 1; }; \
+	else \
+	  $(MAKE) --no-print-directory -C syn pnr-netlist-$* PNR_WORK=$(GATE_PNR_WORK) > /dev/null \
+	    || { echo "FAIL gate: synthesis of $* stopped"; exit 1; }; \
+	fi
+	@mkdir -p $(GATE_BUILD)/$(GATE_STAGE)/$*
+	@sed -e 's/^module $*\b/module $*_netlist/' $(call gate_netlist,$*) \
+	  > $(GATE_BUILD)/$(GATE_STAGE)/$*/netlist.v
+	@grep -q '^module $*_netlist' $(GATE_BUILD)/$(GATE_STAGE)/$*/netlist.v \
+	  || { echo "FAIL gate: module $* not found in its netlist"; exit 1; }
+
+# Scheduler netlist through the FFT scheduler unit test, with its bound checkers
+GATE_SIM_DIR = $(GATE_BUILD)/$(GATE_STAGE)/jdb_fft_sched
+GATE_SIM_RTL := rtl/jdb_pkg.sv rtl/jdb_fifo.sv rtl/jdb_ram_sp.sv rtl/jdb_fft_inbuf.sv \
+  dv/gate/jdb_fft_sched_shell.sv
+
+gate-sim: gate-netlist-jdb_fft_sched
+	@echo "gate-sim: jdb_fft_sched $(GATE_STAGE) netlist through test-sched"
+	@$(SCHED_VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --timescale 1ns/1ps -CFLAGS -O2 \
+	  --top-module tb_sched \
+	  -Mdir $(GATE_SIM_DIR)/obj $(GATE_SIM_RTL) $(GATE_SIM_DIR)/netlist.v $(GATE_CELLS) \
+	  $(SCHED_TB) > $(GATE_SIM_DIR)/build.log 2>&1 \
+	  || { tail -30 $(GATE_SIM_DIR)/build.log; echo "FAIL gate-sim: build"; exit 1; }
+	@$(GATE_SIM_DIR)/obj/Vtb_sched +verilator+rand+reset+2 +verilator+seed+$(SCHED_SEED) \
+	  > $(GATE_SIM_DIR)/run.log 2>&1; status=$$?; cat $(GATE_SIM_DIR)/run.log; \
+	  if ! grep -qE '^[1-9][0-9]* passed, 0 failed$$' $(GATE_SIM_DIR)/run.log; then \
+	    echo "FAIL gate-sim: jdb_fft_sched netlist"; [ $$status -ne 0 ] || status=1; \
+	  fi; \
+	  exit $$status
+
+# Every flop starts at X in Icarus, reset is held for eight cycles with the other inputs at
+# zero, and every control output must then be known for 32 cycles
+gate-x:
+	@test -n "$(strip $(GATE_X_UNITS))" || { echo "FAIL gate-x: no units listed"; exit 1; }
+	@status=0; for unit in $(GATE_X_UNITS); do \
+	  $(MAKE) --no-print-directory gate-x-$$unit || status=1; \
+	done; exit $$status
+
+# Valid and request flags inside packed struct ports, by bit of the flattened bus
+# (p2_beat_t is 53 bits with valid on top, tbus_req_t 50 bits, commit_req_t 18 bits)
+GATE_X_CONTROL_jdb_reorder = o_p2_issue[52] o_p2_beat[52]
+GATE_X_CONTROL_jdb_eq_derot = o_beat[52]
+GATE_X_CONTROL_jdb_regs = o_tbus[49] o_tbus[99] o_commit[17:16] o_commit[35:34]
+
+gate-x-%: gate-netlist-%
+	@echo "gate-x: $* $(GATE_STAGE) netlist"
+	@python3 dv/gate/gate_x_tb.py --module $*_netlist --control $(GATE_X_CONTROL_$*) \
+	  -- $(GATE_BUILD)/$(GATE_STAGE)/$*/netlist.v \
+	  > $(GATE_BUILD)/$(GATE_STAGE)/$*/tb_gate_x.v
+	@iverilog -g2012 -o $(GATE_BUILD)/$(GATE_STAGE)/$*/gate_x.vvp -s tb_gate_x \
+	  $(GATE_BUILD)/$(GATE_STAGE)/$*/tb_gate_x.v $(GATE_BUILD)/$(GATE_STAGE)/$*/netlist.v \
+	  $(GATE_CELLS) $(GATE_MACROS) > $(GATE_BUILD)/$(GATE_STAGE)/$*/build.log 2>&1 \
+	  || { tail -20 $(GATE_BUILD)/$(GATE_STAGE)/$*/build.log; echo "FAIL gate-x: $* build"; exit 1; }
+	@vvp -n $(GATE_BUILD)/$(GATE_STAGE)/$*/gate_x.vvp > $(GATE_BUILD)/$(GATE_STAGE)/$*/run.log 2>&1; \
+	  grep -E '^(NOTE|PASS|FAIL)' $(GATE_BUILD)/$(GATE_STAGE)/$*/run.log | head -40; \
+	  grep -q '^PASS gate-x' $(GATE_BUILD)/$(GATE_STAGE)/$*/run.log
+
+# Top-level small build with the listed units replaced by their netlists. A test passes when
+# it passes and its beat digests equal those of the RTL build. The timing probe reads signals
+# inside jdb_window, which must therefore stay in RTL here.
+GATE_DV_UNITS ?= jdb_chan_ctrl jdb_reorder jdb_out jdb_fft_inbuf jdb_derotator jdb_pilot_lock jdb_eq_derot \
+  jdb_eq
+GATE_DV_TEST ?= e2e_4k_cp192
+GATE_DV_DIR = $(GATE_BUILD)/$(GATE_STAGE)/dv
+
+gate-dv: $(addprefix gate-netlist-,$(GATE_DV_UNITS))
+	@mkdir -p $(GATE_DV_DIR)
+	@for unit in $(GATE_DV_UNITS); do \
+	  python3 dv/gate/gate_shell.py --module $$unit rtl/$$unit.sv > $(GATE_DV_DIR)/$${unit}_shell.sv \
+	    || exit 1; \
+	done
+	@sed -e '/^-f/d' rtl/jdb_common.f rtl/jdb_rx.f \
+	  $(foreach unit,$(GATE_DV_UNITS),| grep -v -x 'rtl/$(unit).sv') > $(GATE_DV_DIR)/rtl.f
+	@echo "gate-dv: small build with $(GATE_DV_UNITS) as $(GATE_STAGE) netlists"
+	@$(DV_VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --timescale 1ns/1ps -f $(GATE_DV_DIR)/rtl.f \
+	  $(foreach unit,$(GATE_DV_UNITS),$(GATE_DV_DIR)/$(unit)_shell.sv $(GATE_BUILD)/$(GATE_STAGE)/$(unit)/netlist.v) \
+	  $(GATE_CELLS) $(GATE_MACROS) $(DV_PROBE) --top-module jdb_rx_top -GNUM_CHANNELS=1 --Mdir $(GATE_DV_DIR)/small \
+	  -CFLAGS "$(DV_CFLAGS) -DJDB_DV_CHANNELS=1" $(abspath $(DV_SOURCES)) > $(GATE_DV_DIR)/build.log 2>&1 \
+	  || { tail -30 $(GATE_DV_DIR)/build.log; echo "FAIL gate-dv: build"; exit 1; }
+	@$(MAKE) --no-print-directory -f dv/tests.mk $(DV_BUILD)/small/Vjdb_rx_top
+	@$(DV_BUILD)/small/Vjdb_rx_top --test $(GATE_DV_TEST) +verilator+rand+reset+2 > $(GATE_DV_DIR)/rtl.log 2>&1; \
+	  $(GATE_DV_DIR)/small/Vjdb_rx_top --test $(GATE_DV_TEST) +verilator+rand+reset+2 > $(GATE_DV_DIR)/gate.log 2>&1; \
+	  grep -E '^(PASS|FAIL|NOTE beat digest)' $(GATE_DV_DIR)/gate.log; \
+	  grep '^NOTE beat digest' $(GATE_DV_DIR)/rtl.log > $(GATE_DV_DIR)/rtl.digest; \
+	  grep '^NOTE beat digest' $(GATE_DV_DIR)/gate.log > $(GATE_DV_DIR)/gate.digest; \
+	  if ! grep -qx 'PASS $(GATE_DV_TEST)' $(GATE_DV_DIR)/gate.log; then \
+	    echo "FAIL gate-dv: $(GATE_DV_TEST) fails with the netlists"; exit 1; \
+	  elif [ ! -s $(GATE_DV_DIR)/rtl.digest ] || ! cmp -s $(GATE_DV_DIR)/rtl.digest $(GATE_DV_DIR)/gate.digest; then \
+	    echo "FAIL gate-dv: beat digests differ from the RTL build"; cat $(GATE_DV_DIR)/rtl.digest; exit 1; \
+	  else \
+	    echo "PASS gate-dv: $(GATE_DV_TEST) with the same beat digests as the RTL build"; \
+	  fi

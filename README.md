@@ -55,6 +55,8 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, 
 | `make sweep-acq` | the large acquisition sweep, 3,000 seeded cases |
 | `make unit-timing` | a slow-corner timing spot check of each unit without wires, with its cells, flops and area (needs `FLOW_HOME`) |
 | `make synth` | flat synthesis of both builds through the OpenROAD flow, the floorplan's first step and its slow-corner timing (needs `FLOW_HOME`) |
+| `make pnr` | place and route of the units in `PNR_UNITS`, one at a time, to detailed route, with a table of routed nets, router violations and setup and hold slack at both corners (needs `FLOW_HOME`, outside CI) |
+| `make gate` | gate-level checks of unit netlists: `gate-sim`, `gate-x` and `gate-dv` (needs `FLOW_HOME` and Icarus, outside CI) |
 
 `.ci/run` installs the Python packages and runs `make lint`, `make elab`, `make test`, `make coverage` and `make mutants`.
 
@@ -80,6 +82,11 @@ Each figure names the target that measured it. Targets of the specification that
 | Equalized MER, `e2e_4k_cp192` (45 dB SNR, three echoes, tone 25 dB above data in an exclusion band, +10 ppm) | 44.11 dB against 44.21 dB for the ideal receiver | `make dv-test` |
 | Equalized MER, `e2e_4k_cp1024` (35 dB SNR) | 34.10 dB against 34.27 dB | `make dv-test` |
 | Equalized MER, `two_channel_load` (both channels 4K, 192 prefix, +10 ppm) | 44.02 and 44.09 dB against 44.26 and 44.25 dB, no sample refused | `make dv-test` |
+| Units routed with no unrouted net, no router violation and no negative slack at WC and BC, 2,441 ps | 9 of the 11 units run (`jdb_chan_ctrl`, `jdb_fft_sched`, `jdb_window`, `jdb_out`, `jdb_regs`, `jdb_derotator`, `jdb_loop`, `jdb_pilot_lock` on its second run, `jdb_eq_derot`), of the 12 in `PNR_UNITS`, on the RTL before the window alignment (`jdb_loop`, `jdb_chan_ctrl`, `jdb_out` and `jdb_regs` have changed since and were not laid out again) | `make pnr` |
+| Worst routed slack of those units | setup +359.9 ps WC (`jdb_pilot_lock`) and +875.3 ps BC (`jdb_pilot_lock`), hold +5.2 ps WC (`jdb_fft_sched`) and +4.0 ps BC (`jdb_out`) | `make pnr` |
+| Scheduler netlist (synthesized and routed) through its unit test | 9 passed, 0 failed | `make gate-sim` |
+| Unit netlists left with every control output known after reset from X | 12 of 12 synthesized, 9 of 9 routed | `make gate-x` |
+| `e2e_4k_cp192` with eight units as synthesized netlists, and with three as routed netlists | passes, beat digest equal to the RTL build | `make gate-dv` |
 | Channel 0 output with channel 1 idle and disturbed (`isolation_compare`) | beat for beat identical | `make dv-test` |
 | First valid symbol, blind search, pattern period 8 (limit 24 symbols) | 20.63 symbols (8K, 1,024 prefix), 21.87 symbols (4K, 192 prefix), at most 22.34 over the CI set | `make dv-test` |
 | Acquisition sweep, 300 seeded cases in CI and 3,000 outside | 2 and 27 misses, search 3.94 to 6.81 symbols | `make test-frontend`, `make sweep-acq` |
@@ -136,7 +143,9 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | `jdb_chan_ctrl` | 190 | 19 | 24 | +1,918 |
 | `jdb_regs` | 9,870 | 1,842 | 1,490 | +1,536 |
 
-`make pnr` and the gate-level checks have not been run. See the known issues.
+### Place and route
+
+`make pnr` places and routes the units one at a time through the stock OpenROAD flow scripts, from the one configuration `syn/config.mk` (the unit is given as `JDB_TOP`) and the one constraint file `syn/constraint.sdc`, and stops after detailed route. It times every routed unit at the WC and BC corners after OpenRCX extraction and fails on any unrouted net, router violation, negative slack or unreadable report. `make gate` runs the gate-level checks on unit netlists. The per-unit figures, the two settings in which the layout differs from a plain run of the flow, and what has not been run are in the verification plan (Layout, Gate-level checks).
 
 ## Known issues
 
