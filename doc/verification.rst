@@ -467,7 +467,7 @@ The seven units past about 40,000 cells in the ``make unit-timing`` table (``jdb
 Gate-level checks
 -----------------
 
-``make gate`` runs three checks on unit netlists, outside CI. ``GATE_STAGE=synth`` (the default) takes the netlist that the flow synthesizes for the unit alone, and ``GATE_STAGE=route`` the routed netlist that ``make pnr`` writes, with its clock tree, hold buffers and tie cells. Combinational cells are simulated with the ASAP7 Verilog models of the platform. The library's flop models clock through delayed nets that only their timing checks drive, and Verilator cannot read their UDP tables, so ``dv/gate/asap7_flops.v`` models the flops from their liberty functions. The RAM macros use the behavioural models of the unit tests (``dv/unit/common/fakeram_models.sv``).
+``make gate`` runs three checks on unit netlists, outside CI. ``GATE_STAGE=synth`` (the default) takes the netlist that the flow synthesizes for the unit alone, and ``GATE_STAGE=route`` the routed netlist that ``make pnr`` writes, with its clock tree, hold buffers and tie cells. Combinational cells are simulated with the ASAP7 Verilog models of the platform. The library's flop models clock through delayed nets that only their timing checks drive, and Verilator cannot read their UDP tables, so ``dv/gate/asap7_flops.v`` models the flops from their liberty functions. The RAM macros use the behavioural models of the unit tests (``dv/unit/common/fakeram_models.sv``). The checks below ran on netlists of the RTL before the window alignment, as the layout did.
 
 * ``make gate-sim`` runs the ``jdb_fft_sched`` netlist through ``test-sched``, with the testbench's bound checkers on its ports. A shell (``dv/gate/jdb_fft_sched_shell.sv``) gives the netlist the RTL ports, so the testbench is unchanged.
 * ``make gate-x`` simulates each netlist in ``GATE_X_UNITS`` (by default the units of ``make pnr``) in Icarus. Every flop starts at X, reset is held for eight cycles with every other input at zero, and every control output must be known from the last reset cycle on, for 32 cycles. A control output is any one-bit output, any output named as a valid, ready, count, state, mode or flag, and the valid and request flags inside struct ports, which the netlist flattens and ``gate.mk`` lists by bit (``GATE_X_CONTROL_jdb_regs``, for example). A netlist with nothing to check fails. That rule came late, and before it the check of ``jdb_eq_derot``, whose only outputs are structs, had nothing to check and passed. AXI payload signals (``o_axis_tlast``, ``o_axil_rresp``) are checked only while their channel's valid is asserted, as the AXI rules require. With idle inputs those valids stay low, so the payload checks never fire in this test. The testbench is written by ``dv/gate/gate_x_tb.py`` from the netlist's ports.

@@ -86,7 +86,7 @@ Each figure names the target that measured it. Targets of the specification that
 | Worst routed slack of those units | setup +359.9 ps WC (`jdb_pilot_lock`) and +875.3 ps BC (`jdb_pilot_lock`), hold +5.2 ps WC (`jdb_fft_sched`) and +4.0 ps BC (`jdb_out`) | `make pnr` |
 | Scheduler netlist (synthesized and routed) through its unit test | 9 passed, 0 failed | `make gate-sim` |
 | Unit netlists left with every control output known after reset from X | 12 of 12 synthesized, 9 of 9 routed | `make gate-x` |
-| `e2e_4k_cp192` with eight units as synthesized netlists, and with three as routed netlists | passes, beat digest equal to the RTL build | `make gate-dv` |
+| `e2e_4k_cp192` with eight units as synthesized netlists, and with three as routed netlists, on the RTL before the window alignment | passes, beat digest equal to the RTL build of that commit | `make gate-dv` |
 | Channel 0 output with channel 1 idle and disturbed (`isolation_compare`) | beat for beat identical | `make dv-test` |
 | First valid symbol, blind search, pattern period 8 (limit 24 symbols) | 20.63 symbols (8K, 1,024 prefix), 21.87 symbols (4K, 192 prefix), at most 22.34 over the CI set | `make dv-test` |
 | Acquisition sweep, 300 seeded cases in CI and 3,000 outside | 2 and 27 misses, search 3.94 to 6.81 symbols | `make test-frontend`, `make sweep-acq` |
