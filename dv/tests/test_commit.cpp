@@ -1,5 +1,6 @@
 // Table commits while locked, before lock and under held output
 #include <algorithm>
+#include <cmath>
 
 #include "registry.h"
 #include "scenario.h"
@@ -145,11 +146,28 @@ Register commit_rules("commit_rules", 1, 3000000, [](Env& env) {
 });
 
 Register commit_on_lock_symbol("commit_on_lock_symbol", 1, 4000000, [](Env& env) {
-  // First run finds where the output starts for this stimulus
-  auto probe = locked(env, 1);
+  // First run finds where the output starts for this stimulus and how long fill lasts.
+  // Fill can outlast the pattern period while the pulled-in step lands, so its length is
+  // measured from the state register rather than assumed.
+  reset_and_check_id(env);
+  auto probe = start_link(env, 0, "ch0", LinkSpec{}, seed_from_name(env.name()));
   const int period = probe->tables.sp.period;
-  const int64_t lock_symbol = probe->reports.front().symbol - period - 2;
-  note(format("first output symbol %u, lock symbol taken as %lld", probe->reports.front().symbol, static_cast<long long>(lock_symbol)));
+  int64_t fill_cycle = -1;
+  int64_t track_cycle = -1;
+  const int64_t probe_limit = env.cycle() + (period + 40) * probe->symbol_cycles();
+  while (probe->reports.empty()) {
+    if (env.cycle() > probe_limit) fail("no output symbol on the first run");
+    env.step(128);
+    probe->drain(env);
+    const uint32_t state = env.read_ok(chan_addr(0, JDB_STATE)) & JDB_STATE_STATE_MASK;
+    if (state == 3 && fill_cycle < 0) fill_cycle = env.cycle();
+    if (state == 4 && track_cycle < 0) track_cycle = env.cycle();
+  }
+  if (fill_cycle < 0 || track_cycle < 0) fail("fill or tracking not seen on the first run");
+  const int64_t fill_symbols = std::llround(static_cast<double>(track_cycle - fill_cycle) / probe->symbol_cycles());
+  const int64_t lock_symbol = probe->reports.front().symbol - fill_symbols;
+  note(format("first output symbol %u, fill %lld symbols, lock symbol taken as %lld", probe->reports.front().symbol,
+              static_cast<long long>(fill_symbols), static_cast<long long>(lock_symbol)));
 
   // Second run, same stimulus. The tables go in with the usual commit, which
   // applies at the first windowed symbol; the new map is then written to the

@@ -1,5 +1,6 @@
 // Long runs for the timing, loop and load targets, outside CI
 #include <algorithm>
+#include <cmath>
 
 #include "registry.h"
 #include "scenario.h"
@@ -63,8 +64,35 @@ Register clock_step_8k("clock_step_8k", 1, 20000000, [](Env& env) {
   check_tracking(*rig, rig->tables.sp.period, 0.05);
   if (read_counter(env, 0, JDB_EV_LOSS_OF_LOCK)) fail("lock lost over the clock step");
   if (symbol_gaps(*rig, 0)) fail("symbols missing over the clock step");
-  // The target is for a steady clock, so the figures over both steps are only reported
-  note_window_timing(env, *rig, rig->tables.sp.period);
+  check_window_timing(env, *rig, rig->tables.sp.period);
+}, Set::Long);
+
+// The same run with the per-symbol floor lowered to 15 dB, so that it goes on past the
+// symbol in which each instant step falls. Only those two symbols may read below 20 dB,
+// and the timing at the FFT input is checked over the whole run.
+Register clock_step_8k_run("clock_step_8k_run", 1, 20000000, [](Env& env) {
+  reset_and_check_id(env);
+  auto rig = start_link(env, 0, "ch0", long_spec(), seed_from_name(env.name()));
+  rig->checker.min_symbol_mer_db = 15.0;
+  run_symbols(env, *rig, 300, 300 + rig->tables.sp.period + 40);
+  rig->channel.set_sco_ppm(-10.0);
+  run_symbols(env, *rig, 250, 270);
+  rig->channel.set_sco_ppm(10.0);
+  run_symbols(env, *rig, 250, 270);
+  int low = 0;
+  double worst = 1e9;
+  for (const auto& report : rig->reports) {
+    if (report.signal_power <= 0 || report.error_power <= 0) continue;
+    const double mer = 10.0 * std::log10(report.signal_power / report.error_power);
+    worst = std::min(worst, mer);
+    if (mer < 20.0) low++;
+  }
+  note(format("worst symbol MER %.2f dB, %d symbols below 20 dB", worst, low));
+  if (low > 2) fail(format("%d symbols below 20 dB, at most the two with a step allowed", low));
+  check_tracking(*rig, rig->tables.sp.period, 0.05);
+  if (read_counter(env, 0, JDB_EV_LOSS_OF_LOCK)) fail("lock lost over the clock step");
+  if (symbol_gaps(*rig, 0)) fail("symbols missing over the clock step");
+  check_window_timing(env, *rig, rig->tables.sp.period);
 }, Set::Long);
 
 // The same steps with the step coupled to the carrier frequency. The carrier offset is
