@@ -502,7 +502,7 @@ Failing tests:
 
 * ``first_symbols_after_correction``: MER 43.55 dB against 44.19 dB over the first 8 output symbols of a link that locks after one integer correction. Fill waits until a pattern period of symbols has run with the pulled-in resampler step, but the correction delays the lock by three symbols, so the wait ends early to keep the first valid symbol within its limit (21.86 symbols against 24). Three scattered-pilot phases in the store then still come from windows at the nominal step when output starts. Pulling the step on the first usable fit after lock instead of the second would land it one symbol earlier.
 * ``clock_step_8k`` and ``clock_step_8k_coupled`` (``make dv-long``): one symbol falls below the checker's 20 dB floor (in both, symbol 566 at 20.0 dB before rounding, the symbol of the -10 to +10 ppm step). The instant step falls inside that symbol, so its two parts are sampled at different rates and it carries about -21 dB of inter-carrier interference before any correction can land. The re-pull of the tracking gear (Tracking page, Loops) sets the step from the second fit after the step, which shortens the time the following symbols carry that interference, but no loop can reach the symbol of the step itself. Because the test stops at that symbol, it reports no timing figure for the run.
-* ``clock_step_8k_run`` (``make dv-long``): the same steps with the per-symbol floor at 15 dB, so the run reaches its end. Only the step symbol reads below 20 dB (19.96 dB), lock holds and no symbol is missing, but the timing error at the FFT input over the run is 0.1068 sample rms (peak 0.71, mean -0.004) against 0.02. Each instant 20 ppm step moves the windows by about 0.18 sample per 8K symbol until the re-pull lands two to three symbols later, and those symbols dominate the rms. The figure for a steady clock is that of ``timing_8k_2000``.
+* ``clock_step_8k_run`` (``make dv-long``): the same steps with the per-symbol floor at 15 dB, so the run reaches its end. Only the step symbol reads below 20 dB (19.96 dB), lock holds and no symbol is missing, but the timing error at the FFT input over the run is 0.1068 sample rms (peak 0.71, mean -0.004) against 0.02. Each instant 20 ppm step moves the windows by about 0.18 sample per 8K symbol until the re-pull lands about four symbols later, and those symbols dominate the rms. The figure for a steady clock is that of ``timing_8k_2000``.
 * 34 directed acquisition seeds (``acq_seed_*``) and 2 of the 300 CI sweep cases (``acq_sweep_*``) in ``test-frontend``, see below.
 * 16 of the 34 directed acquisition cases with a cyclic suffix (``acq_*_sfx``) and 47 of the 300 sweep cases with a suffix (``acq_sfx_sweep_*``) in ``test-frontend``. Most have a roll-off above three quarters of the prefix, where the suffix correction overshoots, or are cases where the correction does not apply (the 192 prefix with a roll-off of 64 at 17 dB, and roll-offs below half the prefix with echoes), so the boundary stays late (Acquisition page, suffix results).
 * Mutant row 1 survives ``test-frontend``. ``make prove-mutant-01`` proves it equivalent to the product (eqy, and a proof from reset of the two pair-register partitions), but both waivers are taken.
