@@ -165,7 +165,10 @@ Register commit_on_lock_symbol("commit_on_lock_symbol", 1, 4000000, [](Env& env)
   }
   if (fill_cycle < 0 || track_cycle < 0) fail("fill or tracking not seen on the first run");
   const int64_t fill_symbols = std::llround(static_cast<double>(track_cycle - fill_cycle) / probe->symbol_cycles());
-  const int64_t lock_symbol = probe->reports.front().symbol - fill_symbols;
+  // Lock is declared as the lock symbol's pass 2 ends and tracking starts as the last fill
+  // symbol's pass 2 ends, so fill holds the symbols between the lock symbol and the first
+  // output symbol
+  const int64_t lock_symbol = probe->reports.front().symbol - fill_symbols - 1;
   note(format("first output symbol %u, fill %lld symbols, lock symbol taken as %lld", probe->reports.front().symbol,
               static_cast<long long>(fill_symbols), static_cast<long long>(lock_symbol)));
 
