@@ -104,19 +104,20 @@ Both builds are synthesized flat by `make synth` with `SYNTH_ARGS = -noabc`, and
 
 | Figure | Small build | Large build |
 |---|---|---|
-| Standard cells | 628,402 | 1,163,524 |
-| Flops | 66,719 | 122,365 |
+| Commit synthesized | the final RTL of this tree | the RTL before the window alignment, the acquisition's suffix check and the estimator changes |
+| Standard cells | 760,548 | 1,162,775 |
+| Flops | 75,438 | 122,365 |
 | `fakeram7_2048x39` macros | 37 | 68 |
 | `fakeram7_256x32` macros | 13 | 17 |
 | `fakeregfile_128x64` macros | 4 | 8 |
 | Macro bits | 3,094,528 | 5,636,096 |
-| Standard-cell area | 85,131 µm² | 156,826 µm² |
+| Standard-cell area | 101,811 µm² | 156,697 µm² |
 | Macro area | 129,570 µm² | 236,050 µm² |
-| Worst setup slack, slow corner, 2,441 ps | +317.3 ps (`jdb_eq_derot` rotator output) | +177.9 ps (`jdb_resampler` advance count) |
-| Worst slack out of a RAM macro, into one, from a data input, to an output | +1,841, +558, +1,523, +1,042 ps | +1,841, +509, +1,523, +1,044 ps |
-| Yosys run time, both builds side by side on a shared 8-core machine | 23 min | 45 min |
+| Worst setup slack, slow corner, 2,441 ps | +265.6 ps (`jdb_fft` twiddle product) | +185.1 ps (`jdb_resampler` position fraction) |
+| Worst slack out of a RAM macro, into one, from a data input, to an output | +1,841, +569, +1,112, +1,044 ps | +1,841, +456, +1,523, +1,044 ps |
+| Yosys run time, both builds side by side on a shared 8-core machine | 36 min | 75 min |
 
-The whole `make synth` of both builds took 53 minutes. The figures come from the commit before the last changes to the pass-1 pilot weighting in `jdb_chest` and the window start in `jdb_window`, which have not been synthesized again with the whole design. `syn/timing_report.tcl` writes the ten worst endpoints, the worst path of each kind above and the reset fan-out to `timing_floorplan.txt` in the flow's report folder. No path fails, and no timing exception is set. The reset inputs drive only a few buffers after synthesis (`i_rst_n` 4 pins), and their trees are left to placement.
+The large build of the final RTL was not synthesized again in this tree's time, so its column comes from an earlier commit. The window alignment alone adds about 88,000 cells per channel (`jdb_align` in the unit table below). `syn/timing_report.tcl` writes the ten worst endpoints, the worst path of each kind above and the reset fan-out to `timing_floorplan.txt` in the flow's report folder. No path fails, and no timing exception is set. The reset inputs drive one pin each after synthesis (`i_rst_n`, `i_chan_rst_n`), and their trees are left to placement.
 
 The small build has 55% of the large build's macro bits, not half, because the FFT and its delay lines are shared. Per unit, `make unit-timing` synthesizes each module alone with the RAM wrappers cut out, so its cells include neither macros nor the buffering of the whole design:
 
