@@ -188,7 +188,7 @@ The cover points are SystemVerilog ``cover property`` statements in small module
 Coverage
 --------
 
-Every simulation build is compiled with Verilator line and user coverage (``dv/cover/cover.mk``), so the models that ``make test`` runs are the ones that collect the data. A module bound into the top of each model writes the model's points when the harness calls ``final()``. ``make test`` gives each unit target a folder under ``build/coverage``, and the top-level runner writes one file per test under ``build/dv/coverage``. ``make coverage`` then merges the data of every unit target and of the CI set of both builds with ``verilator_coverage`` and prints line and branch coverage per RTL file and in total, the exclusions and the cover points. The merged file and an annotated copy of every source are left in ``build/coverage/merged``. ``make coverage`` fails when either total is below 90%, when a unit target or a CI test has left no data and is not on the known-issues list, when the data is older than the RTL, and when a cover point is missed without a reason. ``COVERAGE=0`` builds the models without instrumentation, which CI uses for ``make mutants``. The instrumentation does not change what the models do: ``e2e_4k_cp192`` and ``axis_backpressure`` give the same beat digests with and without it.
+Every simulation build is compiled with Verilator line and user coverage (``dv/cover/cover.mk``), so the models that ``make test`` runs are the ones that collect the data. A module bound into the top of each model writes the model's points when the harness calls ``final()``, or at exit when a failing check stops the run first. A harness that runs several models one after another writes one file per model. ``make test`` gives each unit target a folder under ``build/coverage``, and the top-level runner writes one file per test under ``build/dv/coverage``. ``make coverage`` then merges the data of every unit target and of the CI set of both builds with ``verilator_coverage`` and prints line and branch coverage per RTL file and in total, the exclusions and the cover points. The merged file and an annotated copy of every source are left in ``build/coverage/merged``. ``make coverage`` fails when either total is below 90%, when a unit target or a CI test has left no data and is not on the known-issues list, when the data is older than the RTL, and when a cover point is missed without a reason. ``COVERAGE=0`` builds the models without instrumentation, which CI uses for ``make mutants``. The instrumentation does not change what the models do: ``e2e_4k_cp192`` and ``axis_backpressure`` give the same beat digests with and without it.
 
 Only the files of ``rtl/jdb_rx.f`` and ``rtl/jdb_common.f`` count, summed over instances, builds and tests. A branch is an arm of an ``if``, ``case`` or ``?:``, and the missing ``else`` of an ``if`` counts as an arm. A line is covered when every block and arm that Verilator places on it was reached. Assertions sit inside ``ifndef SYNTHESIS`` blocks in every module and are left out. The other exclusions are in ``dv/cover/exclusions.txt``, which ``make coverage`` reads and prints with the number of points each one removes. An entry names its lines by their text, so it follows the code when lines move, and an entry that no longer matches a point is printed as ``UNUSED``.
 
@@ -210,15 +210,15 @@ The totals from ``make coverage``, after ``make test`` in a full CI run, are:
      - Total
      - Figure
    * - lines
-     - 3,904
-     - 3,959
-     - 98.6%
+     - 4,639
+     - 4,688
+     - 99.0%
    * - branches
-     - 1,707
-     - 1,758
-     - 97.1%
+     - 2,018
+     - 2,069
+     - 97.5%
 
-Four files are below 90% in one measure:
+Three files are below 90% in one measure:
 
 .. list-table::
    :header-rows: 1
@@ -227,19 +227,16 @@ Four files are below 90% in one measure:
      - Lines
      - Branches
    * - ``jdb_map_expand``
-     - 91.1%
-     - 83.3%
+     - 97.8%
+     - 88.9%
    * - ``jdb_pilot_lock``
      - 94.8%
-     - 85.0%
+     - 87.5%
    * - ``jdb_rf_1r1w``
      - 100.0%
      - 85.7%
-   * - ``jdb_cordic_stage``
-     - 86.2%
-     - 87.5%
 
-The points that no test reaches are left in the figures, not excluded. Ten of them are ``default`` arms of ``case`` statements, most of them in state machines. The main others are below, for the owners of the units to close with tests:
+The points that no test reaches are left in the figures, not excluded. Many of them are ``default`` arms of ``case`` statements, most of them in state machines. The main others, as read from the annotated sources of an earlier run, are below, for the owners of the units to close with tests:
 
 .. list-table::
    :header-rows: 1
@@ -260,8 +257,8 @@ The points that no test reaches are left in the figures, not excluded. Ten of th
      - a trial that is not strong clearing the confirmation count, and loss of lock at the correction limit
    * - ``jdb_reorder``
      - the bank of a skipped pass reported as done
-   * - ``jdb_halfband``, ``jdb_rf_1r1w``, ``jdb_cordic_stage``
-     - arms fixed by parameters that no instance selects, such as the pass-through of a one-iteration CORDIC stage
+   * - ``jdb_halfband``, ``jdb_rf_1r1w``
+     - arms fixed by parameters that no instance selects
 
 CI time
 -------

@@ -76,7 +76,7 @@ Each figure names the target that measured it. Targets of the specification that
 | Resampler output against ideal sampling, step 2.0 and ±10 ppm | -68.9 to -69.9 dBc | `make test-resampler` |
 | Scheduler admission wait, worst of the load runs | 12,024 cycles (bound 12,288) | `make test-sched` |
 | Proofs | 10 of 10 pass | `make formal` |
-| Line and branch coverage of the RTL, cover points | 98.6% of lines (3,904 of 3,959), 97.1% of branches (1,707 of 1,758), 19 of 20 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL, cover points | 99.0% of lines (4,639 of 4,688), 97.5% of branches (2,018 of 2,069), 20 of 20 cover points hit | `make coverage` |
 | Mutants | 31 rows: 27 killed, 2 waived as equivalent, row 1 proved equivalent (`make prove-mutant-01`) with no waiver left, row 14, whose catching test is the top-level set, not run | `make mutants` |
 | Worst unit slack at 2,441 ps, slow corner, no wires | +931 ps (`jdb_map`) | `make unit-timing` |
 | Equalized MER, `e2e_4k_cp192` (45 dB SNR, three echoes, tone 25 dB above data in an exclusion band, +10 ppm) | 44.11 dB against 44.21 dB for the ideal receiver | `make dv-test` |
