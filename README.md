@@ -150,4 +150,4 @@ The small build has 55% of the large build's macro bits, not half, because the F
 
 ## Known issues
 
-The known-issues list is kept in the verification plan (`doc/verification.rst`).
+The known-issues list is kept in the verification plan, under Known issues.
