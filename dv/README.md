@@ -83,7 +83,7 @@ The CI set (`dv-test`):
 | `irq_rise` | small | `o_irq` low in the cycle of the `tlast` handshake that counts `SYMBOL_OUT` and in the next, high in the one after |
 | `irq_per_channel` | large | both channels locked with `LOCK` pending: `IRQ_STATUS` bit per channel behind its own `INT_ENABLE`, `o_irq` only where `IRQ_ENABLE` shares a bit, each channel's clear acting on its own bit |
 | `counter_clear` | small | a partial-strobe write to a counter refused and the count kept, a full-strobe write of any value clears only its own counter, `SYMBOL_OUT` then counts the symbols seen from zero |
-| `disable_and_relock` | small | `ENABLE` cleared while tracking: SEARCH with the epoch one up and no event, no beat while disabled and no symbol left open, then enabled again: one more lock, the same epoch, every symbol checked |
+| `disable_and_relock` | small | `ENABLE` cleared while tracking: SEARCH with the epoch one up and no event, and while disabled no beat, no count, no find, `NCO_FREQ` 0 and `RESAMPLER_STEP` 0x80000000, no symbol left open; then enabled again: one more lock, the same epoch, every symbol checked |
 | `prefix_change_relock` | small | a commit from the 192 to the 256 prefix while tracking: applied on time, `LOSS_OF_LOCK` and one epoch step, no old-bank symbol at or after the switch, re-acquisition of the new prefix, every symbol checked, MER within 0.5 dB of the ideal receiver from one pattern period after the first new output |
 | `channel_reset_keeps` | small | a port and a register reset overlapping both ways step the epoch once each, `PENDING`, `APPLIED` and `LATE` cleared, `ACTIVE_BANK`, `MER` and `INT_STATUS` kept, no loss of lock counted |
 | `commit_in_reset` | small | a commit written while the channel is held by the port and then by the register is ignored: never pending, `ACTIVE_BANK` kept, the link back on its own tables |
@@ -93,6 +93,8 @@ The CI set (`dv-test`):
 | `table_access_in_sweep` | small | a coefficient write and a coefficient read in the first cycle after the global reset: both answered after the 256-cycle sweep, the write kept and the read cleared |
 | `axil_write_then_read` | small | a write and a read of the same register offered in the same cycle, on the global page, a live setting and a bank scalar: the read returns the new value |
 | `clock_reversal_4k` | small | 4K, 192 prefix, clock offset stepped from +10 to -10 ppm and back while tracking: lock held with no new acquisition, no symbol missing or dropped, every symbol above the floor, and over symbols 100 to 199 after each step the window at the FFT input within 0.02 sample rms of its place before the steps, `RESAMPLER_STEP` within 0.5 ppm of the clock, MER within 0.5 dB of the ideal receiver |
+| `first_symbols_after_lock` | small | the `relock_after_fade` link from its first lock: MER of the first 8 output symbols within 0.5 dB of the ideal receiver |
+| `first_symbols_after_correction` | small | the same on the `int_offset_edge` -0.5 subcarrier link, which locks after one integer correction |
 
 The long set (`dv-long`):
 
