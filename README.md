@@ -104,20 +104,19 @@ Both builds are synthesized flat by `make synth` with `SYNTH_ARGS = -noabc`, and
 
 | Figure | Small build | Large build |
 |---|---|---|
-| Commit synthesized | the final RTL of this tree | the RTL before the window alignment, the acquisition's suffix check and the estimator changes |
-| Standard cells | 760,548 | 1,162,775 |
-| Flops | 75,438 | 122,365 |
+| Standard cells | 760,548 | 1,430,165 |
+| Flops | 75,438 | 139,803 |
 | `fakeram7_2048x39` macros | 37 | 68 |
 | `fakeram7_256x32` macros | 13 | 17 |
 | `fakeregfile_128x64` macros | 4 | 8 |
 | Macro bits | 3,094,528 | 5,636,096 |
-| Standard-cell area | 101,811 µm² | 156,697 µm² |
+| Standard-cell area | 101,811 µm² | 190,545 µm² |
 | Macro area | 129,570 µm² | 236,050 µm² |
-| Worst setup slack, slow corner, 2,441 ps | +265.6 ps (`jdb_fft` twiddle product) | +185.1 ps (`jdb_resampler` position fraction) |
-| Worst slack out of a RAM macro, into one, from a data input, to an output | +1,841, +569, +1,112, +1,044 ps | +1,841, +456, +1,523, +1,044 ps |
-| Yosys run time, both builds side by side on a shared 8-core machine | 36 min | 75 min |
+| Worst setup slack, slow corner, 2,441 ps | +265.6 ps (`jdb_fft` twiddle product) | +146.2 ps (`jdb_eq_derot` rotator output) |
+| Worst slack out of a RAM macro, into one, from a data input, to an output | +1,841, +569, +1,112, +1,044 ps | +1,840, +484, +1,061, +1,044 ps |
+| Yosys run time, both builds side by side on a shared 8-core machine | 36 min | 65 min |
 
-The large build of the final RTL was not synthesized again in this tree's time, so its column comes from an earlier commit. The window alignment alone adds about 88,000 cells per channel (`jdb_align` in the unit table below). `syn/timing_report.tcl` writes the ten worst endpoints, the worst path of each kind above and the reset fan-out to `timing_floorplan.txt` in the flow's report folder. No path fails, and no timing exception is set. The reset inputs drive one pin each after synthesis (`i_rst_n`, `i_chan_rst_n`), and their trees are left to placement.
+Both builds are of the final RTL of this tree, and the whole `make synth` took 66 minutes beside other work. `syn/timing_report.tcl` writes the ten worst endpoints, the worst path of each kind above and the reset fan-out to `timing_floorplan.txt` in the flow's report folder. No path fails, and no timing exception is set. The reset inputs drive a few pins each after synthesis (`i_rst_n` 3 in the large build), and their trees are left to placement.
 
 The small build has 55% of the large build's macro bits, not half, because the FFT and its delay lines are shared. Per unit, `make unit-timing` synthesizes each module alone with the RAM wrappers cut out, so its cells include neither macros nor the buffering of the whole design:
 
