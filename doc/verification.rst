@@ -263,41 +263,34 @@ The points that no test reaches are left in the figures, not excluded. Many of t
 CI time
 -------
 
-``.ci/run`` prints the wall time of every step (``TIME`` lines). The models that ``make test`` builds are the ones whose data ``make coverage`` merges, so coverage adds about a second. Each figure below comes from a clean clone run with an empty ``HOME`` on the same 8-core machine, and all three runs closed with no failure. The two-core run was pinned with ``taskset -c 0,1`` while the six-core run used the other cores, so neither ran alone. The six-core run is of the final tree, and the other two are of the tree one change earlier, before ``make mutants`` started to run each unit test once more on the unchanged sources.
+``.ci/run`` prints the wall time of every step (``TIME`` lines). The models that ``make test`` builds are the ones whose data ``make coverage`` merges, so coverage adds about a second. Both figures below come from clean clone runs of the final tree with an empty ``HOME`` on the same 8-core machine, and both closed with 836 passed and 0 failed. Neither ran alone: a synthesis of both builds ran beside the eight-core run, and the two-core run was pinned with ``taskset -c 0,1`` while the end of that synthesis used the machine.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - 8 cores, alone
-     - 6 cores, beside the 2-core run
+     - 8 cores
      - 2 cores
    * - lint
      - 4 s
-     - 8 s
-     - 7 s
+     - 5 s
    * - elab
+     - 7 s
      - 8 s
-     - 9 s
-     - 9 s
    * - test
-     - 634 s
-     - 741 s
-     - 963 s
+     - 633 s
+     - 793 s
    * - coverage
-     - 0 s
-     - 2 s
+     - 1 s
      - 1 s
    * - mutants
-     - 146 s
-     - 305 s
-     - 523 s
+     - 230 s
+     - 540 s
    * - total
-     - 792 s (13.2 min)
-     - 1,065 s (17.8 min)
-     - 1,503 s (25.1 min)
+     - 875 s (14.6 min)
+     - 1,347 s (22.5 min)
 
-The test step is the long pole. Most of it is the build of the two top-level models and of the unit models, and the acquisition test's 300-case sweep. With that extra run of each unit test, the two-core total is expected to stay under 30 minutes, well inside the 120-minute limit, and the eight-core total within half an hour.
+The test step is the long pole. Most of it is the build of the two top-level models and of the unit models, and the acquisition test's two 300-case sweeps. The two-core total is well inside the 120-minute limit, and the eight-core total within half an hour.
 
 Mutants
 -------
@@ -509,7 +502,7 @@ Targets not met:
 * Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq``), 29 miss: 19 searches take more than 5 symbols (at most 6.81), 6 boundaries are 1 to 6 samples too early and 2 are 6 to 7 samples too late against the test's bounds, 1 angle error is 437 of 2^16, and 1 search reports a 192-sample prefix for a 256-sample one. With the transmitter's cyclic suffix, 47 of the 300 sweep cases of ``make test-frontend`` and 476 of the 3,000 of ``make sweep-acq`` miss, against 239 and 2,369 before the acquisition corrected for the suffix (Acquisition page, suffix results).
 * ``make pnr`` has routed nine of the 12 units in its list without a failure, ``jdb_pilot_lock`` on its second run (`Layout`_). The runs used the RTL before the window alignment, and ``jdb_loop``, ``jdb_chan_ctrl``, ``jdb_out`` and ``jdb_regs`` have changed since without a new layout. ``jdb_reorder`` and ``jdb_fft_inbuf`` have not been routed, and ``jdb_eq`` was not reached in the time of the run. The seven units past about 40,000 cells and the whole design have not been placed, and ``make synth`` stops after the floorplan's first step.
 * The gate-level checks have run on unit netlists only (`Gate-level checks`_). The netlist of the whole design has not been simulated.
-* A full CI run takes 13 minutes with eight cores, over the 10-minute aim of the first CI steps but within the half hour set once coverage, proofs and mutants joined (`CI time`_).
+* A full CI run takes 14.6 minutes with eight cores, over the 10-minute aim of the first CI steps but within the half hour set once coverage, proofs and mutants joined (`CI time`_).
 * The branch and line figures count Verilator's points only. Expressions inside an arm (the terms of a condition) are not measured, and the arms of an ``if`` that end in ``return`` inside a function cannot be measured with Verilator 5.052 (`Coverage`_).
 
 Weaknesses found by review or probes:
