@@ -352,14 +352,7 @@ module jdb_align_solve
   endfunction
 
   function automatic logic [LEAD_W-1:0] leading_one(input logic [WIDE_W-1:0] value);
-    logic [LEAD_W-1:0] lead;
-    lead = '0;
-    for (int b = 0; b < WIDE_W; b++) begin
-      if (value[b]) begin
-        lead = LEAD_W'(b);
-      end
-    end
-    return lead;
+    return LEAD_W'(jdb_pkg::leading_one(jdb_pkg::LEAD_VALUE_W'(value)));
   endfunction
 
   // Right shift that brings the leading one down to bit top

@@ -267,4 +267,19 @@ package jdb_pkg;
     return ~diff[SYM_W-1];
   endfunction
 
+  // Position of the highest set bit, zero for a zero value
+  localparam int LEAD_VALUE_W = 64;
+  localparam int LEAD_POS_W = $clog2(LEAD_VALUE_W);
+
+  function automatic logic [LEAD_POS_W-1:0] leading_one(input logic [LEAD_VALUE_W-1:0] value);
+    logic [LEAD_POS_W-1:0] lead;
+    lead = '0;
+    for (int b = 0; b < LEAD_VALUE_W; b++) begin
+      if (value[b]) begin
+        lead = LEAD_POS_W'(b);
+      end
+    end
+    return lead;
+  endfunction
+
 endpackage

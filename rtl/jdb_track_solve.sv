@@ -86,14 +86,7 @@ module jdb_track_solve #(
   } op_e;
 
   function automatic logic [LEAD_W-1:0] lead_one(input logic [D_W-1:0] value);
-    logic [LEAD_W-1:0] lead;
-    lead = '0;
-    for (int b = 0; b < D_W; b++) begin
-      if (value[b]) begin
-        lead = LEAD_W'(b);
-      end
-    end
-    return lead;
+    return LEAD_W'(jdb_pkg::leading_one(jdb_pkg::LEAD_VALUE_W'(value)));
   endfunction
 
   solve_state_e state_r;
