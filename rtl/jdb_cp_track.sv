@@ -41,7 +41,7 @@ module jdb_cp_track
   localparam int Z_SHIFT = 4;
   localparam int SLOPE_W = 26;
   localparam int RAMP_W = SLOPE_W + 5;
-  localparam int TERM_W = 24;
+  localparam int TERM_W = W_W + 9;
   localparam int WIDE_W = 44;
   localparam int SUM_W = 32;
   localparam int SQ_W = 36;
@@ -62,7 +62,6 @@ module jdb_cp_track
   typedef logic signed [SUM_W-1:0] sum_t;
 
   typedef struct packed {
-    logic valid;
     logic ref_bit;
     x_t   x;
   } pilot_side_t;
@@ -127,7 +126,9 @@ module jdb_cp_track
   logic rd_en_r;
   sc_index_t rd_addr_r;
   pilot_side_t [P1_RD_LATENCY:0] rd_side_r;
+  logic [P1_RD_LATENCY:1] rd_valid_r;
   pilot_side_t b_side_r;
+  logic b_valid_r;
   iq18_t b_bin_r;
   iq18_t b_est_r;
   logic b_est_valid_r;
@@ -145,6 +146,7 @@ module jdb_cp_track
   logic [W_W-1:0] weight_r;
   logic [1:0] est_valid_pipe_r;
   pilot_side_t c1_side_r;
+  logic c1_valid_r;
   logic c2_valid_r;
   x_t c2_x_r;
   logic c_valid_r;
@@ -325,18 +327,29 @@ module jdb_cp_track
     end
   end
 
-  // Bin and store reads for every pilot outside the exclusions
+  // Bin and store reads for every pilot outside the exclusions. The valid bits are reset
+  // all the way to the product, because the angle pipe after it is cleared by reset and
+  // would otherwise take a pilot left in the flops from before the reset.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_en_r <= 1'b0;
+      rd_valid_r <= '0;
+      b_valid_r <= 1'b0;
+      c1_valid_r <= 1'b0;
+      c2_valid_r <= 1'b0;
+      c_valid_r <= 1'b0;
     end else begin
       rd_en_r <= list_entry && entry_used && !i_cp_rd_excluded;
+      rd_valid_r <= {rd_valid_r[P1_RD_LATENCY-1:1], rd_en_r};
+      b_valid_r <= rd_valid_r[P1_RD_LATENCY];
+      c1_valid_r <= b_valid_r;
+      c2_valid_r <= c1_valid_r;
+      c_valid_r <= c2_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     rd_addr_r <= i_cp_rd_index;
-    rd_side_r[0].valid <= list_entry && entry_used && !i_cp_rd_excluded;
     rd_side_r[0].ref_bit <= i_cp_rd_ref;
     rd_side_r[0].x <= index_to_x(i_cp_rd_index, mode_r);
     for (int s = 1; s <= P1_RD_LATENCY; s++) begin
@@ -374,10 +387,8 @@ module jdb_cp_track
     c1_side_r <= b_side_r;
     pred_c2_r <= pred_angle + angle_t'(slope_prod_r[ANGLE_W+X_W-1-:ANGLE_W])
         + {c1_side_r.ref_bit, {(ANGLE_W - 1) {1'b0}}};
-    c2_valid_r <= c1_side_r.valid;
     c2_x_r <= c1_side_r.x;
     pred_c_r <= pred_c2_r;
-    c_valid_r <= c2_valid_r;
     c_x_r <= c2_x_r;
   end
 
@@ -388,7 +399,7 @@ module jdb_cp_track
       .SHIFT(Z_SHIFT)
   ) u_cmult (
       .i_clk   (i_clk),
-      .i_valid (b_side_r.valid),
+      .i_valid (b_valid_r),
       .i_conj_b(1'b1),
       .i_a_re  (b_bin_r.re),
       .i_a_im  (b_bin_r.im),
@@ -644,7 +655,7 @@ module jdb_cp_track
 
   a_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      solve_start |-> !rd_en_r && !b_side_r.valid && !c_valid_r && !res_valid_r && !fp_valid_r
+      solve_start |-> !rd_en_r && !b_valid_r && !c_valid_r && !res_valid_r && !fp_valid_r
       && !ft_valid_r && !sp_valid_r && !term_valid_r);
 
   a_cmult_aligned :

@@ -44,6 +44,8 @@ struct Fit {
   double delay;
   double quality;
   int weighted;
+  double bound_phase;
+  double bound_delay;
 };
 
 int clamp18(double v) {
@@ -66,29 +68,50 @@ uint32_t to_q24(double samples) {
 double from_turn32(uint32_t v) { return static_cast<int32_t>(v) / 4294967296.0; }
 double from_q24(uint32_t v) { return static_cast<int32_t>(v) / 16777216.0; }
 
-// Weighted least-squares fit of the residuals against the prediction
+// Weight of a pilot as the Tracking page defines it: |H|^2 shifted right by 18 bits and
+// saturated to 16 bits
+double pilot_weight(const Pilot& p) {
+  double power = double(p.est_re) * p.est_re + double(p.est_im) * p.est_im;
+  return std::min(65535.0, std::floor(std::ldexp(power, -18)));
+}
+
+// Bound on one residual's error in turns (Tracking page, Fixed-point error of the fit):
+// CORDIC angle with its input rounding, the angle LSB, and the prediction's floor
+double residual_bound(double product_mag) {
+  const double length = std::min(std::ldexp(1.0, 16), product_mag / 16.0 / std::sqrt(2.0));
+  const double input = 1.5 * std::sqrt(2.0);
+  return (std::atan(std::ldexp(1.0, -15)) + (1.0 + input) / length) / kTwoPi +
+         2.0 * std::ldexp(1.0, -18);
+}
+
+// Weighted least-squares fit of the residuals against the prediction, with the bound on
+// the error of the fixed-point fit
 Fit model_fit(const std::vector<Pilot>& pilots, const std::vector<int>& bin_re,
               const std::vector<int>& bin_im, int n, double phase0, double delay0, bool started) {
+  struct Term {
+    double w, x, r, e;
+  };
+  std::vector<Term> terms;
   double s0 = 0, s1 = 0, s2 = 0, t0 = 0, t1 = 0, q = 0;
-  int weighted = 0;
   for (const Pilot& p : pilots) {
     if (p.excluded || !p.est_valid) continue;
-    double w = double(p.est_re) * p.est_re + double(p.est_im) * p.est_im;
+    double w = pilot_weight(p);
     if (w == 0) continue;
     double x = double(p.index - n / 2) / n;
     double zr = double(bin_re[p.index]) * p.est_re + double(bin_im[p.index]) * p.est_im;
     double zi = double(bin_im[p.index]) * p.est_re - double(bin_re[p.index]) * p.est_im;
     double angle = std::atan2(zi, zr) / kTwoPi + (p.ref ? 0.5 : 0.0);
     double r = wrap_turn(angle - (phase0 + delay0 * x));
+    terms.push_back({w, x, r, residual_bound(std::hypot(zr, zi))});
     s0 += w;
     s1 += w * x;
     s2 += w * x * x;
     t0 += w * r;
     t1 += w * x * r;
     q += w * r * r;
-    weighted++;
   }
-  Fit fit{false, started ? phase0 : 0.0, started ? delay0 : 0.0, 0.0, weighted};
+  const int weighted = static_cast<int>(terms.size());
+  Fit fit{false, started ? phase0 : 0.0, started ? delay0 : 0.0, 0.0, weighted, 0.0, 0.0};
   double det = s0 * s2 - s1 * s1;
   if (weighted < kMinPilots || det <= 0) return fit;
   double a = (s2 * t0 - s1 * t1) / det;
@@ -98,6 +121,36 @@ Fit model_fit(const std::vector<Pilot>& pilots, const std::vector<int>& bin_re,
   fit.phase = phase0 + a;
   fit.delay = delay0 + b;
   fit.quality = std::min(65535.0, std::max(0.0, 65536.0 * (1.0 - 16.0 * var)));
+
+  // Residual errors through the solution, which is linear in the residuals
+  double res_a = 0, res_b = 0;
+  for (const Term& t : terms) {
+    res_a += t.w * std::fabs(s2 - s1 * t.x) / det * t.e;
+    res_b += t.w * std::fabs(s0 * t.x - s1) / det * t.e;
+  }
+
+  // Rounded terms and the normalization on S0, in weight units
+  const double lsb = std::ldexp(1.0, -8);
+  const int s0_lead = static_cast<int>(std::floor(std::log2(s0 / lsb)));
+  const int norm_shift = 30 - s0_lead;
+  const double norm = norm_shift < 8 ? std::ldexp(1.0, -norm_shift) : 0.0;
+  const double d_s0 = norm;
+  const double d_s1 = 0.5 * weighted * lsb + norm;
+  const double d_s2 = 0.75 * weighted * lsb + norm;
+  const double d_t0 = 0.5 * weighted * lsb + norm;
+  const double d_t1 = 0.75 * weighted * lsb + norm;
+  const double mag_a = std::fabs(a) + std::ldexp(1.0, -18);
+  const double mag_b = std::fabs(b) + std::ldexp(1.0, -18);
+  const double row0 = d_t0 + d_s0 * mag_a + d_s1 * mag_b;
+  const double row1 = d_t1 + d_s1 * mag_a + d_s2 * mag_b;
+  const double sum_a = (s2 * row0 + std::fabs(s1) * row1) / det;
+  const double sum_b = (std::fabs(s1) * row0 + s0 * row1) / det;
+
+  // Normalized determinant and numerators, reciprocal mantissa, output LSB
+  const double solve_a = (1.0 + mag_a) * std::ldexp(1.0, -23) + mag_a * std::ldexp(1.0, -16);
+  const double solve_b = (1.0 + mag_b) * std::ldexp(1.0, -23) + mag_b * std::ldexp(1.0, -16);
+  fit.bound_phase = res_a + sum_a + solve_a + std::ldexp(1.0, -32);
+  fit.bound_delay = res_b + sum_b + solve_b + std::ldexp(1.0, -24);
   return fit;
 }
 
@@ -192,6 +245,13 @@ int main(int argc, char** argv) {
   }
   const int list_count = static_cast<int>(list.size());
   const std::vector<bool> used = stream_pilots(list, n);
+
+  // The store has one entry per subcarrier. A repeated entry reads the pilot's own, which
+  // comes first in the list.
+  std::vector<int> store_entry(n, -1);
+  for (int i = 0; i < list_count; i++) {
+    if (store_entry[list[i].index] < 0) store_entry[list[i].index] = i;
+  }
   auto model_pilots = [&]() {
     std::vector<Pilot> kept;
     for (int i = 0; i < list_count; i++) {
@@ -241,12 +301,11 @@ int main(int argc, char** argv) {
     top->i_est_valid = rng() & 1;
     if (old.store_en) {
       top->i_est_valid = 0;
-      for (const Pilot& p : list) {
-        if (p.index == old.store_addr) {
-          top->i_est_re = p.est_re & 0x3ffff;
-          top->i_est_im = p.est_im & 0x3ffff;
-          top->i_est_valid = p.est_valid;
-        }
+      if (old.store_addr < n && store_entry[old.store_addr] >= 0) {
+        const Pilot& p = list[store_entry[old.store_addr]];
+        top->i_est_re = p.est_re & 0x3ffff;
+        top->i_est_im = p.est_im & 0x3ffff;
+        top->i_est_valid = p.est_valid;
       }
     }
     history.pop_front();
@@ -264,21 +323,22 @@ int main(int argc, char** argv) {
     if (top->o_solve_done && solve_done_cycle < 0) solve_done_cycle = cycle;
   };
 
+  // A channel reset can be a single cycle, so its length varies with the seed
+  const int reset_cycles = 1 + static_cast<int>(seed % 8);
   top->i_rst_n = 0;
   top->i_p1_start = 0;
-  for (int i = 0; i < 8; i++) tick();
+  for (int i = 0; i < reset_cycles; i++) tick();
   top->i_rst_n = 1;
   for (int i = 0; i < 4; i++) tick();
 
-  // Symbols: a drifting phase and delay, one symbol without estimates, one poor prediction
-  // and one noisy symbol for the quality
-  const int symbols = 10;
-  const double tol_phase = 2e-5;
-  const double tol_delay = 1e-4;
+  // Symbols: a drifting phase and delay, one symbol without estimates, one poor prediction,
+  // one noisy symbol for the quality and, last, strong estimates that saturate the weights
+  const int symbols = 11;
   const double tol_quality = 200;
   double true_phase = 0.05, true_delay = 0.2;
   double model_phase = 0, model_delay = 0;
   bool started = false;
+  double carried_phase = 0, carried_delay = 0;
   uint32_t hw_phase_prev = 0;
   int failures = 0;
   int schedules_checked = 0;
@@ -296,6 +356,12 @@ int main(int argc, char** argv) {
       pred_delay = 0.0;
     }
     bool no_store = (s == 4);
+    if (s == 10) {
+      for (Pilot& p : list) {
+        p.est_re = clamp18(12.0 * p.est_re);
+        p.est_im = clamp18(12.0 * p.est_im);
+      }
+    }
     for (Pilot& p : list) p.est_valid = no_store ? false : store[&p - &list[0]].est_valid;
     pilots = model_pilots();
 
@@ -346,6 +412,11 @@ int main(int argc, char** argv) {
     double quality_err = double(top->o_fit_quality) - expect.quality;
     bool delta_ok = static_cast<uint32_t>(top->o_fit_phase - hw_phase_prev) == top->o_fit_phase_delta;
 
+    // A failed fit follows the prediction from the hardware's own last result, so it
+    // keeps the error bound of that result
+    double tol_phase = expect.ok ? expect.bound_phase : carried_phase;
+    double tol_delay = expect.ok ? expect.bound_delay : carried_delay;
+
     // Solve schedule, on full solves and on those stopped by the pilot count
     bool enough_pilots = expect.weighted >= kMinPilots;
     long solve_latency = solve_done_cycle - solve_start_cycle;
@@ -358,16 +429,18 @@ int main(int argc, char** argv) {
     bool bad = (bool(top->o_fit_ok) != expect.ok) || std::fabs(phase_err) > tol_phase ||
                std::fabs(delay_err) > tol_delay || !delta_ok || top->o_fit_symbol != 100 + s ||
                (expect.ok && std::fabs(quality_err) > tol_quality) || !schedule_ok;
-    std::printf("%s symbol %d: ok %d/%d phase %.6f (%.2e) delay %.6f (%.2e) quality %u/%.0f, "
-                "%d cycles, solve %ld/%d\n",
-                bad ? "FAIL" : "pass", s, top->o_fit_ok, expect.ok, hw_phase, phase_err, hw_delay,
-                delay_err, top->o_fit_quality, expect.quality, cycles, solve_latency,
-                solve_cycles(enough_pilots));
+    std::printf("%s symbol %d: ok %d/%d phase %.6f (%.2e of %.2e) delay %.6f (%.2e of %.2e) "
+                "quality %u/%.0f, %d cycles, solve %ld/%d\n",
+                bad ? "FAIL" : "pass", s, top->o_fit_ok, expect.ok, hw_phase, phase_err, tol_phase,
+                hw_delay, delay_err, tol_delay, top->o_fit_quality, expect.quality, cycles,
+                solve_latency, solve_cycles(enough_pilots));
     failures += bad;
     hw_phase_prev = top->o_fit_phase;
     model_phase = expect.phase;
     model_delay = expect.delay;
     started = started || expect.ok;
+    carried_phase = started ? tol_phase : 0.0;
+    carried_delay = started ? tol_delay : 0.0;
     tick();
   }
 

@@ -100,7 +100,7 @@ module tb_cp_track
 
 `ifndef SYNTHESIS
   a_bank :
-  assert property (@(posedge i_clk) o_cp_rd_en |-> cp_rd_bank);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cp_rd_en |-> cp_rd_bank);
 `endif
 
 endmodule

@@ -5,10 +5,18 @@ TRACKING_RTL := rtl/jdb_pkg.sv rtl/jdb_cordic_pkg.sv rtl/jdb_recip_seed_pkg.sv \
   rtl/jdb_track_mul.sv rtl/jdb_track_solve.sv rtl/jdb_cp_track.sv \
   dv/unit/tracking/tb_cp_track.sv
 
+# The seed also picks the initial flop values and the reset length of the fit test
+TRACKING_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12
+
 .PHONY: test-tracking
 test-tracking: $(TRACKING_BUILD)/fit/Vtb_cp_track $(TRACKING_BUILD)/banks/Vjdb_reorder
-	$(TRACKING_BUILD)/fit/Vtb_cp_track +verilator+rand+reset+2 +seed=1
-	$(TRACKING_BUILD)/fit/Vtb_cp_track +verilator+rand+reset+2 +seed=2 +mode=8k
+	@for seed in $(TRACKING_SEEDS); do \
+	  for mode in 4k 8k; do \
+	    echo "tb_cp_track +seed=$$seed +mode=$$mode"; \
+	    $(TRACKING_BUILD)/fit/Vtb_cp_track +verilator+rand+reset+2 +verilator+seed+$$seed \
+	      +seed=$$seed +mode=$$mode || exit 1; \
+	  done; \
+	done
 	$(TRACKING_BUILD)/banks/Vjdb_reorder +verilator+rand+reset+2
 
 $(TRACKING_BUILD)/fit/Vtb_cp_track $(TRACKING_BUILD)/banks/Vjdb_reorder: $(COV_DEPS)
