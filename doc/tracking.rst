@@ -83,7 +83,7 @@ A symbol whose residuals are uniformly random (σ² = 1/12 turn²) reads zero.
 
 A CP list entry that is out of order is skipped exactly as the type stream skips it ("Interface specification", Subcarriers). We keep the stream's position while walking the list. An entry above it is read and becomes the new position, and any other entry is dropped before its reads and moves the position on by one. Pass 1 and the users of the pass-2 stream therefore see the same pilots. A skipped entry is usually a data cell, and one such cell in every fit is enough to cost over 10 dB of MER.
 
-The pilot pipeline takes one pilot per cycle and about 30 cycles of latency. The weight is \|H\|² shifted right by 18 bits and saturated to 16 bits. The angle comes from an 18-bit CORDIC after bin·conj(H) has been scaled on its leading one. The terms are rounded to nearest, because truncation biases the small terms of weak pilots. The solve normalizes all six sums on S_0 (which bounds the others), runs six products through one multiplier, takes the reciprocal of the normalized determinant and runs five more products for the result and the quality. A symbol with 96 pilots finishes pass 1 in about 170 cycles.
+The pilot pipeline takes one pilot per cycle and about 30 cycles of latency. The weight is \|H\|² shifted right by 18 bits and saturated to 16 bits. The angle comes from an 18-bit CORDIC after bin·conj(H) has been scaled on its leading one. The terms are kept in units of 2^-8 of a weight in 25 bits, which holds a saturated weight, and are rounded to nearest, because truncation biases the small terms of weak pilots. The solve normalizes all six sums on S_0 (which bounds the others), runs six products through one multiplier, takes the reciprocal of the normalized determinant and runs five more products for the result and the quality. A symbol with 96 pilots finishes pass 1 in about 170 cycles.
 
 The fit is ``ok`` when at least four pilots have a nonzero weight, the determinant is usable, and the phase change stays within half a turn and the delay change within two samples. When the fit fails, the accumulators follow the prediction once a fit has been ok since the last search. Before that they hold zero, so the first symbol with valid store entries after lock defines zero phase and delay. The accumulators return to zero in SEARCH.
 
@@ -100,6 +100,40 @@ The fit is ``ok`` when at least four pilots have a nonzero weight, the determina
      - unsigned, as above
    * - ``ok``
      - enough pilots and a usable solve (the quality threshold is applied by its users)
+
+Fixed-point error of the fit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The phase and delay of an ok fit differ from the same fit in double precision, on the same weights and prediction, by less than a bound that depends on the symbol's pilots. We add up three parts, each given here for the phase change a. The delay change b takes the other row of the inverse matrix, as shown.
+
+Residuals. A residual can be off by
+
+.. math::
+
+   e = \frac{\operatorname{atan}(2^{-15}) + (1 + 1.5\sqrt{2})/L}{2\pi} + 2 \cdot 2^{-18} \ \text{turn},
+   \qquad L = \min\bigl(2^{16},\ |Y \overline{H}| / (16\sqrt{2})\bigr)
+
+The first part is the angle bound of the vectoring CORDIC ("Common arithmetic blocks and derotators", Accuracy) for an input of length L, whose components are each off by up to 1.5 LSB (half from the rounded product, one from the scaling shift). The two angle LSBs are the CORDIC's output and the floor of the predicted slope at the pilot. The truncation of the prediction to 18 bits does not count, because the solve's result is added back to the same truncated prediction. The solution is linear in the residuals, so these errors move it by at most
+
+.. math::
+
+   \Delta a_r = \sum w\, e\, \frac{|S_2 - S_1 x|}{D}, \qquad
+   \Delta b_r = \sum w\, e\, \frac{|S_0 x - S_1|}{D}, \qquad D = S_0 S_2 - S_1^2
+
+Sums. For n weighted pilots, in weight units, S_0 is exact, S_1 and T_0 are off by at most n/2 · 2^-8, and S_2 and T_1 by 0.75 n · 2^-8, because their terms are formed from the rounded S_1 term and then rounded again. The solve shifts all sums by s = 30 - lead(S_0) and keeps 24 bits, so when s is below 8 each also loses up to 2^-s. With these bounds δ on the sums,
+
+.. math::
+
+   \Delta a_s = \frac{S_2 \rho_0 + |S_1| \rho_1}{D}, \qquad
+   \Delta b_s = \frac{|S_1| \rho_0 + S_0 \rho_1}{D}, \qquad
+   \rho_0 = \delta T_0 + \delta S_0 |a| + \delta S_1 |b|, \quad
+   \rho_1 = \delta T_1 + \delta S_1 |a| + \delta S_2 |b|
+
+where \|a\| and \|b\| are taken 2^-18 larger to cover the truncated prediction.
+
+Solve. The products are exact. Flooring the determinant into [2^23, 2^24) and the numerators with it adds (1 + \|a\|) · 2^-23. The reciprocal is within one LSB of its mantissa, which is at least 2^16, and adds \|a\| · 2^-16. The output floors add 2^-32 turn to the phase and 2^-24 sample to the delay.
+
+The bound is the sum of the three parts. A fit that fails follows the prediction from the last result, so it keeps that result's bound. For 78 weighted pilots with weights of 16 to 1,024 in 4K mode, the bound is about 3.9e-5 turn and 2.6e-4 sample, and the rounded terms make up most of the delay part (1.8e-4 sample). The same pilots with saturated weights give 2.1e-5 turn and 8.2e-5 sample, where the residuals dominate. ``make test-tracking`` computes the bound for every symbol from the double-precision sums of its model and checks the phase and delay against it. Over its 24 runs the largest errors were 13% of the phase bound and 10% of the delay bound. The quality is checked to within 200 of the model, a figure without such a derivation.
 
 Pilot lock
 ----------

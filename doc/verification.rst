@@ -41,7 +41,7 @@ Unit tests
    * - ``test-tracking``
      - pass-1 fit and symbol banks
      - double-precision weighted least squares
-     - fitted phase and delay, solve cycle count against a schedule model, excluded and missing pilots, CP list entries out of order (skipped as the type stream skips them), bank reservation, frame filtering, pass order
+     - fitted phase and delay within the fixed-point bound of each symbol, solve cycle count against a schedule model, excluded and missing pilots, saturated weights, CP list entries out of order (skipped as the type stream skips them), resets of one to eight cycles over random flop values (12 seeds in each mode), bank reservation, frame filtering, pass order
    * - ``test-lock``, ``test-loop``
      - pilot lock and loops
      - C++ model of the lock rules and a closed-loop plant
@@ -507,13 +507,12 @@ Targets not met:
 
 Weaknesses found by review or probes:
 
-* The pass-1 fit tolerances in ``test-tracking`` were widened from 5e-5 to 1e-4 sample after a noisy 8K symbol reached 7.5e-5. No fixed-point analysis backs either figure.
+* The pass-1 fit in ``test-tracking`` is checked against a worst-case fixed-point bound (Tracking page, Fixed-point error of the fit). The largest errors seen are about a tenth of it, and its delay part (up to about 3e-4 sample for weak pilots) is looser than the fixed 1e-4 used before, so an error below the bound, such as a small bias, would pass. The fit quality is checked to within 200, a figure with no derivation.
 * The acquisition boundary tolerance in ``test-frontend`` was set from the window requirement after the first results were seen.
 * The thresholds of the acquisition's suffix check (an eighth and a quarter of the roll-off apart, a dip of a sixteenth of the roll-off and six standard deviations, and no dip test for a roll-off of 64 or more with a shift within 32 samples) and its suffix lead were chosen against the ``test-frontend`` sweep and tightened until the plain cases of ``make sweep-acq`` were unchanged. No analysis bounds how often a channel outside these sweeps takes echoes for a suffix.
 * The reliability check of the end-to-end tests (mean within 3 dB of the true SNR) is the testbench's own limit, because the specification does not bound it. ``reset_values_8k`` passes it with a mean error of -2.99 dB.
 * The discriminator of the window alignment (``jdb_align``) pulls in from about ±95 samples in 8K. Beyond that, or from about 40 samples in 4K with a backoff (a 4K case with a roll-off of 96 and a backoff of 48 read -19.1 for a window 42 samples late before the acquisition corrected for the suffix), it can settle on a wrong peak with ``o_ok`` set and move the windows further late. The acquisition now leaves the first windows within a few samples, so no test reaches this, but nothing in the design detects it.
 * ``jdb_align`` is large for what it does (87,885 cells and 11,191 µm² alone in ``make unit-timing``, close to ``jdb_fft``), because each of its four windows keeps its own sums and its rotator runs on every beat.
-* ``tb_cp_track`` (``test-tracking``) fails symbol 0 with ``+seed=3`` and ``+seed=6`` and a noisy symbol 8 with ``+seed=9`` on the unchanged test and RTL. The CI seeds 1 and 2 pass, and the cause has not been found.
 * The timing pull-in margin is smallest at 8K and +10 ppm (0.38 ppm of 0.5 ppm in ``test-loop``), so an unlucky noise draw could exceed it.
 * The isolation of the channels holds only once a channel is locked. Before lock, integer corrections and the return to search take effect when pass 2 decides them, so acquisition time can depend on the other channel's load.
 * The half-band filter spreads each symbol edge by up to 29.5 samples either side, so a backoff below about 30 samples relies on the acquisition's boundary lead to keep the window clear of the next symbol.
