@@ -68,9 +68,9 @@ module jdb_cp_track
 
   typedef struct packed {
     logic valid;
+    logic ref_bit;
     x_t x;
     logic [W_W-1:0] weight;
-    angle_t pred;
   } pilot_angle_t;
 
   typedef enum logic [2:0] {
@@ -136,9 +136,6 @@ module jdb_cp_track
   // Pilot weight and product with the store
   logic [SQ_W-1:0] sq_re_r;
   logic [SQ_W-1:0] sq_im_r;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [X_W+RAMP_W-1:0] slope_prod_r;
-  /* verilator lint_on UNUSEDSIGNAL */
   // The low bits of the pilot power drop out in the weight shift
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SQ_W:0] est_power_r;
@@ -147,12 +144,10 @@ module jdb_cp_track
   logic [1:0] est_valid_pipe_r;
   pilot_side_t c1_side_r;
   logic c1_valid_r;
+  pilot_side_t c2_side_r;
   logic c2_valid_r;
-  x_t c2_x_r;
+  pilot_side_t c_side_r;
   logic c_valid_r;
-  x_t c_x_r;
-  angle_t pred_c2_r;
-  angle_t pred_c_r;
   logic z_valid;
   logic signed [Z_W-1:0] z_re;
   logic signed [Z_W-1:0] z_im;
@@ -172,7 +167,16 @@ module jdb_cp_track
   logic [ANGLE_W-1:0] angle_mag;
   /* verilator lint_on UNUSEDSIGNAL */
   angle_t angle;
+  // The reference bit leaves the pipe two stages early, for the prediction
+  /* verilator lint_off UNUSEDSIGNAL */
   pilot_angle_t f_side;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Prediction at the pilot
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [X_W+RAMP_W-1:0] slope_prod_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  angle_t pred_r;
 
   // Terms and sums
   logic res_valid_r;
@@ -381,15 +385,11 @@ module jdb_cp_track
     end
   end
 
-  // Prediction at the pilot, with the reference sign as a half turn
+  // Subcarrier and reference bit alongside the product
   always_ff @(posedge i_clk) begin
-    slope_prod_r <= ramp_slope_r * b_side_r.x;
     c1_side_r <= b_side_r;
-    pred_c2_r <= pred_angle + angle_t'(slope_prod_r[ANGLE_W+X_W-1-:ANGLE_W])
-        + {c1_side_r.ref_bit, {(ANGLE_W - 1) {1'b0}}};
-    c2_x_r <= c1_side_r.x;
-    pred_c_r <= pred_c2_r;
-    c_x_r <= c2_x_r;
+    c2_side_r <= c1_side_r;
+    c_side_r  <= c2_side_r;
   end
 
   jdb_cmult #(
@@ -441,13 +441,13 @@ module jdb_cp_track
 
   // One process for the whole pipe, because it is a single packed vector
   always_ff @(posedge i_clk) begin
-    angle_side_r[0].x <= c_x_r;
+    angle_side_r[0].ref_bit <= c_side_r.ref_bit;
+    angle_side_r[0].x <= c_side_r.x;
     angle_side_r[0].weight <= weight_r;
-    angle_side_r[0].pred <= pred_c_r;
     for (int s = 1; s < ANGLE_DELAY; s++) begin
+      angle_side_r[s].ref_bit <= angle_side_r[s-1].ref_bit;
       angle_side_r[s].x <= angle_side_r[s-1].x;
       angle_side_r[s].weight <= angle_side_r[s-1].weight;
-      angle_side_r[s].pred <= angle_side_r[s-1].pred;
     end
     if (!i_rst_n) begin
       for (int s = 0; s < ANGLE_DELAY; s++) begin
@@ -477,6 +477,14 @@ module jdb_cp_track
 
   assign f_side = angle_side_r[ANGLE_DELAY-1];
 
+  // Prediction at the pilot, with the reference sign as a half turn. It is formed at the
+  // end of the angle pipe, because it is constant over the pass and narrower there.
+  always_ff @(posedge i_clk) begin
+    slope_prod_r <= ramp_slope_r * angle_side_r[ANGLE_DELAY-3].x;
+    pred_r <= pred_angle + angle_t'(slope_prod_r[ANGLE_W+X_W-1-:ANGLE_W])
+        + {angle_side_r[ANGLE_DELAY-2].ref_bit, {(ANGLE_W - 1) {1'b0}}};
+  end
+
   // Residual against the prediction, wrapped to half a turn
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -497,7 +505,7 @@ module jdb_cp_track
   always_ff @(posedge i_clk) begin
     res_x_r <= f_side.x;
     res_weight_r <= f_side.weight;
-    res_resid_r <= angle - f_side.pred;
+    res_resid_r <= angle - pred_r;
   end
 
   // Terms of the normal equations, all scaled by 2^8 in weight units and rounded to

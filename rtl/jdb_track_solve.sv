@@ -2,7 +2,9 @@
 // pilot sums are normalized together on the weight sum, the 2x2 system is solved by
 // Cramer's rule with one shared multiplier and the reciprocal of the determinant, and
 // the weighted residual left after the fit gives the quality. Each step runs once per
-// symbol, so one multiplier and one reciprocal are sequenced through all of them.
+// symbol, so one multiplier and one reciprocal are sequenced through all of them. The
+// sums must be held from i_start to o_done, and are normalized where the operands of
+// the multiplier are chosen.
 module jdb_track_solve #(
     parameter int SUM_W = 32,
     parameter int MIN_PILOTS = 4
@@ -38,7 +40,6 @@ module jdb_track_solve #(
   localparam int DELAY_SHIFT = 16;
   localparam int RESID_SHIFT = 22;
   localparam int LOSS_SHIFT = 19;
-  localparam int OPS_A = 6;
   localparam logic [16:0] QUALITY_ONE = 17'h1_0000;
   localparam logic signed [2*N_W-1:0] NUM_MAX = (2 * N_W)'((1 << (A_W - 1)) - 1);
   localparam logic signed [A_W+B_W-1:0] PHASE_MAX = (A_W + B_W)'(32'sh7fff_ffff);
@@ -92,18 +93,14 @@ module jdb_track_solve #(
   solve_state_e state_r;
   solve_state_e state_nxt;
   logic fail_r;
-  logic [7:0] pilots_r;
 
-  // Sums, raw and normalized
-  sum_t [5:0] sum_r;
-  norm_t s0n_r;
-  norm_t s1n_r;
-  norm_t s2n_r;
-  norm_t t0n_r;
-  norm_t t1n_r;
-  norm_t qn_r;
+  // Normalized sums, two at a time
   logic [LEAD_W-1:0] lead_r;
   logic [LEAD_W-1:0] norm_shift;
+  sum_t norm_a_sum;
+  sum_t norm_b_sum;
+  norm_t norm_a;
+  norm_t norm_b;
 
   // Products
   op_e op_r;
@@ -113,7 +110,7 @@ module jdb_track_solve #(
   logic signed [B_W-1:0] mul_b;
   logic prod_valid;
   prod_t prod;
-  prod_t [OPS_A-1:0] prod_r;
+  prod_t first_r;
   det_t det_r;
   det_t a_num_r;
   det_t b_num_r;
@@ -141,8 +138,6 @@ module jdb_track_solve #(
   // Results
   prod_t a_prod_r;
   prod_t b_prod_r;
-  prod_t a_t0_r;
-  prod_t b_t1_r;
   prod_t loss_r;
   // The range checks use the head of the phase; the delay is bounded by its numerator
   /* verilator lint_off UNUSEDSIGNAL */
@@ -158,7 +153,8 @@ module jdb_track_solve #(
   logic ok_r;
   logic done_r;
 
-  // Sequence
+  // Sequence. NORM, DET and the two RESID states only wait, which keeps a full solve at
+  // 42 cycles.
   always_comb begin
     state_nxt = state_r;
     case (state_r)
@@ -230,7 +226,7 @@ module jdb_track_solve #(
       // Checks: enough weighted pilots, a usable determinant, the phase within half a turn
       case (state_r)
         SOLVE_LEAD: begin
-          if ((pilots_r < 8'(MIN_PILOTS)) || (sum_r[0] <= 0)) begin
+          if ((i_pilots < 8'(MIN_PILOTS)) || (i_s0 <= 0)) begin
             fail_r <= 1'b1;
           end
         end
@@ -260,34 +256,36 @@ module jdb_track_solve #(
     end
   end
 
-  // Normalize on the weight sum, which bounds every other sum
-  always_ff @(posedge i_clk) begin
-    if (i_start) begin
-      pilots_r <= i_pilots;
-      sum_r[0] <= i_s0;
-      sum_r[1] <= i_s1;
-      sum_r[2] <= i_s2;
-      sum_r[3] <= i_t0;
-      sum_r[4] <= i_t1;
-      sum_r[5] <= i_q;
-    end
-  end
-
+  // Normalize on the weight sum, which bounds every other sum. One shifter serves the
+  // first operand and the quality's Q, the other the second operand.
   assign norm_shift = LEAD_W'(SUM_W - 2) - lead_r;
 
   always_ff @(posedge i_clk) begin
     if (state_r == SOLVE_LEAD) begin
-      lead_r <= lead_one(D_W'(sum_r[0]));
-    end
-    if (state_r == SOLVE_NORM) begin
-      s0n_r <= norm_t'((sum_r[0] <<< norm_shift) >>> (SUM_W - N_W));
-      s1n_r <= norm_t'((sum_r[1] <<< norm_shift) >>> (SUM_W - N_W));
-      s2n_r <= norm_t'((sum_r[2] <<< norm_shift) >>> (SUM_W - N_W));
-      t0n_r <= norm_t'((sum_r[3] <<< norm_shift) >>> (SUM_W - N_W));
-      t1n_r <= norm_t'((sum_r[4] <<< norm_shift) >>> (SUM_W - N_W));
-      qn_r  <= norm_t'((sum_r[5] <<< norm_shift) >>> (SUM_W - N_W));
+      lead_r <= lead_one(D_W'(i_s0));
     end
   end
+
+  always_comb begin
+    case (op_r)
+      OP_S0_S2, OP_S0_T1: norm_a_sum = i_s0;
+      OP_S1_S1, OP_S1_T1, OP_S1_T0: norm_a_sum = i_s1;
+      OP_S2_T0: norm_a_sum = i_s2;
+      default: norm_a_sum = i_q;
+    endcase
+  end
+
+  always_comb begin
+    case (op_r)
+      OP_S0_S2: norm_b_sum = i_s2;
+      OP_S1_S1: norm_b_sum = i_s1;
+      OP_S2_T0, OP_S1_T0, OP_A_T0: norm_b_sum = i_t0;
+      default: norm_b_sum = i_t1;
+    endcase
+  end
+
+  assign norm_a = norm_t'((norm_a_sum <<< norm_shift) >>> (SUM_W - N_W));
+  assign norm_b = norm_t'((norm_b_sum <<< norm_shift) >>> (SUM_W - N_W));
 
   // Shared multiplier
   assign mul_valid = (state_r == SOLVE_MUL_A) || (state_r == SOLVE_MUL_B)
@@ -295,29 +293,9 @@ module jdb_track_solve #(
 
   always_comb begin
     case (op_r)
-      OP_S0_S2: begin
-        mul_a = A_W'(s0n_r);
-        mul_b = B_W'(s2n_r);
-      end
-      OP_S1_S1: begin
-        mul_a = A_W'(s1n_r);
-        mul_b = B_W'(s1n_r);
-      end
-      OP_S2_T0: begin
-        mul_a = A_W'(s2n_r);
-        mul_b = B_W'(t0n_r);
-      end
-      OP_S1_T1: begin
-        mul_a = A_W'(s1n_r);
-        mul_b = B_W'(t1n_r);
-      end
-      OP_S0_T1: begin
-        mul_a = A_W'(s0n_r);
-        mul_b = B_W'(t1n_r);
-      end
-      OP_S1_T0: begin
-        mul_a = A_W'(s1n_r);
-        mul_b = B_W'(t0n_r);
+      OP_S0_S2, OP_S1_S1, OP_S2_T0, OP_S1_T1, OP_S0_T1, OP_S1_T0: begin
+        mul_a = A_W'(norm_a);
+        mul_b = B_W'(norm_b);
       end
       OP_A: begin
         mul_a = a_norm_r;
@@ -329,11 +307,11 @@ module jdb_track_solve #(
       end
       OP_A_T0: begin
         mul_a = A_W'(phase_r >>> 10);
-        mul_b = B_W'(t0n_r);
+        mul_b = B_W'(norm_b);
       end
       OP_B_T1: begin
         mul_a = A_W'(delay_r >>> 2);
-        mul_b = B_W'(t1n_r);
+        mul_b = B_W'(norm_b);
       end
       default: begin
         mul_a = A_W'(resid_norm);
@@ -355,35 +333,30 @@ module jdb_track_solve #(
       .o_p    (prod)
   );
 
+  // Products in pairs: the determinant and the numerators are taken as the second of each
+  // pair arrives, and the weighted residual as a T0 and b T1 arrive
   always_ff @(posedge i_clk) begin
     if (prod_valid) begin
       case (res_count_r)
-        4'(OP_S0_S2): prod_r[0] <= prod;
-        4'(OP_S1_S1): prod_r[1] <= prod;
-        4'(OP_S2_T0): prod_r[2] <= prod;
-        4'(OP_S1_T1): prod_r[3] <= prod;
-        4'(OP_S0_T1): prod_r[4] <= prod;
-        4'(OP_S1_T0): prod_r[5] <= prod;
+        4'(OP_S0_S2), 4'(OP_S2_T0), 4'(OP_S0_T1): first_r <= prod;
+        4'(OP_S1_S1): det_r <= det_t'(first_r - prod);
+        4'(OP_S1_T1): a_num_r <= det_t'(first_r - prod);
+        4'(OP_S1_T0): b_num_r <= det_t'(first_r - prod);
         4'(OP_A): a_prod_r <= prod;
         4'(OP_B): b_prod_r <= prod;
-        4'(OP_A_T0): a_t0_r <= prod;
-        4'(OP_B_T1): b_t1_r <= prod;
+        4'(OP_A_T0): resid_r <= (prod_t'(norm_a) <<< RESID_SHIFT) - prod;
+        4'(OP_B_T1): resid_r <= resid_r - prod;
         default: loss_r <= prod;
       endcase
     end
   end
 
-  // Determinant and numerators, then their common normalization
+  // Common normalization of the determinant and the numerators
   assign det_shift = det_lead_r - LEAD_W'(DET_TOP);
   assign a_shifted = a_num_r >>> det_shift;
   assign b_shifted = b_num_r >>> det_shift;
 
   always_ff @(posedge i_clk) begin
-    if (state_r == SOLVE_DET) begin
-      det_r   <= det_t'(prod_r[0] - prod_r[1]);
-      a_num_r <= det_t'(prod_r[2] - prod_r[3]);
-      b_num_r <= det_t'(prod_r[4] - prod_r[5]);
-    end
     if (state_r == SOLVE_DET_LEAD) begin
       det_lead_r <= lead_one(det_r);
     end
@@ -397,7 +370,7 @@ module jdb_track_solve #(
   // The normalized determinant lies in [2^23, 2^24), so its reciprocal exponent is fixed
   assign recip_valid = ((state_r == SOLVE_MUL_A) && (op_r == OP_S0_S2))
       || ((state_r == SOLVE_DET_NORM) && !fail_r);
-  assign recip_x = (state_r == SOLVE_MUL_A) ? N_W'(s0n_r) : N_W'(det_r >> det_shift);
+  assign recip_x = (state_r == SOLVE_MUL_A) ? N_W'(norm_a) : N_W'(det_r >> det_shift);
 
   jdb_recip #(
       .IN_W (N_W),
@@ -438,12 +411,6 @@ module jdb_track_solve #(
   assign loss_shifted = loss_r >>> LOSS_SHIFT;
 
   always_ff @(posedge i_clk) begin
-    if (state_r == SOLVE_RESID_A) begin
-      resid_r <= (prod_t'(qn_r) <<< RESID_SHIFT) - a_t0_r;
-    end
-    if (state_r == SOLVE_RESID_B) begin
-      resid_r <= resid_r - b_t1_r;
-    end
     if (state_r == SOLVE_QUALITY) begin
       if (loss_shifted >= prod_t'(QUALITY_ONE)) begin
         quality_r <= '0;
@@ -470,7 +437,12 @@ module jdb_track_solve #(
 
   a_weight_normalized :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == SOLVE_MUL_A |-> s0n_r[N_W-1:N_TOP] == 2'b01);
+      state_r == SOLVE_MUL_A && op_r == OP_S0_S2 |-> norm_a[N_W-1:N_TOP] == 2'b01);
+
+  a_sums_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != SOLVE_IDLE |-> $stable(
+      {i_pilots, i_s0, i_s1, i_s2, i_t0, i_t1, i_q}
+  ));
 
   a_det_normalized :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
