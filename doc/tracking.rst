@@ -131,9 +131,55 @@ Sums. For n weighted pilots, in weight units, S_0 is exact, S_1 and T_0 are off 
 
 where \|a\| and \|b\| are taken 2^-18 larger to cover the truncated prediction.
 
-Solve. The products are exact. Flooring the determinant into [2^23, 2^24) and the numerators with it adds (1 + \|a\|) · 2^-23. The reciprocal is within one LSB of its mantissa, which is at least 2^16, and adds \|a\| · 2^-16. The output floors add 2^-32 turn to the phase and 2^-24 sample to the delay.
+Solve. The products are exact. Flooring the determinant into [2^23, 2^24) and the numerators with it adds (1 + \|a\|) · 2^-23. The reciprocal is within one LSB of its mantissa (same page, Accuracy), which is at least 2^16, and adds \|a\| · 2^-16. The delay takes \|b\| in both. The output floors add 2^-32 turn to the phase and 2^-24 sample to the delay.
 
-The bound is the sum of the three parts. A fit that fails follows the prediction from the last result, so it keeps that result's bound. For 78 weighted pilots with weights of 16 to 1,024 in 4K mode, the bound is about 3.9e-5 turn and 2.6e-4 sample, and the rounded terms make up most of the delay part (1.8e-4 sample). The same pilots with saturated weights give 2.1e-5 turn and 8.2e-5 sample, where the residuals dominate. ``make test-tracking`` computes the bound for every symbol from the double-precision sums of its model and checks the phase and delay against it. Over its 24 runs the largest errors were 13% of the phase bound and 10% of the delay bound. The quality is checked to within 200 of the model, a figure without such a derivation.
+The bound is the sum of the three parts. A fit that fails follows the prediction from the last result, so it keeps that result's bound. For 78 weighted pilots with weights of 16 to 1,024 in 4K mode, the bound is about 3.9e-5 turn and 2.6e-4 sample, and the rounded terms make up most of the delay part (1.8e-4 sample). The same pilots with estimates 12 times stronger, most of them at the saturated weight, give 2.1e-5 turn and 8.2e-5 sample, where the residuals dominate. ``make test-tracking`` computes the bound for every symbol from the double-precision sums of its model and checks the phase and delay against it. Over its 24 runs the largest errors were 13% of the phase bound and 10% of the delay bound. The quality is checked to within 200 of the model, a figure without such a derivation.
+
+Area
+~~~~
+
+``syn/unit_timing.sh jdb_cp_track`` (the flow of ``make unit-timing``) gives 54,919 cells, 3,763 flops and 7,082 µm² with a slack of +944 ps. Before the changes below it gave 58,431 cells, 4,642 flops and 7,640 µm². To see where the cells go, we ran the script of ``syn/unit_timing.sh`` once more by hand with the hierarchy kept (``synth`` without ``-flatten``, no make target). Nothing is then optimized across module boundaries, so the totals are higher (68,945 cells before and 63,903 after):
+
+.. list-table:: Largest consumers, hierarchy kept
+   :header-rows: 1
+
+   * - Consumer
+     - Cells before
+     - Cells after
+     - What it does
+     - Waste
+   * - ``jdb_cp_track`` itself
+     - 22,467
+     - 21,903
+     - per-pilot pipeline, with eight multipliers (two squares for the weight, the predicted slope and five term products) and about 2,000 flops
+     - The prediction rode through the 12 stages of the angle pipe as 18 bits per stage, although it is constant over a pass. It is now formed two stages before the residual. The multipliers must run at one pilot per cycle.
+   * - CORDIC (``jdb_cordic_vec`` and its eight stages)
+     - 15,707
+     - 15,707
+     - angle of Y·conj(H), 25-bit x and y
+     - No. Its magnitude and the gain product behind it are unused and drop out of the flat run.
+   * - ``jdb_cmult``
+     - 10,956
+     - 10,956
+     - Y·conj(H), four 18×18 products
+     - No, one pilot per cycle.
+   * - ``jdb_track_solve`` itself
+     - 10,311
+     - 6,007
+     - normalization, determinant, checks and quality, 1,237 flops before and 555 after
+     - Yes. It copied the six sums, which its caller holds anyway, kept six normalized copies from six shifters, and kept all six products of the first group. Two shifters now sit at the multiplier's operands, and each determinant or numerator is formed as the second product of its pair arrives.
+   * - ``jdb_track_mul``
+     - 5,022
+     - 5,022
+     - the solve's 26×24 multiplier
+     - No, it already serves all eleven products of a symbol.
+   * - ``jdb_recip``
+     - 4,482
+     - 4,308
+     - reciprocals of S_0 and of the determinant
+     - No, one block for both.
+
+No register array of the unit belongs behind a RAM wrapper. The largest one is the angle pipe, 12 stages of 32 bits, which is read at one place and is far below the size from which ``jdb_rf_1r1w`` uses a macro. The solve keeps its NORM, DET and RESID states as idle cycles, so a full solve still takes 42 cycles. A copy of the ``test-tracking`` testbench that prints the fit words gives the same words on all 24 runs before and after the changes, and ``e2e_4k_cp192`` and ``reset_values_8k`` keep their beat digests (637c74c85b47b92b and f8e6174b6d094276).
 
 Pilot lock
 ----------

@@ -132,7 +132,7 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | `jdb_fft` | 90,163 | 10,401 | 12,860 | +1,144 |
 | `jdb_reorder` | 1,555 | 478 | 275 | +1,845 |
 | `jdb_map` | 42,939 | 4,927 | 5,480 | +931 |
-| `jdb_cp_track` | 59,021 | 4,627 | 7,691 | +1,003 |
+| `jdb_cp_track` | 54,919 | 3,763 | 7,082 | +944 |
 | `jdb_pilot_lock` | 19,722 | 2,134 | 2,673 | +1,248 |
 | `jdb_loop` | 16,103 | 1,571 | 2,093 | +1,159 |
 | `jdb_eq_derot` | 20,296 | 1,461 | 2,692 | +988 |
