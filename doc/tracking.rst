@@ -83,7 +83,7 @@ A symbol whose residuals are uniformly random (σ² = 1/12 turn²) reads zero.
 
 A CP list entry that is out of order is skipped exactly as the type stream skips it ("Interface specification", Subcarriers). We keep the stream's position while walking the list. An entry above it is read and becomes the new position, and any other entry is dropped before its reads and moves the position on by one. Pass 1 and the users of the pass-2 stream therefore see the same pilots. A skipped entry is usually a data cell, and one such cell in every fit is enough to cost over 10 dB of MER.
 
-The pilot pipeline takes one pilot per cycle and about 30 cycles of latency. The weight is \|H\|² shifted right by 18 bits and saturated to 16 bits. The angle comes from an 18-bit CORDIC after bin·conj(H) has been scaled on its leading one. The terms are kept in units of 2^-8 of a weight in 25 bits, which holds a saturated weight, and are rounded to nearest, because truncation biases the small terms of weak pilots. The solve normalizes all six sums on S_0 (which bounds the others), runs six products through one multiplier, takes the reciprocal of the normalized determinant and runs five more products for the result and the quality. A symbol with 96 pilots finishes pass 1 in about 170 cycles.
+The pilot pipeline takes one pilot per cycle and about 30 cycles of latency. The weight is \|H\|² shifted right by 18 bits and saturated to 16 bits. The angle comes from an 18-bit CORDIC after bin·conj(H) has been scaled on its leading one. The terms are kept in units of 2^-8 of a weight in 25 bits, which holds a saturated weight, and are rounded to nearest, because truncation biases the small terms of weak pilots. The solve normalizes all six sums on S_0 (which bounds the others), runs six products through one multiplier, takes the reciprocal of the normalized determinant and runs five more products for the result and the quality. A symbol with 96 pilots finishes pass 1 in about 170 cycles. Every valid bit of the pilot pipeline is reset, because a channel reset can last a single cycle and a pilot left in the pipe would otherwise enter the next symbol's sums.
 
 The fit is ``ok`` when at least four pilots have a nonzero weight, the determinant is usable, and the phase change stays within half a turn and the delay change within two samples. When the fit fails, the accumulators follow the prediction once a fit has been ok since the last search. Before that they hold zero, so the first symbol with valid store entries after lock defines zero phase and delay. The accumulators return to zero in SEARCH.
 
