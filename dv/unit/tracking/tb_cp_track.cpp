@@ -426,8 +426,12 @@ int main(int argc, char** argv) {
                     (solve_latency == solve_cycles(enough_pilots));
       schedules_checked++;
     }
-    bool bad = (bool(top->o_fit_ok) != expect.ok) || std::fabs(phase_err) > tol_phase ||
-               std::fabs(delay_err) > tol_delay || !delta_ok || top->o_fit_symbol != 100 + s ||
+
+    // A bound that is not finite, from a pilot with a zero product, would pass anything
+    bool bound_ok = std::isfinite(tol_phase) && std::isfinite(tol_delay);
+    bool bad = (bool(top->o_fit_ok) != expect.ok) || !bound_ok ||
+               !(std::fabs(phase_err) <= tol_phase) || !(std::fabs(delay_err) <= tol_delay) ||
+               !delta_ok || top->o_fit_symbol != 100 + s ||
                (expect.ok && std::fabs(quality_err) > tol_quality) || !schedule_ok;
     std::printf("%s symbol %d: ok %d/%d phase %.6f (%.2e of %.2e) delay %.6f (%.2e of %.2e) "
                 "quality %u/%.0f, %d cycles, solve %ld/%d\n",
