@@ -41,7 +41,7 @@ module jdb_cp_track
   localparam int Z_SHIFT = 4;
   localparam int SLOPE_W = 26;
   localparam int RAMP_W = SLOPE_W + 5;
-  localparam int TERM_W = 24;
+  localparam int TERM_W = W_W + 9;
   localparam int WIDE_W = 44;
   localparam int SUM_W = 32;
   localparam int SQ_W = 36;
@@ -62,16 +62,15 @@ module jdb_cp_track
   typedef logic signed [SUM_W-1:0] sum_t;
 
   typedef struct packed {
-    logic valid;
     logic ref_bit;
     x_t   x;
   } pilot_side_t;
 
   typedef struct packed {
     logic valid;
+    logic ref_bit;
     x_t x;
     logic [W_W-1:0] weight;
-    angle_t pred;
   } pilot_angle_t;
 
   typedef enum logic [2:0] {
@@ -127,7 +126,9 @@ module jdb_cp_track
   logic rd_en_r;
   sc_index_t rd_addr_r;
   pilot_side_t [P1_RD_LATENCY:0] rd_side_r;
+  logic [P1_RD_LATENCY:1] rd_valid_r;
   pilot_side_t b_side_r;
+  logic b_valid_r;
   iq18_t b_bin_r;
   iq18_t b_est_r;
   logic b_est_valid_r;
@@ -135,9 +136,6 @@ module jdb_cp_track
   // Pilot weight and product with the store
   logic [SQ_W-1:0] sq_re_r;
   logic [SQ_W-1:0] sq_im_r;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [X_W+RAMP_W-1:0] slope_prod_r;
-  /* verilator lint_on UNUSEDSIGNAL */
   // The low bits of the pilot power drop out in the weight shift
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SQ_W:0] est_power_r;
@@ -145,12 +143,11 @@ module jdb_cp_track
   logic [W_W-1:0] weight_r;
   logic [1:0] est_valid_pipe_r;
   pilot_side_t c1_side_r;
+  logic c1_valid_r;
+  pilot_side_t c2_side_r;
   logic c2_valid_r;
-  x_t c2_x_r;
+  pilot_side_t c_side_r;
   logic c_valid_r;
-  x_t c_x_r;
-  angle_t pred_c2_r;
-  angle_t pred_c_r;
   logic z_valid;
   logic signed [Z_W-1:0] z_re;
   logic signed [Z_W-1:0] z_im;
@@ -170,7 +167,16 @@ module jdb_cp_track
   logic [ANGLE_W-1:0] angle_mag;
   /* verilator lint_on UNUSEDSIGNAL */
   angle_t angle;
+  // The reference bit leaves the pipe two stages early, for the prediction
+  /* verilator lint_off UNUSEDSIGNAL */
   pilot_angle_t f_side;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Prediction at the pilot
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [X_W+RAMP_W-1:0] slope_prod_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  angle_t pred_r;
 
   // Terms and sums
   logic res_valid_r;
@@ -325,18 +331,29 @@ module jdb_cp_track
     end
   end
 
-  // Bin and store reads for every pilot outside the exclusions
+  // Bin and store reads for every pilot outside the exclusions. The valid bits are reset
+  // all the way to the product, because the angle pipe after it is cleared by reset and
+  // would otherwise take a pilot left in the flops from before the reset.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_en_r <= 1'b0;
+      rd_valid_r <= '0;
+      b_valid_r <= 1'b0;
+      c1_valid_r <= 1'b0;
+      c2_valid_r <= 1'b0;
+      c_valid_r <= 1'b0;
     end else begin
       rd_en_r <= list_entry && entry_used && !i_cp_rd_excluded;
+      rd_valid_r <= {rd_valid_r[P1_RD_LATENCY-1:1], rd_en_r};
+      b_valid_r <= rd_valid_r[P1_RD_LATENCY];
+      c1_valid_r <= b_valid_r;
+      c2_valid_r <= c1_valid_r;
+      c_valid_r <= c2_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     rd_addr_r <= i_cp_rd_index;
-    rd_side_r[0].valid <= list_entry && entry_used && !i_cp_rd_excluded;
     rd_side_r[0].ref_bit <= i_cp_rd_ref;
     rd_side_r[0].x <= index_to_x(i_cp_rd_index, mode_r);
     for (int s = 1; s <= P1_RD_LATENCY; s++) begin
@@ -368,17 +385,11 @@ module jdb_cp_track
     end
   end
 
-  // Prediction at the pilot, with the reference sign as a half turn
+  // Subcarrier and reference bit alongside the product
   always_ff @(posedge i_clk) begin
-    slope_prod_r <= ramp_slope_r * b_side_r.x;
     c1_side_r <= b_side_r;
-    pred_c2_r <= pred_angle + angle_t'(slope_prod_r[ANGLE_W+X_W-1-:ANGLE_W])
-        + {c1_side_r.ref_bit, {(ANGLE_W - 1) {1'b0}}};
-    c2_valid_r <= c1_side_r.valid;
-    c2_x_r <= c1_side_r.x;
-    pred_c_r <= pred_c2_r;
-    c_valid_r <= c2_valid_r;
-    c_x_r <= c2_x_r;
+    c2_side_r <= c1_side_r;
+    c_side_r  <= c2_side_r;
   end
 
   jdb_cmult #(
@@ -388,7 +399,7 @@ module jdb_cp_track
       .SHIFT(Z_SHIFT)
   ) u_cmult (
       .i_clk   (i_clk),
-      .i_valid (b_side_r.valid),
+      .i_valid (b_valid_r),
       .i_conj_b(1'b1),
       .i_a_re  (b_bin_r.re),
       .i_a_im  (b_bin_r.im),
@@ -430,13 +441,13 @@ module jdb_cp_track
 
   // One process for the whole pipe, because it is a single packed vector
   always_ff @(posedge i_clk) begin
-    angle_side_r[0].x <= c_x_r;
+    angle_side_r[0].ref_bit <= c_side_r.ref_bit;
+    angle_side_r[0].x <= c_side_r.x;
     angle_side_r[0].weight <= weight_r;
-    angle_side_r[0].pred <= pred_c_r;
     for (int s = 1; s < ANGLE_DELAY; s++) begin
+      angle_side_r[s].ref_bit <= angle_side_r[s-1].ref_bit;
       angle_side_r[s].x <= angle_side_r[s-1].x;
       angle_side_r[s].weight <= angle_side_r[s-1].weight;
-      angle_side_r[s].pred <= angle_side_r[s-1].pred;
     end
     if (!i_rst_n) begin
       for (int s = 0; s < ANGLE_DELAY; s++) begin
@@ -466,6 +477,14 @@ module jdb_cp_track
 
   assign f_side = angle_side_r[ANGLE_DELAY-1];
 
+  // Prediction at the pilot, with the reference sign as a half turn. It is formed at the
+  // end of the angle pipe, because it is constant over the pass and narrower there.
+  always_ff @(posedge i_clk) begin
+    slope_prod_r <= ramp_slope_r * angle_side_r[ANGLE_DELAY-3].x;
+    pred_r <= pred_angle + angle_t'(slope_prod_r[ANGLE_W+X_W-1-:ANGLE_W])
+        + {angle_side_r[ANGLE_DELAY-2].ref_bit, {(ANGLE_W - 1) {1'b0}}};
+  end
+
   // Residual against the prediction, wrapped to half a turn
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -486,7 +505,7 @@ module jdb_cp_track
   always_ff @(posedge i_clk) begin
     res_x_r <= f_side.x;
     res_weight_r <= f_side.weight;
-    res_resid_r <= angle - f_side.pred;
+    res_resid_r <= angle - pred_r;
   end
 
   // Terms of the normal equations, all scaled by 2^8 in weight units and rounded to
@@ -644,7 +663,7 @@ module jdb_cp_track
 
   a_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      solve_start |-> !rd_en_r && !b_side_r.valid && !c_valid_r && !res_valid_r && !fp_valid_r
+      solve_start |-> !rd_en_r && !b_valid_r && !c_valid_r && !res_valid_r && !fp_valid_r
       && !ft_valid_r && !sp_valid_r && !term_valid_r);
 
   a_cmult_aligned :
