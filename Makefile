@@ -81,10 +81,11 @@ TIMED_UNITS := jdb_halfband jdb_resampler jdb_derotator jdb_acq jdb_window jdb_f
 unit-timing:
 	@for unit in $(TIMED_UNITS); do syn/unit_timing.sh $$unit || exit 1; done
 
-# Place and route of one unit at a time, smallest first, to detailed route at both corners.
-# Units past about 40,000 cells are left out of the list.
-PNR_UNITS := jdb_chan_ctrl jdb_fft_sched jdb_window jdb_reorder jdb_out jdb_fft_inbuf jdb_regs \
-  jdb_derotator jdb_loop jdb_pilot_lock jdb_eq_derot jdb_eq
+# Place and route of one layout at a time to detailed route at both corners. The layout
+# plan in syn/pnr_plan.mk covers every cell of the design, and PNR_UNITS can pick a few
+# layouts of it, for example make pnr PNR_UNITS="jdb_reorder jdb_out".
+include syn/pnr_plan.mk
+PNR_UNITS ?= $(PNR_PLAN)
 
 pnr:
 	@$(MAKE) --no-print-directory -C syn pnr PNR_UNITS="$(PNR_UNITS)" PNR_WORK=$(CURDIR)/$(BUILD)/pnr

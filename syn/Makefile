@@ -14,13 +14,11 @@ REPORTS = $(WORK)/reports/asap7/jdb_rx_$(CHANNELS)ch/base
 # Layout of one unit at a time, each in its own folder under PNR_WORK
 PNR_WORK ?= $(ROOT)/build/pnr
 PNR_CORES ?= 2
-PNR_UNITS ?= jdb_chan_ctrl
+include $(ROOT)/syn/pnr_plan.mk
+PNR_UNITS ?= $(PNR_PLAN)
 UNIT_FLOW = $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
-  JDB_ROOT=$(ROOT) WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) JDB_PARAMS="$(PNR_PARAMS_$*)"
-
-# A unit runs with its parameter defaults unless its instance in jdb_channel sets others,
-# which must then be copied here
-PNR_PARAMS_jdb_loop = APPLY_4K 3 APPLY_8K 2
+  JDB_ROOT=$(ROOT) WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) JDB_LAYOUT=$* \
+  JDB_TOP=$(or $(PNR_MODULE_$*),$*) JDB_PARAMS="$(PNR_PARAMS_$*)" JDB_SHELL="$(PNR_SHELL_$*)"
 
 UNIT_REPORTS = $(PNR_WORK)/reports/asap7/$*/base
 UNIT_RESULTS = $(PNR_WORK)/results/asap7/$*/base
@@ -58,12 +56,12 @@ pnr-%:
 	@echo "pnr: $* $(PNR_PARAMS_$*)"
 	@start=$$(date +%s); log=$(PNR_WORK)/logs/asap7/$*/base/pnr_flow.log; \
 	  touch $(UNIT_REPORTS)/pnr_start; \
-	  $(UNIT_FLOW) JDB_TOP=$* synth > $$log 2>&1 \
+	  $(UNIT_FLOW) synth > $$log 2>&1 \
 	  && utilization=$$(python3 $(ROOT)/syn/pnr_summary.py utilization \
 	       --config-utilization $(CORE_UTILIZATION_MAX) $(UNIT_RESULTS)/1_2_yosys.v \
 	       $(UNIT_REPORTS)/synth_stat.txt) \
 	  && echo "pnr: $* core utilization $$utilization%" \
-	  && $(UNIT_FLOW) JDB_TOP=$* CORE_UTILIZATION=$$utilization route >> $$log 2>&1; \
+	  && $(UNIT_FLOW) CORE_UTILIZATION=$$utilization route >> $$log 2>&1; \
 	  status=$$?; \
 	  if [ $$status -ne 0 ] || [ $(UNIT_RESULTS)/5_route.odb -nt $(UNIT_REPORTS)/pnr_start ]; then \
 	    echo "seconds $$(( $$(date +%s) - start ))" > $(UNIT_REPORTS)/pnr_time.txt; \
@@ -73,10 +71,10 @@ pnr-%:
 
 # Extraction, the route figures and both corners together, then each corner alone
 pnr-report-%:
-	@$(UNIT_FLOW) JDB_TOP=$* RUN_SCRIPT=$(ROOT)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report \
+	@$(UNIT_FLOW) RUN_SCRIPT=$(ROOT)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report \
 	  run > $(UNIT_REPORTS)/pnr_report.txt 2>&1
 	@for corner in WC BC; do \
-	  $(UNIT_FLOW) JDB_TOP=$* JDB_CORNER=$$corner RUN_SCRIPT=$(ROOT)/syn/pnr_corner.tcl \
+	  $(UNIT_FLOW) JDB_CORNER=$$corner RUN_SCRIPT=$(ROOT)/syn/pnr_corner.tcl \
 	    RUN_LOG_NAME_STEM=pnr_corner_$$corner run > $(UNIT_REPORTS)/pnr_corner_$$corner.txt 2>&1 \
 	    || exit 1; \
 	done
@@ -84,6 +82,6 @@ pnr-report-%:
 # Synthesis of one unit alone, for the gate-level checks
 pnr-netlist-%:
 	@mkdir -p $(PNR_WORK)/logs/asap7/$*/base
-	$(UNIT_FLOW) JDB_TOP=$* synth > $(PNR_WORK)/logs/asap7/$*/base/pnr_netlist.log 2>&1
+	$(UNIT_FLOW) synth > $(PNR_WORK)/logs/asap7/$*/base/pnr_netlist.log 2>&1
 
 CORE_UTILIZATION_MAX = $(shell sed -n 's/^export CORE_UTILIZATION *= *//p' $(ROOT)/syn/config.mk)

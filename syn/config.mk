@@ -5,14 +5,22 @@ JDB_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 JDB_CHANNELS ?= 2
 JDB_TOP ?= jdb_rx_top
 
-# A unit keeps its own name and takes its parameters from JDB_PARAMS (NAME VALUE pairs)
+# A unit's layout is named JDB_LAYOUT, or after the unit, and takes its parameters from
+# JDB_PARAMS (NAME VALUE pairs)
 export DESIGN_NAME = $(JDB_TOP)
 ifeq ($(JDB_TOP),jdb_rx_top)
 export DESIGN_NICKNAME = jdb_rx_$(JDB_CHANNELS)ch
 export VERILOG_TOP_PARAMS = NUM_CHANNELS $(JDB_CHANNELS)
 else
-export DESIGN_NICKNAME = $(JDB_TOP)
+export DESIGN_NICKNAME = $(if $(JDB_LAYOUT),$(JDB_LAYOUT),$(JDB_TOP))
 export VERILOG_TOP_PARAMS = $(JDB_PARAMS)
+endif
+
+# A large unit laid out by parts keeps its own logic in one layout, with the submodules
+# named in JDB_SHELL left as black boxes whose pins become ports of the unit
+ifneq ($(JDB_SHELL),)
+export SYNTH_BLACKBOXES = $(JDB_SHELL)
+export SYNTH_CANONICALIZE_TCL = $(JDB_ROOT)/syn/pnr_shell.tcl
 endif
 
 export VERILOG_FILES = $(addprefix $(JDB_ROOT)/,$(shell sed -e '/^-f/d' $(JDB_ROOT)/rtl/jdb_common.f) $(shell sed -e '/^-f/d' $(JDB_ROOT)/rtl/jdb_rx.f))

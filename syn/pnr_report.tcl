@@ -54,6 +54,12 @@ foreach corner {WC BC} {
   }
 }
 
+# Clock insertion delay at the sinks, from which the port minimum delays are set
+puts "\n== Clock"
+foreach corner {WC BC} {
+  report_clock_latency -scenes $corner -digits 1
+}
+
 puts "\n== Worst setup path, WC"
 report_checks -path_delay max -corner WC -format full_clock_expanded -digits 1
 puts "\n== Worst hold path, BC"

@@ -1,0 +1,48 @@
+# Layout plan, in run order. Every cell of the design is in exactly one layout. A unit
+# below about 40,000 cells in make unit-timing is laid out whole. A larger one is laid out
+# by parts: its own logic as a shell, in which the submodules of PNR_SHELL_<unit> are cut
+# out to ports, and each of those submodules alone. A layout runs with the parameters of
+# its instance (PNR_PARAMS_<layout>, NAME VALUE pairs), and a second instance of a module
+# with other parameters gets a layout of its own name (PNR_MODULE_<layout>). jdb_rx_top has
+# no cells of its own, and jdb_channel's few gates are its shell.
+PNR_PLAN = jdb_reorder jdb_fft_inbuf jdb_chan_ctrl jdb_out jdb_regs jdb_eq \
+  jdb_fft_sched jdb_window jdb_derotator jdb_pilot_lock jdb_eq_derot jdb_loop \
+  $(PNR_PARTS_jdb_map) $(PNR_PARTS_jdb_resampler) $(PNR_PARTS_jdb_acq) \
+  $(PNR_PARTS_jdb_cp_track) $(PNR_PARTS_jdb_fft) $(PNR_PARTS_jdb_chest) \
+  $(PNR_PARTS_jdb_align) jdb_halfband jdb_channel
+
+PNR_PARAMS_jdb_loop = APPLY_4K 3 APPLY_8K 2
+
+PNR_SHELL_jdb_channel = jdb_chan_ctrl jdb_halfband jdb_resampler jdb_derotator jdb_acq \
+  jdb_window jdb_fft_inbuf jdb_reorder jdb_map jdb_cp_track jdb_pilot_lock jdb_loop \
+  jdb_eq_derot jdb_chest jdb_align jdb_eq jdb_out
+
+PNR_SHELL_jdb_map = jdb_map_stream jdb_map_phase jdb_map_expand
+PNR_PARTS_jdb_map = jdb_map_stream jdb_map_phase jdb_map_expand jdb_map
+
+PNR_SHELL_jdb_resampler = jdb_half_phase
+PNR_PARTS_jdb_resampler = jdb_half_phase jdb_resampler
+
+PNR_SHELL_jdb_acq = jdb_acq_corr jdb_acq_metric jdb_acq_run jdb_acq_refine jdb_acq_report
+PNR_PARTS_jdb_acq = jdb_acq_run jdb_acq_run_8k jdb_acq_report jdb_acq_refine jdb_acq_metric \
+  jdb_acq_corr jdb_acq
+PNR_MODULE_jdb_acq_run_8k = jdb_acq_run
+PNR_PARAMS_jdb_acq_run_8k = LAG 8192
+
+PNR_SHELL_jdb_cp_track = jdb_cmult jdb_cordic_vec jdb_track_solve
+PNR_PARTS_jdb_cp_track = jdb_cmult_track jdb_cordic_vec jdb_track_solve jdb_cp_track
+PNR_MODULE_jdb_cmult_track = jdb_cmult
+PNR_PARAMS_jdb_cmult_track = OUT_W 32 SHIFT 4
+
+# The FFT's stages and twiddle multipliers, each with its own delay line
+PNR_SHELL_jdb_fft = jdb_fft_stage0 jdb_fft_stage jdb_fft_twiddle jdb_fft_tagq
+PNR_PARTS_jdb_fft = jdb_fft_tagq jdb_fft_stage0 jdb_fft_stage_1 jdb_fft_stage_2 jdb_fft_stage_3 jdb_fft_stage_4 jdb_fft_stage_5 jdb_fft_stage_6 \
+  jdb_fft_stage_7 jdb_fft_stage_8 jdb_fft_stage_9 jdb_fft_stage_10 jdb_fft_stage_11 jdb_fft_stage_12 \
+  jdb_fft_twiddle_4 jdb_fft_twiddle_6 jdb_fft_twiddle_8 jdb_fft_twiddle_10 \
+  jdb_fft_twiddle_12 jdb_fft_twiddle_13 jdb_fft
+$(foreach stage,1 2 3 4 5 6 7 8 9 10 11 12,\
+  $(eval PNR_MODULE_jdb_fft_stage_$(stage) = jdb_fft_stage)\
+  $(eval PNR_PARAMS_jdb_fft_stage_$(stage) = STAGE $(stage)))
+$(foreach size,4 6 8 10 12 13,\
+  $(eval PNR_MODULE_jdb_fft_twiddle_$(size) = jdb_fft_twiddle)\
+  $(eval PNR_PARAMS_jdb_fft_twiddle_$(size) = LOG2_SIZE $(size)))
