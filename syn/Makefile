@@ -46,10 +46,12 @@ pnr-summary:
 	@python3 $(ROOT)/syn/pnr_summary.py table --work $(PNR_WORK) $(PNR_UNITS) \
 	  | tee $(PNR_WORK)/pnr_summary.txt; exit $${PIPESTATUS[0]}
 
-# One unit to detailed route, then its reports. The die is sized from the synthesized area
-# and the port count, because the register and table buses of some small units need more
-# pins than a die at the config's utilization has room for. The run time is kept from the
-# last run that routed the unit, so a rerun that only reports leaves it as it was.
+# One unit to detailed route, then its reports. The die is sized from the synthesized area,
+# the port count and the macros, because the register and table buses of some small units
+# need more pins than a die at the config's utilization has room for, and a deep RAM macro
+# is taller than the die of a small unit. Deep RAM macros also take a wider halo (see
+# syn/pnr_summary.py). The run time is kept from the last run that routed the unit, so a
+# rerun that only reports leaves it as it was.
 pnr-%:
 	@mkdir -p $(PNR_WORK)/logs/asap7/$*/base $(UNIT_REPORTS)
 	@rm -f $(UNIT_REPORTS)/pnr_report.txt $(UNIT_REPORTS)/pnr_corner_*.txt
@@ -58,10 +60,12 @@ pnr-%:
 	  touch $(UNIT_REPORTS)/pnr_start; \
 	  $(UNIT_FLOW) synth > $$log 2>&1 \
 	  && utilization=$$(python3 $(ROOT)/syn/pnr_summary.py utilization \
-	       --config-utilization $(CORE_UTILIZATION_MAX) $(UNIT_RESULTS)/1_2_yosys.v \
+	       --config-utilization $(CORE_UTILIZATION_MAX) --config-halo "$(MACRO_HALO)" \
+	       $(UNIT_RESULTS)/1_2_yosys.v $(UNIT_REPORTS)/synth_stat.txt) \
+	  && halo=$$(python3 $(ROOT)/syn/pnr_summary.py halo --config-halo "$(MACRO_HALO)" \
 	       $(UNIT_REPORTS)/synth_stat.txt) \
-	  && echo "pnr: $* core utilization $$utilization%" \
-	  && $(UNIT_FLOW) CORE_UTILIZATION=$$utilization route >> $$log 2>&1; \
+	  && echo "pnr: $* core utilization $$utilization%, macro halo $$halo um" \
+	  && $(UNIT_FLOW) CORE_UTILIZATION=$$utilization MACRO_PLACE_HALO="$$halo" route >> $$log 2>&1; \
 	  status=$$?; \
 	  if [ $$status -ne 0 ] || [ $(UNIT_RESULTS)/5_route.odb -nt $(UNIT_REPORTS)/pnr_start ]; then \
 	    echo "seconds $$(( $$(date +%s) - start ))" > $(UNIT_REPORTS)/pnr_time.txt; \
@@ -85,3 +89,4 @@ pnr-netlist-%:
 	$(UNIT_FLOW) synth > $(PNR_WORK)/logs/asap7/$*/base/pnr_netlist.log 2>&1
 
 CORE_UTILIZATION_MAX = $(shell sed -n 's/^export CORE_UTILIZATION *= *//p' $(ROOT)/syn/config.mk)
+MACRO_HALO = $(shell sed -n 's/^export MACRO_PLACE_HALO *= *//p' $(ROOT)/syn/config.mk)

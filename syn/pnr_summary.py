@@ -10,6 +10,18 @@ from pathlib import Path
 # Pin positions per micron of die edge. The placer finds about 8.9 on M4 and M5 at ASAP7
 # pitches, and we plan for 6 to leave room for its corner keep-out and macro blockages.
 PINS_PER_UM = 6.0
+# Macro footprints from the platform's LEFs (width, height in um)
+MACROS = {
+    "fakeram7_2048x39": (20.33, 166.6),
+    "fakeram7_256x32": (8.36, 42.0),
+    "fakeregfile_128x64": (8.36, 33.6),
+    "fakeregfile_64x64": (8.36, 28.0),
+}
+# The deep RAMs take a wider halo. At 2 um the macro placer set them side by side with the
+# pins of one facing the back of the next across a 4 um slot, which the router could not
+# clear.
+DEEP_MACRO = "fakeram7_2048x39"
+DEEP_HALO = 5.0
 PORT = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?\S+;")
 CHIP_AREA = re.compile(r"Chip area for (?:module|top module) '\\?(\S+)': ([\d.]+)")
 
@@ -31,6 +43,36 @@ def chip_area(stat):
     return areas[-1]
 
 
+def macro_counts(stat):
+    text = Path(stat).read_text()
+    counts = {}
+    for name in MACROS:
+        found = re.findall(rf"^\s+(\d+)\s+\S+\s+{name}$", text, re.MULTILINE)
+        counts[name] = int(found[-1]) if found else 0
+    return counts
+
+
+def macro_side(counts, halo):
+    """Smallest core side that holds the macros with their halos in rows."""
+    side = 0.0
+    for name, count in counts.items():
+        if count == 0:
+            continue
+        width, height = MACROS[name]
+        width += 2 * halo
+        height += 2 * halo
+        trial = max(width, height)
+        while math.floor(trial / height) * math.floor(trial / width) < count:
+            trial += 1.0
+        side = max(side, trial)
+    return side
+
+
+def halo(args):
+    deep = macro_counts(args.stat)[DEEP_MACRO] > 0
+    print(f"{DEEP_HALO:g} {DEEP_HALO:g}" if deep else args.config_halo)
+
+
 def utilization(args):
     bits = port_bits(args.netlist)
     if bits == 0:
@@ -38,7 +80,11 @@ def utilization(args):
     area = chip_area(args.stat)
     # Core side needed for the pins, ignoring the margin, so the die comes out a little larger
     side = bits / PINS_PER_UM / 4.0
-    limit = 100.0 * area / (side * side)
+    # and for the macros, each kind in rows of its own, with a tenth to spare for the cells
+    counts = macro_counts(args.stat)
+    macro_halo = DEEP_HALO if counts[DEEP_MACRO] else float(args.config_halo.split()[0])
+    side = max(side, 1.1 * macro_side(counts, macro_halo))
+    limit = 100.0 * area / (side * side) if side > 0 else args.config_utilization
     print(f"{min(args.config_utilization, math.floor(limit * 10) / 10):g}")
 
 
@@ -170,14 +216,21 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     sizing = commands.add_parser("utilization")
     sizing.add_argument("--config-utilization", type=float, required=True)
+    sizing.add_argument("--config-halo", required=True)
     sizing.add_argument("netlist")
     sizing.add_argument("stat")
+    halos = commands.add_parser("halo")
+    halos.add_argument("--config-halo", required=True)
+    halos.add_argument("stat")
     results = commands.add_parser("table")
     results.add_argument("--work", required=True)
     results.add_argument("units", nargs="+")
     args = parser.parse_args()
     if args.command == "utilization":
         utilization(args)
+        return 0
+    if args.command == "halo":
+        halo(args)
         return 0
     return table(args)
 
