@@ -18,8 +18,7 @@ MACROS = {
     "fakeregfile_64x64": (8.36, 28.0),
 }
 # The deep RAMs take a wider halo. At 2 um the macro placer set them side by side with the
-# pins of one facing the back of the next across a 4 um slot, which the router could not
-# clear.
+# pin edge of one facing the back of the next across a 4 um slot with no cell rows.
 DEEP_MACRO = "fakeram7_2048x39"
 DEEP_HALO = 5.0
 PORT = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?\S+;")
