@@ -46,3 +46,13 @@ $(foreach stage,1 2 3 4 5 6 7 8 9 10 11 12,\
 $(foreach size,4 6 8 10 12 13,\
   $(eval PNR_MODULE_jdb_fft_twiddle_$(size) = jdb_fft_twiddle)\
   $(eval PNR_PARAMS_jdb_fft_twiddle_$(size) = LOG2_SIZE $(size)))
+
+# jdb_chest_smooth keeps about 95,000 cells of its own, over the size of a layout
+PNR_SHELL_jdb_chest = jdb_chest_update jdb_chest_coef jdb_chest_smooth
+PNR_PARTS_jdb_chest = jdb_chest_update jdb_chest_coef jdb_chest jdb_chest_smooth
+
+# The shell of jdb_align keeps about 60,000 cells of its own, over the size of a layout
+PNR_SHELL_jdb_align = jdb_cordic_rot jdb_align_solve
+PNR_PARTS_jdb_align = jdb_cordic_rot_align jdb_align_solve jdb_align
+PNR_MODULE_jdb_cordic_rot_align = jdb_cordic_rot
+PNR_PARAMS_jdb_cordic_rot_align = WIDTH 19
