@@ -9,8 +9,8 @@ set io_min [expr {$clk_period * 0.02}]
 # balanced clock tree as the RAM macros. We take the earliest flop clock of the tree that
 # CTS built for jdb_reorder, 244 ps at BC (its macro clock pins reach 445 ps), plus a
 # flop's BC clock-to-output of about 30 ps, and round down to 240 ps. Counted from an ideal
-# clock, the old 49 ps minimum asked for thousands of hold buffers on the inputs of units
-# with macros.
+# clock instead, a 49 ps minimum asked for hold buffers on nearly every input path of a
+# unit with macros.
 set input_min 240
 set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
 set_input_delay -max $io_max -clock core_clock $data_inputs
