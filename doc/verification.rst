@@ -302,19 +302,30 @@ Mutants
 Layout
 ------
 
-``make pnr`` places and routes the units one at a time through the stock OpenROAD flow scripts on ASAP7, from synthesis to detailed route. Every unit uses the one configuration ``syn/config.mk``, which takes the unit's name as ``JDB_TOP``, and the one constraint file ``syn/constraint.sdc``. Every unit is clocked by ``i_clk``, so the constraints apply unchanged: a 2,441 ps clock and, on every other port, a maximum delay of 610 ps and a minimum delay of 49 ps. Each unit keeps its parameter defaults (for ``jdb_fft_sched`` and ``jdb_regs`` those of the large build), except ``jdb_loop``, which takes the parameters of its instance in ``jdb_channel`` (``PNR_PARAMS_jdb_loop`` in ``syn/Makefile``). The flow runs with ``NUM_CORES=2``, and each unit has its own folder under ``build/pnr``. The table below is also written to ``build/pnr/pnr_summary.txt``.
+``make pnr`` places and routes the design one layout at a time through the stock OpenROAD flow scripts on ASAP7, from synthesis to detailed route. Every layout uses the one configuration ``syn/config.mk``, which takes the module as ``JDB_TOP`` and the layout's name as ``JDB_LAYOUT``, and the one constraint file ``syn/constraint.sdc``. Every unit is clocked by ``i_clk``, so the constraints apply unchanged: a 2,441 ps clock, a maximum delay of 610 ps on every other port, and minimum delays of 240 ps on the inputs and 49 ps on the outputs. The flow runs with ``NUM_CORES=2``, and each layout has its own folder under ``build/pnr``. The table of the last run is also written to ``build/pnr/pnr_summary.txt``.
 
-Three settings differ from a plain run of the flow:
+The layout plan (``syn/pnr_plan.mk``, listed per unit in the README) puts every cell of the design in exactly one layout. A unit below about 40,000 cells in ``make unit-timing`` is laid out whole. A larger unit is laid out by parts: each submodule named in its ``PNR_SHELL_<unit>`` alone, and the unit's own logic as a shell, in which those submodules are black boxes whose pins become ports (``syn/pnr_shell.tcl``). For example, ``jdb_acq`` is laid out as ``jdb_acq_corr``, ``jdb_acq_metric``, ``jdb_acq_refine``, ``jdb_acq_report``, two layouts of ``jdb_acq_run`` (``LAG`` of 4,096 and 8,192, as its two instances) and a shell of 1,010 cells. A layout takes the parameters of its instance (``PNR_PARAMS_<layout>``), and a module with two differently parameterized instances gets a second layout name (``PNR_MODULE_<layout>``). ``jdb_halfband`` has neither submodules nor a size parameter, so it stays whole at 51,949 cells. ``jdb_rx_top`` has no cells of its own, and the few gates of ``jdb_channel`` are laid out as its shell. The cells of each module with the hierarchy kept come from ``syn/unit_hier.sh``. No optimization crosses a module boundary there, so a unit's parts add up to more than its flat count (80,240 against 59,647 for ``jdb_acq``).
 
-* Die size. The flow sizes the die from the cell area at 40% utilization, which leaves too little edge for the ports of the small control units (``jdb_chan_ctrl`` has 543 port bits, mostly map table entries). ``syn/pnr_summary.py`` lowers the utilization of such a unit until the core edge needs no more than six pins per micron, for example to 5.2% for ``jdb_chan_ctrl`` and 22.4% for ``jdb_window``.
-* Hold buffers. The minimum input delay of 49 ps is counted from an ideal clock, while a unit with RAM macros has 250 to 500 ps of clock insertion delay at its flops and macro pins, so most input paths need hold buffers. The first run of ``jdb_reorder`` stopped in CTS when the resizer reached its default budget of hold buffers (20% of the instances) with 787 endpoints still failing. ``syn/pnr_hold.tcl`` raises the budget to 100% before CTS and global route. ``jdb_chan_ctrl``, ``jdb_fft_sched``, ``jdb_window`` and ``jdb_out`` ran before that change, and none of them reached the default budget (at most 443 hold buffers, in ``jdb_out``), so the budget did not limit them.
-* Hold margin. The flow repairs hold against wire estimates and by default with no margin. The first run of ``jdb_pilot_lock`` routed cleanly but missed hold at BC by 3.4 ps (0.1 ps with the BC libraries alone), on the path from the flop ``add_class_r[5]`` of ``jdb_lock_sp`` to the write address of a ``fakeregfile_128x64`` macro, whose hold time is 50 ps. The register drives the macro's write address directly, as a RAM write port should be driven, so the fix belongs to the flow, and ``syn/config.mk`` now sets ``HOLD_SLACK_MARGIN`` to 20 ps. Only the second run of ``jdb_pilot_lock`` has used it. The other units in the table ran with no margin.
+Five settings differ from a plain run of the flow:
 
-After route, ``syn/pnr_report.tcl`` extracts the wires with OpenRCX, counts the cells, macros and signal nets that have no wire, and reads the worst setup and hold slack at the WC (slow) and BC (fast) corners together, as the flow sets them up. With both corners loaded, OpenSTA warns that the XOR, XNOR and half-adder arcs of the fast library do not match those of the slow one, so ``syn/pnr_corner.tcl`` times each corner again with only its own libraries. Each slack in the table is the worse of the two runs. At WC the two runs agree. At BC the corner alone is mostly the lower, by up to 31 ps in setup and 4.5 ps in hold, so the joint analysis alone would have been slightly optimistic there. The violation count is read from the router's log and must equal the number of entries in its DRC report. A unit fails on an unrouted net, a router violation, a negative slack, or a report line that is missing or cannot be parsed, and ``make pnr`` then fails.
+* Die size. The flow sizes the die from the cell area at 40% utilization, which leaves too little edge for the ports of the small control units (``jdb_chan_ctrl`` has 543 port bits, mostly map table entries) and too little height for a ``fakeram7_2048x39`` macro (166.6 µm) in a small unit. ``syn/pnr_summary.py`` lowers the utilization until the core edge needs no more than six pins per micron and the macros fit in rows with their halos and a tenth to spare, for example to 5.2% for ``jdb_chan_ctrl`` and 37.8% for ``jdb_reorder``.
+* Macro halo. The configuration keeps the 2 µm halo, but a layout with ``fakeram7_2048x39`` macros takes 5 µm. These macros have all their pins on one long edge. With 2 µm the macro placer set the six macros of ``jdb_fft_inbuf`` and the eight of ``jdb_reorder`` side by side, so that the pin edge of most of them faced the back of the next across a 4 µm slot without standard-cell rows, and every net of those pins had to leave through it.
+* Input minimum delay. The inputs of a unit are driven by flops of other units, which in the whole design hang on the same balanced clock tree as the RAM macros. The constraints take the earliest flop clock of the tree that CTS built for ``jdb_reorder`` (244 ps at BC, against 445 ps at its macro clock pins and 407 to 517 ps over all its sinks at WC), add a flop's BC clock-to-output of about 30 ps and round down to 240 ps. Before, the minimum was 49 ps from an ideal clock, so most input paths of a unit with macros needed hold buffers (602 in ``jdb_out``, 2,008 in ``jdb_fft_inbuf``), and the first run of ``jdb_reorder`` stopped in CTS when the resizer reached its default budget of hold buffers (20% of the instances) with 787 endpoints still failing. The outputs keep their 49 ps minimum.
+* Hold buffer budget. ``syn/pnr_hold.tcl`` raises the resizer's hold buffer budget to 100% of the instances before CTS and global route, because the skew between the flops and the macro clock pins of one unit can still need many buffers.
+* Hold margin. The flow repairs hold against wire estimates and by default with no margin. The first run of ``jdb_pilot_lock`` routed cleanly but missed hold at BC by 3.4 ps (0.1 ps with the BC libraries alone), on the path from the flop ``add_class_r[5]`` of ``jdb_lock_sp`` to the write address of a ``fakeregfile_128x64`` macro, whose hold time is 50 ps. The register drives the macro's write address directly, as a RAM write port should be driven, so the fix belongs to the flow, and ``syn/config.mk`` sets ``HOLD_SLACK_MARGIN`` to 20 ps.
 
-The runs below used the RTL before the window alignment. Of the units in the table, ``jdb_loop``, ``jdb_chan_ctrl``, ``jdb_out`` and ``jdb_regs`` have changed since and were not laid out again.
+After route, ``syn/pnr_report.tcl`` extracts the wires with OpenRCX, counts the cells, macros and signal nets that have no wire, reports the clock insertion delay at both corners, and reads the worst setup and hold slack at the WC (slow) and BC (fast) corners together, as the flow sets them up. With both corners loaded, OpenSTA warns that the XOR, XNOR and half-adder arcs of the fast library do not match those of the slow one, so ``syn/pnr_corner.tcl`` times each corner again with only its own libraries. Each slack in the table is the worse of the two runs. The violation count is read from the router's log and must equal the number of entries in its DRC report. A layout fails on an unrouted net, a router violation, a negative slack, or a report line that is missing or cannot be parsed, and ``make pnr`` then fails.
 
-Results of ``make pnr`` at 2,441 ps (cells after route, without fill and tap cells, slack in ps):
+``jdb_reorder`` and ``jdb_fft_inbuf`` were the two units that had not routed. The first run of ``jdb_reorder`` stopped in CTS at the hold buffer budget, and ``jdb_fft_inbuf`` was stopped by hand after 20 minutes of detailed route, when the router's first pass had left 1,080 violations (mostly M2 end-of-line keep-out, spacing and shorts on M2 and M3) and had taken 10 GB. Two causes were found before any setting was changed:
+
+* Hold. Without hold repair, the clock tree that CTS builds for ``jdb_reorder`` reaches its flops from 244 ps and its macro clock pins at up to 445 ps at BC (407 to 517 ps over all sinks at WC). On the worst hold path the last wire, from a clock buffer to the clock pin in the corner of a 166.6 µm macro, takes 275 ps. With the 49 ps input minimum, 800 endpoints were within 20 ps of a hold violation at BC (389 macro pins and 411 flops), and 544 with the 240 ps minimum (372 macro pins and 172 flops). So the new input minimum removes most of the input paths, and the macro pins, which are driven by the unit's own flops, still need buffers for the skew of the tree.
+* Macro placement. With a 2 µm halo the macro placer set the six ``fakeram7_2048x39`` macros of ``jdb_fft_inbuf`` side by side in two groups of three, and four of them had their pin edge against the back of the next macro across a 4 µm slot with no cell rows (six of eight in ``jdb_reorder``). Every net of those 92 pins had to leave through the slot, next to the 2,008 hold buffers of that run. A 5 µm halo leaves a 10 µm channel with cell rows.
+
+Results of ``make pnr`` on this tree at 2,441 ps (cells after route, without fill and tap cells, slack in ps):
+
+No layout has finished on this tree yet. ``jdb_reorder`` (2,572 hold buffers in CTS and 188 more after global route, no global-route overflow) and ``jdb_fft_inbuf`` (665 hold buffers in CTS, no global-route overflow) were in detailed route at the time of writing, on a machine shared with a full synthesis and seven other engineers' work.
+
+The earlier runs below were made on the RTL of commit 6e25364, before the window alignment, with a 49 ps input minimum, 2 µm halos and the die sized for the ports only. Only the second run of ``jdb_pilot_lock`` had the hold margin. ``jdb_loop``, ``jdb_chan_ctrl``, ``jdb_out`` and ``jdb_regs`` have changed since, and none of these results stands for the present constraints:
 
 .. list-table::
    :header-rows: 1
@@ -450,9 +461,13 @@ Results of ``make pnr`` at 2,441 ps (cells after route, without fill and tap cel
      - 16.0
      - fails hold at BC
 
-Every routed unit has no net left unrouted. ``jdb_fft_inbuf`` was stopped by hand after 20 minutes of detailed route, when the router's first pass had left 1,080 violations (mostly M2 end-of-line keep-out, spacing and shorts on M2 and M3) and its second pass had not yet reduced them. Its six ``fakeram7_2048x39`` macros set a die of 231 µm square at 40% utilization, and the router took 10 GB. ``jdb_reorder`` has not been run again since the hold buffer change. A separate run of its CTS with that change inserted 2,696 hold buffers and closed hold, but its eight macros would need a larger die still, and it was left out to avoid that memory on the shared machine.
+The layouts of the plan that have not been run on this tree, in the order they are to run:
 
-The seven units past about 40,000 cells in the ``make unit-timing`` table (``jdb_map``, ``jdb_resampler``, ``jdb_halfband``, ``jdb_cp_track``, ``jdb_acq``, ``jdb_fft`` and ``jdb_chest``) and the whole design have not been placed and routed. None of them has been split into its submodules or run at a reduced size, so ``PNR_UNITS`` in the ``Makefile`` lists only the units below that size.
+#. ``jdb_fft_sched``, ``jdb_window``, ``jdb_derotator``, ``jdb_pilot_lock`` and ``jdb_eq_derot``, which passed only in the earlier runs.
+#. The parts of ``jdb_map``, ``jdb_resampler`` and ``jdb_acq``.
+#. The parts of ``jdb_cp_track``, ``jdb_fft`` and ``jdb_chest``, once their area changes have landed.
+#. ``jdb_loop``, once its split into modules has landed, and the parts of ``jdb_align`` after its redesign.
+#. ``jdb_halfband``, ``jdb_chest_smooth`` and the shell of ``jdb_align``, which are over the size of a layout on this machine until their RTL is split, and the shell of ``jdb_channel``.
 
 Gate-level checks
 -----------------
@@ -500,7 +515,7 @@ Failing tests:
 Targets not met:
 
 * Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq``), 29 miss: 19 searches take more than 5 symbols (at most 6.81), 6 boundaries are 1 to 6 samples too early and 2 are 6 to 7 samples too late against the test's bounds, 1 angle error is 437 of 2^16, and 1 search reports a 192-sample prefix for a 256-sample one. With the transmitter's cyclic suffix, 47 of the 300 sweep cases of ``make test-frontend`` and 476 of the 3,000 of ``make sweep-acq`` miss, against 239 and 2,369 before the acquisition corrected for the suffix (Acquisition page, suffix results).
-* ``make pnr`` has routed nine of the 12 units in its list without a failure, ``jdb_pilot_lock`` on its second run (`Layout`_). The runs used the RTL before the window alignment, and ``jdb_loop``, ``jdb_chan_ctrl``, ``jdb_out`` and ``jdb_regs`` have changed since without a new layout. ``jdb_reorder`` and ``jdb_fft_inbuf`` have not been routed, and ``jdb_eq`` was not reached in the time of the run. The seven units past about 40,000 cells and the whole design have not been placed, and ``make synth`` stops after the floorplan's first step.
+* Layout (`Layout`_). Of the 59 layouts of the plan, only ``jdb_reorder`` and ``jdb_fft_inbuf`` have been started on this tree with the present constraints, and both were still in detailed route at the time of writing. The other 57 have not been run on this tree, and the earlier runs, of which nine routed without a failure, used older RTL and a 49 ps input minimum. Three parts are over the size of a layout on this machine because their own logic cannot be cut at a module boundary: ``jdb_halfband`` (51,949 cells), ``jdb_chest_smooth`` (about 99,600) and the shell of ``jdb_align`` (60,290). The whole design has not been placed, and ``make synth`` stops after the floorplan's first step.
 * The gate-level checks have run on unit netlists only (`Gate-level checks`_). The netlist of the whole design has not been simulated.
 * A full CI run takes 14.6 minutes with eight cores, over the 10-minute aim of the first CI steps but within the half hour set once coverage, proofs and mutants joined (`CI time`_).
 * The branch and line figures count Verilator's points only. Expressions inside an arm (the terms of a condition) are not measured, and the arms of an ``if`` that end in ``return`` inside a function cannot be measured with Verilator 5.052 (`Coverage`_).
@@ -518,5 +533,6 @@ Weaknesses found by review or probes:
 * The isolation of the channels holds only once a channel is locked. Before lock, integer corrections and the return to search take effect when pass 2 decides them, so acquisition time can depend on the other channel's load.
 * The half-band filter spreads each symbol edge by up to 29.5 samples either side, so a backoff below about 30 samples relies on the acquisition's boundary lead to keep the window clear of the next symbol.
 * ``o_axis_tlast`` of ``jdb_out`` is not reset and stays X after reset until the first beat. AXI4-Stream allows this while ``o_axis_tvalid`` is low, and ``make gate-x`` checks it only then.
-* The minimum input delay of the constraints is counted from an ideal clock, so a routed unit with RAM macros carries hold buffers on nearly every input path (2,008 in ``jdb_fft_inbuf``). Whether the whole design needs them depends on the clock insertion delay of the units that drive those inputs, which has not been measured.
+* The 240 ps input minimum of the constraints assumes that the clock tree of the whole design reaches every flop no earlier than the tree of ``jdb_reorder`` reaches its earliest flop at BC. That can only be checked once the whole design is laid out. The outputs keep a 49 ps minimum from an ideal clock, so the hold of a path between two units is checked in neither unit's layout.
+* CTS reaches the clock pins of the ``fakeram7_2048x39`` macros about 200 ps after the flops of the same unit at BC, so those units carry many hold buffers on the macro inputs (2,572 buffers for 722 endpoints in ``jdb_reorder``).
 * The AXI4-Lite ready outputs are gated combinationally by ``i_rst_n``, so there is a path from that input port to the ``o_axil_*ready`` outputs. It meets timing with the port delays of the constraints (``make synth``).

@@ -82,8 +82,7 @@ Each figure names the target that measured it. Targets of the specification that
 | Equalized MER, `e2e_4k_cp192` (45 dB SNR, three echoes, tone 25 dB above data in an exclusion band, +10 ppm) | 44.11 dB against 44.21 dB for the ideal receiver | `make dv-test` |
 | Equalized MER, `e2e_4k_cp1024` (35 dB SNR) | 34.10 dB against 34.27 dB | `make dv-test` |
 | Equalized MER, `two_channel_load` (both channels 4K, 192 prefix, +10 ppm) | 44.02 and 44.09 dB against 44.26 and 44.25 dB, no sample refused | `make dv-test` |
-| Units routed with no unrouted net, no router violation and no negative slack at WC and BC, 2,441 ps | 9 of the 11 units run (`jdb_chan_ctrl`, `jdb_fft_sched`, `jdb_window`, `jdb_out`, `jdb_regs`, `jdb_derotator`, `jdb_loop`, `jdb_pilot_lock` on its second run, `jdb_eq_derot`), of the 12 in `PNR_UNITS`, on the RTL before the window alignment (`jdb_loop`, `jdb_chan_ctrl`, `jdb_out` and `jdb_regs` have changed since and were not laid out again) | `make pnr` |
-| Worst routed slack of those units | setup +359.9 ps WC (`jdb_pilot_lock`) and +875.3 ps BC (`jdb_pilot_lock`), hold +5.2 ps WC (`jdb_fft_sched`) and +4.0 ps BC (`jdb_out`) | `make pnr` |
+| Layouts routed with no unrouted net, no router violation and no negative slack at WC and BC, 2,441 ps, present constraints | none yet of the 59 layouts of the plan, with `jdb_reorder` and `jdb_fft_inbuf` in detailed route at the time of writing (earlier runs on older RTL and constraints in the verification plan, Layout) | `make pnr` |
 | Scheduler netlist (synthesized and routed) through its unit test | 9 passed, 0 failed | `make gate-sim` |
 | Unit netlists left with every control output known after reset from X | 12 of 12 synthesized, 9 of 9 routed | `make gate-x` |
 | `e2e_4k_cp192` with eight units as synthesized netlists, and with three as routed netlists, on the RTL before the window alignment | passes, beat digest equal to the RTL build of that commit | `make gate-dv` |
@@ -145,7 +144,34 @@ The small build has 55% of the large build's macro bits, not half, because the F
 
 ### Place and route
 
-`make pnr` places and routes the units one at a time through the stock OpenROAD flow scripts, from the one configuration `syn/config.mk` (the unit is given as `JDB_TOP`) and the one constraint file `syn/constraint.sdc`, and stops after detailed route. It times every routed unit at the WC and BC corners after OpenRCX extraction and fails on any unrouted net, router violation, negative slack or unreadable report. `make gate` runs the gate-level checks on unit netlists. The per-unit figures, the two settings in which the layout differs from a plain run of the flow, and what has not been run are in the verification plan (Layout, Gate-level checks).
+`make pnr` places and routes the design one layout at a time through the stock OpenROAD flow scripts, from the one configuration `syn/config.mk` and the one constraint file `syn/constraint.sdc`, and stops after detailed route. It times every routed layout at the WC and BC corners after OpenRCX extraction and fails on any unrouted net, router violation, negative slack or unreadable report. The layout plan in `syn/pnr_plan.mk` puts every cell of the design in one of 59 layouts, and `PNR_UNITS` can pick a few of them. A unit below about 40,000 cells in `make unit-timing` is laid out whole. A larger one is laid out by parts: each listed submodule alone, with the parameters of its instance, and the unit's own logic as a shell in which those submodules are cut out to ports (`syn/unit_hier.sh` gives the cells of each module with the hierarchy kept). `make gate` runs the gate-level checks on unit netlists. The per-layout figures, the settings in which the layout differs from a plain run of the flow, the queue of layouts not yet run and the earlier runs are in the verification plan (Layout, Gate-level checks).
+
+| Unit | Cells | Layout | Result |
+|---|---|---|---|
+| `jdb_chan_ctrl` | 190 | whole | earlier run passed, RTL changed since, queued |
+| `jdb_halfband` | 51,949 | whole, as it has no submodule and no size parameter | not run, over the size of a layout |
+| `jdb_resampler` | 49,313 | by parts: `jdb_half_phase` (7,779) and the shell (41,491) | not run |
+| `jdb_derotator` | 15,038 | whole | earlier run passed |
+| `jdb_acq` | 59,647 | by parts: `jdb_acq_corr` (19,697), `jdb_acq_metric` (16,258), `jdb_acq_refine` (14,804), `jdb_acq_report` with its CORDIC and reciprocal (about 23,200), `jdb_acq_run` with `LAG` 4,096 and 8,192 (2,611 and 2,675), and the shell (1,010) | not run |
+| `jdb_window` | 1,360 | whole | earlier run passed |
+| `jdb_fft_inbuf` | 3,502 | whole | in detailed route at the time of writing |
+| `jdb_fft_sched` | 686 | whole | earlier run passed |
+| `jdb_fft` | 90,163 | by parts: `jdb_fft_stage0`, `jdb_fft_stage` with `STAGE` 1 to 12 (1,144 to 1,308 each, with delay lines of 39 to 2,496), `jdb_fft_twiddle` with `LOG2_SIZE` 13, 12, 10, 8, 6 and 4 (9,819 to 15,023), `jdb_fft_tagq` (1,078), and the shell (414) | not run |
+| `jdb_reorder` | 1,555 | whole | in detailed route at the time of writing |
+| `jdb_map` | 42,939 | by parts: `jdb_map_stream` (1,578), `jdb_map_phase` (1,582), `jdb_map_expand` (1,027) and the shell (40,733) | not run |
+| `jdb_cp_track` | 59,021 | by parts: `jdb_cmult` with `OUT_W` 32 and `SHIFT` 4 (10,956), `jdb_cordic_vec` (about 15,700), `jdb_track_solve` with its multiplier and reciprocal (about 19,800), and the shell (22,467) | not run |
+| `jdb_pilot_lock` | 19,722 | whole | earlier run passed |
+| `jdb_loop` | 16,103 | whole, with `APPLY_4K` 3 and `APPLY_8K` 2 | earlier run passed, RTL changed since |
+| `jdb_eq_derot` | 20,296 | whole | earlier run passed |
+| `jdb_chest` | 151,039 | by parts: `jdb_chest_update` (22,839), `jdb_chest_coef` (28,695), `jdb_chest_smooth` (about 99,600 with its reciprocal) and the shell (about 21,700 with its FIFOs, reciprocal and logarithms) | not run, `jdb_chest_smooth` over the size of a layout |
+| `jdb_align` | 87,885 | by parts: `jdb_cordic_rot` with `WIDTH` 19 (about 18,100), `jdb_align_solve` with its reciprocal (about 16,000), and the shell (60,290) | not run, shell over the size of a layout |
+| `jdb_eq` | 28,221 | whole | queued, never reached |
+| `jdb_out` | 1,613 | whole | earlier run passed, RTL changed since, queued |
+| `jdb_regs` | 9,870 | whole, with `jdb_regs_chan` | earlier run passed, RTL changed since, queued |
+| `jdb_channel` | 570 of its own | the shell of its units, with a buffer on each of the 7,416 net bits between two of them | not run |
+| `jdb_rx_top` | none of its own | only wiring, in no layout | - |
+
+The cells are those of `make unit-timing`, and the parts those of `syn/unit_hier.sh`, whose counts add up to more than the flat count because no optimization crosses a module boundary.
 
 ## Known issues
 
