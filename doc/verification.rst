@@ -304,26 +304,24 @@ Layout
 
 ``make pnr`` places and routes the design one layout at a time through the stock OpenROAD flow scripts on ASAP7, from synthesis to detailed route. Every layout uses the one configuration ``syn/config.mk``, which takes the module as ``JDB_TOP`` and the layout's name as ``JDB_LAYOUT``, and the one constraint file ``syn/constraint.sdc``. Every unit is clocked by ``i_clk``, so the constraints apply unchanged: a 2,441 ps clock, a maximum delay of 610 ps on every other port, and minimum delays of 240 ps on the inputs and 49 ps on the outputs. The flow runs with ``NUM_CORES=2``, and each layout has its own folder under ``build/pnr``. The table of the last run is also written to ``build/pnr/pnr_summary.txt``.
 
-The layout plan (``syn/pnr_plan.mk``, listed per unit in the README) puts every cell of the design in exactly one layout. A unit below about 40,000 cells in ``make unit-timing`` is laid out whole. A larger unit is laid out by parts: each submodule named in its ``PNR_SHELL_<unit>`` alone, and the unit's own logic as a shell, in which those submodules are black boxes whose pins become ports (``syn/pnr_shell.tcl``). For example, ``jdb_acq`` is laid out as ``jdb_acq_corr``, ``jdb_acq_metric``, ``jdb_acq_refine``, ``jdb_acq_report``, two layouts of ``jdb_acq_run`` (``LAG`` of 4,096 and 8,192, as its two instances) and a shell of 1,010 cells. A layout takes the parameters of its instance (``PNR_PARAMS_<layout>``), and a module with two differently parameterized instances gets a second layout name (``PNR_MODULE_<layout>``). ``jdb_halfband`` has neither submodules nor a size parameter, so it stays whole at 51,949 cells. ``jdb_rx_top`` has no cells of its own, and the few gates of ``jdb_channel`` are laid out as its shell. The cells of each module with the hierarchy kept come from ``syn/unit_hier.sh``. No optimization crosses a module boundary there, so a unit's parts add up to more than its flat count (80,240 against 59,647 for ``jdb_acq``).
+The layout plan (``syn/pnr_plan.mk``, listed per unit in the README) puts every cell of the design in exactly one layout. A unit below about 40,000 cells in ``make unit-timing`` is laid out whole. A larger unit is laid out by parts: each submodule named in its ``PNR_SHELL_<unit>`` alone, and the unit's own logic as a shell, in which those submodules are black boxes whose pins become ports (``syn/pnr_shell.tcl``). For example, ``jdb_acq`` is laid out as ``jdb_acq_corr``, ``jdb_acq_metric``, ``jdb_acq_refine``, ``jdb_acq_report``, two layouts of ``jdb_acq_run`` (``LAG`` of 4,096 and 8,192, as its two instances) and a shell of 1,010 cells. A layout takes the parameters of its instance (``PNR_PARAMS_<layout>``), and a module with two differently parameterized instances gets a second layout name (``PNR_MODULE_<layout>``). ``jdb_halfband`` has neither submodules nor a size parameter, so it stays whole at 51,949 cells. ``jdb_rx_top`` has no cells of its own. The shell of ``jdb_channel`` holds its own logic (about 570 cells) and a buffer on each of the 7,416 net bits that run between two of its units, as does any shell for the nets between its cut-out submodules. The cells of each module with the hierarchy kept come from ``syn/unit_hier.sh``. No optimization crosses a module boundary there, so a unit's parts add up to more than its flat count (80,240 against 59,647 for ``jdb_acq``).
 
 Five settings differ from a plain run of the flow:
 
 * Die size. The flow sizes the die from the cell area at 40% utilization, which leaves too little edge for the ports of the small control units (``jdb_chan_ctrl`` has 543 port bits, mostly map table entries) and too little height for a ``fakeram7_2048x39`` macro (166.6 µm) in a small unit. ``syn/pnr_summary.py`` lowers the utilization until the core edge needs no more than six pins per micron and the macros fit in rows with their halos and a tenth to spare, for example to 5.2% for ``jdb_chan_ctrl`` and 37.8% for ``jdb_reorder``.
-* Macro halo. The configuration keeps the 2 µm halo, but a layout with ``fakeram7_2048x39`` macros takes 5 µm. These macros have all their pins on one long edge. With 2 µm the macro placer set the six macros of ``jdb_fft_inbuf`` and the eight of ``jdb_reorder`` side by side, so that the pin edge of most of them faced the back of the next across a 4 µm slot without standard-cell rows, and every net of those pins had to leave through it.
-* Input minimum delay. The inputs of a unit are driven by flops of other units, which in the whole design hang on the same balanced clock tree as the RAM macros. The constraints take the earliest flop clock of the tree that CTS built for ``jdb_reorder`` (244 ps at BC, against 445 ps at its macro clock pins and 407 to 517 ps over all its sinks at WC), add a flop's BC clock-to-output of about 30 ps and round down to 240 ps. Before, the minimum was 49 ps from an ideal clock, so most input paths of a unit with macros needed hold buffers (602 in ``jdb_out``, 2,008 in ``jdb_fft_inbuf``), and the first run of ``jdb_reorder`` stopped in CTS when the resizer reached its default budget of hold buffers (20% of the instances) with 787 endpoints still failing. The outputs keep their 49 ps minimum.
+* Macro halo. The configuration keeps the 2 µm halo, but a layout with ``fakeram7_2048x39`` macros takes 5 µm, for the macro placement described below.
+* Input minimum delay. The inputs of a unit are driven by flops of other units, which in the whole design hang on the same balanced clock tree as the RAM macros. The constraints take the earliest flop clock of the tree that CTS built for ``jdb_reorder`` (244 ps at BC, below), add a flop's BC clock-to-output of about 30 ps and round down to 240 ps. The earlier 49 ps minimum was counted from an ideal clock. The outputs keep their 49 ps minimum.
 * Hold buffer budget. ``syn/pnr_hold.tcl`` raises the resizer's hold buffer budget to 100% of the instances before CTS and global route, because the skew between the flops and the macro clock pins of one unit can still need many buffers.
 * Hold margin. The flow repairs hold against wire estimates and by default with no margin. The first run of ``jdb_pilot_lock`` routed cleanly but missed hold at BC by 3.4 ps (0.1 ps with the BC libraries alone), on the path from the flop ``add_class_r[5]`` of ``jdb_lock_sp`` to the write address of a ``fakeregfile_128x64`` macro, whose hold time is 50 ps. The register drives the macro's write address directly, as a RAM write port should be driven, so the fix belongs to the flow, and ``syn/config.mk`` sets ``HOLD_SLACK_MARGIN`` to 20 ps.
 
 After route, ``syn/pnr_report.tcl`` extracts the wires with OpenRCX, counts the cells, macros and signal nets that have no wire, reports the clock insertion delay at both corners, and reads the worst setup and hold slack at the WC (slow) and BC (fast) corners together, as the flow sets them up. With both corners loaded, OpenSTA warns that the XOR, XNOR and half-adder arcs of the fast library do not match those of the slow one, so ``syn/pnr_corner.tcl`` times each corner again with only its own libraries. Each slack in the table is the worse of the two runs. The violation count is read from the router's log and must equal the number of entries in its DRC report. A layout fails on an unrouted net, a router violation, a negative slack, or a report line that is missing or cannot be parsed, and ``make pnr`` then fails.
 
-``jdb_reorder`` and ``jdb_fft_inbuf`` were the two units that had not routed. The first run of ``jdb_reorder`` stopped in CTS at the hold buffer budget, and ``jdb_fft_inbuf`` was stopped by hand after 20 minutes of detailed route, when the router's first pass had left 1,080 violations (mostly M2 end-of-line keep-out, spacing and shorts on M2 and M3) and had taken 10 GB. Two causes were found before any setting was changed:
+``jdb_reorder`` and ``jdb_fft_inbuf`` were the two units that had not routed. The first run of ``jdb_reorder`` stopped in CTS when the resizer reached its default budget of hold buffers (20% of the instances) with 787 endpoints still failing, and ``jdb_fft_inbuf`` was stopped by hand after 20 minutes of detailed route, when the router's first pass had left 1,080 violations (mostly M2 end-of-line keep-out, spacing and shorts on M2 and M3) and had taken 10 GB. Two causes were found:
 
 * Hold. Without hold repair, the clock tree that CTS builds for ``jdb_reorder`` reaches its flops from 244 ps and its macro clock pins at up to 445 ps at BC (407 to 517 ps over all sinks at WC). On the worst hold path the last wire, from a clock buffer to the clock pin in the corner of a 166.6 µm macro, takes 275 ps. With the 49 ps input minimum, 800 endpoints were within 20 ps of a hold violation at BC (389 macro pins and 411 flops), and 544 with the 240 ps minimum (372 macro pins and 172 flops). So the new input minimum removes most of the input paths, and the macro pins, which are driven by the unit's own flops, still need buffers for the skew of the tree.
 * Macro placement. With a 2 µm halo the macro placer set the six ``fakeram7_2048x39`` macros of ``jdb_fft_inbuf`` side by side in two groups of three, and four of them had their pin edge against the back of the next macro across a 4 µm slot with no cell rows (six of eight in ``jdb_reorder``). Every net of those 92 pins had to leave through the slot, next to the 2,008 hold buffers of that run. A 5 µm halo leaves a 10 µm channel with cell rows.
 
-Results of ``make pnr`` on this tree at 2,441 ps (cells after route, without fill and tap cells, slack in ps):
-
-No layout has finished on this tree yet. ``jdb_reorder`` (2,572 hold buffers in CTS and 188 more after global route, no global-route overflow) and ``jdb_fft_inbuf`` (665 hold buffers in CTS, no global-route overflow) were in detailed route at the time of writing, on a machine shared with a full synthesis and seven other engineers' work.
+No layout of the plan has finished on this tree yet. ``jdb_reorder`` (2,572 hold buffers in CTS and 188 more after global route, no global-route overflow) and ``jdb_fft_inbuf`` (665 hold buffers in CTS, no global-route overflow) were in detailed route at the time of writing, on a machine shared with a full synthesis and seven other engineers' work.
 
 The earlier runs below were made on the RTL of commit 6e25364, before the window alignment, with a 49 ps input minimum, 2 µm halos and the die sized for the ports only. Only the second run of ``jdb_pilot_lock`` had the hold margin. ``jdb_loop``, ``jdb_chan_ctrl``, ``jdb_out`` and ``jdb_regs`` have changed since, and none of these results stands for the present constraints:
 
