@@ -148,27 +148,27 @@ The small build has 55% of the large build's macro bits, not half, because the F
 
 | Unit | Cells | Layout | Result |
 |---|---|---|---|
-| `jdb_chan_ctrl` | 190 | whole | earlier run passed, RTL changed since, queued |
+| `jdb_chan_ctrl` | 190 | whole | passed in an earlier run, RTL changed since, queued |
 | `jdb_halfband` | 51,949 | whole, as it has no submodule and no size parameter | not run, over the size of a layout |
-| `jdb_resampler` | 49,313 | by parts: `jdb_half_phase` (7,779) and the shell (41,491) | not run |
-| `jdb_derotator` | 15,038 | whole | earlier run passed |
-| `jdb_acq` | 59,647 | by parts: `jdb_acq_corr` (19,697), `jdb_acq_metric` (16,258), `jdb_acq_refine` (14,804), `jdb_acq_report` with its CORDIC and reciprocal (about 23,200), `jdb_acq_run` with `LAG` 4,096 and 8,192 (2,611 and 2,675), and the shell (1,010) | not run |
-| `jdb_window` | 1,360 | whole | earlier run passed |
+| `jdb_resampler` | 49,313 | by parts: `jdb_half_phase` (7,779) and the shell (41,491) | queued |
+| `jdb_derotator` | 15,038 | whole | passed in an earlier run on older RTL and constraints, queued |
+| `jdb_acq` | 59,647 | by parts: `jdb_acq_corr` (19,697), `jdb_acq_metric` (16,258), `jdb_acq_refine` (14,804), `jdb_acq_report` with its CORDIC and reciprocal (about 23,200), `jdb_acq_run` with `LAG` 4,096 and 8,192 (2,611 and 2,675), and the shell (1,010) | queued |
+| `jdb_window` | 1,360 | whole | passed in an earlier run on older RTL and constraints, queued |
 | `jdb_fft_inbuf` | 3,502 | whole | in detailed route at the time of writing |
-| `jdb_fft_sched` | 686 | whole | earlier run passed |
-| `jdb_fft` | 90,163 | by parts: `jdb_fft_stage0`, `jdb_fft_stage` with `STAGE` 1 to 12 (1,144 to 1,308 each, with delay lines of 39 to 2,496), `jdb_fft_twiddle` with `LOG2_SIZE` 13, 12, 10, 8, 6 and 4 (9,819 to 15,023), `jdb_fft_tagq` (1,078), and the shell (414) | not run |
+| `jdb_fft_sched` | 686 | whole | passed in an earlier run on older RTL and constraints, queued |
+| `jdb_fft` | 90,163 | by parts: `jdb_fft_stage0`, `jdb_fft_stage` with `STAGE` 1 to 12 (1,144 to 1,308 each, with delay lines of 39 to 2,496), `jdb_fft_twiddle` with `LOG2_SIZE` 13, 12, 10, 8, 6 and 4 (9,819 to 15,023), `jdb_fft_tagq` (1,078), and the shell (414) | queued |
 | `jdb_reorder` | 1,555 | whole | in detailed route at the time of writing |
-| `jdb_map` | 42,939 | by parts: `jdb_map_stream` (1,578), `jdb_map_phase` (1,582), `jdb_map_expand` (1,027) and the shell (40,733) | not run |
-| `jdb_cp_track` | 59,021 | by parts: `jdb_cmult` with `OUT_W` 32 and `SHIFT` 4 (10,956), `jdb_cordic_vec` (about 15,700), `jdb_track_solve` with its multiplier and reciprocal (about 19,800), and the shell (22,467) | not run |
-| `jdb_pilot_lock` | 19,722 | whole | earlier run passed |
-| `jdb_loop` | 16,103 | whole, with `APPLY_4K` 3 and `APPLY_8K` 2 | earlier run passed, RTL changed since |
-| `jdb_eq_derot` | 20,296 | whole | earlier run passed |
+| `jdb_map` | 42,939 | by parts: `jdb_map_stream` (1,578), `jdb_map_phase` (1,582), `jdb_map_expand` (1,027) and the shell (40,733) | queued |
+| `jdb_cp_track` | 59,021 | by parts: `jdb_cmult` with `OUT_W` 32 and `SHIFT` 4 (10,956), `jdb_cordic_vec` (about 15,700), `jdb_track_solve` with its multiplier and reciprocal (about 19,800), and the shell (22,467) | queued |
+| `jdb_pilot_lock` | 19,722 | whole | passed in an earlier run on older RTL and constraints, queued |
+| `jdb_loop` | 16,103 | whole, with `APPLY_4K` 3 and `APPLY_8K` 2 | passed in an earlier run, RTL changed since, queued until its split into modules |
+| `jdb_eq_derot` | 20,296 | whole | passed in an earlier run on older RTL and constraints, queued |
 | `jdb_chest` | 151,039 | by parts: `jdb_chest_update` (22,839), `jdb_chest_coef` (28,695), `jdb_chest_smooth` (about 99,600 with its reciprocal) and the shell (about 21,700 with its FIFOs, reciprocal and logarithms) | not run, `jdb_chest_smooth` over the size of a layout |
 | `jdb_align` | 87,885 | by parts: `jdb_cordic_rot` with `WIDTH` 19 (about 18,100), `jdb_align_solve` with its reciprocal (about 16,000), and the shell (60,290) | not run, shell over the size of a layout |
 | `jdb_eq` | 28,221 | whole | queued, never reached |
-| `jdb_out` | 1,613 | whole | earlier run passed, RTL changed since, queued |
-| `jdb_regs` | 9,870 | whole, with `jdb_regs_chan` | earlier run passed, RTL changed since, queued |
-| `jdb_channel` | 570 of its own | the shell of its units, with a buffer on each of the 7,416 net bits between two of them | not run |
+| `jdb_out` | 1,613 | whole | passed in an earlier run, RTL changed since, queued |
+| `jdb_regs` | 9,870 | whole, with `jdb_regs_chan` | passed in an earlier run, RTL changed since, queued |
+| `jdb_channel` | 570 of its own | the shell of its units, with a buffer on each of the 7,416 net bits between two of them | queued |
 | `jdb_rx_top` | none of its own | only wiring, in no layout | - |
 
 The cells are those of `make unit-timing`, and the parts those of `syn/unit_hier.sh`, whose counts add up to more than the flat count because no optimization crosses a module boundary.
