@@ -4,7 +4,8 @@
 # out to ports, and each of those submodules alone. A layout runs with the parameters of
 # its instance (PNR_PARAMS_<layout>, NAME VALUE pairs), and a second instance of a module
 # with other parameters gets a layout of its own name (PNR_MODULE_<layout>). jdb_rx_top has
-# no cells of its own, and jdb_channel's few gates are its shell.
+# no cells of its own, and jdb_channel's own gates are its shell. A net between two cut-out
+# submodules passes through the shell as a buffer.
 PNR_PLAN = jdb_reorder jdb_fft_inbuf jdb_chan_ctrl jdb_out jdb_regs jdb_eq \
   jdb_fft_sched jdb_window jdb_derotator jdb_pilot_lock jdb_eq_derot jdb_loop \
   $(PNR_PARTS_jdb_map) $(PNR_PARTS_jdb_resampler) $(PNR_PARTS_jdb_acq) \
