@@ -321,7 +321,37 @@ After route, ``syn/pnr_report.tcl`` extracts the wires with OpenRCX, counts the 
 * Hold. Without hold repair, the clock tree that CTS builds for ``jdb_reorder`` reaches its flops from 244 ps and its macro clock pins at up to 445 ps at BC (407 to 517 ps over all sinks at WC). On the worst hold path the last wire, from a clock buffer to the clock pin in the corner of a 166.6 µm macro, takes 275 ps. With the 49 ps input minimum, 800 endpoints were within 20 ps of a hold violation at BC (389 macro pins and 411 flops), and 544 with the 240 ps minimum (372 macro pins and 172 flops). So the new input minimum removes most of the input paths, and the macro pins, which are driven by the unit's own flops, still need buffers for the skew of the tree.
 * Macro placement. With a 2 µm halo the macro placer set the six ``fakeram7_2048x39`` macros of ``jdb_fft_inbuf`` side by side in two groups of three, and four of them had their pin edge against the back of the next macro across a 4 µm slot with no cell rows (six of eight in ``jdb_reorder``). Every net of those 92 pins had to leave through the slot, next to the 2,008 hold buffers of that run. A 5 µm halo leaves a 10 µm channel with cell rows.
 
-No layout of the plan has finished on this tree yet. ``jdb_reorder`` (2,572 hold buffers in CTS and 188 more after global route, no global-route overflow) and ``jdb_fft_inbuf`` (665 hold buffers in CTS, no global-route overflow) were in detailed route at the time of writing, on a machine shared with a full synthesis and seven other engineers' work.
+No layout of the plan has finished on this tree. ``jdb_reorder`` and ``jdb_fft_inbuf`` were run with the settings above and passed global route, but both were stopped by hand in the first pass of detailed route to keep memory for the rest of the machine. The router of ``jdb_reorder`` grew to 9.9 GB, about 0.4 GB a minute, while it reported 0 violations at 10% of its first pass, and the machine was down to 2 GB available. The figures before that stop (slack in ps, from global-route wire estimates at WC):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Core utilization
+     - Hold buffers in CTS and after global route
+     - Global-route overflow
+     - Setup WC
+     - Hold violations
+     - Detailed route when stopped
+     - Minutes
+   * - ``jdb_reorder``
+     - 37.8%
+     - 2,572 and 188
+     - 0
+     - +308.3
+     - 0
+     - first pass at 10%, 0 violations, 38 minutes in
+     - 79
+   * - ``jdb_fft_inbuf``
+     - 40%
+     - 665 and 0
+     - 0
+     - +848.9
+     - 0
+     - first pass, 20 minutes in, no count yet
+     - 64
+
+Why the router's memory grows like this on the units with ``fakeram7_2048x39`` macros has not been found. The earlier run of ``jdb_fft_inbuf`` also reached 10 GB.
 
 The earlier runs below were made on the RTL of commit 6e25364, before the window alignment, with a 49 ps input minimum, 2 µm halos and the die sized for the ports only. Only the second run of ``jdb_pilot_lock`` had the hold margin. ``jdb_loop``, ``jdb_chan_ctrl``, ``jdb_out`` and ``jdb_regs`` have changed since, and none of these results stands for the present constraints:
 
@@ -513,7 +543,7 @@ Failing tests:
 Targets not met:
 
 * Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq``), 29 miss: 19 searches take more than 5 symbols (at most 6.81), 6 boundaries are 1 to 6 samples too early and 2 are 6 to 7 samples too late against the test's bounds, 1 angle error is 437 of 2^16, and 1 search reports a 192-sample prefix for a 256-sample one. With the transmitter's cyclic suffix, 47 of the 300 sweep cases of ``make test-frontend`` and 476 of the 3,000 of ``make sweep-acq`` miss, against 239 and 2,369 before the acquisition corrected for the suffix (Acquisition page, suffix results).
-* Layout (`Layout`_). Of the 59 layouts of the plan, only ``jdb_reorder`` and ``jdb_fft_inbuf`` have been started on this tree with the present constraints, and both were still in detailed route at the time of writing. The other 57 have not been run on this tree, and the earlier runs, of which nine routed without a failure, used older RTL and a 49 ps input minimum. Three parts are over the size of a layout on this machine because their own logic cannot be cut at a module boundary: ``jdb_halfband`` (51,949 cells), ``jdb_chest_smooth`` (about 99,600) and the shell of ``jdb_align`` (60,290). The whole design has not been placed, and ``make synth`` stops after the floorplan's first step.
+* Layout (`Layout`_). None of the 59 layouts of the plan has been routed on this tree with the present constraints. ``jdb_reorder`` and ``jdb_fft_inbuf`` were run, passed CTS and global route with no overflow and no setup or hold violation on wire estimates (+308.3 and +848.9 ps setup at WC), and were stopped by hand in the first pass of detailed route when the router of ``jdb_reorder`` had grown to 9.9 GB. These were the second attempts at both units after the earlier runs (stopped in CTS at the hold buffer budget, and stopped with 1,080 router violations). The other 57 layouts have not been run on this tree, and the earlier runs, of which nine routed without a failure, used older RTL, a 49 ps input minimum and 2 µm halos. Three parts are over the size of a layout on this machine because their own logic cannot be cut at a module boundary: ``jdb_halfband`` (51,949 cells), ``jdb_chest_smooth`` (about 99,600) and the shell of ``jdb_align`` (60,290). The whole design has not been placed, and ``make synth`` stops after the floorplan's first step.
 * The gate-level checks have run on unit netlists only (`Gate-level checks`_). The netlist of the whole design has not been simulated.
 * A full CI run takes 14.6 minutes with eight cores, over the 10-minute aim of the first CI steps but within the half hour set once coverage, proofs and mutants joined (`CI time`_).
 * The branch and line figures count Verilator's points only. Expressions inside an arm (the terms of a condition) are not measured, and the arms of an ``if`` that end in ``return`` inside a function cannot be measured with Verilator 5.052 (`Coverage`_).

@@ -82,7 +82,7 @@ Each figure names the target that measured it. Targets of the specification that
 | Equalized MER, `e2e_4k_cp192` (45 dB SNR, three echoes, tone 25 dB above data in an exclusion band, +10 ppm) | 44.11 dB against 44.21 dB for the ideal receiver | `make dv-test` |
 | Equalized MER, `e2e_4k_cp1024` (35 dB SNR) | 34.10 dB against 34.27 dB | `make dv-test` |
 | Equalized MER, `two_channel_load` (both channels 4K, 192 prefix, +10 ppm) | 44.02 and 44.09 dB against 44.26 and 44.25 dB, no sample refused | `make dv-test` |
-| Layouts routed with no unrouted net, no router violation and no negative slack at WC and BC, 2,441 ps, present constraints | none yet of the 59 layouts of the plan, with `jdb_reorder` and `jdb_fft_inbuf` in detailed route at the time of writing (earlier runs on older RTL and constraints in the verification plan, Layout) | `make pnr` |
+| Layouts routed with no unrouted net, no router violation and no negative slack at WC and BC, 2,441 ps, present constraints | none of the 59 layouts of the plan, `jdb_reorder` and `jdb_fft_inbuf` stopped by hand in detailed route for memory (earlier runs on older RTL and constraints in the verification plan, Layout) | `make pnr` |
 | Scheduler netlist (synthesized and routed) through its unit test | 9 passed, 0 failed | `make gate-sim` |
 | Unit netlists left with every control output known after reset from X | 12 of 12 synthesized, 9 of 9 routed | `make gate-x` |
 | `e2e_4k_cp192` with eight units as synthesized netlists, and with three as routed netlists, on the RTL before the window alignment | passes, beat digest equal to the RTL build of that commit | `make gate-dv` |
@@ -154,10 +154,10 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | `jdb_derotator` | 15,038 | whole | passed in an earlier run on older RTL and constraints, queued |
 | `jdb_acq` | 59,647 | by parts: `jdb_acq_corr` (19,697), `jdb_acq_metric` (16,258), `jdb_acq_refine` (14,804), `jdb_acq_report` with its CORDIC and reciprocal (about 23,200), `jdb_acq_run` with `LAG` 4,096 and 8,192 (2,611 and 2,675), and the shell (1,010) | queued |
 | `jdb_window` | 1,360 | whole | passed in an earlier run on older RTL and constraints, queued |
-| `jdb_fft_inbuf` | 3,502 | whole | in detailed route at the time of writing |
+| `jdb_fft_inbuf` | 3,502 | whole | passed global route, stopped by hand in detailed route for memory |
 | `jdb_fft_sched` | 686 | whole | passed in an earlier run on older RTL and constraints, queued |
 | `jdb_fft` | 90,163 | by parts: `jdb_fft_stage0`, `jdb_fft_stage` with `STAGE` 1 to 12 (1,144 to 1,308 each, with delay lines of 39 to 2,496), `jdb_fft_twiddle` with `LOG2_SIZE` 13, 12, 10, 8, 6 and 4 (9,819 to 15,023), `jdb_fft_tagq` (1,078), and the shell (414) | queued |
-| `jdb_reorder` | 1,555 | whole | in detailed route at the time of writing |
+| `jdb_reorder` | 1,555 | whole | passed global route, stopped by hand in detailed route for memory |
 | `jdb_map` | 42,939 | by parts: `jdb_map_stream` (1,578), `jdb_map_phase` (1,582), `jdb_map_expand` (1,027) and the shell (40,733) | queued |
 | `jdb_cp_track` | 59,021 | by parts: `jdb_cmult` with `OUT_W` 32 and `SHIFT` 4 (10,956), `jdb_cordic_vec` (about 15,700), `jdb_track_solve` with its multiplier and reciprocal (about 19,800), and the shell (22,467) | queued |
 | `jdb_pilot_lock` | 19,722 | whole | passed in an earlier run on older RTL and constraints, queued |
