@@ -491,6 +491,8 @@ The earlier runs below were made on the RTL of commit 6e25364, before the window
 
 The layouts of the plan that have not been run on this tree, in the order they are to run:
 
+#. ``jdb_reorder`` and ``jdb_fft_inbuf`` again, once the growth of the router's memory is understood.
+#. ``jdb_chan_ctrl``, ``jdb_out`` and ``jdb_regs``, whose RTL has changed since their earlier runs, and ``jdb_eq``, which has never been reached.
 #. ``jdb_fft_sched``, ``jdb_window``, ``jdb_derotator``, ``jdb_pilot_lock`` and ``jdb_eq_derot``, which passed only in the earlier runs.
 #. The parts of ``jdb_map``, ``jdb_resampler`` and ``jdb_acq``.
 #. The parts of ``jdb_cp_track``, ``jdb_fft`` and ``jdb_chest``, once their area changes have landed.
