@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the architecture description. They worked concrete cases through it and reported the faults they could show. A second reading of the same plan later added the cases R16 to R21, and the changes made for synthesis, isolation and timing closure were read the same way (R22 to R26). The window alignment after lock and the changes around lock and re-enable were worked through the same way, partly by the tests that first showed the cases (R27 to R32). Each row gives the failing case, its severity, the fix now in the design, and the test or run that covers it. A covering test named here that is still on the known-issues list in the verification plan does not yet show the fix working.
+The architecture was reviewed before design work by reviewers who had only the requirements and the architecture description. They worked concrete cases through it and reported the faults they could show. A second reading of the same plan later added the cases R16 to R21, and the changes made for synthesis, isolation and timing closure were read the same way (R22 to R26). The window alignment after lock and the changes around lock and re-enable were worked through the same way, partly by the tests that first showed the cases (R27 to R33). Each row gives the failing case, its severity, the fix now in the design, and the test or run that covers it. A covering test named here that is still on the known-issues list in the verification plan does not yet show the fix working.
 
 .. list-table::
    :header-rows: 1
@@ -160,8 +160,8 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - R30
      - A window error beyond the discriminator's pull-in (about ±95 samples in 8K, less in 4K with a backoff) makes it settle on a sidelobe with its ``ok`` flag set, so the alignment moves the windows further late into the next symbol.
      - Serious
-     - None in the discriminator. The acquisition's suffix correction keeps the first windows within a few samples in every case tested. Listed as a weakness in the verification plan.
-     - ``window_probe_*`` (within the pull-in only)
+     - The discriminator no longer sets ``ok`` on such a peak (R33). The acquisition's suffix correction keeps the first windows within a few samples in every case tested.
+     - ``window_probe_*`` (within the pull-in only), ``far_8k`` and ``far_4k`` in ``test-align``
    * - R31
      - ``ENABLE`` is cleared in TRACK and set again. Acquisition kept searching while disabled and moved the NCO, so the find at re-enable was measured on corrected samples and the new lock took a wrong resampler step.
      - Serious
@@ -172,3 +172,8 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Serious
      - Every user of the CP list skips the same entries, by one rule in the specification.
      - ``cp_list_out_of_order``, ``test-tracking``
+   * - R33
+     - The windows start beyond the discriminator's pull-in, next to an echo (the direct path 96 to 144 samples late, a -6 dB echo 120 samples behind it). The fine window settles on the echo with ``o_ok`` set, and the loop moves the windows onto it.
+     - Serious
+     - ``o_ok`` also requires the path under the fine window to hold at least half of the power of the estimates, which no sidelobe and no echo weaker than the direct path does. The windows then stay where the acquisition put them.
+     - ``far_8k``, ``far_4k`` (``test-align``)

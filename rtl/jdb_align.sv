@@ -1,7 +1,9 @@
 // Fine-timing discriminator. Every valid estimate of a symbol is turned back by the current
 // delay estimate d and summed into four nested windows around the band centre, which give
-// the windowed impulse response at d and its slope. After the last beat each window yields
-// the residual delay of the strongest path it sees, and the finest window in range moves d.
+// the windowed impulse response at d and its slope. The fine window has a term engine of its
+// own, and the three nested windows share a second one through a replay store. After the last
+// beat each window yields the residual delay of the strongest path it sees, the finest window
+// in range moves d, and o_ok also needs that path to hold half of the estimate's power.
 module jdb_align
   import jdb_pkg::*;
   import jdb_align_pkg::*;
@@ -25,25 +27,21 @@ module jdb_align
     output logic signed [31:0] o_offset
 );
 
-  localparam int WINDOWS = 1 << WINDOW_W;
-  localparam int FINE = WINDOWS - 1;
-  localparam int WEIGHT_W = 17;
-  localparam int WEIGHT_FRAC = 16;
-  localparam int TERM_W = 20;
-  localparam int F_W = IDX_W + 1;
-  localparam int G_W = 19;
   localparam int ANGLE_W = 18;
   localparam int CORDIC_ITER = 16;
   localparam int CORDIC_AT = 3;
   localparam int G_AT = CORDIC_AT + (CORDIC_ITER + 1) / 2 + 2;
   localparam int WEIGHT_AT = G_AT - 4;
+  localparam int TERMS_AT = G_AT + 2;
   localparam int ACC_AT = G_AT + 3;
   localparam int PHASE_DROP = 5;
   localparam int PHASE_W = 32;
-  localparam int SQ_W = 2 * IDX_W;
-  localparam int PROD_W = WEIGHT_W + G_W + 1;
-  localparam int WX_W = WEIGHT_W + 1;
-  localparam logic signed [PROD_W-1:0] TERM_ROUND = PROD_W'(1) <<< (WEIGHT_FRAC - 1);
+  localparam int MID = FINE - 1;
+  localparam int SQUARE_W = 2 * G_W - 1;
+  localparam int STORE_W = 2 * G_W + 1;
+  localparam int STORE_DEPTH = N_MAX >> (window_shift(window_t'(1)) - 1);
+  localparam int STORE_ADDR_W = $clog2(STORE_DEPTH);
+  localparam int READ_AT = 3;
 
   // Stage rules in Q8.24 samples: move to the next finer window when the residual of the
   // window in use is at most STEP_IN, fall back when it is above HOLD
@@ -56,12 +54,6 @@ module jdb_align
   localparam logic signed [31:0] CONVERGED = 32'sd1 <<< 20;
   localparam logic signed [32:0] OFFSET_MAX = 33'sd127 <<< 24;
 
-  typedef logic signed [F_W-1:0] freq_t;
-  typedef logic [WEIGHT_W-1:0] weight_t;
-  typedef logic signed [WX_W-1:0] wx_t;
-  typedef logic signed [PROD_W-1:0] prod_t;
-  typedef logic signed [TERM_W-1:0] term_t;
-
   typedef struct packed {
     logic valid;
     logic active;
@@ -70,6 +62,20 @@ module jdb_align
     freq_t f;
     fft_mode_e mode;
   } ctx_t;
+
+  // Job of the shared engine: a live estimate of window 2, or a stored one of window 1 or 0
+  typedef struct packed {
+    logic valid;
+    logic stored;
+    window_t window;
+    logic [STORE_ADDR_W-1:0] addr;
+  } job_t;
+
+  typedef struct packed {
+    logic active;
+    g_t im;
+    g_t re;
+  } store_t;
 
   logic running;
 
@@ -89,32 +95,46 @@ module jdb_align
   logic [ANGLE_W-1:0] angle_4k;
   logic [ANGLE_W-1:0] angle_r;
   logic rot_valid;
-  logic signed [G_W-1:0] g_re;
-  logic signed [G_W-1:0] g_im;
+  g_t g_re;
+  g_t g_im;
 
-  // Window weights
-  logic [SQ_W-1:0] f_sq_r;
-  weight_t [WINDOWS-1:0] base_r;
-  weight_t [WINDOWS-1:0] weight_r;
-  weight_t [WINDOWS-1:0] weight_13_r;
-  wx_t [WINDOWS-1:0] wx_r;
-  weight_t [WINDOWS-1:0] weight_14_r;
-  wx_t [WINDOWS-1:0] wx_14_r;
-  weight_t [WINDOWS-1:0] wx2_14_r;
+  // Fine window, one job per beat
+  align_terms_t fine_terms;
 
-  // Terms and sums
-  prod_t [WINDOWS-1:0] prod_a_re_r;
-  prod_t [WINDOWS-1:0] prod_a_im_r;
-  prod_t [WINDOWS-1:0] prod_b_re_r;
-  prod_t [WINDOWS-1:0] prod_b_im_r;
-  term_t [WINDOWS-1:0] term_a_re_r;
-  term_t [WINDOWS-1:0] term_a_im_r;
-  term_t [WINDOWS-1:0] term_b_re_r;
-  term_t [WINDOWS-1:0] term_b_im_r;
-  weight_t [WINDOWS-1:0] weight_15_r;
-  wx_t [WINDOWS-1:0] wx_15_r;
-  weight_t [WINDOWS-1:0] wx2_15_r;
+  // Nested windows: window 2 live, then windows 1 and 0 replayed from the store
+  logic mid_live;
+  logic replay_armed_r;
+  logic replay_run_r;
+  window_t replay_window_r;
+  freq_t replay_f_r;
+  fft_mode_e replay_mode_r;
+  freq_t replay_last;
+  job_t job;
+  job_t [TERMS_AT-WEIGHT_AT:1] job_q;
+  freq_t job_f;
+  logic [3:0] job_log;
+  logic store_we;
+  logic [STORE_ADDR_W-1:0] store_waddr;
+  store_t store_wdata;
+  store_t store_rdata;
+  logic nested_active;
+  g_t nested_g_re;
+  g_t nested_g_im;
+  align_terms_t nested_terms;
+
   align_sums_t [WINDOWS-1:0] sums_r;
+
+  // Power of the estimates, for the trust test
+  logic [SQUARE_W-1:0] square_re_r;
+  logic [SQUARE_W-1:0] square_im_r;
+  logic [SQUARE_W:0] est_power_r;
+  logic [ENERGY_W-1:0] energy_r;
+  logic [EST_COUNT_W-1:0] count_r;
+  logic [POWER_MANT_W-1:0] fine_power_m;
+  logic [POWER_EXP_W-1:0] fine_power_e;
+  logic [POWER_MANT_W-1:0] fine_s0_sq_m;
+  logic [POWER_EXP_W-1:0] fine_s0_sq_e;
+  logic trust;
 
   // Symbol control
   logic sym_ok_r;
@@ -202,81 +222,150 @@ module jdb_align
       .o_im   (g_im)
   );
 
-  // Weights: (1 - x^2)^2 with x = f/F in the first three windows, 1 - x^2 in the fine one
-  always_ff @(posedge i_clk) begin
-    f_sq_r <= SQ_W'(magnitude(ctx_q[WEIGHT_AT].f)) * SQ_W'(magnitude(ctx_q[WEIGHT_AT].f));
-  end
+  // Fine window: 1 - x^2 over the whole band, on every beat
+  jdb_align_term #(
+      .SQUARE(1'b0)
+  ) u_fine (
+      .i_clk     (i_clk),
+      .i_f       (ctx_q[WEIGHT_AT].f),
+      .i_log_half(window_log(window_t'(FINE), ctx_q[WEIGHT_AT].mode)),
+      .i_active  (ctx_q[G_AT].active),
+      .i_g_re    (g_re),
+      .i_g_im    (g_im),
+      .o_terms   (fine_terms)
+  );
+
+  // Nested windows share one engine with (1 - x^2)^2. Window 2 takes every beat inside it as
+  // it passes. The estimates inside window 1 are kept in a store and replayed for windows 1
+  // and 0 once the stream has left window 2, which leaves 3N/8 beats for the N/16 + N/64
+  // jobs. The sums are exact integers, so the order of the terms does not change them.
+  assign mid_live = ctx_q[WEIGHT_AT].valid
+                    && in_window(ctx_q[WEIGHT_AT].f, window_t'(MID), ctx_q[WEIGHT_AT].mode);
+  assign replay_last = freq_t'((1 << window_log(replay_window_r, replay_mode_r)) - 1);
 
   always_ff @(posedge i_clk) begin
-    for (int w = 0; w < WINDOWS; w++) begin
-      base_r[w] <= ctx_q[WEIGHT_AT+1].active
-                   ? base_weight(f_sq_r, window_log(window_t'(w), ctx_q[WEIGHT_AT+1].mode)) : '0;
+    if (!i_rst_n || !running) begin
+      replay_armed_r <= 1'b0;
+      replay_run_r <= 1'b0;
+    end else begin
+      if (ctx_q[WEIGHT_AT].valid && ctx_q[WEIGHT_AT].first) begin
+        replay_armed_r <= 1'b1;
+      end
+      if (replay_armed_r && ctx_q[WEIGHT_AT].valid && !ctx_q[WEIGHT_AT].first
+          && !in_window(ctx_q[WEIGHT_AT].f, window_t'(MID), ctx_q[WEIGHT_AT].mode)
+          && !ctx_q[WEIGHT_AT].f[F_W-1]) begin
+        replay_armed_r <= 1'b0;
+        replay_run_r <= 1'b1;
+      end
+      if (replay_run_r && replay_f_r == replay_last && replay_window_r == '0) begin
+        replay_run_r <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int w = 0; w < FINE; w++) begin
-      weight_r[w] <= weight_t'(((2 * WEIGHT_W)'(base_r[w]) * (2 * WEIGHT_W)'(base_r[w])
-                                + (2 * WEIGHT_W)'(1 << (WEIGHT_FRAC - 1))) >> WEIGHT_FRAC);
+    if (ctx_q[WEIGHT_AT].valid && ctx_q[WEIGHT_AT].first) begin
+      replay_mode_r <= ctx_q[WEIGHT_AT].mode;
     end
-    weight_r[FINE] <= base_r[FINE];
+    if (!replay_run_r) begin
+      replay_window_r <= window_t'(1);
+      replay_f_r <= -freq_t'((1 << window_log(window_t'(1), ctx_q[WEIGHT_AT].mode)) - 1);
+    end else if (replay_f_r == replay_last) begin
+      replay_window_r <= '0;
+      replay_f_r <= -freq_t'((1 << window_log(window_t'(0), replay_mode_r)) - 1);
+    end else begin
+      replay_f_r <= replay_f_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    job.valid = mid_live || replay_run_r;
+    job.stored = !mid_live;
+    job.window = mid_live ? window_t'(MID) : replay_window_r;
+    job_f = mid_live ? ctx_q[WEIGHT_AT].f : replay_f_r;
+    job.addr = store_addr(job_f, replay_mode_r);
+    job_log = window_log(job.window, mid_live ? ctx_q[WEIGHT_AT].mode : replay_mode_r);
   end
 
   always_ff @(posedge i_clk) begin
-    for (int w = 0; w < WINDOWS; w++) begin
-      weight_13_r[w] <= weight_r[w];
-      wx_r[w] <= scale_by_f(weight_r[w], ctx_q[G_AT-1].f,
-                            window_log(window_t'(w), ctx_q[G_AT-1].mode));
+    if (!i_rst_n) begin
+      job_q <= '0;
+    end else begin
+      job_q <= {job_q[TERMS_AT-WEIGHT_AT-1:1], job};
     end
   end
 
-  // Terms w G and w x G, and the moments
+  // Store of the rotated estimates inside window 1
+  assign store_we = ctx_q[G_AT].valid && in_window(ctx_q[G_AT].f, window_t'(1), ctx_q[G_AT].mode);
+  assign store_waddr = store_addr(ctx_q[G_AT].f, ctx_q[G_AT].mode);
+  assign store_wdata = '{active: ctx_q[G_AT].active, im: g_im, re: g_re};
+
+  jdb_rf_1r1w #(
+      .WIDTH(STORE_W),
+      .DEPTH(STORE_DEPTH)
+  ) u_store (
+      .i_clk  (i_clk),
+      .i_we   (store_we),
+      .i_waddr(store_waddr),
+      .i_wdata(store_wdata),
+      .i_re   (job_q[READ_AT].valid && job_q[READ_AT].stored),
+      .i_raddr(job_q[READ_AT].addr),
+      .o_rdata(store_rdata)
+  );
+
+  assign nested_active = job_q[G_AT-WEIGHT_AT].stored ? store_rdata.active : ctx_q[G_AT].active;
+  assign nested_g_re = job_q[G_AT-WEIGHT_AT].stored ? store_rdata.re : g_re;
+  assign nested_g_im = job_q[G_AT-WEIGHT_AT].stored ? store_rdata.im : g_im;
+
+  jdb_align_term #(
+      .SQUARE(1'b1)
+  ) u_nested (
+      .i_clk     (i_clk),
+      .i_f       (job_f),
+      .i_log_half(job_log),
+      .i_active  (nested_active),
+      .i_g_re    (nested_g_re),
+      .i_g_im    (nested_g_im),
+      .o_terms   (nested_terms)
+  );
+
+  // Sums, cleared or loaded by the first beat of a symbol
   always_ff @(posedge i_clk) begin
-    for (int w = 0; w < WINDOWS; w++) begin
-      prod_a_re_r[w] <= prod_t'($signed({1'b0, weight_13_r[w]})) * prod_t'(g_re);
-      prod_a_im_r[w] <= prod_t'($signed({1'b0, weight_13_r[w]})) * prod_t'(g_im);
-      prod_b_re_r[w] <= prod_t'(wx_r[w]) * prod_t'(g_re);
-      prod_b_im_r[w] <= prod_t'(wx_r[w]) * prod_t'(g_im);
-      weight_14_r[w] <= weight_13_r[w];
-      wx_14_r[w] <= wx_r[w];
-      wx2_14_r[w] <= weight_t'(scale_by_f_signed(wx_r[w], ctx_q[G_AT].f,
-                                                 window_log(window_t'(w), ctx_q[G_AT].mode)));
+    if (ctx_q[ACC_AT-1].valid && ctx_q[ACC_AT-1].first) begin
+      sums_r[FINE] <= widen(fine_terms);
+      for (int w = 0; w < FINE; w++) begin
+        sums_r[w] <= '0;
+      end
+    end else begin
+      if (ctx_q[ACC_AT-1].valid) begin
+        sums_r[FINE] <= add(sums_r[FINE], fine_terms);
+      end
+      if (job_q[TERMS_AT-WEIGHT_AT].valid) begin
+        sums_r[job_q[TERMS_AT-WEIGHT_AT].window] <=
+            add(sums_r[job_q[TERMS_AT-WEIGHT_AT].window], nested_terms);
+      end
     end
   end
 
+  // Power and count of the active estimates
   always_ff @(posedge i_clk) begin
-    for (int w = 0; w < WINDOWS; w++) begin
-      term_a_re_r[w] <= term_t'((prod_a_re_r[w] + TERM_ROUND) >>> WEIGHT_FRAC);
-      term_a_im_r[w] <= term_t'((prod_a_im_r[w] + TERM_ROUND) >>> WEIGHT_FRAC);
-      term_b_re_r[w] <= term_t'((prod_b_re_r[w] + TERM_ROUND) >>> WEIGHT_FRAC);
-      term_b_im_r[w] <= term_t'((prod_b_im_r[w] + TERM_ROUND) >>> WEIGHT_FRAC);
-      weight_15_r[w] <= weight_14_r[w];
-      wx_15_r[w] <= wx_14_r[w];
-      wx2_15_r[w] <= wx2_14_r[w];
+    square_re_r <= SQUARE_W'(g_re) * SQUARE_W'(g_re);
+    square_im_r <= SQUARE_W'(g_im) * SQUARE_W'(g_im);
+    if (ctx_q[G_AT+1].active) begin
+      est_power_r <= (SQUARE_W + 1)'(square_re_r) + (SQUARE_W + 1)'(square_im_r);
+    end else begin
+      est_power_r <= '0;
     end
   end
 
-  // Sums, loaded by the first beat of a symbol
   always_ff @(posedge i_clk) begin
     if (ctx_q[ACC_AT-1].valid) begin
-      for (int w = 0; w < WINDOWS; w++) begin
-        if (ctx_q[ACC_AT-1].first) begin
-          sums_r[w].a_re <= acc_t'(term_a_re_r[w]);
-          sums_r[w].a_im <= acc_t'(term_a_im_r[w]);
-          sums_r[w].b_re <= acc_t'(term_b_re_r[w]);
-          sums_r[w].b_im <= acc_t'(term_b_im_r[w]);
-          sums_r[w].s0 <= moment_t'({1'b0, weight_15_r[w]});
-          sums_r[w].s1 <= moment_t'(wx_15_r[w]);
-          sums_r[w].s2 <= moment_t'({1'b0, wx2_15_r[w]});
-        end else begin
-          sums_r[w].a_re <= sums_r[w].a_re + acc_t'(term_a_re_r[w]);
-          sums_r[w].a_im <= sums_r[w].a_im + acc_t'(term_a_im_r[w]);
-          sums_r[w].b_re <= sums_r[w].b_re + acc_t'(term_b_re_r[w]);
-          sums_r[w].b_im <= sums_r[w].b_im + acc_t'(term_b_im_r[w]);
-          sums_r[w].s0 <= sums_r[w].s0 + moment_t'({1'b0, weight_15_r[w]});
-          sums_r[w].s1 <= sums_r[w].s1 + moment_t'(wx_15_r[w]);
-          sums_r[w].s2 <= sums_r[w].s2 + moment_t'({1'b0, wx2_15_r[w]});
-        end
+      if (ctx_q[ACC_AT-1].first) begin
+        energy_r <= ENERGY_W'(est_power_r);
+        count_r <= EST_COUNT_W'(ctx_q[ACC_AT-1].active);
+      end else begin
+        energy_r <= energy_r + ENERGY_W'(est_power_r);
+        count_r <= count_r + EST_COUNT_W'(ctx_q[ACC_AT-1].active);
       end
     end
   end
@@ -322,15 +411,31 @@ module jdb_align
 
   // Window solve, one window after the other
   jdb_align_solve u_solve (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_start (solve_start_r),
-      .i_mode  (solve_mode_r),
-      .i_sums  (sums_r),
-      .o_valid (solve_valid),
-      .o_window(solve_window),
-      .o_ok    (solve_ok),
-      .o_delta (solve_delta)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_start  (solve_start_r),
+      .i_mode   (solve_mode_r),
+      .i_sums   (sums_r),
+      .o_valid  (solve_valid),
+      .o_window (solve_window),
+      .o_ok     (solve_ok),
+      .o_delta  (solve_delta),
+      .o_power_m(fine_power_m),
+      .o_power_e(fine_power_e),
+      .o_s0_sq_m(fine_s0_sq_m),
+      .o_s0_sq_e(fine_s0_sq_e)
+  );
+
+  // The fine window is trusted only on a path that holds half of the estimate's power
+  jdb_align_trust u_trust (
+      .i_clk    (i_clk),
+      .i_power_m(fine_power_m),
+      .i_power_e(fine_power_e),
+      .i_s0_sq_m(fine_s0_sq_m),
+      .i_s0_sq_e(fine_s0_sq_e),
+      .i_energy (energy_r),
+      .i_count  (count_r),
+      .o_trust  (trust)
   );
 
   // Each result is compared with its window's limits as it arrives
@@ -377,7 +482,7 @@ module jdb_align
     pick_r <= pick;
     pick_delta_r <= delta_r[pick];
     pick_ok_r <= window_ok_r[pick];
-    converged_r <= pick == window_t'(FINE) && settled_r[FINE];
+    converged_r <= pick == window_t'(FINE) && settled_r[FINE] && trust;
   end
 
   // Update and outputs
@@ -415,37 +520,39 @@ module jdb_align
 
   assign o_offset = offset_r;
 
-  function automatic logic [IDX_W-1:0] magnitude(input freq_t f);
-    return f[F_W-1] ? IDX_W'(-f) : IDX_W'(f);
+  function automatic acc_t term_to_acc(input term_t term);
+    return acc_t'(term);
   endfunction
 
-  // (F^2 - f^2) / F^2 in Q1.16, zero outside the window
-  function automatic weight_t base_weight(input logic [SQ_W-1:0] f_sq, input logic [3:0] log_half);
-    logic [SQ_W-1:0] half_sq;
-    logic [SQ_W-1:0] room;
-    half_sq = SQ_W'(1) << (2 * log_half);
-    room = half_sq - f_sq;
-    if (f_sq >= half_sq) begin
-      return '0;
-    end else if (2 * log_half >= WEIGHT_FRAC) begin
-      return weight_t'(room >> (2 * log_half - WEIGHT_FRAC));
-    end
-    return weight_t'(room << (WEIGHT_FRAC - 2 * log_half));
+  function automatic align_sums_t widen(input align_terms_t terms);
+    align_sums_t sums;
+    sums.a_re = term_to_acc(terms.a_re);
+    sums.a_im = term_to_acc(terms.a_im);
+    sums.b_re = term_to_acc(terms.b_re);
+    sums.b_im = term_to_acc(terms.b_im);
+    sums.s0 = moment_t'({1'b0, terms.s0});
+    sums.s1 = moment_t'(terms.s1);
+    sums.s2 = moment_t'({1'b0, terms.s2});
+    return sums;
   endfunction
 
-  // w f / F and wx f / F, rounded down
-  function automatic wx_t scale_by_f(input weight_t weight, input freq_t f,
-                                     input logic [3:0] log_half);
-    logic signed [WEIGHT_W+F_W:0] product;
-    product = (WEIGHT_W + F_W + 1)'($signed({1'b0, weight})) * (WEIGHT_W + F_W + 1)'(f);
-    return wx_t'(product >>> log_half);
+  function automatic align_sums_t add(input align_sums_t sums, input align_terms_t terms);
+    align_sums_t next;
+    align_sums_t step;
+    step = widen(terms);
+    next.a_re = sums.a_re + step.a_re;
+    next.a_im = sums.a_im + step.a_im;
+    next.b_re = sums.b_re + step.b_re;
+    next.b_im = sums.b_im + step.b_im;
+    next.s0 = sums.s0 + step.s0;
+    next.s1 = sums.s1 + step.s1;
+    next.s2 = sums.s2 + step.s2;
+    return next;
   endfunction
 
-  function automatic wx_t scale_by_f_signed(input wx_t wx, input freq_t f,
-                                            input logic [3:0] log_half);
-    logic signed [WX_W+F_W-1:0] product;
-    product = (WX_W + F_W)'(wx) * (WX_W + F_W)'(f);
-    return wx_t'(product >>> log_half);
+  // Store word of f inside window 1
+  function automatic logic [STORE_ADDR_W-1:0] store_addr(input freq_t f, input fft_mode_e mode);
+    return STORE_ADDR_W'(f + freq_t'(1 << window_log(window_t'(1), mode)));
   endfunction
 
   // Both middle windows report as mid
@@ -500,6 +607,37 @@ module jdb_align
 
   a_rotation_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ctx_q[G_AT].valid |-> rot_valid);
+
+  logic jobs_in_flight;
+
+  always_comb begin
+    jobs_in_flight = 1'b0;
+    for (int i = 1; i <= TERMS_AT - WEIGHT_AT; i++) begin
+      jobs_in_flight |= job_q[i].valid;
+    end
+  end
+
+  // The replay reads the store as the stream left it, so every index must arrive in turn
+  sc_index_t last_index_r;
+
+  always_ff @(posedge i_clk) begin
+    if (ctx_in.valid) begin
+      last_index_r <= i_beat.index;
+    end
+  end
+
+  a_index_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !running)
+                   ctx_in.valid && !ctx_in.first |-> i_beat.index == last_index_r + 1'b1);
+
+  a_replay_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(mid_live && replay_run_r));
+
+  // The nested sums must be complete when the solve reads them
+  a_replay_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ctx_q[ACC_AT-1].valid && ctx_q[ACC_AT-1].last
+                   |-> !replay_run_r && !jobs_in_flight);
 `endif
 
 endmodule

@@ -4,14 +4,46 @@ package jdb_align_pkg;
 
   // Four nested windows centred on the band centre, each with its own sums
   localparam int WINDOW_W = 2;
+  localparam int WINDOWS = 1 << WINDOW_W;
+  localparam int FINE = WINDOWS - 1;
+
+  // Estimates after the rotation, Q1.16 weights and the rounded terms
+  localparam int G_W = 19;
+  localparam int F_W = IDX_W + 1;
+  localparam int WEIGHT_W = 17;
+  localparam int WEIGHT_FRAC = 16;
+  localparam int WX_W = WEIGHT_W + 1;
+  localparam int TERM_W = 20;
 
   // Sums of weighted estimates and of Q1.16 weights
   localparam int ACC_W = 33;
   localparam int MOMENT_W = 31;
 
+  // Estimate power and count of the fine window, for the trust test
+  localparam int ENERGY_W = 2 * (G_W - 1) + 2 + IDX_W;
+  localparam int EST_COUNT_W = IDX_W + 1;
+  localparam int POWER_MANT_W = 18;
+  localparam int POWER_EXP_W = 8;
+
   typedef logic [WINDOW_W-1:0] window_t;
+  typedef logic signed [F_W-1:0] freq_t;
+  typedef logic signed [G_W-1:0] g_t;
+  typedef logic [WEIGHT_W-1:0] weight_t;
+  typedef logic signed [WX_W-1:0] wx_t;
+  typedef logic signed [TERM_W-1:0] term_t;
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [MOMENT_W-1:0] moment_t;
+
+  // Contribution of one estimate to one window
+  typedef struct packed {
+    term_t a_re;
+    term_t a_im;
+    term_t b_re;
+    term_t b_im;
+    weight_t s0;
+    wx_t s1;
+    weight_t s2;
+  } align_terms_t;
 
   typedef struct packed {
     acc_t a_re;
@@ -38,6 +70,13 @@ package jdb_align_pkg;
     logic [3:0] log_n;
     log_n = (mode == FFT_8K) ? 4'd13 : 4'd12;
     return log_n - window_shift(window);
+  endfunction
+
+  // Inside the window, where the weight is above zero
+  function automatic logic in_window(input freq_t f, input window_t window, input fft_mode_e mode);
+    logic [F_W-1:0] size;
+    size = F_W'(1) << window_log(window, mode);
+    return (f[F_W-1] ? F_W'(-f) : F_W'(f)) < size;
   endfunction
 
 endpackage

@@ -7,15 +7,19 @@ module jdb_align_solve
   import jdb_pkg::*;
   import jdb_align_pkg::*;
 (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
-    input  logic                                     i_start,
-    input  fft_mode_e                                i_mode,
-    input  align_sums_t        [(1 << WINDOW_W)-1:0] i_sums,
-    output logic                                     o_valid,
-    output window_t                                  o_window,
-    output logic                                     o_ok,
-    output logic signed        [               31:0] o_delta
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic                              i_start,
+    input  fft_mode_e                         i_mode,
+    input  align_sums_t [(1 << WINDOW_W)-1:0] i_sums,
+    output logic                              o_valid,
+    output window_t                           o_window,
+    output logic                              o_ok,
+    output logic signed [               31:0] o_delta,
+    output logic        [   POWER_MANT_W-1:0] o_power_m,
+    output logic        [    POWER_EXP_W-1:0] o_power_e,
+    output logic        [   POWER_MANT_W-1:0] o_s0_sq_m,
+    output logic        [    POWER_EXP_W-1:0] o_s0_sq_e
 );
 
   localparam int LAST_WINDOW = (1 << WINDOW_W) - 1;
@@ -279,6 +283,18 @@ module jdb_align_solve
       x_e_r <= exp_t'(shift_num_r) + exp_t'(shift_s0_sq_r);
       y_e_r <= exp_t'(shift_power_r) + exp_t'(shift_spread_r);
       terms_ok_r <= weight_ok_r && power_r != '0 && spread_r > '0;
+    end
+  end
+
+  // |A|^2 and S0^2 of the last window, held for the trust test
+  always_ff @(posedge i_clk) begin
+    if (first_run_r && first_window_r == window_t'(LAST_WINDOW) && slot_r == ST_TERMS_NORM) begin
+      o_power_m <= MANT_W'(power_r >>> shift_power_r);
+      o_power_e <= POWER_EXP_W'(shift_power_r) + POWER_EXP_W'(shift_ab_r)
+                   + POWER_EXP_W'(shift_ab_r);
+      o_s0_sq_m <= MANT_W'(s0_sq_r >>> shift_s0_sq_r);
+      o_s0_sq_e <= POWER_EXP_W'(shift_s0_sq_r) + POWER_EXP_W'(shift_s_r)
+                   + POWER_EXP_W'(shift_s_r);
     end
   end
 

@@ -45,6 +45,8 @@ rtl/jdb_chest_coef.sv
 rtl/jdb_chest_smooth.sv
 rtl/jdb_chest.sv
 rtl/jdb_align_pkg.sv
+rtl/jdb_align_term.sv
+rtl/jdb_align_trust.sv
 rtl/jdb_align_solve.sv
 rtl/jdb_align.sv
 rtl/jdb_eq.sv

@@ -36,6 +36,12 @@ constexpr double kOffsetMax = 127.0;
 constexpr double kQ24 = 16777216.0;
 constexpr double kWeightOne = 65536.0;
 constexpr double kDeltaMax = 2147483647.0 / 16777216.0;
+// The fine window is trusted when |A/S0|^2 is at least this share of the mean |G|^2, and the
+// RTL may answer either way within kTrustMargin of it
+constexpr double kTrustShare = 0.5;
+constexpr double kTrustMargin = 0.01;
+// o_ok away from the direct path by more than this is a wrong peak
+constexpr double kWrongPeak = 0.5;
 
 struct Echo {
   int delay;
@@ -56,6 +62,12 @@ struct Case {
   int empty_symbols;
   // The store fills one scattered-pilot phase (every eighth subcarrier) per symbol
   bool filling;
+  // Starts beyond the pull-in: no settling is required, but o_ok must never be set away from
+  // the direct path, and the trust test must turn down at least one converged fine window
+  bool far = false;
+  // One echo in place of the link's three, so that the windows start near the echo
+  int echo_delay = 0;
+  double echo_db = 0;
 };
 
 struct Symbol {
@@ -83,6 +95,8 @@ struct Checks {
   double truth_worst = 0;
   int settle_worst = 0;
   int symbols = 0;
+  int caught = 0;
+  int borderline = 0;
   int failures = 0;
 };
 
@@ -137,6 +151,19 @@ Window model_window(int w, const Symbol& sym, int n, double d) {
   r.ok = r.s0 >= half / 32.0 && power > 0 && spread > 0;
   if (r.ok) r.delta = residual(kWindowShift[w], r.a_re, r.a_im, r.b_re, r.b_im, r.s0, r.s1, r.s2);
   return r;
+}
+
+// Coherent power of the fine window against the mean power of the active estimates
+double power_share(const Symbol& sym, const Window& fine) {
+  double energy = 0;
+  int count = 0;
+  for (size_t k = 0; k < sym.active.size(); k++) {
+    if (!sym.active[k]) continue;
+    energy += double(sym.re[k]) * sym.re[k] + double(sym.im[k]) * sym.im[k];
+    count++;
+  }
+  if (energy <= 0 || fine.s0 <= 0) return 0;
+  return (fine.a_re * fine.a_re + fine.a_im * fine.a_im) * count / (fine.s0 * fine.s0 * energy);
 }
 
 // Stage choice and update, as the rules in the Tracking page give them
@@ -402,6 +429,7 @@ bool Bench::run(const Case& c) {
     const double levels[3] = {-12.0, -18.0, -24.0};
     for (int i = 0; i < 3; i++) echoes.push_back(Echo{int(room * fractions[i]), levels[i]});
   }
+  if (c.echo_delay > 0) echoes = {Echo{c.echo_delay, c.echo_db}};
 
   for (size_t trial = 0; trial < c.offsets.size(); trial++) {
     const double eps = c.offsets[trial];
@@ -416,7 +444,7 @@ bool Bench::run(const Case& c) {
     int settled_at = -1;
     int since = 0;
     auto segment_end = [&](int s) {
-      if (since <= kSettled) return;
+      if (since <= kSettled || c.far) return;
       if (settled_at < 0 || settled_at > kSettled) {
         fail("settling", int(trial), s, settled_at, kSettled, 0);
       } else {
@@ -500,22 +528,42 @@ bool Bench::run(const Case& c) {
       // Stage choice and update
       const int pick = model.pick(win);
       if (win[pick].ok) model.offset = std::min(kOffsetMax, std::max(-kOffsetMax, model.offset + win[pick].delta));
-      const bool ok = pick == kFine && win[kFine].ok && std::fabs(win[kFine].delta) <= kConverged;
+      const bool converged = pick == kFine && win[kFine].ok && std::fabs(win[kFine].delta) <= kConverged;
+      const double share = power_share(sym, win[kFine]);
+      bool ok = converged && share >= kTrustShare;
+      if (converged && std::fabs(share - kTrustShare) < kTrustMargin) {
+        ok = out_ok_;
+        chk.borderline++;
+      } else if (converged && !ok) {
+        chk.caught++;
+      }
       if (win[pick].ok) model.stage = pick;
       const int stage = (model.stage == 0) ? 0 : (model.stage == kFine) ? 2 : 1;
 
       if (out_symbol_ != int(uint16_t(symbol_number_ - 1))) fail("o_symbol", int(trial), s, out_symbol_, symbol_number_ - 1, 0);
       if (out_stage_ != stage) fail("o_stage", int(trial), s, out_stage_, stage, 0);
       if (out_ok_ != ok) fail("o_ok", int(trial), s, out_ok_, ok, 0);
+      if (out_ok_ && std::fabs(out_offset_ - eps) > kWrongPeak) fail("o_ok on a wrong peak", int(trial), s, out_offset_, eps, kWrongPeak);
       const double offset_err = std::fabs(out_offset_ - model.offset);
       const double offset_bound = step_bound + 1e-6;
       chk.offset_worst = std::max(chk.offset_worst, offset_err / offset_bound);
       if (offset_err > offset_bound) fail("o_offset", int(trial), s, out_offset_, model.offset, offset_bound);
       model.offset = out_offset_;
 
+      // Raw outputs, sums and residuals, for a comparison of two builds
+      if (std::getenv("ALIGN_DUMP")) {
+        std::printf("dump %d %d %d %d %08x", int(trial), s, out_stage_, int(out_ok_), uint32_t(int32_t(std::lround(out_offset_ * kQ24))));
+        for (int w = 0; w < kWindows; w++) {
+          const Window& r = rtl_[w];
+          std::printf(" | %.0f %.0f %.0f %.0f %.0f %.0f %.0f %d %08x", r.a_re, r.a_im, r.b_re, r.b_im, r.s0 * kWeightOne,
+                      r.s1 * kWeightOne, r.s2 * kWeightOne, int(r.ok), uint32_t(int32_t(std::lround(r.delta * kQ24))));
+        }
+        std::printf("\n");
+      }
       if (std::getenv("ALIGN_TRACE")) {
-        std::printf("    trial %d symbol %d eps %.4f offset %.4f stage %d ok %d residuals %.3f %.3f %.3f %.4f\n", int(trial), s,
-                    eps, out_offset_, out_stage_, out_ok_, rtl_[0].delta, rtl_[1].delta, rtl_[2].delta, rtl_[3].delta);
+        std::printf("    trial %d symbol %d eps %.4f offset %.4f stage %d ok %d share %.4f residuals %.3f %.3f %.3f %.4f\n",
+                    int(trial), s, eps, out_offset_, out_stage_, out_ok_, share, rtl_[0].delta, rtl_[1].delta,
+                    rtl_[2].delta, rtl_[3].delta);
       }
       // Accuracy against the true direct-path delay
       const double limit = c.echoes ? 0.005 : 0.002;
@@ -526,7 +574,7 @@ bool Bench::run(const Case& c) {
         settled_at = -1;
       }
       chk.symbols++;
-      if (empty) continue;
+      if (empty || c.far) continue;
       since++;
       if (since >= kSettled) {
         chk.truth_worst = std::max(chk.truth_worst, truth_err);
@@ -536,12 +584,19 @@ bool Bench::run(const Case& c) {
     segment_end(c.symbols);
   }
   if (latency_bad) fail("latency", 0, 0, latency_seen, kLatency, 0);
+  if (c.far && chk.caught == 0) fail("no wrong peak turned down", 0, 0, 0, 1, 0);
 
   std::printf("  %d symbols, latency %d cycles\n", chk.symbols, latency_seen);
   std::printf("  worst over bound: sums %.3f, moments %.3f, residuals %.3f, offset %.3f\n", chk.sum_worst,
               chk.moment_worst, chk.delta_worst, chk.offset_worst);
-  std::printf("  worst error from symbol %d on %.5f sample (limit %.3f), settled by symbol %d\n", kSettled,
-              chk.truth_worst, c.echoes ? 0.005 : 0.002, chk.settle_worst);
+  if (c.far) {
+    std::printf("  no settling required\n");
+  } else {
+    std::printf("  worst error from symbol %d on %.5f sample (limit %.3f), settled by symbol %d\n", kSettled,
+                chk.truth_worst, c.echoes ? 0.005 : 0.002, chk.settle_worst);
+  }
+  std::printf("  converged fine windows turned down by the trust test %d, within its margin %d\n", chk.caught,
+              chk.borderline);
   std::printf("%s %s\n", chk.failures ? "FAIL" : "PASS", c.name.c_str());
   return chk.failures == 0;
 }
@@ -568,6 +623,17 @@ int main(int argc, char** argv) {
     return v;
   };
 
+  // Direct paths beyond the pull-in with an echo near the start, from 24 samples before the
+  // start to 24 after it
+  auto near_echo = [&](int delay, int count) {
+    std::vector<double> v;
+    for (int i = 0; i < count; i++) {
+      const double frac = std::uniform_real_distribution<double>(0.0, 1.0)(pick);
+      v.push_back(delay - 24.0 + 48.0 * (i + frac) / count);
+    }
+    return v;
+  };
+
   std::vector<Case> cases = {
       {"single_8k", true, spread(60, 9), false, 45, false, 0.0, 8, -1, 6000, 0, false},
       {"single_4k", false, spread(30, 9), false, 45, false, 0.0, 8, -1, 6000, 0, false},
@@ -580,6 +646,8 @@ int main(int argc, char** argv) {
       {"filling_8k", true, spread(60, 9), true, 35, false, 0.0, 10, -1, 5000, 1, true},
       {"filling_4k", false, spread(30, 9), true, 35, false, 0.0, 10, -1, 5000, 1, true},
       {"restart", true, spread(40, 3), false, 45, false, 0.02, 12, 4, 4000, 0, false},
+      {"far_8k", true, near_echo(120, 8), false, 35, false, 0.0, 10, -1, 5000, 0, false, true, 120, -6},
+      {"far_4k", false, near_echo(120, 8), false, 35, false, 0.0, 10, -1, 5000, 0, false, true, 120, -6},
   };
 
   int failed = 0, ran = 0;
