@@ -332,8 +332,8 @@ A window error beyond the coarse window's pull-in (roughly ±95 samples for a si
      - 3
    * - ``far_8k``, ``far_4k``
      - the direct path 96 to 144 samples late, beyond the pull-in, with one echo at -6 dB 120 samples behind it, so that the windows start within 24 samples of the echo, 35 dB
-     - not required (44 and 28 converged fine windows turned down, no ``o_ok`` off the direct path)
-     - the direct path reached in 1 and 2 of the 8 starts
+     - not required (38 and 42 converged fine windows turned down, no ``o_ok`` off the direct path)
+     - the direct path reached from 2 and 1 of the 8 starts
 
 A symbol counts as settled when ``o_ok`` is set and the error is within the limit from that symbol on. ``make test-align`` runs seeds 1 and 2, and the table gives seed 1.
 

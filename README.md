@@ -137,7 +137,7 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | `jdb_loop` | 16,103 | 1,571 | 2,093 | +1,159 |
 | `jdb_eq_derot` | 20,296 | 1,461 | 2,692 | +988 |
 | `jdb_chest` | 151,039 | 17,731 | 21,221 | +1,020 |
-| `jdb_align` | 87,885 | 4,530 | 11,191 | +767 |
+| `jdb_align` | 73,960 | 4,519 | 9,462 | +703 |
 | `jdb_eq` | 28,221 | 2,229 | 3,710 | +1,189 |
 | `jdb_out` | 1,613 | 393 | 256 | +1,841 |
 | `jdb_chan_ctrl` | 190 | 19 | 24 | +1,918 |
