@@ -265,7 +265,7 @@ A converged fine window is only trusted when the path it sits on holds at least 
 
    \frac{|A|^2}{S_0^2} \ge \frac{1}{2} \cdot \frac{E}{C}, \quad E = \sum |G|^2
 
-with A and S_0 of the fine window and E summed over the C estimates that count. For a single path the two sides differ only by the noise, and with the link echoes of the unit test the left side is about 0.92 of E/C. No other path can be stronger than one that holds half of the power, so a window that sits on a weaker echo or on a sidelobe of the direct path fails the test. ``o_ok`` then stays low, and the loop does not move the windows. The stage and d follow the rules above either way, so the discriminator stays on the peak it found and keeps reporting it as untrusted. It does not search for the direct path from there. For example, with a -6 dB echo 120 samples behind the direct path and the windows starting next to the echo, the fine window settles on the echo and reads 0.20, and a start next to the direct path reads 0.80.
+with A and S_0 of the fine window and E summed over the C estimates that count. For a single path \|A\|²/S_0² equals E/C less the noise power, and with the link echoes of the unit test the left side is about 0.92 of E/C. No other path can be stronger than one that holds half of the power, so a window that sits on a weaker echo or on a sidelobe of the direct path fails the test. ``o_ok`` then stays low, and the loop does not move the windows. The stage and d follow the rules above either way, so the discriminator stays on the peak it found and keeps reporting it as untrusted. It does not search for the direct path from there. For example, with a -6 dB echo 120 samples behind the direct path and the windows starting next to the echo, the fine window settles on the echo and reads 0.20, and a start next to the direct path reads 0.80.
 
 The result of a symbol leaves as one pulse on ``o_valid`` exactly 94 cycles after the cycle that takes its last estimate beat. The next symbol's first beat must not arrive before that pulse, because it is turned by the new d, and an assertion checks this. In the channel the gap is at least ``P2_PIPE_MAX`` cycles plus pass 1. d returns to zero and the coarse window is used again on channel reset and whenever the channel is not in FILL or TRACK. A symbol only counts when the channel runs from its first beat to its result, so a restart drops the symbol in flight.
 
@@ -287,9 +287,9 @@ The result of a symbol leaves as one pulse on ``o_valid`` exactly 94 cycles afte
 
 The unit takes one beat per cycle. The rotation uses ``jdb_cordic_rot`` with an 18-bit angle, and the weights are formed from f² in Q1.16. Every term is rounded on its own, so a window sum is an exact integer that does not depend on the order in which its terms arrive. We use that to run the four windows on two term engines (``jdb_align_term``, a weight, four products and the three moments each). The fine window has one engine to itself and takes every beat. The three nested windows share the other. Window 2 takes its beats as they pass, and the rotated estimates inside window 1 (N/16 of them, 512 words of 39 bits in a ``jdb_rf_1r1w``) are written to a store on the way. Once the stream has left window 2 the store is read back twice, for window 1 and then for window 0, which takes N/16 + N/64 cycles against the 3N/8 beats still to come. The sums, residuals and outputs are therefore the same as with one engine per window, bit for bit. The replay relies on every index arriving in order, which pass 2 guarantees and an assertion checks.
 
-The energy E and the count C are summed beside the fine window. ``jdb_align_solve`` then takes each window through a fixed 30-step schedule with one multiplier, 18-bit mantissas and ``jdb_recip``. A new window starts every 15 steps while the one before waits for its reciprocal, and the latency does not depend on the data. The solve also hands the mantissas and exponents of \|A\|² and S_0² of the fine window to ``jdb_align_trust``, which forms both sides of the trust test with two products and compares them exactly, well before the fine window's residual is out.
+The energy E and the count C are summed beside the fine window. ``jdb_align_solve`` then takes each window through a fixed 30-step schedule with one multiplier, 18-bit mantissas and ``jdb_recip``. A new window starts every 15 steps while the one before waits for its reciprocal, and the latency does not depend on the data. The solve also hands the mantissas and exponents of \|A\|² and S_0² of the fine window to ``jdb_align_trust``, which forms both sides of the trust test with two products of 18-bit mantissas and compares them, well before the fine window's residual is out.
 
-A window error beyond the coarse window's pull-in (roughly ±95 samples for a single path, less with echoes or intersymbol interference) is not corrected. The fine window can then settle on a wrong peak, which the trust test turns down, so the windows stay where the acquisition put them. An exclusion band that removes nearly all of the coarse window's weight around the band centre leaves the pull-in of the N/32 window, roughly ±24 samples. If an echo were stronger than the direct path, the windows would be aligned to the echo, and if the direct path holds less than half of the power (an echo within 0 dB of it), no result is trusted.
+A window error beyond the coarse window's pull-in (roughly ±95 samples for a single path, less with echoes or intersymbol interference) is not corrected. The fine window can then settle on a wrong peak, which the trust test turns down, so the windows stay where the acquisition put them. An exclusion band that removes nearly all of the coarse window's weight around the band centre leaves the pull-in of the N/32 window, roughly ±24 samples. If an echo were stronger than the direct path, the windows would be aligned to the echo, and if the direct path holds less than half of the power (an echo about as strong as it), no result is trusted.
 
 ``make test-align`` drives ``jdb_align`` with estimate streams of the 4K and 8K links (band edges and one exclusion band as in the link tables), random gaps, stray pad beats, random values on excluded and missing entries, and the next symbol as soon as the result is out. A double-precision model in the testbench forms every window's sums at the delay the unit turned by, then the residuals and the stage rules. Per symbol the checks are:
 

@@ -227,6 +227,7 @@ module jdb_align
       .SQUARE(1'b0)
   ) u_fine (
       .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
       .i_f       (ctx_q[WEIGHT_AT].f),
       .i_log_half(window_log(window_t'(FINE), ctx_q[WEIGHT_AT].mode)),
       .i_active  (ctx_q[G_AT].active),
@@ -321,6 +322,7 @@ module jdb_align
       .SQUARE(1'b1)
   ) u_nested (
       .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
       .i_f       (job_f),
       .i_log_half(job_log),
       .i_active  (nested_active),
@@ -429,6 +431,7 @@ module jdb_align
   // The fine window is trusted only on a path that holds half of the estimate's power
   jdb_align_trust u_trust (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_power_m(fine_power_m),
       .i_power_e(fine_power_e),
       .i_s0_sq_m(fine_s0_sq_m),

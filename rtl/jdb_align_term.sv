@@ -10,6 +10,10 @@ module jdb_align_term
     parameter bit SQUARE = 1'b1
 ) (
     input  logic               i_clk,
+    // Only the assertions read the reset
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic               i_rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  freq_t              i_f,
     input  logic         [3:0] i_log_half,
     input  logic               i_active,
@@ -133,5 +137,11 @@ module jdb_align_term
     product = (WX_W + F_W)'(wx) * (WX_W + F_W)'(f);
     return wx_t'(product >>> log_half);
   endfunction
+
+`ifndef SYNTHESIS
+  // Q1.16 weights never exceed one, so a product fits its width
+  a_weight_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) weight_r <= weight_t'(1 << WEIGHT_FRAC));
+`endif
 
 endmodule

@@ -7,6 +7,10 @@ module jdb_align_trust
   import jdb_align_pkg::*;
 (
     input  logic                    i_clk,
+    // Only the assertions read the reset
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                    i_rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [POWER_MANT_W-1:0] i_power_m,
     input  logic [ POWER_EXP_W-1:0] i_power_e,
     input  logic [POWER_MANT_W-1:0] i_s0_sq_m,
@@ -21,7 +25,7 @@ module jdb_align_trust
   localparam int RIGHT_W = 2 * MANT_W;
   localparam int ALIGN_W = RIGHT_W;
   localparam int LEAD_W = 6;
-  localparam int EXP_W = POWER_EXP_W + 1;
+  localparam int EXP_W = POWER_EXP_W + 2;
   // The half of the rule and the Q1.16 scale of S0 squared
   localparam int LEFT_SCALE = 1 + 2 * WEIGHT_FRAC;
 
@@ -78,5 +82,11 @@ module jdb_align_trust
                                                   input logic [LEAD_W-1:0] top);
     return (lead_bit > top) ? lead_bit - top : '0;
   endfunction
+
+`ifndef SYNTHESIS
+  // Both sides stay far inside the exponent range
+  a_exponent_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) left_top_r >= 0 && right_top_r >= 0);
+`endif
 
 endmodule
