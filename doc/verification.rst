@@ -513,7 +513,7 @@ Weaknesses found by review or probes:
 * The reliability check of the end-to-end tests (mean within 3 dB of the true SNR) is the testbench's own limit, because the specification does not bound it. ``reset_values_8k`` passes it with a mean error of -2.99 dB.
 * The discriminator of the window alignment (``jdb_align``) pulls in from about ±95 samples in 8K and about 40 in 4K with a backoff, while the acquisition's sweeps with the transmitter's cyclic suffix leave boundaries up to 130 samples early and 92 late. Beyond the pull-in it can settle on a sidelobe or an echo. The trust test (Tracking page, Window alignment, discriminator) now keeps ``o_ok`` low there, so the windows are not moved onto the wrong peak (``far_8k`` and ``far_4k`` in ``test-align``), but nothing searches for the direct path, so the windows keep the acquisition's placement. No top-level test starts beyond the pull-in.
 * A channel whose direct path holds less than half of the power of the estimates, such as one with an echo about as strong as it, never passes the trust test, so its windows are never aligned.
-* ``jdb_align`` is 73,960 cells and 9,462 µm² alone in ``make unit-timing`` (88,686 and 11,266 before its windows shared their engines, both runs on the same tools), and its replay store of 512 words of 39 bits adds four 128x64 register-file macros per channel in the full flow, which the README's figures of ``make synth`` do not include yet because the whole design has not been synthesized again. The rotator and the solve, about 15,000 cells each, were not changed, and the trust test adds two squarers on the beat and two products.
+* ``jdb_align`` is 73,960 cells and 9,462 µm² alone in ``make unit-timing`` (88,686 and 11,266 before its windows shared their engines, both runs on the same tools), and its replay store of 512 words of 39 bits adds four 128x64 register-file macros per channel in the full flow, which the README's figures of ``make synth`` do not include yet because the whole design has not been synthesized again. The rotator and the solve, about 15,000 cells each, were not changed. The trust test accounts for 6,772 cells and 904 µm² of the total, because the same run with ``o_ok`` taken without it reads 67,188 cells and 8,558 µm².
 * ``tb_cp_track`` (``test-tracking``) fails symbol 0 with ``+seed=3`` and ``+seed=6`` and a noisy symbol 8 with ``+seed=9`` on the unchanged test and RTL. The CI seeds 1 and 2 pass, and the cause has not been found.
 * The timing pull-in margin is smallest at 8K and +10 ppm (0.38 ppm of 0.5 ppm in ``test-loop``), so an unlucky noise draw could exceed it.
 * The isolation of the channels holds only once a channel is locked. Before lock, integer corrections and the return to search take effect when pass 2 decides them, so acquisition time can depend on the other channel's load.
