@@ -5,6 +5,7 @@ DV_BUILD ?= build/dv
 DV_VERILATOR ?= verilator
 DV_PYTHON ?= python3
 DV_JOBS ?= 2
+DV_BUILD_JOBS ?= $(shell nproc)
 # Directory holding rtl/, for a build against another copy of the sources
 DV_RTL_ROOT ?= .
 
@@ -13,9 +14,17 @@ include $(dir $(lastword $(MAKEFILE_LIST)))cover/cover.mk
 DV_SOURCES := $(wildcard dv/model/*.cpp dv/tb/*.cpp dv/tests/*.cpp)
 DV_HEADERS := $(wildcard dv/model/*.h dv/tb/*.h dv/tests/*.h) sw/jdb_regs.h $(COV_DEPS)
 DV_RTL := $(wildcard $(DV_RTL_ROOT)/rtl/*.sv $(DV_RTL_ROOT)/rtl/*.f)
-DV_CFLAGS := -std=c++17 -O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/tests -I$(CURDIR)/sw
-DV_VFLAGS := --cc --exe --build -j $(DV_JOBS) --assert --x-assign unique --x-initial unique \
-  -Wno-fatal -Wno-lint -Wno-style -f rtl/jdb_rx.f --top-module jdb_rx_top $(call cov_flags,jdb_rx_top)
+DV_CFLAGS := -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/tests -I$(CURDIR)/sw
+
+# Optimization goes through verilated.mk, never through -CFLAGS, which would also reach the
+# slow-path files. Those run once at start-up and stay at OPT_SLOW (none), because at -O2 the
+# coverage set-up function alone took 20 minutes to compile. OPT_FAST covers the eval code
+# and the testbench sources, where the simulation time goes.
+DV_OPT := -MAKEFLAGS "OPT_FAST=-O2"
+DV_SPLIT := --output-split 5000 --output-split-cfuncs 1000
+DV_VFLAGS := --cc --exe --build -j $(DV_BUILD_JOBS) $(DV_OPT) $(DV_SPLIT) --assert --x-assign unique \
+  --x-initial unique -Wno-fatal -Wno-lint -Wno-style -f rtl/jdb_rx.f --top-module jdb_rx_top \
+  $(call cov_flags,jdb_rx_top)
 
 # Timing probe, bound into every channel of both builds. Set DV_PROBE empty to build
 # against an rtl/ that lacks the signals it reads; the long timing tests then fail.
