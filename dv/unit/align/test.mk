@@ -12,6 +12,6 @@ test-align: $(ALIGN_BUILD)/Vtb_align
 $(ALIGN_BUILD)/Vtb_align: $(ALIGN_RTL) dv/unit/align/tb_align.cpp dv/unit/align/test.mk $(COV_DEPS)
 	@mkdir -p $(ALIGN_BUILD)
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-	  -Wno-fatal -CFLAGS "-O2 -std=c++17" --top-module tb_align -Mdir $(ALIGN_BUILD) \
+	  -Wno-fatal -CFLAGS -std=c++17 -MAKEFLAGS OPT_FAST=-O2 --top-module tb_align -Mdir $(ALIGN_BUILD) \
 	  $(call cov_flags,tb_align) $(ALIGN_RTL) dv/unit/align/tb_align.cpp -o Vtb_align \
 	  > $(ALIGN_BUILD)/build.log 2>&1 || { tail -30 $(ALIGN_BUILD)/build.log; exit 1; }

@@ -13,5 +13,5 @@ $(CHEST_BUILD)/Vtb_chest: $(COV_DEPS)
 $(CHEST_BUILD)/Vtb_chest: $(CHEST_RTL) dv/unit/chest/tb_chest.cpp dv/unit/chest/test.mk
 	@mkdir -p $(CHEST_BUILD)
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-	  -Wno-fatal -CFLAGS -O2 --top-module tb_chest -Mdir $(CHEST_BUILD) $(call cov_flags,tb_chest) \
+	  -Wno-fatal -MAKEFLAGS OPT_FAST=-O2 --top-module tb_chest -Mdir $(CHEST_BUILD) $(call cov_flags,tb_chest) \
 	  $(CHEST_RTL) dv/unit/chest/tb_chest.cpp -o Vtb_chest

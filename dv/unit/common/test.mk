@@ -3,7 +3,7 @@
 COMMON_DIR := dv/unit/common
 COMMON_BUILD := $(BUILD)/common
 COMMON_VFLAGS := --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique \
-  -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/$(COMMON_DIR)"
+  -CFLAGS "-std=c++17 -I$(CURDIR)/$(COMMON_DIR)" -MAKEFLAGS OPT_FAST=-O2
 COMMON_RUN := +verilator+rand+reset+2
 COMMON_CORDIC := rtl/jdb_cordic_pkg.sv rtl/jdb_cordic_stage.sv rtl/jdb_cordic_chain.sv
 COMMON_RTL := rtl/jdb_pkg.sv $(COMMON_CORDIC) rtl/jdb_cordic_rot.sv

@@ -8,7 +8,7 @@ CONTROL_RTL := rtl/jdb_pkg.sv rtl/jdb_ram_sp.sv rtl/jdb_map_lfsr_pkg.sv rtl/jdb_
 test-control:
 	@mkdir -p $(CONTROL_BUILD)
 	verilator --cc --exe --build --assert -Wno-fatal -Wno-UNUSEDPARAM --x-assign unique --x-initial unique \
-		-CFLAGS -O2 -CFLAGS -I$(CURDIR)/sw --top-module jdb_control_tb --Mdir $(CONTROL_BUILD) \
+		-MAKEFLAGS OPT_FAST=-O2 -CFLAGS -I$(CURDIR)/sw --top-module jdb_control_tb --Mdir $(CONTROL_BUILD) \
 		$(call cov_flags,jdb_control_tb) \
 		-o Vtest_control $(CONTROL_RTL) dv/unit/control/test_control.cpp
 	$(CONTROL_BUILD)/Vtest_control +verilator+rand+reset+2

@@ -11,5 +11,5 @@ $(EQ_BUILD)/Vtb_eq: $(COV_DEPS)
 $(EQ_BUILD)/Vtb_eq: $(EQ_RTL) dv/unit/eq/tb_eq.cpp dv/unit/eq/test.mk
 	@mkdir -p $(EQ_BUILD)
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-	  -Wno-fatal -CFLAGS -O2 --top-module tb_eq -Mdir $(EQ_BUILD) $(call cov_flags,tb_eq) \
+	  -Wno-fatal -MAKEFLAGS OPT_FAST=-O2 --top-module tb_eq -Mdir $(EQ_BUILD) $(call cov_flags,tb_eq) \
 	  $(EQ_RTL) dv/unit/eq/tb_eq.cpp -o Vtb_eq

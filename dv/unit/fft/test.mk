@@ -9,7 +9,7 @@ FFT_RTL := rtl/jdb_pkg.sv rtl/jdb_fft_pkg.sv rtl/jdb_twiddle_pkg.sv rtl/jdb_ram_
   rtl/jdb_fft_delay.sv rtl/jdb_fft_stage0.sv rtl/jdb_fft_stage.sv rtl/jdb_fft_twiddle.sv \
   rtl/jdb_fft_tagq.sv rtl/jdb_fft.sv
 FFT_VFLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-  -Wall dv/unit/common/lint.vlt -CFLAGS "-O2 -std=c++17"
+  -Wall dv/unit/common/lint.vlt -CFLAGS -std=c++17 -MAKEFLAGS OPT_FAST=-O2
 
 $(FFT_BUILD)/obj/Vjdb_fft $(FFT_BUILD)/twiddle/Vtb_twiddle: $(COV_DEPS)
 $(FFT_BUILD)/obj/Vjdb_fft: $(FFT_RTL) $(FFT_DIR)/tb_fft.cpp

@@ -1,7 +1,7 @@
 # Pilot lock and loop unit tests
 LOCK_BUILD := build/lock
 LOCK_VFLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-  -Wno-fatal -CFLAGS -O2
+  -Wno-fatal -MAKEFLAGS OPT_FAST=-O2
 LOCK_RUN := +verilator+rand+reset+2
 
 LOCK_RTL := rtl/jdb_pkg.sv rtl/jdb_rf_1r1w.sv rtl/jdb_track_mul.sv rtl/jdb_lock_trial.sv \

@@ -12,7 +12,7 @@ $(RESAMPLER_BUILD)/Vjdb_resampler_tb: $(COV_DEPS)
 $(RESAMPLER_BUILD)/Vjdb_resampler_tb: $(RESAMPLER_RTL) $(RESAMPLER_DIR)/tb_resampler.cpp
 	@mkdir -p $(RESAMPLER_BUILD)
 	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-	  -CFLAGS -O1 -Mdir $(RESAMPLER_BUILD)/obj --top-module jdb_resampler_tb $(call cov_flags,jdb_resampler_tb) \
+	  -MAKEFLAGS OPT_FAST=-O1 -Mdir $(RESAMPLER_BUILD)/obj --top-module jdb_resampler_tb $(call cov_flags,jdb_resampler_tb) \
 	  -o ../Vjdb_resampler_tb $(RESAMPLER_RTL) $(RESAMPLER_DIR)/tb_resampler.cpp > $(RESAMPLER_BUILD)/build.log
 
 test-resampler: $(RESAMPLER_BUILD)/Vjdb_resampler_tb

@@ -10,7 +10,7 @@ SCHED_RTL := rtl/jdb_pkg.sv rtl/jdb_fifo.sv rtl/jdb_ram_sp.sv rtl/jdb_fft_inbuf.
 SCHED_TB := $(SCHED_DIR)/jdb_fifo_sva.sv $(SCHED_DIR)/jdb_fft_sched_sva.sv \
   $(SCHED_DIR)/sva_bind.sv $(SCHED_DIR)/tb_sched.sv
 SCHED_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
-  -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O2 $(call cov_flags,tb_sched)
+  -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O2 $(call cov_flags,tb_sched)
 
 $(SCHED_BUILD)/obj/Vtb_sched: $(COV_DEPS)
 $(SCHED_BUILD)/obj/Vtb_sched: $(SCHED_RTL) $(SCHED_TB)

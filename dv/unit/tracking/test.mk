@@ -16,7 +16,7 @@ $(TRACKING_BUILD)/fit/Vtb_cp_track: $(TRACKING_RTL) dv/unit/tracking/tb_cp_track
   dv/unit/tracking/test.mk
 	@mkdir -p $(TRACKING_BUILD)/fit
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-	  -Wno-fatal -CFLAGS -O2 --top-module tb_cp_track -Mdir $(TRACKING_BUILD)/fit $(call cov_flags,tb_cp_track) \
+	  -Wno-fatal -MAKEFLAGS OPT_FAST=-O2 --top-module tb_cp_track -Mdir $(TRACKING_BUILD)/fit $(call cov_flags,tb_cp_track) \
 	  $(TRACKING_RTL) dv/unit/tracking/tb_cp_track.cpp -o Vtb_cp_track \
 	  > $(TRACKING_BUILD)/fit/build.log 2>&1 || { tail -30 $(TRACKING_BUILD)/fit/build.log; exit 1; }
 
@@ -26,6 +26,6 @@ $(TRACKING_BUILD)/banks/Vjdb_reorder: $(TRACKING_BANKS_RTL) dv/unit/tracking/tb_
   dv/unit/tracking/test.mk
 	@mkdir -p $(TRACKING_BUILD)/banks
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-	  -Wno-fatal -CFLAGS -O2 --top-module jdb_reorder -Mdir $(TRACKING_BUILD)/banks $(call cov_flags,jdb_reorder) \
+	  -Wno-fatal -MAKEFLAGS OPT_FAST=-O2 --top-module jdb_reorder -Mdir $(TRACKING_BUILD)/banks $(call cov_flags,jdb_reorder) \
 	  $(TRACKING_BANKS_RTL) dv/unit/tracking/tb_reorder.cpp -o Vjdb_reorder \
 	  > $(TRACKING_BUILD)/banks/build.log 2>&1 || { tail -30 $(TRACKING_BUILD)/banks/build.log; exit 1; }
