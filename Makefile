@@ -49,21 +49,26 @@ include dv/cover/cover.mk
 UNIT_TESTS := test-common test-resampler test-fft test-frontend test-sched test-control \
   test-tracking test-lock test-loop test-chest test-eq test-align
 
-# Unit tests, proofs and the top-level set; the closing line counts them all
+# Top-level set, unit tests and proofs; the closing line counts them all. The top-level
+# set goes first because its two model builds are the longest target.
 test:
-	@$(PYTHON) scripts/run_tests.py --coverage-dir $(BUILD)/coverage $(UNIT_TESTS) formal dv-test
+	@$(PYTHON) scripts/run_tests.py --coverage-dir $(BUILD)/coverage dv-test $(UNIT_TESTS) formal
 
 # Merge the data that make test left and report it against the 90% target
 coverage:
 	@$(PYTHON) scripts/coverage.py --units $(BUILD)/coverage --dv $(DV_BUILD) \
 	  --out $(BUILD)/coverage/merged $(UNIT_TESTS)
 
-# Deliberate one-line faults, each run against its unit test in a copy of the sources.
-# Rows whose catching test is the top-level set join once that set passes.
-MUTANT_TESTS := $(UNIT_TESTS)
+# Deliberate one-line faults, each run against its test in a copy of the sources. The
+# copies need no coverage data, and their top-level models build faster without it.
+MUTANT_TESTS := $(UNIT_TESTS) dv-small-e2e_4k_cp192
 
 mutants:
-	@$(PYTHON) scripts/mutants.py run --jobs 4 $(MUTANT_TESTS)
+	@COVERAGE=0 $(PYTHON) scripts/mutants.py run --jobs 4 $(MUTANT_TESTS)
+
+# eqy of one row's mutant against the product; row 1 has its own proof in dv/unit/frontend
+prove-mutant-%:
+	@$(PYTHON) scripts/mutants.py prove $*
 
 # Both builds side by side, each in its own folder of the flow
 synth:

@@ -297,7 +297,11 @@ Mutants
 
 ``dv/mutants/table.csv`` lists one-line faults planted on lines drawn with ``shuf`` across the units by ``scripts/mutants.py``. These are deliberate test bugs, applied to a copy of the sources and never to the product. Each row gives the old text, the new text and the test expected to catch it.
 
-``make mutants`` first runs each unit test on the unchanged sources and records what it reports as failing, which is empty except for the acquisition cases on the known-issues list. A mutant is killed only by a failure, an assertion or a watchdog that this first run did not show. Of the 31 rows, 27 are killed, rows 24 and 28 are waived as equivalent with their reasons in ``dv/mutants/waivers.txt``, and row 1 survives. ``make prove-mutant-01`` proves row 1 equivalent (eqy over the correlator, and a proof from reset of the two pair-register partitions that eqy cannot close), but both waivers are taken. Row 14 names the top-level set as its test and is not run, because ``make mutants`` runs the unit tests only. Rows 35 and 36 were drawn to replace row 9, whose line the split of the acquisition removed, and each needed a sharper unit check to be killed.
+``make mutants`` first runs each test on the unchanged sources and records what it reports as failing, which is empty except for the acquisition cases on the known-issues list. A mutant is killed only by a failure, an assertion or a watchdog that this first run did not show. Row 14 changes ``jdb_out`` and has no unit test, so its test is ``dv-small-e2e_4k_cp192``: the copy is built as the small top-level model without coverage, and ``e2e_4k_cp192`` runs on it. A row whose test ``make mutants`` does not run fails the run.
+
+A surviving row is closed either by a proof named in ``dv/mutants/proofs.txt``, which ``make mutants`` runs for that row and which must reach its ``PASS`` line, or by a waiver with its reason in ``dv/mutants/waivers.txt``. ``make prove-mutant-N`` runs eqy on the module that row N changes, the mutant against the committed sources. Row 1 has its own proof, ``make prove-mutant-01``, because two of its pair registers are equal only from a reset, which eqy cannot assume. There eqy proves every other partition and a PDR proof of both copies from one reset closes the two pair registers. Row 24 is closed by ``make prove-mutant-24`` (all 175 partitions of ``jdb_lock_trial``), and its waiver is gone. For row 28, ``make prove-mutant-28`` proves 386 of the 387 partitions of ``jdb_fft_inbuf`` and fails on ``rd_words_left_r``, whose reset value is the mutation, so row 28 keeps its waiver.
+
+Of the 31 rows, 27 are killed, rows 1 and 24 are closed by their proofs and row 28 by its waiver. Rows 35 and 36 were drawn to replace row 9, whose line the split of the acquisition removed, and each needed a sharper unit check to be killed.
 
 Layout
 ------
@@ -495,7 +499,6 @@ Failing tests:
 * ``clock_step_8k_run`` (``make dv-long``): the same steps with the per-symbol floor at 15 dB, so the run reaches its end. Only the step symbol reads below 20 dB (19.96 dB), lock holds and no symbol is missing, but the timing error at the FFT input over the run is 0.1068 sample rms (peak 0.71, mean -0.004) against 0.02. Each instant 20 ppm step moves the windows by about 0.18 sample per 8K symbol until the re-pull lands about four symbols later, and those symbols dominate the rms. The figure for a steady clock is that of ``timing_8k_2000``.
 * 34 directed acquisition seeds (``acq_seed_*``) and 2 of the 300 CI sweep cases (``acq_sweep_*``) in ``test-frontend``, see below.
 * 16 of the 34 directed acquisition cases with a cyclic suffix (``acq_*_sfx``) and 47 of the 300 sweep cases with a suffix (``acq_sfx_sweep_*``) in ``test-frontend``. Most have a roll-off above three quarters of the prefix, where the suffix correction overshoots, or are cases where the correction does not apply (the 192 prefix with a roll-off of 64 at 17 dB, and roll-offs below half the prefix with echoes), so the boundary stays late (Acquisition page, suffix results).
-* Mutant row 1 survives ``test-frontend``. ``make prove-mutant-01`` proves it equivalent to the product (eqy, and a proof from reset of the two pair-register partitions), but both waivers are taken.
 
 Targets not met:
 

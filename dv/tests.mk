@@ -40,19 +40,25 @@ $(DV_BUILD)/small/Vjdb_rx_top: $(DV_SOURCES) $(DV_HEADERS) $(DV_RTL) dv-force
 	@mkdir -p $(DV_BUILD)/small
 	@rm -f $@
 	@echo "dv-build: small build (NUM_CHANNELS=1), log in $(DV_BUILD)/small.log"
-	@cd $(DV_RTL_ROOT) && $(DV_VERILATOR) $(DV_VFLAGS) -GNUM_CHANNELS=1 --Mdir $(abspath $(DV_BUILD)/small) \
-	  -CFLAGS "$(DV_CFLAGS) -DJDB_DV_CHANNELS=1" $(abspath $(DV_SOURCES)) > $(abspath $(DV_BUILD)/small.log) 2>&1 \
-	  || { tail -30 $(abspath $(DV_BUILD)/small.log); exit 1; }
+	@start=$$(date +%s); cd $(DV_RTL_ROOT) && $(DV_VERILATOR) $(DV_VFLAGS) -GNUM_CHANNELS=1 \
+	  --Mdir $(abspath $(DV_BUILD)/small) -CFLAGS "$(DV_CFLAGS) -DJDB_DV_CHANNELS=1" $(abspath $(DV_SOURCES)) \
+	  > $(abspath $(DV_BUILD)/small.log) 2>&1 || { tail -30 $(abspath $(DV_BUILD)/small.log); exit 1; }; \
+	  echo "dv-build: small build done in $$(( $$(date +%s) - start )) s"
 
 $(DV_BUILD)/large/Vjdb_rx_top: $(DV_SOURCES) $(DV_HEADERS) $(DV_RTL) dv-force
 	@mkdir -p $(DV_BUILD)/large
 	@rm -f $@
 	@echo "dv-build: large build (NUM_CHANNELS=2), log in $(DV_BUILD)/large.log"
-	@cd $(DV_RTL_ROOT) && $(DV_VERILATOR) $(DV_VFLAGS) -GNUM_CHANNELS=2 --Mdir $(abspath $(DV_BUILD)/large) \
-	  -CFLAGS "$(DV_CFLAGS) -DJDB_DV_CHANNELS=2" $(abspath $(DV_SOURCES)) > $(abspath $(DV_BUILD)/large.log) 2>&1 \
-	  || { tail -30 $(abspath $(DV_BUILD)/large.log); exit 1; }
+	@start=$$(date +%s); cd $(DV_RTL_ROOT) && $(DV_VERILATOR) $(DV_VFLAGS) -GNUM_CHANNELS=2 \
+	  --Mdir $(abspath $(DV_BUILD)/large) -CFLAGS "$(DV_CFLAGS) -DJDB_DV_CHANNELS=2" $(abspath $(DV_SOURCES)) \
+	  > $(abspath $(DV_BUILD)/large.log) 2>&1 || { tail -30 $(abspath $(DV_BUILD)/large.log); exit 1; }; \
+	  echo "dv-build: large build done in $$(( $$(date +%s) - start )) s"
 
 dv-build: $(DV_BUILD)/small/Vjdb_rx_top $(DV_BUILD)/large/Vjdb_rx_top
+
+# One test on the small build, as a mutant row names it (make dv-small-e2e_4k_cp192)
+dv-small-%: $(DV_BUILD)/small/Vjdb_rx_top
+	@$(DV_BUILD)/small/Vjdb_rx_top --test $* +verilator+rand+reset+2
 
 # A build that fails is reported by the runner as a failed test set
 dv-test:

@@ -3,8 +3,10 @@
 
 import argparse
 import csv
+import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
@@ -12,10 +14,18 @@ from pathlib import Path
 
 TABLE = Path("dv/mutants/table.csv")
 WAIVERS = Path("dv/mutants/waivers.txt")
+PROOFS = Path("dv/mutants/proofs.txt")
+RAM_BOX = Path("dv/mutants/jdb_ram_sp_box.sv")
 KNOWN = Path("dv/known_failures.txt")
 FIELDS = ["id", "kind", "file", "line", "old", "new", "test"]
 WORK = Path("build/mutants")
-RUN_TIMEOUT_S = 900
+# Time-outs from the runs pinned to two cores (doc/verification.rst, CI time)
+# a unit test in a copy with its build, test-frontend and its sweeps the longest
+RUN_TIMEOUT_S = 1800
+# the small top-level model of the copy built without coverage, then its test
+TOP_RUN_TIMEOUT_S = 2700
+# make prove-mutant-01, the longest proof
+PROOF_TIMEOUT_S = 1800
 
 # Fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -71,7 +81,7 @@ UNIT_TESTS = {
     "jdb_lock": "test-lock",
     "jdb_loop": "test-loop",
 }
-TOP_LEVEL_TEST = "dv-test"
+TOP_LEVEL_TEST = "dv-small-e2e_4k_cp192"
 
 # A kill is a failed check, an assertion or the cycle watchdog, never a build error or time-out
 KILL_MARK = re.compile(r"\bFAIL\b|Assertion failed|watchdog")
@@ -181,15 +191,19 @@ def write_table(rows):
         writer.writerows(rows)
 
 
-def make_copy(row):
-    """A copy of the repository with the one line changed, or None if the line moved."""
-    target = WORK / f"m{int(row['id']):02d}"
+def export_head(target):
+    """The committed sources in target, so edits in progress never leak into a run."""
     if target.exists():
         shutil.rmtree(target)
-    # The copy is of the committed sources, so edits in progress never leak into a run
     target.mkdir(parents=True)
     archive = subprocess.run(["git", "archive", "HEAD"], capture_output=True, check=True).stdout
     subprocess.run(["tar", "-x", "-C", str(target)], input=archive, check=True)
+
+
+def make_copy(row, target=None):
+    """A copy of the repository with the one line changed, or None if the line moved."""
+    target = target or WORK / f"m{int(row['id']):02d}"
+    export_head(target)
     path = target / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
@@ -215,22 +229,60 @@ def failure_marks(output):
     return marks
 
 
+def run_limited(command, timeout, cwd=None):
+    """Return code and output of command, or TimeoutExpired. The command runs in its own
+    process group, so that a time-out also stops the builds and simulations below it."""
+    proc = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            start_new_session=True)
+    try:
+        output, _ = proc.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.communicate()
+        raise
+    return proc.returncode, output
+
+
+def run_timeout(test):
+    """A top-level run builds its own model first."""
+    return TOP_RUN_TIMEOUT_S if test.startswith("dv-") else RUN_TIMEOUT_S
+
+
 def baseline_marks(test):
     """Failures of one test on the unchanged sources, such as cases on the known-issues list."""
     target = WORK / f"base_{test}"
-    if target.exists():
-        shutil.rmtree(target)
-    target.mkdir(parents=True)
-    archive = subprocess.run(["git", "archive", "HEAD"], capture_output=True, check=True).stdout
-    subprocess.run(["tar", "-x", "-C", str(target)], input=archive, check=True)
-    result = subprocess.run(["make", "--no-print-directory", test], cwd=target, capture_output=True, text=True,
-                            timeout=RUN_TIMEOUT_S)
-    marks = failure_marks(result.stdout + result.stderr) if result.returncode != 0 else set()
+    export_head(target)
+    code, output = run_limited(["make", "--no-print-directory", test], run_timeout(test), cwd=target)
+    marks = failure_marks(output) if code != 0 else set()
     shutil.rmtree(target, ignore_errors=True)
     return marks
 
 
-def run_one(row, baseline):
+def load_ids(path):
+    """Row ids and the rest of each line of a waiver or proof list."""
+    entries = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                key, _, rest = line.strip().partition(" ")
+                entries[key] = rest.strip()
+    return entries
+
+
+def run_proof(target):
+    """Whether make target ran its proof to a pass, and why not."""
+    try:
+        code, output = run_limited(["make", "--no-print-directory", target], PROOF_TIMEOUT_S)
+    except subprocess.TimeoutExpired:
+        return False, f"make {target} timed out after {PROOF_TIMEOUT_S} s"
+    passed = [line for line in output.splitlines() if line.startswith("PASS ")]
+    if code != 0 or not passed:
+        last = (output.strip().splitlines() or ["no output"])[-1]
+        return False, f"make {target} exited with {code} ({last})"
+    return True, f"make {target}"
+
+
+def run_one(row, baseline, proofs):
     label = f"mutant_{int(row['id']):02d} {row['file']}:{row['line']}"
     copy = make_copy(row)
     if copy is None:
@@ -243,40 +295,47 @@ def run_one(row, baseline):
     )
     if lint.returncode != 0:
         return False, f"NOBUILD {label}: does not elaborate, remove the row"
+    outcome = f"survived {row['test']}"
     try:
-        result = subprocess.run(
-            ["make", "--no-print-directory", row["test"]],
-            cwd=copy, capture_output=True, text=True, timeout=RUN_TIMEOUT_S,
-        )
-        output = result.stdout + result.stderr
+        code, output = run_limited(["make", "--no-print-directory", row["test"]], run_timeout(row["test"]), cwd=copy)
         (copy / "mutant.log").write_text(output)
         # A failure that the unchanged sources also show is no kill
-        caught = result.returncode != 0 and bool(failure_marks(output) - baseline.get(row["test"], set()))
+        caught = code != 0 and bool(failure_marks(output) - baseline.get(row["test"], set()))
     except subprocess.TimeoutExpired:
         caught = False
+        outcome = f"{row['test']} timed out after {run_timeout(row['test'])} s, which is no kill"
     if caught:
         shutil.rmtree(copy, ignore_errors=True)
         return True, f"PASS {label}: killed by {row['test']}"
-    return False, f"FAIL {label}: survived {row['test']}"
+    # A survivor with a proof of equivalence is closed only when that proof runs and passes
+    if row["id"] in proofs:
+        proved, how = run_proof(proofs[row["id"]])
+        if proved:
+            return True, f"PASS {label}: {outcome}, proved equivalent by {how}"
+        return False, f"FAIL {label}: {outcome}, and {how}"
+    return False, f"FAIL {label}: {outcome}"
 
 
 def run(args):
-    rows = [row for row in read_table() if row["test"] in args.tests]
-    waived = {line.split()[0] for line in WAIVERS.read_text().splitlines()
-              if line.strip() and not line.startswith("#")} if WAIVERS.exists() else set()
-    known = {}
-    if KNOWN.exists():
-        for text in KNOWN.read_text().splitlines():
-            if text.strip() and not text.startswith("#"):
-                key, _, reason = text.strip().partition(" ")
-                known[key] = reason.strip()
+    table = read_table()
+    rows = [row for row in table if row["test"] in args.tests]
+    # A row whose test is not in the list would go unrun without a word
+    unrun = [row for row in table if row["test"] not in args.tests]
+    waived = load_ids(WAIVERS)
+    proofs = load_ids(PROOFS)
+    known = load_ids(KNOWN)
+    both = sorted(set(waived) & set(proofs), key=int)
+    if both:
+        print(f"FAIL rows {', '.join(both)} are both waived and closed by a proof")
+        print("0 passed, 1 failed")
+        return 1
     killed = survived = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         tests = sorted({row["test"] for row in rows})
         baseline = dict(zip(tests, pool.map(baseline_marks, tests)))
-        for row, (caught, line) in zip(rows, pool.map(lambda row: run_one(row, baseline), rows)):
+        for row, (caught, line) in zip(rows, pool.map(lambda row: run_one(row, baseline, proofs), rows)):
             name = f"mutant_{int(row['id']):02d}"
-            listed = not caught and (row["id"] in waived or name in known)
+            listed = not caught and row["id"] not in proofs and (row["id"] in waived or name in known)
             if listed and line.startswith("FAIL"):
                 reason = "waived" if row["id"] in waived else known[name]
                 line = line.replace("FAIL", "XFAIL", 1) + f" ({reason})"
@@ -287,8 +346,82 @@ def run(args):
                 killed += 1
             elif not listed:
                 survived += 1
+    for row in unrun:
+        print(f"FAIL mutant_{int(row['id']):02d}: its test {row['test']} is not among those run")
+        survived += 1
     print(f"{killed} passed, {survived} failed")
     return 0 if survived == 0 else 1
+
+
+EQY_SCRIPT = """[gold]
+read_slang -D SYNTHESIS {gold} --top {top}
+prep -top {top}
+flatten
+memory_map
+opt_clean
+
+[gate]
+read_slang -D SYNTHESIS {gate} --top {top}
+prep -top {top}
+flatten
+memory_map
+opt_clean
+
+[strategy sat]
+use sat
+depth 10
+
+[strategy sby]
+use sby
+depth 20
+engine abc pdr
+"""
+
+
+def design_files(root):
+    """The design's sources under root, with the RAM as a black box shared by both copies."""
+    files = []
+    for listing in ("rtl/jdb_common.f", "rtl/jdb_rx.f"):
+        for line in (root / listing).read_text().splitlines():
+            line = line.strip()
+            if line.endswith(".sv") and not line.endswith("jdb_ram_sp.sv"):
+                files.append(str(root / line))
+    return [str(RAM_BOX.resolve())] + files
+
+
+def prove(args):
+    """eqy of the module a row changes, the mutant against the committed sources."""
+    row = next((r for r in read_table() if int(r["id"]) == args.id), None)
+    if row is None:
+        print(f"FAIL mutant_{args.id:02d}_equivalence: no such row")
+        return 1
+    name = f"mutant_{args.id:02d}_equivalence"
+    work = (WORK / f"proof_{args.id:02d}").resolve()
+    export_head(work / "gold")
+    if make_copy(row, work / "gate") is None:
+        print(f"FAIL {name}: the row's line no longer matches {row['file']}")
+        return 1
+    top = Path(row["file"]).stem
+    script = work / "equiv.eqy"
+    script.write_text(EQY_SCRIPT.format(top=top, gold=" ".join(design_files(work / "gold")),
+                                        gate=" ".join(design_files(work / "gate"))))
+    command = ["eqy", "-f", "-j", str(len(os.sched_getaffinity(0))), "-d", str(work / "equiv"), str(script)]
+    try:
+        code, log = run_limited(command, PROOF_TIMEOUT_S, cwd=work)
+    except subprocess.TimeoutExpired:
+        print(f"FAIL {name}: eqy timed out after {PROOF_TIMEOUT_S} s")
+        return 1
+    (work / "eqy.log").write_text(log)
+    proved = len(re.findall(r"Successfully proved equivalence of partition", log))
+    unproved = re.findall(r"Failed to prove equivalence of partition (\S+)", log)
+    print(f"NOTE eqy over {top}: {proved} partitions proved, {len(unproved)} not, log in {work / 'eqy.log'}")
+    for partition in unproved:
+        print(f"NOTE not proved: {partition}")
+    if code != 0 or unproved or proved == 0 or "DONE" not in log:
+        print(f"FAIL {name}: eqy exited with {code}")
+        return 1
+    print(f"PASS {name}")
+    return 0
 
 
 def main():
@@ -300,10 +433,14 @@ def main():
     run_cmd = sub.add_parser("run", help="run the rows whose test is listed")
     run_cmd.add_argument("--jobs", type=int, default=4)
     run_cmd.add_argument("tests", nargs="+")
+    prove_cmd = sub.add_parser("prove", help="eqy of one row's mutant against the product")
+    prove_cmd.add_argument("id", type=int)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "prove":
+        return prove(args)
     return run(args)
 
 

@@ -5,6 +5,7 @@ import argparse
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -12,7 +13,17 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 KNOWN_FILE = Path("dv/known_failures.txt")
-TARGET_TIMEOUT_S = 1200
+# Time-out of each target pinned to two cores (doc/verification.rst, CI time), with the
+# reason. The longest sets the time of make test, which must leave .ci/run well inside
+# the 120 minutes of a CI job.
+TARGET_TIMEOUT_S = {
+    # both top-level models built from clean, then the CI set two tests at a time
+    "dv-test": 3600,
+    # two 300-case acquisition sweeps after the build
+    "test-frontend": 1800,
+}
+# every other unit test and the proofs
+DEFAULT_TIMEOUT_S = 1200
 RESULT_LINE = re.compile(r"^(PASS|FAIL|XFAIL|XPASS)\s+([\w.\-]+)")
 
 
@@ -29,6 +40,7 @@ def load_known():
 
 def run_target(target, coverage_dir=None):
     start = time.monotonic()
+    timeout = TARGET_TIMEOUT_S.get(target, DEFAULT_TIMEOUT_S)
     env = dict(os.environ)
     env.pop("JDB_COVERAGE_FILE", None)
     env.pop("JDB_COVERAGE_DIR", None)
@@ -38,21 +50,16 @@ def run_target(target, coverage_dir=None):
         shutil.rmtree(folder, ignore_errors=True)
         folder.mkdir(parents=True)
         env["JDB_COVERAGE_DIR"] = str(folder.resolve())
+    # make runs in its own process group, so that a time-out also stops the builds and tests below it
+    proc = subprocess.Popen(["make", "--no-print-directory", target], stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True, env=env, start_new_session=True)
     try:
-        proc = subprocess.run(
-            ["make", "--no-print-directory", target],
-            stdout=subprocess.PIPE,
-            stderr=subprocess.STDOUT,
-            text=True,
-            timeout=TARGET_TIMEOUT_S,
-            env=env,
-        )
-        output, code = proc.stdout, proc.returncode
-    except subprocess.TimeoutExpired as err:
-        partial = err.stdout or b""
-        if isinstance(partial, bytes):
-            partial = partial.decode(errors="replace")
-        output = partial + f"\ntimed out after {TARGET_TIMEOUT_S} s\n"
+        output, _ = proc.communicate(timeout=timeout)
+        code = proc.returncode
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        output, _ = proc.communicate()
+        output += f"\ntimed out after {timeout} s\n"
         code = -1
     return output, code, time.monotonic() - start
 
@@ -66,7 +73,7 @@ def main():
 
     known = load_known()
     passed = failed = 0
-    workers = max(1, min(len(targets), os.cpu_count() or 1, 4))
+    workers = max(1, min(len(targets), len(os.sched_getaffinity(0)), 4))
     with ThreadPoolExecutor(max_workers=workers) as pool:
         runs = list(pool.map(lambda target: run_target(target, args.coverage_dir), targets))
     for target, (output, code, seconds) in zip(targets, runs):

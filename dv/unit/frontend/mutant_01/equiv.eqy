@@ -17,6 +17,11 @@ gold-nomatch even_count_r
 gate-nomatch even_x_r
 gate-nomatch even_count_r
 
+# The SAT strategy closes most partitions in a second; the rest go to the PDR engine
+[strategy sat]
+use sat
+depth 10
+
 [strategy sby]
 use sby
 depth 20

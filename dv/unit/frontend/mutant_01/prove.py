@@ -46,7 +46,8 @@ def main(work):
         shutil.copy(HERE / name, work / name)
 
     env = {"TMPDIR": "/tmp", "PATH": subprocess.os.environ["PATH"]}
-    eqy = subprocess.run(["eqy", "-f", "equiv.eqy"], cwd=work, env=env, capture_output=True, text=True)
+    jobs = str(len(subprocess.os.sched_getaffinity(0)))
+    eqy = subprocess.run(["eqy", "-f", "-j", jobs, "equiv.eqy"], cwd=work, env=env, capture_output=True, text=True)
     log = eqy.stdout + eqy.stderr
     (work / "eqy.log").write_text(log)
     proved = len(re.findall(r"Successfully proved equivalence of partition", log))
