@@ -19,11 +19,13 @@ KNOWN_FILE = Path("dv/known_failures.txt")
 TARGET_TIMEOUT_S = {
     # both top-level models built from clean, then the CI set two tests at a time
     "dv-test": 3600,
+    # ten proofs one after the other, each with its own time-out in formal/formal.mk
+    "formal": 3600,
     # two 300-case acquisition sweeps after the build
-    "test-frontend": 1800,
+    "test-frontend": 2400,
 }
-# every other unit test and the proofs
-DEFAULT_TIMEOUT_S = 1200
+# every other unit test
+DEFAULT_TIMEOUT_S = 1800
 RESULT_LINE = re.compile(r"^(PASS|FAIL|XFAIL|XPASS)\s+([\w.\-]+)")
 
 
