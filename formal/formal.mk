@@ -2,7 +2,8 @@
 
 FORMAL_BUILD := build/formal
 FORMAL_SBY ?= sby
-# Per job. jdb_fft_sched:bmc, the longest, ran out of 240 s pinned to two cores on a loaded machine
+# Per job. jdb_fft_sched:bmc, the longest, took 40 s in CI pinned to two cores, but ran
+# out of 240 s in a run on the same two cores while they were busier
 FORMAL_TIMEOUT ?= 900
 FORMAL_JOBS := jdb_fifo:depth4 jdb_fifo:depth3 jdb_fft_sched:prove jdb_fft_sched:bmc \
   jdb_fft_tagq:depth4 jdb_fft_tagq:depth2 jdb_out:prove jdb_reorder:prove jdb_map:prove \

@@ -15,6 +15,8 @@ EXCLUSIONS_FILE = Path("dv/cover/exclusions.txt")
 MISSED_FILE = Path("dv/cover/missed.txt")
 KNOWN_FILE = Path("dv/known_failures.txt")
 DV_BUILDS = ["small", "large"]
+# Listing the tests of a build takes well under a second
+LIST_TIMEOUT_S = 60
 # Verilator point kinds: statement blocks and the arms of if, case and ?:
 LINE_COMMENTS = {"block", "if", "elsif", "else", "case"}
 BRANCH_COMMENTS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
@@ -111,7 +113,8 @@ def collect_data(args):
         binary = Path(args.dv) / build / "Vjdb_rx_top"
         if not binary.exists():
             raise Problem(f"top-level {build} build missing ({binary})")
-        listing = subprocess.run([str(binary), "--list"], stdout=subprocess.PIPE, text=True, timeout=60, check=True)
+        listing = subprocess.run([str(binary), "--list"], stdout=subprocess.PIPE, text=True, timeout=LIST_TIMEOUT_S,
+                                 check=True)
         for line in listing.stdout.splitlines():
             fields = line.split()
             if len(fields) != 2 or fields[1] != "ci":

@@ -9,6 +9,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -333,7 +334,12 @@ def run(args):
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         tests = sorted({row["test"] for row in rows})
         baseline = dict(zip(tests, pool.map(baseline_marks, tests)))
-        for row, (caught, line) in zip(rows, pool.map(lambda row: run_one(row, baseline, proofs), rows)):
+        def timed(row):
+            start = time.monotonic()
+            caught, line = run_one(row, baseline, proofs)
+            return caught, f"{line} ({time.monotonic() - start:.0f} s)"
+
+        for row, (caught, line) in zip(rows, pool.map(timed, rows)):
             name = f"mutant_{int(row['id']):02d}"
             listed = not caught and row["id"] not in proofs and (row["id"] in waived or name in known)
             if listed and line.startswith("FAIL"):

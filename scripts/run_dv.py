@@ -12,7 +12,12 @@ from pathlib import Path
 
 KNOWN_FILE = Path("dv/known_failures.txt")
 BUILDS = {"small": 1, "large": 2}
-TEST_TIMEOUT_S = {"ci": 600, "long": 3600}
+# Time-out of one test. The slowest CI test, clock_reversal_4k, took 580 s pinned to two
+# cores on a loaded machine (doc/verification.rst, CI time). The long set runs outside CI and
+# has not been timed on two cores.
+TEST_TIMEOUT_S = {"ci": 1200, "long": 3600}
+# Listing the tests of a build takes well under a second
+LIST_TIMEOUT_S = 60
 VERDICT = re.compile(r"^(PASS|FAIL) (\S+)(?:: (.*))?$")
 
 
@@ -28,7 +33,7 @@ def load_known():
 
 
 def list_tests(binary):
-    proc = subprocess.run([str(binary), "--list"], stdout=subprocess.PIPE, text=True, timeout=60)
+    proc = subprocess.run([str(binary), "--list"], stdout=subprocess.PIPE, text=True, timeout=LIST_TIMEOUT_S)
     if proc.returncode != 0:
         raise RuntimeError(f"{binary} --list exited with {proc.returncode}")
     tests = []

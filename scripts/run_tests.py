@@ -13,18 +13,13 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 KNOWN_FILE = Path("dv/known_failures.txt")
-# Time-out of each target pinned to two cores (doc/verification.rst, CI time), with the
-# reason. The longest sets the time of make test, which must leave .ci/run well inside
-# the 120 minutes of a CI job.
+# Time-out of each target, from its time pinned to two cores on a loaded machine
+# (doc/verification.rst, CI time). The step must leave .ci/run inside its 120 minutes.
 TARGET_TIMEOUT_S = {
-    # both top-level models built from clean, then the CI set two tests at a time
-    "dv-test": 3600,
-    # ten proofs one after the other, each with its own time-out in formal/formal.mk
-    "formal": 3600,
-    # two 300-case acquisition sweeps after the build
-    "test-frontend": 2400,
+    # both top-level models built from clean, then the CI set two tests at a time: 2,890 s
+    "dv-test": 4500,
 }
-# every other unit test
+# the slowest unit test, test-common, took 651 s and the ten proofs 141 s
 DEFAULT_TIMEOUT_S = 1800
 RESULT_LINE = re.compile(r"^(PASS|FAIL|XFAIL|XPASS)\s+([\w.\-]+)")
 
