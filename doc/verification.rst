@@ -263,34 +263,108 @@ The points that no test reaches are left in the figures, not excluded. Many of t
 CI time
 -------
 
-``.ci/run`` prints the wall time of every step (``TIME`` lines). The models that ``make test`` builds are the ones whose data ``make coverage`` merges, so coverage adds about a second. Both figures below come from clean clone runs of the final tree with an empty ``HOME`` on the same 8-core machine, and both closed with 836 passed and 0 failed. Neither ran alone: a synthesis of both builds ran beside the eight-core run, and the two-core run was pinned with ``taskset -c 0,1`` while the end of that synthesis used the machine.
+``.ci/run`` prints the wall time of every step (``TIME`` lines), and ``make dv-test`` the time of each top-level model build. The models that ``make test`` builds are the ones whose data ``make coverage`` merges, so coverage only reads them. The mutant copies build without coverage.
+
+The top-level models build in a few minutes because only the code where the simulation spends its time is optimized. ``dv/tests.mk`` passes ``-O2`` as Verilator's ``OPT_FAST``, which covers the eval code and the testbench's own sources, and leaves the slow-path files (start-up, constructors and the coverage set-up) at ``OPT_SLOW``, which is no optimization. Before, ``-O2`` went in ``-CFLAGS`` and so reached every file, and the one function that registers the large model's coverage points (15,756 lines in a single 3.4 MB file) took about 20 minutes to compile alone. ``--output-split`` and ``--output-split-cfuncs`` now cut that function and the other large ones into pieces, and the build uses every core (``nproc``). The unit test builds pass their level the same way.
+
+The flags do not change what the models compute. These tests print the same beat digests and MER with the old and the new build:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Beats and digest
+     - MER
+   * - ``e2e_4k_cp192``
+     - small
+     - 448,320, ``637c74c85b47b92b``
+     - 44.11 dB, ideal 44.21 dB
+   * - ``axis_backpressure``
+     - small
+     - 164,384, ``e6ea28da468e6d35``
+     -
+   * - ``two_channel_isolation``
+     - large
+     - 201,744, ``3c6d71bb9d9cd978`` (channel 0) and 23,352, ``e8e1f6569488e17a`` (channel 1)
+     - 44.14 dB, ideal 44.30 dB (channel 0)
+
+Build times of the two top-level models with the old flags (``-O2`` in ``-CFLAGS``, two jobs) and the new ones:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Old, 8 cores
+     - Old, 2 cores
+     - New, 8 cores
+     - New, 2 cores
+   * - small (``NUM_CHANNELS=1``)
+     - 4,071 s
+     - 4,089 s
+     - 781 s
+     - 255 s
+   * - large (``NUM_CHANNELS=2``)
+     - 6,981 s
+     - not measured
+     - 679 s
+     - 348 s
+
+None of these builds ran on a quiet machine, and the columns ran under different loads. The old builds and the new eight-core builds ran at the same time as each other, with the old two-core build pinned to cores 2 and 3 (``taskset -c 2,3``), so that it would not share cores with the old eight-core build. The new two-core figures come from ``make dv-test`` in the CI run below, beside the unit tests. In an earlier clean-clone CI run on an 8-core machine of the same kind, the old builds took 319 s (small) and 1,369 s (large). In one run of ``axis_backpressure`` on each small build, side by side, the new build spent 38.8 s of user time against 35.9 s for the old one, so the simulation itself may be up to 8% slower. We accept that for the shorter builds.
+
+The run below is of a clean clone with an empty ``HOME``, pinned to two cores with ``taskset -c 0,1`` on an 8-core machine (Intel Xeon Processor at 2.00 GHz, as ``lscpu`` names it). The machine was shared. Other builds, simulations, syntheses and layouts ran on it throughout and kept its load average between 30 and 48, so every figure here is several times what an idle two-core machine would take (``make lint`` took 171 s, against 5 s in an earlier run on a quieter machine).
+
+The run closed with 839 passed and 0 failed, exit code 0.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - 8 cores
      - 2 cores
    * - lint
-     - 4 s
-     - 5 s
+     - 171 s
    * - elab
-     - 7 s
-     - 8 s
+     - 207 s
    * - test
-     - 633 s
-     - 793 s
+     - 2,900 s
    * - coverage
-     - 1 s
-     - 1 s
+     - 17 s
    * - mutants
-     - 230 s
-     - 540 s
+     - 2,112 s
    * - total
-     - 875 s (14.6 min)
-     - 1,347 s (22.5 min)
+     - 5,407 s (90.1 min)
 
-The test step is the long pole. Most of it is the build of the two top-level models and of the unit models, and the acquisition test's two 300-case sweeps. The two-core total is well inside the 120-minute limit, and the eight-core total within half an hour.
+The test step is the long pole, and within it ``make dv-test``: its two model builds and 50 top-level tests, two at a time, took about 2,890 s, while the unit tests and proofs beside it were done after about 2,400 s. The mutants step ran 31 rows four at a time and closed with 30 passed (28 killed and rows 1 and 24 proved) and row 28 reported as waived. The total of 90 minutes leaves a quarter of the 120-minute limit spare even on this busy machine.
+
+Every time-out is set from these runs. A test or proof that runs out of its time fails, as a failure would. The run used the time-outs of the commit it cloned, 3,600 s for ``make dv-test`` and 600 s for one top-level test. ``clock_reversal_4k`` came within 20 s of the latter, so both were raised afterwards to the values below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Time-out
+     - Value
+     - Measured pinned to two cores
+   * - ``make dv-test`` (``scripts/run_tests.py``)
+     - 4,500 s
+     - 2,890 s
+   * - any other target of ``make test``
+     - 1,800 s
+     - 651 s (``test-common``), 141 s for the ten proofs
+   * - one top-level CI test (``scripts/run_dv.py``)
+     - 1,200 s
+     - 580 s (``clock_reversal_4k``)
+   * - one proof (``formal/formal.mk``)
+     - 900 s
+     - 40 s (``jdb_fft_sched_bmc``), and more than 240 s when the cores were busier
+   * - one unit test in a mutant copy (``scripts/mutants.py``)
+     - 1,800 s
+     - not timed per row in this run (``test-common``, the slowest unit test, took 651 s in ``make test``)
+   * - the top-level mutant test, with its model build
+     - 2,700 s
+     - not timed per row in this run (row 14 and its first run on the unchanged sources both ended within 22 minutes of the step's start)
+   * - one mutant proof
+     - 1,800 s
+     - 245 s for ``make prove-mutant-01`` run alone, unpinned, on the loaded machine
 
 Mutants
 -------
@@ -301,7 +375,7 @@ Mutants
 
 A surviving row is closed either by a proof named in ``dv/mutants/proofs.txt``, which ``make mutants`` runs for that row and which must reach its ``PASS`` line, or by a waiver with its reason in ``dv/mutants/waivers.txt``. ``make prove-mutant-N`` runs eqy on the module that row N changes, the mutant against the committed sources. Row 1 has its own proof, ``make prove-mutant-01``, because two of its pair registers are equal only from a reset, which eqy cannot assume. There eqy proves every other partition and a PDR proof of both copies from one reset closes the two pair registers. Row 24 is closed by ``make prove-mutant-24`` (all 175 partitions of ``jdb_lock_trial``), and its waiver is gone. For row 28, ``make prove-mutant-28`` proves 386 of the 387 partitions of ``jdb_fft_inbuf`` and fails on ``rd_words_left_r``, whose reset value is the mutation, so row 28 keeps its waiver.
 
-Of the 31 rows, 27 are killed, rows 1 and 24 are closed by their proofs and row 28 by its waiver. Rows 35 and 36 were drawn to replace row 9, whose line the split of the acquisition removed, and each needed a sharper unit check to be killed.
+Of the 31 rows, 28 are killed (row 14 among them), rows 1 and 24 are closed by their proofs and row 28 by its waiver. Rows 35 and 36 were drawn to replace row 9, whose line the split of the acquisition removed, and each needed a sharper unit check to be killed.
 
 Layout
 ------
