@@ -32,24 +32,24 @@ contains:
      - pilots in the running mean less one, up to 7
    * - ``noise``
      - 16
-     - time-averaged residual energy, zero until a residual has been seen
+     - time-averaged noise of one pilot estimate, zero until a residual has been seen
 
 The noise word is a 4-bit exponent over a 12-bit mantissa, value = mant x 2^exp, which
-covers residual energies up to 2^27 - 1 (larger ones are clamped). A non-zero value
-always has a non-zero mantissa.
+covers values up to 2^27 - 1 (larger residuals are clamped). A non-zero value always has
+a non-zero mantissa.
 
 Pass 2 reads every word of the symbol once through a four-word prefetch queue and writes
 it back after both of its entries have been updated. Pass-1 reads take the RAM port
 first and answer three cycles later with the entry's ``h`` and ``valid``. Pass-1 and
 pass-2 traffic must not overlap.
 
-A pass-1 read reports a valid entry as invalid when its residual energy is large against
-its own power, so the phase fit gives that pilot no weight. We compare leading-one
+A pass-1 read reports a valid entry as invalid when its noise is large against its own
+power, so the phase fit gives that pilot no weight. We compare leading-one
 positions rather than products to keep the test in the read stage. With P the position
 of the leading one of the noise value and L that of the larger of \|Re h\| and \|Im h\|
 (a negative part taken as its ones' complement, L = 0 for a zero estimate), the entry
 is dropped when the noise is non-zero and P + 3 >= 2L. This always drops a pilot whose
-residual reaches 1/8 of its power and never one below 1/64. A typical case is a
+noise reaches 1/8 of its power and never one below 1/64. A typical case is a
 continuous pilot a few subcarriers from a strong tone inside an exclusion band. Its
 leakage rotates from symbol to symbol and would otherwise pull the common phase and
 delay of every symbol (``interferer_beside_cp``). The smoothing still uses the entry,
@@ -85,11 +85,11 @@ it grows too old, and a number wrap can never bring it back.
      - 0
    * - pilot, fresh, noise 0
      - h + step(H_ls - h)
-     - e
+     - sigma^2
      - count + 1 while running, else unchanged
    * - pilot, fresh, noise known
      - h + step(H_ls - h)
-     - R + floor((e - R) / 2^b)
+     - R + floor((sigma^2 - R + r) / 2^b)
      - count + 1 while running, else unchanged
    * - not a pilot, fresh
      - unchanged
@@ -100,9 +100,10 @@ it grows too old, and a number wrap can never bring it back.
      - 0
      - 0
 
-Here a is ``est_avg_acq`` or ``est_avg_track`` by gear, b is ``est_noise_avg``,
-e = |H_ls - h_old|^2 clamped to 2^27 - 1, and R is the old noise value. A noise result of
-zero is raised to one. A pilot update also sets ``valid`` and ``symbol``.
+Here a is ``est_avg_acq`` or ``est_avg_track`` by gear, b is ``est_noise_avg``, R is the
+old noise value, r = 2^(b-1) (0 for b = 0) rounds the step, and sigma^2 is the residual
+scaled to the noise of one pilot estimate (see `Noise and MER`_). A pilot update also
+sets ``valid`` and ``symbol``.
 
 The time average starts as a running mean and turns into a first-order average with
 coefficient 2^-a. The incoming pilot is number m = count + 2 of the mean, and the update
@@ -161,13 +162,28 @@ symbols after the start, against 24 (``make dv-test``).
 Noise and MER
 -------------
 
-The residual of a first-order average with coefficient 2^-a has the variance of one
-observation times 1 + 2^-a / (2 - 2^-a) = 2 / (2 - 2^-a). We undo that factor with a
-shift, so the noise handed to the equalizer is the variance of one pilot estimate,
-sigma_p^2 = R (1 - 2^-(a+1)), computed on the mantissa (``o_noise`` keeps the exponent
-and carries mant - (mant >> (a + 1))). Since H_ls = H + n/A, the data-bin noise variance
-is sigma_p^2 / g^2. Zero on ``o_noise`` means no noise estimate yet, which is the case
-until a subcarrier has had two pilot updates in a row while fresh.
+Each pilot update measures its residual energy e = |H_ls - h_old|^2 (clamped to
+2^27 - 1) against the time average it is about to change. The average carries noise of
+its own, so the residual holds more than the noise sigma_p^2 of one pilot estimate:
+1 + 1/(m - 1) times as much against a running mean of m - 1 pilots, and
+1 + 2^-a / (2 - 2^-a) = 2 / (2 - 2^-a) times as much against the first-order average in
+its steady state. We scale every residual back before it is used. With E = max(e, 1),
+
+   sigma^2 = E - floor(E s / 2^16) for a running update (s as in step, so E (1 - 1/m))
+
+   sigma^2 = E - floor(E / 2^(a+1)) otherwise
+
+which is at least 1. The noise average R (table above) takes these values, so it is an
+unbiased estimate of sigma_p^2 from its first update on, and ``o_noise`` carries R as it
+is stored. Note that the factor has to be applied per residual. An entry's first
+residuals come from the running mean, at 2, 1.5, 1.33 ... times sigma_p^2, and an
+average of raw residuals scaled only by the steady-state factor reads high for as long
+as it remembers them (up to 1.1 dB with b = 3). The step of R is rounded rather than
+floored, because a floored first-order average settles about (2^b - 1) / 2 units low.
+
+Since H_ls = H + n/A, the noise of a data bin is sigma_p^2 / g^2. Zero on ``o_noise``
+means no noise estimate yet, which is the case until a subcarrier has had two pilot
+updates in a row while fresh.
 
 The symbol MER is reported at the end of each pass 2 from the pilots that had a residual
 in that symbol. It is the mean over those P pilots of each pilot's noise over its own
@@ -177,16 +193,8 @@ channel power:
 
 in unsigned quarter-decibel steps, rounded, saturated to 0..65,535, with ``o_mer_valid``
 pulsed once. Here g = ``pilot_gain`` / 2^15 scales the noise of a pilot estimate to that
-of a data cell, and e is the symbol's own residual energy, so the MER follows each symbol
-rather than the slow noise averages. Each residual is corrected for the noise of the
-average it was taken against. With E = max(e, 1),
-
-   sigma^2 = E - floor(E s / 2^16) for a running update (s as in step, so E (1 - 1/m))
-
-   sigma^2 = E - floor(E / 2^(a+1)) otherwise
-
-because against a running mean of m - 1 pilots the residual holds 1 + 1/(m - 1) times
-the variance of one pilot.
+of a data cell, and sigma^2 is the symbol's own scaled residual, so the MER follows each
+symbol rather than the slow noise averages.
 
 We divide per pilot because a data cell sees the noise divided by the power of its own
 subcarrier, so the MER of the data cells follows the harmonic mean of the channel power.
@@ -326,6 +334,82 @@ in quarter decibels, rounded and saturated to 0..255, computed from base-2 logar
 with the 64-entry table (within one step). A bin with no valid estimate outputs zero
 value and reliability 0. A bin with a valid estimate but no noise estimate (``o_noise``
 zero) outputs its value with reliability 0.
+
+Reliability accuracy
+~~~~~~~~~~~~~~~~~~~~
+
+The specification bounds the mean of the reliability over the data cells of a symbol,
+against the mean of 10 log10(|H_k|^2 / sigma^2), to -0.9 .. +0.6 dB in the steady state
+with a = b = 3. The range is the sum of the terms below, each taken at its worst. A
+positive term makes the reliability read high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Bound
+     - Why
+   * - scale of R
+     - 0
+     - every value averaged has the expectation sigma_p^2 (Noise and MER), exactly in
+       the running mean and in the steady state of the first-order average
+   * - logarithm of a noisy R
+     - 0 .. +0.18 dB
+     - see below
+   * - start-up of the averages
+     - -0.1 .. +0.1 dB
+     - see below
+   * - noise the receiver adds
+     - -0.5 .. 0 dB
+     - see below
+   * - logarithm table
+     - -0.15 .. +0.15 dB
+     - 0.012 of a unit of log2 at most for each of |H|^2, g (twice) and R, times 3.01 dB
+   * - rounding to a quarter decibel
+     - -0.125 .. +0.125 dB
+     - half a step, usually near zero in the mean
+   * - fixed point of R
+     - -0.02 .. 0 dB
+     - the rounded step leaves R about half a unit high, and sigma_p^2 is about 120 units
+       at 45 dB in 4K (data bins of about 1.5e7 units at the recommended schedule,
+       Design description, FFT scaling); the truncated mantissa is within 2^-11
+   * - smoothed |H|^2
+     - below 0.01 dB
+     - the estimate's own noise adds to its power, and it is a small part of sigma_p^2,
+       which is itself below 1e-4 of |H|^2 at 35 dB with A = 2
+
+Logarithm of a noisy R. The reliability is the logarithm of R, and a logarithm of a
+noisy value is biased low by about (10 / ln 10) var(R) / (2 E[R]^2) dB, which makes the
+reliability read high. Each sigma^2 is exponentially distributed (the squared magnitude
+of complex Gaussian noise), so var(R) / E[R]^2 is the sum of the squared weights of R.
+After n updates from a restart, R weighs its first value by (1 - 2^-b)^(n-1) and
+value n - j by 2^-b (1 - 2^-b)^j, so the sum of squared weights is
+q + (1 - q) 2^-b / (2 - 2^-b) with q = (1 - 2^-b)^(2(n-1)). At b = 3 that is 1/15 in the
+steady state (+0.145 dB) and 0.084 after 16 updates (+0.18 dB). The first updates are
+far worse (+2.5 dB for a single value), which is why the accuracy is given for the steady
+state only.
+
+Start-up of the averages. Before the tracking gear an entry runs with a = 1, and its
+first updates in the tracking gear continue the running mean from an average whose noise
+is not that of a mean of m - 1 pilots. Those sigma^2 values are off by at most 12%, and
+16 updates later they weigh (1 - 2^-3)^16 = 0.12 in R, which is 0.06 dB. When the
+running mean ends at m = 2^a, the average still has the noise of the mean (2^-a of a
+pilot) rather than the steady 2^-a / (2 - 2^-a), so sigma^2 reads high by up to
+(1 + 2^-a)(1 - 2^-(a+1)) - 1 = 5.5% at a = 3. The excess decays by (1 - 2^-a)^2 per
+update and is below 0.03 dB in R after the 16 updates. Together they stay within 0.1 dB
+either way.
+
+Noise the receiver adds. The residuals see every error that the pilots see after the
+FFT, such as its rounding, inter-carrier interference and the loops' jitter, and so do
+the data cells. The reliability therefore follows the SNR of the equalized cell, which
+is below |H_k|^2 / sigma^2 by the receiver's own loss. That loss is bounded by the 0.5 dB
+MER allowance against the ideal receiver, and it is about 0.1 dB at 45 dB
+(``e2e_4k_cp192``, ``make dv-test``).
+
+``reliability_4k_45db``, ``reliability_4k_35db``, ``reliability_8k_45db`` and
+``reliability_8k_35db`` check the range on links with three echoes and no interferer.
+They skip 144 output symbols, which covers the 16 symbols from lock to the tracking gear
+and 16 pattern periods of 8 symbols, and take the mean over the next 24.
 
 The type is ``SC_CP`` when ``is_cp`` is set, else ``SC_PLC`` for ``is_plc``, else
 ``SC_SP`` for ``is_sp``, else ``SC_DATA``. The last output beat of a symbol carries

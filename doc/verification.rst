@@ -510,7 +510,7 @@ Weaknesses found by review or probes:
 * The pass-1 fit tolerances in ``test-tracking`` were widened from 5e-5 to 1e-4 sample after a noisy 8K symbol reached 7.5e-5. No fixed-point analysis backs either figure.
 * The acquisition boundary tolerance in ``test-frontend`` was set from the window requirement after the first results were seen.
 * The thresholds of the acquisition's suffix check (an eighth and a quarter of the roll-off apart, a dip of a sixteenth of the roll-off and six standard deviations, and no dip test for a roll-off of 64 or more with a shift within 32 samples) and its suffix lead were chosen against the ``test-frontend`` sweep and tightened until the plain cases of ``make sweep-acq`` were unchanged. No analysis bounds how often a channel outside these sweeps takes echoes for a suffix.
-* The reliability check of the end-to-end tests (mean within 3 dB of the true SNR) is the testbench's own limit, because the specification does not bound it. ``reset_values_8k`` passes it with a mean error of -2.99 dB.
+* The end-to-end tests check the reliability from the third pattern period on, within 3 dB of the true SNR. That is the testbench's own limit, because it runs before the steady state for which the specification gives the accuracy, while the noise averages still hold few residuals and read high (Channel estimator, equalizer and output page, Reliability accuracy). The specified accuracy is checked by the ``reliability_*`` tests only, on links with three echoes and white noise, and the 8K ones run in the long set.
 * The discriminator of the window alignment (``jdb_align``) pulls in from about ±95 samples in 8K. Beyond that, or from about 40 samples in 4K with a backoff (a 4K case with a roll-off of 96 and a backoff of 48 read -19.1 for a window 42 samples late before the acquisition corrected for the suffix), it can settle on a wrong peak with ``o_ok`` set and move the windows further late. The acquisition now leaves the first windows within a few samples, so no test reaches this, but nothing in the design detects it.
 * ``jdb_align`` is large for what it does (87,885 cells and 11,191 µm² alone in ``make unit-timing``, close to ``jdb_fft``), because each of its four windows keeps its own sums and its rotator runs on every beat.
 * ``tb_cp_track`` (``test-tracking``) fails symbol 0 with ``+seed=3`` and ``+seed=6`` and a noisy symbol 8 with ``+seed=9`` on the unchanged test and RTL. The CI seeds 1 and 2 pass, and the cause has not been found.

@@ -438,26 +438,25 @@ module jdb_chest
   );
 
   jdb_chest_smooth u_smooth (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_meta_valid    (meta_valid),
-      .i_meta          (meta),
-      .i_meta_half     (meta_ctx.half),
-      .i_meta_bank     (meta_ctx.bank),
-      .i_lead_valid    (lead_valid),
-      .i_lead          (lead),
-      .i_lead_avg_shift(lead_ctx.avg_shift),
-      .o_sel_valid     (sel_valid),
-      .o_sel_bank      (sel_bank),
-      .o_sel_kind      (sel_kind),
-      .o_sel_distance  (sel_distance),
-      .o_sel_half      (sel_half),
-      .i_taps          (taps),
-      .o_beat          (o_beat),
-      .o_info          (o_info),
-      .o_est           (o_est),
-      .o_est_valid     (o_est_valid),
-      .o_noise         (o_noise)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_meta_valid  (meta_valid),
+      .i_meta        (meta),
+      .i_meta_half   (meta_ctx.half),
+      .i_meta_bank   (meta_ctx.bank),
+      .i_lead_valid  (lead_valid),
+      .i_lead        (lead),
+      .o_sel_valid   (sel_valid),
+      .o_sel_bank    (sel_bank),
+      .o_sel_kind    (sel_kind),
+      .o_sel_distance(sel_distance),
+      .o_sel_half    (sel_half),
+      .i_taps        (taps),
+      .o_beat        (o_beat),
+      .o_info        (o_info),
+      .o_est         (o_est),
+      .o_est_valid   (o_est_valid),
+      .o_noise       (o_noise)
   );
 
   // Symbol MER over the pilots that had a residual, as the mean of each pilot's noise over

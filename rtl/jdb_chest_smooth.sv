@@ -17,9 +17,8 @@ module jdb_chest_smooth
     input logic        i_meta_bank,
 
     // Updated entry at the lead
-    input logic        i_lead_valid,
-    input lead_t       i_lead,
-    input logic  [3:0] i_lead_avg_shift,
+    input logic  i_lead_valid,
+    input lead_t i_lead,
 
     // Coefficient sets
     output logic                   o_sel_valid,
@@ -68,7 +67,6 @@ module jdb_chest_smooth
     p2_beat_t beat;
     sc_info_t info;
     noise_t noise;
-    logic [3:0] avg_shift;
   } centre_t;
 
   typedef logic signed [SUM_W-1:0] sum_t;
@@ -311,7 +309,6 @@ module jdb_chest_smooth
     centre_q[0].beat <= lead_win_r[CENTRE_TAP].beat;
     centre_q[0].info <= lead_win_r[CENTRE_TAP].info;
     centre_q[0].noise <= lead_win_r[CENTRE_TAP].noise;
-    centre_q[0].avg_shift <= i_lead_avg_shift;
   end
 
   // Sum of products, one adder level per stage
@@ -390,7 +387,7 @@ module jdb_chest_smooth
     o_est.re <= round_out(est_re_r);
     o_est.im <= round_out(est_im_r);
     o_info <= centre_q[CENTRE_DELAY-1].info;
-    o_noise <= noise_out(centre_q[CENTRE_DELAY-1].noise, centre_q[CENTRE_DELAY-1].avg_shift);
+    o_noise <= centre_q[CENTRE_DELAY-1].noise;
     beat_out_r <= centre_q[CENTRE_DELAY-1].beat;
   end
 
@@ -422,14 +419,6 @@ module jdb_chest_smooth
       return -18'sh1ffff;
     end
     return head[17:0];
-  endfunction
-
-  // Variance of one observation: the residual energy times 1 - 2^-(a+1)
-  function automatic logic [15:0] noise_out(input noise_t noise, input logic [3:0] avg_shift);
-    noise_t result;
-    result.exp  = noise.exp;
-    result.mant = noise.mant - (noise.mant >> (avg_shift + 4'd1));
-    return result;
   endfunction
 
   if (WEIGHT_DELAY < 1 || ACC_DELAY < 1 || CENTRE_DELAY < 2) begin : g_bad_delay

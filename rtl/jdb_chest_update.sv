@@ -1,7 +1,8 @@
 // Store update at the estimator's lead position, one beat per cycle. A pilot's least-
 // squares estimate (bin times reference sign times 1/A) starts a fresh entry or moves
-// the time average by 2^-a, and the residual against the old average feeds the noise
-// average. Entries past the age limit come out invalid, so every pass ages the store.
+// the time average by 2^-a. The residual against the old average, scaled to the variance
+// of one pilot estimate, feeds the noise average and the symbol MER. Entries past the age
+// limit come out invalid, so every pass ages the store.
 module jdb_chest_update
   import jdb_pkg::*;
   import jdb_chest_pkg::*;
@@ -64,7 +65,7 @@ module jdb_chest_update
   logic [STAGES:2] running_q;
   logic [SHARE_W-1:0] share_r;
   logic [3:0] mean_next;
-  logic [6:3][3:0] mean_q;
+  logic [4:3][3:0] mean_q;
   iq18_t [STAGES:5] h_new_q;
   iq18_t [4:3] hls_q;
 
@@ -81,26 +82,28 @@ module jdb_chest_update
   logic signed [DIFF_W-1:0] diff_im_r;
   logic signed [STEP_PROD_W-1:0] step_re_r;
   logic signed [STEP_PROD_W-1:0] step_im_r;
-  logic [SHARE_W-1:0] mer_share_r;
-  logic [MER_PROD_W-1:0] mer_prod_r;
-  logic [NOISE_FIX_W-1:0] x_8_r;
-  logic [NOISE_FIX_W-1:0] sigma_steady_r;
   logic signed [SQ_W-1:0] sq_re_r;
   logic signed [SQ_W-1:0] sq_im_r;
   logic [NOISE_FIX_W-1:0] x_r;
   logic [NOISE_FIX_W-1:0] r_old_r;
+  logic [SHARE_W-1:0] mean_share_r;
   logic signed [35:0] hp_re_r;
   logic signed [35:0] hp_im_r;
-  logic signed [RES_W-1:0] t_r;
+  logic [MER_PROD_W-1:0] kept_prod_r;
+  logic [NOISE_FIX_W-1:0] sigma_steady_r;
   logic [NOISE_FIX_W-1:0] x_6_r;
-  logic [NOISE_FIX_W-1:0] x_7_r;
   logic [NOISE_FIX_W-1:0] r_old_6_r;
+  logic signed [RES_W-1:0] r_base_6_r;
+  logic [NOISE_FIX_W-1:0] kept_running;
+  logic [NOISE_FIX_W-1:0] sigma_7_r;
+  logic signed [RES_W-1:0] t_r;
+  logic [NOISE_FIX_W-1:0] r_old_7_r;
   logic [STAGES:7][35:0] power_r;
+  logic [NOISE_FIX_W-1:0] sigma_8_r;
   logic [NOISE_FIX_W-1:0] r_new_r;
-  logic [NOISE_FIX_W-1:0] r_new_8_r;
   logic [NOISE_FIX_W-1:0] sigma_r;
   logic [POS_W-1:0] lead_pos;
-  logic [NOISE_EXP_W-1:0] exp_r;
+  logic [NOISE_EXP_W-1:0] noise_exp;
   noise_t noise_new_r;
 
   // Carry
@@ -131,9 +134,7 @@ module jdb_chest_update
       known_q[s]   <= known_q[s-1];
       running_q[s] <= running_q[s-1];
     end
-    for (int s = 4; s <= 6; s++) begin
-      mean_q[s] <= mean_q[s-1];
-    end
+    mean_q[4] <= mean_q[3];
     for (int s = 6; s <= STAGES; s++) begin
       h_new_q[s] <= h_new_q[s-1];
     end
@@ -208,40 +209,57 @@ module jdb_chest_update
       h_new_q[5].re <= add_step(old_q[4].h.re, step_re_r);
       h_new_q[5].im <= add_step(old_q[4].h.im, step_im_r);
     end
-    x_r <= clamp_energy(SQ_W'(sq_re_r) + SQ_W'(sq_im_r));
+    x_r <= nonzero(clamp_energy(SQ_W'(sq_re_r) + SQ_W'(sq_im_r)));
     r_old_r <= noise_value(old_q[4].noise);
+    mean_share_r <= mean_share(mean_q[4]);
   end
 
-  // Stage 6: step of the noise average, estimate power
+  // Stage 6: the variance of one pilot estimate, from this residual. Against a running mean
+  // of m - 1 pilots the residual holds 1 + 1/(m - 1) times that variance, so we keep
+  // 1 - 1/m of it, and 1 - 2^-(a+1) once the average is exponential. Both the noise
+  // average and the MER take this corrected value, because an average of raw residuals
+  // reads high for as long as it remembers the first pilots of a running mean.
   always_ff @(posedge i_clk) begin
-    t_r <= RES_W'(x_r) - RES_W'(r_old_r);
+    kept_prod_r <= MER_PROD_W'(x_r) * MER_PROD_W'(mean_share_r);
+    sigma_steady_r <= x_r - (x_r >> (ctx_q[5].avg_shift + 4'd1));
     x_6_r <= x_r;
     r_old_6_r <= r_old_r;
+    r_base_6_r <= RES_W'(r_old_r) - RES_W'(half_step(ctx_q[5].noise_shift));
     hp_re_r <= h_new_q[5].re * h_new_q[5].re;
     hp_im_r <= h_new_q[5].im * h_new_q[5].im;
   end
 
-  // Stage 7: new noise average. The step is floored, which biases the average low by
-  // half an LSB at most.
+  // Stage 7: corrected variance, and its step against the old noise average as one
+  // three-input add. The base carries half a step, so that the shift below rounds.
+  assign kept_running = NOISE_FIX_W'(kept_prod_r >> SHARE_FRAC);
+
   always_ff @(posedge i_clk) begin
-    if (fresh_q[6] && known_q[6]) begin
-      r_new_r <= nonzero(NOISE_FIX_W'($signed(RES_W'(r_old_6_r)) + (t_r >>> ctx_q[6].noise_shift)));
+    sigma_7_r <= running_q[6] ? x_6_r - kept_running : sigma_steady_r;
+    if (running_q[6]) begin
+      t_r <= RES_W'(x_6_r) - r_base_6_r - RES_W'(kept_running);
     end else begin
-      r_new_r <= nonzero(x_6_r);
+      t_r <= RES_W'(sigma_steady_r) - r_base_6_r;
     end
-    x_7_r <= nonzero(x_6_r);
-    mer_share_r <= mean_share(mean_q[6]);
+    r_old_7_r  <= r_old_6_r;
     power_r[7] <= 36'(hp_re_r) + 36'(hp_im_r);
     for (int s = 8; s <= STAGES; s++) begin
       power_r[s] <= power_r[s-1];
     end
   end
 
-  // Stage 8: exponent, and the variance of one observation for the MER. The MER takes this
-  // symbol's own residual rather than the noise average, which would carry the error of
-  // the first estimates after lock for hundreds of symbols. Against a running mean of
-  // m - 1 pilots the residual holds 1 + 1/(m - 1) times that variance, so we keep
-  // 1 - 1/m of it, and 1 - 2^-(a+1) once the average is exponential.
+  // Stage 8: new noise average. A floored step would leave the average about
+  // (2^b - 1) / 2 low, so the step is rounded. A corrected variance is at least 1, and so
+  // is the average.
+  always_ff @(posedge i_clk) begin
+    if (fresh_q[7] && known_q[7]) begin
+      r_new_r <= NOISE_FIX_W'($signed(RES_W'(r_old_7_r)) + (t_r >>> ctx_q[7].noise_shift));
+    end else begin
+      r_new_r <= sigma_7_r;
+    end
+    sigma_8_r <= sigma_7_r;
+  end
+
+  // Stage 9: pack the noise word, beside the entry
   always_comb begin
     lead_pos = '0;
     for (int b = 0; b < NOISE_FIX_W; b++) begin
@@ -249,31 +267,20 @@ module jdb_chest_update
         lead_pos = POS_W'(b);
       end
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    exp_r <= (lead_pos >= POS_W'(NOISE_MANT_W)) ?
+    noise_exp = (lead_pos >= POS_W'(NOISE_MANT_W)) ?
         NOISE_EXP_W'(lead_pos - POS_W'(NOISE_MANT_W - 1)) : '0;
-    r_new_8_r <= r_new_r;
-    mer_prod_r <= MER_PROD_W'(x_7_r) * MER_PROD_W'(mer_share_r);
-    x_8_r <= x_7_r;
-    sigma_steady_r <= x_7_r - (x_7_r >> (ctx_q[7].avg_shift + 4'd1));
   end
 
-  always_ff @(posedge i_clk) begin
-    sigma_r <= running_q[8] ? x_8_r - NOISE_FIX_W'(mer_prod_r >> SHARE_FRAC) : sigma_steady_r;
-  end
-
-  // Stage 9: pack the noise word, beside the entry
   always_ff @(posedge i_clk) begin
     if (upd_q[8] && fresh_q[8]) begin
-      noise_new_r.exp  <= exp_r;
-      noise_new_r.mant <= NOISE_MANT_W'(r_new_8_r >> exp_r);
+      noise_new_r.exp  <= noise_exp;
+      noise_new_r.mant <= NOISE_MANT_W'(r_new_r >> noise_exp);
     end else if (!upd_q[8] && fresh_q[8]) begin
       noise_new_r <= old_q[8].noise;
     end else begin
       noise_new_r <= '0;
     end
+    sigma_r <= sigma_8_r;
   end
 
   // Stage 9: the updated entry
@@ -323,6 +330,11 @@ module jdb_chest_update
       return H_MIN;
     end
     return head[17:0];
+  endfunction
+
+  // Half of the noise-average step 2^-b, zero for b = 0
+  function automatic logic [NOISE_FIX_W-1:0] half_step(input logic [3:0] shift);
+    return (shift == '0) ? '0 : NOISE_FIX_W'(1) << (shift - 4'd1);
   endfunction
 
   // The m-th pilot of an entry still joins a running mean when 1/m is at least 2^-a

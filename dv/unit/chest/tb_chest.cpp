@@ -167,17 +167,22 @@ class Model {
         e.h_re += step(d_re);
         e.h_im += step(d_im);
         int64_t x = std::min<int64_t>(int64_t(d_re) * d_re + int64_t(d_im) * d_im, NOISE_MAX);
-        int64_t r = x;
-        if (e.noise != 0) {
-          int64_t old = noise_value(e.noise);
-          r = old + floor_div_pow2(x - old, set.noise_avg);
-        }
-        if (r == 0) r = 1;
-        e.noise = noise_pack(r);
-        const double power = double(e.h_re) * e.h_re + double(e.h_im) * e.h_im;
+        // Residual scaled to the variance of one pilot estimate, for the average and the MER
         const int64_t residual = std::max<int64_t>(x, 1);
         const int64_t kept =
             running ? residual - ((residual * mean_share(m)) >> 16) : residual - (residual >> (avg + 1));
+        int64_t r = kept;
+        if (e.noise != 0) {
+          int64_t old = noise_value(e.noise);
+          const int64_t half = set.noise_avg ? int64_t(1) << (set.noise_avg - 1) : 0;
+          r = old + floor_div_pow2(kept - old + half, set.noise_avg);
+        }
+        if (r < 1) {
+          std::printf("model: noise average %lld below one\n", static_cast<long long>(r));
+          std::exit(2);
+        }
+        e.noise = noise_pack(r);
+        const double power = double(e.h_re) * e.h_re + double(e.h_im) * e.h_im;
         // Ratios are kept with 28 fraction bits, at least one LSB, below 2^12
         const double lsb = std::ldexp(1.0, -28);
         const double ratio_max = std::ldexp(1.0, 12) - lsb;
@@ -200,8 +205,7 @@ class Model {
       x.bin_im = bins[m].imag();
       x.info = info[m].bits();
       const Entry& own = store[m];
-      int mant = own.noise & 0xfff;
-      x.noise = own.noise == 0 ? 0 : ((own.noise & 0xf000) | (mant - (mant >> (avg + 1))));
+      x.noise = own.noise;
       x.est_valid = false;
       x.est_re = x.est_im = 0;
       if (!usable(m)) continue;

@@ -75,6 +75,7 @@ The CI set (`dv-test`):
 | `isolation_compare` | large | the same channel 0 stimulus run with channel 1 idle, then with channel 1 loading the FFT, reset eight times, switched to 8K and back, starved, faded and register-reset: channel 0's beats identical |
 | `mer_threshold` | small | MER threshold above and below the running MER: `MER_LOW` count against the symbols seen, one interrupt after a clear |
 | `mer_register_45db`, `mer_register_35db` | small | the `MER` register against the testbench's MER of the same symbols, within the specification's tolerance |
+| `reliability_4k_45db`, `reliability_4k_35db` | small | 4K, 192 prefix, three echoes, no interferer: after 144 output symbols, the mean reliability over 24 symbols against the channel model's \|H\|² over the noise variance, within the specification's -0.9 to +0.6 dB, and no data cell at 0 |
 | `reset_global`, `reset_channel_port`, `reset_channel_register` | small | each reset alone in mid-traffic, with a sample, an AXI4-Lite access and a stream handshake in the first cycle after it ends |
 | `reset_values_4k`, `reset_values_8k` | small | end to end with thresholds and loop gains left at their reset values |
 | `acq_first_valid_8k_cp1024`, `acq_first_valid_4k_cp192` | small | blind search at reset values: first output beat within one pattern period plus 16 symbols, mode and prefix found, no mismatch |
@@ -107,6 +108,7 @@ The long set (`dv-long`):
 | `mer_8k` | small | 8K, echoes to 950 samples, four exclusion bands, 45 dB: MER within 0.5 dB of the ideal receiver |
 | `two_channel_load_long` | large | the load test over 400 symbols with both channels in 4K, then both in 8K at the 192 prefix: no sample refused, MER on both |
 | `mer_budget` | small | the `e2e_4k_cp192` stimulus with the error the receiver adds over the ideal receiver split into common gain, phase and slope, per-subcarrier static and fluctuating parts, cells near exclusions, and its course by pattern period: the last four periods within the 0.5 dB allowance (3.86e-6). `JDB_BUDGET` changes SNR, phase noise, clock and carrier offset, interferer, estimator and timing-gear settings for one run, which is then not checked |
+| `reliability_8k_45db`, `reliability_8k_35db` | small | the reliability check of `reliability_4k_45db` on 8K links with the 1,024 prefix |
 | `mer_budget_floor` | small | the same link without noise, phase noise or clock offset: added error below 1.6e-6 |
 | `window_probe_*` | small | first window position at the FFT input over sizes, roll-offs and backoffs, with and without echoes, against the acquisition bounds |
 
