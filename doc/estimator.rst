@@ -314,8 +314,10 @@ weighted noise gain sum c_i^2 added as a small regularizer), subject to sum c_i 
 Because the taps are real, the same set serves the mirrored right edge.
 
 The estimator loads the symbol's own bank into flops at every ``i_p2_start``
-(117 reads, finished 120 cycles after the start). Bins smoothed earlier in the first
-symbol after a bank's table has been rewritten use its previous contents.
+(117 reads, finished 120 cycles after the start). The first beat of a pass comes at
+least 128 cycles after the start, so every bin is smoothed with the table as it was read
+at the start of its own pass. One copy of the sets serves both banks for that reason, and an
+assertion checks that every selection uses the bank that was loaded last.
 
 Equalizer
 ---------
@@ -460,6 +462,87 @@ Latency
      - 14, plus the wait for the next active beat
    * - pass-1 read
      - 3
+
+Area
+----
+
+``syn/unit_timing.sh jdb_chest`` (``make unit-timing``) synthesizes the estimator flat
+with the store RAM cut out. To see where the cells go, we ran the same script with the
+hierarchy kept, which gives each submodule its own ``stat``, and counted the flops of
+each register by name in its netlist. The sums are above the flat figures because
+nothing is optimized across the module boundaries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Consumer
+     - Cells before
+     - Cells after
+     - What it does
+     - Waste
+   * - smoothing (``jdb_chest_smooth``)
+     - 95,204
+     - 94,796
+     - 34 products of an 18-bit weight and an 18-bit estimate, their adder trees, the
+       weight sum and its reciprocal, the windows and the delay of the centre bin
+     - adder-tree registers wider than their sums, trimmed, but Yosys had already merged
+       most of the repeated sign bits, so this saved only 10 flops
+   * - coefficient copy (``jdb_chest_coef``)
+     - 28,695
+     - 13,637
+     - 2 banks x 9 sets x 17 taps x 18 bits of flops (5,508) and the tap mux
+     - one bank copy, because a pass only reads the bank loaded at its own start
+   * - update (``jdb_chest_update``)
+     - 22,839
+     - 22,859
+     - nine multipliers (pilot product, step, residual squares, power, variance) and
+       the nine-stage carry of the beat and the old entry
+     - the symbol context carried through all nine stages, now read from the pass's own
+       register (539 flops fewer); the per-residual noise scaling added at the same time
+       takes about as many cells back
+   * - write-back queue (``jdb_fifo``)
+     - 6,163
+     - 1,417
+     - 8 places of 155 bits
+     - never holds more than one pair, now 2 places
+   * - top (``jdb_chest``)
+     - 7,144
+     - 7,138
+     - port arbitration, pass-1 read and outlier test, MER terms and sums
+     - no
+   * - MER and smoothing reciprocals (``jdb_recip``)
+     - 4,507 and 4,377
+     - 4,529 and 4,377
+     - per pilot and per bin
+     - no
+   * - prefetch queue (``jdb_fifo``)
+     - 2,725
+     - 2,725
+     - 4 places of 144 bits, ahead of the beats behind the write-back's priority
+     - no
+   * - three MER logarithms (``jdb_eq_log2``)
+     - 1,200
+     - 1,193
+     - count, ratio sum and gain, once per symbol
+     - could share one, a few hundred cells
+   * - total of the modules
+     - 172,854
+     - 152,671
+     - 18,752 flops before, 14,463 after
+     -
+
+Inside the smoothing, the flops are the estimate window (1,278, of which 612 are the
+17 estimates and the rest the centre bin's beat, class and noise for the 9 positions up
+to the centre), the weights delayed to meet the estimates (900), the centre bin's delay
+to the output (780), the products (1,224) and the adder trees (1,676, now 1,666).
+The 34 multipliers are most of its cells. Each output bin needs all 17 products in its
+own cycle, so they cannot be shared, and their operands are as wide as the estimates and
+the coefficient table.
+
+The work that is per pilot (the update's multipliers and the MER's reciprocal) could in
+principle share hardware, but a continuous pilot can sit next to a scattered pilot, so
+two pilots can arrive in consecutive cycles and the pipeline never stalls. We kept one
+multiplier per product for that reason.
 
 Verification
 ------------

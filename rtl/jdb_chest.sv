@@ -40,7 +40,8 @@ module jdb_chest
   localparam int WORD_W = $bits(est_word_t);
   localparam int PREFETCH_DEPTH = 4;
   localparam int PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
-  localparam int WRITE_DEPTH = 8;
+  // Write-back pairs come every other beat at most and take the port in the next cycle
+  localparam int WRITE_DEPTH = 2;
   localparam int WRITE_COUNT_W = $clog2(WRITE_DEPTH + 1);
   localparam int RECIP_OUT_W = 18;
   localparam int RECIP_SHIFT_W = $clog2(36 + 1);

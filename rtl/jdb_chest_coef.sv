@@ -1,7 +1,9 @@
-// Flop copy of each bank's smoothing sets and the tap mux. At every pass-2 start the
-// symbol's own bank is read from the map (117 reads) into its copy. The centre set and
-// the left-edge sets are held as 17 taps around the estimated bin, and a right-edge set
-// is the left set of the same distance read back to front.
+// Flop copy of the smoothing sets and the tap mux. At every pass-2 start the symbol's own
+// bank is read from the map (117 reads) into the copy. The centre set and the left-edge
+// sets are held as 17 taps around the estimated bin, and a right-edge set is the left set
+// of the same distance read back to front. One copy serves both banks, because a pass
+// only ever selects from the bank loaded at its own start, and its first beat comes after
+// the load has finished.
 module jdb_chest_coef
   import jdb_pkg::*;
   import jdb_chest_pkg::*;
@@ -31,7 +33,7 @@ module jdb_chest_coef
   localparam int TAP_W = $clog2(NUM_TAPS);
   localparam coef_t ONE = coef_t'(1 << COEF_FRAC);
 
-  coef_t [1:0][NUM_SETS-1:0][NUM_TAPS-1:0] coef_r;
+  coef_t [NUM_SETS-1:0][NUM_TAPS-1:0] coef_r;
 
   logic loading_r;
   logic bank_r;
@@ -41,7 +43,6 @@ module jdb_chest_coef
   logic [COEF_RD_LATENCY-1:0] rd_valid_r;
   logic [COEF_RD_LATENCY-1:0][SET_W-1:0] rd_set_r;
   logic [COEF_RD_LATENCY-1:0][TAP_W-1:0] rd_tap_r;
-  logic [COEF_RD_LATENCY-1:0] rd_bank_r;
 
   // Read sequence: set 0 is the centre, set 1 + d the left-edge set for distance d. An
   // edge set is stored from the segment edge, so tap t of set 1 + d is at entry t - 8 + d.
@@ -86,38 +87,33 @@ module jdb_chest_coef
   end
 
   always_ff @(posedge i_clk) begin
-    rd_set_r[0]  <= set_r;
-    rd_tap_r[0]  <= tap_r;
-    rd_bank_r[0] <= bank_r;
+    rd_set_r[0] <= set_r;
+    rd_tap_r[0] <= tap_r;
     for (int s = 1; s < COEF_RD_LATENCY; s++) begin
-      rd_set_r[s]  <= rd_set_r[s-1];
-      rd_tap_r[s]  <= rd_tap_r[s-1];
-      rd_bank_r[s] <= rd_bank_r[s-1];
+      rd_set_r[s] <= rd_set_r[s-1];
+      rd_tap_r[s] <= rd_tap_r[s-1];
     end
   end
 
   // Decoded write, so that the copy stays plain flops
   always_ff @(posedge i_clk) begin
-    for (int b = 0; b < 2; b++) begin
-      for (int s = 0; s < NUM_SETS; s++) begin
-        for (int t = 0; t < NUM_TAPS; t++) begin
-          if (rd_valid_r[COEF_RD_LATENCY-1] && (rd_bank_r[COEF_RD_LATENCY-1] == 1'(b))
-              && (rd_set_r[COEF_RD_LATENCY-1] == SET_W'(s))
-              && (rd_tap_r[COEF_RD_LATENCY-1] == TAP_W'(t))) begin
-            coef_r[b][s][t] <= i_coef_rd_data;
-          end
+    for (int s = 0; s < NUM_SETS; s++) begin
+      for (int t = 0; t < NUM_TAPS; t++) begin
+        if (rd_valid_r[COEF_RD_LATENCY-1] && (rd_set_r[COEF_RD_LATENCY-1] == SET_W'(s))
+            && (rd_tap_r[COEF_RD_LATENCY-1] == TAP_W'(t))) begin
+          coef_r[s][t] <= i_coef_rd_data;
         end
       end
     end
   end
 
-  // Bank select, regrouped by tap so that each tap reads from its own column of sets
+  // Regrouped by tap, so that each tap reads from its own column of sets
   coef_t [NUM_TAPS-1:0][NUM_SETS-1:0] column;
 
   always_comb begin
     for (int t = 0; t < NUM_TAPS; t++) begin
       for (int s = 0; s < NUM_SETS; s++) begin
-        column[t][s] = i_sel_bank ? coef_r[1][s][t] : coef_r[0][s][t];
+        column[t][s] = coef_r[s][t];
       end
     end
   end
@@ -167,6 +163,8 @@ module jdb_chest_coef
 `ifndef SYNTHESIS
   a_no_load_overlap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> !loading_r);
+  a_sel_loaded_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sel_valid |-> i_sel_bank == bank_r);
   a_edge_dist :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_sel_valid && (i_sel_kind == SET_LEFT || i_sel_kind == SET_RIGHT)

@@ -39,6 +39,10 @@ module jdb_chest_smooth
   localparam int SPAN = NUM_TAPS - 1;
   localparam int LEAD_GAP = UPDATE_STAGES - UPDATE_META_STAGE;
   localparam int PROD_W = 2 * COEF_W;
+  localparam int ACC1_W = PROD_W + 1;
+  localparam int ACC2_W = PROD_W + 2;
+  localparam int ACC3_W = PROD_W + 3;
+  localparam int ACC4_W = PROD_W + 4;
   localparam int ACC_W = PROD_W + 5;
   localparam int SUM_W = COEF_W + 5;
   localparam int RECIP_IN_W = 32;
@@ -71,6 +75,10 @@ module jdb_chest_smooth
 
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [ACC1_W-1:0] acc1_t;
+  typedef logic signed [ACC2_W-1:0] acc2_t;
+  typedef logic signed [ACC3_W-1:0] acc3_t;
+  typedef logic signed [ACC4_W-1:0] acc4_t;
   typedef logic signed [ACC_W-1:0] acc_t;
 
   // Validity window, newest at 0
@@ -104,14 +112,14 @@ module jdb_chest_smooth
   logic lead_token_r;
   prod_t [NUM_TAPS-1:0] prod_re_r;
   prod_t [NUM_TAPS-1:0] prod_im_r;
-  acc_t [8:0] acc1_re_r;
-  acc_t [8:0] acc1_im_r;
-  acc_t [4:0] acc2_re_r;
-  acc_t [4:0] acc2_im_r;
-  acc_t [2:0] acc3_re_r;
-  acc_t [2:0] acc3_im_r;
-  acc_t [1:0] acc4_re_r;
-  acc_t [1:0] acc4_im_r;
+  acc1_t [8:0] acc1_re_r;
+  acc1_t [8:0] acc1_im_r;
+  acc2_t [4:0] acc2_re_r;
+  acc2_t [4:0] acc2_im_r;
+  acc3_t [2:0] acc3_re_r;
+  acc3_t [2:0] acc3_im_r;
+  acc4_t [1:0] acc4_re_r;
+  acc4_t [1:0] acc4_im_r;
   acc_t [ACC_DELAY:0] acc_re_q;
   acc_t [ACC_DELAY:0] acc_im_q;
   centre_t [CENTRE_DELAY-1:0] centre_q;
@@ -311,32 +319,32 @@ module jdb_chest_smooth
     centre_q[0].noise <= lead_win_r[CENTRE_TAP].noise;
   end
 
-  // Sum of products, one adder level per stage
+  // Sum of products, one adder level per stage, each level one bit wider than its inputs
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < 8; j++) begin
-      acc1_re_r[j] <= ACC_W'(prod_re_r[2*j]) + ACC_W'(prod_re_r[2*j+1]);
-      acc1_im_r[j] <= ACC_W'(prod_im_r[2*j]) + ACC_W'(prod_im_r[2*j+1]);
+      acc1_re_r[j] <= ACC1_W'(prod_re_r[2*j]) + ACC1_W'(prod_re_r[2*j+1]);
+      acc1_im_r[j] <= ACC1_W'(prod_im_r[2*j]) + ACC1_W'(prod_im_r[2*j+1]);
     end
-    acc1_re_r[8] <= ACC_W'(prod_re_r[16]);
-    acc1_im_r[8] <= ACC_W'(prod_im_r[16]);
+    acc1_re_r[8] <= ACC1_W'(prod_re_r[16]);
+    acc1_im_r[8] <= ACC1_W'(prod_im_r[16]);
     for (int j = 0; j < 4; j++) begin
-      acc2_re_r[j] <= acc1_re_r[2*j] + acc1_re_r[2*j+1];
-      acc2_im_r[j] <= acc1_im_r[2*j] + acc1_im_r[2*j+1];
+      acc2_re_r[j] <= ACC2_W'(acc1_re_r[2*j]) + ACC2_W'(acc1_re_r[2*j+1]);
+      acc2_im_r[j] <= ACC2_W'(acc1_im_r[2*j]) + ACC2_W'(acc1_im_r[2*j+1]);
     end
-    acc2_re_r[4] <= acc1_re_r[8];
-    acc2_im_r[4] <= acc1_im_r[8];
+    acc2_re_r[4] <= ACC2_W'(acc1_re_r[8]);
+    acc2_im_r[4] <= ACC2_W'(acc1_im_r[8]);
     for (int j = 0; j < 2; j++) begin
-      acc3_re_r[j] <= acc2_re_r[2*j] + acc2_re_r[2*j+1];
-      acc3_im_r[j] <= acc2_im_r[2*j] + acc2_im_r[2*j+1];
+      acc3_re_r[j] <= ACC3_W'(acc2_re_r[2*j]) + ACC3_W'(acc2_re_r[2*j+1]);
+      acc3_im_r[j] <= ACC3_W'(acc2_im_r[2*j]) + ACC3_W'(acc2_im_r[2*j+1]);
     end
-    acc3_re_r[2] <= acc2_re_r[4];
-    acc3_im_r[2] <= acc2_im_r[4];
-    acc4_re_r[0] <= acc3_re_r[0] + acc3_re_r[1];
-    acc4_im_r[0] <= acc3_im_r[0] + acc3_im_r[1];
-    acc4_re_r[1] <= acc3_re_r[2];
-    acc4_im_r[1] <= acc3_im_r[2];
-    acc_re_q[0]  <= acc4_re_r[0] + acc4_re_r[1];
-    acc_im_q[0]  <= acc4_im_r[0] + acc4_im_r[1];
+    acc3_re_r[2] <= ACC3_W'(acc2_re_r[4]);
+    acc3_im_r[2] <= ACC3_W'(acc2_im_r[4]);
+    acc4_re_r[0] <= ACC4_W'(acc3_re_r[0]) + ACC4_W'(acc3_re_r[1]);
+    acc4_im_r[0] <= ACC4_W'(acc3_im_r[0]) + ACC4_W'(acc3_im_r[1]);
+    acc4_re_r[1] <= ACC4_W'(acc3_re_r[2]);
+    acc4_im_r[1] <= ACC4_W'(acc3_im_r[2]);
+    acc_re_q[0]  <= ACC_W'(acc4_re_r[0]) + ACC_W'(acc4_re_r[1]);
+    acc_im_q[0]  <= ACC_W'(acc4_im_r[0]) + ACC_W'(acc4_im_r[1]);
     for (int s = 1; s <= ACC_DELAY; s++) begin
       acc_re_q[s] <= acc_re_q[s-1];
       acc_im_q[s] <= acc_im_q[s-1];

@@ -55,7 +55,7 @@ module jdb_chest_update
   logic [STAGES:1] valid_q;
   p2_beat_t [STAGES:1] beat_q;
   sc_info_t [STAGES:1] info_q;
-  beat_ctx_t [STAGES:1] ctx_q;
+  beat_ctx_t pass_ctx;
   est_entry_t [STAGES:1] old_q;
   logic [STAGES:1] upd_q;
   sym_num_t restart_age_r;
@@ -106,6 +106,10 @@ module jdb_chest_update
   logic [NOISE_EXP_W-1:0] noise_exp;
   noise_t noise_new_r;
 
+  // The symbol context only changes at a pass start, when no beat is in the pipeline, so
+  // the stages read it directly rather than carrying it. Only the learn flag is live.
+  assign pass_ctx = i_ctx;
+
   // Carry
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -118,14 +122,12 @@ module jdb_chest_update
   always_ff @(posedge i_clk) begin
     beat_q[1] <= i_beat;
     info_q[1] <= i_info;
-    ctx_q[1] <= i_ctx;
     old_q[1] <= i_entry;
     upd_q[1]  <= i_ctx.update_ok && i_beat.valid && !i_beat.pad
                  && (i_info.is_cp || i_info.is_sp) && !i_info.excluded;
     for (int s = 2; s <= STAGES; s++) begin
       beat_q[s] <= beat_q[s-1];
       info_q[s] <= info_q[s-1];
-      ctx_q[s]  <= ctx_q[s-1];
       old_q[s]  <= old_q[s-1];
       upd_q[s]  <= upd_q[s-1];
     end
@@ -157,12 +159,12 @@ module jdb_chest_update
 
   // Stage 2: round the estimate, judge the age
   always_ff @(posedge i_clk) begin
-    hls_r.re   <= round_gain(prod_re_r, sign_r, ctx_q[1].gain);
-    hls_r.im   <= round_gain(prod_im_r, sign_r, ctx_q[1].gain);
-    fresh_q[2] <= old_q[1].valid && !age_r[SYM_W-1] && (age_r <= ctx_q[1].age_limit)
+    hls_r.re   <= round_gain(prod_re_r, sign_r, pass_ctx.gain);
+    hls_r.im   <= round_gain(prod_im_r, sign_r, pass_ctx.gain);
+    fresh_q[2] <= old_q[1].valid && !age_r[SYM_W-1] && (age_r <= pass_ctx.age_limit)
         && !(upd_q[1] && restart_r && restart_age_r[SYM_W-1]);
     known_q[2] <= (old_q[1].noise != '0);
-    running_q[2] <= running_mean(old_q[1].count, ctx_q[1].avg_shift);
+    running_q[2] <= running_mean(old_q[1].count, pass_ctx.avg_shift);
   end
 
   assign mean_next = 4'(old_q[2].count) + 4'd2;
@@ -179,12 +181,12 @@ module jdb_chest_update
     if (running_q[2]) begin
       share_r <= mean_share(mean_next);
     end else begin
-      share_r <= SHARE_W'(1) << (SHARE_FRAC - 32'(ctx_q[2].avg_shift));
+      share_r <= SHARE_W'(1) << (SHARE_FRAC - 32'(pass_ctx.avg_shift));
     end
   end
 
   assign o_meta_valid = valid_q[META_STAGE];
-  assign o_meta_ctx = ctx_q[META_STAGE];
+  assign o_meta_ctx = pass_ctx;
   assign o_meta.first = beat_q[META_STAGE].first;
   assign o_meta.present = beat_q[META_STAGE].valid && !beat_q[META_STAGE].pad;
   assign o_meta.excluded = info_q[META_STAGE].excluded;
@@ -221,10 +223,10 @@ module jdb_chest_update
   // reads high for as long as it remembers the first pilots of a running mean.
   always_ff @(posedge i_clk) begin
     kept_prod_r <= MER_PROD_W'(x_r) * MER_PROD_W'(mean_share_r);
-    sigma_steady_r <= x_r - (x_r >> (ctx_q[5].avg_shift + 4'd1));
+    sigma_steady_r <= x_r - (x_r >> (pass_ctx.avg_shift + 4'd1));
     x_6_r <= x_r;
     r_old_6_r <= r_old_r;
-    r_base_6_r <= RES_W'(r_old_r) - RES_W'(half_step(ctx_q[5].noise_shift));
+    r_base_6_r <= RES_W'(r_old_r) - RES_W'(half_step(pass_ctx.noise_shift));
     hp_re_r <= h_new_q[5].re * h_new_q[5].re;
     hp_im_r <= h_new_q[5].im * h_new_q[5].im;
   end
@@ -252,7 +254,7 @@ module jdb_chest_update
   // is the average.
   always_ff @(posedge i_clk) begin
     if (fresh_q[7] && known_q[7]) begin
-      r_new_r <= NOISE_FIX_W'($signed(RES_W'(r_old_7_r)) + (t_r >>> ctx_q[7].noise_shift));
+      r_new_r <= NOISE_FIX_W'($signed(RES_W'(r_old_7_r)) + (t_r >>> pass_ctx.noise_shift));
     end else begin
       r_new_r <= sigma_7_r;
     end
@@ -287,7 +289,7 @@ module jdb_chest_update
   always_comb begin
     o_entry.h = h_new_q[STAGES];
     o_entry.valid = upd_q[STAGES] || fresh_q[STAGES];
-    o_entry.symbol = upd_q[STAGES] ? ctx_q[STAGES].symbol : old_q[STAGES].symbol;
+    o_entry.symbol = upd_q[STAGES] ? pass_ctx.symbol : old_q[STAGES].symbol;
     o_entry.noise = noise_new_r;
     if (!fresh_q[STAGES]) begin
       o_entry.count = '0;
@@ -299,7 +301,7 @@ module jdb_chest_update
   end
 
   assign o_lead_valid = valid_q[STAGES];
-  assign o_lead_ctx = ctx_q[STAGES];
+  assign o_lead_ctx = pass_ctx;
   assign o_lead.meta.first = beat_q[STAGES].first;
   assign o_lead.meta.present = beat_q[STAGES].valid && !beat_q[STAGES].pad;
   assign o_lead.meta.excluded = info_q[STAGES].excluded;
@@ -375,6 +377,15 @@ module jdb_chest_update
   endfunction
 
 `ifndef SYNTHESIS
+  beat_ctx_t held_ctx;
+
+  always_comb begin
+    held_ctx = i_ctx;
+    held_ctx.update_ok = 1'b0;
+  end
+
+  a_ctx_steady_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (valid_q != '0) |-> $stable(held_ctx));
   a_valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid));
   a_noise_normal :
