@@ -413,6 +413,28 @@ MER allowance against the ideal receiver, and it is about 0.1 dB at 45 dB
 They skip 144 output symbols, which covers the 16 symbols from lock to the tracking gear
 and 16 pattern periods of 8 symbols, and take the mean over the next 24.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Mean of the reliability less the true SNR
+     - Target
+   * - ``reliability_4k_45db``
+     - -0.02 dB
+     - ``make dv-test``
+   * - ``reliability_4k_35db``
+     - +0.10 dB
+     - ``make dv-test``
+   * - ``reliability_8k_45db``
+     - -0.01 dB
+     - ``make dv-long``
+   * - ``reliability_8k_35db``
+     - +0.09 dB
+     - ``make dv-long``
+
+The results lie well inside the range. At 35 dB the logarithm term (+0.15 dB)
+shows, and at 45 dB the receiver's own loss takes most of it back.
+
 The type is ``SC_CP`` when ``is_cp`` is set, else ``SC_PLC`` for ``is_plc``, else
 ``SC_SP`` for ``is_sp``, else ``SC_DATA``. The last output beat of a symbol carries
 ``last``, even when the top subcarriers are excluded, because each active beat is held
@@ -467,10 +489,13 @@ Area
 ----
 
 ``syn/unit_timing.sh jdb_chest`` (``make unit-timing``) synthesizes the estimator flat
-with the store RAM cut out. To see where the cells go, we ran the same script with the
-hierarchy kept, which gives each submodule its own ``stat``, and counted the flops of
+with the store RAM cut out. It gives 143,719 cells, 14,443 flops, 19,988 µm² and a slack
+of +948 ps, against 151,039 cells, 17,731 flops, 21,221 µm² and +1,020 ps before the
+changes below (the figures the README held for the previous tree, not run again here).
+To see where the cells go, we ran the same script with the hierarchy kept, which gives each submodule its own ``stat``, and counted the flops of
 each register by name in its netlist. The sums are above the flat figures because
-nothing is optimized across the module boundaries.
+nothing is optimized across the module boundaries. Both runs of the "after" figures
+include the per-residual noise scaling (`Noise and MER`_).
 
 .. list-table::
    :header-rows: 1

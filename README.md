@@ -136,7 +136,7 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | `jdb_pilot_lock` | 19,722 | 2,134 | 2,673 | +1,248 |
 | `jdb_loop` | 16,103 | 1,571 | 2,093 | +1,159 |
 | `jdb_eq_derot` | 20,296 | 1,461 | 2,692 | +988 |
-| `jdb_chest` | 151,039 | 17,731 | 21,221 | +1,020 |
+| `jdb_chest` | 143,719 | 14,443 | 19,988 | +948 |
 | `jdb_align` | 87,885 | 4,530 | 11,191 | +767 |
 | `jdb_eq` | 28,221 | 2,229 | 3,710 | +1,189 |
 | `jdb_out` | 1,613 | 393 | 256 | +1,841 |
