@@ -374,7 +374,7 @@ positive term makes the reliability read high.
      - -0.02 .. 0 dB
      - the rounded step leaves R about half a unit high, and sigma_p^2 is about 120 units
        at 45 dB in 4K (data bins of about 1.5e7 units at the recommended schedule,
-       Design description, FFT scaling); the truncated mantissa is within 2^-11
+       Design description, Interferer headroom); the truncated mantissa is within 2^-11
    * - smoothed |H|^2
      - below 0.01 dB
      - the estimate's own noise adds to its power, and it is a small part of sigma_p^2,

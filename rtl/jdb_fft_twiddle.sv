@@ -26,9 +26,7 @@ module jdb_fft_twiddle
   localparam int LOG2_EIGHTH = LOG2_SIZE - 3;
   localparam int INDEX_W = LOG2_EIGHTH + 1;
   localparam int COEF_W = TWIDDLE_COS_W + 1;
-  // A coefficient never exceeds 2^TWIDDLE_FRAC_W in magnitude, so a product fits one bit
-  // below the sum of the operand widths
-  localparam int PROD_W = FFT_DATA_W + COEF_W - 1;
+  localparam int PROD_W = FFT_DATA_W + COEF_W;
   localparam int ACC_W = PROD_W + 1;
   localparam int SHIFT_W = ACC_W - TWIDDLE_FRAC_W;
   localparam bit FACTORED = (LOG2_SIZE >= 10);
