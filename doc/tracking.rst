@@ -23,7 +23,13 @@ Every symbol of a channel lands in one of the channel's two symbol banks and the
    * - ``jdb_lock_sp``
      - scattered-pilot residue sums and pattern index
    * - ``jdb_loop``
-     - carrier and timing loops
+     - carrier and timing loops, correction queue and the kept corrections in flight
+   * - ``jdb_loop_pull``
+     - timing pull-in and re-pull decisions, reciprocal of the symbol length
+   * - ``jdb_loop_align``
+     - window alignment steps, the kept steps with their targets and totals, and the pass-1 jump
+   * - ``jdb_loop_land``
+     - landing sequence of an alignment step, paced pieces to the resampler
    * - ``jdb_align``
      - fine-timing discriminator on the estimate stream
    * - ``jdb_align_solve``
@@ -175,7 +181,7 @@ Because D symbols always pass before a correction takes effect, the fits of the 
 Window alignment
 ~~~~~~~~~~~~~~~~
 
-The fit measures delay only against the estimator store, whose frame is fixed by the first store symbol, so the loops hold the windows wherever the acquisition put them. The alignment discriminator (``jdb_align``) measures once per symbol where the strongest path sits in the store frame, as an offset ε in OFDM samples (Q8.24, positive when the windows are late). The loop moves the resampler until the windows sit on the programmed backoff of that path. The window start in the channel's own sample count never moves, and the resampler absorbs the shift as it absorbs the drift.
+The fit measures delay only against the estimator store, whose frame is fixed by the first store symbol, so the loops hold the windows wherever the acquisition put them. The alignment discriminator (``jdb_align``) measures once per symbol where the strongest path sits in the store frame, as an offset ε in OFDM samples (Q8.24, positive when the windows are late). The loop moves the resampler until the windows sit on the programmed backoff of that path. The window start in the channel's own sample count never moves, and the resampler absorbs the shift as it absorbs the drift. Inside the loop, ``jdb_loop_align`` issues the steps and keeps them for the fits and the prediction, and ``jdb_loop_land`` paces each step into the resampler when it lands.
 
 Because pass 2 keeps the store frame fixed, ε does not shrink as the windows move. It is a target, and the loop keeps the total A it has issued since lock. A measurement with ``o_ok`` set, in FILL or TRACK, issues a step from the remainder r = ε - A. Steps are taken from FILL on, so that the windows are in place before the output symbols that the MER and timing checks count:
 

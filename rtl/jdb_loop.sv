@@ -7,11 +7,11 @@
 // at the end of the window of symbol s + APPLY_4K (or APPLY_8K), so the channel's own
 // sample count fixes where it lands, whatever the shared FFT's load. In the acquisition
 // gear the step is set once from the measured drift, and the integral then waits for the
-// tracking gear while the phase steps pull the timing in. From lock on, the window alignment
-// moves the resampler so that the windows sit on the programmed backoff of the strongest
-// path, in steps paced through the gap after a window.
+// tracking gear while the phase steps pull the timing in. From lock on, jdb_loop_align
+// issues the window alignment steps and jdb_loop_land paces them into the resampler.
 module jdb_loop
   import jdb_pkg::*;
+  import jdb_loop_pkg::*;
 #(
     parameter int APPLY_4K = 0,
     parameter int APPLY_8K = 0,
@@ -54,8 +54,7 @@ module jdb_loop
     output logic signed [31:0] o_align_total
 );
 
-  localparam int WORD_W = 32;
-  localparam int PROD_W = 2 * WORD_W;
+  localparam int WORD_W = LOOP_WORD_W;
   localparam int GAIN_W = 16;
   localparam int CAR_SHIFT = 24;
   localparam int TIM_P_SHIFT = 9;
@@ -63,9 +62,6 @@ module jdb_loop
   localparam int COUPLE_SHIFT = 31;
   localparam logic [WORD_W-1:0] STEP_NOMINAL = 32'h8000_0000;
   localparam int GEAR_W = 8;
-  localparam int LENGTH_W = 14;
-  localparam int RECIP_W = 21;
-  localparam int RECIP_SHIFT = 32;
   localparam int PULL_SHIFT = 25;
   localparam int QUEUE_DEPTH = 4;
   localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
@@ -74,29 +70,11 @@ module jdb_loop
   localparam int ADJ_TO_ERR_SHIFT = 7;
   localparam bit COMPENSATE = (APPLY_4K > 0) || (APPLY_8K > 0);
 
-  // Window alignment, in OFDM samples Q8.24 unless named otherwise
-  localparam int ALIGN_DEPTH = 8;
-  localparam int ALIGN_PTR_W = $clog2(ALIGN_DEPTH);
+  // The scan of the corrections in flight also reads every kept alignment step
   localparam int SCAN_W = ALIGN_PTR_W;
-  localparam logic signed [WORD_W-1:0] ALIGN_DEAD = 32'sh0001_0000;
-  localparam logic signed [WORD_W-1:0] ALIGN_FULL = 32'sh0100_0000;
-  localparam logic signed [WORD_W-1:0] ALIGN_MAX = 32'sh0800_0000;
-  localparam int ALIGN_SHIFT = 2;
-  // A piece of 0.875 sample (1.75 input samples) keeps the resampler's step plus
-  // adjustment inside 0 to 4 input samples at any clock offset we track
-  localparam logic signed [WORD_W-1:0] PIECE_MAX = 32'sh00E0_0000;
-  localparam int PACE_CYCLES = 12;
-  localparam int PACE_OUTPUTS = 3;
-  localparam int PACE_W = 4;
 
-  // Re-pull in the tracking gear on a drift of more than 1/16 sample per symbol (6.8 ppm
-  // at 8K with the 1,024 prefix), then not again for REPULL_HOLD fits
-  localparam logic signed [WORD_W-1:0] REPULL_DRIFT = 32'sh0010_0000;
-  localparam int REPULL_HOLD = 8;
-  localparam int HOLD_W = $clog2(REPULL_HOLD + 1);
-
-  typedef logic signed [WORD_W-1:0] word_t;
-  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef loop_word_t word_t;
+  typedef loop_prod_t prod_t;
 
   typedef struct packed {
     sym_num_t symbol;
@@ -112,13 +90,6 @@ module jdb_loop
     word_t freq_change;
     word_t adj;
   } history_t;
-
-  typedef struct packed {
-    logic valid;
-    sym_num_t target;
-    word_t amount;
-    word_t total;
-  } align_t;
 
   typedef enum logic [3:0] {
     LOOP_IDLE,
@@ -144,36 +115,6 @@ module jdb_loop
     OP_TIM_KI,
     OP_PULL
   } op_e;
-
-  // Saturate a product after its fixed-point shift
-  function automatic word_t sat_shift(input prod_t value, input int shift);
-    prod_t shifted;
-    shifted = value >>> shift;
-    if (shifted > prod_t'(word_t'({1'b0, {(WORD_W - 1) {1'b1}}}))) begin
-      return {1'b0, {(WORD_W - 1) {1'b1}}};
-    end else if (shifted < prod_t'(word_t'({1'b1, {(WORD_W - 1) {1'b0}}}))) begin
-      return {1'b1, {(WORD_W - 1) {1'b0}}};
-    end
-    return shifted[WORD_W-1:0];
-  endfunction
-
-  function automatic word_t sat_sub(input word_t a, input word_t b);
-    logic signed [WORD_W:0] diff;
-    diff = {a[WORD_W-1], a} - {b[WORD_W-1], b};
-    if (diff[WORD_W] != diff[WORD_W-1]) begin
-      return diff[WORD_W] ? {1'b1, {(WORD_W - 1) {1'b0}}} : {1'b0, {(WORD_W - 1) {1'b1}}};
-    end
-    return diff[WORD_W-1:0];
-  endfunction
-
-  function automatic word_t sat_add(input word_t a, input word_t b);
-    logic signed [WORD_W:0] sum;
-    sum = {a[WORD_W-1], a} + {b[WORD_W-1], b};
-    if (sum[WORD_W] != sum[WORD_W-1]) begin
-      return sum[WORD_W] ? {1'b1, {(WORD_W - 1) {1'b0}}} : {1'b0, {(WORD_W - 1) {1'b1}}};
-    end
-    return sum[WORD_W-1:0];
-  endfunction
 
   // State
   chan_state_e state_prev_r;
@@ -229,82 +170,37 @@ module jdb_loop
   word_t comp_tim_r;
   word_t freq_before_r;
 
-  // Window alignment: measurement, issue and bookkeeping
-  logic align_take;
-  logic align_req_r;
-  word_t align_offset_r;
-  sym_num_t align_symbol_r;
-  logic align_diff_r;
-  word_t align_remain_r;
-  logic align_step_valid_r;
-  word_t align_step_r;
-  sym_num_t align_target_r;
-  logic align_write;
-  logic align_hold;
-  sym_num_t align_target_final;
-  align_t align_r[ALIGN_DEPTH];
-  logic [ALIGN_PTR_W-1:0] align_wr_r;
-  logic [ALIGN_PTR_W-1:0] align_land_r;
-  logic [ALIGN_PTR_W:0] align_pending_r;
+  // Window alignment
+  logic align_clear;
+  logic align_busy;
   logic align_land;
-  sym_num_t align_head_target;
-  word_t align_head_amount;
-  word_t align_issued_r;
-  word_t align_landed_total_r;
-  word_t align_inflight_r;
-  word_t align_landed_r;
-  sym_num_t align_last_target_r;
-  logic window_seen_r;
-  sym_num_t window_done_r;
-  word_t align_scan_amount;
-  logic align_scan_in_flight;
-
-  // Alignment jump in the prediction of the symbol it lands on
-  word_t align_base_r;
-  word_t entry_jump_r[ALIGN_DEPTH];
-  word_t entry_pred_r[ALIGN_DEPTH];
-  word_t base_jump_r;
-  word_t base_pred_r;
-  logic [ALIGN_DEPTH-1:0] p1_before;
-  logic [ALIGN_DEPTH-1:0] p1_pick;
-  word_t p1_pred;
-  word_t p1_total;
+  word_t align_land_amount;
+  word_t align_landed;
+  word_t align_pred_delay;
   word_t p1_jump;
-  word_t p1_landed_r;
-  word_t p1_jump_r;
   word_t fit_jump_r;
   word_t fit_delta_r;
   logic fit_ok_r;
-
-  // Landing sequence: the loop's phase step, then the alignment in paced pieces
-  logic seq_active_r;
-  word_t seq_remain_r;
-  word_t seq_piece_r;
-  logic seq_fresh_r;
-  logic [PACE_W-1:0] pace_cycles_r;
-  logic [1:0] pace_outputs_r;
-  logic pace_done;
-  logic piece_emit;
+  logic piece_valid;
+  word_t piece;
+  logic scan_clear;
+  logic scan_step;
+  logic scan_done;
 
   // Frequency pull-in
   logic [LENGTH_W-1:0] length;
-  logic [LENGTH_W-1:0] rem_r;
-  logic [LENGTH_W:0] rem_shift;
-  logic [LENGTH_W+1:0] rem_diff;
-  logic [RECIP_W-1:0] recip_r;
-  logic [5:0] div_count_r;
+  logic [RECIP_W-1:0] recip;
   word_t err_drift_r;
   word_t pull_r;
   prod_t pull_prod_r;
-  logic usable_prev_r;
-  logic pull_now_r;
-  logic repull_now_r;
-  logic repull_over;
-  logic repull_over_r;
-  logic [HOLD_W-1:0] repull_hold_r;
+  logic drift_valid;
+  logic update_end;
+  logic pull_now;
+  logic repull_now;
+  logic repull_hold;
   word_t comp_drift_r;
-  logic pulled_r;
-  sym_num_t pull_symbol_r;
+  logic pulled;
+  sym_num_t pull_symbol;
 
   // Shared multiplier
   word_t err_car_r;
@@ -457,9 +353,6 @@ module jdb_loop
       && comp_entry.valid && sym_reached(comp_entry.symbol, fit_symbol_r);
   assign comp_landed = COMPENSATE && (comp_index_r < SCAN_W'(HISTORY_DEPTH))
       && comp_entry.valid && (comp_entry.after == fit_symbol_r);
-  assign align_scan_amount = align_r[comp_index_r].amount;
-  assign align_scan_in_flight = align_r[comp_index_r].valid
-      && sym_reached(align_r[comp_index_r].target, fit_symbol_r);
 
   always_ff @(posedge i_clk) begin
     if (fit_take) begin
@@ -474,7 +367,6 @@ module jdb_loop
       comp_freq_r <= '0;
       comp_adj_r <= '0;
       comp_drift_r <= '0;
-      align_inflight_r <= '0;
     end else if (loop_state_r == LOOP_COMP) begin
       comp_index_r <= comp_index_r + 1'b1;
       if (comp_in_flight) begin
@@ -483,9 +375,6 @@ module jdb_loop
       end
       if (comp_landed) begin
         comp_drift_r <= comp_entry.adj >>> ADJ_TO_ERR_SHIFT;
-      end
-      if (align_scan_in_flight) begin
-        align_inflight_r <= sat_add(align_inflight_r, align_scan_amount);
       end
     end
 
@@ -499,10 +388,7 @@ module jdb_loop
     end
 
     // The product arrives three cycles after LOOP_COMP_MUL, so comp_tim_r is ready
-    if (loop_state_r == LOOP_COMP_MUL) begin
-      align_landed_r <= sat_sub(align_issued_r, align_inflight_r);
-    end
-    comp_tim_r <= sat_add(comp_adj_r >>> ADJ_TO_ERR_SHIFT, align_landed_r);
+    comp_tim_r <= sat_add(comp_adj_r >>> ADJ_TO_ERR_SHIFT, align_landed);
     if ((loop_state_r == LOOP_COMP_WAIT) && prod_valid) begin
       err_car_r <= err_car_r - prod[WORD_W-1:0];
       err_tim_r <= sat_sub(err_tim_r, comp_tim_r);
@@ -563,7 +449,7 @@ module jdb_loop
         end
         default: begin
           mul_a = err_drift_r;
-          mul_b = word_t'({{(WORD_W - RECIP_W) {1'b0}}, recip_r});
+          mul_b = word_t'({{(WORD_W - RECIP_W) {1'b0}}, recip});
         end
       endcase
     end
@@ -648,9 +534,9 @@ module jdb_loop
           adj_r <= sat_shift(tim_kp_prod_r, TIM_P_SHIFT);
           // After a re-pull the integral waits while the phase steps take out the error
           // that built up before the new step landed, as after the first pull-in
-          if (repull_now_r) begin
+          if (repull_now) begin
             tim_int_r <= sat_add(tim_int_r, sat_shift(pull_prod_r, PULL_SHIFT));
-          end else if ((!pulled_r || gear_r) && (repull_hold_r == '0)) begin
+          end else if ((!pulled || gear_r) && !repull_hold) begin
             tim_int_r <= sat_add(tim_int_r, sat_shift(tim_ki_prod_r, TIM_I_SHIFT));
           end
           pull_r <= sat_shift(pull_prod_r, PULL_SHIFT);
@@ -666,7 +552,7 @@ module jdb_loop
           end
         end
         LOOP_STEP_SUM: begin
-          if (pull_now_r) begin
+          if (pull_now) begin
             tim_int_r <= sat_sub(pull_r, couple_r);
             step_offset_r <= pull_r;
           end else begin
@@ -718,14 +604,14 @@ module jdb_loop
       applied_step_r <= step_r;
       res_adj_valid_r <= 1'b0;
     end else begin
-      res_adj_valid_r <= queue_pop || piece_emit;
+      res_adj_valid_r <= queue_pop || piece_valid;
       if (queue_pop) begin
         applied_freq_r <= queue_head.freq;
         applied_step_r <= queue_head.step;
         res_adj_r <= queue_head.adj;
         queue_rd_r <= queue_rd_r + 1'b1;
-      end else if (piece_emit) begin
-        res_adj_r <= seq_piece_r <<< ADJ_TO_ERR_SHIFT;
+      end else if (piece_valid) begin
+        res_adj_r <= piece <<< ADJ_TO_ERR_SHIFT;
       end
       if (queue_push) begin
         queue_wr_r <= queue_wr_r + 1'b1;
@@ -735,284 +621,91 @@ module jdb_loop
     end
   end
 
-  // Window alignment. A measurement asks for the part of its offset that has not been
-  // issued yet. Offsets above one sample are issued whole up to ALIGN_MAX per symbol,
-  // smaller ones a quarter at a time to average the measurement noise.
-  assign align_take = i_align_valid && i_align_ok && locked;
-  assign align_hold = i_window_end || fit_take || (loop_state_r == LOOP_COMP)
-      || (loop_state_r == LOOP_COMP_MUL);
-  assign align_write = align_step_valid_r && !align_hold;
+  // Window alignment, held off while the loop reads the kept steps
+  assign align_clear = !locked || search_entry || i_acq_found;
+  assign scan_clear = (loop_state_r == LOOP_IDLE);
+  assign scan_step = (loop_state_r == LOOP_COMP);
+  assign scan_done = (loop_state_r == LOOP_COMP_MUL);
+  assign align_busy = fit_take || scan_step || scan_done;
 
-  // A target window that has already ended moves to the next one, so the landing still
-  // depends only on the channel's own sample count
-  always_comb begin
-    align_target_final = align_target_r;
-    if (window_seen_r && sym_reached(window_done_r, align_target_r)) begin
-      align_target_final = window_done_r + 1'b1;
-    end
-  end
+  jdb_loop_align #(
+      .ALIGN_4K(ALIGN_4K),
+      .ALIGN_8K(ALIGN_8K)
+  ) u_align (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (align_clear),
+      .i_mode         (mode_r),
+      .i_busy         (align_busy),
+      .i_window_end   (i_window_end),
+      .i_window_symbol(i_window_symbol),
+      .i_align_valid  (i_align_valid),
+      .i_align_symbol (i_align_symbol),
+      .i_align_ok     (i_align_ok),
+      .i_align_offset (i_align_offset),
+      .i_scan_clear   (scan_clear),
+      .i_scan_valid   (scan_step),
+      .i_scan_index   (comp_index_r),
+      .i_scan_symbol  (fit_symbol_r),
+      .i_scan_done    (scan_done),
+      .i_p1_start     (i_p1_start),
+      .i_p1_symbol    (i_p1_symbol),
+      .i_pred_delay   (pred_delay_r),
+      .o_land         (align_land),
+      .o_land_amount  (align_land_amount),
+      .o_landed       (align_landed),
+      .o_p1_jump      (p1_jump),
+      .o_pred_delay   (align_pred_delay),
+      .o_total        (o_align_total)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !locked || search_entry || i_acq_found) begin
-      align_req_r <= 1'b0;
-      align_diff_r <= 1'b0;
-      align_step_valid_r <= 1'b0;
-      align_issued_r <= '0;
-      align_last_target_r <= '0;
-      window_seen_r <= 1'b0;
-      window_done_r <= '0;
-    end else begin
-      if (i_window_end) begin
-        window_seen_r <= 1'b1;
-        window_done_r <= i_window_symbol;
-      end
+  jdb_loop_land u_land (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear       (align_clear),
+      .i_land        (align_land),
+      .i_land_amount (align_land_amount),
+      .i_loop_adj    (queue_pop),
+      .i_adj_valid   (res_adj_valid_r),
+      .i_res_valid   (i_res_valid),
+      .i_window_start(i_window_start),
+      .o_piece_valid (piece_valid),
+      .o_piece       (piece)
+  );
 
-      // Measurement
-      if (align_take) begin
-        align_req_r <= 1'b1;
-        align_offset_r <= i_align_offset;
-        align_symbol_r <= i_align_symbol;
-      end else if (!align_diff_r && !align_step_valid_r) begin
-        align_req_r <= 1'b0;
-      end
-
-      // Remainder against the total issued
-      align_diff_r <= align_req_r && !align_take && !align_diff_r && !align_step_valid_r;
-      if (align_req_r && !align_diff_r && !align_step_valid_r) begin
-        align_remain_r <= sat_sub(align_offset_r, align_issued_r);
-        align_target_r <= align_symbol_r
-            + sym_num_t'((mode_r == FFT_8K) ? ALIGN_8K : ALIGN_4K);
-      end
-
-      // Step and target
-      if (align_diff_r) begin
-        align_step_valid_r <= (align_remain_r > ALIGN_DEAD) || (align_remain_r < -ALIGN_DEAD);
-        if (align_remain_r > ALIGN_MAX) begin
-          align_step_r <= ALIGN_MAX;
-        end else if (align_remain_r < -ALIGN_MAX) begin
-          align_step_r <= -ALIGN_MAX;
-        end else if ((align_remain_r > ALIGN_FULL) || (align_remain_r < -ALIGN_FULL)) begin
-          align_step_r <= align_remain_r;
-        end else begin
-          align_step_r <= align_remain_r >>> ALIGN_SHIFT;
-        end
-        if (!sym_reached(align_target_r, align_last_target_r + 1'b1)) begin
-          align_target_r <= align_last_target_r + 1'b1;
-        end
-      end
-
-      // Issue
-      if (align_write) begin
-        align_step_valid_r <= 1'b0;
-        align_issued_r <= sat_add(align_issued_r, align_step_r);
-        align_last_target_r <= align_target_final;
-      end
-    end
-  end
-
-  // Issued alignments, kept after they land for the fits that follow
-  assign align_head_target = align_r[align_land_r].target;
-  assign align_head_amount = align_r[align_land_r].amount;
-  assign align_land = (align_pending_r != '0) && i_window_end
-      && sym_reached(i_window_symbol, align_head_target);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !locked || search_entry || i_acq_found) begin
-      align_wr_r <= '0;
-      align_land_r <= '0;
-      align_pending_r <= '0;
-      align_landed_total_r <= '0;
-      align_base_r <= '0;
-      for (int i = 0; i < ALIGN_DEPTH; i++) begin
-        align_r[i].valid <= 1'b0;
-      end
-    end else begin
-      if (align_write) begin
-        align_wr_r <= align_wr_r + 1'b1;
-        align_r[align_wr_r].valid <= 1'b1;
-        align_r[align_wr_r].target <= align_target_final;
-        align_r[align_wr_r].amount <= align_step_r;
-        align_r[align_wr_r].total <= sat_add(align_issued_r, align_step_r);
-        if (align_r[align_wr_r].valid) begin
-          align_base_r <= align_r[align_wr_r].total;
-        end
-      end
-      if (align_land) begin
-        align_land_r <= align_land_r + 1'b1;
-        align_landed_total_r <= sat_add(align_landed_total_r, align_head_amount);
-      end
-      align_pending_r <= align_pending_r + (ALIGN_PTR_W + 1)'(align_write)
-          - (ALIGN_PTR_W + 1)'(align_land);
-    end
-  end
-
-  // Landing sequence. The loop's phase step goes first, then pieces of at most PIECE_MAX.
-  // Every adjustment waits until three resampler outputs issued after the previous one
-  // have appeared, so that each accumulator update takes at most one adjustment and the
-  // spare pair an adjustment may use is free again.
-  assign pace_done = (pace_cycles_r == '0) && (pace_outputs_r == '0);
-  assign piece_emit = seq_active_r && pace_done && !seq_fresh_r && !res_adj_valid_r
-      && !queue_pop && (seq_remain_r != '0);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !locked || search_entry || i_acq_found) begin
-      seq_active_r <= 1'b0;
-      seq_remain_r <= '0;
-      seq_piece_r <= '0;
-      seq_fresh_r <= 1'b0;
-      pace_cycles_r <= '0;
-      pace_outputs_r <= '0;
-    end else begin
-      seq_fresh_r <= align_land || piece_emit;
-      if (align_land) begin
-        seq_active_r <= 1'b1;
-        seq_remain_r <= -align_head_amount;
-      end else if (piece_emit) begin
-        seq_remain_r <= seq_remain_r - seq_piece_r;
-      end else if (seq_active_r && pace_done && !seq_fresh_r && !res_adj_valid_r
-          && (seq_remain_r == '0)) begin
-        seq_active_r <= 1'b0;
-      end
-
-      if (seq_remain_r > PIECE_MAX) begin
-        seq_piece_r <= PIECE_MAX;
-      end else if (seq_remain_r < -PIECE_MAX) begin
-        seq_piece_r <= -PIECE_MAX;
-      end else begin
-        seq_piece_r <= seq_remain_r;
-      end
-
-      if (res_adj_valid_r) begin
-        pace_cycles_r <= PACE_W'(PACE_CYCLES);
-        pace_outputs_r <= 2'(PACE_OUTPUTS);
-      end else if (pace_cycles_r != '0) begin
-        pace_cycles_r <= pace_cycles_r - 1'b1;
-      end else if ((pace_outputs_r != '0) && i_res_valid) begin
-        pace_outputs_r <= pace_outputs_r - 1'b1;
-      end
-    end
-  end
-
-  // Reciprocal of the symbol length, 2^32 / (N + L), by restoring division one bit per
-  // cycle. It restarts with every acquisition result and ends long before the first fit.
+  // Pull-in and re-pull
   assign length = {mode_r == FFT_8K, mode_r == FFT_4K, 1'b0, prefix_r};
-  assign rem_shift = {rem_r, div_count_r == 6'(RECIP_SHIFT + 1)};
-  assign rem_diff = {1'b0, rem_shift} - {2'b0, length};
+  assign drift_valid = (loop_state_r == LOOP_COMP_WAIT) && prod_valid;
+  assign update_end = (loop_state_r == LOOP_STEP);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      div_count_r <= 6'(RECIP_SHIFT + 1);
-      rem_r <= '0;
-      recip_r <= '0;
-    end else if (i_acq_found) begin
-      div_count_r <= 6'(RECIP_SHIFT + 1);
-      rem_r <= '0;
-      recip_r <= '0;
-    end else if (div_count_r != '0) begin
-      div_count_r <= div_count_r - 1'b1;
-      if (rem_diff[LENGTH_W+1]) begin
-        rem_r   <= rem_shift[LENGTH_W-1:0];
-        recip_r <= {recip_r[RECIP_W-2:0], 1'b0};
-      end else begin
-        rem_r   <= rem_diff[LENGTH_W-1:0];
-        recip_r <= {recip_r[RECIP_W-2:0], 1'b1};
-      end
-    end
-  end
-
-  // Pull-in on the second of two usable fits in a row, once per lock. In the tracking gear
-  // a drift well beyond the noise on two usable fits in a row means the clock has stepped,
-  // and the step moves by the second fit's drift instead of waiting for the integral. The
-  // first fit is not used, because the step may have come in the middle of its symbol.
-  assign repull_over = gear_r && (repull_hold_r == '0)
-      && ((err_drift_r > REPULL_DRIFT) || (err_drift_r < -REPULL_DRIFT));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      usable_prev_r <= 1'b0;
-      pull_now_r <= 1'b0;
-      pulled_r <= 1'b0;
-      repull_now_r <= 1'b0;
-      repull_over_r <= 1'b0;
-      repull_hold_r <= '0;
-    end else if (!locked) begin
-      usable_prev_r <= 1'b0;
-      pull_now_r <= 1'b0;
-      pulled_r <= 1'b0;
-      repull_now_r <= 1'b0;
-      repull_over_r <= 1'b0;
-      repull_hold_r <= '0;
-    end else begin
-      if (fit_take) begin
-        repull_now_r <= 1'b0;
-        if (repull_hold_r != '0) begin
-          repull_hold_r <= repull_hold_r - 1'b1;
-        end
-      end
-      if ((loop_state_r == LOOP_COMP_WAIT) && prod_valid) begin
-        repull_over_r <= repull_over && !repull_over_r;
-        repull_now_r <= repull_over && repull_over_r;
-      end
-      if ((loop_state_r == LOOP_STEP) && repull_now_r) begin
-        repull_hold_r <= HOLD_W'(REPULL_HOLD);
-      end
-      if (i_fit.valid) begin
-        usable_prev_r <= fit_usable;
-      end
-      if (fit_take) begin
-        pull_now_r <= usable_prev_r && !gear_r && !pulled_r;
-      end
-      if ((loop_state_r == LOOP_STEP) && pull_now_r) begin
-        pulled_r <= 1'b1;
-        pull_symbol_r <= apply_symbol;
-      end
-    end
-  end
+  jdb_loop_pull u_pull (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_locked      (locked),
+      .i_acq_found   (i_acq_found),
+      .i_length      (length),
+      .i_gear        (gear_r),
+      .i_fit_valid   (i_fit.valid),
+      .i_fit_usable  (fit_usable),
+      .i_fit_take    (fit_take),
+      .i_drift       (err_drift_r),
+      .i_drift_valid (drift_valid),
+      .i_update_end  (update_end),
+      .i_apply_symbol(apply_symbol),
+      .o_recip       (recip),
+      .o_pull        (pull_now),
+      .o_repull      (repull_now),
+      .o_hold        (repull_hold),
+      .o_pulled      (pulled),
+      .o_pull_symbol (pull_symbol)
+  );
 
   // Prediction for the next symbol's fit. The delay prediction is the drift without the
-  // alignment, plus what landed between the window of the previous pass 1 and this one.
-  // The alignments kept are in target order, so the newest with a target before this
-  // symbol gives the total landed ahead of its window, and the steps that land after an
-  // older symbol's window but before its pass (a cut frame, an output stall) all count.
-  // The predictions for every choice are ready in registers, so a pass 1 only adds a
-  // 16-bit compare and a mux ahead of the fit's first adder.
-  always_comb begin
-    for (int i = 0; i < ALIGN_DEPTH; i++) begin
-      p1_before[i] = align_r[i].valid && !sym_reached(align_r[i].target, i_p1_symbol);
-    end
-    for (int i = 0; i < ALIGN_DEPTH; i++) begin
-      p1_pick[i] = p1_before[i] && ((ALIGN_PTR_W'(i + 1) == align_wr_r)
-          || !p1_before[(i+1)%ALIGN_DEPTH]);
-    end
-    p1_pred = (p1_pick == '0) ? base_pred_r : '0;
-    p1_total = (p1_pick == '0) ? align_base_r : '0;
-    p1_jump = (p1_pick == '0) ? base_jump_r : '0;
-    for (int i = 0; i < ALIGN_DEPTH; i++) begin
-      p1_pred = p1_pred | (p1_pick[i] ? entry_pred_r[i] : '0);
-      p1_total = p1_total | (p1_pick[i] ? align_r[i].total : '0);
-      p1_jump = p1_jump | (p1_pick[i] ? entry_jump_r[i] : '0);
-    end
-  end
-
+  // alignment, and jdb_loop_align adds what landed between the window of the previous
+  // pass 1 and this one.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !locked || search_entry || i_acq_found) begin
-      p1_landed_r <= '0;
-      p1_jump_r <= '0;
-    end else if (i_p1_start) begin
-      p1_landed_r <= p1_total;
-      p1_jump_r <= p1_jump;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < ALIGN_DEPTH; i++) begin
-      entry_jump_r[i] <= sat_sub(align_r[i].total, p1_landed_r);
-      entry_pred_r[i] <= sat_sub(pred_delay_r, entry_jump_r[i]);
-    end
-    base_jump_r <= sat_sub(align_base_r, p1_landed_r);
-    base_pred_r <= sat_sub(pred_delay_r, base_jump_r);
     if (i_fit.valid) begin
-      fit_jump_r <= p1_jump_r;
+      fit_jump_r <= p1_jump;
       fit_delta_r <= i_fit.delay_delta;
     end
   end
@@ -1045,11 +738,10 @@ module jdb_loop
   assign o_res_adj_valid = res_adj_valid_r;
   assign o_res_adj = res_adj_r;
   assign o_pred_phase = pred_phase_r;
-  assign o_pred_delay = p1_pred;
+  assign o_pred_delay = align_pred_delay;
   assign o_gear = gear_r;
-  assign o_pull_valid = pulled_r;
-  assign o_pull_symbol = pull_symbol_r;
-  assign o_align_total = align_landed_total_r;
+  assign o_pull_valid = pulled;
+  assign o_pull_symbol = pull_symbol;
 
   // The carrier loop works on frequency only, because pass 2 removes every symbol's
   // common phase
@@ -1058,8 +750,7 @@ module jdb_loop
 
   // Modes come from the acquisition result, not from the table banks
   logic unused_ok;
-  assign unused_ok = &{1'b0, i_bank_cfg, i_next_bank, i_live, i_acq_result, i_fit,
-      i_window_start};
+  assign unused_ok = &{1'b0, i_bank_cfg, i_next_bank, i_live, i_acq_result, i_fit};
 
 `ifndef SYNTHESIS
   a_corr_before_lock :
@@ -1077,27 +768,12 @@ module jdb_loop
     end
   end
 
-  a_recip_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fit_take |-> div_count_r == '0);
-
   a_adj_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_adj_valid |=> !o_res_adj_valid);
 
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       queue_push && locked |-> (queue_count_r < (QUEUE_PTR_W + 1)'(QUEUE_DEPTH)) || queue_pop);
-
-  // An alignment that has not landed is never overwritten
-  a_align_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      align_write |-> (align_pending_r < (ALIGN_PTR_W + 1)'(ALIGN_DEPTH)) || align_land);
-
-  a_align_land_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) align_land |-> !seq_active_r);
-
-  // Every piece has been taken by the resampler before the next window opens
-  a_align_before_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_start |-> !seq_active_r);
 `endif
 
 endmodule

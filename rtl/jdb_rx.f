@@ -35,6 +35,10 @@ rtl/jdb_cp_track.sv
 rtl/jdb_lock_trial.sv
 rtl/jdb_lock_sp.sv
 rtl/jdb_pilot_lock.sv
+rtl/jdb_loop_pkg.sv
+rtl/jdb_loop_align.sv
+rtl/jdb_loop_land.sv
+rtl/jdb_loop_pull.sv
 rtl/jdb_loop.sv
 rtl/jdb_eq_derot.sv
 rtl/jdb_eq_log2_pkg.sv

@@ -7,7 +7,8 @@ LOCK_RUN := +verilator+rand+reset+2
 LOCK_RTL := rtl/jdb_pkg.sv rtl/jdb_rf_1r1w.sv rtl/jdb_track_mul.sv rtl/jdb_lock_trial.sv \
   rtl/jdb_lock_sp.sv rtl/jdb_pilot_lock.sv dv/unit/lock/tb_pilot_lock.sv \
   dv/unit/lock/jdb_lock_sp_checks.sv
-LOOP_RTL := rtl/jdb_pkg.sv rtl/jdb_track_mul.sv rtl/jdb_loop.sv dv/unit/lock/tb_loop.sv
+LOOP_RTL := rtl/jdb_pkg.sv rtl/jdb_loop_pkg.sv rtl/jdb_track_mul.sv rtl/jdb_loop_align.sv \
+  rtl/jdb_loop_land.sv rtl/jdb_loop_pull.sv rtl/jdb_loop.sv dv/unit/lock/tb_loop.sv
 
 .PHONY: test-lock test-loop
 

@@ -1,0 +1,50 @@
+// Loop word and saturating arithmetic of the carrier, timing and alignment units
+package jdb_loop_pkg;
+
+  localparam int LOOP_WORD_W = 32;
+  localparam int LOOP_PROD_W = 2 * LOOP_WORD_W;
+
+  // Alignment steps kept after they land, also the length of the loop's in-flight scan
+  localparam int ALIGN_DEPTH = 8;
+  localparam int ALIGN_PTR_W = $clog2(ALIGN_DEPTH);
+
+  // Symbol length N + L in output samples and its reciprocal 2^32 / (N + L)
+  localparam int LENGTH_W = 14;
+  localparam int RECIP_W = 21;
+
+  typedef logic signed [LOOP_WORD_W-1:0] loop_word_t;
+  typedef logic signed [LOOP_PROD_W-1:0] loop_prod_t;
+
+  // Saturate a product after its fixed-point shift
+  function automatic loop_word_t sat_shift(input loop_prod_t value, input int shift);
+    loop_prod_t shifted;
+    shifted = value >>> shift;
+    if (shifted > loop_prod_t'(loop_word_t'({1'b0, {(LOOP_WORD_W - 1) {1'b1}}}))) begin
+      return {1'b0, {(LOOP_WORD_W - 1) {1'b1}}};
+    end else if (shifted < loop_prod_t'(loop_word_t'({1'b1, {(LOOP_WORD_W - 1) {1'b0}}}))) begin
+      return {1'b1, {(LOOP_WORD_W - 1) {1'b0}}};
+    end
+    return shifted[LOOP_WORD_W-1:0];
+  endfunction
+
+  function automatic loop_word_t sat_sub(input loop_word_t a, input loop_word_t b);
+    logic signed [LOOP_WORD_W:0] diff;
+    diff = {a[LOOP_WORD_W-1], a} - {b[LOOP_WORD_W-1], b};
+    if (diff[LOOP_WORD_W] != diff[LOOP_WORD_W-1]) begin
+      return diff[LOOP_WORD_W] ? {1'b1, {(LOOP_WORD_W - 1) {1'b0}}}
+          : {1'b0, {(LOOP_WORD_W - 1) {1'b1}}};
+    end
+    return diff[LOOP_WORD_W-1:0];
+  endfunction
+
+  function automatic loop_word_t sat_add(input loop_word_t a, input loop_word_t b);
+    logic signed [LOOP_WORD_W:0] sum;
+    sum = {a[LOOP_WORD_W-1], a} + {b[LOOP_WORD_W-1], b};
+    if (sum[LOOP_WORD_W] != sum[LOOP_WORD_W-1]) begin
+      return sum[LOOP_WORD_W] ? {1'b1, {(LOOP_WORD_W - 1) {1'b0}}}
+          : {1'b0, {(LOOP_WORD_W - 1) {1'b1}}};
+    end
+    return sum[LOOP_WORD_W-1:0];
+  endfunction
+
+endpackage

@@ -1,0 +1,134 @@
+// Timing pull-in of one channel. The step is set from the measured drift on the second of
+// two usable fits in a row, once per lock, and again in the tracking gear when two fits in
+// a row show a drift well beyond the noise, which means the clock has stepped. The drift
+// is scaled by the reciprocal of the symbol length, found here by restoring division.
+module jdb_loop_pull
+  import jdb_pkg::*;
+  import jdb_loop_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_locked,
+    input logic i_acq_found,
+    input logic [LENGTH_W-1:0] i_length,
+    input logic i_gear,
+    input logic i_fit_valid,
+    input logic i_fit_usable,
+    input logic i_fit_take,
+    input loop_word_t i_drift,
+    input logic i_drift_valid,
+    input logic i_update_end,
+    input sym_num_t i_apply_symbol,
+    output logic [RECIP_W-1:0] o_recip,
+    output logic o_pull,
+    output logic o_repull,
+    output logic o_hold,
+    output logic o_pulled,
+    output sym_num_t o_pull_symbol
+);
+
+  localparam int RECIP_SHIFT = 32;
+  localparam int DIV_COUNT_W = $clog2(RECIP_SHIFT + 2);
+
+  // Re-pull in the tracking gear on a drift of more than 1/16 sample per symbol (6.8 ppm
+  // at 8K with the 1,024 prefix), then not again for REPULL_HOLD fits
+  localparam loop_word_t REPULL_DRIFT = 32'sh0010_0000;
+  localparam int REPULL_HOLD = 8;
+  localparam int HOLD_W = $clog2(REPULL_HOLD + 1);
+
+  // Reciprocal
+  logic [LENGTH_W-1:0] rem_r;
+  logic [LENGTH_W:0] rem_shift;
+  logic [LENGTH_W+1:0] rem_diff;
+  logic [RECIP_W-1:0] recip_r;
+  logic [DIV_COUNT_W-1:0] div_count_r;
+
+  // Pull decisions
+  logic usable_prev_r;
+  logic pull_now_r;
+  logic repull_now_r;
+  logic repull_over;
+  logic repull_over_r;
+  logic [HOLD_W-1:0] repull_hold_r;
+  logic pulled_r;
+  sym_num_t pull_symbol_r;
+
+  // Reciprocal of the symbol length, 2^32 / (N + L), one bit per cycle. It restarts with
+  // every acquisition result and ends long before the first fit.
+  assign rem_shift = {rem_r, div_count_r == DIV_COUNT_W'(RECIP_SHIFT + 1)};
+  assign rem_diff = {1'b0, rem_shift} - {2'b0, i_length};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      div_count_r <= DIV_COUNT_W'(RECIP_SHIFT + 1);
+      rem_r <= '0;
+      recip_r <= '0;
+    end else if (i_acq_found) begin
+      div_count_r <= DIV_COUNT_W'(RECIP_SHIFT + 1);
+      rem_r <= '0;
+      recip_r <= '0;
+    end else if (div_count_r != '0) begin
+      div_count_r <= div_count_r - 1'b1;
+      if (rem_diff[LENGTH_W+1]) begin
+        rem_r   <= rem_shift[LENGTH_W-1:0];
+        recip_r <= {recip_r[RECIP_W-2:0], 1'b0};
+      end else begin
+        rem_r   <= rem_diff[LENGTH_W-1:0];
+        recip_r <= {recip_r[RECIP_W-2:0], 1'b1};
+      end
+    end
+  end
+
+  // The first of the two fits is never used, because the clock may have stepped in the
+  // middle of its symbol
+  assign repull_over = i_gear && (repull_hold_r == '0)
+      && ((i_drift > REPULL_DRIFT) || (i_drift < -REPULL_DRIFT));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_locked) begin
+      usable_prev_r <= 1'b0;
+      pull_now_r <= 1'b0;
+      pulled_r <= 1'b0;
+      repull_now_r <= 1'b0;
+      repull_over_r <= 1'b0;
+      repull_hold_r <= '0;
+    end else begin
+      if (i_fit_take) begin
+        repull_now_r <= 1'b0;
+        if (repull_hold_r != '0) begin
+          repull_hold_r <= repull_hold_r - 1'b1;
+        end
+      end
+      if (i_drift_valid) begin
+        repull_over_r <= repull_over && !repull_over_r;
+        repull_now_r <= repull_over && repull_over_r;
+      end
+      if (i_update_end && repull_now_r) begin
+        repull_hold_r <= HOLD_W'(REPULL_HOLD);
+      end
+      if (i_fit_valid) begin
+        usable_prev_r <= i_fit_usable;
+      end
+      if (i_fit_take) begin
+        pull_now_r <= usable_prev_r && !i_gear && !pulled_r;
+      end
+      if (i_update_end && pull_now_r) begin
+        pulled_r <= 1'b1;
+        pull_symbol_r <= i_apply_symbol;
+      end
+    end
+  end
+
+  assign o_recip = recip_r;
+  assign o_pull = pull_now_r;
+  assign o_repull = repull_now_r;
+  assign o_hold = (repull_hold_r != '0);
+  assign o_pulled = pulled_r;
+  assign o_pull_symbol = pull_symbol_r;
+
+`ifndef SYNTHESIS
+  a_recip_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fit_take |-> div_count_r == '0);
+`endif
+
+endmodule
