@@ -144,9 +144,11 @@ module jdb_loop
   logic res_adj_valid_r;
   word_t res_adj_r;
 
-  // Corrections waiting for their window end
+  // Corrections waiting for their window end. The queue and the history are packed arrays,
+  // because Yosys elaborates an unpacked array indexed by a pointer as a memory with a port
+  // for every access.
   sym_num_t fit_symbol_r;
-  correction_t queue_r[QUEUE_DEPTH];
+  correction_t [QUEUE_DEPTH-1:0] queue_r;
   logic [QUEUE_PTR_W:0] queue_count_r;
   logic [QUEUE_PTR_W-1:0] queue_wr_r;
   logic [QUEUE_PTR_W-1:0] queue_rd_r;
@@ -159,7 +161,7 @@ module jdb_loop
   logic [WORD_W-1:0] applied_step_r;
 
   // Corrections not yet seen by the symbol being fitted
-  history_t history_r[HISTORY_DEPTH];
+  history_t [HISTORY_DEPTH-1:0] history_r;
   logic [HISTORY_PTR_W-1:0] history_wr_r;
   logic [SCAN_W-1:0] comp_index_r;
   history_t comp_entry;

@@ -67,8 +67,9 @@ module jdb_loop_align
   logic window_seen_r;
   sym_num_t window_done_r;
 
-  // Kept steps
-  align_t align_r[ALIGN_DEPTH];
+  // Kept steps, packed so that they elaborate as registers rather than a memory with a
+  // port for every access
+  align_t [ALIGN_DEPTH-1:0] align_r;
   logic [ALIGN_PTR_W-1:0] align_wr_r;
   logic [ALIGN_PTR_W-1:0] align_land_r;
   logic [ALIGN_PTR_W:0] align_pending_r;
@@ -85,8 +86,8 @@ module jdb_loop_align
 
   // Jump in the prediction of the symbol a step lands on
   loop_word_t align_base_r;
-  loop_word_t entry_jump_r[ALIGN_DEPTH];
-  loop_word_t entry_pred_r[ALIGN_DEPTH];
+  loop_word_t [ALIGN_DEPTH-1:0] entry_jump_r;
+  loop_word_t [ALIGN_DEPTH-1:0] entry_pred_r;
   loop_word_t base_jump_r;
   loop_word_t base_pred_r;
   logic [ALIGN_DEPTH-1:0] p1_before;
