@@ -165,6 +165,8 @@ Input samples
 
 Each channel takes one complex sample per cycle at most, as ``iq16_t`` (16-bit signed I in [15:0] and Q in [31:16]) at a nominal 409.6 Msps, twice the 204.8 Msps OFDM rate and clocked from the modem's free-running crystal. A sample is accepted in a cycle where ``i_sample_valid`` and ``o_sample_ready`` are both high.
 
+The crystal may step instantly by up to 20 ppm while a channel tracks. The channel then holds its lock and loses no symbol. Counting from the symbol in which the step falls, the timing error at the FFT input is back within its limit of 0.02 sample rms from the fifth symbol after it at 8K and from the sixth at 4K, and the MER is back within 0.5 dB of the ideal receiver one scattered-pilot period later. Both figures are taken over the symbols up to the next step. The count follows from the timing loop. A loop correction reaches the resampler two 8K or three 4K symbols after the symbol it was measured on, and the step can fall anywhere in a symbol, so the loop needs the two whole symbols after it to measure the new rate. The symbol in which the step falls is sampled at both rates and is the only symbol exempt from a per-symbol MER bound. The counts hold for a step that moves the windows by more than 1/16 sample per symbol (about 6.8 ppm at 8K with the 1,024-sample prefix and 14.6 ppm at 4K with the 192-sample prefix). A smaller step is followed by the timing loop's normal gains, with lock held and no symbol lost but no recovery count.
+
 ``o_sample_ready`` is the channel's reset, registered. It is high in a cycle exactly when the channel was not held in reset in the cycle before, as `Resets`_ defines cycle by cycle. A sample accepted in the first cycle of a reset is lost with the rest of the datapath. Outside resets ``o_sample_ready`` stays high, so the source never waits. Gaps in ``i_sample_valid`` are allowed. The window and FFT input buffer treat a gap long enough to starve a frame as an underrun (see `Errors and counters`_).
 
 Output stream

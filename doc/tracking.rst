@@ -25,7 +25,7 @@ Every symbol of a channel lands in one of the channel's two symbol banks and the
    * - ``jdb_loop``
      - carrier and timing loops, correction queue and the kept corrections in flight
    * - ``jdb_loop_pull``
-     - timing pull-in and re-pull decisions, reciprocal of the symbol length
+     - timing pull-in and clock-step catch-up decisions, reciprocal of the symbol length
    * - ``jdb_loop_align``
      - window alignment steps, the kept steps with their targets and totals, and the pass-1 jump
    * - ``jdb_loop_land``
@@ -148,20 +148,32 @@ The timing loop works on the timing error e_t = -``delay`` (OFDM samples, Q8.24,
 
 With ``COUPLE`` set, C = ``o_nco_freq``·``COUPLE_RATIO``/2^31 lets the step follow the carrier frequency, so that a carrier offset measured on the shared crystal is also taken out of the sampling rate. Otherwise C is zero. The timing integral stays active either way and takes up what the coupling misses.
 
-Left to the integral alone, a clock offset of 10 ppm takes tens of symbols to acquire, and the offset still left when the first symbols are output costs about 3.9·10^6·δ² of signal power (δ the offset as a fraction). We therefore pull the step in from the measured drift. On the second of two consecutive fits that both pass the rules above, in the acquisition gear, the step is set directly from that fit's ``delay_delta`` (the drift over one symbol, Q8.24 OFDM samples):
+Left to the integral alone, a clock offset of 10 ppm takes tens of symbols to acquire, and the offset still left when the first symbols are output costs about 3.9·10^6·δ² of signal power (δ the offset as a fraction). We therefore pull the step in from the measured drift. On the first fit after lock that passes the rules above, in the acquisition gear, the step is set directly from that fit's ``delay_delta`` (the drift over one symbol, Q8.24 OFDM samples):
 
 .. math::
 
    \mathtt{o\_res\_step} = \mathtt{0x8000\_0000} - \frac{\mathtt{delay\_delta} \cdot R}{2^{25}},
    \qquad R = \left\lfloor \frac{2^{32}}{N + L} \right\rfloor
 
-The symbol length N + L is counted in output samples, and an input sample is half an output sample, which gives the factor 2^7 between the two formats. The integral is set to the new step offset less C, so the step is exactly the pulled value whether or not coupling is on. The windows measured by that fit ran at the nominal step, because the updates of the first fit have not reached the resampler yet. For example, at +10 ppm in 4K mode with the 192 prefix the drift is -0.0429 sample per symbol (``delay_delta`` = -719,407), R = 1,001,624, and the step becomes 0x8000_0000 + 21,474 (the true offset is 21,475).
+The symbol length N + L is counted in output samples, and an input sample is half an output sample, which gives the factor 2^7 between the two formats. The integral is set to the new step offset less C, so the step is exactly the pulled value whether or not coupling is on. For example, at +10 ppm in 4K mode with the 192 prefix the drift is -0.0429 sample per symbol (``delay_delta`` = -719,407), R = 1,001,624, and the step becomes 0x8000_0000 + 21,474 (the true offset is 21,475).
+
+The first fill symbol finds the store empty, so its fit is not ok, and the first usable fit is measured against the store that this symbol's pass 2 wrote. Its ``delay_delta`` is therefore one symbol's drift between two windows at the nominal step. A single drift carries the noise of two fits, about 0.5 ppm rms at 4K with the testbench's 0.002 sample per fit, so the second usable fit, whose windows also ran at the nominal step, sets the step to the mean of its own product and the first one. Taking the pull on the first fit lands it one symbol earlier than waiting for two, and the refinement changes the step by a fraction of a ppm. Both updates also place the windows, with the phase steps of the clock-step catch-up below (the pull as the catch-up, the refinement as its remainder), so the first window after the landing starts in place rather than being walked in by the proportional part.
 
 The loop reports the pull on ``o_pull_valid``, with the symbol whose window end it lands on as ``o_pull_symbol``. The estimator uses it to restart the store entries written before the new step took effect (Channel estimator page). The channel control uses it to hold FILL until a whole pattern period of symbols has run with the new step (same page, Restart after lock).
 
-The pull-in happens once per lock and is always on in the acquisition gear. Until the gear changes, the integral then holds its value and only the phase steps work on the timing error that built up before the new step reached the resampler. Integrating that error would push the step off again by several ppm. The tracking gear runs the normal second-order loop from the pulled value. R comes from a restoring division of one bit per cycle, which restarts on ``i_acq_found`` with the found mode and prefix and finishes 33 cycles later, long before the first fit. The product uses the shared multiplier, so an update takes one cycle more.
+The pull-in and its refinement happen once per lock and are always on in the acquisition gear. Until the gear changes, the integral then holds its value and only the phase steps work on what timing error is left. Integrating that error would push the step off again by several ppm. The tracking gear runs the normal second-order loop from the pulled value. R comes from a restoring division of one bit per cycle, which restarts on ``i_acq_found`` with the found mode and prefix and finishes 33 cycles later, long before the first fit. The product uses the shared multiplier, so an update takes one cycle more.
 
-In the tracking gear the loop pulls again when the clock steps. When two usable fits in a row show a drift, taken without the phase step and the alignment that landed on their symbols, of more than 1/16 sample per symbol (6.8 ppm at 8K with the 1,024 prefix, 14.6 ppm at 4K with the 192 prefix), the second one moves the integral by the same product as the first pull-in, relative to the step in use, instead of its normal integral update. The first fit is not used because the clock may have stepped in the middle of its symbol, so that it shows only part of the drift. The integral then holds for the next eight fits (``REPULL_HOLD``) while the phase steps take out the error that built up before the new step landed, and no further re-pull is allowed in that time. In steady tracking the drift is a few thousandths of a sample, so the rule never fires on noise. For example, a step from -10 to +10 ppm at 8K with the 1,024 prefix gives a drift of about 0.18 sample on the first fit after it.
+In the tracking gear the loop catches up when the clock steps. A usable fit whose drift d, taken without the phase step and the alignment that landed on its symbol, exceeds 1/16 sample per symbol (6.8 ppm at 8K with the 1,024 prefix, 14.6 ppm at 4K with the 192 prefix) moves the integral by the same product as the first pull-in, relative to the step in use, instead of its normal integral update. Its correction lands D symbols later like any other (see below), and until then every window still drifts by d. The fit also measures its window at the middle, half a window after the window start that the correction must put in place. The phase step of that update is therefore
+
+.. math::
+
+   e_t + \Bigl(D + \frac{N}{2(N + L)}\Bigr)\, d
+
+in place of the proportional part, so that the first window after the landing starts in place at the new rate. The second term is the pull product shifted right by 33 - log2 N instead of 25.
+
+The clock may have stepped in the middle of the fit's symbol, or in the symbol before, whose fit then stayed under the threshold. Either way d is only part of the new drift. The next usable fit therefore adds the remainder. The integral moves by the product of its drift d' less that of the first, and its phase step is e_t - d + (D + N/2(N + L))·d', where e_t is already taken without the first phase step in flight. The term -d is there because one window after the first landing runs with the first correction only. The fits after the remainder, up to the one whose window follows the first landing (D - 1 fits), make no timing update, because their errors are already accounted for. Both phase steps are limited to the 0.875 sample of a single resampler adjustment, which a 20 ppm step never reaches (at most about 0.7 sample at 8K with the 1,024 prefix). The integral holds for eight fits from the catch-up (``REPULL_HOLD``), and no further catch-up is allowed in that time, nor while the remainder or the quiet fits of the pull-in are still to come. In steady tracking the drift is a few thousandths of a sample, so the rule never fires on noise. For example, a step from -10 to +10 ppm at 8K with the 1,024 prefix gives a drift of about 0.18 sample per symbol.
+
+Counted from the symbol in which the step falls (symbol k), the windows of k + 1 and k + 2 are the first two that both run entirely at the new rate. By the fit of k + 2 at the latest the loop therefore has the whole drift, in the catch-up itself or in its remainder, as long as the whole drift is over the threshold. That correction lands at the window end of k + 2 + D, and the window of k + D + 3 is the first in place at the new rate. That is the fifth symbol after the step at 8K (D = 2) and the sixth at 4K (D = 3). When the step falls early in symbol k, the fit of k already catches up and the window of k + D + 2 is in place. A step whose drift stays under the threshold, below 6.8 ppm at 8K with the 1,024 prefix, is left to the proportional and integral parts.
 
 The carrier loop has no pull-in, because its frequency starts from the acquisition's fractional estimate rather than from zero.
 
@@ -420,7 +432,7 @@ Verification
    * - ``lock_loss_fit``, ``lock_loss_energy``
      - ``LOSS_COUNT`` - 1 bad symbols do not lose lock, ``LOSS_COUNT`` do, with failed fits or with the signal gone
 
-``make test-loop`` runs ``jdb_loop`` in closed loop with a symbol-rate model of the NCO and resampler, at 8K with the 1,024 prefix unless a case says otherwise. The loop outputs reach the model three symbols after the symbol they were measured on. After every fit the frequency, step and phase step must match the equations above within 2, 3 and 1 LSB, and fits that are not ok, below ``FIT_THRESHOLD`` or before fill must change nothing.
+``make test-loop`` runs ``jdb_loop`` in closed loop with a symbol-rate model of the NCO and resampler, at 8K with the 1,024 prefix unless a case says otherwise. The loop outputs reach the model three symbols after the symbol they were measured on, while the loop is built with ``APPLY_4K`` and ``APPLY_8K`` at zero, so its catch-up uses D = 0. The first fit after lock is measured against the window before it, as the first usable fit is in the receiver. After every fit the frequency, step and phase step must match the equations above within 2, 3 and 1 LSB, and fits that are not ok, below ``FIT_THRESHOLD`` or before fill must change nothing.
 
 .. list-table:: Loop tests
    :header-rows: 1
@@ -434,11 +446,11 @@ Verification
    * - ``loop_track_p10``, ``_m10``
      - ±10 ppm and a carrier offset, coupling off: RMS timing error below 0.02 sample over the last 100 of 300 symbols, carrier error below 0.002 turn per symbol, and timing error never over one sample
    * - ``loop_clock_reversal``
-     - the same with the clock offset stepped from +10 to -10 ppm at symbol 200 of 400, with the re-pull and the held integral in the testbench model
+     - the same with the clock offset stepped from +10 to -10 ppm at symbol 200 of 400, with the catch-up, its remainder, the quiet fits and the held integral in the testbench model, and exactly one catch-up
    * - ``loop_coupled_p10``, ``_m10``
      - coupling on with the carrier offset that the ±10 ppm crystal causes: the coupled term carries the clock offset and the timing integral stays within 10 % of it
    * - ``loop_pull_p10``, ``_m10``, ``loop_pull_4k_p10``, ``_m10``
-     - ±10 ppm at 8K with the 1,024 prefix and at 4K with the 192 prefix: from the update on the second fit after lock to the end of 60 symbols, the step stays within 0.5 ppm of the plant's clock
+     - ±10 ppm at 8K with the 1,024 prefix and at 4K with the 192 prefix: from the update on the second fit after lock, which refines the pull of the first, to the end of 60 symbols, the step stays within 0.5 ppm of the plant's clock
    * - ``loop_align_8k``, ``loop_align_4k``
      - windows late by 14.22 samples at 8K with the 1,024 prefix and +5 ppm, and early by 6.3 samples at 4K with the 192 prefix and -5 ppm, with measurement noise of ±0.01 sample, one measurement in ten not ok and six stale measurements whose window end has passed: every adjustment after a window end against a testbench model of the alignment rules and of the loop (pieces exact, phase step within 1 LSB, step and frequency as above), at least three resampler outputs between adjustments, all before the next window, the prediction and ``o_align_total`` exact, the windows within 0.02 sample RMS of the offset over the last 20 of 70 symbols, and zero after SEARCH
 

@@ -297,7 +297,7 @@ Mutants
 
 ``dv/mutants/table.csv`` lists one-line faults planted on lines drawn with ``shuf`` across the units by ``scripts/mutants.py``. These are deliberate test bugs, applied to a copy of the sources and never to the product. Each row gives the old text, the new text and the test expected to catch it.
 
-``make mutants`` first runs each unit test on the unchanged sources and records what it reports as failing, which is empty except for the acquisition cases on the known-issues list. A mutant is killed only by a failure, an assertion or a watchdog that this first run did not show. Of the 31 rows, 27 are killed, rows 24 and 28 are waived as equivalent with their reasons in ``dv/mutants/waivers.txt``, and row 1 survives. ``make prove-mutant-01`` proves row 1 equivalent (eqy over the correlator, and a proof from reset of the two pair-register partitions that eqy cannot close), but both waivers are taken. Row 14 names the top-level set as its test and is not run, because ``make mutants`` runs the unit tests only. Rows 35 and 36 were drawn to replace row 9, whose line the split of the acquisition removed, and each needed a sharper unit check to be killed.
+``make mutants`` first runs each unit test on the unchanged sources and records what it reports as failing, which is empty except for the acquisition cases on the known-issues list. A mutant is killed only by a failure, an assertion or a watchdog that this first run did not show. Of the 30 rows, 26 are killed, rows 24 and 28 are waived as equivalent with their reasons in ``dv/mutants/waivers.txt``, and row 1 survives. ``make prove-mutant-01`` proves row 1 equivalent (eqy over the correlator, and a proof from reset of the two pair-register partitions that eqy cannot close), but both waivers are taken. Row 14 names the top-level set as its test and is not run, because ``make mutants`` runs the unit tests only. Rows 35 and 36 were drawn to replace row 9, whose line the split of the acquisition removed, and each needed a sharper unit check to be killed. Row 33 was removed with its line when the loop's pull-in moved to the first usable fit.
 
 Layout
 ------
@@ -490,7 +490,7 @@ Each line is a test that fails, a target that is not met, or a check that has no
 
 Failing tests:
 
-* ``first_symbols_after_correction``: MER 43.55 dB against 44.19 dB over the first 8 output symbols of a link that locks after one integer correction. Fill waits until a pattern period of symbols has run with the pulled-in resampler step, but the correction delays the lock by three symbols, so the wait ends early to keep the first valid symbol within its limit (21.86 symbols against 24). Three scattered-pilot phases in the store then still come from windows at the nominal step when output starts. Pulling the step on the first usable fit after lock instead of the second would land it one symbol earlier.
+* ``first_symbols_after_correction``: MER 43.68 dB against 44.19 dB over the first 8 output symbols of a link that locks after one integer correction, 0.01 dB short of the 0.5 dB allowance. Fill waits until a pattern period of symbols has run with the pulled-in resampler step, but the correction delays the lock by three symbols, so the wait ends early to keep the first valid symbol within its limit (21.86 symbols against 24). Two scattered-pilot phases in the store then still come from windows at the nominal step when output starts. It read 43.53 dB with the pull on the second usable fit, 43.63 dB with the pull on the first, and 43.68 dB once the pull also placed the windows at once (Tracking page, Loops). The first fill symbol's fit finds an empty store, so no fit can pull earlier, and the rest would have to come from a longer fill or an earlier lock.
 * ``clock_step_8k`` and ``clock_step_8k_coupled`` (``make dv-long``): one symbol falls below the checker's 20 dB floor (in both, symbol 566 at 20.0 dB before rounding, the symbol of the -10 to +10 ppm step). The instant step falls inside that symbol, so its two parts are sampled at different rates and it carries about -21 dB of inter-carrier interference before any correction can land. The re-pull of the tracking gear (Tracking page, Loops) sets the step from the second fit after the step, which shortens the time the following symbols carry that interference, but no loop can reach the symbol of the step itself. Because the test stops at that symbol, it reports no timing figure for the run.
 * ``clock_step_8k_run`` (``make dv-long``): the same steps with the per-symbol floor at 15 dB, so the run reaches its end. Only the step symbol reads below 20 dB (19.96 dB), lock holds and no symbol is missing, but the timing error at the FFT input over the run is 0.1068 sample rms (peak 0.71, mean -0.004) against 0.02. Each instant 20 ppm step moves the windows by about 0.18 sample per 8K symbol until the re-pull lands about four symbols later, and those symbols dominate the rms. The figure for a steady clock is that of ``timing_8k_2000``.
 * 34 directed acquisition seeds (``acq_seed_*``) and 2 of the 300 CI sweep cases (``acq_sweep_*``) in ``test-frontend``, see below.
@@ -514,7 +514,8 @@ Weaknesses found by review or probes:
 * The discriminator of the window alignment (``jdb_align``) pulls in from about ±95 samples in 8K. Beyond that, or from about 40 samples in 4K with a backoff (a 4K case with a roll-off of 96 and a backoff of 48 read -19.1 for a window 42 samples late before the acquisition corrected for the suffix), it can settle on a wrong peak with ``o_ok`` set and move the windows further late. The acquisition now leaves the first windows within a few samples, so no test reaches this, but nothing in the design detects it.
 * ``jdb_align`` is large for what it does (87,885 cells and 11,191 µm² alone in ``make unit-timing``, close to ``jdb_fft``), because each of its four windows keeps its own sums and its rotator runs on every beat.
 * ``tb_cp_track`` (``test-tracking``) fails symbol 0 with ``+seed=3`` and ``+seed=6`` and a noisy symbol 8 with ``+seed=9`` on the unchanged test and RTL. The CI seeds 1 and 2 pass, and the cause has not been found.
-* The timing pull-in margin is smallest at 8K and +10 ppm (0.38 ppm of 0.5 ppm in ``test-loop``), so an unlucky noise draw could exceed it.
+* The timing pull-in margin is smallest at 4K and -10 ppm (0.41 ppm of 0.5 ppm in ``test-loop``, after the refinement by the second fit), so an unlucky noise draw could exceed it. The first fit alone read 0.68 ppm there.
+* ``test-loop`` applies the loop's outputs three symbols late while the loop is built with ``APPLY_4K`` and ``APPLY_8K`` at zero, so the loop neither subtracts what is in flight nor waits in its quiet fits. Since the pull-in also places the windows, ``loop_align_4k`` settles to 0.0166 sample rms against its 0.02 (0.0015 before). The likely cause is that the proportional part corrects again what the pull's phase step already took out, which has not been checked further.
 * The isolation of the channels holds only once a channel is locked. Before lock, integer corrections and the return to search take effect when pass 2 decides them, so acquisition time can depend on the other channel's load.
 * The half-band filter spreads each symbol edge by up to 29.5 samples either side, so a backoff below about 30 samples relies on the acquisition's boundary lead to keep the window clear of the next symbol.
 * ``o_axis_tlast`` of ``jdb_out`` is not reset and stays X after reset until the first beat. AXI4-Stream allows this while ``o_axis_tvalid`` is low, and ``make gate-x`` checks it only then.

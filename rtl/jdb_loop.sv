@@ -6,9 +6,12 @@
 // locked, the result of the fit of symbol s waits in a short queue and reaches the front end
 // at the end of the window of symbol s + APPLY_4K (or APPLY_8K), so the channel's own
 // sample count fixes where it lands, whatever the shared FFT's load. In the acquisition
-// gear the step is set once from the measured drift, and the integral then waits for the
-// tracking gear while the phase steps pull the timing in. From lock on, jdb_loop_align
-// issues the window alignment steps and jdb_loop_land paces them into the resampler.
+// gear the step is set from the drift of the first two usable fits, and the integral then
+// waits for the tracking gear. In the tracking gear a clock step
+// is caught up from the drift of the fit that first sees it, with a phase step that also
+// covers the windows still to come before the landing (jdb_loop_pull decides when). From
+// lock on, jdb_loop_align issues the window alignment steps and jdb_loop_land paces them
+// into the resampler.
 module jdb_loop
   import jdb_pkg::*;
   import jdb_loop_pkg::*;
@@ -63,6 +66,9 @@ module jdb_loop
   localparam logic [WORD_W-1:0] STEP_NOMINAL = 32'h8000_0000;
   localparam int GEAR_W = 8;
   localparam int PULL_SHIFT = 25;
+  // d N / 2(N + L) is d R N / 2^33, the pull product with a shorter shift
+  localparam int HALF_SHIFT_8K = 33 - $clog2(N_MAX);
+  localparam int HALF_SHIFT_4K = 33 - $clog2(N_MIN);
   localparam int QUEUE_DEPTH = 4;
   localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int HISTORY_DEPTH = 4;
@@ -198,8 +204,25 @@ module jdb_loop
   logic drift_valid;
   logic update_end;
   logic pull_now;
+  logic refine_now;
+  word_t pull_first_r;
+  word_t pull_mean_r;
   logic repull_now;
+  logic remain_now;
+  logic quiet_now;
   logic repull_hold;
+  logic [LEAD_W-1:0] lead;
+  word_t catch_base_r;
+  word_t catch_half_r;
+  word_t catch_once_r;
+  word_t catch_twice_r;
+  word_t catch_sum_r;
+  word_t catch_lead_r;
+  word_t catch_r;
+  word_t catch_adj;
+  word_t repull_drift_r;
+  word_t repull_amount_r;
+  word_t remain_pull_r;
   word_t comp_drift_r;
   logic pulled;
   sym_num_t pull_symbol;
@@ -534,10 +557,16 @@ module jdb_loop
       case (loop_state_r)
         LOOP_TIM: begin
           adj_r <= sat_shift(tim_kp_prod_r, TIM_P_SHIFT);
-          // After a re-pull the integral waits while the phase steps take out the error
-          // that built up before the new step landed, as after the first pull-in
-          if (repull_now) begin
+          if (repull_now || pull_now) begin
+            adj_r <= catch_adj;
             tim_int_r <= sat_add(tim_int_r, sat_shift(pull_prod_r, PULL_SHIFT));
+            repull_amount_r <= sat_shift(pull_prod_r, PULL_SHIFT);
+            repull_drift_r <= err_drift_r;
+          end else if (remain_now) begin
+            adj_r <= catch_adj;
+            tim_int_r <= sat_add(tim_int_r, remain_pull_r);
+          end else if (quiet_now) begin
+            adj_r <= '0;
           end else if ((!pulled || gear_r) && !repull_hold) begin
             tim_int_r <= sat_add(tim_int_r, sat_shift(tim_ki_prod_r, TIM_I_SHIFT));
           end
@@ -557,6 +586,10 @@ module jdb_loop
           if (pull_now) begin
             tim_int_r <= sat_sub(pull_r, couple_r);
             step_offset_r <= pull_r;
+            pull_first_r <= pull_r;
+          end else if (refine_now) begin
+            tim_int_r <= sat_sub(pull_mean_r, couple_r);
+            step_offset_r <= pull_mean_r;
           end else begin
             step_offset_r <= sat_add(tim_int_r, couple_r);
           end
@@ -564,6 +597,48 @@ module jdb_loop
         LOOP_STEP: step_r <= STEP_NOMINAL + step_offset_r;
         default:   ;
       endcase
+    end
+  end
+
+  // Catch-up after a clock step. The windows up to the one the correction lands on still
+  // drift by d each, and the fit measures its window at the middle, so the phase step is
+  // e + (D + N / 2(N + L)) d, where D is the lead. The remainder's phase step takes off the
+  // first drift once, because one window after the first landing runs with that correction
+  // only.
+  assign lead = LEAD_W'((mode_r == FFT_8K) ? APPLY_8K : APPLY_4K);
+
+  always_ff @(posedge i_clk) begin
+    case (loop_state_r)
+      LOOP_CAR_INT: begin
+        remain_pull_r <= sat_sub(sat_shift(pull_prod_r, PULL_SHIFT), repull_amount_r);
+        catch_base_r <= remain_now ? sat_sub(err_tim_r, repull_drift_r) : err_tim_r;
+        catch_half_r <= (mode_r == FFT_8K) ? sat_shift(pull_prod_r, HALF_SHIFT_8K)
+            : sat_shift(pull_prod_r, HALF_SHIFT_4K);
+        catch_once_r <= err_drift_r;
+        catch_twice_r <= sat_add(err_drift_r, err_drift_r);
+      end
+      LOOP_CAR_PROP: begin
+        catch_sum_r <= sat_add(catch_base_r, catch_half_r);
+        case (lead)
+          2'd0: catch_lead_r <= '0;
+          2'd1: catch_lead_r <= catch_once_r;
+          2'd2: catch_lead_r <= catch_twice_r;
+          default: catch_lead_r <= sat_add(catch_twice_r, catch_once_r);
+        endcase
+      end
+      LOOP_CAR_FREQ: catch_r <= sat_add(catch_sum_r, catch_lead_r);
+      default: ;
+    endcase
+  end
+
+  // One adjustment of at most PIECE_MAX, the limit of the alignment pieces
+  always_comb begin
+    if (catch_r > PIECE_MAX) begin
+      catch_adj = PIECE_MAX <<< ADJ_TO_ERR_SHIFT;
+    end else if (catch_r < -PIECE_MAX) begin
+      catch_adj = -PIECE_MAX <<< ADJ_TO_ERR_SHIFT;
+    end else begin
+      catch_adj = catch_r <<< ADJ_TO_ERR_SHIFT;
     end
   end
 
@@ -675,7 +750,13 @@ module jdb_loop
       .o_piece       (piece)
   );
 
-  // Pull-in and re-pull
+  // Pull-in, its refinement to the mean of two drifts, and the clock-step catch-up
+  always_ff @(posedge i_clk) begin
+    if (loop_state_r == LOOP_COUPLE) begin
+      pull_mean_r <= sat_add(pull_first_r >>> 1, pull_r >>> 1);
+    end
+  end
+
   assign length = {mode_r == FFT_8K, mode_r == FFT_4K, 1'b0, prefix_r};
   assign drift_valid = (loop_state_r == LOOP_COMP_WAIT) && prod_valid;
   assign update_end = (loop_state_r == LOOP_STEP);
@@ -686,9 +767,8 @@ module jdb_loop
       .i_locked      (locked),
       .i_acq_found   (i_acq_found),
       .i_length      (length),
+      .i_lead        (lead),
       .i_gear        (gear_r),
-      .i_fit_valid   (i_fit.valid),
-      .i_fit_usable  (fit_usable),
       .i_fit_take    (fit_take),
       .i_drift       (err_drift_r),
       .i_drift_valid (drift_valid),
@@ -696,7 +776,10 @@ module jdb_loop
       .i_apply_symbol(apply_symbol),
       .o_recip       (recip),
       .o_pull        (pull_now),
+      .o_refine      (refine_now),
       .o_repull      (repull_now),
+      .o_remain      (remain_now),
+      .o_quiet       (quiet_now),
       .o_hold        (repull_hold),
       .o_pulled      (pulled),
       .o_pull_symbol (pull_symbol)
@@ -755,6 +838,11 @@ module jdb_loop
   assign unused_ok = &{1'b0, i_bank_cfg, i_next_bank, i_live, i_acq_result, i_fit};
 
 `ifndef SYNTHESIS
+  // The catch-up builds the lead times the drift from the drift and twice the drift
+  if ((APPLY_4K > 3) || (APPLY_8K > 3)) begin : g_lead_check
+    $error("jdb_loop: APPLY_4K and APPLY_8K must be at most 3");
+  end
+
   a_corr_before_lock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_int_corr_valid |-> !locked && (loop_state_r == LOOP_IDLE));

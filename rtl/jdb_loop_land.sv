@@ -19,9 +19,6 @@ module jdb_loop_land
     output loop_word_t o_piece
 );
 
-  // A piece of 0.875 sample (1.75 input samples) keeps the resampler's step plus
-  // adjustment inside 0 to 4 input samples at any clock offset we track
-  localparam loop_word_t PIECE_MAX = 32'sh00E0_0000;
   localparam int PACE_CYCLES = 12;
   localparam int PACE_OUTPUTS = 3;
   localparam int PACE_W = 4;

@@ -12,6 +12,13 @@ package jdb_loop_pkg;
   localparam int LENGTH_W = 14;
   localparam int RECIP_W = 21;
 
+  // A single resampler adjustment of at most 0.875 sample (1.75 input samples) keeps the
+  // step plus adjustment inside 0 to 4 input samples at any clock offset we track
+  localparam logic signed [LOOP_WORD_W-1:0] PIECE_MAX = 32'sh00E0_0000;
+
+  // Symbols from a fit to the window end its correction lands on, at most 3
+  localparam int LEAD_W = 2;
+
   typedef logic signed [LOOP_WORD_W-1:0] loop_word_t;
   typedef logic signed [LOOP_PROD_W-1:0] loop_prod_t;
 

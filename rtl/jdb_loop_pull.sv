@@ -1,7 +1,11 @@
-// Timing pull-in of one channel. The step is set from the measured drift on the second of
-// two usable fits in a row, once per lock, and again in the tracking gear when two fits in
-// a row show a drift well beyond the noise, which means the clock has stepped. The drift
-// is scaled by the reciprocal of the symbol length, found here by restoring division.
+// Timing pull-in of one channel. In the acquisition gear the step is set from the drift of
+// the first usable fit after lock, and the second usable fit refines it to the mean of the
+// two drifts. In the tracking gear a fit whose drift is well beyond the noise means the
+// clock has stepped. That fit catches up at once, from its own drift, and the next fit adds
+// the remainder, because the step may have come in the middle of the first fit's symbol.
+// The pull-in and its refinement place the windows the same way. The fits whose windows
+// still precede the landing then make no timing update. The drift is scaled by the
+// reciprocal of the symbol length, found here by restoring division.
 module jdb_loop_pull
   import jdb_pkg::*;
   import jdb_loop_pkg::*;
@@ -11,9 +15,8 @@ module jdb_loop_pull
     input logic i_locked,
     input logic i_acq_found,
     input logic [LENGTH_W-1:0] i_length,
+    input logic [LEAD_W-1:0] i_lead,
     input logic i_gear,
-    input logic i_fit_valid,
-    input logic i_fit_usable,
     input logic i_fit_take,
     input loop_word_t i_drift,
     input logic i_drift_valid,
@@ -21,7 +24,10 @@ module jdb_loop_pull
     input sym_num_t i_apply_symbol,
     output logic [RECIP_W-1:0] o_recip,
     output logic o_pull,
+    output logic o_refine,
     output logic o_repull,
+    output logic o_remain,
+    output logic o_quiet,
     output logic o_hold,
     output logic o_pulled,
     output sym_num_t o_pull_symbol
@@ -30,7 +36,7 @@ module jdb_loop_pull
   localparam int RECIP_SHIFT = 32;
   localparam int DIV_COUNT_W = $clog2(RECIP_SHIFT + 2);
 
-  // Re-pull in the tracking gear on a drift of more than 1/16 sample per symbol (6.8 ppm
+  // Catch up in the tracking gear on a drift of more than 1/16 sample per symbol (6.8 ppm
   // at 8K with the 1,024 prefix), then not again for REPULL_HOLD fits
   localparam loop_word_t REPULL_DRIFT = 32'sh0010_0000;
   localparam int REPULL_HOLD = 8;
@@ -44,14 +50,18 @@ module jdb_loop_pull
   logic [DIV_COUNT_W-1:0] div_count_r;
 
   // Pull decisions
-  logic usable_prev_r;
   logic pull_now_r;
-  logic repull_now_r;
-  logic repull_over;
-  logic repull_over_r;
-  logic [HOLD_W-1:0] repull_hold_r;
   logic pulled_r;
+  logic refine_now_r;
+  logic refined_r;
   sym_num_t pull_symbol_r;
+  logic repull_over;
+  logic repull_now_r;
+  logic remain_next_r;
+  logic remain_now_r;
+  logic [LEAD_W-1:0] quiet_count_r;
+  logic quiet_now_r;
+  logic [HOLD_W-1:0] repull_hold_r;
 
   // Reciprocal of the symbol length, 2^32 / (N + L), one bit per cycle. It restarts with
   // every acquisition result and ends long before the first fit.
@@ -79,49 +89,73 @@ module jdb_loop_pull
     end
   end
 
-  // The first of the two fits is never used, because the clock may have stepped in the
-  // middle of its symbol
-  assign repull_over = i_gear && (repull_hold_r == '0)
-      && ((i_drift > REPULL_DRIFT) || (i_drift < -REPULL_DRIFT));
+  // Every flag names the update under way, from its drift to its last step. No catch-up
+  // starts while a sequence is under way, whose fits still see the old rate.
+  assign repull_over = i_gear && (repull_hold_r == '0) && !remain_next_r
+      && (quiet_count_r == '0) && ((i_drift > REPULL_DRIFT) || (i_drift < -REPULL_DRIFT));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_locked) begin
-      usable_prev_r <= 1'b0;
       pull_now_r <= 1'b0;
       pulled_r <= 1'b0;
+      refine_now_r <= 1'b0;
+      refined_r <= 1'b0;
       repull_now_r <= 1'b0;
-      repull_over_r <= 1'b0;
+      remain_next_r <= 1'b0;
+      remain_now_r <= 1'b0;
+      quiet_count_r <= '0;
+      quiet_now_r <= 1'b0;
       repull_hold_r <= '0;
     end else begin
       if (i_fit_take) begin
+        pull_now_r <= !i_gear && !pulled_r;
+        refine_now_r <= !i_gear && pulled_r && !refined_r;
         repull_now_r <= 1'b0;
+        remain_now_r <= 1'b0;
+        quiet_now_r <= 1'b0;
         if (repull_hold_r != '0) begin
           repull_hold_r <= repull_hold_r - 1'b1;
         end
       end
+
+      // Catch-up, remainder or a quiet fit
       if (i_drift_valid) begin
-        repull_over_r <= repull_over && !repull_over_r;
-        repull_now_r <= repull_over && repull_over_r;
+        repull_now_r <= repull_over;
+        remain_now_r <= remain_next_r;
+        quiet_now_r <= (quiet_count_r != '0);
       end
-      if (i_update_end && repull_now_r) begin
-        repull_hold_r <= HOLD_W'(REPULL_HOLD);
-      end
-      if (i_fit_valid) begin
-        usable_prev_r <= i_fit_usable;
-      end
-      if (i_fit_take) begin
-        pull_now_r <= usable_prev_r && !i_gear && !pulled_r;
-      end
-      if (i_update_end && pull_now_r) begin
-        pulled_r <= 1'b1;
-        pull_symbol_r <= i_apply_symbol;
+
+      if (i_update_end) begin
+        if (pull_now_r) begin
+          pulled_r <= 1'b1;
+          pull_symbol_r <= i_apply_symbol;
+        end
+        if (refine_now_r) begin
+          refined_r <= 1'b1;
+        end
+        if (repull_now_r) begin
+          repull_hold_r <= HOLD_W'(REPULL_HOLD);
+        end
+        if (repull_now_r || pull_now_r) begin
+          remain_next_r <= 1'b1;
+        end
+        if (remain_now_r) begin
+          remain_next_r <= 1'b0;
+          quiet_count_r <= (i_lead == '0) ? '0 : i_lead - 1'b1;
+        end
+        if (quiet_now_r) begin
+          quiet_count_r <= quiet_count_r - 1'b1;
+        end
       end
     end
   end
 
   assign o_recip = recip_r;
   assign o_pull = pull_now_r;
+  assign o_refine = refine_now_r;
   assign o_repull = repull_now_r;
+  assign o_remain = remain_now_r;
+  assign o_quiet = quiet_now_r;
   assign o_hold = (repull_hold_r != '0);
   assign o_pulled = pulled_r;
   assign o_pull_symbol = pull_symbol_r;
@@ -129,6 +163,11 @@ module jdb_loop_pull
 `ifndef SYNTHESIS
   a_recip_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fit_take |-> div_count_r == '0);
+
+  // A catch-up never overlaps its own remainder or quiet fits
+  a_catch_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      repull_now_r |-> !remain_now_r && !quiet_now_r);
 `endif
 
 endmodule

@@ -1,6 +1,9 @@
 // Long runs for the timing, loop and load targets, outside CI
 #include <algorithm>
+#include <climits>
 #include <cmath>
+#include <map>
+#include <vector>
 
 #include "registry.h"
 #include "scenario.h"
@@ -53,45 +56,136 @@ Register timing_8k_2000("timing_8k_2000", 1, 45000000, [](Env& env) {
   check_window_timing(env, *rig, rig->tables.sp.period);
 }, Set::Long);
 
+// Guarantee across an instant sample-clock step (Interface specification, Input
+// samples). Only the symbol in which the step falls may read below the per-symbol floor.
+// From the fifth 8K symbol after it the windows are back within 0.02 sample rms of their
+// place, and from one pattern period later the MER is back within 0.5 dB of the ideal
+// receiver, each until the next step.
+constexpr int STEP_RECOVERY_8K = 5;
+constexpr double SYMBOL_FLOOR_DB = 20.0;
+// Still catches a corrupted or misnumbered symbol while the step symbol is checked here
+constexpr double STEP_SYMBOL_FLOOR_DB = 15.0;
+constexpr int FRAC_BITS = 30;
+
+// The tx symbol in which a step from the channel's next sample on falls
+int64_t step_symbol(const ChannelRig& rig) {
+  const double time = rig.channel.position(rig.channel.produced());
+  const auto& sent = rig.tx.symbols();
+  int64_t found = -1;
+  for (size_t i = 0; i < sent.size(); i++) {
+    if (sent[i].start <= time) found = static_cast<int64_t>(i);
+  }
+  if (found < 0) fail("clock step before the first symbol");
+  return found;
+}
+
+// Window start against the channel model for every output symbol, as window_timing
+// measures it over the run
+std::vector<double> window_errors(const ChannelRig& rig) {
+  std::map<uint16_t, int64_t> start;
+  for (const auto& window : probe_windows(rig.ch)) start[window.symbol] = window.position;
+  std::vector<double> errors;
+  for (const auto& report : rig.reports) {
+    auto found = start.find(report.symbol);
+    if (found == start.end()) fail(format("timing probe saw no window for output symbol %u", report.symbol));
+    const int64_t whole = found->second >> FRAC_BITS;
+    const double frac = std::ldexp(static_cast<double>(found->second & ((int64_t{1} << FRAC_BITS) - 1)), -FRAC_BITS);
+    const double sampled = rig.channel.position(whole) + frac * (rig.channel.position(whole + 1) - rig.channel.position(whole));
+    const TxSymbol& sent = rig.tx.symbols()[report.tx_symbol];
+    errors.push_back(sampled - (sent.start + sent.prefix - rig.tables.backoff));
+  }
+  return errors;
+}
+
+// +10 to -10 ppm and back, each step instant, with the step symbols for the rule
+std::vector<int64_t> run_clock_steps(Env& env, ChannelRig& rig) {
+  std::vector<int64_t> steps;
+  rig.checker.min_symbol_mer_db = STEP_SYMBOL_FLOOR_DB;
+  run_symbols(env, rig, 300, 300 + rig.tables.sp.period + 40);
+  steps.push_back(step_symbol(rig));
+  rig.channel.set_sco_ppm(-10.0);
+  run_symbols(env, rig, 250, 270);
+  steps.push_back(step_symbol(rig));
+  rig.channel.set_sco_ppm(10.0);
+  run_symbols(env, rig, 250, 270);
+  return steps;
+}
+
+// The rule over the run: lock, no symbol lost, the floor outside the step symbols, and the
+// timing and MER of the stretch before the first step and of the stretch after each step.
+// Every figure is noted before the first miss fails the test.
+void check_clock_steps(Env& env, const ChannelRig& rig, const std::vector<int64_t>& steps) {
+  std::vector<std::string> misses;
+  if (read_counter(env, 0, JDB_EV_LOSS_OF_LOCK)) misses.push_back("lock lost over the clock step");
+  if (symbol_gaps(rig, 0)) misses.push_back("symbols missing over the clock step");
+  if (rig.reports.empty()) fail("no output symbols");
+
+  const std::vector<double> errors = window_errors(rig);
+  for (size_t i = 0; i < rig.reports.size(); i++) {
+    const SymbolReport& report = rig.reports[i];
+    const double mer = db10(report.signal_power / report.error_power);
+    const bool step = std::find(steps.begin(), steps.end(), report.tx_symbol) != steps.end();
+    for (int64_t k : steps) {
+      if (report.tx_symbol >= k - 1 && report.tx_symbol <= k + STEP_RECOVERY_8K + 1) {
+        note(format("tx symbol %lld (step symbol %+lld): MER %.2f dB, window %+.4f sample", static_cast<long long>(report.tx_symbol),
+                    static_cast<long long>(report.tx_symbol - k), mer, errors[i]));
+      }
+    }
+    if (!step && mer < SYMBOL_FLOOR_DB) {
+      misses.push_back(format("symbol %lld at %.2f dB, below the %.0f dB floor and not a step symbol",
+                              static_cast<long long>(report.tx_symbol), mer, SYMBOL_FLOOR_DB));
+    }
+  }
+
+  const int64_t period = rig.tables.sp.period;
+  const int64_t first_tx = rig.reports.front().tx_symbol;
+  std::vector<int64_t> from = {first_tx + period};
+  for (int64_t step : steps) from.push_back(step + STEP_RECOVERY_8K);
+  for (size_t s = 0; s < from.size(); s++) {
+    const int64_t to = s < steps.size() ? steps[s] : INT64_MAX;
+    const int64_t mer_from = s == 0 ? from[s] : from[s] + period;
+    double square = 0.0, peak = 0.0;
+    int timed = 0;
+    std::vector<SymbolReport> stretch;
+    for (size_t i = 0; i < rig.reports.size(); i++) {
+      const int64_t tx = rig.reports[i].tx_symbol;
+      if (tx < from[s] || tx >= to) continue;
+      square += errors[i] * errors[i];
+      peak = std::max(peak, std::fabs(errors[i]));
+      timed++;
+      if (tx >= mer_from) stretch.push_back(rig.reports[i]);
+    }
+    if (timed == 0 || stretch.empty()) fail(format("no output symbols in stretch %zu", s));
+    const double rms = std::sqrt(square / timed);
+    const MerSummary mer = summarize(stretch, 0);
+    note(format("stretch %zu from tx symbol %lld: timing %.4f sample rms (peak %.4f) over %d symbols, MER %.2f dB against %.2f dB over %d",
+                s, static_cast<long long>(from[s]), rms, peak, timed, mer.dut_db, mer.ideal_db, mer.symbols));
+    if (rms >= 0.02) misses.push_back(format("stretch %zu: timing %.4f sample rms at the FFT input, limit 0.02", s, rms));
+    if (mer.dut_db < mer.ideal_db - 0.5) misses.push_back(format("stretch %zu: MER %.2f dB, ideal %.2f dB", s, mer.dut_db, mer.ideal_db));
+  }
+
+  // The run as a whole carries the transients, so its figure is reported here and checked
+  // only where a test asks for it
+  note_window_timing(env, rig, rig.tables.sp.period);
+  if (!misses.empty()) fail(misses.front());
+}
+
 Register clock_step_8k("clock_step_8k", 1, 20000000, [](Env& env) {
   reset_and_check_id(env);
   auto rig = start_link(env, 0, "ch0", long_spec(), seed_from_name(env.name()));
-  run_symbols(env, *rig, 300, 300 + rig->tables.sp.period + 40);
-  rig->channel.set_sco_ppm(-10.0);
-  run_symbols(env, *rig, 250, 270);
-  rig->channel.set_sco_ppm(10.0);
-  run_symbols(env, *rig, 250, 270);
+  const std::vector<int64_t> steps = run_clock_steps(env, *rig);
   check_tracking(*rig, rig->tables.sp.period, 0.05);
-  if (read_counter(env, 0, JDB_EV_LOSS_OF_LOCK)) fail("lock lost over the clock step");
-  if (symbol_gaps(*rig, 0)) fail("symbols missing over the clock step");
-  check_window_timing(env, *rig, rig->tables.sp.period);
+  check_clock_steps(env, *rig, steps);
 }, Set::Long);
 
-// The same run with the per-symbol floor lowered to 15 dB, so that it goes on past the
-// symbol in which each instant step falls. Only those two symbols may read below 20 dB,
-// and the timing at the FFT input is checked over the whole run.
+// The same run with the timing at the FFT input over the whole run, transients included,
+// checked against 0.02 sample
 Register clock_step_8k_run("clock_step_8k_run", 1, 20000000, [](Env& env) {
   reset_and_check_id(env);
   auto rig = start_link(env, 0, "ch0", long_spec(), seed_from_name(env.name()));
-  rig->checker.min_symbol_mer_db = 15.0;
-  run_symbols(env, *rig, 300, 300 + rig->tables.sp.period + 40);
-  rig->channel.set_sco_ppm(-10.0);
-  run_symbols(env, *rig, 250, 270);
-  rig->channel.set_sco_ppm(10.0);
-  run_symbols(env, *rig, 250, 270);
-  int low = 0;
-  double worst = 1e9;
-  for (const auto& report : rig->reports) {
-    if (report.signal_power <= 0 || report.error_power <= 0) continue;
-    const double mer = 10.0 * std::log10(report.signal_power / report.error_power);
-    worst = std::min(worst, mer);
-    if (mer < 20.0) low++;
-  }
-  note(format("worst symbol MER %.2f dB, %d symbols below 20 dB", worst, low));
-  if (low > 2) fail(format("%d symbols below 20 dB, at most the two with a step allowed", low));
+  const std::vector<int64_t> steps = run_clock_steps(env, *rig);
   check_tracking(*rig, rig->tables.sp.period, 0.05);
-  if (read_counter(env, 0, JDB_EV_LOSS_OF_LOCK)) fail("lock lost over the clock step");
-  if (symbol_gaps(*rig, 0)) fail("symbols missing over the clock step");
+  check_clock_steps(env, *rig, steps);
   check_window_timing(env, *rig, rig->tables.sp.period);
 }, Set::Long);
 
@@ -108,15 +202,9 @@ Register clock_step_8k_coupled("clock_step_8k_coupled", 1, 20000000, [](Env& env
   live.couple_ratio = 0x15D867C4;
   bring_up(env, 0, rig->tables, live);
   rig->attach(env, 0);
-  run_symbols(env, *rig, 300, 300 + rig->tables.sp.period + 40);
-  rig->channel.set_sco_ppm(-10.0);
-  run_symbols(env, *rig, 250, 270);
-  rig->channel.set_sco_ppm(10.0);
-  run_symbols(env, *rig, 250, 270);
+  const std::vector<int64_t> steps = run_clock_steps(env, *rig);
   check_tracking(*rig, rig->tables.sp.period, 0.05);
-  if (read_counter(env, 0, JDB_EV_LOSS_OF_LOCK)) fail("lock lost over the clock step");
-  if (symbol_gaps(*rig, 0)) fail("symbols missing over the clock step");
-  check_window_timing(env, *rig, rig->tables.sp.period);
+  check_clock_steps(env, *rig, steps);
 }, Set::Long);
 
 // Echoes out to 950 samples and several exclusion bands at 45 dB

@@ -49,13 +49,20 @@ int32_t wrap32(int64_t value) { return static_cast<int32_t>(static_cast<uint32_t
 
 // One loop update from the tracking document, on the block's own previous outputs
 struct LoopModel {
+  static constexpr int64_t kPieceMax = 0xE00000;
   int64_t prop = 0;
   int64_t couple = 0;
-  bool usable_prev = false;
   bool pulled = false;
+  bool refined = false;
+  int64_t pull_first = 0;
   int repull_hold = 0;
-  bool over_prev = false;
+  bool remain_next = false;
+  int quiet = 0;
+  int64_t repull_amount = 0;
+  int64_t repull_drift = 0;
   int repulls = 0;
+  // Symbols from a fit to the window end its correction lands on (APPLY_4K, APPLY_8K)
+  int lead = 0;
 
   struct Out {
     int64_t freq;
@@ -77,27 +84,53 @@ struct LoopModel {
     const int64_t recip = (int64_t(1) << 32) / length;
     const int64_t drift = -int64_t(delay_delta);
 
-    // In the tracking gear a drift beyond 1/16 sample per symbol on two usable fits in a
-    // row moves the step by the second one's drift, then not again for eight fits
+    // In the tracking gear a drift beyond 1/16 sample per symbol catches up at once: the
+    // step moves by the drift and the phase step takes out the error, the drift of the
+    // windows before the landing and the half window the fit measures at. The next fit adds
+    // the remainder, the fits after it up to the landing make no timing update, and no
+    // catch-up follows for eight fits. The pull-in and its refinement place the windows the
+    // same way.
+    auto clamp_adj = [](int64_t error) {
+      return std::max(-kPieceMax, std::min(kPieceMax, error)) * 128;
+    };
+    const int64_t half = floor_shift(drift * recip, s.mode_8k ? 20 : 21);
+    out.adj = floor_shift(g.tim_kp * e_tim, 9);
     if (repull_hold > 0) repull_hold--;
-    const bool over = track && repull_hold == 0 && std::llabs(drift) > (int64_t(1) << 20);
-    const bool repull = over && over_prev;
-    over_prev = over && !over_prev;
-    if (repull) {
-      tim_int += floor_shift(drift * recip, 25);
-      repull_hold = 8;
-      repulls++;
+    const bool over = track && repull_hold == 0 && !remain_next && quiet == 0 &&
+                      std::llabs(drift) > (int64_t(1) << 20);
+    if (over || (!track && !pulled)) {
+      repull_amount = floor_shift(drift * recip, 25);
+      repull_drift = drift;
+      tim_int += repull_amount;
+      out.adj = clamp_adj(e_tim + lead * drift + half);
+      remain_next = true;
+      if (over) {
+        repull_hold = 8;
+        repulls++;
+      }
+    } else if (remain_next) {
+      tim_int += floor_shift(drift * recip, 25) - repull_amount;
+      out.adj = clamp_adj(e_tim - repull_drift + lead * drift + half);
+      remain_next = false;
+      quiet = std::max(lead - 1, 0);
+    } else if (quiet > 0) {
+      out.adj = 0;
+      quiet--;
     } else if ((!pulled || track) && repull_hold == 0) {
       tim_int += floor_shift(g.tim_ki * e_tim, 16);
     }
-    out.adj = floor_shift(g.tim_kp * e_tim, 9);
     couple = s.couple ? floor_shift(out.freq * int64_t(s.couple_ratio), 31) : 0;
     out.step = kStepNominal + tim_int + couple;
 
-    // Pull-in: the step becomes nominal less the measured drift per output sample
-    if (usable_prev && !track && !pulled) {
-      out.step = kStepNominal + floor_shift(drift * recip, 25);
+    // Pull-in on the first usable fit: the step becomes nominal less the measured drift
+    // per output sample. The second usable fit sets it to the mean of the two.
+    if (!track && !pulled) {
+      pull_first = floor_shift(drift * recip, 25);
+      out.step = kStepNominal + pull_first;
       pulled = true;
+    } else if (!track && !refined) {
+      out.step = kStepNominal + floor_shift(pull_first, 1) + floor_shift(floor_shift(drift * recip, 25), 1);
+      refined = true;
     }
     return out;
   }
@@ -166,10 +199,11 @@ class Bench {
     dut_->i_state = state;
     if (state == kSearch) model_.reset();
     if (state != kFill && state != kTrack) {
-      model_.usable_prev = false;
       model_.pulled = false;
+      model_.refined = false;
       model_.repull_hold = 0;
-      model_.over_prev = false;
+      model_.remain_next = false;
+      model_.quiet = 0;
     }
   }
 
@@ -214,12 +248,9 @@ class Bench {
     if (cycles_ > kWatchdogCycles) return fail("cycle watchdog");
 
     const bool locked = dut_->i_state == kFill || dut_->i_state == kTrack;
-    const bool usable = ok && quality >= s_.fit_threshold && locked;
-    const bool usable_prev = model_.usable_prev;
     const uint32_t want_pred = ok && locked ? uint32_t(phase_delta) : (locked ? pred_phase_prev : 0);
     if (dut_->o_pred_phase != want_pred) return fail("prediction not the last ok phase_delta");
     if (!expect_update) {
-      model_.usable_prev = usable;
       if (freq() != freq_prev || step() != step_prev || adj_pulses_ != adj_before) {
         return fail("loop updated on a fit it must skip");
       }
@@ -227,7 +258,6 @@ class Bench {
     }
     const LoopModel::Out want =
         model_.update(s_, use_track_gains, freq_prev, step_prev, phase_delta, delay_delta, delay);
-    model_.usable_prev = usable;
     char why[200];
     if (std::llabs(freq() - want.freq) > 2) {
       std::snprintf(why, sizeof why, "frequency %lld, model %lld", (long long)freq(),
@@ -408,17 +438,19 @@ bool closed_loop(const std::string& name, Bench& bench, Plant& plant, int symbol
     plant.freq_queue.pop_front();
     plant.step_queue.pop_front();
     plant.adj_queue.pop_front();
+    // The first fit is measured against the store of the symbol before, whose own fit
+    // found an empty store, so it already carries one symbol's drift
     const double ideal = kTwo31 * (1.0 + plant.ppm * 1e-6);
-    plant.tau -= (step - ideal) / kTwo31 * length + adj / kTwo31;
-    plant.phase += (plant.carrier - freq) * length;
     if (m == 0) {
       plant.tau_ref = plant.tau;
       plant.phase_ref = plant.phase;
     }
+    plant.tau -= (step - ideal) / kTwo31 * length + adj / kTwo31;
+    plant.phase += (plant.carrier - freq) * length;
     const double delay = -(plant.tau - plant.tau_ref) + 0.002 * noise(bench.rng());
     const double phase = plant.phase - plant.phase_ref + 0.0005 * noise(bench.rng());
-    const double phase_delta = m == 0 ? 0.0 : phase - plant.last_phase;
-    const double delay_delta = m == 0 ? 0.0 : delay - plant.last_delay;
+    const double phase_delta = phase - plant.last_phase;
+    const double delay_delta = delay - plant.last_delay;
     plant.last_phase = phase;
     plant.last_delay = delay;
 
@@ -506,8 +538,8 @@ bool test_track(const std::string& name, bool couple, double ppm, double carrier
   return report(name, true, "");
 }
 
-// Pull-in from the first measured drift: within kPullFits fits of the first ok fit the
-// step must be within 0.5 ppm of the plant's clock and stay there
+// Pull-in from the first measured drifts: from the update of the second ok fit on, which
+// refines the pull of the first, the step must be within 0.5 ppm of the plant's clock
 bool test_pull(const std::string& name, bool mode_8k, int prefix, double ppm) {
   constexpr int kPullFits = 1;
   constexpr double kPullPpm = 0.5;
@@ -739,9 +771,9 @@ bool test_align(const std::string& name, bool mode_8k, int prefix, double offset
       }
     }
 
-    // Window m at the step in effect
-    tau -= (double(bench.step()) - ideal) / kTwo31 * length;
+    // Window m at the step in effect, measured from the window before it
     if (m == 0) tau_ref = tau;
+    tau -= (double(bench.step()) - ideal) / kTwo31 * length;
 
     // A cut frame: the window was there, but the symbol gets no pass and no measurement
     if (m >= skip_from && m < skip_to) {
@@ -767,7 +799,7 @@ bool test_align(const std::string& name, bool mode_8k, int prefix, double offset
 
     // Fit of symbol m against the store frame set by symbol 0
     const double delay = -(tau - tau_ref) + 0.002 * noise(bench.rng());
-    const double delay_delta = m == 0 ? 0.0 : delay - last_delay;
+    const double delay_delta = delay - last_delay;
     last_delay = delay;
     const int32_t delay_word = wrap32(std::llround(delay * 16777216.0));
     const int32_t delta_word = wrap32(std::llround(delay_delta * 16777216.0));
@@ -796,7 +828,6 @@ bool test_align(const std::string& name, bool mode_8k, int prefix, double offset
       prop_pending = true;
       clean_pred = int64_t(delta_word) + jump;
     }
-    loop.usable_prev = ok;
 
     // Alignment measurement of symbol m, or of an older symbol to force a late target
     const int measured = (m >= kLateFrom && m < kLateTo) ? m - align.delay_symbols : m;

@@ -77,7 +77,7 @@ Each figure names the target that measured it. Targets of the specification that
 | Scheduler admission wait, worst of the load runs | 12,024 cycles (bound 12,288) | `make test-sched` |
 | Proofs | 10 of 10 pass | `make formal` |
 | Line and branch coverage of the RTL, cover points | 99.0% of lines (4,639 of 4,688), 97.5% of branches (2,018 of 2,069), 20 of 20 cover points hit | `make coverage` |
-| Mutants | 31 rows: 27 killed, 2 waived as equivalent, row 1 proved equivalent (`make prove-mutant-01`) with no waiver left, row 14, whose catching test is the top-level set, not run | `make mutants` |
+| Mutants | 30 rows: 26 killed, 2 waived as equivalent, row 1 proved equivalent (`make prove-mutant-01`) with no waiver left, row 14, whose catching test is the top-level set, not run | `make mutants` |
 | Worst unit slack at 2,441 ps, slow corner, no wires | +931 ps (`jdb_map`) | `make unit-timing` |
 | Equalized MER, `e2e_4k_cp192` (45 dB SNR, three echoes, tone 25 dB above data in an exclusion band, +10 ppm) | 44.11 dB against 44.21 dB for the ideal receiver | `make dv-test` |
 | Equalized MER, `e2e_4k_cp1024` (35 dB SNR) | 34.10 dB against 34.27 dB | `make dv-test` |

@@ -101,9 +101,9 @@ The long set (`dv-long`):
 | Test | Build | Checks |
 |---|---|---|
 | `timing_8k_2000` | small | 2,000 symbols, 8K, 1,024 prefix, 35 dB: RMS timing error at the FFT input below 0.02 sample, common phase within 0.05 rad, MER |
-| `clock_step_8k` | small | +10 ppm to -10 ppm and back to +10 ppm: timing at the FFT input, phase, lock and no missing symbol over the steps |
+| `clock_step_8k` | small | +10 ppm to -10 ppm and back to +10 ppm, each step instant, against the specification's rule for a clock step: lock held, no symbol missing, every symbol but the one each step falls in above the 20 dB floor, and from the fifth symbol after each step to the next one the window at the FFT input within 0.02 sample rms and, one pattern period later, the MER within 0.5 dB of the ideal receiver; the same for the stretch before the first step, the output's residual delay and phase over the run, and the timing at the FFT input over the whole run reported |
 | `clock_step_8k_coupled` | small | the same steps with loop coupling on |
-| `clock_step_8k_run` | small | the same steps with the per-symbol floor at 15 dB, so the run goes on past each step: at most the two step symbols below 20 dB, then the checks of `clock_step_8k` over the whole run |
+| `clock_step_8k_run` | small | the checks of `clock_step_8k`, and the timing at the FFT input over the whole run, transients included, below 0.02 sample rms |
 | `mer_8k` | small | 8K, echoes to 950 samples, four exclusion bands, 45 dB: MER within 0.5 dB of the ideal receiver |
 | `two_channel_load_long` | large | the load test over 400 symbols with both channels in 4K, then both in 8K at the 192 prefix: no sample refused, MER on both |
 | `mer_budget` | small | the `e2e_4k_cp192` stimulus with the error the receiver adds over the ideal receiver split into common gain, phase and slope, per-subcarrier static and fluctuating parts, cells near exclusions, and its course by pattern period: the last four periods within the 0.5 dB allowance (3.86e-6). `JDB_BUDGET` changes SNR, phase noise, clock and carrier offset, interferer, estimator and timing-gear settings for one run, which is then not checked |

@@ -11,5 +11,6 @@ Rows removed, each because its mutant does not elaborate or its line is gone:
 | 2 | `rtl/jdb_loop.sv:168` | the line's text now appears more than once in the file, so the row no longer names one line |
 | 29 | `rtl/jdb_loop.sv:352` | the line's text now appears twice in the file, so the row no longer names one line |
 | 9 | `rtl/jdb_acq.sv:515` | the acquisition was split into several modules and the line no longer exists |
+| 33 | `rtl/jdb_loop.sv:939` | the pull-in is taken on the first usable fit, so the flag that held the previous fit's usability and the line are gone |
 
 `waivers.txt` lists surviving rows proved equivalent, with the reason; it holds at most two.
