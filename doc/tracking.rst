@@ -190,7 +190,7 @@ Before lock nothing is queued. The acquisition frequency and integer corrections
 
 Because D symbols always pass before a correction takes effect, the fits of the next D symbols still measure the error it will remove. Each update therefore first subtracts what is in flight. The loop keeps the frequency change and phase step of its last four updates with their targets. For the fit of symbol m, every kept update with a target of m or later has not reached that symbol's window, so its phase step (divided by 2^7) is taken off e_t, and its frequency change times N + L is taken off e_c. This makes the gains behave as if the correction landed on the next symbol. With ``APPLY_4K`` and ``APPLY_8K`` both zero (the unit testbench, which applies every correction before the next fit) nothing is subtracted.
 
-The queue, the kept updates and the kept alignment steps (below) are packed arrays of registers. Written as unpacked arrays indexed by their pointers, they elaborated in Yosys as memories with a port for every access: the kept updates with 13 write ports, the kept alignment steps with 39 read and 12 write ports, and the two per-step prediction arrays with 16 and 8 read ports (``proc`` on ``jdb_loop`` alone, as ``make elab`` runs it). The queue was a plain memory with one read and one write port. Packed, ``jdb_loop`` elaborates with no memory at all, and the results are bit for bit the same. ``make elab`` of the small build counted 18 memories with 78 read and 49 write ports before and counts 13 with 13 and 7 after, one read port each, none of them in the loop.
+The queue, the kept updates and the kept alignment steps (below) are packed arrays of registers. Written as unpacked arrays indexed by their pointers, they elaborated in Yosys as memories with a port for every access: the kept updates with 13 write ports, the kept alignment steps with 39 read and 12 write ports, and the two per-step prediction arrays with 16 and 8 read ports (``proc`` on ``jdb_loop`` alone, as ``make elab`` runs it). The queue was a plain memory with one read and one write port. Packed, ``jdb_loop`` elaborates with no memory at all, and ``make test-loop`` prints the same figures as before. ``make elab`` of the small build counted 18 memories with 78 read and 49 write ports before and counts 13 with 13 and 7 after, one read port each, none of them in the loop.
 
 Window alignment
 ~~~~~~~~~~~~~~~~

@@ -96,7 +96,7 @@ The testbench pairs each checked output symbol with its window by symbol number,
      - 0.0544
      - 0.0002
 
-Before the window alignment (Tracking page, Window alignment) ``timing_8k_2000`` read 14.2198 rms with a mean of +14.2198, a spread of 0.0060 and a peak of 14.2895, so the target was missed on the mean alone, and ``mer_8k`` read 23.8250 rms with a mean of -23.8250, a spread of 0.0151 and a peak of 23.8399. The alignment moves the windows onto the backoff during fill, and what is left is the tracking error proper. ``clock_step_8k`` and ``clock_step_8k_coupled`` stop on a symbol below the checker's MER floor before they report the probe.
+Before the window alignment (Tracking page, Window alignment) ``timing_8k_2000`` read 14.2198 rms with a mean of +14.2198, a spread of 0.0060 and a peak of 14.2895, so the target was missed on the mean alone, and ``mer_8k`` read 23.8250 rms with a mean of -23.8250, a spread of 0.0151 and a peak of 23.8399. The alignment moves the windows onto the backoff during fill, and what is left is the tracking error proper. The clock-step tests check the specification's rule for a clock step (Interface specification, Input samples) and report the probe for each stretch between the steps and for the whole run.
 
 The ``window_probe_*`` tests of the long set measure the first checked window over sizes, roll-offs and backoffs, and print the last one and ``WINDOW_ALIGN`` too. With a roll-off of zero the acquisition puts the window at the backoff less its boundary lead, within about 2 samples, which shows that the probe's own reference (the half-band and Farrow delays, the window schedule) is right. The acquisition now corrects the late boundary that the transmitter's cyclic suffix caused (Acquisition page), and the window alignment takes out the lead and the rest during fill, so in all 16 cases the first checked window lies within 0.13 sample of the backoff (-0.63 sample in the 8K case with the 1,024 prefix and no roll-off, whose lead is 65 samples) and the last within 0.03 sample.
 
@@ -491,8 +491,7 @@ Each line is a test that fails, a target that is not met, or a check that has no
 Failing tests:
 
 * ``first_symbols_after_correction``: MER 43.68 dB against 44.19 dB over the first 8 output symbols of a link that locks after one integer correction, 0.01 dB short of the 0.5 dB allowance. Fill waits until a pattern period of symbols has run with the pulled-in resampler step, but the correction delays the lock by three symbols, so the wait ends early to keep the first valid symbol within its limit (21.86 symbols against 24). Two scattered-pilot phases in the store then still come from windows at the nominal step when output starts. It read 43.53 dB with the pull on the second usable fit, 43.63 dB with the pull on the first, and 43.68 dB once the pull also placed the windows at once (Tracking page, Loops). The first fill symbol's fit finds an empty store, so no fit can pull earlier, and the rest would have to come from a longer fill or an earlier lock.
-* ``clock_step_8k`` and ``clock_step_8k_coupled`` (``make dv-long``): one symbol falls below the checker's 20 dB floor (in both, symbol 566 at 20.0 dB before rounding, the symbol of the -10 to +10 ppm step). The instant step falls inside that symbol, so its two parts are sampled at different rates and it carries about -21 dB of inter-carrier interference before any correction can land. The re-pull of the tracking gear (Tracking page, Loops) sets the step from the second fit after the step, which shortens the time the following symbols carry that interference, but no loop can reach the symbol of the step itself. Because the test stops at that symbol, it reports no timing figure for the run.
-* ``clock_step_8k_run`` (``make dv-long``): the same steps with the per-symbol floor at 15 dB, so the run reaches its end. Only the step symbol reads below 20 dB (19.96 dB), lock holds and no symbol is missing, but the timing error at the FFT input over the run is 0.1068 sample rms (peak 0.71, mean -0.004) against 0.02. Each instant 20 ppm step moves the windows by about 0.18 sample per 8K symbol until the re-pull lands about four symbols later, and those symbols dominate the rms. The figure for a steady clock is that of ``timing_8k_2000``.
+* ``clock_step_8k``, ``clock_step_8k_coupled`` and ``clock_step_8k_run`` (``make dv-long``) now check the specification's rule for a clock step: only the symbol in which each step falls is exempt from the 20 dB floor, and from the fifth symbol after it the window at the FFT input must stay within 0.02 sample rms and, a pattern period later, the MER within 0.5 dB of the ideal receiver. ``clock_step_8k_run`` also checks the timing over the whole run against 0.02. A run of ``clock_step_8k_run`` on the loop with the catch-up, before the pull-in also placed the windows, failed the floor on tx symbol 571 at 19.96 dB, the first symbol after the step symbol 570 (20.00 dB, exempt), and stopped there before the timing figures. Its window runs entirely at the old step, as do the next ones up to the landing, and at 20 ppm in 8K such a window carries inter-carrier interference close to the floor, so no loop can lift it. The three tests have not yet been run to their end on the current loop, so they stay listed without figures. The same loop settles ``clock_reversal_4k`` to 0.0002 and 0.0007 sample rms about its place after the two steps, against 0.0071 and 0.0053 before (``make dv-test``).
 * 34 directed acquisition seeds (``acq_seed_*``) and 2 of the 300 CI sweep cases (``acq_sweep_*``) in ``test-frontend``, see below.
 * 16 of the 34 directed acquisition cases with a cyclic suffix (``acq_*_sfx``) and 47 of the 300 sweep cases with a suffix (``acq_sfx_sweep_*``) in ``test-frontend``. Most have a roll-off above three quarters of the prefix, where the suffix correction overshoots, or are cases where the correction does not apply (the 192 prefix with a roll-off of 64 at 17 dB, and roll-offs below half the prefix with echoes), so the boundary stays late (Acquisition page, suffix results).
 * Mutant row 1 survives ``test-frontend``. ``make prove-mutant-01`` proves it equivalent to the product (eqy, and a proof from reset of the two pair-register partitions), but both waivers are taken.
