@@ -491,7 +491,7 @@ Each line is a test that fails, a target that is not met, or a check that has no
 Failing tests:
 
 * ``first_symbols_after_correction``: MER 43.68 dB against 44.19 dB over the first 8 output symbols of a link that locks after one integer correction, 0.01 dB short of the 0.5 dB allowance. Fill waits until a pattern period of symbols has run with the pulled-in resampler step, but the correction delays the lock by three symbols, so the wait ends early to keep the first valid symbol within its limit (21.86 symbols against 24). Two scattered-pilot phases in the store then still come from windows at the nominal step when output starts. It read 43.53 dB with the pull on the second usable fit, 43.63 dB with the pull on the first, and 43.68 dB once the pull also placed the windows at once (Tracking page, Loops). The first fill symbol's fit finds an empty store, so no fit can pull earlier, and the rest would have to come from a longer fill or an earlier lock.
-* ``clock_step_8k``, ``clock_step_8k_coupled`` and ``clock_step_8k_run`` (``make dv-long``) now check the specification's rule for a clock step: only the symbol in which each step falls is exempt from the 20 dB floor, and from the fifth symbol after it the window at the FFT input must stay within 0.02 sample rms and, a pattern period later, the MER within 0.5 dB of the ideal receiver. ``clock_step_8k_run`` also checks the timing over the whole run against 0.02. A run of ``clock_step_8k_run`` on the loop with the catch-up, before the pull-in also placed the windows, failed the floor on tx symbol 571 at 19.96 dB, the first symbol after the step symbol 570 (20.00 dB, exempt), and stopped there before the timing figures. Its window runs entirely at the old step, as do the next ones up to the landing, and at 20 ppm in 8K such a window carries inter-carrier interference close to the floor, so no loop can lift it. The three tests have not yet been run to their end on the current loop, so they stay listed without figures. The same loop settles ``clock_reversal_4k`` to 0.0002 and 0.0007 sample rms about its place after the two steps, against 0.0071 and 0.0053 before (``make dv-test``).
+* ``clock_step_8k``, ``clock_step_8k_coupled`` and ``clock_step_8k_run`` (``make dv-long``) check the specification's rule for a clock step: only the symbol in which each step falls is exempt from the 20 dB floor, and from the fifth symbol after it the window at the FFT input must stay within 0.02 sample rms and, a pattern period later, the MER within 0.5 dB of the ideal receiver. ``clock_step_8k_run`` also checks the timing over the whole run against 0.02. On the current loop ``clock_step_8k_run`` meets the timing and MER parts: 0.0031, 0.0014 and 0.0029 sample rms before the steps and after each (peaks 0.0117, 0.0042 and 0.0089), and MER 34.19, 34.20 and 34.20 dB against 34.26, 34.26 and 34.24 dB. The window is back within 0.003 sample from the fourth symbol after each step, with a peak of 0.377 sample on the second. It fails the floor on tx symbol 571 at 19.96 dB, the symbol after the step symbol 570 (20.00 dB, exempt, like the first step's symbol 320 at 19.91 dB). Its window runs entirely at the old step, as does the next one (20.03 dB), and at 20 ppm in 8K such a window carries inter-carrier interference close to the floor before any correction can land. The timing over the whole run is 0.0246 sample rms (peak 0.377, mean -0.0006) against 0.02, from 0.1068 with the earlier re-pull. ``clock_step_8k`` and ``clock_step_8k_coupled`` were not run to their end on the current loop. The same loop settles ``clock_reversal_4k`` to 0.0002 and 0.0007 sample rms about its place after the two steps, against 0.0071 and 0.0053 before (``make dv-test``).
 * 34 directed acquisition seeds (``acq_seed_*``) and 2 of the 300 CI sweep cases (``acq_sweep_*``) in ``test-frontend``, see below.
 * 16 of the 34 directed acquisition cases with a cyclic suffix (``acq_*_sfx``) and 47 of the 300 sweep cases with a suffix (``acq_sfx_sweep_*``) in ``test-frontend``. Most have a roll-off above three quarters of the prefix, where the suffix correction overshoots, or are cases where the correction does not apply (the 192 prefix with a roll-off of 64 at 17 dB, and roll-offs below half the prefix with echoes), so the boundary stays late (Acquisition page, suffix results).
 * Mutant row 1 survives ``test-frontend``. ``make prove-mutant-01`` proves it equivalent to the product (eqy, and a proof from reset of the two pair-register partitions), but both waivers are taken.
