@@ -28,7 +28,7 @@ The acquisition is split over six modules:
    * - ``jdb_acq_corr``
      - delay lines, products and moving sums
    * - ``jdb_acq_metric``
-     - scaling, squares, threshold compare and the two refine scores
+     - scaling, squares, threshold compare and the three refine scores
    * - ``jdb_acq_run``
      - blind timing and prefix snap of one lag (one instance per lag)
    * - ``jdb_acq_refine``
@@ -65,36 +65,45 @@ Boundary placement
 
 The correlator then restarts with the refine window
 
-   W = max(L - rolloff, rolloff / 4), clamped to 48 at least and 1,024 at most, and rounded down to even.
+   W = (L - rolloff) + rolloff / 4, clamped to 48 at least and 1,024 at most, and rounded down to even.
 
-For a short roll-off the window is the clean prefix, and the correlation is complete exactly when the window ends on a symbol's last sample. A long taper is nearly flat over its last few dozen samples, so a short window there would peak anywhere along it. A quarter of the taper keeps the early side of the score steep. Over a segment of samples we take the running maxima of two scores:
+The window covers the clean prefix and overhangs it by a quarter of the roll-off (the overhang W - (L - rolloff), more where the clamp applies). Over a segment of samples we take the running maxima of three scores:
 
-* the newest-sample score ``|P'|^2 - R'^2``, which stays flat where the sample energy changes, which |P| alone does not, so short windows still peak at the end of the clean prefix,
-* the boundary score ``|P'|^2 - max(R', Q')^2``, with ``Q' = Q >> s``.
+* the newest-sample score ``|P'|^2 - R'^2``,
+* the coherence score ``|P'|^2 - R' Q'``, with ``Q' = Q >> s``,
+* the boundary score ``|P'|^2 - max(R', Q')^2``.
 
-Only samples that qualify and reach |P|/R >= 0.71 (``|P'|^2 >= R'^2 / 2``) take part. The score of plain data is close to zero wherever R' is small, as in the dip of a tapered prefix, so a lower bar lets such a sample beat a true peak.
+Only samples that qualify and reach |P|/R >= 0.71 (``|P'|^2 >= R'^2 / 2``) take part. The scores of plain data are close to zero wherever R' is small, as in the dip of a tapered prefix, so a lower bar lets such a sample beat a true peak.
 
-The transmitter extends every symbol by a cyclic suffix, the first roll-off samples of its body tapered down, and adds it to the next symbol's tapered prefix. Past the end of a symbol the newest samples therefore still correlate with the samples N earlier, while their energy dips to half where the two tapers cross. P then exceeds R, and the newest-sample score keeps rising for about half the roll-off past the symbol end. This was the late boundary seen at the top level. Q does not dip there, so the boundary score falls on both sides of the clean prefix, and by Cauchy-Schwarz it never exceeds zero. Without a suffix both scores peak at the end of the clean prefix. The newest-sample peak is the steadier of the two, because the boundary score is also pulled late by echoes and, without a suffix, pushed early by noise in Q - R. So we report the newest-sample peak and correct it only where a suffix shows:
+Without a suffix the correlation stops at the end of the symbol, so all three scores fall sharply once the window passes the symbol's last sample, and they peak there. The rising side is soft, because the window then reaches into the taper at the start of the prefix. At 17 dB the noise in R' Q' pulls the coherence peak early into that taper, where Q' dips, and with echoes the newest-sample peak scatters early. Neither is pulled late, so we take the later of the two.
+
+The transmitter extends every symbol by a cyclic suffix, the first roll-off samples of its body tapered down, and adds it to the next symbol's tapered prefix. Past the end of a symbol the newest samples therefore still correlate with the samples N earlier, while their energy dips to half where the two tapers cross. P then exceeds R, and the newest-sample score keeps rising for about half the roll-off past the symbol end. The correlation now rises and falls over a taper of the roll-off on both sides of the clean prefix, and the energies R and Q mirror each other about it (Q dips over the taper of the prefix, R over the suffix). The coherence and boundary scores are symmetric in the same way, so they peak when the window is centred on the clean prefix, half the overhang after the symbol end. Echoes pull them later still, because the correlation now fades slowly at the end of the symbol, while the echoes' share of it is still building at the start.
+
+A segment is taken to carry a suffix when the roll-off is 8 samples or more, and its newest-sample peak comes at least rolloff/8 samples after the boundary-score peak and at least rolloff/16 after the coherence peak. Without a suffix the newest-sample peak comes at most a few samples after the others. The second test keeps a boundary-score peak that noise has pulled early from passing for a suffix.
 
 .. list-table:: Peak taken for each segment
    :header-rows: 1
 
-   * - Window
-     - Suffix taken when
+   * - Suffix
+     - Roll-off
      - Peak
-   * - longer than the clean prefix (W > L - rolloff)
-     - the roll-off is 8 samples or more, and the newest-sample peak is at least rolloff/8 samples after the boundary-score peak
-     - the boundary-score peak, moved back by that spread but at most half the overhang W - (L - rolloff)
-   * - the clean prefix
-     - the same, and either the roll-off is 64 samples or more and the shift below lies within ±32 samples, or the two peaks are at least rolloff/4 apart and the delayed energy at the newest-sample peak exceeds the newest by rolloff/16 in samples (``16 (Q' - R') W > rolloff R'``) and by about six standard deviations of its noise (``(Q' - R')^2 W >= -64 S``, with S the boundary score at its peak)
-     - the newest-sample peak, moved back by half the roll-off plus the suffix lead less the lead (both below)
-   * - any
-     - no suffix
-     - the newest-sample peak, as without a suffix
+   * - no
+     - any
+     - the later of the newest-sample and coherence peaks, reported less the lead
+   * - yes
+     - up to L - rolloff
+     - the coherence peak, reported less the suffix lead
+   * - yes
+     - above L - rolloff
+     - the boundary-score peak, reported less the suffix lead
 
-With a window longer than the clean prefix the window cannot fit between the tapers, and over a suffix the boundary score centres it on the clean prefix instead of ending it there, so its peak comes late by half the overhang. The dip test keeps a noisy peak from being taken for a suffix where a wrong shift would cost a symbol or the early bound. Without a suffix the boundary score at its peak is about ``-2 s^2 R'^2``, with s^2 the power of the noise and the echoes against the signal, and Q' - R' has a variance of about ``4 s^2 R'^2 / W``. The margin of six standard deviations is wide because the newest-sample score peaks where R' happens to be low, so even without a suffix Q' - R' is biased upwards at its peak. With four, one case in the 3,000 of ``make sweep-acq`` (seed 3,864, the 192 prefix with a roll-off of 76 and echoes) took its echoes for a suffix. Where the shift is small the dip is often too shallow to show against echoes (the 1,024 prefix with a roll-off of 64 or 128 and echoes at -12 dB), and a wrong shift stays within the consistency tolerance, so the spread alone decides there.
+Up to a roll-off of half the prefix the window is long against the tapers, and the boundary score is nearly flat at its top, so its peak wanders by tens of samples with echoes at 35 dB. The coherence peak is steadier there, but echoes pull it later by up to about a third of the roll-off. Above half the prefix the boundary-score peak is the steadier of the two.
 
-The first segment starts at the first full-window sample and is N + L samples long. Each later segment runs from 64 samples plus an eighth of the roll-off before the expected next peak to 32 samples after it. A segment that ran on from the last peak would include that peak's falling edge, and with noise the edge can outscore the next peak. When the newest-sample score is still at its maximum over the last 8 samples of a later segment, the segment is stretched once, by the overhang or a quarter of the roll-off, whichever is more, when the window is longer than the clean prefix, and by five eighths of the roll-off otherwise. The newest-sample peak over a suffix then lies inside the segment. Without a suffix the peak up to the unstretched end is the one reported, so a stretch changes only the time at which the segment is evaluated.
+A late boundary would put the window into the next symbol, and an early one only moves it deeper into the prefix. Echoes inside the prefix carry the correlation a few samples past the end of the symbol, so the peak can come late. A long taper also scatters the peak by a few samples either way. Without a suffix the boundary is therefore reported early by a lead of 1 sample (``BOUNDARY_LEAD``) plus a sixteenth of the clean prefix L - rolloff plus 1/256 of the roll-off, rounded down. For example, the 192 prefix gets a lead of 9 samples with a roll-off of 64 and 1 sample with a roll-off of 192, and the 768 prefix with a roll-off of 768 gets 4.
+
+Over a suffix the lead becomes the suffix lead, which is half the overhang plus 3 samples (``BOUNDARY_LEAD`` plus ``SUFFIX_MARGIN``), a sixteenth of the clean prefix and a share of the roll-off against the pull of the echoes. The share is an eighth of the roll-off for the coherence peak, and a sixteenth of the shorter of the roll-off and the clean prefix for the boundary-score peak. The refine pass moves the peak back by the difference of the two leads, so the consistency check and the estimate see the corrected peak. For the 1,024 prefix with a roll-off of 128 the window is 928 samples, the lead 57 and the suffix lead 16 + 3 + 56 + 16 = 91, so the coherence peak moves back by 34 samples. For the 192 prefix with a roll-off of 192 the window is 48 samples, the lead 1 and the suffix lead 24 + 3 = 27, so the boundary-score peak moves back by 26.
+
+The first segment starts at the first full-window sample and is N + L samples long. Each later segment runs from 64 samples plus an eighth of the roll-off before the expected next peak to 32 samples after it. A segment that ran on from the last peak would include that peak's falling edge, and with noise the edge can outscore the next peak. When the newest-sample score is still at its maximum over the last 8 samples of a later segment, the segment is stretched once, by five eighths of the roll-off, so that the newest-sample peak over a suffix lies inside it. A stretched segment ends as soon as its peaks so far pass the suffix test, usually well before the end of the stretch. Without that early end, a search that ends just under five symbols with a long roll-off can run over.
 
 If no sample of a segment takes part, the segment fails and the search restarts from the beginning. The expected position of the next peak is the current estimate plus N + L. A peak is consistent when it lies between 32 samples plus an eighth of the roll-off early and 32 samples late. It then moves the estimate halfway towards itself, so the estimate is the mean of the first two peaks and a running average after that. The peak jitters by up to about 30 samples at 17 dB with a short roll-off, almost all early, and under a long taper the early side is wider still. The search is accepted once ``acq_confirm`` consecutive peaks are consistent (the first peak counts as one, and 0 is taken as 1). After a blind hit the two runs already show one symbol period, so they count as one of the confirmations and the refine pass needs ``acq_confirm - 1`` peaks (at least one).
 
@@ -115,10 +124,6 @@ P and R are summed over the consistent peaks of the accepted run, up to 15 of th
      - |P|/R of the sums, in units of 2^-16
 
 ``o_mismatch`` pulses with ``o_found`` when the mode or prefix differs from the bank configuration that the next symbol will use. The channel then stays in search and the acquisition searches again.
-
-A late boundary would put the window into the next symbol, and an early one only moves it deeper into the prefix. Echoes inside the prefix carry the correlation a few samples past the end of the symbol, so the peak can come late. A long taper also scatters the peak by a few samples either way. The boundary is therefore reported early by a lead of 1 sample (``BOUNDARY_LEAD``) plus a sixteenth of the clean prefix L - rolloff plus 1/256 of the roll-off, rounded down. For example, the 192 prefix gets a lead of 9 samples with a roll-off of 64 and 1 sample with a roll-off of 192, and the 768 prefix with a roll-off of 768 gets 4.
-
-A peak moved back over a suffix with the clean prefix as its window scatters with the taper rather than with the echoes, so it gets a suffix lead of its own: 5 samples (``BOUNDARY_LEAD`` plus ``SUFFIX_MARGIN``) plus an eighth of the shorter of the roll-off and the clean prefix. The correction folds the difference of the two leads into its shift. For the 1,024 prefix with a roll-off of 64 the suffix lead is 13 samples against a lead of 61, so the shift is 32 + 13 - 61 = -16 and the peak moves later. For the 192 prefix with a roll-off of 96 it is 17 against 7, a shift of 58.
 
 Search time
 -----------
@@ -150,28 +155,28 @@ The directed cases use Gaussian symbol bodies at 17 dB SNR with a raised-cosine 
    * - 8K, 1,024, 128, -0.30
      - blind
      - 3.79
-     - -78
-     - -3
+     - -61
+     - 31
    * - 4K, 512, 64, +0.45
      - blind
-     - 3.25
+     - 3.26
      - -30
-     - -24
+     - -76
    * - 8K, 192, 192, -0.05
      - blind
      - 3.01
-     - 0
-     - -313
+     - -2
+     - -238
    * - 4K, 256, 0, +0.20
      - programmed
      - 2.00
-     - -17
-     - 56
+     - -19
+     - -65
    * - 8K, 768, 256, 0.00
      - blind
-     - 3.29
-     - -68
-     - 10
+     - 3.30
+     - -59
+     - -161
 
 The other 90 directed cases run at the reset values. They sweep the start phase over a whole symbol for 4K with the 192 prefix (roll-off 64, and roll-off equal to the prefix) and with the 1,024 prefix, and add 8K cases with the prefix starting at the channel reset. All 90 finish within 4.98 symbols.
 

@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the architecture description. They worked concrete cases through it and reported the faults they could show. A second reading of the same plan later added the cases R16 to R21, and the changes made for synthesis, isolation and timing closure were read the same way (R22 to R26). The window alignment after lock and the changes around lock and re-enable were worked through the same way, partly by the tests that first showed the cases (R27 to R32). Each row gives the failing case, its severity, the fix now in the design, and the test or run that covers it. A covering test named here that is still on the known-issues list in the verification plan does not yet show the fix working.
+The architecture was reviewed before design work by reviewers who had only the requirements and the architecture description. They worked concrete cases through it and reported the faults they could show. A second reading of the same plan later added the cases R16 to R21, and the changes made for synthesis, isolation and timing closure were read the same way (R22 to R26). The window alignment after lock and the changes around lock and re-enable were worked through the same way, partly by the tests that first showed the cases (R27 to R32). R33 is a case that the acquisition's sweep with the cyclic suffix showed. Each row gives the failing case, its severity, the fix now in the design, and the test or run that covers it. A covering test named here that is still on the known-issues list in the verification plan does not yet show the fix working.
 
 .. list-table::
    :header-rows: 1
@@ -172,3 +172,8 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Serious
      - Every user of the CP list skips the same entries, by one rule in the specification.
      - ``cp_list_out_of_order``, ``test-tracking``
+   * - R33
+     - The transmitter's tapered cyclic suffix at 35 dB with three echoes inside the prefix. The acquisition's suffix correction moved the newest-sample peak back by half the roll-off, but with a window of a quarter of the taper that peak comes earlier, so roll-offs above three quarters of the prefix came out up to 130 samples early. Below half the prefix its dip test failed against the echoes and the peak stayed up to 40 samples late, and a search whose peaks were corrected on one symbol and not on the next lost a symbol. 47 of the 300 sweep cases with the suffix missed in ``make test-frontend``.
+     - Serious
+     - The refine window spans the clean prefix and a quarter of the roll-off. A suffix is taken when the newest-sample peak trails the boundary-score peak by an eighth and the coherence peak (``|P|^2 - R Q``) by a sixteenth of the roll-off. The coherence peak (roll-off up to half the prefix) or the boundary-score peak is then moved back by half the overhang and a suffix lead, and without a suffix the later of the newest-sample and coherence peaks is taken. A stretched segment ends once its peaks show the suffix.
+     - ``test-frontend`` (``acq_sfx_sweep_*``, ``acq_*_sfx``), ``make sweep-acq``

@@ -2,10 +2,11 @@
 // The correlator gives both lags' prefix correlations P and the window energy R for every
 // sample, and a sample qualifies when |P|/R clears the threshold. The blind pass times each
 // lag's runs of qualifying samples and snaps their spacing less N to a candidate prefix. The
-// refine pass then correlates over the prefix less the roll-off, places the boundary on the
-// per-symbol maximum of |P|^2 - R^2, moved back where the transmitter's cyclic suffix shows
-// against the maximum of |P|^2 - max(R, Q)^2 (Q the energy of the delayed samples), and
-// reads the carrier offset from P summed over the peaks.
+// refine pass then correlates over the clean prefix and a quarter of the roll-off. It places
+// the boundary on the later of the per-symbol maxima of |P|^2 - R^2 and |P|^2 - R Q (Q the
+// energy of the delayed samples), or, where the transmitter's cyclic suffix shows, on the
+// maximum of |P|^2 - R Q or of |P|^2 - max(R, Q)^2 moved back by half the overhang. The
+// carrier offset comes from P summed over the peaks.
 module jdb_acq
   import jdb_pkg::*;
 #(
@@ -15,7 +16,7 @@ module jdb_acq
     parameter int REFINE_TOL = 32,
     parameter int RISE_LEN = 64,
     parameter int BOUNDARY_LEAD = 1,
-    parameter int SUFFIX_MARGIN = 4
+    parameter int SUFFIX_MARGIN = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -85,11 +86,10 @@ module jdb_acq
   logic m_strong;
   logic signed [SQ_W:0] m_score;
   logic signed [SQ_W:0] m_newest_score;
+  logic signed [SQ_W:0] m_coh_score;
   logic signed [SUM_W-1:0] m_p_re;
   logic signed [SUM_W-1:0] m_p_im;
   logic [SUM_W-1:0] m_energy;
-  logic [RED_W-1:0] m_level;
-  logic [RED_W-1:0] m_old_level;
   logic [SUM_SCALE_W-1:0] m_scale;
   logic m_full_sel;
   logic m_qual_sel;
@@ -111,9 +111,10 @@ module jdb_acq
   logic [PREFIX_W:0] window_len;
   logic [PREFIX_W-1:0] refine_window;
   logic [PREFIX_W:0] overhang;
-  logic [PREFIX_W-1:0] overhang_r;
+  logic [PREFIX_W-2:0] half_overhang_r;
   logic [PREFIX_W-1:0] lead_r;
-  logic [PREFIX_W-4:0] short_eighth_r;
+  logic [PREFIX_W-4:0] suffix_roll_r;
+  logic suffix_coh_r;
   logic [PREFIX_W:0] suffix_lead_r;
   sample_count_t suffix_shift_r;
   logic eval_fail;
@@ -200,11 +201,10 @@ module jdb_acq
       .o_strong   (m_strong),
       .o_score    (m_score),
       .o_newest_score(m_newest_score),
+      .o_coh_score(m_coh_score),
       .o_p_re     (m_p_re),
       .o_p_im     (m_p_im),
       .o_energy   (m_energy),
-      .o_level    (m_level),
-      .o_old_level(m_old_level),
       .o_scale    (m_scale)
   );
 
@@ -240,18 +240,18 @@ module jdb_acq
   assign blind_mode = lag_hit[0] ? FFT_4K : FFT_8K;
   assign blind_prefix = lag_hit[0] ? lag_prefix[0] : lag_prefix[1];
 
-  // Refine window: the prefix less the roll-off, but at least a quarter of the roll-off and
-  // MIN_WINDOW, even
-  // A long taper is nearly flat over its last few dozen samples, so a short window there
-  // peaks anywhere along it. A quarter of the taper keeps the early side of the score steep.
+  // Refine window: the clean prefix and a quarter of the roll-off, at least MIN_WINDOW, even
+  // Over a suffix the window overhangs the clean prefix into both tapers, which keeps the
+  // boundary score steep on both sides of its peak. Without a suffix the falling edge at the
+  // symbol end stays sharp.
   assign clean_len = {1'b0, prefix_r} - {1'b0, i_cfg.rolloff};
   assign taper_len = {3'b000, i_cfg.rolloff[PREFIX_W-1:2]};
 
   always_comb begin
-    if (clean_len[PREFIX_W] || (clean_len < taper_len)) begin
+    if (clean_len[PREFIX_W]) begin
       window_len = taper_len;
     end else begin
-      window_len = clean_len;
+      window_len = clean_len + taper_len;
     end
     if (window_len < (PREFIX_W + 1)'(MIN_WINDOW)) begin
       refine_window = PREFIX_W'(MIN_WINDOW);
@@ -262,11 +262,11 @@ module jdb_acq
     end
   end
 
-  // Overhang of the refine window past the clean prefix
+  // Half the overhang of the refine window past the clean prefix
   assign overhang = {1'b0, refine_window} - (clean_len[PREFIX_W] ? '0 : clean_len);
 
   always_ff @(posedge i_clk) begin
-    overhang_r <= overhang[PREFIX_W] ? '0 : overhang[PREFIX_W-1:0];
+    half_overhang_r <= overhang[PREFIX_W] ? '0 : overhang[PREFIX_W-1:1];
   end
 
   // Boundary lead: BOUNDARY_LEAD, a sixteenth of the clean prefix and 1/256 of the roll-off
@@ -282,20 +282,27 @@ module jdb_acq
     end
   end
 
-  // Suffix lead: BOUNDARY_LEAD, SUFFIX_MARGIN and an eighth of the shorter of the roll-off
-  // and the clean prefix
-  // A peak moved back by half the roll-off over a suffix scatters with the taper rather
-  // than with echoes, so it gets a lead of its own. The refine pass takes the difference of
-  // the two leads into the same shift.
+  // Suffix lead: BOUNDARY_LEAD, SUFFIX_MARGIN, a sixteenth of the clean prefix and a share of
+  // the roll-off
+  // Over a suffix both the coherence and the boundary-score peak centre the window on the
+  // clean prefix, so they come late by half the overhang, and echoes pull them later still.
+  // Up to a roll-off of half the prefix we take the coherence peak, which is the steadier
+  // there, and give it an eighth of the roll-off against the pull of the echoes. Above that
+  // we take the boundary-score peak and give it a sixteenth of the shorter of the roll-off
+  // and the clean prefix. The refine pass takes the shift and the difference of the two
+  // leads in one step.
   always_ff @(posedge i_clk) begin
+    suffix_coh_r <= !clean_len[PREFIX_W] && (i_cfg.rolloff <= clean_len[PREFIX_W-1:0]);
     if (clean_len[PREFIX_W]) begin
-      short_eighth_r <= '0;
-    end else if (clean_len[PREFIX_W-1:0] < i_cfg.rolloff) begin
-      short_eighth_r <= clean_len[PREFIX_W-1:3];
+      suffix_roll_r <= '0;
+    end else if (i_cfg.rolloff <= clean_len[PREFIX_W-1:0]) begin
+      suffix_roll_r <= i_cfg.rolloff[PREFIX_W-1:3];
     end else begin
-      short_eighth_r <= i_cfg.rolloff[PREFIX_W-1:3];
+      suffix_roll_r <= (PREFIX_W - 3)'(clean_len[PREFIX_W-1:4]);
     end
-    suffix_lead_r <= (PREFIX_W + 1)'(i_cfg.rolloff[PREFIX_W-1:1]) + (PREFIX_W + 1)'(short_eighth_r)
+    suffix_lead_r <= (PREFIX_W + 1)'(half_overhang_r)
+        + (PREFIX_W + 1)'(suffix_roll_r)
+        + (PREFIX_W + 1)'(clean_len[PREFIX_W] ? '0 : clean_len[PREFIX_W-1:4])
         + (PREFIX_W + 1)'(BOUNDARY_LEAD + SUFFIX_MARGIN);
     suffix_shift_r <= sample_count_t'(suffix_lead_r) - sample_count_t'(lead_r);
   end
@@ -382,7 +389,6 @@ module jdb_acq
       .SUM_W      (SUM_W),
       .SUM_SCALE_W(SUM_SCALE_W),
       .SQ_W       (SQ_W),
-      .RED_W      (RED_W),
       .HITS_W     (HITS_W),
       .ANGLE_HEAD (ANGLE_HEAD)
   ) u_refine (
@@ -392,9 +398,8 @@ module jdb_acq
       .i_mode        (mode_r),
       .i_prefix      (prefix_r),
       .i_rolloff     (i_cfg.rolloff),
-      .i_window      (window_r),
-      .i_overhang    (overhang_r),
       .i_suffix_shift(suffix_shift_r),
+      .i_suffix_coh  (suffix_coh_r),
       .i_confirm     (i_live.acq_confirm),
       .i_blind_found (blind_found_r),
       .i_valid       (m_valid),
@@ -404,11 +409,10 @@ module jdb_acq
       .i_strong      (m_strong),
       .i_score       (m_score),
       .i_newest_score(m_newest_score),
+      .i_coh_score   (m_coh_score),
       .i_p_re        (m_p_re),
       .i_p_im        (m_p_im),
       .i_energy      (m_energy),
-      .i_level       (m_level),
-      .i_old_level   (m_old_level),
       .i_scale       (m_scale),
       .o_fail        (eval_fail),
       .o_accept      (eval_accept),

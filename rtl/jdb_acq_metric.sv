@@ -1,9 +1,9 @@
 // Qualifying test and refine scores on the correlator sums, five stages per sample.
 // The sums are scaled down by their window scale to 16 bits and squared, and |P'|^2 of each
 // lag is compared with (threshold R')^2 where the window is live. The selected lag also gets
-// the boundary score |P'|^2 - max(R', Q')^2, where Q' is the energy of the delayed samples,
-// the score |P'|^2 - R'^2 and the strong flag |P'|^2 >= R'^2 / 2, and its unscaled sums
-// travel alongside.
+// three refine scores against the energy R' of the newest and Q' of the delayed samples:
+// |P'|^2 - max(R', Q')^2, |P'|^2 - R'^2 and |P'|^2 - R' Q'. The strong flag is
+// |P'|^2 >= R'^2 / 2, and the unscaled sums travel alongside.
 module jdb_acq_metric
   import jdb_pkg::*;
 #(
@@ -36,11 +36,10 @@ module jdb_acq_metric
     output logic o_strong,
     output logic signed [SQ_W:0] o_score,
     output logic signed [SQ_W:0] o_newest_score,
+    output logic signed [SQ_W:0] o_coh_score,
     output logic signed [SUM_W-1:0] o_p_re,
     output logic signed [SUM_W-1:0] o_p_im,
     output logic [SUM_W-1:0] o_energy,
-    output logic [RED_W-1:0] o_level,
-    output logic [RED_W-1:0] o_old_level,
     output logic [SUM_SCALE_W-1:0] o_scale
 );
 
@@ -71,13 +70,12 @@ module jdb_acq_metric
   logic [DEPTH-1:0][SUM_W-1:0] q_p_im_r;
   logic [DEPTH-1:0][SUM_W-1:0] q_energy_r;
   logic [DEPTH-1:0][SUM_SCALE_W-1:0] q_scale_r;
-  logic [DEPTH-1:0][RED_W-1:0] q_new_level_r;
-  logic [DEPTH-1:0][RED_W-1:0] q_old_level_r;
   logic [LAGS-1:0][SQ_W-1:0] q_sq_re_r;
   logic [LAGS-1:0][SQ_W-1:0] q_sq_im_r;
   logic [SQ_W-1:0] q_scaled_r;
   logic [2:0][SQ_W-1:0] q_rsq_r;
   logic [SQ_W-1:0] q_osq_r;
+  logic [2:0][SQ_W-1:0] q_cross_r;
   logic [1:0][SQ_W-1:0] q_msq_r;
   logic [LAGS-1:0][SQ_W-1:0] q_psq2_r;
   logic [RED_W-1:0] q_level_r;
@@ -122,6 +120,7 @@ module jdb_acq_metric
       q_scaled_r <= SQ_W'(i_threshold) * SQ_W'(s_level_r);
       q_rsq_r[0] <= SQ_W'(s_level_r) * SQ_W'(s_level_r);
       q_osq_r <= SQ_W'(s_old_level_r) * SQ_W'(s_old_level_r);
+      q_cross_r[0] <= SQ_W'(s_level_r) * SQ_W'(s_old_level_r);
       q_count_r[0] <= s_count_r;
       q_full_r[0] <= s_full_r;
       q_live_r[0] <= s_live_r;
@@ -129,8 +128,6 @@ module jdb_acq_metric
       q_p_im_r[0] <= s_p_im_r;
       q_energy_r[0] <= s_energy_r;
       q_scale_r[0] <= s_scale_r;
-      q_new_level_r[0] <= s_level_r;
-      q_old_level_r[0] <= s_old_level_r;
     end
 
     // Sum of squares
@@ -156,12 +153,14 @@ module jdb_acq_metric
       end
       o_score  <= (SQ_W + 1)'(q_psq_sel) - (SQ_W + 1)'(q_msq_r[1]);
       o_newest_score <= (SQ_W + 1)'(q_psq_sel) - (SQ_W + 1)'(q_rsq_r[2]);
+      o_coh_score <= (SQ_W + 1)'(q_psq_sel) - (SQ_W + 1)'(q_cross_r[2]);
       o_strong <= q_psq_sel >= (q_rsq_r[2] >> 1);
     end
 
     for (int s = 1; s < 3; s++) begin
       if (q_valid_r[s-1]) begin
         q_rsq_r[s] <= q_rsq_r[s-1];
+        q_cross_r[s] <= q_cross_r[s-1];
       end
     end
 
@@ -174,8 +173,6 @@ module jdb_acq_metric
         q_p_im_r[s]   <= q_p_im_r[s-1];
         q_energy_r[s] <= q_energy_r[s-1];
         q_scale_r[s]  <= q_scale_r[s-1];
-        q_new_level_r[s] <= q_new_level_r[s-1];
-        q_old_level_r[s] <= q_old_level_r[s-1];
       end
     end
   end
@@ -190,8 +187,6 @@ module jdb_acq_metric
   assign o_p_im = q_p_im_r[DEPTH-1];
   assign o_energy = q_energy_r[DEPTH-1];
   assign o_scale = q_scale_r[DEPTH-1];
-  assign o_level = q_new_level_r[DEPTH-1];
-  assign o_old_level = q_old_level_r[DEPTH-1];
 
   // The threshold product keeps its upper half
   logic unused_ok;

@@ -1,9 +1,10 @@
-// Refine pass of the acquisition: boundary from the running maxima of two scores per segment.
-// The first segment is one symbol long, and each later one spans the expected next peak. A
-// cyclic suffix carries the correlation past the symbol end, so each peak is checked for one
-// and corrected (see the evaluation steps). A peak within REFINE_TOL of its expected place is
-// consistent and moves the estimate halfway towards itself, and P and R are summed over the
-// run of consistent peaks for the report.
+// Refine pass of the acquisition: boundary from the running maxima of three scores per segment.
+// The first segment is one symbol long, and each later one spans the expected next peak.
+// Without a cyclic suffix the later of the newest-sample and coherence peaks is taken. Over a
+// suffix the newest-sample score peaks well after the other two, and the coherence or the
+// boundary-score peak (i_suffix_coh), moved back by i_suffix_shift, is taken instead. A peak
+// within REFINE_TOL of its expected place is consistent and moves the estimate halfway
+// towards itself, and P and R are summed over the run of consistent peaks for the report.
 module jdb_acq_refine
   import jdb_pkg::*;
 #(
@@ -11,7 +12,6 @@ module jdb_acq_refine
     parameter int SUM_W = 26,
     parameter int SUM_SCALE_W = 4,
     parameter int SQ_W = 32,
-    parameter int RED_W = 16,
     parameter int HITS_W = 4,
     parameter int ANGLE_HEAD = 2,
     localparam int ACC_W = SUM_W + HITS_W,
@@ -23,9 +23,8 @@ module jdb_acq_refine
     input fft_mode_e i_mode,
     input logic [PREFIX_W-1:0] i_prefix,
     input logic [PREFIX_W-1:0] i_rolloff,
-    input logic [PREFIX_W-1:0] i_window,
-    input logic [PREFIX_W-1:0] i_overhang,
     input sample_count_t i_suffix_shift,
+    input logic i_suffix_coh,
     input logic [3:0] i_confirm,
     input logic i_blind_found,
     input logic i_valid,
@@ -35,11 +34,10 @@ module jdb_acq_refine
     input logic i_strong,
     input logic signed [SQ_W:0] i_score,
     input logic signed [SQ_W:0] i_newest_score,
+    input logic signed [SQ_W:0] i_coh_score,
     input logic signed [SUM_W-1:0] i_p_re,
     input logic signed [SUM_W-1:0] i_p_im,
     input logic [SUM_W-1:0] i_energy,
-    input logic [RED_W-1:0] i_level,
-    input logic [RED_W-1:0] i_old_level,
     input logic [SUM_SCALE_W-1:0] i_scale,
     output logic o_fail,
     output logic o_accept,
@@ -51,20 +49,16 @@ module jdb_acq_refine
 );
 
   localparam int PERIOD_W = IDX_W + 1;
-  localparam int DIP_W = RED_W + PREFIX_W + 2;
-  localparam int POWER_W = 2 * RED_W + PREFIX_W + 3;
 
-  typedef enum logic [3:0] {
-    EVAL_IDLE    = 4'd0,
-    EVAL_SPREAD  = 4'd1,
-    EVAL_CLAMP   = 4'd2,
-    EVAL_DETECT  = 4'd3,
-    EVAL_DECIDE  = 4'd4,
-    EVAL_SHIFT   = 4'd5,
-    EVAL_OFFSET  = 4'd6,
-    EVAL_DEVIATE = 4'd7,
-    EVAL_CHECK   = 4'd8,
-    EVAL_NEXT    = 4'd9
+  typedef enum logic [2:0] {
+    EVAL_IDLE    = 3'd0,
+    EVAL_SPREAD  = 3'd1,
+    EVAL_DECIDE  = 3'd2,
+    EVAL_SHIFT   = 3'd3,
+    EVAL_OFFSET  = 3'd4,
+    EVAL_DEVIATE = 3'd5,
+    EVAL_CHECK   = 3'd6,
+    EVAL_NEXT    = 3'd7
   } eval_state_e;
 
   // Segments
@@ -73,13 +67,9 @@ module jdb_acq_refine
   sample_count_t span_r;
   sample_count_t seg_lead_r;
   sample_count_t seg_lag_r;
-  sample_count_t half_overhang_r;
   sample_count_t seg_far_lag_r;
   sample_count_t suffix_reach_r;
   sample_count_t eighth_roll_r;
-  sample_count_t quarter_roll_r;
-  logic overhang_any_r;
-  logic shift_short_r;
   logic fresh_r;
   logic seg_open_r;
   logic seg_end_valid_r;
@@ -91,6 +81,10 @@ module jdb_acq_refine
   sample_count_t near_ahead;
   logic stretch_armed_r;
   logic stretched_r;
+  sample_count_t run_spread_r;
+  sample_count_t run_coh_gap_r;
+  logic suffix_seen_r;
+  logic seg_early_end;
   logic seg_at_end;
   logic seg_stretch;
   sample_count_t seg_ahead;
@@ -107,47 +101,39 @@ module jdb_acq_refine
   logic [SUM_SCALE_W-1:0] best_scale_r;
   logic signed [SQ_W:0] best_newest_r;
   sample_count_t best_newest_count_r;
-  logic [RED_W-1:0] best_newest_level_r;
-  logic [RED_W-1:0] best_newest_old_r;
   logic signed [SUM_W-1:0] best_newest_p_re_r;
   logic signed [SUM_W-1:0] best_newest_p_im_r;
   logic [SUM_W-1:0] best_newest_energy_r;
   logic [SUM_SCALE_W-1:0] best_newest_scale_r;
-  sample_count_t plain_count_r;
-  logic signed [SUM_W-1:0] plain_p_re_r;
-  logic signed [SUM_W-1:0] plain_p_im_r;
-  logic [SUM_W-1:0] plain_energy_r;
-  logic [SUM_SCALE_W-1:0] plain_scale_r;
+  logic signed [SQ_W:0] best_coh_r;
+  sample_count_t best_coh_count_r;
+  logic signed [SUM_W-1:0] best_coh_p_re_r;
+  logic signed [SUM_W-1:0] best_coh_p_im_r;
+  logic [SUM_W-1:0] best_coh_energy_r;
+  logic [SUM_SCALE_W-1:0] best_coh_scale_r;
   logic take_best;
   logic take_newest;
+  logic take_coh;
 
   // Peak evaluation
   eval_state_e eval_r;
   logic peak_qual_r;
   sample_count_t peak_count_r;
   sample_count_t newest_count_r;
-  logic [RED_W-1:0] newest_level_r;
-  logic [RED_W-1:0] newest_old_r;
-  logic signed [SQ_W:0] peak_score_r;
   logic signed [SUM_W-1:0] newest_p_re_r;
   logic signed [SUM_W-1:0] newest_p_im_r;
   logic [SUM_W-1:0] newest_energy_r;
   logic [SUM_SCALE_W-1:0] newest_scale_r;
+  sample_count_t coh_count_r;
+  logic signed [SUM_W-1:0] coh_p_re_r;
+  logic signed [SUM_W-1:0] coh_p_im_r;
+  logic [SUM_W-1:0] coh_energy_r;
+  logic [SUM_SCALE_W-1:0] coh_scale_r;
   sample_count_t spread_r;
-  logic signed [RED_W:0] level_diff_r;
-  logic [SQ_W:0] shortfall_r;
-  sample_count_t shift_r;
-  logic signed [DIP_W-1:0] dip_r;
-  logic signed [DIP_W-1:0] dip_floor_r;
-  logic [2*RED_W+1:0] dip_square_r;
-  logic [POWER_W-1:0] noise_r;
-  logic [POWER_W-1:0] dip_power_r;
-  logic dip_deep_r;
-  logic wide_r;
-  logic wider_r;
+  sample_count_t coh_gap_r;
+  sample_count_t sixteenth_roll_r;
   logic suffix_r;
-  sample_count_t centred_count_r;
-  sample_count_t unbiased_count_r;
+  logic newest_later_r;
   logic signed [SUM_W-1:0] peak_p_re_r;
   logic signed [SUM_W-1:0] peak_p_im_r;
   logic [SUM_W-1:0] peak_energy_r;
@@ -174,34 +160,23 @@ module jdb_acq_refine
     seg_lead_r <= sample_count_t'(period_r) - span_r;
     seg_lag_r <= sample_count_t'(period_r) + sample_count_t'(REFINE_TOL);
     seg_far_lag_r <= seg_lag_r + suffix_reach_r;
-    half_overhang_r <= sample_count_t'(i_overhang[PREFIX_W-1:1]);
-    if (overhang_any_r) begin
-      suffix_reach_r <= (i_overhang > PREFIX_W'(i_rolloff[PREFIX_W-1:2])) ?
-          sample_count_t'(i_overhang) : sample_count_t'(i_rolloff[PREFIX_W-1:2]);
-    end else begin
-      suffix_reach_r <= sample_count_t'(i_rolloff[PREFIX_W-1:1])
-          + sample_count_t'(i_rolloff[PREFIX_W-1:3]);
-    end
+    suffix_reach_r <= sample_count_t'(i_rolloff[PREFIX_W-1:1])
+        + sample_count_t'(i_rolloff[PREFIX_W-1:3]);
     eighth_roll_r <= sample_count_t'(i_rolloff[PREFIX_W-1:3]);
-    quarter_roll_r <= sample_count_t'(i_rolloff[PREFIX_W-1:2]);
-    overhang_any_r <= i_overhang != '0;
-    shift_short_r <= (i_rolloff >= PREFIX_W'(2 * REFINE_TOL))
-        && ($signed(i_suffix_shift) <= $signed(sample_count_t'(REFINE_TOL)))
-        && ($signed(i_suffix_shift) >= -$signed(sample_count_t'(REFINE_TOL)));
+    sixteenth_roll_r <= sample_count_t'(i_rolloff[PREFIX_W-1:4]);
   end
 
   // Segment membership
-  // The score |P|^2 - R^2 is flat in the sample energy, which |P| alone is not, so short
-  // windows still peak at the end of the clean prefix. Only samples with |P|/R of at least
-  // 0.71 compete, because the score of plain data is near zero wherever the sample energy
-  // dips, as inside a tapered prefix, and would beat a true peak there.
+  // Only samples with |P|/R of at least 0.71 compete, because the scores of plain data are
+  // near zero wherever the sample energy dips, as inside a tapered prefix, and would beat a
+  // true peak there.
   // Later segments run from REFINE_TOL beyond the early tolerance before the next expected
   // peak to REFINE_TOL after it, because the peak slides early far more than late. A segment
   // that started right after the last peak would see its falling edge, which can outscore a
   // noisy next peak.
   // A segment is stretched once when the newest-sample score still rises over its last 8
-  // samples, so that its peak over a suffix falls inside. The maximum up to the unstretched
-  // end is kept as well, because without a suffix that is the peak we report.
+  // samples, so that its peak over a suffix falls inside. A stretched segment ends as soon
+  // as the peaks so far show a suffix, which saves up to half a roll-off of search time.
   assign seg_ahead = i_count - seg_start_r;
   assign near_ahead = best_newest_count_r - seg_near_r;
   assign seg_in = i_valid && i_full && fresh_r
@@ -209,9 +184,11 @@ module jdb_acq_refine
   assign seg_at_end = seg_in && seg_open_r && (i_count == seg_end_r);
   assign seg_stretch = seg_at_end && stretch_armed_r
       && (take_newest || (best_any_r && !near_ahead[COUNT_W-1]));
-  assign seg_last = seg_at_end && !seg_stretch;
+  assign seg_early_end = seg_in && seg_open_r && stretched_r && suffix_seen_r;
+  assign seg_last = (seg_at_end && !seg_stretch) || seg_early_end;
   assign take_best = i_qual && i_strong && (!best_any_r || (i_score > best_score_r));
   assign take_newest = i_qual && i_strong && (!best_any_r || (i_newest_score > best_newest_r));
+  assign take_coh = i_qual && i_strong && (!best_any_r || (i_coh_score > best_coh_r));
 
   // Samples summed before the restart drain first, so a segment opens only after a sample
   // of the new, still partial window has passed.
@@ -249,6 +226,15 @@ module jdb_acq_refine
     end
   end
 
+  // Suffix test on the peaks so far, the same as the evaluation's but two cycles behind
+  always_ff @(posedge i_clk) begin
+    run_spread_r <= best_newest_count_r - best_count_r;
+    run_coh_gap_r <= best_newest_count_r - best_coh_count_r;
+    suffix_seen_r <= best_any_r && (eighth_roll_r != '0)
+        && !run_spread_r[COUNT_W-1] && (run_spread_r >= eighth_roll_r)
+        && !run_coh_gap_r[COUNT_W-1] && (run_coh_gap_r >= sixteenth_roll_r);
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_active && seg_in && !seg_open_r) begin
       seg_end_r <= i_count + sample_count_t'(period_r) - 1'b1;
@@ -260,22 +246,21 @@ module jdb_acq_refine
     end else if (seg_stretch) begin
       seg_end_r <= seg_far_r;
     end
-    if (seg_stretch) begin
-      plain_count_r  <= take_newest ? i_count : best_newest_count_r;
-      plain_p_re_r   <= take_newest ? i_p_re : best_newest_p_re_r;
-      plain_p_im_r   <= take_newest ? i_p_im : best_newest_p_im_r;
-      plain_energy_r <= take_newest ? i_energy : best_newest_energy_r;
-      plain_scale_r  <= take_newest ? i_scale : best_newest_scale_r;
-    end
     if (seg_in && take_newest) begin
       best_newest_r <= i_newest_score;
       best_newest_count_r <= i_count;
-      best_newest_level_r <= i_level;
-      best_newest_old_r <= i_old_level;
       best_newest_p_re_r <= i_p_re;
       best_newest_p_im_r <= i_p_im;
       best_newest_energy_r <= i_energy;
       best_newest_scale_r <= i_scale;
+    end
+    if (seg_in && take_coh) begin
+      best_coh_r <= i_coh_score;
+      best_coh_count_r <= i_count;
+      best_coh_p_re_r <= i_p_re;
+      best_coh_p_im_r <= i_p_im;
+      best_coh_energy_r <= i_energy;
+      best_coh_scale_r <= i_scale;
     end
     if (seg_in && take_best) begin
       best_score_r  <= i_score;
@@ -320,12 +305,6 @@ module jdb_acq_refine
           end
         end
         EVAL_SPREAD: begin
-          eval_r <= EVAL_CLAMP;
-        end
-        EVAL_CLAMP: begin
-          eval_r <= EVAL_DETECT;
-        end
-        EVAL_DETECT: begin
           eval_r <= EVAL_DECIDE;
         end
         EVAL_DECIDE: begin
@@ -348,9 +327,6 @@ module jdb_acq_refine
             hits_r <= HITS_W'(1);
           end
         end
-        EVAL_NEXT: begin
-          eval_r <= EVAL_IDLE;
-        end
         default: begin
           eval_r <= EVAL_IDLE;
         end
@@ -364,76 +340,58 @@ module jdb_acq_refine
       peak_qual_r   <= take_best || best_any_r;
       peak_count_r  <= take_best ? i_count : best_count_r;
       newest_count_r <= take_newest ? i_count : best_newest_count_r;
-      newest_level_r <= take_newest ? i_level : best_newest_level_r;
-      newest_old_r  <= take_newest ? i_old_level : best_newest_old_r;
-      peak_score_r <= take_best ? i_score : best_score_r;
       newest_p_re_r <= take_newest ? i_p_re : best_newest_p_re_r;
       newest_p_im_r <= take_newest ? i_p_im : best_newest_p_im_r;
       newest_energy_r <= take_newest ? i_energy : best_newest_energy_r;
       newest_scale_r <= take_newest ? i_scale : best_newest_scale_r;
+      coh_count_r   <= take_coh ? i_count : best_coh_count_r;
+      coh_p_re_r    <= take_coh ? i_p_re : best_coh_p_re_r;
+      coh_p_im_r    <= take_coh ? i_p_im : best_coh_p_im_r;
+      coh_energy_r  <= take_coh ? i_energy : best_coh_energy_r;
+      coh_scale_r   <= take_coh ? i_scale : best_coh_scale_r;
       peak_p_re_r   <= take_best ? i_p_re : best_p_re_r;
       peak_p_im_r   <= take_best ? i_p_im : best_p_im_r;
       peak_energy_r <= take_best ? i_energy : best_energy_r;
       peak_scale_r  <= take_best ? i_scale : best_scale_r;
     end
-    // Suffix check and correction
-    // Over a cyclic suffix the newest-sample score peaks about half a roll-off late, while
-    // the boundary score does not. We take a suffix when the two peaks are an eighth of the
-    // roll-off apart. With a window longer than the clean prefix the boundary peak is then
-    // moved back by up to half the overhang, and otherwise the newest-sample peak by half
-    // the roll-off and the difference of the leads. Where a wrong shift would cost a symbol
-    // or the early bound, the peaks must also be a quarter roll-off apart and the delayed
-    // energy must exceed the newest by a sixteenth of the roll-off in samples and by about
-    // six standard deviations (dip^2 W >= 64 (-score), the score being -2 s^2 R'^2 and the
-    // dip's variance 4 s^2 R'^2 / W). The margin is wide because the newest-sample peak
-    // favours samples whose own energy happens to be low.
+    // Suffix check
+    // Without a suffix all three scores peak at the end of the clean prefix. Noise in R Q
+    // pulls the coherence peak early into the taper, where Q dips, and echoes pull the
+    // newest-sample peak early, so we take the later of the two. Over a suffix the
+    // newest-sample score keeps rising for about half the roll-off, while the boundary score
+    // falls on both sides of the clean prefix. The newest-sample peak must then lead the
+    // boundary peak by an eighth and the coherence peak by a sixteenth of the roll-off. The
+    // second test keeps a boundary peak pulled early by noise from passing for a suffix.
     if (eval_r == EVAL_SPREAD) begin
-      spread_r <= newest_count_r - peak_count_r;
-      level_diff_r <= $signed({1'b0, newest_old_r}) - $signed({1'b0, newest_level_r});
-      shortfall_r <= peak_score_r[SQ_W] ? (SQ_W + 1)'(-peak_score_r) : '0;
-    end
-    if (eval_r == EVAL_CLAMP) begin
-      if (spread_r[COUNT_W-1]) begin
-        shift_r <= '0;
-      end else if (spread_r > half_overhang_r) begin
-        shift_r <= half_overhang_r;
-      end else begin
-        shift_r <= spread_r;
-      end
-      dip_r <= DIP_W'(level_diff_r) * $signed({1'b0, i_window});
-      dip_floor_r <= $signed(DIP_W'(i_rolloff[PREFIX_W-1:4]) * DIP_W'(newest_level_r));
-      dip_square_r <= (2 * RED_W + 2)'(level_diff_r * level_diff_r);
-      noise_r <= POWER_W'(shortfall_r) << 6;
-      wide_r <= !spread_r[COUNT_W-1] && (spread_r >= eighth_roll_r) && (eighth_roll_r != '0);
-      wider_r <= !spread_r[COUNT_W-1] && (spread_r >= quarter_roll_r);
-    end
-    if (eval_r == EVAL_DETECT) begin
-      dip_power_r <= POWER_W'(dip_square_r) * POWER_W'(i_window);
-      dip_deep_r <= dip_r > dip_floor_r;
-      centred_count_r <= peak_count_r - shift_r;
-      unbiased_count_r <= newest_count_r - i_suffix_shift;
+      spread_r  <= newest_count_r - peak_count_r;
+      coh_gap_r <= newest_count_r - coh_count_r;
     end
     if (eval_r == EVAL_DECIDE) begin
-      suffix_r <= wide_r && (overhang_any_r || shift_short_r
-          || (wider_r && dip_deep_r && (dip_power_r >= noise_r)));
+      suffix_r <= !spread_r[COUNT_W-1] && (spread_r >= eighth_roll_r) && (eighth_roll_r != '0)
+          && !coh_gap_r[COUNT_W-1] && (coh_gap_r >= sixteenth_roll_r);
+      newest_later_r <= !coh_gap_r[COUNT_W-1];
     end
     if (eval_r == EVAL_SHIFT) begin
-      if (!suffix_r && stretched_r) begin
-        peak_count_r  <= plain_count_r;
-        peak_p_re_r   <= plain_p_re_r;
-        peak_p_im_r   <= plain_p_im_r;
-        peak_energy_r <= plain_energy_r;
-        peak_scale_r  <= plain_scale_r;
-      end else if (!suffix_r) begin
+      if (suffix_r && i_suffix_coh) begin
+        peak_count_r  <= coh_count_r - i_suffix_shift;
+        peak_p_re_r   <= coh_p_re_r;
+        peak_p_im_r   <= coh_p_im_r;
+        peak_energy_r <= coh_energy_r;
+        peak_scale_r  <= coh_scale_r;
+      end else if (suffix_r) begin
+        peak_count_r <= peak_count_r - i_suffix_shift;
+      end else if (newest_later_r) begin
         peak_count_r  <= newest_count_r;
         peak_p_re_r   <= newest_p_re_r;
         peak_p_im_r   <= newest_p_im_r;
         peak_energy_r <= newest_energy_r;
         peak_scale_r  <= newest_scale_r;
-      end else if (overhang_any_r) begin
-        peak_count_r <= centred_count_r;
       end else begin
-        peak_count_r <= unbiased_count_r;
+        peak_count_r  <= coh_count_r;
+        peak_p_re_r   <= coh_p_re_r;
+        peak_p_im_r   <= coh_p_im_r;
+        peak_energy_r <= coh_energy_r;
+        peak_scale_r  <= coh_scale_r;
       end
     end
     if (eval_r == EVAL_OFFSET) begin
@@ -491,9 +449,13 @@ module jdb_acq_refine
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     seg_last |-> eval_r == EVAL_IDLE);
 
+  a_stretch_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    seg_stretch |-> eval_r == EVAL_IDLE);
+
   a_stretch_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    seg_stretch |-> !stretched_r && (eval_r == EVAL_IDLE));
+    seg_stretch |=> !stretch_armed_r);
 `endif
 
 endmodule
