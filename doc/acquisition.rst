@@ -97,7 +97,7 @@ A segment is taken to carry a suffix when the roll-off is 8 samples or more, and
      - above L - rolloff
      - the boundary-score peak, reported less the suffix lead
 
-Up to a roll-off of half the prefix the window is long against the tapers, and the boundary score is nearly flat at its top, so its peak wanders by tens of samples with echoes at 35 dB. The coherence peak is steadier there, but echoes pull it later by up to about a third of the roll-off. Above half the prefix the boundary-score peak is the steadier of the two.
+Up to a roll-off of half the prefix the window is long against the tapers, and the boundary score is nearly flat at its top, so its peak wanders by tens of samples with echoes at 35 dB. The coherence peak is steadier there, but echoes pull it later, typically by a fifth to a third of the roll-off. Above half the prefix the boundary-score peak is the steadier of the two.
 
 A late boundary would put the window into the next symbol, and an early one only moves it deeper into the prefix. Echoes inside the prefix carry the correlation a few samples past the end of the symbol, so the peak can come late. A long taper also scatters the peak by a few samples either way. Without a suffix the boundary is therefore reported early by a lead of 1 sample (``BOUNDARY_LEAD``) plus a sixteenth of the clean prefix L - rolloff plus 1/256 of the roll-off, rounded down. For example, the 192 prefix gets a lead of 9 samples with a roll-off of 64 and 1 sample with a roll-off of 192, and the 768 prefix with a roll-off of 768 gets 4.
 
@@ -135,7 +135,7 @@ At the reset values (threshold 0.25, three confirmations) the refine pass needs 
 Acquisition unit test
 ---------------------
 
-``make test-frontend`` runs 96 directed cases, replays 43 sweep seeds that have missed at some point, and runs a seeded sweep. It then repeats 34 directed cases and the whole sweep with a cyclic suffix (below). A case passes when the mode and prefix are right, ``o_mismatch`` is right, the search ends within five symbols of the channel reset, the boundary is at most 4 samples late and at most 2 samples plus a quarter of the clean prefix (L - rolloff) early (10 samples when the clean prefix is 32 samples or less), and the angle error is within ±400 of 2^16. A false detection counts as a miss. Every case prints its own ``PASS`` or ``FAIL`` line under its name.
+``make test-frontend`` runs 96 directed cases, replays 43 sweep seeds that have missed at some point, and runs a seeded sweep. It then repeats 34 directed cases and the whole sweep with a cyclic suffix, and replays 110 suffix seeds that missed in ``make sweep-acq`` (below). A case passes when the mode and prefix are right, ``o_mismatch`` is right, the search ends within five symbols of the channel reset, the boundary is at most 4 samples late and at most 2 samples plus a quarter of the clean prefix (L - rolloff) early (10 samples when the clean prefix is 32 samples or less), and the angle error is within ±400 of 2^16. A false detection counts as a miss. Every case prints its own ``PASS`` or ``FAIL`` line under its name.
 
 The directed cases use Gaussian symbol bodies at 17 dB SNR with a raised-cosine taper over the roll-off, whose overlap with the previous symbol is independent data. Samples arrive about every second cycle with occasional back-to-back pairs. The first six cases use a threshold of 0.5 and one confirmation:
 
@@ -187,31 +187,35 @@ The sweep draws each case from its seed alone: the FFT size, a prefix from the r
 
    * - Target
      - Cases
-     - Missed
+     - Missed without suffix
+     - Missed with suffix
      - Search time (symbols)
    * - ``make test-frontend`` (seeds 1 to 300)
-     - 300
-     - 2
-     - 3.94 to 5.77
+     - 300 and 300
+     - 1
+     - 7
+     - 3.94 to 6.06
    * - ``make sweep-acq`` (seeds 1,001 to 4,000)
-     - 3,000
-     - 27
+     - 3,000 and 3,000
+     - 22
+     - 110
      - 3.94 to 6.81
 
-Every seed that has missed with this or an earlier version of the design is replayed as a directed case (``acq_seed_N``, 43 seeds, of which 34 still miss). With the design as it stands, 29 of the 3,300 sweep cases miss (0.9 %):
+Every plain sweep seed that has missed with this or an earlier version of the design is replayed as a directed case (``acq_seed_N``, 43 seeds, of which 26 still miss), and so is every suffix seed that misses in ``make sweep-acq`` (``acq_sfx_seed_N``, 110 seeds). Without a suffix, 23 of the 3,300 sweep cases miss (0.7 %):
 
 * 19 searches take more than five symbols, at most 6.81. Most have a roll-off of over half the prefix or the 192 and 256 prefixes, where a run is sometimes timed 30 or more samples off and the search waits for a better pair of runs.
-* 6 boundaries are early beyond the bound by 1 to 6 samples, all with a roll-off of 185 samples or more.
 * 2 boundaries are late by 6 and 7 samples with the roll-off equal to the prefix.
 * One angle error is 437 of 2^16, with the roll-off equal to the 192 prefix.
-* One search (seed 2,720, 8K with the roll-off equal to a 256 prefix) reports the 192 prefix. A run timed about 50 samples off snapped to the wrong candidate, and the refine segments, which end 32 samples after the expected peak, clip the true peak to look consistent.
+* One search (seed 2,720, 8K with the roll-off equal to a 256 prefix) finds nothing in seven symbols, because runs timed off by up to 50 samples never snap.
+
+No boundary is early beyond its bound. The boundary errors of the sweep cases lie between -67 and +7 samples in 4K and between -70 and +6 in 8K, where the early side is mostly the lead.
 
 Suffix results
 ~~~~~~~~~~~~~~
 
-The top-level transmitter sends a tapered cyclic suffix. Each symbol is extended by the first roll-off samples of its body, tapered down by the falling half of the raised cosine, and the extension is added to the next symbol's tapered prefix. The prefix correlation therefore holds for one roll-off past the end of the symbol, which plain independent data in the taper does not show. The cases named ``..._sfx`` and ``acq_sfx_sweep_N`` build their stimulus the same way: the overlap of each prefix is the previous body's first samples instead of independent data. The sweep with the suffix draws exactly the case of the plain sweep with the same seed, so the two can be compared seed by seed, and ``make sweep-acq`` runs it over its seeds as well.
+The top-level transmitter sends a tapered cyclic suffix. Each symbol is extended by the first roll-off samples of its body, tapered down by the falling half of the raised cosine, and the extension is added to the next symbol's tapered prefix. The prefix correlation therefore holds for one roll-off past the end of the symbol, which plain independent data in the taper does not show. The cases named ``..._sfx``, ``acq_sfx_sweep_N`` and ``acq_sfx_seed_N`` build their stimulus the same way: the overlap of each prefix is the previous body's first samples instead of independent data. The sweep with the suffix draws exactly the case of the plain sweep with the same seed, so the two can be compared seed by seed, and ``make sweep-acq`` runs it over its seeds as well.
 
-``dv/unit/frontend/boundary_table.py`` groups the boundary errors of a ``make test-frontend`` log by roll-off (or by prefix or size). Over seeds 1 to 300 it gives the figures below. The column for the earlier design is the one whose boundary was the plain newest-sample peak.
+``dv/unit/frontend/boundary_table.py`` groups the boundary errors of a ``make test-frontend`` log by roll-off (or by prefix or size). Over seeds 1 to 300 it gives the figures below. The previous design moved the newest-sample peak back by half the roll-off where a dip in the sample energy showed a suffix, with the window max(L - rolloff, rolloff / 4).
 
 .. list-table:: Boundary error in samples by roll-off, sweep seeds 1 to 300 (``make test-frontend``)
    :header-rows: 1
@@ -219,47 +223,56 @@ The top-level transmitter sends a tapered cyclic suffix. Each symbol is extended
    * - Roll-off
      - Cases
      - Without suffix: mean, range
-     - With suffix, earlier design: mean, range, late
+     - With suffix, previous design: mean, range, late, early
      - With suffix: mean, range, late, early
    * - 0
      - 40
      - -35, -66 to -12
-     - -35, -65 to -12, 0
+     - -35, -65 to -12, 0, 0
      - -35, -65 to -12, 0, 0
    * - below L/4
      - 48
-     - -41, -71 to -9
-     - +13, -57 to +76, 27
+     - -38, -63 to -9
      - -8, -57 to +40, 9, 0
+     - -29, -59 to -2, 0, 0
    * - L/4 to L/2
      - 45
-     - -26, -89 to -7
-     - +73, +16 to +219, 45
+     - -18, -49 to -5
      - -20, -75 to +23, 7, 0
+     - -23, -80 to +5, 1, 0
    * - L/2 to 3L/4
      - 46
-     - -27, -65 to -7
-     - +169, +52 to +301, 46
+     - -17, -33 to -5
      - -43, -98 to -5, 0, 3
+     - -24, -55 to -3, 0, 0
    * - 3L/4 to L
      - 46
-     - -11, -42 to +1
-     - +179, +49 to +405, 46
+     - -6, -23 to +1
      - -16, -130 to +24, 7, 10
+     - -10, -31 to +1, 0, 0
    * - L
      - 75
-     - -3, -7 to +2
-     - +203, +66 to +445, 75
+     - -2, -7 to +2
      - -3, -11 to +4, 0, 1
+     - -3, -10 to +6, 1, 0
 
-Without a suffix every case passes or misses as with the earlier design, over the directed cases, seeds 1 to 300 and the 3,000 seeds of ``make sweep-acq``. Of those 3,300 sweep cases, 170 end their search up to 0.09 symbol later because a segment was stretched, and 12 report a boundary up to 17 samples apart, where the check took echoes for a suffix with a roll-off of 64 to 99 and a small shift. The directed cases draw their data from the simulator's generator, so their figures move with any change of the design. With the suffix, 47 of the 300 cases miss (239 with the earlier design) and 16 of the 34 directed cases (26 before). Twelve of the sweep misses take more than five symbols, at most 6.42, mostly because one peak of a search was corrected and the next was not. Twenty have a roll-off between three quarters of the prefix and the prefix, where the window is about a quarter of the taper. With the clean prefix as the window the newest-sample score then peaks earlier than half the roll-off, so the correction overshoots (at worst 130 samples early against a bound of 65). With a window just longer than the clean prefix the centred boundary score comes out up to 24 samples late. Most of the rest have a roll-off below half the prefix and come out 6 to 40 samples late, because at 35 dB with echoes the dip test does not pass and the peak is left as it is. Of the directed misses, 9 are the 192 prefix with a roll-off of 64 at 17 dB, 19 to 26 samples late or one symbol slow for the same reason. Each miss is listed as a known failure with its figure.
+With the suffix, 7 of the 300 sweep cases of ``make test-frontend`` miss (47 with the previous design, 239 before any suffix correction), and 110 of the 3,000 of ``make sweep-acq`` (476 and 2,369). Over the 3,300 cases the boundary errors lie between -88 and +21 samples in 4K and between -94 and +20 in 8K, where the early side is mostly the lead. The 117 misses are these:
+
+* 78 searches take more than five symbols, at most 6.80. About a quarter have the roll-off equal to the prefix, where, as without a suffix, the blind runs are sometimes timed badly. In the three others we traced (seeds 63, 103 and 299) echoes pulled one segment's coherence peak 30 samples or more away from the one before, once onto the newest-sample peak so that the suffix test failed. Either makes the peaks inconsistent and costs a symbol.
+* 31 boundaries are late by 5 to 21 samples against the bound of 4. Twelve have the roll-off equal to the prefix (up to 10 samples late). The latest are roll-offs of 83 to 149 with the 512 to 1,024 prefixes. In the two we traced (seeds 3,470 and 3,737) echoes pulled the boundary-score peak to within an eighth of the roll-off of the newest-sample peak, so the suffix test failed and the newest-sample peak was taken.
+* 10 are early beyond the bound, 9 of them by 1 to 7 samples with roll-offs of 716 or more, where the bound is 10 to 15 samples. The tenth (seed 3,198) reports the 192 prefix for a 256 prefix with the roll-off equal to it.
+* 4 searches find nothing in seven symbols (roll-offs of 185 to 968, two with the roll-off at or within 5 samples of the prefix).
+
+Without a suffix no sweep case misses that passed with the previous design, the 6 early boundaries are gone, and seed 2,720 now finds nothing instead of the wrong prefix. Of the 34 directed cases with a suffix, 6 miss (16 with the previous design). Two of them passed before, both 8K at 17 dB (the 1,024 prefix with a roll-off of 128 and one confirmation, 20 samples late, and the 256 prefix with a roll-off of 128, one sample early beyond its bound). At 17 dB the newest-sample score rises little over a suffix against the noise, so the suffix test is less sure. The directed cases draw their data from the simulator's generator, so their figures move with any change of the design. Each miss of ``make test-frontend`` is listed as a known failure with its figure.
+
+The window, the scores and the leads were chosen with ``dv/unit/frontend/refine_model.py``, a floating-point model of the refine peaks on the sweep's stimulus, which places the boundary from the first two peaks as the refine pass does. Over its first 400 seeds it puts no plain case and 4 cases with a suffix outside the bounds.
 
 Proofs and timing
 -----------------
 
 Mutant row 1 of the mutant table changes the condition that writes the even sample of a pair (``if (in_valid_r && !pair_high_r)`` to ``||``). The extra writes land only where the register is rewritten before it is read, so the mutant is equivalent. ``make prove-mutant-01`` shows this on a copy of the sources. eqy proves every register of the mutant equal to the product's with the even-sample registers left unmatched, except the two pair registers loaded from them. Those hold only from a reset, which eqy cannot assume, so a PDR proof of both copies from one reset closes them.
 
-``syn/unit_timing.sh`` at the slow corner without wires gives these worst slacks at 2,441 ps, measured with the suffix correction in place:
+``syn/unit_timing.sh`` at the slow corner without wires gives these worst slacks at 2,441 ps. ``jdb_acq``, ``jdb_acq_metric`` and ``jdb_acq_refine`` were measured with the coherence score and the suffix test described above, and the other three before them, since they have not changed:
 
 .. list-table:: Unit timing (``syn/unit_timing.sh``)
    :header-rows: 1
@@ -267,15 +280,15 @@ Mutant row 1 of the mutant table changes the condition that writes the even samp
    * - Module
      - Worst slack (ps)
    * - ``jdb_acq``
-     - 993
+     - 1,026
    * - ``jdb_acq_corr``
      - 1,110
    * - ``jdb_acq_metric``
-     - 1,190
+     - 1,225
    * - ``jdb_acq_run``
      - 1,383
    * - ``jdb_acq_refine``
-     - 1,211
+     - 1,324
    * - ``jdb_acq_report``
      - 1,041
 
@@ -345,6 +358,6 @@ Admission is work conserving. The worst load is both channels in 8K at the 192-s
 Verification
 ------------
 
-``make test-frontend`` runs the acquisition test above with assertions on, from random initial state. The top-level tests ``acq_first_valid_8k_cp1024`` and ``acq_first_valid_4k_cp192`` measure the time from the first input sample to the first output beat after a blind search at the reset values, against the scattered-pilot period of the invented tables plus 16 symbols (8 + 16). They measured 16.63 and 18.05 symbol periods, against 24, the same before and after the suffix correction.
+``make test-frontend`` runs the acquisition test above with assertions on, from random initial state. The top-level tests ``acq_first_valid_8k_cp1024`` and ``acq_first_valid_4k_cp192`` measure the time from the first input sample to the first output beat after a blind search at the reset values, against the scattered-pilot period of the invented tables plus 16 symbols (8 + 16). With the coherence score and the suffix test they measure 20.63 and 21.87 symbol periods against 24. The channel leaves search after 4.0 and 4.8 of them, and most of the rest is the fill, which waits for the pulled-in resampler step (Estimator page).
 
 The input buffer and scheduler have concurrent assertions (no overwrite of unread words, start only when ready, first sample at block position 0, one start at a time). The buffer and scheduler have no unit test of their own yet.

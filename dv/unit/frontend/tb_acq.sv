@@ -338,6 +338,17 @@ module tb_acq;
                          2224, 2234, 2254, 2264, 2302, 2490, 2598, 2693, 2720, 3237, 3240, 3472,
                          3512, 3600, 3699, 3875, 3968};
 
+  int missed_suffix_seeds[] = '{1093, 1095, 1106, 1112, 1123, 1145, 1169, 1172, 1185, 1194, 1221,
+                                1290, 1323, 1333, 1386, 1404, 1411, 1428, 1430, 1532, 1550, 1554,
+                                1570, 1575, 1579, 1655, 1693, 1694, 1717, 1770, 1818, 1833, 1836,
+                                1846, 1848, 1977, 1986, 1992, 2006, 2028, 2041, 2056, 2097, 2130,
+                                2332, 2340, 2421, 2453, 2469, 2494, 2525, 2543, 2559, 2576, 2673,
+                                2678, 2782, 2817, 2826, 2879, 2893, 2947, 2968, 2981, 3028, 3052,
+                                3054, 3068, 3110, 3198, 3204, 3239, 3242, 3276, 3281, 3295, 3332,
+                                3345, 3363, 3415, 3418, 3444, 3470, 3476, 3488, 3516, 3519, 3533,
+                                3538, 3546, 3554, 3576, 3600, 3622, 3656, 3704, 3715, 3730, 3737,
+                                3750, 3755, 3798, 3814, 3857, 3896, 3906, 3909, 3920, 3933, 3960};
+
   initial begin
     int sweep_count;
     int sweep_seed;
@@ -415,6 +426,12 @@ module tb_acq;
     // Seeded sweep with the suffix, the same cases as the sweep above
     for (int k = 0; k < sweep_count; k++) begin
       sweep_case(sweep_seed + k, "acq_sfx_sweep", 1'b1);
+    end
+
+    // Suffix sweep seeds of make sweep-acq that missed, replayed last so that no case above
+    // changes
+    foreach (missed_suffix_seeds[k]) begin
+      sweep_case(missed_suffix_seeds[k], "acq_sfx_seed", 1'b1);
     end
 
     $display("tb_acq: %0d cases, worst search %0.3f symbols, sweep %0d cases from seed %0d, %0d missed",

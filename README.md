@@ -52,7 +52,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, 
 | `make formal` | SymbiYosys proofs of the FIFO, FFT scheduler, FFT tag queue, symbol banks, map commit and output register |
 | `make mutants` | deliberate one-line faults run against the unit tests, see `dv/mutants/` |
 | `make dv-long` | the long top-level runs (2,000-symbol timing, clock steps, 8K MER, two-channel load, window placement) |
-| `make sweep-acq` | the large acquisition sweep, 3,000 seeded cases |
+| `make sweep-acq` | the large acquisition sweep, 3,000 seeded cases without and with the cyclic suffix |
 | `make unit-timing` | a slow-corner timing spot check of each unit without wires, with its cells, flops and area (needs `FLOW_HOME`) |
 | `make synth` | flat synthesis of both builds through the OpenROAD flow, the floorplan's first step and its slow-corner timing (needs `FLOW_HOME`) |
 | `make pnr` | place and route of the units in `PNR_UNITS`, one at a time, to detailed route, with a table of routed nets, router violations and setup and hold slack at both corners (needs `FLOW_HOME`, outside CI) |
@@ -89,7 +89,7 @@ Each figure names the target that measured it. Targets of the specification that
 | `e2e_4k_cp192` with eight units as synthesized netlists, and with three as routed netlists, on the RTL before the window alignment | passes, beat digest equal to the RTL build of that commit | `make gate-dv` |
 | Channel 0 output with channel 1 idle and disturbed (`isolation_compare`) | beat for beat identical | `make dv-test` |
 | First valid symbol, blind search, pattern period 8 (limit 24 symbols) | 20.63 symbols (8K, 1,024 prefix), 21.87 symbols (4K, 192 prefix), at most 22.34 over the CI set | `make dv-test` |
-| Acquisition sweep, 300 seeded cases in CI and 3,000 outside | 2 and 27 misses, search 3.94 to 6.81 symbols | `make test-frontend`, `make sweep-acq` |
+| Acquisition sweep, 300 seeded cases in CI and 3,000 outside, each without and with the cyclic suffix | 1 and 22 misses without the suffix, 7 and 110 with it, search 3.94 to 6.81 symbols | `make test-frontend`, `make sweep-acq` |
 | Equalized MER, `mer_8k` (8K, four exclusion bands, echoes to 950 samples) | 44.08 dB against 44.20 dB | `make dv-long` |
 | Equalized MER, `two_channel_load_long` (400 symbols, both channels 4K/192, then 8K/192, +10 ppm) | 44.13 and 44.13 dB (4K), 44.06 and 44.11 dB (8K) against 44.21 and 44.19 dB, no sample refused | `make dv-long` |
 | Timing error at the FFT input, `timing_8k_2000` (8K, 1,024 prefix, 35 dB, 1,992 symbols) | 0.0055 sample rms against 0.02 (mean +0.0019, spread about the mean 0.0052, peak 0.0572) | `make dv-long` |
@@ -125,7 +125,7 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | `jdb_halfband` | 51,949 | 7,426 | 7,890 | +1,357 |
 | `jdb_resampler` | 49,313 | 4,036 | 6,753 | +1,190 |
 | `jdb_derotator` | 15,038 | 870 | 1,915 | +948 |
-| `jdb_acq` | 59,647 | 5,077 | 7,753 | +1,018 |
+| `jdb_acq` | 70,449 | 6,278 | 9,241 | +1,026 |
 | `jdb_window` | 1,360 | 220 | 194 | +1,772 |
 | `jdb_fft_inbuf` | 3,502 | 725 | 525 | +1,698 |
 | `jdb_fft_sched` | 686 | 115 | 98 | +2,069 |
