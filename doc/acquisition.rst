@@ -28,7 +28,7 @@ The acquisition is split over six modules:
    * - ``jdb_acq_corr``
      - delay lines, products and moving sums
    * - ``jdb_acq_metric``
-     - scaling, squares, threshold compare and the two refine scores
+     - scaling, squares, threshold compare and the three refine scores
    * - ``jdb_acq_run``
      - blind timing and prefix snap of one lag (one instance per lag)
    * - ``jdb_acq_refine``
@@ -65,36 +65,45 @@ Boundary placement
 
 The correlator then restarts with the refine window
 
-   W = max(L - rolloff, rolloff / 4), clamped to 48 at least and 1,024 at most, and rounded down to even.
+   W = (L - rolloff) + rolloff / 4, clamped to 48 at least and 1,024 at most, and rounded down to even.
 
-For a short roll-off the window is the clean prefix, and the correlation is complete exactly when the window ends on a symbol's last sample. A long taper is nearly flat over its last few dozen samples, so a short window there would peak anywhere along it. A quarter of the taper keeps the early side of the score steep. Over a segment of samples we take the running maxima of two scores:
+The window covers the clean prefix and overhangs it by a quarter of the roll-off (the overhang W - (L - rolloff), more where the clamp applies). Over a segment of samples we take the running maxima of three scores:
 
-* the newest-sample score ``|P'|^2 - R'^2``, which stays flat where the sample energy changes, which |P| alone does not, so short windows still peak at the end of the clean prefix,
-* the boundary score ``|P'|^2 - max(R', Q')^2``, with ``Q' = Q >> s``.
+* the newest-sample score ``|P'|^2 - R'^2``,
+* the coherence score ``|P'|^2 - R' Q'``, with ``Q' = Q >> s``,
+* the boundary score ``|P'|^2 - max(R', Q')^2``.
 
-Only samples that qualify and reach |P|/R >= 0.71 (``|P'|^2 >= R'^2 / 2``) take part. The score of plain data is close to zero wherever R' is small, as in the dip of a tapered prefix, so a lower bar lets such a sample beat a true peak.
+Only samples that qualify and reach |P|/R >= 0.71 (``|P'|^2 >= R'^2 / 2``) take part. The scores of plain data are close to zero wherever R' is small, as in the dip of a tapered prefix, so a lower bar lets such a sample beat a true peak.
 
-The transmitter extends every symbol by a cyclic suffix, the first roll-off samples of its body tapered down, and adds it to the next symbol's tapered prefix. Past the end of a symbol the newest samples therefore still correlate with the samples N earlier, while their energy dips to half where the two tapers cross. P then exceeds R, and the newest-sample score keeps rising for about half the roll-off past the symbol end. This was the late boundary seen at the top level. Q does not dip there, so the boundary score falls on both sides of the clean prefix, and by Cauchy-Schwarz it never exceeds zero. Without a suffix both scores peak at the end of the clean prefix. The newest-sample peak is the steadier of the two, because the boundary score is also pulled late by echoes and, without a suffix, pushed early by noise in Q - R. So we report the newest-sample peak and correct it only where a suffix shows:
+Without a suffix the correlation stops at the end of the symbol, so all three scores fall sharply once the window passes the symbol's last sample, and they peak there. The rising side is soft, because the window then reaches into the taper at the start of the prefix. At 17 dB the noise in R' Q' pulls the coherence peak early into that taper, where Q' dips, and with echoes the newest-sample peak scatters early. Neither is pulled late, so we take the later of the two.
+
+The transmitter extends every symbol by a cyclic suffix, the first roll-off samples of its body tapered down, and adds it to the next symbol's tapered prefix. Past the end of a symbol the newest samples therefore still correlate with the samples N earlier, while their energy dips to half where the two tapers cross. P then exceeds R, and the newest-sample score keeps rising for about half the roll-off past the symbol end. The correlation now rises and falls over a taper of the roll-off on both sides of the clean prefix, and the energies R and Q mirror each other about it (Q dips over the taper of the prefix, R over the suffix). The coherence and boundary scores are symmetric in the same way, so they peak when the window is centred on the clean prefix, half the overhang after the symbol end. Echoes pull them later still, because the correlation now fades slowly at the end of the symbol, while the echoes' share of it is still building at the start.
+
+A segment is taken to carry a suffix when the roll-off is 8 samples or more, and its newest-sample peak comes at least rolloff/8 samples after the boundary-score peak and at least rolloff/16 after the coherence peak. Without a suffix the newest-sample peak comes at most a few samples after the others. The second test keeps a boundary-score peak that noise has pulled early from passing for a suffix.
 
 .. list-table:: Peak taken for each segment
    :header-rows: 1
 
-   * - Window
-     - Suffix taken when
+   * - Suffix
+     - Roll-off
      - Peak
-   * - longer than the clean prefix (W > L - rolloff)
-     - the roll-off is 8 samples or more, and the newest-sample peak is at least rolloff/8 samples after the boundary-score peak
-     - the boundary-score peak, moved back by that spread but at most half the overhang W - (L - rolloff)
-   * - the clean prefix
-     - the same, and either the roll-off is 64 samples or more and the shift below lies within ±32 samples, or the two peaks are at least rolloff/4 apart and the delayed energy at the newest-sample peak exceeds the newest by rolloff/16 in samples (``16 (Q' - R') W > rolloff R'``) and by about six standard deviations of its noise (``(Q' - R')^2 W >= -64 S``, with S the boundary score at its peak)
-     - the newest-sample peak, moved back by half the roll-off plus the suffix lead less the lead (both below)
-   * - any
-     - no suffix
-     - the newest-sample peak, as without a suffix
+   * - no
+     - any
+     - the later of the newest-sample and coherence peaks, reported less the lead
+   * - yes
+     - up to L - rolloff
+     - the coherence peak, reported less the suffix lead
+   * - yes
+     - above L - rolloff
+     - the boundary-score peak, reported less the suffix lead
 
-With a window longer than the clean prefix the window cannot fit between the tapers, and over a suffix the boundary score centres it on the clean prefix instead of ending it there, so its peak comes late by half the overhang. The dip test keeps a noisy peak from being taken for a suffix where a wrong shift would cost a symbol or the early bound. Without a suffix the boundary score at its peak is about ``-2 s^2 R'^2``, with s^2 the power of the noise and the echoes against the signal, and Q' - R' has a variance of about ``4 s^2 R'^2 / W``. The margin of six standard deviations is wide because the newest-sample score peaks where R' happens to be low, so even without a suffix Q' - R' is biased upwards at its peak. With four, one case in the 3,000 of ``make sweep-acq`` (seed 3,864, the 192 prefix with a roll-off of 76 and echoes) took its echoes for a suffix. Where the shift is small the dip is often too shallow to show against echoes (the 1,024 prefix with a roll-off of 64 or 128 and echoes at -12 dB), and a wrong shift stays within the consistency tolerance, so the spread alone decides there.
+Up to a roll-off of half the prefix the window is long against the tapers, and the boundary score is nearly flat at its top, so its peak wanders by tens of samples with echoes at 35 dB. The coherence peak is steadier there, but echoes pull it later, typically by a fifth to a third of the roll-off. Above half the prefix the boundary-score peak is the steadier of the two.
 
-The first segment starts at the first full-window sample and is N + L samples long. Each later segment runs from 64 samples plus an eighth of the roll-off before the expected next peak to 32 samples after it. A segment that ran on from the last peak would include that peak's falling edge, and with noise the edge can outscore the next peak. When the newest-sample score is still at its maximum over the last 8 samples of a later segment, the segment is stretched once, by the overhang or a quarter of the roll-off, whichever is more, when the window is longer than the clean prefix, and by five eighths of the roll-off otherwise. The newest-sample peak over a suffix then lies inside the segment. Without a suffix the peak up to the unstretched end is the one reported, so a stretch changes only the time at which the segment is evaluated.
+A late boundary would put the window into the next symbol, and an early one only moves it deeper into the prefix. Echoes inside the prefix carry the correlation a few samples past the end of the symbol, so the peak can come late. A long taper also scatters the peak by a few samples either way. Without a suffix the boundary is therefore reported early by a lead of 1 sample (``BOUNDARY_LEAD``) plus a sixteenth of the clean prefix L - rolloff plus 1/256 of the roll-off, rounded down. For example, the 192 prefix gets a lead of 9 samples with a roll-off of 64 and 1 sample with a roll-off of 192, and the 768 prefix with a roll-off of 768 gets 4.
+
+Over a suffix the lead becomes the suffix lead, which is half the overhang plus 3 samples (``BOUNDARY_LEAD`` plus ``SUFFIX_MARGIN``), a sixteenth of the clean prefix and a share of the roll-off against the pull of the echoes. The share is an eighth of the roll-off for the coherence peak, and a sixteenth of the shorter of the roll-off and the clean prefix for the boundary-score peak. The refine pass moves the peak back by the difference of the two leads, so the consistency check and the estimate see the corrected peak. For the 1,024 prefix with a roll-off of 128 the window is 928 samples, the lead 57 and the suffix lead 16 + 3 + 56 + 16 = 91, so the coherence peak moves back by 34 samples. For the 192 prefix with a roll-off of 192 the window is 48 samples, the lead 1 and the suffix lead 24 + 3 = 27, so the boundary-score peak moves back by 26.
+
+The first segment starts at the first full-window sample and is N + L samples long. Each later segment runs from 64 samples plus an eighth of the roll-off before the expected next peak to 32 samples after it. A segment that ran on from the last peak would include that peak's falling edge, and with noise the edge can outscore the next peak. When the newest-sample score is still at its maximum over the last 8 samples of a later segment, the segment is stretched once, by five eighths of the roll-off, so that the newest-sample peak over a suffix lies inside it. A stretched segment ends as soon as its peaks so far pass the suffix test, usually well before the end of the stretch. Without that early end, a search that ends just under five symbols with a long roll-off can run over.
 
 If no sample of a segment takes part, the segment fails and the search restarts from the beginning. The expected position of the next peak is the current estimate plus N + L. A peak is consistent when it lies between 32 samples plus an eighth of the roll-off early and 32 samples late. It then moves the estimate halfway towards itself, so the estimate is the mean of the first two peaks and a running average after that. The peak jitters by up to about 30 samples at 17 dB with a short roll-off, almost all early, and under a long taper the early side is wider still. The search is accepted once ``acq_confirm`` consecutive peaks are consistent (the first peak counts as one, and 0 is taken as 1). After a blind hit the two runs already show one symbol period, so they count as one of the confirmations and the refine pass needs ``acq_confirm - 1`` peaks (at least one).
 
@@ -116,10 +125,6 @@ P and R are summed over the consistent peaks of the accepted run, up to 15 of th
 
 ``o_mismatch`` pulses with ``o_found`` when the mode or prefix differs from the bank configuration that the next symbol will use. The channel then stays in search and the acquisition searches again.
 
-A late boundary would put the window into the next symbol, and an early one only moves it deeper into the prefix. Echoes inside the prefix carry the correlation a few samples past the end of the symbol, so the peak can come late. A long taper also scatters the peak by a few samples either way. The boundary is therefore reported early by a lead of 1 sample (``BOUNDARY_LEAD``) plus a sixteenth of the clean prefix L - rolloff plus 1/256 of the roll-off, rounded down. For example, the 192 prefix gets a lead of 9 samples with a roll-off of 64 and 1 sample with a roll-off of 192, and the 768 prefix with a roll-off of 768 gets 4.
-
-A peak moved back over a suffix with the clean prefix as its window scatters with the taper rather than with the echoes, so it gets a suffix lead of its own: 5 samples (``BOUNDARY_LEAD`` plus ``SUFFIX_MARGIN``) plus an eighth of the shorter of the roll-off and the clean prefix. The correction folds the difference of the two leads into its shift. For the 1,024 prefix with a roll-off of 64 the suffix lead is 13 samples against a lead of 61, so the shift is 32 + 13 - 61 = -16 and the peak moves later. For the 192 prefix with a roll-off of 96 it is 17 against 7, a shift of 58.
-
 Search time
 -----------
 
@@ -130,7 +135,7 @@ At the reset values (threshold 0.25, three confirmations) the refine pass needs 
 Acquisition unit test
 ---------------------
 
-``make test-frontend`` runs 96 directed cases, replays 43 sweep seeds that have missed at some point, and runs a seeded sweep. It then repeats 34 directed cases and the whole sweep with a cyclic suffix (below). A case passes when the mode and prefix are right, ``o_mismatch`` is right, the search ends within five symbols of the channel reset, the boundary is at most 4 samples late and at most 2 samples plus a quarter of the clean prefix (L - rolloff) early (10 samples when the clean prefix is 32 samples or less), and the angle error is within ±400 of 2^16. A false detection counts as a miss. Every case prints its own ``PASS`` or ``FAIL`` line under its name.
+``make test-frontend`` runs 96 directed cases, replays 43 sweep seeds that have missed at some point, and runs a seeded sweep. It then repeats 34 directed cases and the whole sweep with a cyclic suffix, and replays 110 suffix seeds that missed in ``make sweep-acq`` (below). A case passes when the mode and prefix are right, ``o_mismatch`` is right, the search ends within five symbols of the channel reset, the boundary is at most 4 samples late and at most 2 samples plus a quarter of the clean prefix (L - rolloff) early (10 samples when the clean prefix is 32 samples or less), and the angle error is within ±400 of 2^16. A false detection counts as a miss. Every case prints its own ``PASS`` or ``FAIL`` line under its name.
 
 The directed cases use Gaussian symbol bodies at 17 dB SNR with a raised-cosine taper over the roll-off, whose overlap with the previous symbol is independent data. Samples arrive about every second cycle with occasional back-to-back pairs. The first six cases use a threshold of 0.5 and one confirmation:
 
@@ -150,28 +155,28 @@ The directed cases use Gaussian symbol bodies at 17 dB SNR with a raised-cosine 
    * - 8K, 1,024, 128, -0.30
      - blind
      - 3.79
-     - -78
-     - -3
+     - -61
+     - 31
    * - 4K, 512, 64, +0.45
      - blind
-     - 3.25
+     - 3.26
      - -30
-     - -24
+     - -76
    * - 8K, 192, 192, -0.05
      - blind
      - 3.01
-     - 0
-     - -313
+     - -2
+     - -238
    * - 4K, 256, 0, +0.20
      - programmed
      - 2.00
-     - -17
-     - 56
+     - -19
+     - -65
    * - 8K, 768, 256, 0.00
      - blind
-     - 3.29
-     - -68
-     - 10
+     - 3.30
+     - -59
+     - -161
 
 The other 90 directed cases run at the reset values. They sweep the start phase over a whole symbol for 4K with the 192 prefix (roll-off 64, and roll-off equal to the prefix) and with the 1,024 prefix, and add 8K cases with the prefix starting at the channel reset. All 90 finish within 4.98 symbols.
 
@@ -182,31 +187,35 @@ The sweep draws each case from its seed alone: the FFT size, a prefix from the r
 
    * - Target
      - Cases
-     - Missed
+     - Missed without suffix
+     - Missed with suffix
      - Search time (symbols)
    * - ``make test-frontend`` (seeds 1 to 300)
-     - 300
-     - 2
-     - 3.94 to 5.77
+     - 300 and 300
+     - 1
+     - 7
+     - 3.94 to 6.06
    * - ``make sweep-acq`` (seeds 1,001 to 4,000)
-     - 3,000
-     - 27
+     - 3,000 and 3,000
+     - 22
+     - 110
      - 3.94 to 6.81
 
-Every seed that has missed with this or an earlier version of the design is replayed as a directed case (``acq_seed_N``, 43 seeds, of which 34 still miss). With the design as it stands, 29 of the 3,300 sweep cases miss (0.9 %):
+Every plain sweep seed that has missed with this or an earlier version of the design is replayed as a directed case (``acq_seed_N``, 43 seeds, of which 26 still miss), and so is every suffix seed that misses in ``make sweep-acq`` (``acq_sfx_seed_N``, 110 seeds). Without a suffix, 23 of the 3,300 sweep cases miss (0.7 %):
 
 * 19 searches take more than five symbols, at most 6.81. Most have a roll-off of over half the prefix or the 192 and 256 prefixes, where a run is sometimes timed 30 or more samples off and the search waits for a better pair of runs.
-* 6 boundaries are early beyond the bound by 1 to 6 samples, all with a roll-off of 185 samples or more.
 * 2 boundaries are late by 6 and 7 samples with the roll-off equal to the prefix.
 * One angle error is 437 of 2^16, with the roll-off equal to the 192 prefix.
-* One search (seed 2,720, 8K with the roll-off equal to a 256 prefix) reports the 192 prefix. A run timed about 50 samples off snapped to the wrong candidate, and the refine segments, which end 32 samples after the expected peak, clip the true peak to look consistent.
+* One search (seed 2,720, 8K with the roll-off equal to a 256 prefix) finds nothing in seven symbols, because runs timed off by up to 50 samples never snap.
+
+No boundary is early beyond its bound. The boundary errors of the sweep cases lie between -67 and +7 samples in 4K and between -70 and +6 in 8K, where the early side is mostly the lead.
 
 Suffix results
 ~~~~~~~~~~~~~~
 
-The top-level transmitter sends a tapered cyclic suffix. Each symbol is extended by the first roll-off samples of its body, tapered down by the falling half of the raised cosine, and the extension is added to the next symbol's tapered prefix. The prefix correlation therefore holds for one roll-off past the end of the symbol, which plain independent data in the taper does not show. The cases named ``..._sfx`` and ``acq_sfx_sweep_N`` build their stimulus the same way: the overlap of each prefix is the previous body's first samples instead of independent data. The sweep with the suffix draws exactly the case of the plain sweep with the same seed, so the two can be compared seed by seed, and ``make sweep-acq`` runs it over its seeds as well.
+The top-level transmitter sends a tapered cyclic suffix. Each symbol is extended by the first roll-off samples of its body, tapered down by the falling half of the raised cosine, and the extension is added to the next symbol's tapered prefix. The prefix correlation therefore holds for one roll-off past the end of the symbol, which plain independent data in the taper does not show. The cases named ``..._sfx``, ``acq_sfx_sweep_N`` and ``acq_sfx_seed_N`` build their stimulus the same way: the overlap of each prefix is the previous body's first samples instead of independent data. The sweep with the suffix draws exactly the case of the plain sweep with the same seed, so the two can be compared seed by seed, and ``make sweep-acq`` runs it over its seeds as well.
 
-``dv/unit/frontend/boundary_table.py`` groups the boundary errors of a ``make test-frontend`` log by roll-off (or by prefix or size). Over seeds 1 to 300 it gives the figures below. The column for the earlier design is the one whose boundary was the plain newest-sample peak.
+``dv/unit/frontend/boundary_table.py`` groups the boundary errors of a ``make test-frontend`` log by roll-off (or by prefix or size). Over seeds 1 to 300 it gives the figures below. The previous design moved the newest-sample peak back by half the roll-off where a dip in the sample energy showed a suffix, with the window max(L - rolloff, rolloff / 4).
 
 .. list-table:: Boundary error in samples by roll-off, sweep seeds 1 to 300 (``make test-frontend``)
    :header-rows: 1
@@ -214,47 +223,56 @@ The top-level transmitter sends a tapered cyclic suffix. Each symbol is extended
    * - Roll-off
      - Cases
      - Without suffix: mean, range
-     - With suffix, earlier design: mean, range, late
+     - With suffix, previous design: mean, range, late, early
      - With suffix: mean, range, late, early
    * - 0
      - 40
      - -35, -66 to -12
-     - -35, -65 to -12, 0
+     - -35, -65 to -12, 0, 0
      - -35, -65 to -12, 0, 0
    * - below L/4
      - 48
-     - -41, -71 to -9
-     - +13, -57 to +76, 27
+     - -38, -63 to -9
      - -8, -57 to +40, 9, 0
+     - -29, -59 to -2, 0, 0
    * - L/4 to L/2
      - 45
-     - -26, -89 to -7
-     - +73, +16 to +219, 45
+     - -18, -49 to -5
      - -20, -75 to +23, 7, 0
+     - -23, -80 to +5, 1, 0
    * - L/2 to 3L/4
      - 46
-     - -27, -65 to -7
-     - +169, +52 to +301, 46
+     - -17, -33 to -5
      - -43, -98 to -5, 0, 3
+     - -24, -55 to -3, 0, 0
    * - 3L/4 to L
      - 46
-     - -11, -42 to +1
-     - +179, +49 to +405, 46
+     - -6, -23 to +1
      - -16, -130 to +24, 7, 10
+     - -10, -31 to +1, 0, 0
    * - L
      - 75
-     - -3, -7 to +2
-     - +203, +66 to +445, 75
+     - -2, -7 to +2
      - -3, -11 to +4, 0, 1
+     - -3, -10 to +6, 1, 0
 
-Without a suffix every case passes or misses as with the earlier design, over the directed cases, seeds 1 to 300 and the 3,000 seeds of ``make sweep-acq``. Of those 3,300 sweep cases, 170 end their search up to 0.09 symbol later because a segment was stretched, and 12 report a boundary up to 17 samples apart, where the check took echoes for a suffix with a roll-off of 64 to 99 and a small shift. The directed cases draw their data from the simulator's generator, so their figures move with any change of the design. With the suffix, 47 of the 300 cases miss (239 with the earlier design) and 16 of the 34 directed cases (26 before). Twelve of the sweep misses take more than five symbols, at most 6.42, mostly because one peak of a search was corrected and the next was not. Twenty have a roll-off between three quarters of the prefix and the prefix, where the window is about a quarter of the taper. With the clean prefix as the window the newest-sample score then peaks earlier than half the roll-off, so the correction overshoots (at worst 130 samples early against a bound of 65). With a window just longer than the clean prefix the centred boundary score comes out up to 24 samples late. Most of the rest have a roll-off below half the prefix and come out 6 to 40 samples late, because at 35 dB with echoes the dip test does not pass and the peak is left as it is. Of the directed misses, 9 are the 192 prefix with a roll-off of 64 at 17 dB, 19 to 26 samples late or one symbol slow for the same reason. Each miss is listed as a known failure with its figure.
+With the suffix, 7 of the 300 sweep cases of ``make test-frontend`` miss (47 with the previous design, 239 before any suffix correction), and 110 of the 3,000 of ``make sweep-acq`` (476 and 2,369). Over the 3,300 cases the boundary errors lie between -88 and +21 samples in 4K and between -94 and +20 in 8K, where the early side is mostly the lead. The 117 misses are these:
+
+* 78 searches take more than five symbols, at most 6.80. About a quarter have the roll-off equal to the prefix, where, as without a suffix, the blind runs are sometimes timed badly. In the three others we traced (seeds 63, 103 and 299) echoes pulled one segment's coherence peak 30 samples or more away from the one before, once onto the newest-sample peak so that the suffix test failed. Either makes the peaks inconsistent and costs a symbol.
+* 31 boundaries are late by 5 to 21 samples against the bound of 4. Twelve have the roll-off equal to the prefix (up to 10 samples late). The latest are roll-offs of 83 to 149 with the 512 to 1,024 prefixes. In the two we traced (seeds 3,470 and 3,737) echoes pulled the boundary-score peak to within an eighth of the roll-off of the newest-sample peak, so the suffix test failed and the newest-sample peak was taken.
+* 10 are early beyond the bound, 9 of them by 1 to 7 samples with roll-offs of 716 or more, where the bound is 10 to 15 samples. The tenth (seed 3,198) reports the 192 prefix for a 256 prefix with the roll-off equal to it.
+* 4 searches find nothing in seven symbols (roll-offs of 185 to 968, two with the roll-off at or within 5 samples of the prefix).
+
+Without a suffix no sweep case misses that passed with the previous design, the 6 early boundaries are gone, and seed 2,720 now finds nothing instead of the wrong prefix. Of the 34 directed cases with a suffix, 6 miss (16 with the previous design). Two of them passed before, both 8K at 17 dB (the 1,024 prefix with a roll-off of 128 and one confirmation, 20 samples late, and the 256 prefix with a roll-off of 128, one sample early beyond its bound). At 17 dB the newest-sample score rises little over a suffix against the noise, so the suffix test is less sure. The directed cases draw their data from the simulator's generator, so their figures move with any change of the design. Each miss of ``make test-frontend`` is listed as a known failure with its figure.
+
+The window, the scores and the leads were chosen with ``dv/unit/frontend/refine_model.py``, a floating-point model of the refine peaks on the sweep's stimulus, which places the boundary from the first two peaks as the refine pass does. Over its first 400 seeds it puts no plain case and 4 cases with a suffix outside the bounds.
 
 Proofs and timing
 -----------------
 
 Mutant row 1 of the mutant table changes the condition that writes the even sample of a pair (``if (in_valid_r && !pair_high_r)`` to ``||``). The extra writes land only where the register is rewritten before it is read, so the mutant is equivalent. ``make prove-mutant-01`` shows this on a copy of the sources. eqy proves every register of the mutant equal to the product's with the even-sample registers left unmatched, except the two pair registers loaded from them. Those hold only from a reset, which eqy cannot assume, so a PDR proof of both copies from one reset closes them.
 
-``syn/unit_timing.sh`` at the slow corner without wires gives these worst slacks at 2,441 ps, measured with the suffix correction in place:
+``syn/unit_timing.sh`` at the slow corner without wires gives these worst slacks at 2,441 ps. ``jdb_acq``, ``jdb_acq_metric`` and ``jdb_acq_refine`` were measured with the coherence score and the suffix test described above, and the other three before them, since they have not changed:
 
 .. list-table:: Unit timing (``syn/unit_timing.sh``)
    :header-rows: 1
@@ -262,15 +280,15 @@ Mutant row 1 of the mutant table changes the condition that writes the even samp
    * - Module
      - Worst slack (ps)
    * - ``jdb_acq``
-     - 993
+     - 1,026
    * - ``jdb_acq_corr``
      - 1,110
    * - ``jdb_acq_metric``
-     - 1,190
+     - 1,225
    * - ``jdb_acq_run``
      - 1,383
    * - ``jdb_acq_refine``
-     - 1,211
+     - 1,324
    * - ``jdb_acq_report``
      - 1,041
 
@@ -340,6 +358,6 @@ Admission is work conserving. The worst load is both channels in 8K at the 192-s
 Verification
 ------------
 
-``make test-frontend`` runs the acquisition test above with assertions on, from random initial state. The top-level tests ``acq_first_valid_8k_cp1024`` and ``acq_first_valid_4k_cp192`` measure the time from the first input sample to the first output beat after a blind search at the reset values, against the scattered-pilot period of the invented tables plus 16 symbols (8 + 16). They measured 16.63 and 18.05 symbol periods, against 24, the same before and after the suffix correction.
+``make test-frontend`` runs the acquisition test above with assertions on, from random initial state. The top-level tests ``acq_first_valid_8k_cp1024`` and ``acq_first_valid_4k_cp192`` measure the time from the first input sample to the first output beat after a blind search at the reset values, against the scattered-pilot period of the invented tables plus 16 symbols (8 + 16). With the coherence score and the suffix test they measure 20.63 and 21.87 symbol periods against 24. The channel leaves search after 4.0 and 4.8 of them, and most of the rest is the fill, which waits for the pulled-in resampler step (Estimator page).
 
 The input buffer and scheduler have concurrent assertions (no overwrite of unread words, start only when ready, first sample at block position 0, one start at a time). The buffer and scheduler have no unit test of their own yet.
