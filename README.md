@@ -133,7 +133,7 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | `jdb_map` | 42,939 | 4,927 | 5,480 | +931 |
 | `jdb_cp_track` | 54,919 | 3,763 | 7,082 | +944 |
 | `jdb_pilot_lock` | 19,722 | 2,134 | 2,673 | +1,248 |
-| `jdb_loop` | 16,103 | 1,571 | 2,093 | +1,159 |
+| `jdb_loop` | 33,584 | 3,668 | 4,452 | +1,176 |
 | `jdb_eq_derot` | 20,296 | 1,461 | 2,692 | +988 |
 | `jdb_chest` | 143,719 | 14,443 | 19,988 | +948 |
 | `jdb_align` | 73,960 | 4,519 | 9,462 | +703 |
