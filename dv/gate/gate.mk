@@ -1,4 +1,4 @@
-# Gate-level checks of unit netlists, outside CI. Run from the repository root.
+# Gate-level checks of unit and whole-design netlists, outside CI. Run from the repository root.
 
 GATE_BUILD := $(BUILD)/gate
 # synth for the flow's synthesized netlist, route for the routed one of make pnr
@@ -102,15 +102,66 @@ gate-dv: $(addprefix gate-netlist-,$(GATE_DV_UNITS))
 	  -CFLAGS "$(DV_CFLAGS) -DJDB_DV_CHANNELS=1" $(abspath $(DV_SOURCES)) > $(GATE_DV_DIR)/build.log 2>&1 \
 	  || { tail -30 $(GATE_DV_DIR)/build.log; echo "FAIL gate-dv: build"; exit 1; }
 	@$(MAKE) --no-print-directory -f dv/tests.mk $(DV_BUILD)/small/Vjdb_rx_top
-	@$(DV_BUILD)/small/Vjdb_rx_top --test $(GATE_DV_TEST) +verilator+rand+reset+2 > $(GATE_DV_DIR)/rtl.log 2>&1; \
-	  $(GATE_DV_DIR)/small/Vjdb_rx_top --test $(GATE_DV_TEST) +verilator+rand+reset+2 > $(GATE_DV_DIR)/gate.log 2>&1; \
-	  grep -E '^(PASS|FAIL|NOTE beat digest)' $(GATE_DV_DIR)/gate.log; \
-	  grep '^NOTE beat digest' $(GATE_DV_DIR)/rtl.log > $(GATE_DV_DIR)/rtl.digest; \
-	  grep '^NOTE beat digest' $(GATE_DV_DIR)/gate.log > $(GATE_DV_DIR)/gate.digest; \
-	  if ! grep -qx 'PASS $(GATE_DV_TEST)' $(GATE_DV_DIR)/gate.log; then \
-	    echo "FAIL gate-dv: $(GATE_DV_TEST) fails with the netlists"; exit 1; \
-	  elif [ ! -s $(GATE_DV_DIR)/rtl.digest ] || ! cmp -s $(GATE_DV_DIR)/rtl.digest $(GATE_DV_DIR)/gate.digest; then \
-	    echo "FAIL gate-dv: beat digests differ from the RTL build"; cat $(GATE_DV_DIR)/rtl.digest; exit 1; \
-	  else \
-	    echo "PASS gate-dv: $(GATE_DV_TEST) with the same beat digests as the RTL build"; \
-	  fi
+	@$(call gate_dv_compare,$(DV_BUILD)/small/Vjdb_rx_top,$(GATE_DV_DIR)/small/Vjdb_rx_top,$(GATE_DV_DIR))
+
+# Runs one test on the RTL build ($(1)) and the gate build ($(2)), logs in $(3). The test must
+# pass on the gate build with the RTL build's beat digests.
+define gate_dv_compare
+$(1) --test $(GATE_DV_TEST) +verilator+rand+reset+2 > $(3)/rtl.log 2>&1; \
+  start=$$(date +%s); \
+  $(2) --test $(GATE_DV_TEST) +verilator+rand+reset+2 > $(3)/gate.log 2>&1; \
+  echo "NOTE gate run $$(( $$(date +%s) - start )) s"; \
+  grep -E '^(PASS|FAIL|NOTE beat digest)' $(3)/gate.log; \
+  grep '^NOTE beat digest' $(3)/rtl.log > $(3)/rtl.digest; \
+  grep '^NOTE beat digest' $(3)/gate.log > $(3)/gate.digest; \
+  if ! grep -qx 'PASS $(GATE_DV_TEST)' $(3)/gate.log; then \
+    echo "FAIL gate-dv: $(GATE_DV_TEST) fails with the netlists"; exit 1; \
+  elif [ ! -s $(3)/rtl.digest ] || ! cmp -s $(3)/rtl.digest $(3)/gate.digest; then \
+    echo "FAIL gate-dv: beat digests differ from the RTL build"; cat $(3)/rtl.digest; exit 1; \
+  else \
+    echo "PASS gate-dv: $(GATE_DV_TEST) with the same beat digests as the RTL build"; \
+  fi
+endef
+
+# Netlist of the whole design from make synth, by default the small build
+GATE_CHANNELS ?= 1
+GATE_NETLIST ?= $(BUILD)/syn/results/asap7/jdb_rx_$(GATE_CHANNELS)ch/base/1_2_yosys.v
+GATE_TOP_DIR = $(GATE_BUILD)/top_$(GATE_CHANNELS)ch
+GATE_TOP_RTL = $(DV_BUILD)/$(if $(filter 1,$(GATE_CHANNELS)),small,large)/Vjdb_rx_top
+# The flat model is too large for -O2 in the memory of a shared machine
+GATE_TOP_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
+.PHONY: gate-top gate-top-netlist gate-top-x gate-top-dv
+
+gate-top: gate-top-x gate-top-dv
+
+gate-top-netlist:
+	@test -f $(GATE_NETLIST) || { echo "FAIL gate-top: no netlist $(GATE_NETLIST), run make synth"; exit 1; }
+	@grep -q '^module jdb_rx_top\b' $(GATE_NETLIST) \
+	  || { echo "FAIL gate-top: module jdb_rx_top not found in $(GATE_NETLIST)"; exit 1; }
+	@mkdir -p $(GATE_TOP_DIR)
+
+# The X check of gate-x on the whole netlist
+gate-top-x: gate-top-netlist
+	@echo "gate-top-x: $(GATE_NETLIST)"
+	@python3 dv/gate/gate_x_tb.py --module jdb_rx_top -- $(GATE_NETLIST) > $(GATE_TOP_DIR)/tb_gate_x.v
+	@iverilog -g2012 -o $(GATE_TOP_DIR)/gate_x.vvp -s tb_gate_x $(GATE_TOP_DIR)/tb_gate_x.v \
+	  $(GATE_NETLIST) $(GATE_CELLS) $(GATE_MACROS) > $(GATE_TOP_DIR)/x_build.log 2>&1 \
+	  || { tail -20 $(GATE_TOP_DIR)/x_build.log; echo "FAIL gate-top-x: build"; exit 1; }
+	@vvp -n $(GATE_TOP_DIR)/gate_x.vvp > $(GATE_TOP_DIR)/x_run.log 2>&1; \
+	  grep -E '^(NOTE|PASS|FAIL)' $(GATE_TOP_DIR)/x_run.log | head -40; \
+	  grep -q '^PASS gate-x' $(GATE_TOP_DIR)/x_run.log
+
+# The whole netlist in the top-level testbench. The timing probe reads signals that the flat
+# netlist no longer has, so it is left out, which GATE_DV_TEST must not need.
+gate-top-dv: gate-top-netlist
+	@echo "gate-top-dv: $(GATE_NETLIST) in Verilator, log in $(GATE_TOP_DIR)/build.log"
+	@$(DV_VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --timescale 1ns/1ps --output-split 20000 \
+	  --output-split-cfuncs 2000 $(GATE_NETLIST) $(GATE_CELLS) $(GATE_MACROS) --top-module jdb_rx_top \
+	  --Mdir $(GATE_TOP_DIR)/obj $(foreach flag,$(GATE_TOP_OPT),-MAKEFLAGS $(flag)) \
+	  -CFLAGS "$(filter-out -O%,$(DV_CFLAGS)) -DJDB_DV_CHANNELS=$(GATE_CHANNELS)" $(abspath $(DV_SOURCES)) \
+	  > $(GATE_TOP_DIR)/build.log 2>&1 \
+	  || { tail -30 $(GATE_TOP_DIR)/build.log; echo "FAIL gate-top-dv: build"; exit 1; }
+	@$(MAKE) --no-print-directory -f dv/tests.mk $(GATE_TOP_RTL)
+	@$(call gate_dv_compare,$(GATE_TOP_RTL),$(GATE_TOP_DIR)/obj/Vjdb_rx_top,$(GATE_TOP_DIR))

@@ -11,9 +11,10 @@ PORT = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\w+);")
 CONTROL = re.compile(r"valid|ready|irq|interrupt|state|count|busy|lock|start|first|last|"
                      r"room|avail|found|resp|done|error|mode|active|cut|enable|sel")
 RESET = re.compile(r"rst_n$")
-# An AXI payload signal (o_axis_tlast, o_axil_rresp) needs to be known only while its
-# channel's valid is asserted, as in the AXI4 and AXI4-Stream rules
-PAYLOAD = re.compile(r"^(.*_)([a-z])(last|user|keep|strb|data|id|dest|resp)$")
+# An AXI payload signal (o_axil_rresp, o_axis_tuser) needs to be known only while its
+# channel's valid is asserted, as in the AXI4 and AXI4-Stream rules. TLAST is left out
+# because the output register resets it with TVALID, so it is control like any flag.
+PAYLOAD = re.compile(r"^(.*_)([a-z])(user|keep|strb|data|id|dest|resp)$")
 
 
 def ports(netlist, module):
@@ -45,6 +46,7 @@ def main():
         sys.exit(f"{args.netlist}: module {args.module} with an i_clk port not found")
     outputs = [(width, name) for direction, width, name in all_ports if direction == "output"]
     names = {n for _, n in outputs}
+    widths = {n: w for w, n in outputs}
     qualifier = {}
     for _, name in outputs:
         match = PAYLOAD.match(name)
@@ -92,24 +94,33 @@ def main():
         out.append(f"        $display(\"FAIL cycle %0d: {name} = %b\", cycle, {name});")
         out.append("        errors = errors + 1;")
         out.append("      end")
+    # A valid bus of one bit per channel qualifies its own slice of the payload
     for width, name in payload:
-        out.append(f"      if ({qualifier[name]} === 1'b1 && ^{name} === 1'bx) begin")
-        out.append(f"        $display(\"FAIL cycle %0d: {name} = %b while {qualifier[name]} is asserted\", "
-                   f"cycle, {name});")
-        out.append("        errors = errors + 1;")
-        out.append("      end")
+        lanes = widths[qualifier[name]]
+        if width % lanes:
+            sys.exit(f"{args.netlist}: {name} does not split into the {lanes} lanes of "
+                     f"{qualifier[name]}")
+        for lane in range(lanes):
+            valid = f"{qualifier[name]}[{lane}]" if lanes > 1 else qualifier[name]
+            field = (f"{name}[{(lane + 1) * width // lanes - 1}:{lane * width // lanes}]"
+                     if lanes > 1 else name)
+            out.append(f"      if ({valid} === 1'b1 && ^{field} === 1'bx) begin")
+            out.append(f"        $display(\"FAIL cycle %0d: {field} = %b while {valid} is asserted\", "
+                       f"cycle, {field});")
+            out.append("        errors = errors + 1;")
+            out.append("      end")
     out.append("    end")
     out.append("  endtask")
     out.append("")
     out.append("  initial begin")
     for name in resets:
-        out.append(f"    {name} = 1'b0;")
+        out.append(f"    {name} = '0;")
     out.append(f"    repeat ({args.reset_cycles}) @(posedge i_clk);")
     out.append("    @(negedge i_clk);")
     out.append("    cycle = 0;")
     out.append("    check_outputs;")
     for name in resets:
-        out.append(f"    {name} = 1'b1;")
+        out.append(f"    {name} = '1;")
     out.append(f"    for (cycle = 1; cycle <= {args.check_cycles}; cycle = cycle + 1) begin")
     out.append("      @(negedge i_clk);")
     out.append("      check_outputs;")
