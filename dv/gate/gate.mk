@@ -80,24 +80,27 @@ gate-x-%: gate-netlist-%
 
 # Top-level small build with the listed units replaced by their netlists. A test passes when
 # it passes and its beat digests equal those of the RTL build. The timing probe reads signals
-# inside jdb_window, which must therefore stay in RTL here.
+# inside jdb_window, which must therefore stay in RTL here unless DV_PROBE is empty.
 GATE_DV_UNITS ?= jdb_chan_ctrl jdb_reorder jdb_out jdb_fft_inbuf jdb_derotator jdb_pilot_lock jdb_eq_derot \
   jdb_eq
 GATE_DV_TEST ?= e2e_4k_cp192
-GATE_DV_DIR = $(GATE_BUILD)/$(GATE_STAGE)/dv
+GATE_DV_NETLISTS ?= $(GATE_BUILD)/$(GATE_STAGE)
+GATE_DV_NETLIST_RULE ?= gate-netlist-
+# Parameters of the shells are GATE_$(GATE_DV_PARAMS)PARAMS_<unit>
+GATE_DV_PARAMS ?=
+GATE_DV_DIR = $(GATE_DV_NETLISTS)/dv
 
-gate-dv: $(addprefix gate-netlist-,$(GATE_DV_UNITS))
+gate-dv: $(addprefix $(GATE_DV_NETLIST_RULE),$(GATE_DV_UNITS))
 	@mkdir -p $(GATE_DV_DIR)
-	@for unit in $(GATE_DV_UNITS); do \
-	  python3 dv/gate/gate_shell.py --module $$unit rtl/$$unit.sv > $(GATE_DV_DIR)/$${unit}_shell.sv \
-	    || exit 1; \
-	done
+	@$(foreach unit,$(GATE_DV_UNITS),python3 dv/gate/gate_shell.py --module $(unit) rtl/$(unit).sv \
+	  $(if $(GATE_$(GATE_DV_PARAMS)PARAMS_$(unit)),--params $(GATE_$(GATE_DV_PARAMS)PARAMS_$(unit))) \
+	  > $(GATE_DV_DIR)/$(unit)_shell.sv &&) true
 	@sed -e '/^-f/d' rtl/jdb_common.f rtl/jdb_rx.f \
 	  $(foreach unit,$(GATE_DV_UNITS),| grep -v -x 'rtl/$(unit).sv') > $(GATE_DV_DIR)/rtl.f
-	@echo "gate-dv: small build with $(GATE_DV_UNITS) as $(GATE_STAGE) netlists"
+	@echo "gate-dv: small build with $(GATE_DV_UNITS) as netlists from $(GATE_DV_NETLISTS)"
 	@$(DV_VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --timescale 1ns/1ps -f $(GATE_DV_DIR)/rtl.f \
-	  $(foreach unit,$(GATE_DV_UNITS),$(GATE_DV_DIR)/$(unit)_shell.sv $(GATE_BUILD)/$(GATE_STAGE)/$(unit)/netlist.v) \
+	  $(foreach unit,$(GATE_DV_UNITS),$(GATE_DV_DIR)/$(unit)_shell.sv $(GATE_DV_NETLISTS)/$(unit)/netlist.v) \
 	  $(GATE_CELLS) $(GATE_MACROS) $(DV_PROBE) --top-module jdb_rx_top -GNUM_CHANNELS=1 --Mdir $(GATE_DV_DIR)/small \
 	  -CFLAGS "$(DV_CFLAGS) -DJDB_DV_CHANNELS=1" $(abspath $(DV_SOURCES)) > $(GATE_DV_DIR)/build.log 2>&1 \
 	  || { tail -30 $(GATE_DV_DIR)/build.log; echo "FAIL gate-dv: build"; exit 1; }
@@ -122,6 +125,35 @@ $(1) --test $(GATE_DV_TEST) +verilator+rand+reset+2 > $(3)/rtl.log 2>&1; \
     echo "PASS gate-dv: $(GATE_DV_TEST) with the same beat digests as the RTL build"; \
   fi
 endef
+
+# Every unit of the small build as its own netlist, each synthesized alone with the parameters
+# of its instance there. The timing probe is left out so that jdb_window can go too.
+GATE_UNITS := $(TIMED_UNITS)
+GATE_SMALL_PARAMS_jdb_fft_sched = NUM_CHANNELS 1
+GATE_SMALL_PARAMS_jdb_fft = NUM_CHANNELS 1
+GATE_SMALL_PARAMS_jdb_regs = NUM_CHANNELS 1
+GATE_SMALL_PARAMS_jdb_loop = APPLY_4K 3 APPLY_8K 2 ALIGN_4K 4 ALIGN_8K 2
+GATE_SMALL_WORK = $(CURDIR)/$(GATE_BUILD)/flow_small
+
+.PHONY: gate-units-dv gate-units-netlists
+
+gate-units-netlists: $(addprefix gate-small-netlist-,$(GATE_UNITS))
+
+gate-small-netlist-%:
+	@test -n "$(FLOW_HOME)" || { echo "FAIL gate: FLOW_HOME is not set"; exit 1; }
+	@echo "gate: synthesis of $* $(GATE_SMALL_PARAMS_$*)"
+	@$(MAKE) --no-print-directory -C syn pnr-netlist-$* PNR_WORK=$(GATE_SMALL_WORK) \
+	  PNR_PARAMS_$*="$(GATE_SMALL_PARAMS_$*)" > /dev/null || { echo "FAIL gate: synthesis of $* stopped"; exit 1; }
+	@mkdir -p $(GATE_BUILD)/small_units/$*
+	@sed -e 's/^module $*\b/module $*_netlist/' $(GATE_SMALL_WORK)/results/asap7/$*/base/1_2_yosys.v \
+	  > $(GATE_BUILD)/small_units/$*/netlist.v
+	@grep -q '^module $*_netlist' $(GATE_BUILD)/small_units/$*/netlist.v \
+	  || { echo "FAIL gate: module $* not found in its netlist"; exit 1; }
+
+gate-units-dv: gate-units-netlists
+	@$(MAKE) --no-print-directory gate-dv GATE_DV_UNITS="$(GATE_UNITS)" DV_PROBE= \
+	  GATE_DV_NETLISTS=$(GATE_BUILD)/small_units GATE_DV_NETLIST_RULE=gate-small-netlist- \
+	  GATE_DV_PARAMS=SMALL_
 
 # Netlist of the whole design from make synth, by default the small build
 GATE_CHANNELS ?= 1
