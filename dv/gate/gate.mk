@@ -88,6 +88,7 @@ GATE_DV_NETLISTS ?= $(GATE_BUILD)/$(GATE_STAGE)
 GATE_DV_NETLIST_RULE ?= gate-netlist-
 # Parameters of the shells are GATE_$(GATE_DV_PARAMS)PARAMS_<unit>
 GATE_DV_PARAMS ?=
+GATE_DV_VFLAGS ?=
 GATE_DV_DIR = $(GATE_DV_NETLISTS)/dv
 
 gate-dv: $(addprefix $(GATE_DV_NETLIST_RULE),$(GATE_DV_UNITS))
@@ -99,7 +100,7 @@ gate-dv: $(addprefix $(GATE_DV_NETLIST_RULE),$(GATE_DV_UNITS))
 	  $(foreach unit,$(GATE_DV_UNITS),| grep -v -x 'rtl/$(unit).sv') > $(GATE_DV_DIR)/rtl.f
 	@echo "gate-dv: small build with $(GATE_DV_UNITS) as netlists from $(GATE_DV_NETLISTS)"
 	@$(DV_VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-	  -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --timescale 1ns/1ps -f $(GATE_DV_DIR)/rtl.f \
+	  -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --timescale 1ns/1ps $(GATE_DV_VFLAGS) -f $(GATE_DV_DIR)/rtl.f \
 	  $(foreach unit,$(GATE_DV_UNITS),$(GATE_DV_DIR)/$(unit)_shell.sv $(GATE_DV_NETLISTS)/$(unit)/netlist.v) \
 	  $(GATE_CELLS) $(GATE_MACROS) $(DV_PROBE) --top-module jdb_rx_top -GNUM_CHANNELS=1 --Mdir $(GATE_DV_DIR)/small \
 	  -CFLAGS "$(DV_CFLAGS) -DJDB_DV_CHANNELS=1" $(abspath $(DV_SOURCES)) > $(GATE_DV_DIR)/build.log 2>&1 \
@@ -153,7 +154,7 @@ gate-small-netlist-%:
 gate-units-dv: gate-units-netlists
 	@$(MAKE) --no-print-directory gate-dv GATE_DV_UNITS="$(GATE_UNITS)" DV_PROBE= \
 	  GATE_DV_NETLISTS=$(GATE_BUILD)/small_units GATE_DV_NETLIST_RULE=gate-small-netlist- \
-	  GATE_DV_PARAMS=SMALL_
+	  GATE_DV_PARAMS=SMALL_ GATE_DV_VFLAGS="--hierarchical dv/gate/gate_hier.vlt"
 
 # Netlist of the whole design from make synth, by default the small build
 GATE_CHANNELS ?= 1
