@@ -129,7 +129,7 @@ endef
 
 # Every unit of the small build as its own netlist, each synthesized alone with the parameters
 # of its instance there. The timing probe is left out so that jdb_window can go too.
-GATE_UNITS := $(TIMED_UNITS)
+GATE_UNITS = $(TIMED_UNITS)
 GATE_SMALL_PARAMS_jdb_fft_sched = NUM_CHANNELS 1
 GATE_SMALL_PARAMS_jdb_fft = NUM_CHANNELS 1
 GATE_SMALL_PARAMS_jdb_regs = NUM_CHANNELS 1
@@ -151,7 +151,7 @@ gate-small-netlist-%:
 	@grep -q '^module $*_netlist' $(GATE_BUILD)/small_units/$*/netlist.v \
 	  || { echo "FAIL gate: module $* not found in its netlist"; exit 1; }
 
-gate-units-dv: gate-units-netlists
+gate-units-dv:
 	@$(MAKE) --no-print-directory gate-dv GATE_DV_UNITS="$(GATE_UNITS)" DV_PROBE= \
 	  GATE_DV_NETLISTS=$(GATE_BUILD)/small_units GATE_DV_NETLIST_RULE=gate-small-netlist- \
 	  GATE_DV_PARAMS=SMALL_ GATE_DV_VFLAGS="--hierarchical dv/gate/gate_hier.vlt"
