@@ -138,7 +138,9 @@ GATE_SMALL_WORK = $(CURDIR)/$(GATE_BUILD)/flow_small
 
 .PHONY: gate-units-dv gate-units-netlists
 
-gate-units-netlists: $(addprefix gate-small-netlist-,$(GATE_UNITS))
+# Run with -j2 to synthesize two units at a time
+gate-units-netlists:
+	@$(MAKE) --no-print-directory $(addprefix gate-small-netlist-,$(GATE_UNITS))
 
 gate-small-netlist-%:
 	@test -n "$(FLOW_HOME)" || { echo "FAIL gate: FLOW_HOME is not set"; exit 1; }
