@@ -457,31 +457,57 @@ The seven units past about 40,000 cells in the ``make unit-timing`` table (``jdb
 Gate-level checks
 -----------------
 
-``make gate`` runs three checks on unit netlists, outside CI. ``GATE_STAGE=synth`` (the default) takes the netlist that the flow synthesizes for the unit alone, and ``GATE_STAGE=route`` the routed netlist that ``make pnr`` writes, with its clock tree, hold buffers and tie cells. Combinational cells are simulated with the ASAP7 Verilog models of the platform. The library's flop models clock through delayed nets that only their timing checks drive, and Verilator cannot read their UDP tables, so ``dv/gate/asap7_flops.v`` models the flops from their liberty functions. The RAM macros use the behavioural models of the unit tests (``dv/unit/common/fakeram_models.sv``). The checks below ran on netlists of the RTL before the window alignment, as the layout did.
+``make gate`` runs three checks on unit netlists, outside CI. ``GATE_STAGE=synth`` (the default) takes the netlist that the flow synthesizes for the unit alone, and ``GATE_STAGE=route`` the routed netlist that ``make pnr`` writes, with its clock tree, hold buffers and tie cells. Combinational cells are simulated with the ASAP7 Verilog models of the platform. The library's flop models clock through delayed nets that only their timing checks drive, and Verilator cannot read their UDP tables, so ``dv/gate/asap7_flops.v`` models the flops from their liberty functions. The RAM macros use the behavioural models of the unit tests (``dv/unit/common/fakeram_models.sv``).
 
 * ``make gate-sim`` runs the ``jdb_fft_sched`` netlist through ``test-sched``, with the testbench's bound checkers on its ports. A shell (``dv/gate/jdb_fft_sched_shell.sv``) gives the netlist the RTL ports, so the testbench is unchanged.
-* ``make gate-x`` simulates each netlist in ``GATE_X_UNITS`` (by default the units of ``make pnr``) in Icarus. Every flop starts at X, reset is held for eight cycles with every other input at zero, and every control output must be known from the last reset cycle on, for 32 cycles. A control output is any one-bit output, any output named as a valid, ready, count, state, mode or flag, and the valid and request flags inside struct ports, which the netlist flattens and ``gate.mk`` lists by bit (``GATE_X_CONTROL_jdb_regs``, for example). A netlist with nothing to check fails. That rule came late, and before it the check of ``jdb_eq_derot``, whose only outputs are structs, had nothing to check and passed. AXI payload signals (``o_axis_tlast``, ``o_axil_rresp``) are checked only while their channel's valid is asserted, as the AXI rules require. With idle inputs those valids stay low, so the payload checks never fire in this test. The testbench is written by ``dv/gate/gate_x_tb.py`` from the netlist's ports.
-* ``make gate-dv`` builds the small top level with the units in ``GATE_DV_UNITS`` replaced by their netlists and runs one CI test, ``e2e_4k_cp192`` by default. It passes when the test passes and its beat digest equals that of the RTL build. ``dv/gate/gate_shell.py`` writes each unit's shell from its RTL header, and a parameter other than the default is an error. ``jdb_window`` stays in RTL here, because the timing probe reads two of its internal signals.
+* ``make gate-x`` simulates each netlist in ``GATE_X_UNITS`` (by default the units of ``make pnr``) in Icarus. Every flop starts at X, reset is held for eight cycles with every other input at zero, and every control output must be known from the last reset cycle on, for 32 cycles. A control output is any one-bit output, any output named as a valid, ready, count, state, mode or flag, and the valid and request flags inside struct ports, which the netlist flattens and ``gate.mk`` lists by bit (``GATE_X_CONTROL_jdb_regs``, for example). A netlist with nothing to check fails. That rule came late, and before it the check of ``jdb_eq_derot``, whose only outputs are structs, had nothing to check and passed. AXI payload signals (``o_axil_rresp``, ``o_axis_tuser``) are checked only while their channel's valid is asserted, as the AXI rules require. With idle inputs those valids stay low, so the payload checks never fire in this test. ``o_axis_tlast`` is reset with ``o_axis_tvalid`` and is checked as control. The testbench is written by ``dv/gate/gate_x_tb.py`` from the netlist's ports.
+* ``make gate-dv`` builds the small top level with the units in ``GATE_DV_UNITS`` replaced by their netlists and runs one CI test, ``e2e_4k_cp192`` by default. It passes when the test passes and its beat digest equals that of the RTL build. ``dv/gate/gate_shell.py`` writes each unit's shell from its RTL header, and a parameter other than the one the netlist was synthesized with is an error. ``jdb_window`` stays in RTL here, because the timing probe reads two of its internal signals.
+
+The netlist of the whole design from ``make synth`` has targets of its own. ``GATE_NETLIST`` names it and defaults to the small build's ``1_2_yosys.v`` under ``build/syn`` (``GATE_CHANNELS=2`` selects the large build).
+
+* ``make gate-top-x`` runs the X check of ``gate-x`` on the whole netlist. Its control outputs are ``o_sample_ready``, ``o_axis_tvalid``, ``o_axis_tlast``, the AXI4-Lite ready and valid flags and ``o_irq``.
+* ``make gate-top-dv`` builds the whole netlist in Verilator in place of the small top level and runs ``GATE_DV_TEST`` against the RTL build's beat digest, as ``gate-dv`` does. The timing probe is left out, because the flat netlist no longer has the signals it reads, and ``e2e_4k_cp192`` does not need it. The model is compiled at ``-O1`` to keep the compiler's memory down.
+* ``make gate-units-dv`` is the same test with all 20 units as their own netlists and only the glue of ``jdb_channel`` and ``jdb_rx_top`` in RTL. Each unit is synthesized alone with the parameters of its instance in the small build (``GATE_SMALL_PARAMS_jdb_loop``, for example), and Verilator builds each netlist as a hierarchical block (``dv/gate/gate_hier.vlt``), so that its memory is bounded by the largest unit rather than by the whole design.
 
 .. list-table::
    :header-rows: 1
 
    * - Check
      - Netlists
+     - RTL
      - Result
    * - ``make gate-sim``
      - ``jdb_fft_sched``, synthesized and routed
+     - before the window alignment
      - ``test-sched`` 9 passed, 0 failed, with both netlists
    * - ``make gate-x``
      - synthesized: ``jdb_chan_ctrl``, ``jdb_fft_sched``, ``jdb_window``, ``jdb_reorder``, ``jdb_out``, ``jdb_fft_inbuf``, ``jdb_regs``, ``jdb_derotator``, ``jdb_loop``, ``jdb_pilot_lock``, ``jdb_eq_derot``, ``jdb_eq``, and routed: ``jdb_chan_ctrl``, ``jdb_fft_sched``, ``jdb_window``, ``jdb_out``, ``jdb_regs``, ``jdb_derotator``, ``jdb_loop``, ``jdb_pilot_lock``, ``jdb_eq_derot``
-     - every control output known, in every netlist
+     - before the window alignment
+     - every control output known, in every netlist, with ``o_axis_tlast`` checked only while ``o_axis_tvalid`` was asserted
+   * - ``make gate-x``
+     - ``jdb_out``, synthesized
+     - 770276d
+     - every control output known, ``o_axis_tlast`` included (4 outputs over 33 cycles, 92 s with the synthesis)
    * - ``make gate-dv``
      - synthesized: ``jdb_chan_ctrl``, ``jdb_reorder``, ``jdb_out``, ``jdb_fft_inbuf``, ``jdb_derotator``, ``jdb_pilot_lock``, ``jdb_eq_derot``, ``jdb_eq`` together, and routed: ``jdb_chan_ctrl``, ``jdb_out``, ``jdb_derotator`` together
+     - before the window alignment
      - ``e2e_4k_cp192`` passes with both, 448,320 beats with the RTL build's digest (d442b0d2d87dec9d), in 158 s against 15 s for RTL with the eight netlists
+   * - ``make gate-units-dv``
+     - synthesized with the small build's parameters: ``jdb_chan_ctrl`` and ``jdb_out`` only
+     - 770276d
+     - ``e2e_4k_cp192`` passes, 448,320 beats with the RTL build's digest (637c74c85b47b92b), gate run 52 s, whole target 29 min at 0.7 GB
+   * - ``make gate-top-x``
+     - whole small build, synthesized
+     - 770276d
+     - every control output known (9 outputs over 33 cycles), 27 min with a peak of 7.8 GB in the Icarus compile
+   * - ``make gate-top-dv``
+     - whole small build, synthesized
+     - 770276d
+     - not built, stopped after 19 min of verilation at 7.2 GB, see below
 
-The X check first counted ``o_axis_tlast`` of ``jdb_out`` as control and failed, because that flop is not reset and stays X until the first beat. AXI4-Stream allows an unknown TLAST while TVALID is low, so the check was narrowed to the valid-qualified rule above. To see that the gate-level test can fail, one ``AO21x1`` cell of the scheduler netlist was changed by hand to ``OA21x2``, and ``test-sched`` stopped on ``a_first_tag``.
+The X check first counted ``o_axis_tlast`` of ``jdb_out`` as control and failed, because that flop was not reset and stayed X until the first beat. The check was then narrowed to TVALID, which AXI4-Stream allows. Since the output register resets TLAST with TVALID, it counts as control again. The same check on the ``jdb_out`` netlist of the RTL just before that change fails at every one of the 33 cycles on ``o_axis_tlast``. To see that the gate-level test can fail, one ``AO21x1`` cell of the scheduler netlist was changed by hand to ``OA21x2``, and ``test-sched`` stopped on ``a_first_tag``.
 
-The netlist of the whole design has not been simulated, neither in a top-level test nor from X, and no unit past about 40,000 cells has a gate-level run.
+The whole netlist of the small build (``1_2_yosys.v`` of ``make synth`` at 770276d) leaves reset with every control output known, but it has not run in a top-level test. ``make gate-top-dv`` was stopped by a memory guard after 19 minutes of verilation, before any C++ had been written. Verilator itself held a steady 7.2 GB, and the guard fired when the shared machine's free memory fell below 3 GB while the Icarus compile of ``gate-top-x`` peaked beside it. The run therefore does not show whether the flat netlist fits in memory here. ``make gate-units-dv`` needs all 20 units synthesized alone, and at the machine's load the two largest (``jdb_fft`` and ``jdb_align``) were still in technology mapping after 20 minutes, so it has run with two units only. No unit of the layout after the window alignment had a routed netlist when ``make gate-x GATE_STAGE=route`` was run, so the routed checks in the table are still those of the earlier layout.
 
 Known issues
 ------------
@@ -501,7 +527,7 @@ Targets not met:
 
 * Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq``), 29 miss: 19 searches take more than 5 symbols (at most 6.81), 6 boundaries are 1 to 6 samples too early and 2 are 6 to 7 samples too late against the test's bounds, 1 angle error is 437 of 2^16, and 1 search reports a 192-sample prefix for a 256-sample one. With the transmitter's cyclic suffix, 47 of the 300 sweep cases of ``make test-frontend`` and 476 of the 3,000 of ``make sweep-acq`` miss, against 239 and 2,369 before the acquisition corrected for the suffix (Acquisition page, suffix results).
 * ``make pnr`` has routed nine of the 12 units in its list without a failure, ``jdb_pilot_lock`` on its second run (`Layout`_). The runs used the RTL before the window alignment, and ``jdb_loop``, ``jdb_chan_ctrl``, ``jdb_out`` and ``jdb_regs`` have changed since without a new layout. ``jdb_reorder`` and ``jdb_fft_inbuf`` have not been routed, and ``jdb_eq`` was not reached in the time of the run. The seven units past about 40,000 cells and the whole design have not been placed, and ``make synth`` stops after the floorplan's first step.
-* The gate-level checks have run on unit netlists only (`Gate-level checks`_). The netlist of the whole design has not been simulated.
+* The netlist of the whole design has passed the X check but no top-level test (`Gate-level checks`_). The Verilator build of the flat small build was stopped unfinished, and ``make gate-units-dv`` has run with two of its 20 units.
 * A full CI run takes 14.6 minutes with eight cores, over the 10-minute aim of the first CI steps but within the half hour set once coverage, proofs and mutants joined (`CI time`_).
 * The branch and line figures count Verilator's points only. Expressions inside an arm (the terms of a condition) are not measured, and the arms of an ``if`` that end in ``return`` inside a function cannot be measured with Verilator 5.052 (`Coverage`_).
 
@@ -517,6 +543,5 @@ Weaknesses found by review or probes:
 * The timing pull-in margin is smallest at 8K and +10 ppm (0.38 ppm of 0.5 ppm in ``test-loop``), so an unlucky noise draw could exceed it.
 * The isolation of the channels holds only once a channel is locked. Before lock, integer corrections and the return to search take effect when pass 2 decides them, so acquisition time can depend on the other channel's load.
 * The half-band filter spreads each symbol edge by up to 29.5 samples either side, so a backoff below about 30 samples relies on the acquisition's boundary lead to keep the window clear of the next symbol.
-* ``o_axis_tlast`` of ``jdb_out`` is not reset and stays X after reset until the first beat. AXI4-Stream allows this while ``o_axis_tvalid`` is low, and ``make gate-x`` checks it only then.
 * The minimum input delay of the constraints is counted from an ideal clock, so a routed unit with RAM macros carries hold buffers on nearly every input path (2,008 in ``jdb_fft_inbuf``). Whether the whole design needs them depends on the clock insertion delay of the units that drive those inputs, which has not been measured.
 * The AXI4-Lite ready outputs are gated combinationally by ``i_rst_n``, so there is a path from that input port to the ``o_axil_*ready`` outputs. It meets timing with the port delays of the constraints (``make synth``).
