@@ -580,31 +580,57 @@ The layouts of the plan that have not been run on this tree, in the order they a
 Gate-level checks
 -----------------
 
-``make gate`` runs three checks on unit netlists, outside CI. ``GATE_STAGE=synth`` (the default) takes the netlist that the flow synthesizes for the unit alone, and ``GATE_STAGE=route`` the routed netlist that ``make pnr`` writes, with its clock tree, hold buffers and tie cells. Combinational cells are simulated with the ASAP7 Verilog models of the platform. The library's flop models clock through delayed nets that only their timing checks drive, and Verilator cannot read their UDP tables, so ``dv/gate/asap7_flops.v`` models the flops from their liberty functions. The RAM macros use the behavioural models of the unit tests (``dv/unit/common/fakeram_models.sv``). The checks below ran on netlists of the RTL before the window alignment, as the layout did.
+``make gate`` runs three checks on unit netlists, outside CI. ``GATE_STAGE=synth`` (the default) takes the netlist that the flow synthesizes for the unit alone, and ``GATE_STAGE=route`` the routed netlist that ``make pnr`` writes, with its clock tree, hold buffers and tie cells. Combinational cells are simulated with the ASAP7 Verilog models of the platform. The library's flop models clock through delayed nets that only their timing checks drive, and Verilator cannot read their UDP tables, so ``dv/gate/asap7_flops.v`` models the flops from their liberty functions. The RAM macros use the behavioural models of the unit tests (``dv/unit/common/fakeram_models.sv``).
 
 * ``make gate-sim`` runs the ``jdb_fft_sched`` netlist through ``test-sched``, with the testbench's bound checkers on its ports. A shell (``dv/gate/jdb_fft_sched_shell.sv``) gives the netlist the RTL ports, so the testbench is unchanged.
-* ``make gate-x`` simulates each netlist in ``GATE_X_UNITS`` (by default the units of ``make pnr``) in Icarus. Every flop starts at X, reset is held for eight cycles with every other input at zero, and every control output must be known from the last reset cycle on, for 32 cycles. A control output is any one-bit output, any output named as a valid, ready, count, state, mode or flag, and the valid and request flags inside struct ports, which the netlist flattens and ``gate.mk`` lists by bit (``GATE_X_CONTROL_jdb_regs``, for example). A netlist with nothing to check fails. That rule came late, and before it the check of ``jdb_eq_derot``, whose only outputs are structs, had nothing to check and passed. AXI payload signals (``o_axis_tlast``, ``o_axil_rresp``) are checked only while their channel's valid is asserted, as the AXI rules require. With idle inputs those valids stay low, so the payload checks never fire in this test. The testbench is written by ``dv/gate/gate_x_tb.py`` from the netlist's ports.
-* ``make gate-dv`` builds the small top level with the units in ``GATE_DV_UNITS`` replaced by their netlists and runs one CI test, ``e2e_4k_cp192`` by default. It passes when the test passes and its beat digest equals that of the RTL build. ``dv/gate/gate_shell.py`` writes each unit's shell from its RTL header, and a parameter other than the default is an error. ``jdb_window`` stays in RTL here, because the timing probe reads two of its internal signals.
+* ``make gate-x`` simulates each netlist in ``GATE_X_UNITS`` (by default the units of ``make pnr``) in Icarus. Every flop starts at X, reset is held for eight cycles with every other input at zero, and every control output must be known from the last reset cycle on, for 32 cycles. A control output is any one-bit output, any output named as a valid, ready, count, state, mode or flag, and the valid and request flags inside struct ports, which the netlist flattens and ``gate.mk`` lists by bit (``GATE_X_CONTROL_jdb_regs``, for example). A netlist with nothing to check fails. That rule came late, and before it the check of ``jdb_eq_derot``, whose only outputs are structs, had nothing to check and passed. AXI payload signals (``o_axil_rresp``, ``o_axis_tuser``) are checked only while their channel's valid is asserted, as the AXI rules require. With idle inputs those valids stay low, so the payload checks never fire in this test. ``o_axis_tlast`` is reset with ``o_axis_tvalid`` and is checked as control. The testbench is written by ``dv/gate/gate_x_tb.py`` from the netlist's ports.
+* ``make gate-dv`` builds the small top level with the units in ``GATE_DV_UNITS`` replaced by their netlists and runs one CI test, ``e2e_4k_cp192`` by default. It passes when the test passes and its beat digest equals that of the RTL build. ``dv/gate/gate_shell.py`` writes each unit's shell from its RTL header, and a parameter other than the one the netlist was synthesized with is an error. ``jdb_window`` stays in RTL here, because the timing probe reads two of its internal signals.
+
+The netlist of the whole design from ``make synth`` has targets of its own. ``GATE_NETLIST`` names it and defaults to the small build's ``1_2_yosys.v`` under ``build/syn`` (``GATE_CHANNELS=2`` selects the large build).
+
+* ``make gate-top-x`` runs the X check of ``gate-x`` on the whole netlist. Its control outputs are ``o_sample_ready``, ``o_axis_tvalid``, ``o_axis_tlast``, the AXI4-Lite ready and valid flags and ``o_irq``.
+* ``make gate-top-dv`` builds the whole netlist in Verilator in place of the small top level and runs ``GATE_DV_TEST`` against the RTL build's beat digest, as ``gate-dv`` does. The timing probe is left out, because the flat netlist no longer has the signals it reads, and ``e2e_4k_cp192`` does not need it. The model is compiled at ``-O1`` to keep the compiler's memory down.
+* ``make gate-units-dv`` is the same test with all 20 units as their own netlists and only the glue of ``jdb_channel`` and ``jdb_rx_top`` in RTL. Each unit is synthesized alone with the parameters of its instance in the small build (``GATE_SMALL_PARAMS_jdb_loop``, for example), and Verilator builds each netlist as a hierarchical block (``dv/gate/gate_hier.vlt``), so that its memory is bounded by the largest unit rather than by the whole design.
 
 .. list-table::
    :header-rows: 1
 
    * - Check
      - Netlists
+     - RTL
      - Result
    * - ``make gate-sim``
      - ``jdb_fft_sched``, synthesized and routed
+     - before the window alignment
      - ``test-sched`` 9 passed, 0 failed, with both netlists
    * - ``make gate-x``
      - synthesized: ``jdb_chan_ctrl``, ``jdb_fft_sched``, ``jdb_window``, ``jdb_reorder``, ``jdb_out``, ``jdb_fft_inbuf``, ``jdb_regs``, ``jdb_derotator``, ``jdb_loop``, ``jdb_pilot_lock``, ``jdb_eq_derot``, ``jdb_eq``, and routed: ``jdb_chan_ctrl``, ``jdb_fft_sched``, ``jdb_window``, ``jdb_out``, ``jdb_regs``, ``jdb_derotator``, ``jdb_loop``, ``jdb_pilot_lock``, ``jdb_eq_derot``
-     - every control output known, in every netlist
+     - before the window alignment
+     - every control output known, in every netlist, with ``o_axis_tlast`` checked only while ``o_axis_tvalid`` was asserted
+   * - ``make gate-x``
+     - ``jdb_out``, synthesized
+     - 770276d
+     - every control output known, ``o_axis_tlast`` included (4 outputs over 33 cycles, 92 s with the synthesis)
    * - ``make gate-dv``
      - synthesized: ``jdb_chan_ctrl``, ``jdb_reorder``, ``jdb_out``, ``jdb_fft_inbuf``, ``jdb_derotator``, ``jdb_pilot_lock``, ``jdb_eq_derot``, ``jdb_eq`` together, and routed: ``jdb_chan_ctrl``, ``jdb_out``, ``jdb_derotator`` together
+     - before the window alignment
      - ``e2e_4k_cp192`` passes with both, 448,320 beats with the RTL build's digest (d442b0d2d87dec9d), in 158 s against 15 s for RTL with the eight netlists
+   * - ``make gate-units-dv``
+     - synthesized with the small build's parameters: ``jdb_chan_ctrl`` and ``jdb_out`` only
+     - 770276d
+     - ``e2e_4k_cp192`` passes, 448,320 beats with the RTL build's digest (637c74c85b47b92b), gate run 52 s, whole target 29 min at 0.7 GB
+   * - ``make gate-top-x``
+     - whole small build, synthesized
+     - 770276d
+     - every control output known (9 outputs over 33 cycles), 27 min with a peak of 7.8 GB in the Icarus compile
+   * - ``make gate-top-dv``
+     - whole small build, synthesized
+     - 770276d
+     - not built, stopped after 19 min of verilation at 7.2 GB, see below
 
-The X check first counted ``o_axis_tlast`` of ``jdb_out`` as control and failed, because that flop is not reset and stays X until the first beat. AXI4-Stream allows an unknown TLAST while TVALID is low, so the check was narrowed to the valid-qualified rule above. To see that the gate-level test can fail, one ``AO21x1`` cell of the scheduler netlist was changed by hand to ``OA21x2``, and ``test-sched`` stopped on ``a_first_tag``.
+The X check first counted ``o_axis_tlast`` of ``jdb_out`` as control and failed, because that flop was not reset and stayed X until the first beat. The check was then narrowed to TVALID, which AXI4-Stream allows. Since the output register resets TLAST with TVALID, it counts as control again. The same check on the ``jdb_out`` netlist of the RTL just before that change fails at every one of the 33 cycles on ``o_axis_tlast``. To see that the gate-level test can fail, one ``AO21x1`` cell of the scheduler netlist was changed by hand to ``OA21x2``, and ``test-sched`` stopped on ``a_first_tag``.
 
-The netlist of the whole design has not been simulated, neither in a top-level test nor from X, and no unit past about 40,000 cells has a gate-level run.
+The whole netlist of the small build (``1_2_yosys.v`` of ``make synth`` at 770276d) leaves reset with every control output known, but it has not run in a top-level test. ``make gate-top-dv`` was stopped by a memory guard after 19 minutes of verilation, before any C++ had been written. Verilator itself held a steady 7.2 GB, and the guard fired when the shared machine's free memory fell below 3 GB while the Icarus compile of ``gate-top-x`` peaked beside it. The run therefore does not show whether the flat netlist fits in memory here. ``make gate-units-dv`` needs all 20 units synthesized alone, and at the machine's load the two largest (``jdb_fft`` and ``jdb_align``) were still in technology mapping after 20 minutes, so it has run with two units only. No unit of the layout after the window alignment had a routed netlist when ``make gate-x GATE_STAGE=route`` was run, so the routed checks in the table are still those of the earlier layout.
 
 Known issues
 ------------
@@ -622,7 +648,7 @@ Targets not met:
 
 * Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq``), 23 miss: 19 searches take more than 5 symbols (at most 6.81), 2 boundaries are 6 and 7 samples too late against the test's bounds, 1 angle error is 437 of 2^16, and 1 search finds nothing. With the transmitter's cyclic suffix, 7 of the 300 sweep cases of ``make test-frontend`` and 110 of the 3,000 of ``make sweep-acq`` miss (47 and 476 with the previous suffix correction): 78 searches take more than 5 symbols (at most 6.80), 31 boundaries are 5 to 21 samples late, 10 are early beyond their bound (9 by 1 to 7 samples, one with a wrong prefix) and 4 searches find nothing. The boundary errors lie between -94 and +21 samples, the early side mostly the lead (Acquisition page, suffix results).
 * Layout (`Layout`_). None of the 59 layouts of the plan has been routed on this tree with the present constraints. ``jdb_reorder`` and ``jdb_fft_inbuf`` were run, passed CTS and global route with no overflow and no setup or hold violation on wire estimates (+308.3 and +848.9 ps setup at WC), and were stopped by hand in the first pass of detailed route when the router of ``jdb_reorder`` had grown to 9.9 GB. These were the second attempts at both units after the earlier runs (stopped in CTS at the hold buffer budget, and stopped with 1,080 router violations). The other 57 layouts have not been run on this tree, and the earlier runs, of which nine routed without a failure, used older RTL, a 49 ps input minimum and 2 µm halos. Three parts are over the size of a layout on this machine because their own logic cannot be cut at a module boundary: ``jdb_halfband`` (51,949 cells), ``jdb_chest_smooth`` (about 99,600) and the shell of ``jdb_align`` (60,290). The whole design has not been placed, and ``make synth`` stops after the floorplan's first step.
-* The gate-level checks have run on unit netlists only (`Gate-level checks`_). The netlist of the whole design has not been simulated.
+* The netlist of the whole design has passed the X check but no top-level test (`Gate-level checks`_). The Verilator build of the flat small build was stopped unfinished, and ``make gate-units-dv`` has run with two of its 20 units.
 * A full CI run takes 14.6 minutes with eight cores, over the 10-minute aim of the first CI steps but within the half hour set once coverage, proofs and mutants joined (`CI time`_).
 * The branch and line figures count Verilator's points only. Expressions inside an arm (the terms of a condition) are not measured, and the arms of an ``if`` that end in ``return`` inside a function cannot be measured with Verilator 5.052 (`Coverage`_).
 
@@ -639,7 +665,6 @@ Weaknesses found by review or probes:
 * ``test-loop`` applies the loop's outputs three symbols late while the loop is built with ``APPLY_4K`` and ``APPLY_8K`` at zero, so the loop neither subtracts what is in flight nor waits in its quiet fits. Since the pull-in also places the windows, ``loop_align_4k`` settles to 0.0166 sample rms against its 0.02 (0.0015 before). The likely cause is that the proportional part corrects again what the pull's phase step already took out, which has not been checked further.
 * The isolation of the channels holds only once a channel is locked. Before lock, integer corrections and the return to search take effect when pass 2 decides them, so acquisition time can depend on the other channel's load.
 * The half-band filter spreads each symbol edge by up to 29.5 samples either side, so a backoff below about 30 samples relies on the acquisition's boundary lead to keep the window clear of the next symbol.
-* ``o_axis_tlast`` of ``jdb_out`` is not reset and stays X after reset until the first beat. AXI4-Stream allows this while ``o_axis_tvalid`` is low, and ``make gate-x`` checks it only then.
 * The 240 ps input minimum of the constraints assumes that the clock tree of the whole design reaches every flop no earlier than the tree of ``jdb_reorder`` reaches its earliest flop at BC. That can only be checked once the whole design is laid out. The outputs keep a 49 ps minimum from an ideal clock, so the hold of a path between two units is checked in neither unit's layout.
 * CTS reaches the clock pins of the ``fakeram7_2048x39`` macros about 200 ps after the flops of the same unit at BC, so those units carry many hold buffers on the macro inputs (2,572 buffers for 722 endpoints in ``jdb_reorder``).
 * The AXI4-Lite ready outputs are gated combinationally by ``i_rst_n``, so there is a path from that input port to the ``o_axil_*ready`` outputs. It meets timing with the port delays of the constraints (``make synth``).
