@@ -12,7 +12,7 @@ PNR_PLAN = jdb_reorder jdb_fft_inbuf jdb_chan_ctrl jdb_out jdb_regs jdb_eq \
   $(PNR_PARTS_jdb_cp_track) $(PNR_PARTS_jdb_fft) $(PNR_PARTS_jdb_chest) \
   $(PNR_PARTS_jdb_align) jdb_halfband jdb_channel
 
-PNR_PARAMS_jdb_loop = APPLY_4K 3 APPLY_8K 2
+PNR_PARAMS_jdb_loop = APPLY_4K 3 APPLY_8K 2 ALIGN_4K 4 ALIGN_8K 2
 
 PNR_SHELL_jdb_channel = jdb_chan_ctrl jdb_halfband jdb_resampler jdb_derotator jdb_acq \
   jdb_window jdb_fft_inbuf jdb_reorder jdb_map jdb_cp_track jdb_pilot_lock jdb_loop \
