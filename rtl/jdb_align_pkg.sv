@@ -25,6 +25,14 @@ package jdb_align_pkg;
   localparam int POWER_MANT_W = 18;
   localparam int POWER_EXP_W = 8;
 
+  // Leading-one positions and the right shift that brings one down to bit top
+  localparam int LEAD_W = 6;
+
+  function automatic logic [LEAD_W-1:0] fit_shift(input logic [LEAD_W-1:0] lead,
+                                                  input logic [LEAD_W-1:0] top);
+    return (lead > top) ? lead - top : '0;
+  endfunction
+
   typedef logic [WINDOW_W-1:0] window_t;
   typedef logic signed [F_W-1:0] freq_t;
   typedef logic signed [G_W-1:0] g_t;

@@ -31,7 +31,6 @@ module jdb_align_solve
   localparam int MUL_W = MUL_A_W + MUL_B_W - 1;
   localparam int WIDE_W = 2 * MANT_W + 1;
   localparam int EXP_W = 8;
-  localparam int LEAD_W = 6;
   localparam int RECIP_IN_W = 2 * MANT_W;
   localparam int RECIP_EXP_W = $clog2(RECIP_IN_W + 1);
   localparam int RECIP_FRAC = MANT_W - 1;
@@ -369,12 +368,6 @@ module jdb_align_solve
 
   function automatic logic [LEAD_W-1:0] leading_one(input logic [WIDE_W-1:0] value);
     return LEAD_W'(jdb_pkg::leading_one(jdb_pkg::LEAD_VALUE_W'(value)));
-  endfunction
-
-  // Right shift that brings the leading one down to bit top
-  function automatic logic [LEAD_W-1:0] fit_shift(input logic [LEAD_W-1:0] lead,
-                                                  input logic [LEAD_W-1:0] top);
-    return (lead > top) ? lead - top : '0;
   endfunction
 
   function automatic logic signed [31:0] to_offset(input logic signed [DELTA_PROD_W-1:0] value,

@@ -24,7 +24,6 @@ module jdb_align_trust
   localparam int LEFT_W = MANT_W + EST_COUNT_W;
   localparam int RIGHT_W = 2 * MANT_W;
   localparam int ALIGN_W = RIGHT_W;
-  localparam int LEAD_W = 6;
   localparam int EXP_W = POWER_EXP_W + 2;
   // The half of the rule and the Q1.16 scale of S0 squared
   localparam int LEFT_SCALE = 1 + 2 * WEIGHT_FRAC;
@@ -75,12 +74,6 @@ module jdb_align_trust
 
   function automatic logic [LEAD_W-1:0] lead(input logic [ENERGY_W-1:0] value);
     return LEAD_W'(leading_one(LEAD_VALUE_W'(value)));
-  endfunction
-
-  // Right shift that brings the leading one down to bit top
-  function automatic logic [LEAD_W-1:0] fit_shift(input logic [LEAD_W-1:0] lead_bit,
-                                                  input logic [LEAD_W-1:0] top);
-    return (lead_bit > top) ? lead_bit - top : '0;
   endfunction
 
 `ifndef SYNTHESIS
