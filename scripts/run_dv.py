@@ -2,6 +2,7 @@
 """Run the top-level testbench's tests and print one verdict line per test."""
 
 import argparse
+import fnmatch
 import os
 import re
 import subprocess
@@ -83,7 +84,7 @@ def main():
     parser.add_argument("--build", default="build/dv")
     parser.add_argument("--set", choices=["ci", "long"], default="ci")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--only", nargs="*", default=None)
+    parser.add_argument("--only", nargs="*", default=None, help="test names or shell patterns")
     parser.add_argument("--no-assert", action="store_true", help="debug aid: leave the RTL assertions off")
     args = parser.parse_args()
 
@@ -107,7 +108,7 @@ def main():
         for name, test_set in names:
             if test_set != args.set:
                 continue
-            if args.only and name not in args.only:
+            if args.only and not any(fnmatch.fnmatchcase(name, pattern) for pattern in args.only):
                 continue
             jobs.append((binary, name))
 
