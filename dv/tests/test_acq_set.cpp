@@ -193,7 +193,8 @@ int64_t one_channel_watchdog(const AcqDraw& draw) { return 2 * (draw.fft_size + 
 // Seeds of the long set, and seeds that missed, replayed under their own names
 constexpr int SET_SEEDS = 24;
 constexpr int SET_LOAD_SEEDS = 3;
-const int directed_seeds[] = {0};
+const std::vector<int> directed_seeds = {1, 2, 6, 9, 11, 13, 14, 16, 17, 18, 22, 24};
+const std::vector<int> directed_load_seeds = {};
 
 struct SetRegistration {
   SetRegistration() {
@@ -203,7 +204,6 @@ struct SetRegistration {
                [draw](Env& env) { one_channel(env, draw); }, Set::Long);
     }
     for (int seed : directed_seeds) {
-      if (seed <= 0) continue;
       const AcqDraw draw = draw_case(seed);
       Register(format("acq_set_seed_%d", seed).c_str(), 1, one_channel_watchdog(draw),
                [draw](Env& env) { one_channel(env, draw); }, Set::Long);
@@ -211,6 +211,11 @@ struct SetRegistration {
     for (int seed = 1; seed <= SET_LOAD_SEEDS; seed++) {
       const AcqDraw draw = draw_case(1000 + seed);
       Register(format("acq_set_load_%d", 1000 + seed).c_str(), 2, one_channel_watchdog(draw) + 2 * (8192 + 192) * 40,
+               [draw](Env& env) { beside_load(env, draw, 8192); }, Set::Long);
+    }
+    for (int seed : directed_load_seeds) {
+      const AcqDraw draw = draw_case(seed);
+      Register(format("acq_set_load_seed_%d", seed).c_str(), 2, one_channel_watchdog(draw) + 2 * (8192 + 192) * 40,
                [draw](Env& env) { beside_load(env, draw, 8192); }, Set::Long);
     }
 

@@ -95,6 +95,8 @@ The CI set (`dv-test`):
 | `clock_reversal_4k` | small | 4K, 192 prefix, clock offset stepped from +10 to -10 ppm and back while tracking: lock held with no new acquisition, no symbol missing or dropped, every symbol above the floor, and over symbols 100 to 199 after each step the window at the FFT input within 0.02 sample rms of its place before the steps, `RESAMPLER_STEP` within 0.5 ppm of the clock, MER within 0.5 dB of the ideal receiver |
 | `first_symbols_after_lock` | small | the `relock_after_fade` link from its first lock: MER of the first 8 output symbols within 0.5 dB of the ideal receiver |
 | `first_symbols_after_correction` | small | the same on the `int_offset_edge` -0.5 subcarrier link, which locks after one integer correction |
+| `acq_set_ci_4k`, `acq_set_ci_8k` | small | one case of the acquisition set (`acq_set_*` below) each, with the FFT size pinned to 4K and 8K and the rest drawn from seeds 9,001 and 9,002 |
+| `acq_set_ci_load` | large | the same beside a loaded channel, 4K drawn from seed 9,003 while channel 1 streams 4K at the 192 prefix |
 
 The long set (`dv-long`):
 
@@ -109,5 +111,8 @@ The long set (`dv-long`):
 | `mer_budget` | small | the `e2e_4k_cp192` stimulus with the error the receiver adds over the ideal receiver split into common gain, phase and slope, per-subcarrier static and fluctuating parts, cells near exclusions, and its course by pattern period: the last four periods within the 0.5 dB allowance (3.86e-6). `JDB_BUDGET` changes SNR, phase noise, clock and carrier offset, interferer, estimator and timing-gear settings for one run, which is then not checked |
 | `mer_budget_floor` | small | the same link without noise, phase noise or clock offset: added error below 1.6e-6 |
 | `window_probe_*` | small | first window position at the FFT input over sizes, roll-offs and backoffs, with and without echoes, against the acquisition bounds |
+| `acq_set_1` to `acq_set_24` | small | blind acquisition of a case drawn from the seed (Verification plan, Acquisition set): mode and prefix in `ACQ_RESULT` and no `MODE_MISMATCH`, first output within one pattern period plus 16 symbols, MER of the first pattern period of output within 0.5 dB of the ideal receiver, and the window at the FFT input within 0.02 sample rms of the backoff over the second |
+| `acq_set_load_1001` to `acq_set_load_1003` | large | the same on channel 0 while channel 1 streams 8K at the 192 prefix, which must lose no symbol and keep its MER |
+| `acq_set_seed_N`, `acq_set_load_seed_N` | small, large | a seed of the set that has missed, replayed under its own name |
 
 A symbol-number wrap needs 65,536 symbols and is not run. The modular compare is covered by commits far behind the current symbol in `commit_rules`.
