@@ -63,7 +63,7 @@ Proofs
 Top-level tests
 ---------------
 
-The CI set and the long set are listed with what each checks in the testbench's README (``dv/README.md``). The CI set runs a few hundred symbols per test with small invented pilot periods, most on the small build and the two-channel tests on the large build. The long set (``make dv-long``) holds the 2,000-symbol timing run, the clock-step run and the 8K MER run, and is not part of CI.
+The CI set and the long set are listed with what each checks in the testbench's README (``dv/README.md``). The CI set runs a few hundred symbols per test with small invented pilot periods, most on the small build and the two-channel tests on the large build. The long set (``make dv-long``) holds the 2,000-symbol timing run, the clock-step run, the 8K MER run and the acquisition set, and is not part of CI.
 
 Timing probe at the FFT input
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -131,6 +131,185 @@ The ``window_probe_*`` tests of the long set measure the first checked window ov
      - 44.09, 44.21
 
 The step offset has the opposite sign to the clock offset, because it counts input samples per output sample. The absolute mean of the window is +23.17 samples throughout, which is the acquisition offset of Known issues. The worst symbol reaches 26.05 dB against the checker's 20 dB floor, at output symbol 334 just after the step back. An earlier version of the test measured symbols 100 to 131 after each step and read 0.0239 and 0.0243 sample, with the step offset still 0.3 ppm short, so the loop takes more than 100 symbols to settle from a 20 ppm step with the tracking gains that the testbench programs.
+
+Acquisition set
+~~~~~~~~~~~~~~~
+
+The acquisition set runs blind searches at the top level over cases drawn from a seed, so that the acquisition, the fill and the window alignment are checked together on the real transmitter. Each case draws from its own generator, so a seed gives the same case under any test name:
+
+.. list-table:: What a case draws
+   :header-rows: 1
+
+   * - Quantity
+     - Draw
+   * - FFT size
+     - 4K or 8K, equally likely
+   * - Prefix
+     - one of the five reset candidates (192, 256, 512, 768 and 1,024 samples)
+   * - Roll-off
+     - zero in one case of eight, equal to the prefix in one of eight, otherwise uniform between
+   * - Backoff
+     - uniform from 0 to 64 samples or half the clean prefix, whichever is less
+   * - Echoes
+     - three, at -12, -18 and -24 dB with random phases, each delayed uniformly by 1 to L - rolloff - backoff samples (at least 3)
+   * - Carrier and clock offset
+     - uniform over ±0.5 subcarrier and ±10 ppm
+   * - SNR
+     - 35 or 45 dB
+
+The transmitter sends every symbol with its raised-cosine roll-off and the tapered cyclic suffix of the Acquisition page (Suffix results), as it already did for every top-level test. The scattered-pilot pattern and the start phase are random as on every link, there is no interferer, and the firmware settings are those of the other links with blind search on and the acquisition registers at their reset values. A case runs until two scattered-pilot periods of output symbols have been checked, every one against the reference model, and then checks:
+
+.. list-table:: Checks of a case
+   :header-rows: 1
+
+   * - Check
+     - Limit
+   * - ``ACQ_RESULT``
+     - the drawn mode and prefix, and no ``MODE_MISMATCH`` counted
+   * - First output beat after the first input sample
+     - one scattered-pilot period plus 16 symbols (24 symbols with the invented tables)
+   * - MER over the first pattern period of output (symbols 0 to 7)
+     - within 0.5 dB of the ideal receiver on the same data cells
+   * - Window start at the FFT input over the second pattern period (symbols 8 to 15)
+     - below 0.02 sample rms from the sent symbol's start plus its prefix less the backoff
+
+The window limit is the specification's timing target, an rms timing error below 0.02 sample at the FFT input, measured by the timing probe as described above and from the same point, one pattern period after the first output. Over eight symbols the figure is mostly the mean offset that the window alignment leaves. Each case prints the draw and every figure on one ``NOTE`` line, and a case that misses names every check it missed.
+
+The large build runs the same case on channel 0 after channel 1 has locked and is streaming 8K at the 192 prefix. Both channels at the 192 prefix in 8K is the heaviest load of the FFT, so the case acquires next to the worst load that its own draw allows. Channel 1 must drop no symbol, skip no symbol number, keep its lock and keep its MER within 0.5 dB of the ideal receiver.
+
+.. list-table:: Tests of the acquisition set
+   :header-rows: 1
+
+   * - Tests
+     - Build
+     - Set
+     - Seeds
+   * - ``acq_set_1`` to ``acq_set_24``
+     - small
+     - long
+     - 1 to 24
+   * - ``acq_set_load_1001`` to ``acq_set_load_1003``
+     - large
+     - long
+     - 1,001 to 1,003
+   * - ``acq_set_seed_N``, ``acq_set_load_seed_N``
+     - small, large
+     - long
+     - every seed that has missed, replayed under its own name
+   * - ``acq_set_ci_4k``, ``acq_set_ci_8k``
+     - small
+     - CI
+     - 9,001 and 9,002 with the FFT size pinned to 4K and 8K
+   * - ``acq_set_ci_load``
+     - large
+     - CI
+     - 9,003 with the FFT size pinned to 4K, beside channel 1 in 4K at the 192 prefix
+
+``make dv-long`` runs the set with the rest of the long set. After ``make dv-build``, ``python3 scripts/run_dv.py --set long --only 'acq_set_*'`` runs it alone (``--only`` takes shell patterns). With ``--jobs 2`` the 24 small cases took 29 minutes on the loaded 8-core machine, 78 to 210 s each, about twice as long in 8K as in 4K.
+
+The figures below come from one run of the set on the RTL of commit ``ee36f29``. The acquisition and the window alignment were being changed at the time, so they are a baseline to run again, not a final result.
+
+.. list-table:: Acquisition set on commit ``ee36f29`` (``make dv-long``, ``make dv-test`` for the CI cases)
+   :header-rows: 1
+
+   * - Tests
+     - Cases
+     - Missed
+     - First output (symbols)
+     - MER less the ideal receiver's (dB)
+     - Window, symbols 8 to 15 (sample rms)
+   * - ``acq_set_1`` to ``acq_set_24``
+     - 24
+     - 12
+     - 20.53 to 24.40
+     - -0.71 to -0.17
+     - 0.0015 to 0.0978
+   * - ``acq_set_ci_4k``, ``acq_set_ci_8k``
+     - 2
+     - 1
+     - 20.90 to 21.39
+     - -0.28 to -0.27
+     - 0.0074 to 0.0259
+
+Every case found the drawn mode and prefix with no mismatch counted. The misses are:
+
+.. list-table:: Missed cases
+   :header-rows: 1
+
+   * - Seed
+     - Size, prefix, roll-off, backoff
+     - Carrier, clock, SNR
+     - Expected
+     - Seen
+   * - 1
+     - 8K, 192, 78, 46
+     - +0.150, -6.17 ppm, 45 dB
+     - window below 0.02 sample rms
+     - 0.0263 (mean -0.0261)
+   * - 2
+     - 4K, 192, 77, 25
+     - -0.155, -7.29 ppm, 35 dB
+     - window below 0.02 sample rms
+     - 0.0432 (mean -0.0431)
+   * - 6
+     - 4K, 512, 470, 20
+     - +0.467, -9.12 ppm, 45 dB
+     - window below 0.02 sample rms
+     - 0.0248 (mean -0.0244)
+   * - 9
+     - 4K, 768, 350, 15
+     - +0.205, -6.38 ppm, 45 dB
+     - MER 44.20 dB less 0.5, window below 0.02 sample rms
+     - 43.60 dB, 0.0246 (first window 1.68 samples off)
+   * - 11
+     - 8K, 1,024, 220, 16
+     - +0.313, -1.68 ppm, 45 dB
+     - first output within 24 symbols
+     - 24.40 symbols
+   * - 13
+     - 4K, 1,024, 687, 8
+     - -0.069, -2.29 ppm, 45 dB
+     - MER 44.26 dB less 0.5
+     - 43.55 dB (first window 20.5 samples off)
+   * - 14
+     - 4K, 1,024, 0, 4
+     - -0.201, -6.08 ppm, 35 dB
+     - MER 34.26 dB less 0.5
+     - 33.59 dB (first window 30.1 samples off)
+   * - 16
+     - 4K, 768, 768, 0
+     - +0.342, -4.25 ppm, 45 dB
+     - MER 44.00 dB less 0.5
+     - 43.43 dB
+   * - 17
+     - 8K, 192, 192, 0
+     - -0.248, +4.81 ppm, 45 dB
+     - window below 0.02 sample rms
+     - 0.0978 (mean +0.0977)
+   * - 18
+     - 4K, 192, 82, 40
+     - +0.259, -6.13 ppm, 45 dB
+     - window below 0.02 sample rms
+     - 0.0204 (mean -0.0202)
+   * - 22
+     - 4K, 1,024, 567, 62
+     - -0.207, +9.17 ppm, 35 dB
+     - MER 34.25 dB less 0.5, window below 0.02 sample rms
+     - 33.61 dB, 0.0406 (first window 10.5 samples off)
+   * - 24
+     - 8K, 512, 480, 7
+     - -0.076, +0.85 ppm, 35 dB
+     - window below 0.02 sample rms
+     - 0.0207 (mean +0.0206)
+   * - 9,002 (``acq_set_ci_8k``)
+     - 8K, 512, 0, 26
+     - +0.088, +9.36 ppm, 35 dB
+     - window below 0.02 sample rms
+     - 0.0259 (mean +0.0250)
+
+Two patterns stand out. Eight of the misses leave the window a steady 0.02 to 0.1 sample from the backoff one pattern period into the output, with almost no spread about that mean, so the window alignment had not finished or settles off the direct path. The worst is seed 17, with the roll-off equal to the 192 prefix and no backoff. In four 4K cases with the 768 and 1,024 prefixes (seeds 9, 13, 14 and 22) the first output windows were still 1.7 to 30 samples from the backoff, where the alignment had 42 to 62 samples to move at most 8 per symbol, so the first pattern period of output lost 0.6 to 0.7 dB of MER. Seed 11 is 0.40 symbol over the first-output limit. Each missed seed is a directed case (``acq_set_seed_N``) and, with its set case, is listed in ``dv/known_failures.txt`` with its figure. The directed cases replay the same stimulus and gave the same figures.
+
+The large cases (``acq_set_load_1001`` to ``acq_set_load_1003`` and ``acq_set_ci_load``) have not been run yet. The large build was still compiling when the small cases had finished, so they have no figures here.
 
 Cover points
 ------------
@@ -495,10 +674,13 @@ Failing tests:
 * ``clock_step_8k_run`` (``make dv-long``): the same steps with the per-symbol floor at 15 dB, so the run reaches its end. Only the step symbol reads below 20 dB (19.96 dB), lock holds and no symbol is missing, but the timing error at the FFT input over the run is 0.1068 sample rms (peak 0.71, mean -0.004) against 0.02. Each instant 20 ppm step moves the windows by about 0.18 sample per 8K symbol until the re-pull lands about four symbols later, and those symbols dominate the rms. The figure for a steady clock is that of ``timing_8k_2000``.
 * 34 directed acquisition seeds (``acq_seed_*``) and 2 of the 300 CI sweep cases (``acq_sweep_*``) in ``test-frontend``, see below.
 * 16 of the 34 directed acquisition cases with a cyclic suffix (``acq_*_sfx``) and 47 of the 300 sweep cases with a suffix (``acq_sfx_sweep_*``) in ``test-frontend``. Most have a roll-off above three quarters of the prefix, where the suffix correction overshoots, or are cases where the correction does not apply (the 192 prefix with a roll-off of 64 at 17 dB, and roll-offs below half the prefix with echoes), so the boundary stays late (Acquisition page, suffix results).
+* ``acq_set_ci_8k`` (``make dv-test``): seed 9,002, 8K with the 512 prefix and no roll-off. The window at the FFT input is 0.0259 sample rms from the backoff over output symbols 8 to 15 against 0.02 (mean +0.0250).
+* 12 of the 24 small cases of the acquisition set (``make dv-long``) and their directed cases ``acq_set_seed_N`` (`Acquisition set`_, Missed cases). The window is 0.0204 to 0.0978 sample rms from the backoff against 0.02 at seeds 1, 2, 6, 9, 17, 18, 22 and 24. The MER of the first pattern period of output is 0.57 to 0.71 dB below the ideal receiver's at seeds 9, 13, 14, 16 and 22. The first output comes after 24.40 symbols against 24 at seed 11.
 * Mutant row 1 survives ``test-frontend``. ``make prove-mutant-01`` proves it equivalent to the product (eqy, and a proof from reset of the two pair-register partitions), but both waivers are taken.
 
 Targets not met:
 
+* The large cases of the acquisition set (``acq_set_load_*`` and ``acq_set_ci_load``) have not been run.
 * Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq``), 29 miss: 19 searches take more than 5 symbols (at most 6.81), 6 boundaries are 1 to 6 samples too early and 2 are 6 to 7 samples too late against the test's bounds, 1 angle error is 437 of 2^16, and 1 search reports a 192-sample prefix for a 256-sample one. With the transmitter's cyclic suffix, 47 of the 300 sweep cases of ``make test-frontend`` and 476 of the 3,000 of ``make sweep-acq`` miss, against 239 and 2,369 before the acquisition corrected for the suffix (Acquisition page, suffix results).
 * ``make pnr`` has routed nine of the 12 units in its list without a failure, ``jdb_pilot_lock`` on its second run (`Layout`_). The runs used the RTL before the window alignment, and ``jdb_loop``, ``jdb_chan_ctrl``, ``jdb_out`` and ``jdb_regs`` have changed since without a new layout. ``jdb_reorder`` and ``jdb_fft_inbuf`` have not been routed, and ``jdb_eq`` was not reached in the time of the run. The seven units past about 40,000 cells and the whole design have not been placed, and ``make synth`` stops after the floorplan's first step.
 * The gate-level checks have run on unit netlists only (`Gate-level checks`_). The netlist of the whole design has not been simulated.
