@@ -52,8 +52,14 @@ $(foreach size,4 6 8 10 12 13,\
 PNR_SHELL_jdb_chest = jdb_chest_update jdb_chest_coef jdb_chest_smooth
 PNR_PARTS_jdb_chest = jdb_chest_update jdb_chest_coef jdb_chest jdb_chest_smooth
 
-# The shell of jdb_align keeps about 60,000 cells of its own, over the size of a layout
-PNR_SHELL_jdb_align = jdb_cordic_rot jdb_align_solve
-PNR_PARTS_jdb_align = jdb_cordic_rot_align jdb_align_solve jdb_align
+# The discriminator's rotator, solve, two window engines (the fine one plain, the nested one
+# squared) and trust test, each alone
+PNR_SHELL_jdb_align = jdb_cordic_rot jdb_align_solve jdb_align_term jdb_align_trust
+PNR_PARTS_jdb_align = jdb_cordic_rot_align jdb_align_solve jdb_align_term_fine \
+  jdb_align_term_nested jdb_align_trust jdb_align
 PNR_MODULE_jdb_cordic_rot_align = jdb_cordic_rot
 PNR_PARAMS_jdb_cordic_rot_align = WIDTH 19
+PNR_MODULE_jdb_align_term_fine = jdb_align_term
+PNR_PARAMS_jdb_align_term_fine = SQUARE 0
+PNR_MODULE_jdb_align_term_nested = jdb_align_term
+PNR_PARAMS_jdb_align_term_nested = SQUARE 1

@@ -56,7 +56,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, 
 | `make unit-timing` | a slow-corner timing spot check of each unit without wires, with its cells, flops and area (needs `FLOW_HOME`) |
 | `make synth` | flat synthesis of both builds through the OpenROAD flow, the floorplan's first step and its slow-corner timing (needs `FLOW_HOME`) |
 | `make pnr` | place and route of the units in `PNR_UNITS`, one at a time, to detailed route, with a table of routed nets, router violations and setup and hold slack at both corners (needs `FLOW_HOME`, outside CI) |
-| `make gate` | gate-level checks of unit netlists: `gate-sim`, `gate-x` and `gate-dv` (needs `FLOW_HOME` and Icarus, outside CI) |
+| `make gate` | gate-level checks of unit netlists: `gate-sim`, `gate-x` and `gate-dv` (needs `FLOW_HOME` and Icarus, outside CI); after `make synth`, `make gate-top-x` (the whole netlist from X in Icarus), `make gate-top-dv` (the whole netlist through `e2e_4k_cp192`) and `make gate-units-dv` (the small top level with every unit as its own netlist) |
 
 `.ci/run` installs the Python packages and runs `make lint`, `make elab`, `make test`, `make coverage` and `make mutants`.
 
@@ -152,19 +152,19 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | `jdb_halfband` | 51,949 | whole, as it has no submodule and no size parameter | not run, over the size of a layout |
 | `jdb_resampler` | 49,313 | by parts: `jdb_half_phase` (7,779) and the shell (41,491) | queued |
 | `jdb_derotator` | 15,038 | whole | passed in an earlier run on older RTL and constraints, queued |
-| `jdb_acq` | 59,647 | by parts: `jdb_acq_corr` (19,697), `jdb_acq_metric` (16,258), `jdb_acq_refine` (14,804), `jdb_acq_report` with its CORDIC and reciprocal (about 23,200), `jdb_acq_run` with `LAG` 4,096 and 8,192 (2,611 and 2,675), and the shell (1,010) | queued |
+| `jdb_acq` | 70,449 | by parts: `jdb_acq_corr` (19,697), `jdb_acq_metric` (16,258), `jdb_acq_refine` (14,804), `jdb_acq_report` with its CORDIC and reciprocal (about 23,200), `jdb_acq_run` with `LAG` 4,096 and 8,192 (2,611 and 2,675), and the shell (1,010), part counts of the RTL before the suffix correction was rebuilt | queued |
 | `jdb_window` | 1,360 | whole | passed in an earlier run on older RTL and constraints, queued |
 | `jdb_fft_inbuf` | 3,502 | whole | passed global route, stopped by hand in detailed route for memory |
 | `jdb_fft_sched` | 686 | whole | passed in an earlier run on older RTL and constraints, queued |
 | `jdb_fft` | 90,163 | by parts: `jdb_fft_stage0`, `jdb_fft_stage` with `STAGE` 1 to 12 (1,144 to 1,308 each, with delay lines of 39 to 2,496), `jdb_fft_twiddle` with `LOG2_SIZE` 13, 12, 10, 8, 6 and 4 (9,819 to 15,023), `jdb_fft_tagq` (1,078), and the shell (414) | queued |
 | `jdb_reorder` | 1,555 | whole | passed global route, stopped by hand in detailed route for memory |
 | `jdb_map` | 42,939 | by parts: `jdb_map_stream` (1,578), `jdb_map_phase` (1,582), `jdb_map_expand` (1,027) and the shell (40,733) | queued |
-| `jdb_cp_track` | 59,021 | by parts: `jdb_cmult` with `OUT_W` 32 and `SHIFT` 4 (10,956), `jdb_cordic_vec` (about 15,700), `jdb_track_solve` with its multiplier and reciprocal (about 19,800), and the shell (22,467) | queued |
+| `jdb_cp_track` | 54,919 | by parts: `jdb_cmult` with `OUT_W` 32 and `SHIFT` 4 (10,956), `jdb_cordic_vec` (about 15,700), `jdb_track_solve` with its multiplier and reciprocal (about 15,300), and the shell (21,903) | queued |
 | `jdb_pilot_lock` | 19,722 | whole | passed in an earlier run on older RTL and constraints, queued |
-| `jdb_loop` | 16,103 | whole, with `APPLY_4K` 3 and `APPLY_8K` 2 | passed in an earlier run, RTL changed since, queued until its split into modules |
+| `jdb_loop` | 33,584 | whole, with `APPLY_4K` 3, `APPLY_8K` 2, `ALIGN_4K` 4 and `ALIGN_8K` 2, its three submodules (`jdb_loop_align`, `jdb_loop_land`, `jdb_loop_pull`) inside | passed in an earlier run, RTL changed since, queued |
 | `jdb_eq_derot` | 20,296 | whole | passed in an earlier run on older RTL and constraints, queued |
-| `jdb_chest` | 151,039 | by parts: `jdb_chest_update` (22,839), `jdb_chest_coef` (28,695), `jdb_chest_smooth` (about 99,600 with its reciprocal) and the shell (about 21,700 with its FIFOs, reciprocal and logarithms) | not run, `jdb_chest_smooth` over the size of a layout |
-| `jdb_align` | 87,885 | by parts: `jdb_cordic_rot` with `WIDTH` 19 (about 18,100), `jdb_align_solve` with its reciprocal (about 16,000), and the shell (60,290) | not run, shell over the size of a layout |
+| `jdb_chest` | 143,719 | by parts: `jdb_chest_update` (22,859), `jdb_chest_coef` (13,637), `jdb_chest_smooth` (about 94,800 with its reciprocal) and the shell (about 21,400 with its FIFOs, reciprocal and logarithms) | not run, `jdb_chest_smooth` over the size of a layout |
+| `jdb_align` | 73,960 | by parts: `jdb_cordic_rot` with `WIDTH` 19 (about 18,100), `jdb_align_solve` with its reciprocal (about 16,200), `jdb_align_term` with `SQUARE` 0 and 1 (13,071 and 14,400), `jdb_align_trust` (4,642) and the shell (15,430) | queued |
 | `jdb_eq` | 28,221 | whole | queued, never reached |
 | `jdb_out` | 1,613 | whole | passed in an earlier run, RTL changed since, queued |
 | `jdb_regs` | 9,870 | whole, with `jdb_regs_chan` | passed in an earlier run, RTL changed since, queued |
