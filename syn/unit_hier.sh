@@ -12,25 +12,7 @@ work=build/timing
 out=$work/$top.hier
 mkdir -p "$work/lib" "$out"
 
-# RVT cells at the SS corner, as in syn/unit_timing.sh
-seq_lib=$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-libs=$seq_lib
-for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 \
-  OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120; do
-  lib=$work/lib/asap7sc7p5t_$name.lib
-  if [ ! -f "$lib" ]; then
-    gunzip -c "$lib_dir/asap7sc7p5t_$name.lib.gz" >"$lib.$$"
-    mv "$lib.$$" "$lib"
-  fi
-  libs="$libs $lib"
-done
-
-lib_args=""
-for lib in $libs; do
-  lib_args="$lib_args -liberty $lib"
-done
-abc_script="+strash;&get,-n;&dch,-f;&nf,{D};&put;buffer,-c,-p;topo;stime,-c;upsize,-c,{D};dnsize,-c,{D}"
-dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
+. "$(dirname "$0")/unit_libs.sh"
 printf 'set_driving_cell BUFx2_ASAP7_75t_R\nset_load 3.898\n' >"$out/abc.constr"
 
 # No optimization crosses a module boundary, so the sum is larger than the flat count

@@ -42,7 +42,8 @@ def main(work):
     shutil.copy(ROOT / "rtl/jdb_pkg.sv", work / "jdb_pkg.sv")
     (work / "gate_eqy.sv").write_text(gate)
     (work / "gate.sv").write_text(re.sub(r"^module jdb_acq_corr$", "module jdb_acq_corr_mutant", gate, flags=re.M))
-    for name in ("jdb_ram_sp_box.sv", "pair_miter.sv", "pair.sby", "equiv.eqy"):
+    shutil.copy(ROOT / "dv/mutants/jdb_ram_sp_box.sv", work / "jdb_ram_sp_box.sv")
+    for name in ("pair_miter.sv", "pair.sby", "equiv.eqy"):
         shutil.copy(HERE / name, work / name)
 
     env = {"TMPDIR": "/tmp", "PATH": subprocess.os.environ["PATH"]}
