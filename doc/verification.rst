@@ -207,6 +207,32 @@ The large build runs the same case on channel 0 after channel 1 has locked and i
 
 ``make dv-long`` runs the set with the rest of the long set. After ``make dv-build``, ``python3 scripts/run_dv.py --set long --only 'acq_set_*'`` runs it alone (``--only`` takes shell patterns). With ``--jobs 2`` the 24 small cases took 29 minutes on the loaded 8-core machine, 78 to 210 s each, about twice as long in 8K as in 4K.
 
+The set was run again on the final RTL of this tree, after the acquisition's suffix correction, the alignment's trust test and the loop's earlier pull-in had landed:
+
+.. list-table:: Acquisition set on the final RTL (``make dv-long``, ``make dv-test`` for the CI cases)
+   :header-rows: 1
+
+   * - Tests
+     - Cases
+     - Missed
+     - First output (symbols)
+     - MER less the ideal receiver's (dB)
+     - Window, symbols 8 to 15 (sample rms)
+   * - ``acq_set_1`` to ``acq_set_24``
+     - 24
+     - 7 (seeds 9, 11, 13, 14, 16, 17 and 22)
+     - 19.59 to 23.29
+     - -0.63 to -0.17
+     - 0.0000 to 0.0824, and 43.97 for seed 11
+   * - ``acq_set_ci_4k``, ``acq_set_ci_8k``, ``acq_set_ci_load``
+     - 3
+     - 0
+     - 19.96 to 21.99
+     - -0.27 to -0.25
+     - 0.0039 to 0.0056
+
+Every case found the drawn mode and prefix. Five of the twelve earlier misses now pass (seeds 1, 2, 6, 18 and 24), and no case that passed before misses. Seeds 9, 13, 14, 16 and 22 still lose 0.51 to 0.61 dB of MER over the first pattern period, and seed 17 (roll-off equal to the 192 prefix, no backoff) still leaves the window 0.082 sample from the backoff. Seed 11 (8K, 1,024 prefix, roll-off 220, echoes at 150, 371 and 399 samples) now reaches its first output within the limit (23.29 symbols), but its windows sit a steady 43.97 samples early and ``WINDOW_ALIGN`` reads zero, so the alignment never issued a step. That is inside its pull-in of about ±95 samples, and the earlier run did not show it.
+
 The figures below come from one run of the set on the RTL of commit ``ee36f29``. The acquisition and the window alignment were being changed at the time, so they are a baseline to run again, not a final result.
 
 .. list-table:: Acquisition set on commit ``ee36f29`` (``make dv-long``, ``make dv-test`` for the CI cases)
@@ -822,7 +848,6 @@ Failing tests:
 * ``clock_step_8k``, ``clock_step_8k_coupled`` and ``clock_step_8k_run`` (``make dv-long``) check the specification's rule for a clock step: only the symbol in which each step falls is exempt from the 20 dB floor, and from the fifth symbol after it the window at the FFT input must stay within 0.02 sample rms and, a pattern period later, the MER within 0.5 dB of the ideal receiver. ``clock_step_8k_run`` also checks the timing over the whole run against 0.02. On the current loop ``clock_step_8k_run`` meets the timing and MER parts: 0.0031, 0.0014 and 0.0029 sample rms before the steps and after each (peaks 0.0117, 0.0042 and 0.0089), and MER 34.19, 34.20 and 34.20 dB against 34.26, 34.26 and 34.24 dB. The window is back within 0.003 sample from the fourth symbol after each step, with a peak of 0.377 sample on the second. It fails the floor on tx symbol 571 at 19.96 dB, the symbol after the step symbol 570 (20.00 dB, exempt, like the first step's symbol 320 at 19.91 dB). Its window runs entirely at the old step, as does the next one (20.03 dB), and at 20 ppm in 8K such a window carries inter-carrier interference close to the floor before any correction can land. The timing over the whole run is 0.0246 sample rms (peak 0.377, mean -0.0006) against 0.02, from 0.1068 with the earlier re-pull. ``clock_step_8k`` and ``clock_step_8k_coupled`` were not run to their end on the current loop. The same loop settles ``clock_reversal_4k`` to 0.0002 and 0.0007 sample rms about its place after the two steps, against 0.0071 and 0.0053 before (``make dv-test``).
 * 26 directed acquisition seeds (``acq_seed_*``) and 1 of the 300 CI sweep cases (``acq_sweep_*``) in ``test-frontend``, see below.
 * 6 of the 34 directed acquisition cases with a cyclic suffix (``acq_*_sfx``), 7 of the 300 sweep cases with a suffix (``acq_sfx_sweep_*``) and the 110 replayed suffix seeds of ``make sweep-acq`` (``acq_sfx_seed_*``) in ``test-frontend``. Most take a symbol too long or come out 1 to 17 samples beyond the late bound. In the cases traced, echoes had pulled one peak away from the next or hidden the suffix from the suffix test. Two of the directed cases passed with the previous design and miss now: ``acq_8k_l1024_r128_s3000_c1_sfx`` (20 samples late, because at 17 dB the boundary-score peak came only 10 samples before the newest-sample peak, short of the suffix test's 16) and ``acq_8k_l256_r128_s5000_c3_sfx`` (35 samples early against 34, from the scatter of the coherence peak at 17 dB). The directed cases draw their noise from one random stream shared in order, so a change in the search time of an earlier case changes the noise of every later one. A fix tried for these two passed both but moved seven other cases across their bounds that way, and was not kept (Acquisition page, suffix results).
-* ``acq_set_ci_8k`` (``make dv-test``): seed 9,002, 8K with the 512 prefix and no roll-off. The window at the FFT input is 0.0259 sample rms from the backoff over output symbols 8 to 15 against 0.02 (mean +0.0250).
 * 12 of the 24 small cases of the acquisition set (``make dv-long``) and their directed cases ``acq_set_seed_N`` (`Acquisition set`_, Missed cases). The window is 0.0204 to 0.0978 sample rms from the backoff against 0.02 at seeds 1, 2, 6, 9, 17, 18, 22 and 24. The MER of the first pattern period of output is 0.57 to 0.71 dB below the ideal receiver's at seeds 9, 13, 14, 16 and 22. The first output comes after 24.40 symbols against 24 at seed 11.
 
 Targets not met:

@@ -79,15 +79,17 @@ Each figure names the target that measured it. Targets of the specification that
 | Line and branch coverage of the RTL, cover points | 99.0% of lines (4,639 of 4,688), 97.5% of branches (2,018 of 2,069), 20 of 20 cover points hit | `make coverage` |
 | Mutants | 30 rows: 27 killed (row 14 by `e2e_4k_cp192` on the small top-level model), rows 1 and 24 proved equivalent by eqy proofs that the run executes (`make prove-mutant-01`, `make prove-mutant-24`), row 28 waived as equivalent | `make mutants` |
 | Worst unit slack at 2,441 ps, slow corner, no wires | +931 ps (`jdb_map`) | `make unit-timing` |
-| Equalized MER, `e2e_4k_cp192` (45 dB SNR, three echoes, tone 25 dB above data in an exclusion band, +10 ppm) | 44.11 dB against 44.21 dB for the ideal receiver | `make dv-test` |
-| Equalized MER, `e2e_4k_cp1024` (35 dB SNR) | 34.10 dB against 34.27 dB | `make dv-test` |
-| Equalized MER, `two_channel_load` (both channels 4K, 192 prefix, +10 ppm) | 44.02 and 44.09 dB against 44.26 and 44.25 dB, no sample refused | `make dv-test` |
+| Equalized MER, `e2e_4k_cp192` (45 dB SNR, three echoes, tone 25 dB above data in an exclusion band, +10 ppm) | 44.12 dB against 44.21 dB for the ideal receiver | `make dv-test` |
+| Equalized MER, `e2e_4k_cp1024` (35 dB SNR) | 34.11 dB against 34.27 dB | `make dv-test` |
+| Equalized MER, `two_channel_load` (both channels 4K, 192 prefix, +10 ppm) | 44.13 and 44.12 dB against 44.26 and 44.25 dB, no sample refused | `make dv-test` |
 | Layouts routed with no unrouted net, no router violation and no negative slack at WC and BC, 2,441 ps, present constraints | none of the 59 layouts of the plan, `jdb_reorder` and `jdb_fft_inbuf` stopped by hand in detailed route for memory (earlier runs on older RTL and constraints in the verification plan, Layout) | `make pnr` |
 | Scheduler netlist (synthesized and routed) through its unit test | 9 passed, 0 failed | `make gate-sim` |
 | Unit netlists left with every control output known after reset from X | 12 of 12 synthesized, 9 of 9 routed | `make gate-x` |
 | `e2e_4k_cp192` with eight units as synthesized netlists, and with three as routed netlists, on the RTL before the window alignment | passes, beat digest equal to the RTL build of that commit | `make gate-dv` |
 | Channel 0 output with channel 1 idle and disturbed (`isolation_compare`) | beat for beat identical | `make dv-test` |
-| First valid symbol, blind search, pattern period 8 (limit 24 symbols) | 20.63 symbols (8K, 1,024 prefix), 21.87 symbols (4K, 192 prefix), at most 22.34 over the CI set | `make dv-test` |
+| First valid symbol, blind search, pattern period 8 (limit 24 symbols) | 19.51 symbols (8K, 1,024 prefix), 21.87 symbols (4K, 192 prefix), at most 22.71 over the CI set | `make dv-test` |
+| Reliability mean against the true \|H\|² over noise variance, steady state (`reliability_4k_45db`, `reliability_4k_35db`; 8K cases in `make dv-long`) | -0.03 and +0.10 dB in 4K on this tree, -0.01 and +0.09 dB in 8K on the estimator change before the merge, against the specified -0.9 to +0.6 dB | `make dv-test`, `make dv-long` |
+| Top-level blind acquisition set, 24 seeded small cases (both sizes, every prefix, roll-off 0 to the prefix, suffix, three echoes, ±0.5 subcarrier, ±10 ppm, 35 and 45 dB) | 17 pass; 7 miss (first-period MER 0.51 to 0.63 dB short at five, window 0.082 sample at one, 43.97 samples early with no alignment at one); the three CI cases and `acq_set_load_1001` pass | `make dv-long`, `make dv-test` |
 | Acquisition sweep, 300 seeded cases in CI and 3,000 outside, each without and with the cyclic suffix | 1 and 22 misses without the suffix, 7 and 110 with it, search 3.94 to 6.81 symbols | `make test-frontend`, `make sweep-acq` |
 | Equalized MER, `mer_8k` (8K, four exclusion bands, echoes to 950 samples) | 44.08 dB against 44.20 dB | `make dv-long` |
 | Equalized MER, `two_channel_load_long` (400 symbols, both channels 4K/192, then 8K/192, +10 ppm) | 44.13 and 44.13 dB (4K), 44.06 and 44.11 dB (8K) against 44.21 and 44.19 dB, no sample refused | `make dv-long` |
