@@ -231,7 +231,7 @@ The set was run again on the final RTL of this tree, after the acquisition's suf
      - -0.27 to -0.25
      - 0.0039 to 0.0056
 
-Every case found the drawn mode and prefix. Five of the twelve earlier misses now pass (seeds 1, 2, 6, 18 and 24), and no case that passed before misses. Seeds 9, 13, 14, 16 and 22 still lose 0.51 to 0.61 dB of MER over the first pattern period, and seed 17 (roll-off equal to the 192 prefix, no backoff) still leaves the window 0.082 sample from the backoff. Seed 11 (8K, 1,024 prefix, roll-off 220, echoes at 150, 371 and 399 samples) now reaches its first output within the limit (23.29 symbols), but its windows sit a steady 43.97 samples early and ``WINDOW_ALIGN`` reads zero, so the alignment never issued a step. That is inside its pull-in of about ±95 samples, and the earlier run did not show it.
+Every case found the drawn mode and prefix. Five of the twelve earlier misses now pass (seeds 1, 2, 6, 18 and 24), and no case that passed before misses. Seeds 9, 13, 14, 16 and 22 still lose 0.51 to 0.63 dB of MER over the first pattern period, and seed 17 (roll-off equal to the 192 prefix, no backoff) still leaves the window 0.082 sample from the backoff. Seed 11 (8K, 1,024 prefix, roll-off 220, echoes at 150, 371 and 399 samples) now reaches its first output within the limit (23.29 symbols), but its windows sit a steady 43.97 samples early and ``WINDOW_ALIGN`` reads zero, so the alignment never issued a step. A copy of the RTL with the trust test taken out (a diagnostic, not the product) moved the windows 6 samples further early onto a wrong peak, so the discriminator does not pull in from 44 samples in this echo profile, and the trust test keeps it from moving the windows the wrong way. In the earlier run, on the previous acquisition, this case missed only its first-output limit and its windows were aligned.
 
 The figures below come from one run of the set on the RTL of commit ``ee36f29``. The acquisition and the window alignment were being changed at the time, so they are a baseline to run again, not a final result.
 
@@ -335,7 +335,7 @@ Every case found the drawn mode and prefix with no mismatch counted. The misses 
 
 Two patterns stand out. Eight of the misses leave the window a steady 0.02 to 0.1 sample from the backoff one pattern period into the output, with almost no spread about that mean, so the window alignment had not finished or settles off the direct path. The worst is seed 17, with the roll-off equal to the 192 prefix and no backoff. In four 4K cases with the 768 and 1,024 prefixes (seeds 9, 13, 14 and 22) the first output windows were still 1.7 to 30 samples from the backoff, where the alignment had 42 to 62 samples to move at most 8 per symbol, so the first pattern period of output lost 0.6 to 0.7 dB of MER. Seed 16, with the roll-off equal to the 768 prefix and no backoff, lost 0.57 dB with its windows within 0.02 sample from the first output on. Seed 11 is 0.40 symbol over the first-output limit. Each missed seed is a directed case (``acq_set_seed_N``) and, with its set case, is listed in ``dv/known_failures.txt`` with its figure. The directed cases replay the same stimulus and gave the same figures.
 
-The large cases (``acq_set_load_1001`` to ``acq_set_load_1003`` and ``acq_set_ci_load``) have not been run yet. The large build was still compiling when the small cases had finished, so they have no figures here.
+The large cases (``acq_set_load_1001`` to ``acq_set_load_1003`` and ``acq_set_ci_load``) were not run on commit ``ee36f29``. On the final RTL all four pass, with channel 1 streaming 8K at the 192 prefix beside the acquiring channel and losing no symbol.
 
 Cover points
 ------------
@@ -848,14 +848,13 @@ Failing tests:
 * ``clock_step_8k``, ``clock_step_8k_coupled`` and ``clock_step_8k_run`` (``make dv-long``) check the specification's rule for a clock step: only the symbol in which each step falls is exempt from the 20 dB floor, and from the fifth symbol after it the window at the FFT input must stay within 0.02 sample rms and, a pattern period later, the MER within 0.5 dB of the ideal receiver. ``clock_step_8k_run`` also checks the timing over the whole run against 0.02. On the current loop ``clock_step_8k_run`` meets the timing and MER parts: 0.0031, 0.0014 and 0.0029 sample rms before the steps and after each (peaks 0.0117, 0.0042 and 0.0089), and MER 34.19, 34.20 and 34.20 dB against 34.26, 34.26 and 34.24 dB. The window is back within 0.003 sample from the fourth symbol after each step, with a peak of 0.377 sample on the second. It fails the floor on tx symbol 571 at 19.96 dB, the symbol after the step symbol 570 (20.00 dB, exempt, like the first step's symbol 320 at 19.91 dB). Its window runs entirely at the old step, as does the next one (20.03 dB), and at 20 ppm in 8K such a window carries inter-carrier interference close to the floor before any correction can land. The timing over the whole run is 0.0246 sample rms (peak 0.377, mean -0.0006) against 0.02, from 0.1068 with the earlier re-pull. ``clock_step_8k`` and ``clock_step_8k_coupled`` were not run to their end on the current loop. The same loop settles ``clock_reversal_4k`` to 0.0002 and 0.0007 sample rms about its place after the two steps, against 0.0071 and 0.0053 before (``make dv-test``).
 * 26 directed acquisition seeds (``acq_seed_*``) and 1 of the 300 CI sweep cases (``acq_sweep_*``) in ``test-frontend``, see below.
 * 6 of the 34 directed acquisition cases with a cyclic suffix (``acq_*_sfx``), 7 of the 300 sweep cases with a suffix (``acq_sfx_sweep_*``) and the 110 replayed suffix seeds of ``make sweep-acq`` (``acq_sfx_seed_*``) in ``test-frontend``. Most take a symbol too long or come out 1 to 17 samples beyond the late bound. In the cases traced, echoes had pulled one peak away from the next or hidden the suffix from the suffix test. Two of the directed cases passed with the previous design and miss now: ``acq_8k_l1024_r128_s3000_c1_sfx`` (20 samples late, because at 17 dB the boundary-score peak came only 10 samples before the newest-sample peak, short of the suffix test's 16) and ``acq_8k_l256_r128_s5000_c3_sfx`` (35 samples early against 34, from the scatter of the coherence peak at 17 dB). The directed cases draw their noise from one random stream shared in order, so a change in the search time of an earlier case changes the noise of every later one. A fix tried for these two passed both but moved seven other cases across their bounds that way, and was not kept (Acquisition page, suffix results).
-* 12 of the 24 small cases of the acquisition set (``make dv-long``) and their directed cases ``acq_set_seed_N`` (`Acquisition set`_, Missed cases). The window is 0.0204 to 0.0978 sample rms from the backoff against 0.02 at seeds 1, 2, 6, 9, 17, 18, 22 and 24. The MER of the first pattern period of output is 0.57 to 0.71 dB below the ideal receiver's at seeds 9, 13, 14, 16 and 22. The first output comes after 24.40 symbols against 24 at seed 11.
+* 7 of the 24 small cases of the acquisition set (``make dv-long``, final RTL) and their directed cases ``acq_set_seed_N`` (`Acquisition set`_). The MER of the first pattern period of output is 0.51 to 0.63 dB below the ideal receiver's at seeds 9, 13, 14, 16 and 22, all 4K with the 768 or 1,024 prefix. The window is 0.082 sample rms from the backoff at seed 17 (roll-off equal to the 192 prefix, no backoff). At seed 11 the acquisition leaves the windows 43.97 samples early and the alignment issues no step. With the trust test taken out of a copy of the RTL (a diagnostic, not the product) the discriminator settles 6 samples further early on a wrong peak, so the trust test is right to hold ``o_ok`` low, and the miss is the discriminator's pull-in in this echo profile (echoes at 150, 371 and 399 samples).
 
 Targets not met:
 
 * Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq``), 23 miss: 19 searches take more than 5 symbols (at most 6.81), 2 boundaries are 6 and 7 samples too late against the test's bounds, 1 angle error is 437 of 2^16, and 1 search finds nothing. With the transmitter's cyclic suffix, 7 of the 300 sweep cases of ``make test-frontend`` and 110 of the 3,000 of ``make sweep-acq`` miss (47 and 476 with the previous suffix correction): 78 searches take more than 5 symbols (at most 6.80), 31 boundaries are 5 to 21 samples late, 10 are early beyond their bound (9 by 1 to 7 samples, one with a wrong prefix) and 4 searches find nothing. The boundary errors lie between -94 and +21 samples, the early side mostly the lead (Acquisition page, suffix results).
 * Layout (`Layout`_). None of the 59 layouts of the plan has been routed on this tree with the present constraints. ``jdb_reorder`` and ``jdb_fft_inbuf`` were run, passed CTS and global route with no overflow and no setup or hold violation on wire estimates (+308.3 and +848.9 ps setup at WC), and were stopped by hand in the first pass of detailed route when the router of ``jdb_reorder`` had grown to 9.9 GB. These were the second attempts at both units after the earlier runs (stopped in CTS at the hold buffer budget, and stopped with 1,080 router violations). The other 57 layouts have not been run on this tree, and the earlier runs, of which nine routed without a failure, used older RTL, a 49 ps input minimum and 2 µm halos. Three parts are over the size of a layout on this machine because their own logic cannot be cut at a module boundary: ``jdb_halfband`` (51,949 cells), ``jdb_chest_smooth`` (about 99,600) and the shell of ``jdb_align`` (60,290). The whole design has not been placed, and ``make synth`` stops after the floorplan's first step.
 * The netlist of the whole design has passed the X check but no top-level test (`Gate-level checks`_). The Verilator build of the flat small build was stopped unfinished, and ``make gate-units-dv`` has run with two of its 20 units.
-* The large cases of the acquisition set (``acq_set_load_*`` and ``acq_set_ci_load``) have not been run.
 * A full CI run takes 14.6 minutes with eight cores, over the 10-minute aim of the first CI steps but within the half hour set once coverage, proofs and mutants joined (`CI time`_).
 * The branch and line figures count Verilator's points only. Expressions inside an arm (the terms of a condition) are not measured, and the arms of an ``if`` that end in ``return`` inside a function cannot be measured with Verilator 5.052 (`Coverage`_).
 

@@ -89,7 +89,7 @@ Each figure names the target that measured it. Targets of the specification that
 | Channel 0 output with channel 1 idle and disturbed (`isolation_compare`) | beat for beat identical | `make dv-test` |
 | First valid symbol, blind search, pattern period 8 (limit 24 symbols) | 19.51 symbols (8K, 1,024 prefix), 21.87 symbols (4K, 192 prefix), at most 22.71 over the CI set | `make dv-test` |
 | Reliability mean against the true \|H\|² over noise variance, steady state (`reliability_4k_45db`, `reliability_4k_35db`; 8K cases in `make dv-long`) | -0.03 and +0.10 dB in 4K on this tree, -0.01 and +0.09 dB in 8K on the estimator change before the merge, against the specified -0.9 to +0.6 dB | `make dv-test`, `make dv-long` |
-| Top-level blind acquisition set, 24 seeded small cases (both sizes, every prefix, roll-off 0 to the prefix, suffix, three echoes, ±0.5 subcarrier, ±10 ppm, 35 and 45 dB) | 17 pass; 7 miss (first-period MER 0.51 to 0.63 dB short at five, window 0.082 sample at one, 43.97 samples early with no alignment at one); the three CI cases and `acq_set_load_1001` pass | `make dv-long`, `make dv-test` |
+| Top-level blind acquisition set, 24 seeded small cases (both sizes, every prefix, roll-off 0 to the prefix, suffix, three echoes, ±0.5 subcarrier, ±10 ppm, 35 and 45 dB) | 17 pass; 7 miss (first-period MER 0.51 to 0.63 dB short at five, window 0.082 sample at one, 43.97 samples early with no alignment at one); the three CI cases and the three large cases beside a loaded channel pass | `make dv-long`, `make dv-test` |
 | Acquisition sweep, 300 seeded cases in CI and 3,000 outside, each without and with the cyclic suffix | 1 and 22 misses without the suffix, 7 and 110 with it, search 3.94 to 6.81 symbols | `make test-frontend`, `make sweep-acq` |
 | Equalized MER, `mer_8k` (8K, four exclusion bands, echoes to 950 samples) | 44.08 dB against 44.20 dB | `make dv-long` |
 | Equalized MER, `two_channel_load_long` (400 symbols, both channels 4K/192, then 8K/192, +10 ppm) | 44.13 and 44.13 dB (4K), 44.06 and 44.11 dB (8K) against 44.21 and 44.19 dB, no sample refused | `make dv-long` |
