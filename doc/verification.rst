@@ -636,6 +636,54 @@ No layout of the plan has finished on this tree. ``jdb_reorder`` and ``jdb_fft_i
 
 Why the router's memory grows like this on the units with ``fakeram7_2048x39`` macros has not been found. The earlier run of ``jdb_fft_inbuf`` also reached 10 GB.
 
+Small units laid out on the final RTL of this tree, with the present constraints and the hold margin, two at a time at ``PNR_CORES=2`` beside other work:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Router violations
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Minutes
+     - Result
+   * - ``jdb_chan_ctrl``
+     - 649
+     - 0
+     - 0
+     - +992.5
+     - +94.9
+     - +1,111.3
+     - +47.4
+     - 7.1
+     - pass
+   * - ``jdb_fft_sched``
+     - 1,018
+     - 0
+     - 0
+     - +920.0
+     - +92.3
+     - +1,069.0
+     - +46.5
+     - 6.5
+     - pass
+   * - ``jdb_window``
+     - 1,721
+     - 0
+     - 0
+     - +1,230.3
+     - +102.2
+     - +1,549.9
+     - +50.6
+     - 20.9
+     - pass
+
+The routed netlists of these three pass ``make gate-x GATE_STAGE=route``. ``jdb_out`` and ``jdb_derotator`` were still in the flow at the end of the session, and the rest of the queue below has not been run on this tree.
+
 The earlier runs below were made on the RTL of commit 6e25364, before the window alignment, with a 49 ps input minimum, 2 µm halos and the die sized for the ports only. Only the second run of ``jdb_pilot_lock`` had the hold margin. ``jdb_loop``, ``jdb_chan_ctrl``, ``jdb_out`` and ``jdb_regs`` have changed since, and none of these results stands for the present constraints:
 
 .. list-table::
@@ -775,12 +823,10 @@ The earlier runs below were made on the RTL of commit 6e25364, before the window
 The layouts of the plan that have not been run on this tree, in the order they are to run:
 
 #. ``jdb_reorder`` and ``jdb_fft_inbuf`` again, once the growth of the router's memory is understood.
-#. ``jdb_chan_ctrl``, ``jdb_out`` and ``jdb_regs``, whose RTL has changed since their earlier runs, and ``jdb_eq``, which has never been reached.
-#. ``jdb_fft_sched``, ``jdb_window``, ``jdb_derotator``, ``jdb_pilot_lock`` and ``jdb_eq_derot``, which passed only in the earlier runs.
-#. The parts of ``jdb_map``, ``jdb_resampler`` and ``jdb_acq``.
-#. The parts of ``jdb_cp_track``, ``jdb_fft`` and ``jdb_chest``, once their area changes have landed.
-#. ``jdb_loop``, once its split into modules has landed, and the parts of ``jdb_align`` after its redesign.
-#. ``jdb_halfband``, ``jdb_chest_smooth`` and the shell of ``jdb_align``, which are over the size of a layout on this machine until their RTL is split, and the shell of ``jdb_channel``.
+#. ``jdb_out`` and ``jdb_regs``, whose RTL has changed since their earlier runs, and ``jdb_eq``, which has never been reached.
+#. ``jdb_derotator``, ``jdb_pilot_lock`` and ``jdb_eq_derot``, which passed only in the earlier runs.
+#. ``jdb_loop`` and the parts of ``jdb_map``, ``jdb_resampler``, ``jdb_acq``, ``jdb_cp_track``, ``jdb_fft``, ``jdb_chest`` and ``jdb_align``.
+#. ``jdb_halfband`` and ``jdb_chest_smooth``, which are over the size of a layout on this machine until their RTL is split, and the shell of ``jdb_channel``.
 
 Gate-level checks
 -----------------
@@ -824,6 +870,10 @@ The netlist of the whole design from ``make synth`` has targets of its own. ``GA
      - synthesized with the small build's parameters: ``jdb_chan_ctrl`` and ``jdb_out`` only
      - 770276d
      - ``e2e_4k_cp192`` passes, 448,320 beats with the RTL build's digest (637c74c85b47b92b), gate run 52 s, whole target 29 min at 0.7 GB
+   * - ``make gate-x``
+     - routed: ``jdb_chan_ctrl``, ``jdb_fft_sched``, ``jdb_window``
+     - final RTL of this tree
+     - every control output known, ``o_axis_tlast`` checked as control where present (5, 4 and 6 outputs over 33 cycles)
    * - ``make gate-top-x``
      - whole small build, synthesized
      - 770276d
@@ -853,7 +903,7 @@ Failing tests:
 Targets not met:
 
 * Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq``), 23 miss: 19 searches take more than 5 symbols (at most 6.81), 2 boundaries are 6 and 7 samples too late against the test's bounds, 1 angle error is 437 of 2^16, and 1 search finds nothing. With the transmitter's cyclic suffix, 7 of the 300 sweep cases of ``make test-frontend`` and 110 of the 3,000 of ``make sweep-acq`` miss (47 and 476 with the previous suffix correction): 78 searches take more than 5 symbols (at most 6.80), 31 boundaries are 5 to 21 samples late, 10 are early beyond their bound (9 by 1 to 7 samples, one with a wrong prefix) and 4 searches find nothing. The boundary errors lie between -94 and +21 samples, the early side mostly the lead (Acquisition page, suffix results).
-* Layout (`Layout`_). None of the 59 layouts of the plan has been routed on this tree with the present constraints. ``jdb_reorder`` and ``jdb_fft_inbuf`` were run, passed CTS and global route with no overflow and no setup or hold violation on wire estimates (+308.3 and +848.9 ps setup at WC), and were stopped by hand in the first pass of detailed route when the router of ``jdb_reorder`` had grown to 9.9 GB. These were the second attempts at both units after the earlier runs (stopped in CTS at the hold buffer budget, and stopped with 1,080 router violations). The other 57 layouts have not been run on this tree, and the earlier runs, of which nine routed without a failure, used older RTL, a 49 ps input minimum and 2 µm halos. Three parts are over the size of a layout on this machine because their own logic cannot be cut at a module boundary: ``jdb_halfband`` (51,949 cells), ``jdb_chest_smooth`` (about 99,600) and the shell of ``jdb_align`` (60,290). The whole design has not been placed, and ``make synth`` stops after the floorplan's first step.
+* Layout (`Layout`_). Three of the 59 layouts of the plan (``jdb_chan_ctrl``, ``jdb_fft_sched`` and ``jdb_window``) have been routed on this tree with the present constraints, and pass. ``jdb_reorder`` and ``jdb_fft_inbuf`` were run, passed CTS and global route with no overflow and no setup or hold violation on wire estimates (+308.3 and +848.9 ps setup at WC), and were stopped by hand in the first pass of detailed route when the router of ``jdb_reorder`` had grown to 9.9 GB. These were the second attempts at both units after the earlier runs (stopped in CTS at the hold buffer budget, and stopped with 1,080 router violations). The other 54 layouts have not been run to their end on this tree, and the earlier runs, of which nine routed without a failure, used older RTL, a 49 ps input minimum and 2 µm halos. Two parts are over the size of a layout on this machine because their own logic cannot be cut at a module boundary: ``jdb_halfband`` (51,949 cells) and ``jdb_chest_smooth`` (about 94,800). The alignment discriminator's new parts are each below 19,000 cells. The whole design has not been placed, and ``make synth`` stops after the floorplan's first step.
 * The netlist of the whole design has passed the X check but no top-level test (`Gate-level checks`_). The Verilator build of the flat small build was stopped unfinished, and ``make gate-units-dv`` has run with two of its 20 units.
 * A full CI run takes 14.6 minutes with eight cores, over the 10-minute aim of the first CI steps but within the half hour set once coverage, proofs and mutants joined (`CI time`_).
 * The branch and line figures count Verilator's points only. Expressions inside an arm (the terms of a condition) are not measured, and the arms of an ``if`` that end in ``return`` inside a function cannot be measured with Verilator 5.052 (`Coverage`_).

@@ -117,7 +117,7 @@ Both builds are synthesized flat by `make synth` with `SYNTH_ARGS = -noabc`, and
 | Worst slack out of a RAM macro, into one, from a data input, to an output | +1,841, +569, +1,112, +1,044 ps | +1,840, +484, +1,061, +1,044 ps |
 | Yosys run time, both builds side by side on a shared 8-core machine | 36 min | 65 min |
 
-Both builds are of the final RTL of this tree, and the whole `make synth` took 66 minutes beside other work. `syn/timing_report.tcl` writes the ten worst endpoints, the worst path of each kind above and the reset fan-out to `timing_floorplan.txt` in the flow's report folder. No path fails, and no timing exception is set. The reset inputs drive a few pins each after synthesis (`i_rst_n` 3 in the large build), and their trees are left to placement.
+Both builds are of the RTL before the changes of this tree to the alignment discriminator (whose replay store adds four `fakeregfile_128x64` macros per channel), the loop, the estimator, the pass-1 fit and the acquisition, and the whole `make synth` took 66 minutes beside other work. On this tree, a small-build run on the RTL before those changes but with the reset TLAST gave 764,621 cells, 75,440 flops, the same 54 macros and +305.1 ps worst setup slack (114 minutes of Yosys on a heavily loaded machine). A small-build run on the final RTL was started and had not finished when these figures were written, so the whole design has not been synthesized on its final RTL. `syn/timing_report.tcl` writes the ten worst endpoints, the worst path of each kind above and the reset fan-out to `timing_floorplan.txt` in the flow's report folder. No path fails, and no timing exception is set. The reset inputs drive a few pins each after synthesis (`i_rst_n` 3 in the large build), and their trees are left to placement.
 
 The small build has 55% of the large build's macro bits, not half, because the FFT and its delay lines are shared. Per unit, `make unit-timing` synthesizes each module alone with the RAM wrappers cut out, so its cells include neither macros nor the buffering of the whole design:
 
@@ -140,9 +140,9 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | `jdb_chest` | 143,719 | 14,443 | 19,988 | +948 |
 | `jdb_align` | 73,960 | 4,519 | 9,462 | +703 |
 | `jdb_eq` | 28,221 | 2,229 | 3,710 | +1,189 |
-| `jdb_out` | 1,613 | 393 | 256 | +1,841 |
-| `jdb_chan_ctrl` | 190 | 19 | 24 | +1,918 |
-| `jdb_regs` | 9,870 | 1,842 | 1,490 | +1,536 |
+| `jdb_out` | 1,700 | 394 | 263 | +1,865 |
+| `jdb_chan_ctrl` | 513 | 69 | 68 | +1,822 |
+| `jdb_regs` | 9,947 | 1,842 | 1,499 | +1,576 |
 
 ### Place and route
 
@@ -150,14 +150,14 @@ The small build has 55% of the large build's macro bits, not half, because the F
 
 | Unit | Cells | Layout | Result |
 |---|---|---|---|
-| `jdb_chan_ctrl` | 190 | whole | passed in an earlier run, RTL changed since, queued |
+| `jdb_chan_ctrl` | 513 | whole | routed on this tree, pass |
 | `jdb_halfband` | 51,949 | whole, as it has no submodule and no size parameter | not run, over the size of a layout |
 | `jdb_resampler` | 49,313 | by parts: `jdb_half_phase` (7,779) and the shell (41,491) | queued |
 | `jdb_derotator` | 15,038 | whole | passed in an earlier run on older RTL and constraints, queued |
 | `jdb_acq` | 70,449 | by parts: `jdb_acq_corr` (19,697), `jdb_acq_metric` (16,258), `jdb_acq_refine` (14,804), `jdb_acq_report` with its CORDIC and reciprocal (about 23,200), `jdb_acq_run` with `LAG` 4,096 and 8,192 (2,611 and 2,675), and the shell (1,010), part counts of the RTL before the suffix correction was rebuilt | queued |
-| `jdb_window` | 1,360 | whole | passed in an earlier run on older RTL and constraints, queued |
+| `jdb_window` | 1,360 | whole | routed on this tree, pass |
 | `jdb_fft_inbuf` | 3,502 | whole | passed global route, stopped by hand in detailed route for memory |
-| `jdb_fft_sched` | 686 | whole | passed in an earlier run on older RTL and constraints, queued |
+| `jdb_fft_sched` | 686 | whole | routed on this tree, pass |
 | `jdb_fft` | 90,163 | by parts: `jdb_fft_stage0`, `jdb_fft_stage` with `STAGE` 1 to 12 (1,144 to 1,308 each, with delay lines of 39 to 2,496), `jdb_fft_twiddle` with `LOG2_SIZE` 13, 12, 10, 8, 6 and 4 (9,819 to 15,023), `jdb_fft_tagq` (1,078), and the shell (414) | queued |
 | `jdb_reorder` | 1,555 | whole | passed global route, stopped by hand in detailed route for memory |
 | `jdb_map` | 42,939 | by parts: `jdb_map_stream` (1,578), `jdb_map_phase` (1,582), `jdb_map_expand` (1,027) and the shell (40,733) | queued |
@@ -168,8 +168,8 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | `jdb_chest` | 143,719 | by parts: `jdb_chest_update` (22,859), `jdb_chest_coef` (13,637), `jdb_chest_smooth` (about 94,800 with its reciprocal) and the shell (about 21,400 with its FIFOs, reciprocal and logarithms) | not run, `jdb_chest_smooth` over the size of a layout |
 | `jdb_align` | 73,960 | by parts: `jdb_cordic_rot` with `WIDTH` 19 (about 18,100), `jdb_align_solve` with its reciprocal (about 16,200), `jdb_align_term` with `SQUARE` 0 and 1 (13,071 and 14,400), `jdb_align_trust` (4,642) and the shell (15,430) | queued |
 | `jdb_eq` | 28,221 | whole | queued, never reached |
-| `jdb_out` | 1,613 | whole | passed in an earlier run, RTL changed since, queued |
-| `jdb_regs` | 9,870 | whole, with `jdb_regs_chan` | passed in an earlier run, RTL changed since, queued |
+| `jdb_out` | 1,700 | whole | passed in an earlier run, RTL changed since, queued |
+| `jdb_regs` | 9,947 | whole, with `jdb_regs_chan` | passed in an earlier run, RTL changed since, queued |
 | `jdb_channel` | 570 of its own | the shell of its units, with a buffer on each of the 7,416 net bits between two of them | queued |
 | `jdb_rx_top` | none of its own | only wiring, in no layout | - |
 
