@@ -904,6 +904,7 @@ Targets not met:
 
 * Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq``), 23 miss: 19 searches take more than 5 symbols (at most 6.81), 2 boundaries are 6 and 7 samples too late against the test's bounds, 1 angle error is 437 of 2^16, and 1 search finds nothing. With the transmitter's cyclic suffix, 7 of the 300 sweep cases of ``make test-frontend`` and 110 of the 3,000 of ``make sweep-acq`` miss (47 and 476 with the previous suffix correction): 78 searches take more than 5 symbols (at most 6.80), 31 boundaries are 5 to 21 samples late, 10 are early beyond their bound (9 by 1 to 7 samples, one with a wrong prefix) and 4 searches find nothing. The boundary errors lie between -94 and +21 samples, the early side mostly the lead (Acquisition page, suffix results).
 * Layout (`Layout`_). Three of the 59 layouts of the plan (``jdb_chan_ctrl``, ``jdb_fft_sched`` and ``jdb_window``) have been routed on this tree with the present constraints, and pass. ``jdb_reorder`` and ``jdb_fft_inbuf`` were run, passed CTS and global route with no overflow and no setup or hold violation on wire estimates (+308.3 and +848.9 ps setup at WC), and were stopped by hand in the first pass of detailed route when the router of ``jdb_reorder`` had grown to 9.9 GB. These were the second attempts at both units after the earlier runs (stopped in CTS at the hold buffer budget, and stopped with 1,080 router violations). The other 54 layouts have not been run to their end on this tree, and the earlier runs, of which nine routed without a failure, used older RTL, a 49 ps input minimum and 2 µm halos. Two parts are over the size of a layout on this machine because their own logic cannot be cut at a module boundary: ``jdb_halfband`` (51,949 cells) and ``jdb_chest_smooth`` (about 94,800). The alignment discriminator's new parts are each below 19,000 cells. The whole design has not been placed, and ``make synth`` stops after the floorplan's first step.
+* ``make synth`` has not been run to its end on the final RTL of this tree. Its figures in the README are of the RTL before the changes to the alignment discriminator, the loop, the estimator, the pass-1 fit and the acquisition, so the new replay-store macros of the discriminator and the timing of the changed units in the whole design have not been seen after synthesis.
 * The netlist of the whole design has passed the X check but no top-level test (`Gate-level checks`_). The Verilator build of the flat small build was stopped unfinished, and ``make gate-units-dv`` has run with two of its 20 units.
 * A full CI run takes 14.6 minutes with eight cores, over the 10-minute aim of the first CI steps but within the half hour set once coverage, proofs and mutants joined (`CI time`_).
 * The branch and line figures count Verilator's points only. Expressions inside an arm (the terms of a condition) are not measured, and the arms of an ``if`` that end in ``return`` inside a function cannot be measured with Verilator 5.052 (`Coverage`_).
