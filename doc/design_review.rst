@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the architecture description. They worked concrete cases through it and reported the faults they could show. A second reading of the same plan later added the cases R16 to R21, and the changes made for synthesis, isolation and timing closure were read the same way (R22 to R26). The window alignment after lock and the changes around lock and re-enable were worked through the same way, partly by the tests that first showed the cases (R27 to R33). R34 is a case that the acquisition's sweep with the cyclic suffix showed. Each row gives the failing case, its severity, the fix now in the design, and the test or run that covers it. A covering test named here that is still on the known-issues list in the verification plan does not yet show the fix working.
+The architecture was reviewed before design work by reviewers who had only the requirements and the architecture description. They worked concrete cases through it and reported the faults they could show. A second reading of the same plan later added the cases R16 to R21, and the changes made for synthesis, isolation and timing closure were read the same way (R22 to R26). The window alignment after lock and the changes around lock and re-enable were worked through the same way, partly by the tests that first showed the cases (R27 to R33). R34 is a case that the acquisition's sweep with the cyclic suffix showed. R35 and R36 came from the long clock-step runs and the reliability analysis. Each row gives the failing case, its severity, the fix now in the design, and the test or run that covers it. A covering test named here that is still on the known-issues list in the verification plan does not yet show the fix working.
 
 .. list-table::
    :header-rows: 1
@@ -182,3 +182,13 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Serious
      - The refine window spans the clean prefix and a quarter of the roll-off. A suffix is taken when the newest-sample peak trails the boundary-score peak by an eighth and the coherence peak (``|P|^2 - R Q``) by a sixteenth of the roll-off. The coherence peak (roll-off up to half the prefix) or the boundary-score peak is then moved back by half the overhang and a suffix lead, and without a suffix the later of the newest-sample and coherence peaks is taken. A stretched segment ends once its peaks show the suffix.
      - ``test-frontend`` (``acq_sfx_sweep_*``, ``acq_*_sfx``), ``make sweep-acq``
+   * - R35
+     - An instant sample-clock step of 20 ppm at 8K with the 1,024 prefix. The tracking gear takes the new drift through its proportional and integral parts and a re-pull on the second fit after the step, so the windows drift by about 0.18 sample a symbol for four symbols before the correction lands (0.71 sample at worst).
+     - Moderate
+     - A fit whose drift exceeds 1/16 sample a symbol in the tracking gear moves the step at once and adds a phase step for the windows still to come before it lands, and the next fit adds the remainder. The specification gives what the receiver guarantees across such a step.
+     - ``clock_step_8k``, ``clock_step_8k_coupled``, ``clock_step_8k_run`` (``make dv-long``)
+   * - R36
+     - A channel's first residuals enter the estimator's noise average against the running mean of the estimates, so they carry up to twice the noise of one pilot estimate, and the reliability reads about 1 dB low until the average forgets them.
+     - Minor
+     - Each residual is scaled to the noise of one estimate before it is averaged, with the factor that the MER already used, and the average's step is rounded.
+     - ``reliability_4k_45db``, ``reliability_4k_35db`` (``make dv-test``), ``reliability_8k_*`` (``make dv-long``)
