@@ -881,11 +881,11 @@ The netlist of the whole design from ``make synth`` has targets of its own. ``GA
    * - ``make gate-top-dv``
      - whole small build, synthesized
      - 770276d
-     - not built, stopped after 19 min of verilation at 7.2 GB, see below
+     - not built, stopped twice during verilation (after 19 and 30 min, at 7.2 GB), see below
 
 The X check first counted ``o_axis_tlast`` of ``jdb_out`` as control and failed, because that flop was not reset and stayed X until the first beat. The check was then narrowed to TVALID, which AXI4-Stream allows. Since the output register resets TLAST with TVALID, it counts as control again. The same check on the ``jdb_out`` netlist of the RTL just before that change fails at every one of the 33 cycles on ``o_axis_tlast``. To see that the gate-level test can fail, one ``AO21x1`` cell of the scheduler netlist was changed by hand to ``OA21x2``, and ``test-sched`` stopped on ``a_first_tag``.
 
-The whole netlist of the small build (``1_2_yosys.v`` of ``make synth`` at 770276d) leaves reset with every control output known, but it has not run in a top-level test. ``make gate-top-dv`` was stopped by a memory guard after 19 minutes of verilation, before any C++ had been written. Verilator itself held a steady 7.2 GB, and the guard fired when the shared machine's free memory fell below 3 GB while the Icarus compile of ``gate-top-x`` peaked beside it. The run therefore does not show whether the flat netlist fits in memory here. ``make gate-units-dv`` needs all 20 units synthesized alone, and at the machine's load the two largest (``jdb_fft`` and ``jdb_align``) were still in technology mapping after 20 minutes, so it has run with two units only. No unit of the layout after the window alignment had a routed netlist when ``make gate-x GATE_STAGE=route`` was run, so the routed checks in the table are still those of the earlier layout.
+The whole netlist of the small build (``1_2_yosys.v`` of ``make synth`` at 770276d) leaves reset with every control output known, but it has not run in a top-level test. ``make gate-top-dv`` was stopped by a memory guard after 19 minutes of verilation, before any C++ had been written. Verilator itself held a steady 7.2 GB, and the guard fired when the shared machine's free memory fell below 3 GB while the Icarus compile of ``gate-top-x`` peaked beside it. A second attempt, alone in memory but beside other work, held 7.1 GB and was stopped by hand after 30 minutes of verilation, still without C++, to free the machine for the final runs. Neither run shows whether the flat netlist builds here, only that its verilation takes more than half an hour. ``make gate-units-dv`` needs all 20 units synthesized alone, and at the machine's load the two largest (``jdb_fft`` and ``jdb_align``) were still in technology mapping after 20 minutes, so it has run with two units only. Of the units laid out on the final RTL, ``jdb_chan_ctrl``, ``jdb_fft_sched`` and ``jdb_window`` had routed netlists, and all three pass ``make gate-x GATE_STAGE=route``.
 
 Known issues
 ------------
