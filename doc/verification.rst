@@ -895,13 +895,14 @@ Each line is a test that fails, a target that is not met, or a check that has no
 Failing tests:
 
 * ``first_symbols_after_correction``: MER 43.68 dB against 44.19 dB over the first 8 output symbols of a link that locks after one integer correction, 0.01 dB short of the 0.5 dB allowance. Fill waits until a pattern period of symbols has run with the pulled-in resampler step, but the correction delays the lock by three symbols, so the wait ends early to keep the first valid symbol within its limit (21.86 symbols against 24). Two scattered-pilot phases in the store then still come from windows at the nominal step when output starts. It read 43.53 dB with the pull on the second usable fit, 43.63 dB with the pull on the first, and 43.68 dB once the pull also placed the windows at once (Tracking page, Loops). The first fill symbol's fit finds an empty store, so no fit can pull earlier, and the rest would have to come from a longer fill or an earlier lock.
-* ``clock_step_8k``, ``clock_step_8k_coupled`` and ``clock_step_8k_run`` (``make dv-long``) check the specification's rule for a clock step: only the symbol in which each step falls is exempt from the 20 dB floor, and from the fifth symbol after it the window at the FFT input must stay within 0.02 sample rms and, a pattern period later, the MER within 0.5 dB of the ideal receiver. ``clock_step_8k_run`` also checks the timing over the whole run against 0.02. On the current loop ``clock_step_8k_run`` meets the timing and MER parts: 0.0031, 0.0014 and 0.0029 sample rms before the steps and after each (peaks 0.0117, 0.0042 and 0.0089), and MER 34.19, 34.20 and 34.20 dB against 34.26, 34.26 and 34.24 dB. The window is back within 0.003 sample from the fourth symbol after each step, with a peak of 0.377 sample on the second. It fails the floor on tx symbol 571 at 19.96 dB, the symbol after the step symbol 570 (20.00 dB, exempt, like the first step's symbol 320 at 19.91 dB). Its window runs entirely at the old step, as does the next one (20.03 dB), and at 20 ppm in 8K such a window carries inter-carrier interference close to the floor before any correction can land. The timing over the whole run is 0.0246 sample rms (peak 0.377, mean -0.0006) against 0.02, from 0.1068 with the earlier re-pull. ``clock_step_8k`` and ``clock_step_8k_coupled`` were not run to their end on the current loop. The same loop settles ``clock_reversal_4k`` to 0.0002 and 0.0007 sample rms about its place after the two steps, against 0.0071 and 0.0053 before (``make dv-test``).
+* ``clock_step_8k_coupled`` and ``clock_step_8k_run`` (``make dv-long``) fail, and ``clock_step_8k`` passes. All three check the specification's rule for a clock step: only the symbol in which each step falls is exempt from the 20 dB floor, and from the fifth symbol after it the window at the FFT input must stay within 0.02 sample rms and, a pattern period later, the MER within 0.5 dB of the ideal receiver. ``clock_step_8k_run`` also checks the timing over the whole run against 0.02. On the current loop ``clock_step_8k_run`` meets the timing and MER parts: 0.0031, 0.0014 and 0.0029 sample rms before the steps and after each (peaks 0.0117, 0.0042 and 0.0089), and MER 34.19, 34.20 and 34.20 dB against 34.26, 34.26 and 34.24 dB. The window is back within 0.003 sample from the fourth symbol after each step, with a peak of 0.377 sample on the second. It fails the floor on tx symbol 571 at 19.96 dB, the symbol after the step symbol 570 (20.00 dB, exempt, like the first step's symbol 320 at 19.91 dB). Its window runs entirely at the old step, as does the next one (20.03 dB), and at 20 ppm in 8K such a window carries inter-carrier interference close to the floor before any correction can land. The timing over the whole run is 0.0246 sample rms (peak 0.377, mean -0.0006) against 0.02, from 0.1068 with the earlier re-pull. On the final RTL ``clock_step_8k`` passes: the step symbol 571 reads 19.96 dB (exempt), the two after it 20.19 and 20.08 dB, the stretches after the steps 0.0056 and 0.0054 sample rms with MER within 0.05 dB of the ideal receiver, and the timing over the whole run is 0.0250 sample rms (peak 0.372) against 0.02, which the test reports and does not check. ``clock_step_8k_coupled`` fails the floor on symbol 571 at 19.99 dB, the symbol after its step symbol. The same loop settles ``clock_reversal_4k`` to 0.0002 and 0.0007 sample rms about its place after the two steps, against 0.0071 and 0.0053 before (``make dv-test``).
 * 26 directed acquisition seeds (``acq_seed_*``) and 1 of the 300 CI sweep cases (``acq_sweep_*``) in ``test-frontend``, see below.
 * 6 of the 34 directed acquisition cases with a cyclic suffix (``acq_*_sfx``), 7 of the 300 sweep cases with a suffix (``acq_sfx_sweep_*``) and the 110 replayed suffix seeds of ``make sweep-acq`` (``acq_sfx_seed_*``) in ``test-frontend``. Most take a symbol too long or come out 1 to 17 samples beyond the late bound. In the cases traced, echoes had pulled one peak away from the next or hidden the suffix from the suffix test. Two of the directed cases passed with the previous design and miss now: ``acq_8k_l1024_r128_s3000_c1_sfx`` (20 samples late, because at 17 dB the boundary-score peak came only 10 samples before the newest-sample peak, short of the suffix test's 16) and ``acq_8k_l256_r128_s5000_c3_sfx`` (35 samples early against 34, from the scatter of the coherence peak at 17 dB). The directed cases draw their noise from one random stream shared in order, so a change in the search time of an earlier case changes the noise of every later one. A fix tried for these two passed both but moved seven other cases across their bounds that way, and was not kept (Acquisition page, suffix results).
 * 7 of the 24 small cases of the acquisition set (``make dv-long``, final RTL) and their directed cases ``acq_set_seed_N`` (`Acquisition set`_). The MER of the first pattern period of output is 0.51 to 0.63 dB below the ideal receiver's at seeds 9, 13, 14, 16 and 22, all 4K with the 768 or 1,024 prefix. The window is 0.082 sample rms from the backoff at seed 17 (roll-off equal to the 192 prefix, no backoff). At seed 11 the acquisition leaves the windows 43.97 samples early and the alignment issues no step. With the trust test taken out of a copy of the RTL (a diagnostic, not the product) the discriminator settles 6 samples further early on a wrong peak, so the trust test is right to hold ``o_ok`` low, and the miss is the discriminator's pull-in in this echo profile (echoes at 150, 371 and 399 samples).
 
 Targets not met:
 
+* Timing error at the FFT input over a whole run with two instant 20 ppm clock steps: 0.0250 sample rms in ``clock_step_8k`` and 0.0246 in ``clock_step_8k_run`` against 0.02 (``make dv-long``). The windows of the few symbols before each correction lands carry it (peaks of 0.37 sample), and from the fifth symbol after each step the runs meet the target.
 * Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq``), 23 miss: 19 searches take more than 5 symbols (at most 6.81), 2 boundaries are 6 and 7 samples too late against the test's bounds, 1 angle error is 437 of 2^16, and 1 search finds nothing. With the transmitter's cyclic suffix, 7 of the 300 sweep cases of ``make test-frontend`` and 110 of the 3,000 of ``make sweep-acq`` miss (47 and 476 with the previous suffix correction): 78 searches take more than 5 symbols (at most 6.80), 31 boundaries are 5 to 21 samples late, 10 are early beyond their bound (9 by 1 to 7 samples, one with a wrong prefix) and 4 searches find nothing. The boundary errors lie between -94 and +21 samples, the early side mostly the lead (Acquisition page, suffix results).
 * Layout (`Layout`_). Three of the 59 layouts of the plan (``jdb_chan_ctrl``, ``jdb_fft_sched`` and ``jdb_window``) have been routed on this tree with the present constraints, and pass. ``jdb_reorder`` and ``jdb_fft_inbuf`` were run, passed CTS and global route with no overflow and no setup or hold violation on wire estimates (+308.3 and +848.9 ps setup at WC), and were stopped by hand in the first pass of detailed route when the router of ``jdb_reorder`` had grown to 9.9 GB. These were the second attempts at both units after the earlier runs (stopped in CTS at the hold buffer budget, and stopped with 1,080 router violations). The other 54 layouts have not been run to their end on this tree, and the earlier runs, of which nine routed without a failure, used older RTL, a 49 ps input minimum and 2 µm halos. Two parts are over the size of a layout on this machine because their own logic cannot be cut at a module boundary: ``jdb_halfband`` (51,949 cells) and ``jdb_chest_smooth`` (about 94,800). The alignment discriminator's new parts are each below 19,000 cells. The whole design has not been placed, and ``make synth`` stops after the floorplan's first step.
 * ``make synth`` has not been run to its end on the final RTL of this tree. Its figures in the README are of the RTL before the changes to the alignment discriminator, the loop, the estimator, the pass-1 fit and the acquisition, so the new replay-store macros of the discriminator and the timing of the changed units in the whole design have not been seen after synthesis.
