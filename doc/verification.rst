@@ -682,7 +682,7 @@ Small units laid out on the final RTL of this tree, with the present constraints
      - 20.9
      - pass
 
-The routed netlists of these three pass ``make gate-x GATE_STAGE=route``. ``jdb_out`` and ``jdb_derotator`` were still in the flow at the end of the session, and the rest of the queue below has not been run on this tree.
+The routed netlists of these three pass ``make gate-x GATE_STAGE=route``. ``jdb_out`` and ``jdb_derotator`` were in detailed route and had not finished when these figures were written, and the rest of the queue below has not been run on this tree.
 
 The earlier runs below were made on the RTL of commit 6e25364, before the window alignment, with a 49 ps input minimum, 2 µm halos and the die sized for the ports only. Only the second run of ``jdb_pilot_lock`` had the hold margin. ``jdb_loop``, ``jdb_chan_ctrl``, ``jdb_out`` and ``jdb_regs`` have changed since, and none of these results stands for the present constraints:
 
