@@ -580,7 +580,7 @@ Mutants
 
 A surviving row is closed either by a proof named in ``dv/mutants/proofs.txt``, which ``make mutants`` runs for that row and which must reach its ``PASS`` line, or by a waiver with its reason in ``dv/mutants/waivers.txt``. ``make prove-mutant-N`` runs eqy on the module that row N changes, the mutant against the committed sources. Row 1 has its own proof, ``make prove-mutant-01``, because two of its pair registers are equal only from a reset, which eqy cannot assume. There eqy proves every other partition and a PDR proof of both copies from one reset closes the two pair registers. Row 24 is closed by ``make prove-mutant-24`` (all 175 partitions of ``jdb_lock_trial``), and its waiver is gone. For row 28, ``make prove-mutant-28`` proves 386 of the 387 partitions of ``jdb_fft_inbuf`` and fails on ``rd_words_left_r``, whose reset value is the mutation, so row 28 keeps its waiver.
 
-In the last full run, of 31 rows, 28 were killed (row 14 among them), rows 1 and 24 were closed by their proofs and row 28 by its waiver. Row 33 has since left the table, because the loop's earlier pull-in removed its line, so 30 rows remain. Rows 35 and 36 were drawn to replace row 9, whose line the split of the acquisition removed, and each needed a sharper unit check to be killed.
+In the last full run, of 31 rows, 28 were killed (row 14 among them), rows 1 and 24 were closed by their proofs and row 28 by its waiver. Row 33 has since left the table, because the loop's earlier pull-in removed its line, so 30 rows remain. On the final tree ``make mutants`` closed with 29 passed and 0 failed: 27 rows killed (row 14 by ``e2e_4k_cp192``), rows 1 and 24 proved, and row 28 waived. Rows 35 and 36 were drawn to replace row 9, whose line the split of the acquisition removed, and each needed a sharper unit check to be killed.
 
 Layout
 ------
