@@ -541,6 +541,8 @@ The run closed with 839 passed and 0 failed, exit code 0.
 
 The test step is the long pole, and within it ``make dv-test``: its two model builds and 50 top-level tests, two at a time, took about 2,890 s, while the unit tests and proofs beside it were done after about 2,400 s. The mutants step ran 31 rows four at a time and closed with 30 passed (28 killed and rows 1 and 24 proved) and row 28 reported as waived. The total of 90 minutes leaves a quarter of the 120-minute limit spare even on this busy machine.
 
+The final tree (commit ``55f9236``, whose later commits change documents and the known-failures list only) was run again from a clean clone with an empty ``HOME``, pinned to cores 0 and 1 while every other process of the machine was moved to the other six cores, so the two cores were its own. Lint took 14 s, elab 27 s, the test step 2,572 s (874 passed, 0 failed, with ``acq_set_ci_8k`` reported as ``XPASS`` because it was still listed then) and coverage 8 s (98.5% of lines, 96.9% of branches). The mutants step had not finished when these figures were written. Run beside the other work on the remaining cores instead, ``make mutants`` of the same tree closed with 29 passed and 0 failed in about 16 minutes.
+
 Every time-out is set from these runs. A test or proof that runs out of its time fails, as a failure would. The run used the time-outs of the commit it cloned, 3,600 s for ``make dv-test`` and 600 s for one top-level test. ``clock_reversal_4k`` came within 20 s of the latter, so both were raised afterwards to the values below.
 
 .. list-table::
@@ -907,7 +909,7 @@ Targets not met:
 * Layout (`Layout`_). Three of the 59 layouts of the plan (``jdb_chan_ctrl``, ``jdb_fft_sched`` and ``jdb_window``) have been routed on this tree with the present constraints, and pass. ``jdb_reorder`` and ``jdb_fft_inbuf`` were run, passed CTS and global route with no overflow and no setup or hold violation on wire estimates (+308.3 and +848.9 ps setup at WC), and were stopped by hand in the first pass of detailed route when the router of ``jdb_reorder`` had grown to 9.9 GB. These were the second attempts at both units after the earlier runs (stopped in CTS at the hold buffer budget, and stopped with 1,080 router violations). The other 54 layouts have not been run to their end on this tree, and the earlier runs, of which nine routed without a failure, used older RTL, a 49 ps input minimum and 2 µm halos. Two parts are over the size of a layout on this machine because their own logic cannot be cut at a module boundary: ``jdb_halfband`` (51,949 cells) and ``jdb_chest_smooth`` (about 94,800). The alignment discriminator's new parts are each below 19,000 cells. The whole design has not been placed, and ``make synth`` stops after the floorplan's first step.
 * ``make synth`` has not been run to its end on the final RTL of this tree. Its figures in the README are of the RTL before the changes to the alignment discriminator, the loop, the estimator, the pass-1 fit and the acquisition, so the new replay-store macros of the discriminator and the timing of the changed units in the whole design have not been seen after synthesis.
 * The netlist of the whole design has passed the X check but no top-level test (`Gate-level checks`_). The Verilator build of the flat small build was stopped unfinished, and ``make gate-units-dv`` has run with two of its 20 units.
-* A full CI run takes 14.6 minutes with eight cores, over the 10-minute aim of the first CI steps but within the half hour set once coverage, proofs and mutants joined (`CI time`_).
+* A full CI run on two cores takes well over the 10-minute aim of the first CI steps and over the half hour set once coverage, proofs and mutants joined: 5,407 s on a loaded machine, and 2,572 s for the test step alone on two cores of their own (`CI time`_). It stays inside the 120-minute limit.
 * The branch and line figures count Verilator's points only. Expressions inside an arm (the terms of a condition) are not measured, and the arms of an ``if`` that end in ``return`` inside a function cannot be measured with Verilator 5.052 (`Coverage`_).
 
 Weaknesses found by review or probes:
