@@ -683,8 +683,18 @@ Small units laid out on the final RTL of this tree, with the present constraints
      - +50.6
      - 20.9
      - pass
+   * - ``jdb_out``
+     - 2,168
+     - 2
+     - 0
+     - +1,123.6
+     - +98.5
+     - +1,173.8
+     - +25.3
+     - 31.2
+     - pass
 
-The routed netlists of these three pass ``make gate-x GATE_STAGE=route``. ``jdb_out`` and ``jdb_derotator`` were in detailed route and had not finished when these figures were written, and the rest of the queue below has not been run on this tree.
+The routed netlists of these four pass ``make gate-x GATE_STAGE=route``, with ``o_axis_tlast`` of ``jdb_out`` checked as control. ``jdb_derotator`` was in detailed route and had not finished when these figures were written, and the rest of the queue below has not been run on this tree.
 
 The earlier runs below were made on the RTL of commit 6e25364, before the window alignment, with a 49 ps input minimum, 2 µm halos and the die sized for the ports only. Only the second run of ``jdb_pilot_lock`` had the hold margin. ``jdb_loop``, ``jdb_chan_ctrl``, ``jdb_out`` and ``jdb_regs`` have changed since, and none of these results stands for the present constraints:
 
@@ -825,7 +835,7 @@ The earlier runs below were made on the RTL of commit 6e25364, before the window
 The layouts of the plan that have not been run on this tree, in the order they are to run:
 
 #. ``jdb_reorder`` and ``jdb_fft_inbuf`` again, once the growth of the router's memory is understood.
-#. ``jdb_out`` and ``jdb_regs``, whose RTL has changed since their earlier runs, and ``jdb_eq``, which has never been reached.
+#. ``jdb_regs``, whose RTL has changed since its earlier run, and ``jdb_eq``, which has never been reached.
 #. ``jdb_derotator``, ``jdb_pilot_lock`` and ``jdb_eq_derot``, which passed only in the earlier runs.
 #. ``jdb_loop`` and the parts of ``jdb_map``, ``jdb_resampler``, ``jdb_acq``, ``jdb_cp_track``, ``jdb_fft``, ``jdb_chest`` and ``jdb_align``.
 #. ``jdb_halfband`` and ``jdb_chest_smooth``, which are over the size of a layout on this machine until their RTL is split, and the shell of ``jdb_channel``.
@@ -873,9 +883,9 @@ The netlist of the whole design from ``make synth`` has targets of its own. ``GA
      - 770276d
      - ``e2e_4k_cp192`` passes, 448,320 beats with the RTL build's digest (637c74c85b47b92b), gate run 52 s, whole target 29 min at 0.7 GB
    * - ``make gate-x``
-     - routed: ``jdb_chan_ctrl``, ``jdb_fft_sched``, ``jdb_window``
+     - routed: ``jdb_chan_ctrl``, ``jdb_fft_sched``, ``jdb_window``, ``jdb_out``
      - final RTL of this tree
-     - every control output known, ``o_axis_tlast`` checked as control where present (5, 4 and 6 outputs over 33 cycles)
+     - every control output known, ``o_axis_tlast`` checked as control (5, 4, 6 and 4 outputs over 33 cycles)
    * - ``make gate-top-x``
      - whole small build, synthesized
      - 770276d
@@ -887,7 +897,7 @@ The netlist of the whole design from ``make synth`` has targets of its own. ``GA
 
 The X check first counted ``o_axis_tlast`` of ``jdb_out`` as control and failed, because that flop was not reset and stayed X until the first beat. The check was then narrowed to TVALID, which AXI4-Stream allows. Since the output register resets TLAST with TVALID, it counts as control again. The same check on the ``jdb_out`` netlist of the RTL just before that change fails at every one of the 33 cycles on ``o_axis_tlast``. To see that the gate-level test can fail, one ``AO21x1`` cell of the scheduler netlist was changed by hand to ``OA21x2``, and ``test-sched`` stopped on ``a_first_tag``.
 
-The whole netlist of the small build (``1_2_yosys.v`` of ``make synth`` at 770276d) leaves reset with every control output known, but it has not run in a top-level test. ``make gate-top-dv`` was stopped by a memory guard after 19 minutes of verilation, before any C++ had been written. Verilator itself held a steady 7.2 GB, and the guard fired when the shared machine's free memory fell below 3 GB while the Icarus compile of ``gate-top-x`` peaked beside it. A second attempt, alone in memory but beside other work, held 7.1 GB and was stopped by hand after 30 minutes of verilation, still without C++, to free the machine for the final runs. Neither run shows whether the flat netlist builds here, only that its verilation takes more than half an hour. ``make gate-units-dv`` needs all 20 units synthesized alone, and at the machine's load the two largest (``jdb_fft`` and ``jdb_align``) were still in technology mapping after 20 minutes, so it has run with two units only. Of the units laid out on the final RTL, ``jdb_chan_ctrl``, ``jdb_fft_sched`` and ``jdb_window`` had routed netlists, and all three pass ``make gate-x GATE_STAGE=route``.
+The whole netlist of the small build (``1_2_yosys.v`` of ``make synth`` at 770276d) leaves reset with every control output known, but it has not run in a top-level test. ``make gate-top-dv`` was stopped by a memory guard after 19 minutes of verilation, before any C++ had been written. Verilator itself held a steady 7.2 GB, and the guard fired when the shared machine's free memory fell below 3 GB while the Icarus compile of ``gate-top-x`` peaked beside it. A second attempt, alone in memory but beside other work, held 7.1 GB and was stopped by hand after 30 minutes of verilation, still without C++, to free the machine for the final runs. Neither run shows whether the flat netlist builds here, only that its verilation takes more than half an hour. ``make gate-units-dv`` needs all 20 units synthesized alone, and at the machine's load the two largest (``jdb_fft`` and ``jdb_align``) were still in technology mapping after 20 minutes, so it has run with two units only. Of the units laid out on the final RTL, ``jdb_chan_ctrl``, ``jdb_fft_sched``, ``jdb_window`` and ``jdb_out`` had routed netlists, and all four pass ``make gate-x GATE_STAGE=route``.
 
 Known issues
 ------------
@@ -906,7 +916,7 @@ Targets not met:
 
 * Timing error at the FFT input over a whole run with two instant 20 ppm clock steps: 0.0250 sample rms in ``clock_step_8k`` and 0.0246 in ``clock_step_8k_run`` against 0.02 (``make dv-long``). The windows of the few symbols before each correction lands carry it (peaks of 0.37 sample), and from the fifth symbol after each step the runs meet the target.
 * Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq``), 23 miss: 19 searches take more than 5 symbols (at most 6.81), 2 boundaries are 6 and 7 samples too late against the test's bounds, 1 angle error is 437 of 2^16, and 1 search finds nothing. With the transmitter's cyclic suffix, 7 of the 300 sweep cases of ``make test-frontend`` and 110 of the 3,000 of ``make sweep-acq`` miss (47 and 476 with the previous suffix correction): 78 searches take more than 5 symbols (at most 6.80), 31 boundaries are 5 to 21 samples late, 10 are early beyond their bound (9 by 1 to 7 samples, one with a wrong prefix) and 4 searches find nothing. The boundary errors lie between -94 and +21 samples, the early side mostly the lead (Acquisition page, suffix results).
-* Layout (`Layout`_). Three of the 59 layouts of the plan (``jdb_chan_ctrl``, ``jdb_fft_sched`` and ``jdb_window``) have been routed on this tree with the present constraints, and pass. ``jdb_reorder`` and ``jdb_fft_inbuf`` were run, passed CTS and global route with no overflow and no setup or hold violation on wire estimates (+308.3 and +848.9 ps setup at WC), and were stopped by hand in the first pass of detailed route when the router of ``jdb_reorder`` had grown to 9.9 GB. These were the second attempts at both units after the earlier runs (stopped in CTS at the hold buffer budget, and stopped with 1,080 router violations). The other 54 layouts have not been run to their end on this tree, and the earlier runs, of which nine routed without a failure, used older RTL, a 49 ps input minimum and 2 µm halos. Two parts are over the size of a layout on this machine because their own logic cannot be cut at a module boundary: ``jdb_halfband`` (51,949 cells) and ``jdb_chest_smooth`` (about 94,800). The alignment discriminator's new parts are each below 19,000 cells. The whole design has not been placed, and ``make synth`` stops after the floorplan's first step.
+* Layout (`Layout`_). Four of the 59 layouts of the plan (``jdb_chan_ctrl``, ``jdb_fft_sched``, ``jdb_window`` and ``jdb_out``) have been routed on this tree with the present constraints, and pass. ``jdb_reorder`` and ``jdb_fft_inbuf`` were run, passed CTS and global route with no overflow and no setup or hold violation on wire estimates (+308.3 and +848.9 ps setup at WC), and were stopped by hand in the first pass of detailed route when the router of ``jdb_reorder`` had grown to 9.9 GB. These were the second attempts at both units after the earlier runs (stopped in CTS at the hold buffer budget, and stopped with 1,080 router violations). The other 55 layouts have not been run to their end on this tree, and the earlier runs, of which nine routed without a failure, used older RTL, a 49 ps input minimum and 2 µm halos. Two parts are over the size of a layout on this machine because their own logic cannot be cut at a module boundary: ``jdb_halfband`` (51,949 cells) and ``jdb_chest_smooth`` (about 94,800). The alignment discriminator's new parts are each below 19,000 cells. The whole design has not been placed, and ``make synth`` stops after the floorplan's first step.
 * ``make synth`` has not been run to its end on the final RTL of this tree. Its figures in the README are of the RTL before the changes to the alignment discriminator, the loop, the estimator, the pass-1 fit and the acquisition, so the new replay-store macros of the discriminator and the timing of the changed units in the whole design have not been seen after synthesis.
 * The netlist of the whole design has passed the X check but no top-level test (`Gate-level checks`_). The Verilator build of the flat small build was stopped unfinished, and ``make gate-units-dv`` has run with two of its 20 units.
 * A full CI run on two cores takes well over the 10-minute aim of the first CI steps and over the half hour set once coverage, proofs and mutants joined: 5,407 s on a loaded machine, and 2,572 s for the test step alone on two cores of their own (`CI time`_). It stays inside the 120-minute limit.

@@ -168,7 +168,7 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | `jdb_chest` | 143,719 | by parts: `jdb_chest_update` (22,859), `jdb_chest_coef` (13,637), `jdb_chest_smooth` (about 94,800 with its reciprocal) and the shell (about 21,400 with its FIFOs, reciprocal and logarithms) | not run, `jdb_chest_smooth` over the size of a layout |
 | `jdb_align` | 73,960 | by parts: `jdb_cordic_rot` with `WIDTH` 19 (about 18,100), `jdb_align_solve` with its reciprocal (about 16,200), `jdb_align_term` with `SQUARE` 0 and 1 (13,071 and 14,400), `jdb_align_trust` (4,642) and the shell (15,430) | queued |
 | `jdb_eq` | 28,221 | whole | queued, never reached |
-| `jdb_out` | 1,700 | whole | passed in an earlier run, RTL changed since, queued |
+| `jdb_out` | 1,700 | whole | routed on this tree, pass |
 | `jdb_regs` | 9,947 | whole, with `jdb_regs_chan` | passed in an earlier run, RTL changed since, queued |
 | `jdb_channel` | 570 of its own | the shell of its units, with a buffer on each of the 7,416 net bits between two of them | queued |
 | `jdb_rx_top` | none of its own | only wiring, in no layout | - |
