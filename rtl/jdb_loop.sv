@@ -632,15 +632,7 @@ module jdb_loop
   end
 
   // One adjustment of at most PIECE_MAX, the limit of the alignment pieces
-  always_comb begin
-    if (catch_r > PIECE_MAX) begin
-      catch_adj = PIECE_MAX <<< ADJ_TO_ERR_SHIFT;
-    end else if (catch_r < -PIECE_MAX) begin
-      catch_adj = -PIECE_MAX <<< ADJ_TO_ERR_SHIFT;
-    end else begin
-      catch_adj = catch_r <<< ADJ_TO_ERR_SHIFT;
-    end
-  end
+  assign catch_adj = clamp_piece(catch_r) <<< ADJ_TO_ERR_SHIFT;
 
   // Correction queue. An update is queued as its last step completes and leaves at the
   // end of the window it names, or at the first window end after that when the output

@@ -57,13 +57,7 @@ module jdb_loop_land
         seq_active_r <= 1'b0;
       end
 
-      if (seq_remain_r > PIECE_MAX) begin
-        seq_piece_r <= PIECE_MAX;
-      end else if (seq_remain_r < -PIECE_MAX) begin
-        seq_piece_r <= -PIECE_MAX;
-      end else begin
-        seq_piece_r <= seq_remain_r;
-      end
+      seq_piece_r <= clamp_piece(seq_remain_r);
 
       if (i_adj_valid) begin
         pace_cycles_r <= PACE_W'(PACE_CYCLES);

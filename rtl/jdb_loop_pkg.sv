@@ -54,4 +54,14 @@ package jdb_loop_pkg;
     return sum[LOOP_WORD_W-1:0];
   endfunction
 
+  // Limit to one resampler adjustment
+  function automatic loop_word_t clamp_piece(input loop_word_t value);
+    if (value > PIECE_MAX) begin
+      return PIECE_MAX;
+    end else if (value < -PIECE_MAX) begin
+      return -PIECE_MAX;
+    end
+    return value;
+  endfunction
+
 endpackage
