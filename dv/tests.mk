@@ -3,7 +3,7 @@
 
 DV_BUILD ?= build/dv
 DV_VERILATOR ?= verilator
-DV_PYTHON ?= python3
+DV_PYTHON ?= $(or $(PYTHON),python3)
 DV_JOBS ?= 2
 DV_BUILD_JOBS ?= $(shell nproc)
 # Directory holding rtl/, for a build against another copy of the sources
