@@ -10,6 +10,8 @@ GATE_CELLS = $(addprefix $(GATE_CELL_DIR)/asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF
   OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v) dv/gate/asap7_flops.v
 GATE_MACROS = dv/unit/common/fakeram_models.sv
 gate_netlist = $(GATE_PNR_WORK)/results/asap7/$(1)/base/$(if $(filter route,$(GATE_STAGE)),5_route.v,1_2_yosys.v)
+# A second layout of a module (PNR_MODULE_<layout>) keeps the module's name in its netlist
+gate_module = $(or $(PNR_MODULE_$(1)),$(1))
 
 .PHONY: gate gate-sim gate-x gate-dv
 
@@ -26,10 +28,10 @@ gate-netlist-%:
 	    || { echo "FAIL gate: synthesis of $* stopped"; exit 1; }; \
 	fi
 	@mkdir -p $(GATE_BUILD)/$(GATE_STAGE)/$*
-	@sed -e 's/^module $*\b/module $*_netlist/' $(call gate_netlist,$*) \
+	@sed -e 's/^module $(call gate_module,$*)\b/module $*_netlist/' $(call gate_netlist,$*) \
 	  > $(GATE_BUILD)/$(GATE_STAGE)/$*/netlist.v
 	@grep -q '^module $*_netlist' $(GATE_BUILD)/$(GATE_STAGE)/$*/netlist.v \
-	  || { echo "FAIL gate: module $* not found in its netlist"; exit 1; }
+	  || { echo "FAIL gate: module $(call gate_module,$*) not found in its netlist"; exit 1; }
 
 # Scheduler netlist through the FFT scheduler unit test, with its bound checkers
 GATE_SIM_DIR = $(GATE_BUILD)/$(GATE_STAGE)/jdb_fft_sched
@@ -65,9 +67,26 @@ GATE_X_CONTROL_jdb_reorder = o_p2_issue[52] o_p2_beat[52]
 GATE_X_CONTROL_jdb_eq_derot = o_beat[52]
 GATE_X_CONTROL_jdb_regs = o_tbus[49] o_tbus[99] o_commit[17:16] o_commit[35:34]
 
+# Parts of the larger units (fit_t 162 bits, fft_block_t 16 bits, tbus_rsp_t 34 bits with ack
+# on top, commit_status_t 5 flags, chan_status_t 270 bits with the state on top and the commit
+# flags at the bottom, chan_events_t 12 pulses)
+GATE_X_CONTROL_jdb_cp_track = o_fit[161]
+GATE_X_CONTROL_jdb_chest_smooth = o_beat[52]
+GATE_X_CONTROL_jdb_chest = o_beat[52]
+GATE_X_CONTROL_jdb_map = o_tbus[33] o_commit_status[4:0]
+GATE_X_CONTROL_jdb_channel = o_tbus[33] o_status[269:267] o_status[4:0] o_events[11:0]
+$(foreach layout,jdb_fft_stage0 $(filter jdb_fft_stage_% jdb_fft_twiddle_%,$(PNR_PLAN)),\
+  $(eval GATE_X_CONTROL_$(layout) = o_block[15]))
+
+# Pipelines without reset, whose valid flags clear after their latency of idle input
+# (LATENCY of jdb_cmult and of jdb_cordic_vec at its 16 iterations)
+GATE_X_IDLE_jdb_cmult_track = 3
+GATE_X_IDLE_jdb_cordic_vec = 10
+
 gate-x-%: gate-netlist-%
 	@echo "gate-x: $* $(GATE_STAGE) netlist"
-	@python3 dv/gate/gate_x_tb.py --module $*_netlist --control $(GATE_X_CONTROL_$*) \
+	@$(PYTHON) dv/gate/gate_x_tb.py --module $*_netlist --control $(GATE_X_CONTROL_$*) \
+	  $(if $(GATE_X_IDLE_$*),--idle-cycles $(GATE_X_IDLE_$*)) \
 	  -- $(GATE_BUILD)/$(GATE_STAGE)/$*/netlist.v \
 	  > $(GATE_BUILD)/$(GATE_STAGE)/$*/tb_gate_x.v
 	@iverilog -g2012 -o $(GATE_BUILD)/$(GATE_STAGE)/$*/gate_x.vvp -s tb_gate_x \
@@ -93,7 +112,7 @@ GATE_DV_DIR = $(GATE_DV_NETLISTS)/dv
 
 gate-dv: $(addprefix $(GATE_DV_NETLIST_RULE),$(GATE_DV_UNITS))
 	@mkdir -p $(GATE_DV_DIR)
-	@$(foreach unit,$(GATE_DV_UNITS),python3 dv/gate/gate_shell.py --module $(unit) rtl/$(unit).sv \
+	@$(foreach unit,$(GATE_DV_UNITS),$(PYTHON) dv/gate/gate_shell.py --module $(unit) rtl/$(unit).sv \
 	  $(if $(GATE_$(GATE_DV_PARAMS)PARAMS_$(unit)),--params $(GATE_$(GATE_DV_PARAMS)PARAMS_$(unit))) \
 	  > $(GATE_DV_DIR)/$(unit)_shell.sv &&) true
 	@sed -e '/^-f/d' rtl/jdb_common.f rtl/jdb_rx.f \
@@ -179,7 +198,7 @@ gate-top-netlist:
 # The X check of gate-x on the whole netlist
 gate-top-x: gate-top-netlist
 	@echo "gate-top-x: $(GATE_NETLIST)"
-	@python3 dv/gate/gate_x_tb.py --module jdb_rx_top -- $(GATE_NETLIST) > $(GATE_TOP_DIR)/tb_gate_x.v
+	@$(PYTHON) dv/gate/gate_x_tb.py --module jdb_rx_top -- $(GATE_NETLIST) > $(GATE_TOP_DIR)/tb_gate_x.v
 	@iverilog -g2012 -o $(GATE_TOP_DIR)/gate_x.vvp -s tb_gate_x $(GATE_TOP_DIR)/tb_gate_x.v \
 	  $(GATE_NETLIST) $(GATE_CELLS) $(GATE_MACROS) > $(GATE_TOP_DIR)/x_build.log 2>&1 \
 	  || { tail -20 $(GATE_TOP_DIR)/x_build.log; echo "FAIL gate-top-x: build"; exit 1; }
