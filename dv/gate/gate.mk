@@ -85,7 +85,7 @@ GATE_X_IDLE_jdb_cordic_vec = 10
 
 gate-x-%: gate-netlist-%
 	@echo "gate-x: $* $(GATE_STAGE) netlist"
-	@$(PYTHON) dv/gate/gate_x_tb.py --module $*_netlist --control $(GATE_X_CONTROL_$*) \
+	@$(PYTHON) dv/gate/gate_x_tb.py --module $*_netlist --control $(foreach bit,$(GATE_X_CONTROL_$*),'$(bit)') \
 	  $(if $(GATE_X_IDLE_$*),--idle-cycles $(GATE_X_IDLE_$*)) \
 	  -- $(GATE_BUILD)/$(GATE_STAGE)/$*/netlist.v \
 	  > $(GATE_BUILD)/$(GATE_STAGE)/$*/tb_gate_x.v
