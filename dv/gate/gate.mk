@@ -69,19 +69,29 @@ GATE_X_CONTROL_jdb_regs = o_tbus[49] o_tbus[99] o_commit[17:16] o_commit[35:34]
 
 # Parts of the larger units (fit_t 162 bits, fft_block_t 16 bits, tbus_rsp_t 34 bits with ack
 # on top, commit_status_t 5 flags, chan_status_t 270 bits with the state on top and the commit
-# flags at the bottom, chan_events_t 12 pulses)
+# flags at the bottom, chan_events_t 12 pulses). In a shell, the inputs of a cut-out submodule
+# are outputs named <instance>__<port>.
 GATE_X_CONTROL_jdb_cp_track = o_fit[161]
 GATE_X_CONTROL_jdb_chest_smooth = o_beat[52]
-GATE_X_CONTROL_jdb_chest = o_beat[52]
-GATE_X_CONTROL_jdb_map = o_tbus[33] o_commit_status[4:0]
-GATE_X_CONTROL_jdb_channel = o_tbus[33] o_status[269:267] o_status[4:0] o_events[11:0]
+GATE_X_CONTROL_jdb_chest = o_beat[52] u_update__i_beat[52]
+GATE_X_CONTROL_jdb_map = o_tbus[33] o_commit_status[4:0] u_stream__i_p2_issue[52]
+GATE_X_CONTROL_jdb_channel = o_tbus[33] o_status[269:267] o_status[4:0] o_events[11:0] \
+  u_map__i_tbus[49] u_map__i_commit[17:16] u_map__i_p2_issue[52] u_pilot_lock__i_p2_beat[52] \
+  u_pilot_lock__i_fit[161] u_loop__i_fit[161] u_eq_derot__i_fit[161] u_eq_derot__i_beat[52] \
+  u_chest__i_beat[52] u_align__i_beat[52] u_eq__i_beat[52]
 $(foreach layout,jdb_fft_stage0 $(filter jdb_fft_stage_% jdb_fft_twiddle_%,$(PNR_PLAN)),\
   $(eval GATE_X_CONTROL_$(layout) = o_block[15]))
 
+# The window engine has no flag of its own. An inactive estimate gives zero terms, so the
+# whole bus must be known with idle inputs.
+GATE_X_CONTROL_jdb_align_term_fine = o_terms[131:0]
+GATE_X_CONTROL_jdb_align_term_nested = o_terms[131:0]
+
 # Pipelines without reset, whose valid flags clear after their latency of idle input
-# (LATENCY of jdb_cmult and of jdb_cordic_vec at its 16 iterations)
+# (LATENCY of jdb_cmult, and of the CORDIC blocks at their default 16 iterations)
 GATE_X_IDLE_jdb_cmult_track = 3
 GATE_X_IDLE_jdb_cordic_vec = 10
+GATE_X_IDLE_jdb_cordic_rot_align = 10
 
 gate-x-%: gate-netlist-%
 	@echo "gate-x: $* $(GATE_STAGE) netlist"
@@ -94,7 +104,8 @@ gate-x-%: gate-netlist-%
 	  $(GATE_CELLS) $(GATE_MACROS) > $(GATE_BUILD)/$(GATE_STAGE)/$*/build.log 2>&1 \
 	  || { tail -20 $(GATE_BUILD)/$(GATE_STAGE)/$*/build.log; echo "FAIL gate-x: $* build"; exit 1; }
 	@vvp -n $(GATE_BUILD)/$(GATE_STAGE)/$*/gate_x.vvp > $(GATE_BUILD)/$(GATE_STAGE)/$*/run.log 2>&1; \
-	  grep -E '^(NOTE|PASS|FAIL)' $(GATE_BUILD)/$(GATE_STAGE)/$*/run.log | head -40; \
+	  grep '^FAIL cycle' $(GATE_BUILD)/$(GATE_STAGE)/$*/run.log | head -20; \
+	  grep -E '^(NOTE|PASS|FAIL gate-x)' $(GATE_BUILD)/$(GATE_STAGE)/$*/run.log; \
 	  grep -q '^PASS gate-x' $(GATE_BUILD)/$(GATE_STAGE)/$*/run.log
 
 # Top-level small build with the listed units replaced by their netlists. A test passes when
