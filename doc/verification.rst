@@ -587,7 +587,7 @@ In the last full run, of 31 rows, 28 were killed (row 14 among them), rows 1 and
 Layout
 ------
 
-``make pnr`` places and routes the design one layout at a time through the stock OpenROAD flow scripts on ASAP7, from synthesis to detailed route. Every layout uses the one configuration ``syn/config.mk``, which takes the module as ``JDB_TOP`` and the layout's name as ``JDB_LAYOUT``, and the one constraint file ``syn/constraint.sdc``. Every unit is clocked by ``i_clk``, so the constraints apply unchanged: a 2,441 ps clock, a maximum delay of 610 ps on every other port, and minimum delays of 240 ps on the inputs and 49 ps on the outputs. The flow runs with ``NUM_CORES=2``, and each layout has its own folder under ``build/pnr``. The table of the last run is also written to ``build/pnr/pnr_summary.txt``.
+``make pnr`` places and routes the design one layout at a time through the stock OpenROAD flow scripts on ASAP7, from synthesis to detailed route. Every layout uses the one configuration ``syn/config.mk``, which takes the module as ``JDB_TOP`` and the layout's name as ``JDB_LAYOUT``, and the one constraint file ``syn/constraint.sdc``. Every unit is clocked by ``i_clk``, so the constraints apply unchanged: a 2,441 ps clock and, on every other port, a budget of 610 ps (maximum) and 49 ps (minimum, outputs) from the neighbouring unit's flop, with the neighbours' clock tree latency of 240 ps added on both sides (inputs: 850 ps maximum and 240 ps minimum; outputs: 370 ps maximum and -191 ps minimum). The flow runs with ``NUM_CORES=2``, and each layout has its own folder under ``build/pnr``. The table of the last run is also written to ``build/pnr/pnr_summary.txt``.
 
 The layout plan (``syn/pnr_plan.mk``, listed per unit in the README) puts every cell of the design in exactly one layout. A unit below about 40,000 cells in ``make unit-timing`` is laid out whole. A larger unit is laid out by parts: each submodule named in its ``PNR_SHELL_<unit>`` alone, and the unit's own logic as a shell, in which those submodules are black boxes whose pins become ports (``syn/pnr_shell.tcl``). For example, ``jdb_acq`` is laid out as ``jdb_acq_corr``, ``jdb_acq_metric``, ``jdb_acq_refine``, ``jdb_acq_report``, two layouts of ``jdb_acq_run`` (``LAG`` of 4,096 and 8,192, as its two instances) and a shell of 1,010 cells. A layout takes the parameters of its instance (``PNR_PARAMS_<layout>``), and a module with two differently parameterized instances gets a second layout name (``PNR_MODULE_<layout>``). ``jdb_halfband`` has neither submodules nor a size parameter, so it stays whole at 51,949 cells. ``jdb_rx_top`` has no cells of its own. The shell of ``jdb_channel`` holds its own logic (about 570 cells) and a buffer on each of the 7,416 net bits that run between two of its units, as does any shell for the nets between its cut-out submodules. The cells of each module with the hierarchy kept come from ``syn/unit_hier.sh``. No optimization crosses a module boundary there, so a unit's parts add up to more than its flat count (80,240 against 59,647 for ``jdb_acq``).
 
@@ -595,7 +595,7 @@ Five settings differ from a plain run of the flow:
 
 * Die size. The flow sizes the die from the cell area at 40% utilization, which leaves too little edge for the ports of the small control units (``jdb_chan_ctrl`` has 543 port bits, mostly map table entries) and too little height for a ``fakeram7_2048x39`` macro (166.6 µm) in a small unit. ``syn/pnr_summary.py`` lowers the utilization until the core edge needs no more than six pins per micron and the macros fit in rows with their halos and a tenth to spare, for example to 5.2% for ``jdb_chan_ctrl`` and 37.8% for ``jdb_reorder``.
 * Macro halo. The configuration keeps the 2 µm halo, but a layout with ``fakeram7_2048x39`` macros takes 5 µm, for the macro placement described below.
-* Input minimum delay. The inputs of a unit are driven by flops of other units, which in the whole design hang on the same balanced clock tree as the RAM macros. The constraints take the earliest flop clock of the tree that CTS built for ``jdb_reorder`` (244 ps at BC, below), add a flop's BC clock-to-output of about 30 ps and round down to 240 ps. The earlier 49 ps minimum was counted from an ideal clock. The outputs keep their 49 ps minimum.
+* Port delays. Every port of a unit faces a flop of another unit, which in the whole design hangs on the same balanced clock tree as the unit's own flops and macros. The constraints therefore add the tree's latency to all four port delays, so a unit is neither charged for it on the hold side of its inputs nor credited with it on the setup side of its outputs alone. The figure is the earliest flop clock of the tree that CTS built for ``jdb_reorder`` at BC (244 ps, below), rounded down to 240 ps, and it is used at WC as well, where the tree is about 160 ps later. The early figure is the safe one for hold on both sides, and the setup slack at the ports is several times that difference. An earlier set counted the 240 ps on the input minimum only, and before that every delay came from an ideal clock, which asked for hold buffers on nearly every input path of a unit with macros.
 * Hold buffer budget. ``syn/pnr_hold.tcl`` raises the resizer's hold buffer budget to 100% of the instances before CTS and global route, because the skew between the flops and the macro clock pins of one unit can still need many buffers.
 * Hold margin. The flow repairs hold against wire estimates and by default with no margin. The first run of ``jdb_pilot_lock`` routed cleanly but missed hold at BC by 3.4 ps (0.1 ps with the BC libraries alone), on the path from the flop ``add_class_r[5]`` of ``jdb_lock_sp`` to the write address of a ``fakeregfile_128x64`` macro, whose hold time is 50 ps. The register drives the macro's write address directly, as a RAM write port should be driven, so the fix belongs to the flow, and ``syn/config.mk`` sets ``HOLD_SLACK_MARGIN`` to 20 ps.
 
@@ -935,6 +935,6 @@ Weaknesses found by review or probes:
 * ``test-loop`` applies the loop's outputs three symbols late while the loop is built with ``APPLY_4K`` and ``APPLY_8K`` at zero, so the loop neither subtracts what is in flight nor waits in its quiet fits. Since the pull-in also places the windows, ``loop_align_4k`` settles to 0.0166 sample rms against its 0.02 (0.0015 before). The likely cause is that the proportional part corrects again what the pull's phase step already took out, which has not been checked further.
 * The isolation of the channels holds only once a channel is locked. Before lock, integer corrections and the return to search take effect when pass 2 decides them, so acquisition time can depend on the other channel's load.
 * The half-band filter spreads each symbol edge by up to 29.5 samples either side, so a backoff below about 30 samples relies on the acquisition's boundary lead to keep the window clear of the next symbol.
-* The 240 ps input minimum of the constraints assumes that the clock tree of the whole design reaches every flop no earlier than the tree of ``jdb_reorder`` reaches its earliest flop at BC. That can only be checked once the whole design is laid out. The outputs keep a 49 ps minimum from an ideal clock, so the hold of a path between two units is checked in neither unit's layout.
+* The 240 ps clock tree latency on the port delays assumes that the clock tree of the whole design reaches every flop no earlier than the tree of ``jdb_reorder`` reaches its earliest flop at BC, and no later at WC than about 160 ps after that. That can only be checked once the whole design is laid out.
 * CTS reaches the clock pins of the ``fakeram7_2048x39`` macros about 200 ps after the flops of the same unit at BC, so those units carry many hold buffers on the macro inputs (2,572 buffers for 722 endpoints in ``jdb_reorder``).
 * The AXI4-Lite ready outputs are gated combinationally by ``i_rst_n``, so there is a path from that input port to the ``o_axil_*ready`` outputs. It meets timing with the port delays of the constraints (``make synth``).
