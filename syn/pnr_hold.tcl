@@ -1,7 +1,7 @@
 # Hold repair with a larger buffer budget, sourced before CTS and global route.
-# The constraints give every input port a 49 ps minimum delay from an ideal clock, while a
-# unit with macros has 250 to 500 ps of clock insertion delay at its flops and macro pins.
-# Every input path then needs buffers, beyond the resizer's default of 20% of the instances.
+# A unit with deep RAM macros reaches their clock pins about 200 ps after its own flops, so
+# the paths from its flops into the macros need more buffers than the resizer's default
+# budget of 20% of the instances.
 if { [info procs orfs_repair_timing_helper] == "" } {
   rename repair_timing_helper orfs_repair_timing_helper
   proc repair_timing_helper { args } {
