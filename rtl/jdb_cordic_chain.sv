@@ -1,6 +1,4 @@
-// Registered CORDIC iterations in rotation or vectoring mode, two per stage. The rotator
-// and the vectoring block share it and differ only in VECTORING and their own first and
-// last stages.
+// Registered CORDIC iterations in rotation or vectoring mode, two per stage
 module jdb_cordic_chain
   import jdb_cordic_pkg::*;
 #(
@@ -25,9 +23,9 @@ module jdb_cordic_chain
   typedef logic signed [Z_W-1:0] z_t;
 
   logic [STAGES:0] stage_valid;
-  xy_t [STAGES:0] stage_x;
-  xy_t [STAGES:0] stage_y;
-  z_t [STAGES:0] stage_z;
+  xy_t  [STAGES:0] stage_x;
+  xy_t  [STAGES:0] stage_y;
+  z_t   [STAGES:0] stage_z;
 
   assign stage_valid[0] = i_valid;
   assign stage_x[0] = i_x;

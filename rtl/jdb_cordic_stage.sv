@@ -1,6 +1,4 @@
-// One or two CORDIC iterations, registered. Rotation mode steers the residual angle to
-// zero, vectoring mode steers y to zero. In both modes z moves by minus the rotation
-// applied, so vectoring leaves the vector's angle in z.
+// One or two registered CORDIC iterations in rotation or vectoring mode
 module jdb_cordic_stage #(
     parameter int XY_W = 24,
     parameter int Z_W = 24,
@@ -51,7 +49,9 @@ module jdb_cordic_stage #(
     end
   end
 
-  // Rotate by +atan(2^-shift) when up is set, else by its negative
+  // Rotate by +atan(2^-shift) when up is set, else by its negative. Rotation mode steers
+  // z to zero and vectoring mode steers y to zero. In both modes z moves by minus the
+  // rotation applied, so vectoring leaves the vector's angle in z.
   task automatic iterate(input logic signed [XY_W-1:0] x, input logic signed [XY_W-1:0] y,
                          input logic signed [Z_W-1:0] z, input int shift,
                          input logic [Z_W-1:0] atan, output logic signed [XY_W-1:0] x_next,

@@ -1,19 +1,19 @@
 // Synchronous first-word-fall-through FIFO in flops
 module jdb_fifo #(
-  parameter int WIDTH = 32,
-  parameter int DEPTH = 4,
-  localparam int PTR_W = $clog2(DEPTH),
-  localparam int COUNT_W = $clog2(DEPTH + 1)
+    parameter  int WIDTH   = 32,
+    parameter  int DEPTH   = 4,
+    localparam int PTR_W   = $clog2(DEPTH),
+    localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic               i_clk,
-  input  logic               i_rst_n,
-  input  logic               i_valid,
-  output logic               o_ready,
-  input  logic [WIDTH-1:0]   i_data,
-  output logic               o_valid,
-  input  logic               i_ready,
-  output logic [WIDTH-1:0]   o_data,
-  output logic [COUNT_W-1:0] o_count
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_valid,
+    output logic               o_ready,
+    input  logic [  WIDTH-1:0] i_data,
+    output logic               o_valid,
+    input  logic               i_ready,
+    output logic [  WIDTH-1:0] o_data,
+    output logic [COUNT_W-1:0] o_count
 );
 
   logic [WIDTH-1:0] mem_r[DEPTH];
@@ -38,7 +38,7 @@ module jdb_fifo #(
     if (!i_rst_n) begin
       wr_ptr_r <= '0;
       rd_ptr_r <= '0;
-      count_r <= '0;
+      count_r  <= '0;
     end else begin
       if (push) begin
         wr_ptr_r <= next_ptr(wr_ptr_r);
@@ -61,7 +61,9 @@ module jdb_fifo #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH));
   a_stable_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_ready |=> o_valid && $stable(o_data));
+    o_valid && !i_ready |=> o_valid && $stable(
+      o_data
+  ));
 `endif
 
 endmodule

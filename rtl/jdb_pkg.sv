@@ -18,7 +18,7 @@ package jdb_pkg;
   localparam int EST_TAPS_MAX = 2 * EST_HALF_MAX + 1;
   localparam int INT_SEARCH = 8;
 
-  // Fixed latencies between units
+  // Latencies and sizes shared between units
   localparam int INBUF_RD_LATENCY = 3;
   localparam int P1_RD_LATENCY = 3;
   localparam int P2_RD_LATENCY = 3;
@@ -55,9 +55,9 @@ package jdb_pkg;
   // Output type tag, as seen on the stream
   typedef enum logic [1:0] {
     SC_DATA = 2'd0,
-    SC_PLC = 2'd1,
-    SC_CP = 2'd2,
-    SC_SP = 2'd3
+    SC_PLC  = 2'd1,
+    SC_CP   = 2'd2,
+    SC_SP   = 2'd3
   } sc_type_e;
 
   typedef enum logic [2:0] {
@@ -85,7 +85,7 @@ package jdb_pkg;
   typedef struct packed {
     logic [15:0] poly;
     logic [15:0] seed;
-    logic [4:0] length;
+    logic [4:0]  length;
   } lfsr_cfg_t;
 
   // Scalar part of one table bank

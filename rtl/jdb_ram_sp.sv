@@ -1,6 +1,4 @@
-// Single-port RAM wrapper with a registered read port. A write leaves the read data
-// unchanged. With JDB_ASAP7_MACROS defined, arrays over 4,096 bits are tiled onto the
-// ASAP7 fakeram macros in depth and width, and smaller ones stay in flops.
+// Single-port RAM wrapper with a registered read port that a write leaves unchanged
 module jdb_ram_sp #(
     parameter  int WIDTH  = 32,
     parameter  int DEPTH  = 1024,
@@ -35,7 +33,8 @@ module jdb_ram_sp #(
     end
 
   end else begin : g_macro
-    // Deep arrays use the 2048x39 macro, shallow ones the 256x32
+    // With JDB_ASAP7_MACROS defined, arrays over 4,096 bits are tiled onto the fakeram
+    // macros in depth and width. Deep arrays use the 2048x39 macro, shallow ones the 256x32.
     localparam bit DEEP = DEPTH > 256;
     localparam int MACRO_DEPTH = DEEP ? 2048 : 256;
     localparam int MACRO_WIDTH = DEEP ? 39 : 32;

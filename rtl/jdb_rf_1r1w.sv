@@ -1,6 +1,4 @@
-// Register file wrapper, one read and one write port, with a registered read port that
-// holds while idle. With JDB_ASAP7_MACROS defined, arrays over 4,096 bits are tiled onto
-// the ASAP7 fakeregfile macros, and smaller ones stay in flops.
+// Register file wrapper with one write port and a registered read port that holds while idle
 module jdb_rf_1r1w #(
     parameter  int WIDTH  = 32,
     parameter  int DEPTH  = 64,
@@ -35,7 +33,8 @@ module jdb_rf_1r1w #(
     end
 
   end else begin : g_macro
-    // Up to 64 words use the 64x64 macro, deeper arrays the 128x64
+    // With JDB_ASAP7_MACROS defined, arrays over 4,096 bits are tiled onto the fakeregfile
+    // macros. Up to 64 words use the 64x64 macro, deeper arrays the 128x64.
     localparam bit DEEP = DEPTH > 64;
     localparam int MACRO_DEPTH = DEEP ? 128 : 64;
     localparam int MACRO_WIDTH = 64;
