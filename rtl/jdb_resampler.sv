@@ -3,7 +3,7 @@
 // phase adjustment to P. The input first gains a half-sample phase, and the Farrow works on
 // the grid of whole and half inputs, so its cubic spans half an input sample. An output
 // issues once the pairs under its window are held, and a few spare pairs in the line serve
-// outputs that need no new input. Horner's rule in mu finishes the output.
+// outputs that need no new input.
 module jdb_resampler
   import jdb_pkg::*;
   import jdb_farrow_coef_pkg::*;

@@ -221,7 +221,8 @@ module jdb_window
   assign o_next_symbol = symbol_r;
   assign o_next_mode = mode_r;
 
-  // The offset and metric of the result are for the loops and status only
+  // The carrier offset and metric of the result go to the loops and status, and only the
+  // scale and backoff of the bank are read here
   logic unused_ok;
   assign unused_ok = &{1'b0, i_acq_result.cfo_angle, i_acq_result.metric, start_cfg};
 
