@@ -1,8 +1,4 @@
-// Fixed delay line of the FFT, one word in and one word out every cycle. Short lines are a
-// chain of flops. Long lines sit in single-port RAM, which cannot read and write in one
-// cycle, so we pack two samples per word and alternate a write cycle with a read cycle.
-// The RAM path costs three cycles of its own plus an even number of cycles in RAM, and a
-// leading flop makes up an odd remainder.
+// Fixed delay line of the FFT, in flops when short and in single-port RAM when long
 module jdb_fft_delay #(
     parameter int WIDTH = 39,
     parameter int DELAY = 64,
@@ -39,6 +35,9 @@ module jdb_fft_delay #(
 
   end else begin : g_ram
 
+    // Single-port RAM cannot read and write in one cycle, so we pack two samples per word
+    // and alternate a write cycle with a read cycle. The RAM path costs three cycles of its
+    // own plus an even number of cycles in RAM, and a leading flop makes up an odd remainder.
     localparam int RAM_PATH = 3;
     localparam int LEAD = (DELAY - RAM_PATH) % 2;
     localparam int WORD_LAG = (DELAY - RAM_PATH - LEAD) / 2;
@@ -101,7 +100,7 @@ module jdb_fft_delay #(
         .o_rdata(rd_word)
     );
 
-    // The word read lands in a write cycle; its older half leaves first
+    // The word read lands in a write cycle, and its older half leaves first
     always_ff @(posedge i_clk) begin
       out_r <= write_r ? rd_word[WIDTH-1:0] : rd_word[2*WIDTH-1:WIDTH];
     end

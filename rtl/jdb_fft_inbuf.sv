@@ -15,7 +15,7 @@ module jdb_fft_inbuf
     input logic i_wr_last,
     input frame_tag_t i_wr_tag,
     input fft_mode_e i_next_mode,
-    input  logic i_bank_avail,
+    input logic i_bank_avail,
     output logic o_room,
     output logic o_frame_ready,
     output frame_tag_t o_head_tag,
@@ -166,7 +166,7 @@ module jdb_fft_inbuf
   assign o_head_tag = queue_head;
 
   // RAM schedule
-  // A read takes the start cycle and every second cycle after it; writes use the rest.
+  // A read takes the start cycle and every second cycle after it, and writes use the rest.
   assign rd_issue = i_rd_start || (rd_active_r && rd_phase_r);
   assign wr_slot = wfifo_valid && !rd_issue;
   assign ram_en = i_rst_n && (rd_issue || wr_slot);
@@ -298,6 +298,8 @@ module jdb_fft_inbuf
   assign head_unread = rd_active_r ? seq_t'(rd_words_left_r) + 1'b1 : head_words;
   assign fits_plain = (SEQ_W + 1)'(new_words) <= free_words;
   assign fits_head = (SEQ_W + 1)'(new_words) <= free_words + (SEQ_W + 1)'(head_unread);
+
+  // A free word lasts four cycles at the writer's average rate of one sample every two cycles
   assign deadline_slack = (WAIT_W + 2)'(head_wait_r) + (WAIT_W + 2)'({free_words, 2'b00});
   assign head_in_time = rd_active_r
       || (head_eligible && (deadline_slack >= (WAIT_W + 2)'(ADMIT_BOUND + ROOM_GUARD)));

@@ -179,7 +179,9 @@ module jdb_fft_tagq
     a_track_discard :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         head |-> o_discard == (track_discard_r[k]
-        || channel_discard(i_discard, track_tag_r[k].channel)));
+        || channel_discard(
+        i_discard, track_tag_r[k].channel
+    )));
   end
 `endif
 

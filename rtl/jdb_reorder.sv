@@ -1,10 +1,9 @@
 // Symbol banks and pass sequencer of one channel. An admission to the shared FFT takes a
 // reservation, and the frame's first bin claims a bank that is free by then, because the
-// FFT latency leaves time for the running pass to end. The frame is written at the
-// subcarrier index of its bins. Complete
-// frames queue for pass 1 (continuous-pilot fit, random reads) and then pass 2 (every
-// subcarrier in ascending order plus pad beats, paced by the output space). The bank is
-// freed once the pass-2 pipeline behind us has drained.
+// FFT latency leaves time for the running pass to end. Complete frames, written at the
+// subcarrier index of their bins, queue for pass 1 (continuous-pilot fit, random reads) and
+// then pass 2 (every subcarrier in ascending order plus pad beats, paced by the output
+// space). A bank is freed once the pass-2 pipeline behind us has drained.
 module jdb_reorder
   import jdb_pkg::*;
 #(
@@ -143,7 +142,7 @@ module jdb_reorder
   p2_beat_t beat_r;
   iq18_t p1_rd_data_r;
 
-  // Symbol done
+  // Events
   logic sym_done_r;
   logic sym_done_bank_r;
   logic p2_done_r;
@@ -505,9 +504,9 @@ module jdb_reorder
   logic [1:0] census_pass;
 
   always_comb begin
-    census_fill = '0;
+    census_fill   = '0;
     census_queued = '0;
-    census_pass = '0;
+    census_pass   = '0;
     for (int b = 0; b < BANKS; b++) begin
       if (bank_state_r[b] == BANK_FILL) begin
         census_fill = census_fill + 1'b1;
