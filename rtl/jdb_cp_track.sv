@@ -163,6 +163,7 @@ module jdb_cp_track
   angle_t e_re_r;
   angle_t e_im_r;
   logic angle_valid;
+  // Only the angle of bin * conj(H) is used
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ANGLE_W-1:0] angle_mag;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -172,7 +173,7 @@ module jdb_cp_track
   pilot_angle_t f_side;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Prediction at the pilot
+  // Prediction at the pilot, from the product bits at the angle's scale
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [X_W+RAMP_W-1:0] slope_prod_r;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -658,8 +659,9 @@ module jdb_cp_track
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p1_start |-> state_r == CP_IDLE);
   a_residual_from_pilot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    res_valid_r |-> $past(f_side.valid && angle_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) res_valid_r |-> $past(
+      f_side.valid && angle_valid
+  ));
 
   a_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,6 +1,6 @@
 // Integer carrier offset trials over one symbol's pass-2 stream. Bin energies and pilot
-// flags run through a window of 2*INT_SEARCH+1 subcarriers; when the centre is an eligible
-// continuous pilot, every trial accumulates the energy at its own offset from it. A pilot
+// flags run through a window of 2*INT_SEARCH+1 subcarriers, and when the centre is an
+// eligible continuous pilot, every trial accumulates the energy at its own offset. A pilot
 // with any excluded subcarrier inside the window is left out of every trial. After the
 // symbol the trials are scanned for the best one and its ratio over the mean is tested.
 module jdb_lock_trial

@@ -2,7 +2,8 @@
 // estimator coefficients, the commit that swaps them, and per-bank counts of symbols in flight.
 // The window tags each symbol with o_next_bank, so a commit applies when a tagged symbol
 // starts, and the shadow stays locked until the old bank has drained. Tables and the active
-// bank are in the global reset scope; counts, commit and pattern phase in the channel scope.
+// bank are in the global reset scope, and the counts, commit and pattern phase in the
+// channel scope.
 module jdb_map
   import jdb_pkg::*;
 (
@@ -669,7 +670,8 @@ module jdb_map
     o_coef_rd_data <= coef_rdata[coef_bank1_r];
   end
 
-  // Only the symbol number and bank of the tags are read here
+  // Only the symbol number and bank of the tag, the word address and the coefficient bits
+  // of the write data are read here
   logic unused_ok;
   assign unused_ok = &{1'b0, i_sym_tag, i_tbus.addr[1:0], tb_word[13:8], tb_wdata_r[31:COEF_W]};
 

@@ -116,7 +116,6 @@ module jdb_map_expand
   end
 
   // Reference bit written at once, exclusion bit after the bitmap read
-
   assign finish_steps = distance[2:0];
   assign o_ref_wr = finish && !i_restart;
   assign o_ref_ptr = ptr_r;

@@ -53,6 +53,7 @@ module jdb_pilot_lock
   logic e_excluded_r;
   logic e_include_r;
   logic [E_W-1:0] energy_r;
+  // The energy keeps E_W bits from E_SHIFT up
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SQ_W:0] energy_full;
   /* verilator lint_on UNUSEDSIGNAL */

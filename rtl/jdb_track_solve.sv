@@ -127,6 +127,7 @@ module jdb_track_solve #(
   logic [N_W-1:0] recip_x;
   logic recip_out_valid;
   logic [MANT_W-1:0] recip_mant;
+  // Both operands are normalized, so the exponent is known without it
   /* verilator lint_off UNUSEDSIGNAL */
   logic [RECIP_EXP_W-1:0] recip_shift;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -139,7 +140,7 @@ module jdb_track_solve #(
   prod_t a_prod_r;
   prod_t b_prod_r;
   prod_t loss_r;
-  // The range checks use the head of the phase; the delay is bounded by its numerator
+  // The range checks use the head of the phase, and the delay is bounded by its numerator
   /* verilator lint_off UNUSEDSIGNAL */
   prod_t phase_wide;
   prod_t delay_wide;
