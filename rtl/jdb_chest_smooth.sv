@@ -1,8 +1,9 @@
 // Frequency smoothing of the store, eight bins behind the lead. Each bin takes the centre
 // set, a one-sided set chosen by its distance from the segment edge or the nearest hole,
-// or its own value when neither side of it reaches W bins. Holes and bins outside the
-// segment get zero weight, and the sum is divided by the weight that remains, so the
-// weights come from the early validity window and meet the estimates after the recip.
+// or its own value when neither side of it reaches the programmed half-width. Holes and bins
+// outside the segment get zero weight, and the sum is divided by the weight that remains,
+// so the weights come from the early validity window and meet the estimates after the
+// reciprocal.
 module jdb_chest_smooth
   import jdb_pkg::*;
   import jdb_chest_pkg::*;
@@ -28,7 +29,7 @@ module jdb_chest_smooth
     output logic      [       3:0] o_sel_half,
     input  coef_t                  i_taps        [NUM_TAPS],
 
-    // Smoothed estimate of the bin W_MAX behind the lead
+    // Smoothed estimate of the bin EST_HALF_MAX behind the lead
     output p2_beat_t        o_beat,
     output sc_info_t        o_info,
     output iq18_t           o_est,
@@ -434,7 +435,7 @@ module jdb_chest_smooth
   end
 
 `ifndef SYNTHESIS
-  // The recip answer must meet the sum of the same beat
+  // The reciprocal must meet the sum of the same beat
   a_recip_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     centre_token_q[RECIP_AT-PROD_AT] |-> recip_valid);

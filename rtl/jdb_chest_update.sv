@@ -1,5 +1,5 @@
-// Store update at the estimator's lead position, one beat per cycle. A pilot's least-
-// squares estimate (bin times reference sign times 1/A) starts a fresh entry or moves
+// Store update at the estimator's lead position, one beat per cycle. A pilot's
+// least-squares estimate (bin times reference sign times 1/A) starts a fresh entry or moves
 // the time average by 2^-a. The residual against the old average, scaled to the variance
 // of one pilot estimate, feeds the noise average and the symbol MER. Entries past the age
 // limit come out invalid, so every pass ages the store.
@@ -107,10 +107,11 @@ module jdb_chest_update
   noise_t noise_new_r;
 
   // The symbol context only changes at a pass start, when no beat is in the pipeline, so
-  // the stages read it directly rather than carrying it. Only the learn flag is live.
+  // the stages read it directly rather than carrying it. Only update_ok may change between
+  // beats, and stage 1 alone reads it.
   assign pass_ctx = i_ctx;
 
-  // Carry
+  // Beat pipeline
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_q <= '0;
@@ -159,8 +160,8 @@ module jdb_chest_update
 
   // Stage 2: round the estimate, judge the age
   always_ff @(posedge i_clk) begin
-    hls_r.re   <= round_gain(prod_re_r, sign_r, pass_ctx.gain);
-    hls_r.im   <= round_gain(prod_im_r, sign_r, pass_ctx.gain);
+    hls_r.re <= round_gain(prod_re_r, sign_r, pass_ctx.gain);
+    hls_r.im <= round_gain(prod_im_r, sign_r, pass_ctx.gain);
     fresh_q[2] <= old_q[1].valid && !age_r[SYM_W-1] && (age_r <= pass_ctx.age_limit)
         && !(upd_q[1] && restart_r && restart_age_r[SYM_W-1]);
     known_q[2] <= (old_q[1].noise != '0);
@@ -176,7 +177,7 @@ module jdb_chest_update
   always_ff @(posedge i_clk) begin
     diff_re_r <= DIFF_W'(hls_r.re) - DIFF_W'(old_q[2].h.re);
     diff_im_r <= DIFF_W'(hls_r.im) - DIFF_W'(old_q[2].h.im);
-    hls_q[3] <= hls_r;
+    hls_q[3]  <= hls_r;
     mean_q[3] <= mean_next;
     if (running_q[2]) begin
       share_r <= mean_share(mean_next);
@@ -285,7 +286,7 @@ module jdb_chest_update
     sigma_r <= sigma_8_r;
   end
 
-  // Stage 9: the updated entry
+  // Updated entry
   always_comb begin
     o_entry.h = h_new_q[STAGES];
     o_entry.valid = upd_q[STAGES] || fresh_q[STAGES];

@@ -102,7 +102,7 @@ module jdb_eq
   logic flush_r;
   eq_beat_t arrive;
 
-  // Carry
+  // Valid and slot pipeline
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_q <= '0;

@@ -1,6 +1,4 @@
-// Base-2 logarithm of an unsigned value in Q.8, from a leading-one detect and a
-// 64-entry fraction table. The table holds the log of each interval's midpoint, so
-// the error stays within 0.012 (about 0.15 quarter-decibel steps).
+// Base-2 logarithm of an unsigned value in Q.8, from a leading-one detect and a table
 module jdb_eq_log2
   import jdb_eq_log2_pkg::*;
 #(
@@ -59,7 +57,8 @@ module jdb_eq_log2
     zero_2_r <= zero_r;
   end
 
-  // Integer part and table
+  // Integer part and table. The table holds the log of each interval's midpoint, so the
+  // error stays within 0.012 (about 0.15 quarter-decibel steps).
   always_ff @(posedge i_clk) begin
     o_log  <= {lead_2_r, LOG2_TABLE[frac_r]};
     o_zero <= zero_2_r;

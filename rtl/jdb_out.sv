@@ -107,11 +107,11 @@ module jdb_out
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_axis_tvalid <= 1'b0;
-      o_axis_tlast <= 1'b0;
+      o_axis_tlast  <= 1'b0;
     end else begin
       if (load) begin
         o_axis_tvalid <= 1'b1;
-        o_axis_tlast <= skid_beat.last;
+        o_axis_tlast  <= skid_beat.last;
       end else if (accept) begin
         o_axis_tvalid <= 1'b0;
       end
