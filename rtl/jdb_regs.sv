@@ -1,7 +1,7 @@
-// AXI4-Lite slave for the global page and one page per channel.
-// Address and data are captured in either order, and one write and one read are executed
-// at a time, the write first when both are ready. Channel registers sit in jdb_regs_chan,
-// and accesses to 0x0400-0x3FFF of a channel page go to that channel's map over the table bus.
+// AXI4-Lite slave for the global page and one page per channel. Address and data are
+// captured in either order, and one write and one read are executed at a time, the write
+// first when both are ready. Channel registers sit in jdb_regs_chan, and accesses to
+// 0x0400-0x3FFF of a channel page go to that channel's map over the table bus.
 module jdb_regs
   import jdb_pkg::*;
 #(
@@ -49,7 +49,7 @@ module jdb_regs
   localparam logic [31:0] ID_VALUE = 32'h4A44_4231;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 
-  // Global page word offsets
+  // Global page byte offsets
   localparam logic [OFFSET_W-1:0] G_ID = 16'h0000;
   localparam logic [OFFSET_W-1:0] G_VERSION = 16'h0004;
   localparam logic [OFFSET_W-1:0] G_NUM_CHANNELS = 16'h0008;
@@ -67,7 +67,7 @@ module jdb_regs
     EXEC_TABLE_READ = 2'd2
   } exec_state_e;
 
-  // Write address and data slots
+  // Address, data and response slots
   logic aw_full_r;
   logic [ADDR_W-1:0] aw_addr_r;
   logic w_full_r;
