@@ -63,3 +63,20 @@ PNR_MODULE_jdb_align_term_fine = jdb_align_term
 PNR_PARAMS_jdb_align_term_fine = SQUARE 0
 PNR_MODULE_jdb_align_term_nested = jdb_align_term
 PNR_PARAMS_jdb_align_term_nested = SQUARE 1
+
+# Units with fakeram7_2048x39 macros, laid out without them: the RAM wrapper (or the FFT's
+# delay line around it) is cut out to ports like a submodule of a shell. With the macros in
+# the layout, the detailed router of jdb_reorder grew by about 0.6 GB a minute in its first
+# pass and passed 10 GB at a fifth of it, beyond this machine (Verification plan, Layout).
+PNR_DEEP_LOGIC = jdb_reorder_logic jdb_fft_inbuf_logic jdb_fft_stage0_logic \
+  jdb_fft_stage_1_logic jdb_fft_stage_2_logic jdb_fft_stage_3_logic
+PNR_MODULE_jdb_reorder_logic = jdb_reorder
+PNR_SHELL_jdb_reorder_logic = jdb_ram_sp
+PNR_MODULE_jdb_fft_inbuf_logic = jdb_fft_inbuf
+PNR_SHELL_jdb_fft_inbuf_logic = jdb_ram_sp
+PNR_MODULE_jdb_fft_stage0_logic = jdb_fft_stage0
+PNR_SHELL_jdb_fft_stage0_logic = jdb_fft_delay
+$(foreach stage,1 2 3,\
+  $(eval PNR_MODULE_jdb_fft_stage_$(stage)_logic = jdb_fft_stage)\
+  $(eval PNR_PARAMS_jdb_fft_stage_$(stage)_logic = STAGE $(stage))\
+  $(eval PNR_SHELL_jdb_fft_stage_$(stage)_logic = jdb_fft_delay))
