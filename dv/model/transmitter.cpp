@@ -6,7 +6,7 @@
 namespace jdb {
 
 Transmitter::Transmitter(const TableSet& tables, uint64_t seed, int pattern_start)
-    : rng_(seed), pattern_start_(pattern_start) {
+    : rng_(seed), tail_rng_(seed ^ 0x5bd1e9955bd1e995ull), pattern_start_(pattern_start) {
   schedule_tables(0, tables);
 }
 
@@ -71,6 +71,11 @@ void Transmitter::generate_symbol() {
     bins[index_to_bin(k, n)] = value;
   }
   fft(bins, true);
+  double body_power = 0.0;
+  if (!suffix_) {
+    for (const cplx& value : bins) body_power += std::norm(value);
+    body_power /= n;
+  }
 
   // Prefix, body and postfix with raised-cosine tapers over the roll-off
   const int64_t base = symbol.start - buffer_base_;
@@ -84,7 +89,8 @@ void Transmitter::generate_symbol() {
       weight = 0.5 * (1.0 + std::cos(PI * (i - n - prefix + 0.5) / rolloff));
     }
     int source = ((i - prefix) % n + n) % n;
-    buffer_[base + i] += weight * bins[source];
+    const cplx value = (i >= n + prefix && !suffix_) ? std::sqrt(body_power) * tail_rng_.cgauss() : bins[source];
+    buffer_[base + i] += weight * value;
   }
 
   next_start_ += n + prefix;

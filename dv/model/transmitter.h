@@ -36,11 +36,17 @@ class Transmitter {
   const std::vector<TxSymbol>& symbols() const { return symbols_; }
   int64_t symbols_generated() const { return static_cast<int64_t>(symbols_.size()); }
 
+  // Without the cyclic suffix the falling taper carries independent noise at the body's
+  // power, as the acquisition unit test sends it. Set before the first sample.
+  void set_suffix(bool on) { suffix_ = on; }
+
  private:
   void generate_symbol();
   cplx random_qam(int levels);
 
   Rng rng_;
+  Rng tail_rng_;
+  bool suffix_ = true;
   int pattern_start_;
   std::vector<TableSet> table_sets_;
   std::map<int64_t, int> schedule_;

@@ -1,6 +1,7 @@
 // Register-level programming of a channel, as firmware would do it
 #pragma once
 
+#include <cmath>
 #include <cstdint>
 
 #include "env.h"
@@ -36,6 +37,9 @@ struct ChannelState {
 };
 
 inline uint32_t chan_addr(int ch, uint32_t offset) { return JDB_CHAN_REG(ch, offset); }
+
+// WINDOW_ALIGN in OFDM samples, signed Q12.20, positive when the windows moved earlier
+inline double window_align_samples(uint32_t raw) { return std::ldexp(static_cast<double>(static_cast<int32_t>(raw)), -20); }
 
 void wait_tables_idle(Env& env, int ch);
 void program_shadow(Env& env, int ch, const TableSet& tables);

@@ -42,7 +42,10 @@ ChannelConfig link_channel(const LinkSpec& spec, const TableSet& tables, Rng& rn
   config.snr_db = spec.snr_db;
   config.cfo_subcarriers = spec.cfo;
   config.sco_ppm = spec.ppm;
-  if (spec.echoes) {
+  if (spec.echoes && !spec.echo_gains.empty()) {
+    if (spec.echo_gains.size() != spec.echo_delays.size()) fail("echo gains and delays differ in number");
+    for (size_t i = 0; i < spec.echo_gains.size(); i++) config.echoes.push_back(Echo{spec.echo_delays[i], spec.echo_gains[i]});
+  } else if (spec.echoes) {
     // Three echoes that end inside the prefix less roll-off and backoff
     const int room = spec.prefix - spec.rolloff - spec.backoff;
     const double fractions[3] = {0.15, 0.45, 0.9};
@@ -59,6 +62,7 @@ ChannelConfig link_channel(const LinkSpec& spec, const TableSet& tables, Rng& rn
     config.interferer_index = (1400 + 1463) * scale / 2 + spec.interferer_offset;
   }
   config.start_offset = rng.uniform() * (tables.fft_size + tables.prefix);
+  if (spec.start_offset >= 0.0) config.start_offset = spec.start_offset;
   return config;
 }
 
@@ -68,9 +72,11 @@ std::unique_ptr<ChannelRig> make_rig(const std::string& label, const LinkSpec& s
   TableSet tables = override_tables ? *override_tables : link_tables(spec);
   ChannelConfig config = link_channel(spec, tables, rng);
   int pattern_start = spec.pattern_start >= 0 ? spec.pattern_start : rng.range(0, tables.sp.period - 1);
-  note(format("%s seed=0x%llx pattern_start=%d start_offset=%.2f", label.c_str(),
-              static_cast<unsigned long long>(seed), pattern_start, config.start_offset));
-  return std::make_unique<ChannelRig>(label, tables, config, seed, pattern_start);
+  note(format("%s seed=0x%llx pattern_start=%d start_offset=%.2f%s", label.c_str(),
+              static_cast<unsigned long long>(seed), pattern_start, config.start_offset, spec.suffix ? "" : " no suffix"));
+  auto rig = std::make_unique<ChannelRig>(label, tables, config, seed, pattern_start);
+  rig->tx.set_suffix(spec.suffix);
+  return rig;
 }
 
 void reset_and_check_id(Env& env) {
@@ -87,10 +93,10 @@ void reset_and_check_id(Env& env) {
 void dump_status(Env& env, int ch) {
   auto r = [&](uint32_t offset) { return env.read_ok(chan_addr(ch, offset)); };
   note(format("channel %d: STATE 0x%08x ACQ_RESULT 0x%08x ACQ_BOUNDARY %u ACQ_CFO 0x%08x NCO_FREQ %d RESAMPLER_STEP 0x%08x "
-              "MER 0x%x FIT_PHASE %d FIT_DELAY %d WINDOW_ALIGN %d COMMIT_STATUS 0x%x",
+              "MER 0x%x FIT_PHASE %d FIT_DELAY %d WINDOW_ALIGN %+.3f COMMIT_STATUS 0x%x",
               ch, r(JDB_STATE), r(JDB_ACQ_RESULT), r(JDB_ACQ_BOUNDARY), r(JDB_ACQ_CFO), static_cast<int32_t>(r(JDB_NCO_FREQ)),
               r(JDB_RESAMPLER_STEP), r(JDB_MER), static_cast<int32_t>(r(JDB_FIT_PHASE)), static_cast<int32_t>(r(JDB_FIT_DELAY)),
-              static_cast<int32_t>(r(JDB_WINDOW_ALIGN)),
+              window_align_samples(r(JDB_WINDOW_ALIGN)),
               r(JDB_COMMIT_STATUS)));
   std::string counters;
   const char* names[JDB_EV_COUNT] = {"lock", "loss", "window_drop", "cut", "collision", "saturation", "late", "mismatch",

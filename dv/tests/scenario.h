@@ -22,6 +22,9 @@ struct LinkSpec {
   double interferer_offset = 0.0;  // from the centre of its band, in subcarriers
   int pattern_start = -1;          // random when negative
   std::vector<int> echo_delays;    // three delays in place of the default spread
+  std::vector<cplx> echo_gains;    // with one delay each, any number of echoes at these gains
+  double start_offset = -1.0;      // tx sample time of the first input sample, random when negative
+  bool suffix = true;              // cyclic suffix over the roll-off
 };
 
 // Tables with an exclusion band holding the interferer

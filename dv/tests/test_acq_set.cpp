@@ -11,6 +11,14 @@
 namespace jdb {
 namespace {
 
+// What a case must show beyond the checks of the set
+enum class Expect {
+  Set,         // the checks of the set
+  Far,         // the set's checks, from an acquisition beyond the discriminator's pull-in
+  Untrusted,   // no alignment trusted: WINDOW_ALIGN 0 and the windows kept where acquired
+  FirstValid,  // found mode and prefix and the first output limit only, the rest reported
+};
+
 struct AcqDraw {
   uint64_t seed = 0;
   int fft_size = 4096;
@@ -21,6 +29,11 @@ struct AcqDraw {
   double ppm = 0.0;
   double snr_db = 45.0;
   std::vector<int> echo_delays;
+  std::vector<cplx> echo_gains;  // default levels when empty
+  double start_offset = -1.0;    // random when negative
+  bool suffix = true;
+  Expect expect = Expect::Set;
+  std::string label;             // rig seed name of a directed case
 };
 
 // The draw has its own generator, so a seed gives the same case under any name
@@ -51,9 +64,15 @@ AcqDraw draw_case(uint64_t seed, int force_fft_size = 0) {
 }
 
 std::string describe(const AcqDraw& draw) {
-  return format("seed %llu: %dK, prefix %d, roll-off %d, backoff %d, carrier %+.3f, clock %+.2f ppm, echoes %d/%d/%d, %.0f dB",
-                static_cast<unsigned long long>(draw.seed), draw.fft_size / 1024, draw.prefix, draw.rolloff, draw.backoff,
-                draw.cfo, draw.ppm, draw.echo_delays[0], draw.echo_delays[1], draw.echo_delays[2], draw.snr_db);
+  std::string echoes;
+  for (size_t i = 0; i < draw.echo_delays.size(); i++) {
+    echoes += format("%s%d", i ? "/" : "", draw.echo_delays[i]);
+    if (!draw.echo_gains.empty()) echoes += format(" at %.1f dB", db10(std::norm(draw.echo_gains[i])));
+  }
+  const std::string name = draw.label.empty() ? format("seed %llu", static_cast<unsigned long long>(draw.seed)) : draw.label;
+  return format("%s: %dK, prefix %d, roll-off %d, backoff %d, carrier %+.3f, clock %+.2f ppm, echoes %s, %.0f dB%s", name.c_str(),
+                draw.fft_size / 1024, draw.prefix, draw.rolloff, draw.backoff, draw.cfo, draw.ppm, echoes.c_str(), draw.snr_db,
+                draw.suffix ? "" : ", no suffix");
 }
 
 LinkSpec draw_spec(const AcqDraw& draw) {
@@ -67,16 +86,37 @@ LinkSpec draw_spec(const AcqDraw& draw) {
   spec.ppm = draw.ppm;
   spec.echoes = true;
   spec.echo_delays = draw.echo_delays;
+  spec.echo_gains = draw.echo_gains;
+  spec.start_offset = draw.start_offset;
+  spec.suffix = draw.suffix;
   spec.interferer = false;
   return spec;
+}
+
+std::string rig_name(const AcqDraw& draw) {
+  if (!draw.label.empty()) return "acq_set/rig/" + draw.label;
+  return format("acq_set/rig/%llu", static_cast<unsigned long long>(draw.seed));
+}
+
+// Share of the received power in the direct path
+double direct_share(const AcqDraw& draw) {
+  double total = 1.0;
+  for (const cplx& gain : draw.echo_gains) total += std::norm(gain);
+  return 1.0 / total;
 }
 
 // Output symbols the checks need: one pattern period for MER, one more for the window
 int symbols_needed(int period) { return 2 * period; }
 
+// Windows drift with the clock until the store frame is fixed, at most until the first output
+double drift_allowance(const AcqDraw& draw, double first_output) {
+  return 1.0 + std::fabs(draw.ppm) * 1e-6 * (draw.fft_size + draw.prefix) * std::max(0.0, first_output);
+}
+
 // Every check runs and every miss goes into the one failure line
 void check_case(Env& env, const ChannelRig& rig, const AcqDraw& draw, std::vector<std::string>& misses) {
   const int period = rig.tables.sp.period;
+  const bool first_valid_only = draw.expect == Expect::FirstValid;
 
   // Mode and prefix found blindly
   const uint32_t result = env.read_ok(chan_addr(rig.ch, JDB_ACQ_RESULT));
@@ -96,22 +136,42 @@ void check_case(Env& env, const ChannelRig& rig, const AcqDraw& draw, std::vecto
   // MER of the first pattern period of output
   const std::vector<SymbolReport> opening(rig.reports.begin(), rig.reports.begin() + period);
   const MerSummary mer = summarize(opening, 0);
-  if (mer.symbols == 0 || mer.dut_db < mer.ideal_db - 0.5) {
+  if (!first_valid_only && (mer.symbols == 0 || mer.dut_db < mer.ideal_db - 0.5)) {
     misses.push_back(format("MER %.2f dB against %.2f dB over the first %d symbols", mer.dut_db, mer.ideal_db, period));
   }
 
   // Window at the FFT input over the next pattern period
   const WindowTiming timing = window_timing(env, rig, period);
-  if (timing.rms >= 0.02) {
+  const bool at_backoff = draw.expect == Expect::Set || draw.expect == Expect::Far;
+  if (at_backoff && timing.rms >= 0.02) {
     misses.push_back(format("window %.4f sample rms from the backoff (mean %+.4f)", timing.rms, timing.mean));
   }
   const WindowTiming whole = window_timing(env, rig, 0);
-  const double align = std::ldexp(static_cast<int32_t>(env.read_ok(chan_addr(rig.ch, JDB_WINDOW_ALIGN))), -24);
+  const uint32_t align_raw = env.read_ok(chan_addr(rig.ch, JDB_WINDOW_ALIGN));
+  const double align = window_align_samples(align_raw);
+
+  // The alignment's shift against the windows' own move since the acquisition
+  const double acquired = acquired_window_error(env, rig);
+  const double moved = acquired - timing.mean;
+  const double allowance = drift_allowance(draw, first);
+  if (draw.expect == Expect::Far) {
+    if (align_raw == 0) misses.push_back(format("WINDOW_ALIGN 0 with the acquired window %+.2f samples off", acquired));
+    if (align_raw != 0 && std::fabs(align - moved) > allowance) {
+      misses.push_back(format("WINDOW_ALIGN %+.3f against a move of %+.3f samples (allowed %.2f)", align, moved, allowance));
+    }
+  }
+  if (draw.expect == Expect::Untrusted) {
+    if (align_raw != 0) misses.push_back(format("WINDOW_ALIGN %+.3f, expected 0", align));
+    if (std::fabs(moved) > allowance) {
+      misses.push_back(format("windows moved %+.3f samples from where acquired (allowed %.2f)", moved, allowance));
+    }
+  }
 
   note(format("%s | found %dK/%u, mismatches %u | first output %.2f symbols (limit %.0f) | MER %.2f dB, ideal %.2f dB | "
-              "window rms %.4f, mean %+.4f, peak %.4f over symbols %d to %d, peak %.4f from the first | WINDOW_ALIGN %+.3f",
+              "window rms %.4f, mean %+.4f, peak %.4f over symbols %d to %d, peak %.4f from the first | WINDOW_ALIGN %+.3f | "
+              "acquired window %+.2f, moved %+.3f",
               describe(draw).c_str(), found_8k ? 8 : 4, found_prefix, mismatches, first, limit, mer.dut_db, mer.ideal_db,
-              timing.rms, timing.mean, timing.peak, period, period + timing.symbols - 1, whole.peak, align));
+              timing.rms, timing.mean, timing.peak, period, period + timing.symbols - 1, whole.peak, align, acquired, moved));
 }
 
 void report(const AcqDraw& draw, const std::vector<std::string>& misses) {
@@ -123,11 +183,24 @@ void report(const AcqDraw& draw, const std::vector<std::string>& misses) {
 
 void one_channel(Env& env, const AcqDraw& draw) {
   note(describe(draw));
+  if (!draw.echo_gains.empty()) note(format("direct path %.1f %% of the received power", 100.0 * direct_share(draw)));
   reset_and_check_id(env);
   const LinkSpec spec = draw_spec(draw);
-  auto rig = start_link(env, 0, "ch0", spec, seed_from_name(format("acq_set/rig/%llu", static_cast<unsigned long long>(draw.seed))));
+  auto rig = start_link(env, 0, "ch0", spec, seed_from_name(rig_name(draw)));
   const int period = rig->tables.sp.period;
-  run_symbols(env, *rig, symbols_needed(period), 3 * period + 16 + 40);
+
+  // A run that stops early still shows where the acquisition put the windows
+  try {
+    run_symbols(env, *rig, symbols_needed(period), 3 * period + 16 + 40);
+  } catch (const TestFailure&) {
+    try {
+      note(format("acquired window %+.2f samples, WINDOW_ALIGN %+.3f", acquired_window_error(env, *rig),
+                  window_align_samples(env.read_ok(chan_addr(0, JDB_WINDOW_ALIGN)))));
+    } catch (const TestFailure& also) {
+      note(format("no acquired window: %s", also.what()));
+    }
+    throw;
+  }
   check_no_drops(env, 0);
 
   std::vector<std::string> misses;
@@ -147,8 +220,7 @@ void beside_load(Env& env, const AcqDraw& draw, int load_fft_size) {
   run_symbols(env, *busy, 1, busy->tables.sp.period + 40);
   const size_t busy_before = busy->reports.size();
 
-  auto rig = start_link(env, 0, "ch0", draw_spec(draw),
-                        seed_from_name(format("acq_set/rig/%llu", static_cast<unsigned long long>(draw.seed))));
+  auto rig = start_link(env, 0, "ch0", draw_spec(draw), seed_from_name(rig_name(draw)));
   const int period = rig->tables.sp.period;
   const int64_t end = env.cycle() + (3 * period + 16 + 40) * rig->symbol_cycles();
   while (rig->reports.size() < static_cast<size_t>(symbols_needed(period))) {
@@ -190,6 +262,82 @@ void beside_load(Env& env, const AcqDraw& draw, int load_fft_size) {
 
 int64_t one_channel_watchdog(const AcqDraw& draw) { return 2 * (draw.fft_size + draw.prefix) * 80; }
 
+// Directed cases with one strong late echo or a cluster, all inside the prefix less roll-off
+// and backoff. The direct path stays the strongest and holds well over half the power, but
+// the prefix correlation is pulled late, beyond the discriminator's pull-in.
+AcqDraw far_case(const std::string& label, int fft_size, int prefix, int rolloff, int backoff,
+                 std::vector<std::pair<int, double>> echoes, double cfo, double ppm, double snr_db) {
+  AcqDraw draw;
+  draw.label = label;
+  draw.fft_size = fft_size;
+  draw.prefix = prefix;
+  draw.rolloff = rolloff;
+  draw.backoff = backoff;
+  draw.cfo = cfo;
+  draw.ppm = ppm;
+  draw.snr_db = snr_db;
+  Rng phases(seed_from_name("acq_set/phases/" + label));
+  for (const auto& [delay, level_db] : echoes) {
+    draw.echo_delays.push_back(delay);
+    draw.echo_gains.push_back(std::polar(std::pow(10.0, level_db / 20.0), 2.0 * PI * phases.uniform()));
+  }
+  draw.expect = Expect::Far;
+  return draw;
+}
+
+// A case of the acquisition unit test's sweep, drawn with that test's own generator: mode,
+// prefix, roll-off, start phase, carrier offset and three echoes at -12, -18 and -24 dB, at
+// 35 dB and no clock offset. The backoff is half the prefix left after the roll-off and the
+// last echo, at most 64.
+class SweepDraw {
+ public:
+  explicit SweepDraw(uint32_t seed) : state_(0x9E3779B9u ^ (seed * 2654435761u)) {
+    if (state_ == 0) state_ = 1;
+  }
+  int draw(int low, int high) {
+    state_ ^= state_ << 13;
+    state_ ^= state_ >> 17;
+    state_ ^= state_ << 5;
+    return low + static_cast<int>(state_ % (static_cast<uint32_t>(high - low) + 1u));
+  }
+
+ private:
+  uint32_t state_;
+};
+
+AcqDraw sweep_case(int seed, bool suffix) {
+  static const int prefixes[] = {192, 256, 512, 768, 1024};
+  static const double levels_db[] = {-12.0, -18.0, -24.0};
+  static const double fractions[] = {0.15, 0.45, 0.9};
+  SweepDraw rng(static_cast<uint32_t>(seed));
+  AcqDraw draw;
+  draw.label = format("%s_%d", suffix ? "sfx_seed" : "seed", seed);
+  draw.fft_size = rng.draw(0, 1) == 1 ? 8192 : 4096;
+  draw.prefix = prefixes[rng.draw(0, 4)];
+  const int pick = rng.draw(0, 7);
+  draw.rolloff = pick == 0 ? 0 : pick <= 2 ? draw.prefix : rng.draw(0, draw.prefix);
+  draw.start_offset = rng.draw(0, draw.fft_size + draw.prefix - 1);
+  draw.cfo = (rng.draw(0, 100000) - 50000.0) / 100000.0;
+  const int room = std::max(4, draw.prefix - draw.rolloff);
+  for (int e = 0; e < 3; e++) {
+    draw.echo_delays.push_back(std::max(1, static_cast<int>(room * fractions[e])));
+    const double angle = 2.0 * PI * rng.draw(0, 65535) / 65536.0;
+    draw.echo_gains.push_back(std::polar(std::pow(10.0, levels_db[e] / 20.0), angle));
+  }
+  draw.backoff = std::min(64, std::max(0, (draw.prefix - draw.rolloff - draw.echo_delays.back()) / 2));
+  draw.snr_db = 35.0;
+  draw.ppm = 0.0;
+  draw.suffix = suffix;
+  draw.expect = Expect::FirstValid;
+  return draw;
+}
+
+// The ten slowest searches of the sweep, plain and with the suffix (Acquisition page)
+const std::vector<std::pair<int, bool>> slow_seeds = {
+    {2302, false}, {1848, true}, {1537, false}, {3554, true}, {2041, true},
+    {445, false},  {3516, true}, {1169, true},  {3198, true}, {1693, true},
+};
+
 // Seeds of the long set, and seeds that missed, replayed under their own names
 constexpr int SET_SEEDS = 24;
 constexpr int SET_LOAD_SEEDS = 3;
@@ -217,6 +365,29 @@ struct SetRegistration {
       const AcqDraw draw = draw_case(seed);
       Register(format("acq_set_load_seed_%d", seed).c_str(), 2, one_channel_watchdog(draw) + 2 * (8192 + 192) * 40,
                [draw](Env& env) { beside_load(env, draw, 8192); }, Set::Long);
+    }
+
+    // Acquisitions beyond the discriminator's pull-in, and an echo as strong as the direct path
+    const AcqDraw far_8k = far_case("far_8k", 8192, 1024, 320, 64, {{600, -3.0}}, 0.213, -4.3, 45.0);
+    Register("acq_set_far_8k", 1, one_channel_watchdog(far_8k), [far_8k](Env& env) { one_channel(env, far_8k); }, Set::Long);
+    const AcqDraw far_8k_cluster =
+        far_case("far_8k_cluster", 8192, 1024, 256, 48, {{580, -7.8}, {600, -7.8}, {620, -7.8}}, -0.371, 6.2, 35.0);
+    Register("acq_set_far_8k_cluster", 1, one_channel_watchdog(far_8k_cluster),
+             [far_8k_cluster](Env& env) { one_channel(env, far_8k_cluster); }, Set::Long);
+    const AcqDraw far_4k = far_case("far_4k", 4096, 512, 128, 32, {{248, -7.8}, {268, -7.8}, {288, -7.8}}, 0.142, 7.5, 35.0);
+    Register("acq_set_far_4k", 1, one_channel_watchdog(far_4k), [far_4k](Env& env) { one_channel(env, far_4k); }, Set::Long);
+    Register("acq_set_ci_far_4k", 1, one_channel_watchdog(far_4k), [far_4k](Env& env) { one_channel(env, far_4k); });
+
+    // Equal power, so the nulls of the channel sit halfway between subcarriers (bins 64 apart)
+    AcqDraw equal = far_case("equal_echo", 4096, 1024, 128, 32, {{64, 0.0}}, -0.262, 3.1, 45.0);
+    equal.echo_gains[0] = std::polar(1.0, PI * (1.0 + 1.0 / 64.0));
+    equal.expect = Expect::Untrusted;
+    Register("acq_set_equal_echo", 1, one_channel_watchdog(equal), [equal](Env& env) { one_channel(env, equal); }, Set::Long);
+
+    for (const auto& [seed, suffix] : slow_seeds) {
+      const AcqDraw draw = sweep_case(seed, suffix);
+      Register(format("acq_set_slow_%s", draw.label.c_str()).c_str(), 1, one_channel_watchdog(draw),
+               [draw](Env& env) { one_channel(env, draw); }, Set::Long);
     }
 
     // CI cases with the FFT size pinned and the rest drawn

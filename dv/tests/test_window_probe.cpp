@@ -65,7 +65,7 @@ void probe_case(Env& env, const WindowCase& test) {
   const uint32_t boundary = env.read_ok(chan_addr(0, JDB_ACQ_BOUNDARY)) & JDB_ACQ_BOUNDARY_MASK;
   const int clean = test.prefix - test.rolloff;
   const int lead = 1 + clean / 16 + test.rolloff / 256;
-  const double align = std::ldexp(static_cast<int32_t>(env.read_ok(chan_addr(0, JDB_WINDOW_ALIGN))), -24);
+  const double align = window_align_samples(env.read_ok(chan_addr(0, JDB_WINDOW_ALIGN)));
   note(format("%dK L=%d rolloff=%d B=%d echoes=%zu: ACQ_BOUNDARY %u, lead %d, WINDOW_ALIGN %+.3f, window error first %+.3f, "
               "last %+.3f, mean %+.3f, range %+.3f to %+.3f over %zu symbols",
               test.fft_size / 1024, test.prefix, test.rolloff, test.backoff, test.echo_delays.size(), boundary, lead, align,

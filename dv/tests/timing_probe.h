@@ -26,4 +26,11 @@ const std::vector<ProbeWindow>& probe_windows(int ch);
 // Window starts of the checked output symbols from `skip` on, against the channel model
 WindowTiming window_timing(const Env& env, const ChannelRig& rig, size_t skip);
 
+// Start of any probed window against the nearest sent symbol's prefix less the backoff, in
+// 204.8 Msps samples, positive when late. It also covers windows that never reach the output.
+double probe_window_error(const Env& env, const ChannelRig& rig, const ProbeWindow& window);
+
+// Error of the first window after the last acquisition, where the schedule was last replaced
+double acquired_window_error(const Env& env, const ChannelRig& rig);
+
 }  // namespace jdb
