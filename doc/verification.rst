@@ -204,6 +204,22 @@ The large build runs the same case on channel 0 after channel 1 has locked and i
      - large
      - CI
      - 9,003 with the FFT size pinned to 4K, beside channel 1 in 4K at the 192 prefix
+   * - ``acq_set_far_8k``, ``acq_set_far_8k_cluster``, ``acq_set_far_4k``
+     - small
+     - long
+     - directed, an acquisition beyond the pull-in (`Acquisition beyond the pull-in`_)
+   * - ``acq_set_ci_far_4k``
+     - small
+     - CI
+     - the case of ``acq_set_far_4k``
+   * - ``acq_set_equal_echo``
+     - small
+     - long
+     - directed, an echo as strong as the direct path
+   * - ``acq_set_slow_seed_N``, ``acq_set_slow_sfx_seed_N``
+     - small
+     - long
+     - the ten slowest searches of the acquisition sweep (`Slowest acquisition seeds`_)
 
 ``make dv-long`` runs the set with the rest of the long set. After ``make dv-build``, ``python3 scripts/run_dv.py --set long --only 'acq_set_*'`` runs it alone (``--only`` takes shell patterns). With ``--jobs 2`` the 24 small cases took 29 minutes on the loaded 8-core machine, 78 to 210 s each, about twice as long in 8K as in 4K.
 
@@ -336,6 +352,145 @@ Every case found the drawn mode and prefix with no mismatch counted. The misses 
 Two patterns stand out. Eight of the misses leave the window a steady 0.02 to 0.1 sample from the backoff one pattern period into the output, with almost no spread about that mean, so the window alignment had not finished or settles off the direct path. The worst is seed 17, with the roll-off equal to the 192 prefix and no backoff. In four 4K cases with the 768 and 1,024 prefixes (seeds 9, 13, 14 and 22) the first output windows were still 1.7 to 30 samples from the backoff, where the alignment had 42 to 62 samples to move at most 8 per symbol, so the first pattern period of output lost 0.6 to 0.7 dB of MER. Seed 16, with the roll-off equal to the 768 prefix and no backoff, lost 0.57 dB with its windows within 0.02 sample from the first output on. Seed 11 is 0.40 symbol over the first-output limit. Each missed seed is a directed case (``acq_set_seed_N``) and, with its set case, is listed in ``dv/known_failures.txt`` with its figure. The directed cases replay the same stimulus and gave the same figures.
 
 The large cases (``acq_set_load_1001`` to ``acq_set_load_1003`` and ``acq_set_ci_load``) were not run on commit ``ee36f29``. On the final RTL all four pass, with channel 1 streaming 8K at the 192 prefix beside the acquiring channel and losing no symbol.
+
+Acquisition beyond the pull-in
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The window alignment is to find the strongest path anywhere within ±1,024 samples of the present window and move the windows onto its backoff, through the resampler as before. The drawn cases of the set rarely leave the windows outside the discriminator's pull-in (about ±95 samples in 8K and ±40 in 4K), so three directed cases do it on purpose. A strong late echo, or a cluster of echoes late in the clean prefix, keeps the prefix correlation going after the end of each symbol, so the refine scores peak late and the acquisition puts the windows late by much more than its lead. The direct path stays the strongest and holds two thirds of the received power, and the last echo ends inside the prefix less the roll-off and the backoff, so a window at the backoff sees no interference. The echo phases are drawn from the case's name.
+
+.. list-table:: Cases beyond the pull-in
+   :header-rows: 1
+
+   * - Test
+     - Size, prefix, roll-off, backoff
+     - Echoes (samples, dB)
+     - Carrier, clock, SNR
+     - Acquired window (samples)
+   * - ``acq_set_far_8k``
+     - 8K, 1,024, 320, 64
+     - 600 at -3.0
+     - +0.213, -4.3 ppm, 45 dB
+     - +201.76
+   * - ``acq_set_far_8k_cluster``
+     - 8K, 1,024, 256, 48
+     - 671, 691 and 711 at -7.8 each
+     - -0.371, +6.2 ppm, 35 dB
+     - +142.74
+   * - ``acq_set_far_4k``, ``acq_set_ci_far_4k``
+     - 4K, 512, 128, 32
+     - 248, 268 and 288 at -7.8 each
+     - +0.142, +7.5 ppm, 35 dB
+     - +71.98
+
+The acquired window is the error of the first window after the acquisition, measured by the timing probe against the direct path's prefix less the backoff, positive when late. The probe records every window, including those of the fill that never reach the output, and the test pairs each with the nearest sent symbol. A case runs every check of the set and two more. ``WINDOW_ALIGN`` must not be zero, and it must equal the windows' move, which is the acquired window less the mean window of the second pattern period of output, within 1 sample plus the drift at the case's clock offset over the symbols up to the first output (1.8 to 2.3 samples here). The windows drift with the clock until the estimator store fixes its frame, and ``WINDOW_ALIGN`` counts only the alignment's own steps.
+
+The profiles were chosen with a copy of the refine model of the acquisition unit test (Acquisition page, suffix results) and then run on the RTL, which placed the windows differently. A cluster at 580 to 620 samples with a roll-off of 256 was acquired 41 samples late and aligned, and one at 500 to 540 with a roll-off of 384 was acquired 103 samples late and aligned as well, so the discriminator's pull-in reaches further than its nominal figure in some profiles. Neither is kept.
+
+``acq_set_equal_echo`` adds one echo of the same power as the direct path, 64 samples behind it (4K, 1,024 prefix, roll-off 128, backoff 32, carrier -0.262, +3.1 ppm, 45 dB). Its phase puts the nulls of the channel halfway between subcarriers (a spacing of 64 bins), so the deepest subcarrier is 26 dB below the direct path alone and the ideal receiver reads about 30 dB. The direct path then holds half the power, no alignment result is trusted, and the windows must stay where the acquisition put them. The case checks the mode and prefix, the first output limit and the MER of the set, ``WINDOW_ALIGN`` at 0, and the windows' move within the same allowance as above. The window against the backoff is reported only.
+
+On the RTL of this tree the three cases beyond the pull-in fail as expected, because it has no path search, and the equal echo passes:
+
+.. list-table:: Cases beyond the pull-in on this tree (small build, one run each)
+   :header-rows: 1
+
+   * - Test
+     - First output (symbols)
+     - MER, ideal (dB)
+     - Window, symbols 8 to 15 (samples)
+     - ``WINDOW_ALIGN``
+     - Result
+   * - ``acq_set_far_8k``
+     - 21.51
+     - 24.46, 40.21
+     - +201.66
+     - 0
+     - fails
+   * - ``acq_set_far_8k_cluster``
+     - 25.29
+     - 25.29, 29.38
+     - +142.87
+     - 0
+     - fails
+   * - ``acq_set_far_4k``, ``acq_set_ci_far_4k``
+     - 23.90
+     - 25.44, 27.54
+     - +72.05
+     - 0
+     - fail
+   * - ``acq_set_equal_echo``
+     - 21.91
+     - 29.43, 29.88
+     - -48.55 (moved -0.035)
+     - 0
+     - passes
+
+In ``acq_set_far_8k_cluster`` the search also took about 9.7 symbols, against 4.5 for the same profile with another start phase, so its first output misses the limit too. The search time does not depend on the path search, and the case stays as it was drawn.
+
+Slowest acquisition seeds
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ten searches that took longest in the acquisition unit test's sweeps (Acquisition page, sweep and suffix results) are run at the top level. Each case draws its mode, prefix, roll-off, start phase, carrier offset and the phases of its three echoes (-12, -18 and -24 dB at 0.15, 0.45 and 0.9 of the clean prefix) with the unit test's own generator, so the seed gives the same values there and here. A suffix seed is sent with the cyclic suffix. A plain seed is sent without it, with the falling taper carrying independent noise at the body's power as the unit test does. The SNR is 35 dB and the clock offset zero, as in the sweep. The backoff, which the sweep does not have, is half of what the last echo leaves of the clean prefix, at most 64 samples. The data, noise and channel are the top level's own, so the search can take a different time than in the unit test. A case checks the mode and prefix found and the first output within one pattern period plus 16 symbols, and every symbol against the model. It reports the MER and the window.
+
+.. list-table:: Slowest seeds at the top level (small build, one run each)
+   :header-rows: 1
+
+   * - Test
+     - Size, prefix, roll-off, backoff
+     - Search in the sweep (symbols)
+     - Search at the top level (symbols)
+     - First output (symbols, limit 24)
+   * - ``acq_set_slow_seed_2302``
+     - 4K, 1,024, 1,024, 0
+     - 6.81
+     - 4.8
+     - 21.91
+   * - ``acq_set_slow_sfx_seed_1848``
+     - 8K, 1,024, 179, 42
+     - 6.80
+     - 5.9
+     - 21.29
+   * - ``acq_set_slow_seed_1537``
+     - 8K, 1,024, 928, 5
+     - 6.69
+     - 4.8
+     - 20.18
+   * - ``acq_set_slow_sfx_seed_3554``
+     - 4K, 512, 426, 4
+     - 6.67
+     - 4.7
+     - 21.68
+   * - ``acq_set_slow_sfx_seed_2041``
+     - 4K, 768, 768, 0
+     - 6.64
+     - 4.7
+     - 21.80
+   * - ``acq_set_slow_seed_445``
+     - 8K, 256, 256, 0
+     - 6.63
+     - 4.8
+     - 20.32
+   * - ``acq_set_slow_sfx_seed_3516``
+     - 8K, 1,024, 999, 1
+     - 6.57
+     - 4.6
+     - 20.18
+   * - ``acq_set_slow_sfx_seed_1169``
+     - 8K, 1,024, 240, 39
+     - 6.46
+     - 5.5
+     - 21.07
+   * - ``acq_set_slow_sfx_seed_3198``
+     - 8K, 256, 256, 0
+     - 6.38
+     - 4.5
+     - 20.08
+   * - ``acq_set_slow_sfx_seed_1693``
+     - 8K, 192, 180, 1
+     - 6.38
+     - 4.4
+     - 19.99
+
+The top-level search time is read from the channel's state, sampled every 2,048 cycles, so it is good to a tenth of a symbol. All ten pass. Every one found the drawn mode and prefix, including seed 3,198, which reported the 192 prefix in the sweep. With the same draw but other data and noise, none of the searches took the extra symbol that made it slow in the sweep, so these cases show the fill and output path from a slow start rather than the slow search itself.
 
 Cover points
 ------------
@@ -911,6 +1066,7 @@ Failing tests:
 * 26 directed acquisition seeds (``acq_seed_*``) and 1 of the 300 CI sweep cases (``acq_sweep_*``) in ``test-frontend``, see below.
 * 6 of the 34 directed acquisition cases with a cyclic suffix (``acq_*_sfx``), 7 of the 300 sweep cases with a suffix (``acq_sfx_sweep_*``) and the 110 replayed suffix seeds of ``make sweep-acq`` (``acq_sfx_seed_*``) in ``test-frontend``. Most take a symbol too long or come out 1 to 17 samples beyond the late bound. In the cases traced, echoes had pulled one peak away from the next or hidden the suffix from the suffix test. Two of the directed cases passed with the previous design and miss now: ``acq_8k_l1024_r128_s3000_c1_sfx`` (20 samples late, because at 17 dB the boundary-score peak came only 10 samples before the newest-sample peak, short of the suffix test's 16) and ``acq_8k_l256_r128_s5000_c3_sfx`` (35 samples early against 34, from the scatter of the coherence peak at 17 dB). The directed cases draw their noise from one random stream shared in order, so a change in the search time of an earlier case changes the noise of every later one. A fix tried for these two passed both but moved seven other cases across their bounds that way, and was not kept (Acquisition page, suffix results).
 * 7 of the 24 small cases of the acquisition set (``make dv-long``, final RTL) and their directed cases ``acq_set_seed_N`` (`Acquisition set`_). The MER of the first pattern period of output is 0.51 to 0.63 dB below the ideal receiver's at seeds 9, 13, 14, 16 and 22, all 4K with the 768 or 1,024 prefix. The window is 0.082 sample rms from the backoff at seed 17 (roll-off equal to the 192 prefix, no backoff). At seed 11 the acquisition leaves the windows 43.97 samples early and the alignment issues no step. With the trust test taken out of a copy of the RTL (a diagnostic, not the product) the discriminator settles 6 samples further early on a wrong peak, so the trust test is right to hold ``o_ok`` low, and the miss is the discriminator's pull-in in this echo profile (echoes at 150, 371 and 399 samples).
+* ``acq_set_far_8k``, ``acq_set_far_8k_cluster``, ``acq_set_far_4k`` and ``acq_set_ci_far_4k`` (`Acquisition beyond the pull-in`_). The acquisition leaves the windows 201.8, 142.7 and 72.0 samples late, beyond the discriminator's pull-in, and ``WINDOW_ALIGN`` stays 0 because this RTL has no path search. ``acq_set_far_8k_cluster`` also misses the first-output limit (25.29 symbols), because its search took about 9.7 symbols.
 
 Targets not met:
 
@@ -927,7 +1083,7 @@ Weaknesses found by review or probes:
 * The pass-1 fit in ``test-tracking`` is checked against a worst-case fixed-point bound (Tracking page, Fixed-point error of the fit). The largest errors seen are about a tenth of it, and its delay part (up to about 3e-4 sample for weak pilots) is looser than the fixed 1e-4 used before, so an error below the bound, such as a small bias, would pass. The fit quality is checked to within 200, a figure with no derivation.
 * The acquisition boundary tolerance in ``test-frontend`` was set from the window requirement after the first results were seen.
 * The acquisition's refine window (the clean prefix and a quarter of the roll-off), its suffix test (the newest-sample peak an eighth of the roll-off after the boundary-score peak and a sixteenth after the coherence peak), the choice between the coherence and boundary-score peaks at half the prefix, and the suffix lead (3 samples, a sixteenth of the clean prefix, and an eighth of the roll-off or a sixteenth of the shorter of roll-off and clean prefix) were chosen with ``dv/unit/frontend/refine_model.py`` on the stimulus of the ``test-frontend`` sweep, three echoes at fixed relative delays and powers, and checked against that sweep. No analysis bounds how often another channel hides a suffix or shows one where there is none.
-* The discriminator of the window alignment (``jdb_align``) pulls in from about ±95 samples in 8K and about 40 in 4K with a backoff, while the acquisition's sweeps with the transmitter's cyclic suffix leave boundaries up to 130 samples early and 92 late. Beyond the pull-in it can settle on a sidelobe or an echo. The trust test (Tracking page, Window alignment, discriminator) now keeps ``o_ok`` low there, so the windows are not moved onto the wrong peak (``far_8k`` and ``far_4k`` in ``test-align``), but nothing searches for the direct path, so the windows keep the acquisition's placement. No top-level test starts beyond the pull-in.
+* The discriminator of the window alignment (``jdb_align``) pulls in from about ±95 samples in 8K and about 40 in 4K with a backoff, while the acquisition's sweeps with the transmitter's cyclic suffix leave boundaries up to 130 samples early and 92 late. Beyond the pull-in it can settle on a sidelobe or an echo. The trust test (Tracking page, Window alignment, discriminator) now keeps ``o_ok`` low there, so the windows are not moved onto the wrong peak (``far_8k`` and ``far_4k`` in ``test-align``), but nothing searches for the direct path, so the windows keep the acquisition's placement. The top-level cases ``acq_set_far_*`` start beyond the pull-in and fail for that reason (`Acquisition beyond the pull-in`_).
 * A channel whose direct path holds less than half of the power of the estimates, such as one with an echo about as strong as it, never passes the trust test, so its windows are never aligned.
 * ``jdb_align`` is 73,960 cells and 9,462 µm² alone in ``make unit-timing`` (88,686 and 11,266 before its windows shared their engines, both runs on the same tools), and its replay store of 512 words of 39 bits adds four 128x64 register-file macros per channel in the full flow, which the README's figures of ``make synth`` do not include yet because the whole design has not been synthesized again. The rotator and the solve, about 15,000 cells each, were not changed. The trust test accounts for 6,772 cells and 904 µm² of the total, because the same run with ``o_ok`` taken without it reads 67,188 cells and 8,558 µm².
 * The end-to-end tests check the reliability from the third pattern period on, within 3 dB of the true SNR. That is the testbench's own limit, because it runs before the steady state for which the specification gives the accuracy, while the noise averages still hold few residuals and read high (Channel estimator, equalizer and output page, Reliability accuracy). The specified accuracy is checked by the ``reliability_*`` tests only, on links with three echoes and white noise, and the 8K ones run in the long set.

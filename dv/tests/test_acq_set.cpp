@@ -371,7 +371,7 @@ struct SetRegistration {
     const AcqDraw far_8k = far_case("far_8k", 8192, 1024, 320, 64, {{600, -3.0}}, 0.213, -4.3, 45.0);
     Register("acq_set_far_8k", 1, one_channel_watchdog(far_8k), [far_8k](Env& env) { one_channel(env, far_8k); }, Set::Long);
     const AcqDraw far_8k_cluster =
-        far_case("far_8k_cluster", 8192, 1024, 256, 48, {{580, -7.8}, {600, -7.8}, {620, -7.8}}, -0.371, 6.2, 35.0);
+        far_case("far_8k_cluster", 8192, 1024, 256, 48, {{671, -7.8}, {691, -7.8}, {711, -7.8}}, -0.371, 6.2, 35.0);
     Register("acq_set_far_8k_cluster", 1, one_channel_watchdog(far_8k_cluster),
              [far_8k_cluster](Env& env) { one_channel(env, far_8k_cluster); }, Set::Long);
     const AcqDraw far_4k = far_case("far_4k", 4096, 512, 128, 32, {{248, -7.8}, {268, -7.8}, {288, -7.8}}, 0.142, 7.5, 35.0);

@@ -27,7 +27,7 @@ Every test has a fixed seed taken from its name and a cycle watchdog. A test tha
 | `tests/` | the tests, one `Register` entry each |
 | `tests/cases/` | the invented 4K and 8K tables (CP list, exclusions, PLC, pilot pattern and generators) |
 
-The transmitter builds 4K and 8K symbols with prefix and raised-cosine roll-off at 204.8 Msps, with continuous and scattered pilots from the programmed generators, PLC and QAM data cells, and zeros on excluded subcarriers. The scattered-pilot pattern starts at a random index. The channel adds up to three echoes, then interpolates to the receiver's 409.6 MHz clock with a 128-tap windowed sinc at the set clock offset (which can change sign in mid-run), adds the interferer, carrier offset, phase noise and noise at the set in-band SNR, and scales to 16 bits with 12 dB of headroom.
+The transmitter builds 4K and 8K symbols with prefix and raised-cosine roll-off at 204.8 Msps, with continuous and scattered pilots from the programmed generators, PLC and QAM data cells, and zeros on excluded subcarriers. The scattered-pilot pattern starts at a random index. Each symbol's roll-off runs on past its end as a tapered cyclic suffix, which a test can replace with independent noise at the body's power, as the acquisition unit test sends symbols without a suffix. The channel adds echoes (three at -12, -18 and -24 dB unless a test gives its own delays and gains), then interpolates to the receiver's 409.6 MHz clock with a 128-tap windowed sinc at the set clock offset (which can change sign in mid-run), adds the interferer, carrier offset, phase noise and noise at the set in-band SNR, and scales to 16 bits with 12 dB of headroom.
 
 Firmware settings follow the unit descriptions. The estimator tables are designed by least squares over delays from zero to the prefix for `EST_HALF` = 8, the FFT schedules are the recommended ones, and the loop gains scale with the symbol length. `LOCK_THRESHOLD` is set to 2.0, its reset value, because with scattered pilots every eighth subcarrier the true trial reads about 2.6 times the mean of the 17 trials. The `reset_values_*` tests leave the thresholds and loop gains at their reset values.
 
@@ -98,6 +98,7 @@ The CI set (`dv-test`):
 | `first_symbols_after_correction` | small | the same on the `int_offset_edge` -0.5 subcarrier link, which locks after one integer correction |
 | `acq_set_ci_4k`, `acq_set_ci_8k` | small | one case of the acquisition set (`acq_set_*` below) each, with the FFT size pinned to 4K and 8K and the rest drawn from seeds 9,001 and 9,002 |
 | `acq_set_ci_load` | large | the same beside a loaded channel, 4K drawn from seed 9,003 while channel 1 streams 4K at the 192 prefix |
+| `acq_set_ci_far_4k` | small | the `acq_set_far_4k` case below |
 
 The long set (`dv-long`):
 
@@ -116,5 +117,8 @@ The long set (`dv-long`):
 | `acq_set_1` to `acq_set_24` | small | blind acquisition of a case drawn from the seed (Verification plan, Acquisition set): mode and prefix in `ACQ_RESULT` and no `MODE_MISMATCH`, first output within one pattern period plus 16 symbols, MER of the first pattern period of output within 0.5 dB of the ideal receiver, and the window at the FFT input within 0.02 sample rms of the backoff over the second |
 | `acq_set_load_1001` to `acq_set_load_1003` | large | the same on channel 0 while channel 1 streams 8K at the 192 prefix, which must lose no symbol and keep its MER |
 | `acq_set_seed_N`, `acq_set_load_seed_N` | small, large | a seed of the set that has missed, replayed under its own name |
+| `acq_set_far_8k`, `acq_set_far_8k_cluster`, `acq_set_far_4k` | small | echoes that pull the acquisition's window beyond the alignment discriminator's pull-in, the direct path holding two thirds of the power: the checks of the set, and `WINDOW_ALIGN` non-zero and equal to the windows' move since the acquisition |
+| `acq_set_equal_echo` | small | an echo as strong as the direct path: mode, prefix and first output as in the set, MER of the first pattern period within 0.5 dB of the ideal receiver, `WINDOW_ALIGN` 0 and the windows where the acquisition put them |
+| `acq_set_slow_seed_N`, `acq_set_slow_sfx_seed_N` | small | the ten slowest searches of the acquisition sweep, each drawn as the unit test draws it: mode and prefix found and the first output within one pattern period plus 16 symbols, MER and window reported |
 
 A symbol-number wrap needs 65,536 symbols and is not run. The modular compare is covered by commits far behind the current symbol in `commit_rules`.
