@@ -356,7 +356,7 @@ The large cases (``acq_set_load_1001`` to ``acq_set_load_1003`` and ``acq_set_ci
 Acquisition beyond the pull-in
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The window alignment is to find the strongest path anywhere within ±1,024 samples of the present window and move the windows onto its backoff, through the resampler as before. The drawn cases of the set rarely leave the windows outside the discriminator's pull-in (about ±95 samples in 8K and ±40 in 4K), so three directed cases do it on purpose. A strong late echo, or a cluster of echoes late in the clean prefix, keeps the prefix correlation going after the end of each symbol, so the refine scores peak late and the acquisition puts the windows late by much more than its lead. The direct path stays the strongest and holds two thirds of the received power, and the last echo ends inside the prefix less the roll-off and the backoff, so a window at the backoff sees no interference. The echo phases are drawn from the case's name.
+The window alignment must find the strongest path anywhere within ±1,024 samples of the present window and move the windows onto its backoff, through the resampler as before. The drawn cases of the set rarely leave the windows outside the discriminator's pull-in (about ±95 samples in 8K and ±40 in 4K), so three directed cases do it on purpose. A strong late echo, or a cluster of echoes late in the clean prefix, keeps the prefix correlation going after the end of each symbol, so the refine scores peak late and the acquisition puts the windows late by much more than its lead. The direct path stays the strongest and holds two thirds of the received power, and the last echo ends inside the prefix less the roll-off and the backoff, so a window at the backoff sees no interference. The echo phases are drawn from the case's name.
 
 .. list-table:: Cases beyond the pull-in
    :header-rows: 1
@@ -384,7 +384,7 @@ The window alignment is to find the strongest path anywhere within ±1,024 sampl
 
 The acquired window is the error of the first window after the acquisition, measured by the timing probe against the direct path's prefix less the backoff, positive when late. The probe records every window, including those of the fill that never reach the output, and the test pairs each with the nearest sent symbol. A case runs every check of the set and two more. ``WINDOW_ALIGN`` must not be zero, and it must equal the windows' move, which is the acquired window less the mean window of the second pattern period of output, within 1 sample plus the drift at the case's clock offset over the symbols up to the first output (1.8 to 2.3 samples here). The windows drift with the clock until the estimator store fixes its frame, and ``WINDOW_ALIGN`` counts only the alignment's own steps.
 
-The profiles were chosen with a copy of the refine model of the acquisition unit test (Acquisition page, suffix results) and then run on the RTL, which placed the windows differently. A cluster at 580 to 620 samples with a roll-off of 256 was acquired 41 samples late and aligned, and one at 500 to 540 with a roll-off of 384 was acquired 103 samples late and aligned as well, so the discriminator's pull-in reaches further than its nominal figure in some profiles. Neither is kept.
+The profiles were chosen with the refine model of the acquisition unit test (Acquisition page, suffix results), in a copy that takes any echoes and is not kept in the tree, and then run on the RTL, which placed the windows differently. A cluster at 580 to 620 samples with a roll-off of 256 was acquired 41 samples late and aligned, and one at 500 to 540 with a roll-off of 384 was acquired 103 samples late and aligned as well, so the discriminator's pull-in reaches further than its nominal figure in some profiles. Neither is kept.
 
 ``acq_set_equal_echo`` adds one echo of the same power as the direct path, 64 samples behind it (4K, 1,024 prefix, roll-off 128, backoff 32, carrier -0.262, +3.1 ppm, 45 dB). Its phase puts the nulls of the channel halfway between subcarriers (a spacing of 64 bins), so the deepest subcarrier is 26 dB below the direct path alone and the ideal receiver reads about 30 dB. The direct path then holds half the power, no alignment result is trusted, and the windows must stay where the acquisition put them. The case checks the mode and prefix, the first output limit and the MER of the set, ``WINDOW_ALIGN`` at 0, and the windows' move within the same allowance as above. The window against the backoff is reported only.
 

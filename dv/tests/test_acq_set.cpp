@@ -184,6 +184,11 @@ void report(const AcqDraw& draw, const std::vector<std::string>& misses) {
 void one_channel(Env& env, const AcqDraw& draw) {
   note(describe(draw));
   if (!draw.echo_gains.empty()) note(format("direct path %.1f %% of the received power", 100.0 * direct_share(draw)));
+  const int last_echo = *std::max_element(draw.echo_delays.begin(), draw.echo_delays.end());
+  const bool directed = draw.expect == Expect::Far || draw.expect == Expect::Untrusted;
+  if (directed && last_echo + draw.rolloff + draw.backoff > draw.prefix) {
+    fail(format("echo at %d samples reaches past the prefix less roll-off and backoff", last_echo));
+  }
   reset_and_check_id(env);
   const LinkSpec spec = draw_spec(draw);
   auto rig = start_link(env, 0, "ch0", spec, seed_from_name(rig_name(draw)));
@@ -264,7 +269,8 @@ int64_t one_channel_watchdog(const AcqDraw& draw) { return 2 * (draw.fft_size + 
 
 // Directed cases with one strong late echo or a cluster, all inside the prefix less roll-off
 // and backoff. The direct path stays the strongest and holds well over half the power, but
-// the prefix correlation is pulled late, beyond the discriminator's pull-in.
+// the prefix correlation is pulled late, beyond the discriminator's pull-in. Phases are drawn
+// from the label.
 AcqDraw far_case(const std::string& label, int fft_size, int prefix, int rolloff, int backoff,
                  std::vector<std::pair<int, double>> echoes, double cfo, double ppm, double snr_db) {
   AcqDraw draw;
@@ -285,10 +291,7 @@ AcqDraw far_case(const std::string& label, int fft_size, int prefix, int rolloff
   return draw;
 }
 
-// A case of the acquisition unit test's sweep, drawn with that test's own generator: mode,
-// prefix, roll-off, start phase, carrier offset and three echoes at -12, -18 and -24 dB, at
-// 35 dB and no clock offset. The backoff is half the prefix left after the roll-off and the
-// last echo, at most 64.
+// The xorshift generator of the acquisition unit test's sweep, seeded as there
 class SweepDraw {
  public:
   explicit SweepDraw(uint32_t seed) : state_(0x9E3779B9u ^ (seed * 2654435761u)) {
@@ -305,6 +308,9 @@ class SweepDraw {
   uint32_t state_;
 };
 
+// A case of that sweep: mode, prefix, roll-off, start phase, carrier offset and three echoes at
+// -12, -18 and -24 dB, at 35 dB and no clock offset. The sweep has no backoff, so we take half
+// of what the last echo leaves of the clean prefix, at most 64.
 AcqDraw sweep_case(int seed, bool suffix) {
   static const int prefixes[] = {192, 256, 512, 768, 1024};
   static const double levels_db[] = {-12.0, -18.0, -24.0};
