@@ -382,11 +382,11 @@ The window alignment must find the strongest path anywhere within ±1,024 sample
      - +0.142, +7.5 ppm, 35 dB
      - +71.98
 
-The acquired window is the error of the first window after the acquisition, measured by the timing probe against the direct path's prefix less the backoff, positive when late. The probe records every window, including those of the fill that never reach the output, and the test pairs each with the nearest sent symbol. A case runs every check of the set and two more. ``WINDOW_ALIGN`` must not be zero, and it must equal the windows' move, which is the acquired window less the mean window of the second pattern period of output, within 1 sample plus the drift at the case's clock offset over the symbols up to the first output (1.8 to 2.3 samples here). The windows drift with the clock until the estimator store fixes its frame, and ``WINDOW_ALIGN`` counts only the alignment's own steps.
+The acquired window is the error of the first window after the acquisition, measured by the timing probe against the direct path's prefix less the backoff, positive when late. The probe records every window, including those of the fill that never reach the output, and the test pairs each with the nearest sent symbol. A case runs every check of the set and three more. The MER from one pattern period after the first output to the end of the run must also be within 0.5 dB of the ideal receiver. ``WINDOW_ALIGN`` must not be zero, and it must equal the windows' move, which is the acquired window less the mean window of the second pattern period of output, within 1 sample plus the drift at the case's clock offset over the symbols up to the first output (1.8 to 2.3 samples here). The windows drift with the clock until the estimator store fixes its frame, and ``WINDOW_ALIGN`` counts only the alignment's own steps.
 
 The profiles were chosen with the refine model of the acquisition unit test (Acquisition page, suffix results), in a copy that takes any echoes and is not kept in the tree, and then run on the RTL, which placed the windows differently. A cluster at 580 to 620 samples with a roll-off of 256 was acquired 41 samples late and aligned, and one at 500 to 540 with a roll-off of 384 was acquired 103 samples late and aligned as well, so the discriminator's pull-in reaches further than its nominal figure in some profiles. Neither is kept.
 
-``acq_set_equal_echo`` adds one echo of the same power as the direct path, 64 samples behind it (4K, 1,024 prefix, roll-off 128, backoff 32, carrier -0.262, +3.1 ppm, 45 dB). Its phase puts the nulls of the channel halfway between subcarriers (a spacing of 64 bins), so the deepest subcarrier is 26 dB below the direct path alone and the ideal receiver reads about 30 dB. The direct path then holds half the power, no alignment result is trusted, and the windows must stay where the acquisition put them. The case checks the mode and prefix, the first output limit and the MER of the set, ``WINDOW_ALIGN`` at 0, and the windows' move within the same allowance as above. The window against the backoff is reported only.
+``acq_set_equal_echo`` adds one echo of the same power as the direct path, 64 samples behind it (4K, 1,024 prefix, roll-off 128, backoff 32, carrier -0.262, +3.1 ppm, 45 dB). Its phase puts the nulls of the channel halfway between subcarriers (a spacing of 64 bins), so the deepest subcarrier is 26 dB below the direct path alone and the ideal receiver reads about 30 dB. The direct path then holds half the power, no alignment result is trusted, and the windows must stay where the acquisition put them. The case checks the mode and prefix, the first output limit, the MER of the set and from one pattern period after the first output on, ``WINDOW_ALIGN`` at 0, and the windows' move within the same allowance as above. The window against the backoff is reported only.
 
 On the RTL of this tree the three cases beyond the pull-in fail as expected, because it has no path search, and the equal echo passes:
 
@@ -419,7 +419,7 @@ On the RTL of this tree the three cases beyond the pull-in fail as expected, bec
      - fail
    * - ``acq_set_equal_echo``
      - 21.91
-     - 29.43, 29.88
+     - 29.43, 29.88 (29.51, 29.91 from symbol 8)
      - -48.55 (moved -0.035)
      - 0
      - passes

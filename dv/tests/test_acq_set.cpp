@@ -140,6 +140,13 @@ void check_case(Env& env, const ChannelRig& rig, const AcqDraw& draw, std::vecto
     misses.push_back(format("MER %.2f dB against %.2f dB over the first %d symbols", mer.dut_db, mer.ideal_db, period));
   }
 
+  // MER from one pattern period after the first output on, for the directed cases
+  const MerSummary later = summarize(rig.reports, period);
+  const bool directed = draw.expect == Expect::Far || draw.expect == Expect::Untrusted;
+  if (directed && (later.symbols == 0 || later.dut_db < later.ideal_db - 0.5)) {
+    misses.push_back(format("MER %.2f dB against %.2f dB from symbol %d on", later.dut_db, later.ideal_db, period));
+  }
+
   // Window at the FFT input over the next pattern period
   const WindowTiming timing = window_timing(env, rig, period);
   const bool at_backoff = draw.expect == Expect::Set || draw.expect == Expect::Far;
@@ -167,11 +174,12 @@ void check_case(Env& env, const ChannelRig& rig, const AcqDraw& draw, std::vecto
     }
   }
 
-  note(format("%s | found %dK/%u, mismatches %u | first output %.2f symbols (limit %.0f) | MER %.2f dB, ideal %.2f dB | "
-              "window rms %.4f, mean %+.4f, peak %.4f over symbols %d to %d, peak %.4f from the first | WINDOW_ALIGN %+.3f | "
-              "acquired window %+.2f, moved %+.3f",
-              describe(draw).c_str(), found_8k ? 8 : 4, found_prefix, mismatches, first, limit, mer.dut_db, mer.ideal_db,
-              timing.rms, timing.mean, timing.peak, period, period + timing.symbols - 1, whole.peak, align, acquired, moved));
+  note(format("%s | found %dK/%u, mismatches %u | first output %.2f symbols (limit %.0f) | MER %.2f dB, ideal %.2f dB, "
+              "from symbol %d on %.2f dB, ideal %.2f dB | window rms %.4f, mean %+.4f, peak %.4f over symbols %d to %d, "
+              "peak %.4f from the first | WINDOW_ALIGN %+.3f | acquired window %+.2f, moved %+.3f",
+              describe(draw).c_str(), found_8k ? 8 : 4, found_prefix, mismatches, first, limit, mer.dut_db, mer.ideal_db, period,
+              later.dut_db, later.ideal_db, timing.rms, timing.mean, timing.peak, period, period + timing.symbols - 1,
+              whole.peak, align, acquired, moved));
 }
 
 void report(const AcqDraw& draw, const std::vector<std::string>& misses) {
