@@ -492,6 +492,8 @@ The ten searches that took longest in the acquisition unit test's sweeps (Acquis
 
 The top-level search time is read from the channel's state, sampled every 2,048 cycles, so it is good to a tenth of a symbol. All ten pass. Every one found the drawn mode and prefix, including seed 3,198, which reported the 192 prefix in the sweep. With the same draw but other data and noise, none of the searches took the extra symbol that made it slow in the sweep, so these cases show the fill and output path from a slow start rather than the slow search itself.
 
+The transmitter's plain mode and the channel's given echo gains leave every other link as it was. ``e2e_4k_cp192`` and ``acq_set_ci_8k`` give the same beat digests with the testbench before and after these cases were added (183bf8cd7f8639b1 and 448,320 beats, 193174fc782e2b1f and 119,552 beats), and ``acq_set_ci_4k``, ``acq_set_ci_8k`` and ``acq_set_ci_load`` pass with the figures of the final RTL table above.
+
 Cover points
 ------------
 
