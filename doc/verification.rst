@@ -1086,7 +1086,7 @@ Weaknesses found by review or probes:
 * The acquisition boundary tolerance in ``test-frontend`` was set from the window requirement after the first results were seen.
 * The acquisition's refine window (the clean prefix and a quarter of the roll-off), its suffix test (the newest-sample peak an eighth of the roll-off after the boundary-score peak and a sixteenth after the coherence peak), the choice between the coherence and boundary-score peaks at half the prefix, and the suffix lead (3 samples, a sixteenth of the clean prefix, and an eighth of the roll-off or a sixteenth of the shorter of roll-off and clean prefix) were chosen with ``dv/unit/frontend/refine_model.py`` on the stimulus of the ``test-frontend`` sweep, three echoes at fixed relative delays and powers, and checked against that sweep. No analysis bounds how often another channel hides a suffix or shows one where there is none.
 * The discriminator of the window alignment (``jdb_align``) pulls in from about ±95 samples in 8K and about 40 in 4K with a backoff, while the acquisition's sweeps with the transmitter's cyclic suffix leave boundaries up to 130 samples early and 92 late. Beyond the pull-in it can settle on a sidelobe or an echo. The trust test (Tracking page, Window alignment, discriminator) now keeps ``o_ok`` low there, so the windows are not moved onto the wrong peak (``far_8k`` and ``far_4k`` in ``test-align``), but nothing searches for the direct path, so the windows keep the acquisition's placement. The top-level cases ``acq_set_far_*`` start beyond the pull-in and fail for that reason (`Acquisition beyond the pull-in`_).
-* A channel whose direct path holds less than half of the power of the estimates, such as one with an echo about as strong as it, never passes the trust test, so its windows are never aligned.
+* A channel whose direct path holds less than half of the power of the estimates, such as one with an echo about as strong as it, never passes the trust test, so its windows are never aligned. ``acq_set_equal_echo`` checks at the top level that its windows then stay where the acquisition put them and that its output still meets the MER of the set.
 * ``jdb_align`` is 73,960 cells and 9,462 µm² alone in ``make unit-timing`` (88,686 and 11,266 before its windows shared their engines, both runs on the same tools), and its replay store of 512 words of 39 bits adds four 128x64 register-file macros per channel in the full flow, which the README's figures of ``make synth`` do not include yet because the whole design has not been synthesized again. The rotator and the solve, about 15,000 cells each, were not changed. The trust test accounts for 6,772 cells and 904 µm² of the total, because the same run with ``o_ok`` taken without it reads 67,188 cells and 8,558 µm².
 * The end-to-end tests check the reliability from the third pattern period on, within 3 dB of the true SNR. That is the testbench's own limit, because it runs before the steady state for which the specification gives the accuracy, while the noise averages still hold few residuals and read high (Channel estimator, equalizer and output page, Reliability accuracy). The specified accuracy is checked by the ``reliability_*`` tests only, on links with three echoes and white noise, and the 8K ones run in the long set.
 * The timing pull-in margin is smallest at 4K and -10 ppm (0.41 ppm of 0.5 ppm in ``test-loop``, after the refinement by the second fit), so an unlucky noise draw could exceed it. The first fit alone read 0.68 ppm there.
