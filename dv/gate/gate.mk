@@ -10,8 +10,10 @@ GATE_CELLS = $(addprefix $(GATE_CELL_DIR)/asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF
   OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v) dv/gate/asap7_flops.v
 GATE_MACROS = dv/unit/common/fakeram_models.sv
 gate_netlist = $(GATE_PNR_WORK)/results/asap7/$(1)/base/$(if $(filter route,$(GATE_STAGE)),5_route.v,1_2_yosys.v)
-# A second layout of a module (PNR_MODULE_<layout>) keeps the module's name in its netlist
+# A second layout of a module (PNR_MODULE_<layout>) keeps the module's name in its netlist,
+# and takes the module's settings of gate-x where it has none of its own
 gate_module = $(or $(PNR_MODULE_$(1)),$(1))
+gate_x_setting = $(or $(GATE_X_$(1)_$(2)),$(GATE_X_$(1)_$(call gate_module,$(2))))
 
 .PHONY: gate gate-sim gate-x gate-dv
 
@@ -79,13 +81,13 @@ GATE_X_CONTROL_jdb_channel = o_tbus[33] o_status[269:267] o_status[4:0] o_events
   u_map__i_tbus[49] u_map__i_commit[17:16] u_map__i_p2_issue[52] u_pilot_lock__i_p2_beat[52] \
   u_pilot_lock__i_fit[161] u_loop__i_fit[161] u_eq_derot__i_fit[161] u_eq_derot__i_beat[52] \
   u_chest__i_beat[52] u_align__i_beat[52] u_eq__i_beat[52]
-$(foreach layout,jdb_fft_stage0 $(filter jdb_fft_stage_% jdb_fft_twiddle_%,$(PNR_PLAN)),\
-  $(eval GATE_X_CONTROL_$(layout) = o_block[15]))
+GATE_X_CONTROL_jdb_fft_stage0 = o_block[15]
+GATE_X_CONTROL_jdb_fft_stage = o_block[15]
+GATE_X_CONTROL_jdb_fft_twiddle = o_block[15]
 
 # The window engine has no flag of its own. An inactive estimate gives zero terms, so the
 # whole bus must be known with idle inputs.
-GATE_X_CONTROL_jdb_align_term_fine = o_terms[131:0]
-GATE_X_CONTROL_jdb_align_term_nested = o_terms[131:0]
+GATE_X_CONTROL_jdb_align_term = o_terms[131:0]
 
 # Pipelines without reset, whose valid flags clear after their latency of idle input
 # (LATENCY of jdb_cmult, and of the CORDIC blocks at their default 16 iterations)
@@ -95,8 +97,8 @@ GATE_X_IDLE_jdb_cordic_rot_align = 10
 
 gate-x-%: gate-netlist-%
 	@echo "gate-x: $* $(GATE_STAGE) netlist"
-	@$(PYTHON) dv/gate/gate_x_tb.py --module $*_netlist --control $(foreach bit,$(GATE_X_CONTROL_$*),'$(bit)') \
-	  $(if $(GATE_X_IDLE_$*),--idle-cycles $(GATE_X_IDLE_$*)) \
+	@$(PYTHON) dv/gate/gate_x_tb.py --module $*_netlist --control $(foreach bit,$(call gate_x_setting,CONTROL,$*),'$(bit)') \
+	  $(if $(call gate_x_setting,IDLE,$*),--idle-cycles $(call gate_x_setting,IDLE,$*)) \
 	  -- $(GATE_BUILD)/$(GATE_STAGE)/$*/netlist.v \
 	  > $(GATE_BUILD)/$(GATE_STAGE)/$*/tb_gate_x.v
 	@iverilog -g2012 -o $(GATE_BUILD)/$(GATE_STAGE)/$*/gate_x.vvp -s tb_gate_x \
