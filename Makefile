@@ -10,11 +10,30 @@ BUILDS := 1 2
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
-PYTHON ?= python3
+PYTHON_SYSTEM ?= python3
 
-.PHONY: all lint elab test coverage mutants synth unit-timing pnr clean
+# Pinned Python packages in a virtual environment under the build folder, first on the path of
+# every recipe so that scripts started by name or through python3 run from it too. The makes
+# below this one (test targets of make test, mutant copies) inherit JDB_VENV and share it.
+JDB_VENV ?= $(abspath $(BUILD))/venv
+export JDB_VENV
+PYTHON ?= $(JDB_VENV)/bin/python3
+export PATH := $(JDB_VENV)/bin:$(PATH)
+
+.PHONY: all venv lint elab test coverage mutants synth unit-timing pnr clean
 
 all: lint elab test
+
+# The environment is made again only when the pinned list changes. Debian's python3 needs its
+# python3.X-venv package for ensurepip.
+venv:
+	@if ! cmp -s scripts/requirements.txt $(JDB_VENV)/requirements.txt; then \
+	  echo "venv: $(JDB_VENV)"; rm -rf $(JDB_VENV); \
+	  $(PYTHON_SYSTEM) -m venv $(JDB_VENV) || { rm -rf $(JDB_VENV); echo "FAIL venv: $(PYTHON_SYSTEM) -m venv"; exit 1; }; \
+	  $(JDB_VENV)/bin/python3 -m pip install --quiet --no-cache-dir --disable-pip-version-check \
+	    -r scripts/requirements.txt || { rm -rf $(JDB_VENV); echo "FAIL venv: pip install"; exit 1; }; \
+	  cp scripts/requirements.txt $(JDB_VENV)/requirements.txt; \
+	fi
 
 # Verilator -Wall and slang on the small (1) and large (2) builds
 lint:
@@ -48,14 +67,15 @@ include dv/cover/cover.mk
 
 UNIT_TESTS := test-common test-resampler test-fft test-frontend test-sched test-control \
   test-tracking test-lock test-loop test-chest test-eq test-align
+$(UNIT_TESTS) dv-test dv-long: | venv
 
 # Top-level set, unit tests and proofs; the closing line counts them all. The top-level
 # set goes first because its two model builds are the longest target.
-test:
+test: | venv
 	@$(PYTHON) scripts/run_tests.py --coverage-dir $(BUILD)/coverage dv-test $(UNIT_TESTS) formal
 
 # Merge the data that make test left and report it against the 90% target
-coverage:
+coverage: | venv
 	@$(PYTHON) scripts/coverage.py --units $(BUILD)/coverage --dv $(DV_BUILD) \
 	  --out $(BUILD)/coverage/merged $(UNIT_TESTS)
 
@@ -63,11 +83,11 @@ coverage:
 # copies need no coverage data, and their top-level models build faster without it.
 MUTANT_TESTS := $(UNIT_TESTS) dv-small-e2e_4k_cp192
 
-mutants:
+mutants: | venv
 	@COVERAGE=0 $(PYTHON) scripts/mutants.py run --jobs 4 $(MUTANT_TESTS)
 
 # eqy of one row's mutant against the product; row 1 has its own proof in dv/unit/frontend
-prove-mutant-%:
+prove-mutant-%: | venv
 	@$(PYTHON) scripts/mutants.py prove $*
 
 # Both builds side by side, each in its own folder of the flow

@@ -625,7 +625,7 @@ The points that no test reaches are left in the figures, not excluded. Many of t
 CI time
 -------
 
-``.ci/run`` first makes a virtual environment in ``build/venv`` with the pinned NumPy and SciPy and puts it first on the path, so every Python script of the build runs from it and a system Python marked externally managed is left alone. It prints the wall time of every step (``TIME`` lines), and ``make dv-test`` the time of each top-level model build. The models that ``make test`` builds are the ones whose data ``make coverage`` merges, so coverage only reads them. The mutant copies build without coverage.
+``.ci/run`` first runs ``make venv``, which makes a virtual environment in ``build/venv`` with the pinned NumPy and SciPy. The Makefile puts it first on the path of every recipe, so every Python script of the build runs from it, and a system Python marked externally managed is left alone. The make runs below ``make test`` and in the mutant copies share the same environment. It prints the wall time of every step (``TIME`` lines), and ``make dv-test`` the time of each top-level model build. The models that ``make test`` builds are the ones whose data ``make coverage`` merges, so coverage only reads them. The mutant copies build without coverage.
 
 The top-level models build in a few minutes because only the code where the simulation spends its time is optimized. ``dv/tests.mk`` passes ``-O2`` as Verilator's ``OPT_FAST``, which covers the eval code and the testbench's own sources, and leaves the slow-path files (start-up, constructors and the coverage set-up) at ``OPT_SLOW``, which is no optimization. Before, ``-O2`` went in ``-CFLAGS`` and so reached every file, and the one function that registers the large model's coverage points (15,756 lines in a single 3.4 MB file) took about 20 minutes to compile alone. ``--output-split`` and ``--output-split-cfuncs`` now cut that function and the other large ones into pieces, and the build uses every core (``nproc``). The unit test builds pass their level the same way.
 

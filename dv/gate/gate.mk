@@ -95,7 +95,7 @@ GATE_X_IDLE_jdb_cmult_track = 3
 GATE_X_IDLE_jdb_cordic_vec = 10
 GATE_X_IDLE_jdb_cordic_rot_align = 10
 
-gate-x-%: gate-netlist-%
+gate-x-%: gate-netlist-% | venv
 	@echo "gate-x: $* $(GATE_STAGE) netlist"
 	@$(PYTHON) dv/gate/gate_x_tb.py --module $*_netlist --control $(foreach bit,$(call gate_x_setting,CONTROL,$*),'$(bit)') \
 	  $(if $(call gate_x_setting,IDLE,$*),--idle-cycles $(call gate_x_setting,IDLE,$*)) \
@@ -123,7 +123,7 @@ GATE_DV_PARAMS ?=
 GATE_DV_VFLAGS ?=
 GATE_DV_DIR = $(GATE_DV_NETLISTS)/dv
 
-gate-dv: $(addprefix $(GATE_DV_NETLIST_RULE),$(GATE_DV_UNITS))
+gate-dv: $(addprefix $(GATE_DV_NETLIST_RULE),$(GATE_DV_UNITS)) | venv
 	@mkdir -p $(GATE_DV_DIR)
 	@$(foreach unit,$(GATE_DV_UNITS),$(PYTHON) dv/gate/gate_shell.py --module $(unit) rtl/$(unit).sv \
 	  $(if $(GATE_$(GATE_DV_PARAMS)PARAMS_$(unit)),--params $(GATE_$(GATE_DV_PARAMS)PARAMS_$(unit))) \
@@ -209,7 +209,7 @@ gate-top-netlist:
 	@mkdir -p $(GATE_TOP_DIR)
 
 # The X check of gate-x on the whole netlist
-gate-top-x: gate-top-netlist
+gate-top-x: gate-top-netlist | venv
 	@echo "gate-top-x: $(GATE_NETLIST)"
 	@$(PYTHON) dv/gate/gate_x_tb.py --module jdb_rx_top -- $(GATE_NETLIST) > $(GATE_TOP_DIR)/tb_gate_x.v
 	@iverilog -g2012 -o $(GATE_TOP_DIR)/gate_x.vvp -s tb_gate_x $(GATE_TOP_DIR)/tb_gate_x.v \

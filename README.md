@@ -45,6 +45,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, 
 
 | Command | What it does |
 |---|---|
+| `make venv` | the virtual environment with the pinned Python packages, in the build folder |
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops and bad nets |
 | `make test` | unit tests, proofs and the top-level CI set, closing with `N passed, N failed` |
@@ -58,7 +59,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, 
 | `make pnr` | place and route of the units in `PNR_UNITS`, one at a time, to detailed route, with a table of routed nets, router violations and setup and hold slack at both corners (needs `FLOW_HOME`, outside CI) |
 | `make gate` | gate-level checks of unit netlists: `gate-sim`, `gate-x` and `gate-dv` (needs `FLOW_HOME` and Icarus, outside CI); after `make synth`, `make gate-top-x` (the whole netlist from X in Icarus), `make gate-top-dv` (the whole netlist through `e2e_4k_cp192`) and `make gate-units-dv` (the small top level with every unit as its own netlist) |
 
-`.ci/run` installs the pinned Python packages into a virtual environment in `build/venv` (adding Debian's `python3-venv` first where the `venv` module lacks `ensurepip`), runs every Python script of the build from it, and runs `make lint`, `make elab`, `make test`, `make coverage` and `make mutants`. A plain `make test` uses the `python3` on the path.
+`make venv` makes a virtual environment with the pinned packages in the build folder (`build/venv` by default), and every Python script of the build runs from it, because make puts it first on the path of its recipes. `make test`, `make coverage`, `make mutants` and the gate targets make it first when it is missing or its list is out of date. `.ci/run` adds Debian's `python3.X-venv` where the system Python lacks `ensurepip`, runs `make venv`, and then runs `make lint`, `make elab`, `make test`, `make coverage` and `make mutants`.
 
 ## Measured results
 
