@@ -60,7 +60,7 @@ pnr-%:
 	  touch $(UNIT_REPORTS)/pnr_start; \
 	  $(UNIT_FLOW) synth > $$log 2>&1 \
 	  && utilization=$$(python3 $(ROOT)/syn/pnr_summary.py utilization \
-	       --config-utilization $(CORE_UTILIZATION_MAX) --config-halo "$(MACRO_HALO)" \
+	       --config-utilization $(or $(PNR_UTILIZATION_$*),$(CORE_UTILIZATION_MAX)) --config-halo "$(MACRO_HALO)" \
 	       $(UNIT_RESULTS)/1_2_yosys.v $(UNIT_REPORTS)/synth_stat.txt) \
 	  && halo=$$(python3 $(ROOT)/syn/pnr_summary.py halo --config-halo "$(MACRO_HALO)" \
 	       $(UNIT_REPORTS)/synth_stat.txt) \

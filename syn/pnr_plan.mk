@@ -70,6 +70,11 @@ PNR_PARAMS_jdb_align_term_nested = SQUARE 1
 # pass and passed 10 GB at a fifth of it, beyond this machine (Verification plan, Layout).
 PNR_DEEP_LOGIC = jdb_reorder_logic jdb_fft_inbuf_logic jdb_fft_stage0_logic \
   jdb_fft_stage_1_logic jdb_fft_stage_2_logic jdb_fft_stage_3_logic
+# Without the macros, the RAM buses are ports, and nearly every output bit of them needs
+# hold buffers for the neighbours' clock latency that the output minimum counts (about 860
+# for jdb_reorder_logic, two for each bit). At the usual 40% the detailed placer could not
+# fit them beside the pins, so these layouts get a die at 20%.
+$(foreach layout,$(PNR_DEEP_LOGIC),$(eval PNR_UTILIZATION_$(layout) = 20))
 PNR_MODULE_jdb_reorder_logic = jdb_reorder
 PNR_SHELL_jdb_reorder_logic = jdb_ram_sp
 PNR_MODULE_jdb_fft_inbuf_logic = jdb_fft_inbuf
