@@ -25,9 +25,11 @@ export PATH := $(JDB_VENV)/bin:$(PATH)
 all: lint elab test
 
 # The environment is made again only when the pinned list changes. Debian's python3 needs its
-# python3.X-venv package for ensurepip.
+# python3.X-venv package for ensurepip. A lock keeps two makes on one build folder from
+# making it at once.
 venv:
-	@if ! cmp -s scripts/requirements.txt $(JDB_VENV)/requirements.txt; then \
+	@mkdir -p $(dir $(JDB_VENV)); exec 9> $(JDB_VENV).lock; flock 9; \
+	if ! cmp -s scripts/requirements.txt $(JDB_VENV)/requirements.txt; then \
 	  echo "venv: $(JDB_VENV)"; rm -rf $(JDB_VENV); \
 	  $(PYTHON_SYSTEM) -m venv $(JDB_VENV) || { rm -rf $(JDB_VENV); echo "FAIL venv: $(PYTHON_SYSTEM) -m venv"; exit 1; }; \
 	  $(JDB_VENV)/bin/python3 -m pip install --quiet --no-cache-dir --disable-pip-version-check \
