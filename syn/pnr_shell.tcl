@@ -5,3 +5,7 @@ foreach module $::env(SYNTH_BLACKBOXES) {
   select -assert-min 1 $top/t:$module $top/t:$module\$*
   expose -evert -sep __ $top/t:$module $top/t:$module\$*
 }
+
+# The clock pins of the cut-out submodules are left unconnected. As output ports they got an
+# output buffer, and CTS then skipped the clock net and built no tree at all.
+delete -port $top/w:*__i_clk
