@@ -1010,7 +1010,7 @@ The netlist of the whole design from ``make synth`` has targets of its own. ``GA
 
 * ``make gate-top-x`` runs the X check of ``gate-x`` on the whole netlist. Its control outputs are ``o_sample_ready``, ``o_axis_tvalid``, ``o_axis_tlast``, the AXI4-Lite ready and valid flags and ``o_irq``.
 * ``make gate-top-dv`` builds the whole netlist in Verilator in place of the small top level and runs ``GATE_DV_TEST`` against the RTL build's beat digest, as ``gate-dv`` does. The timing probe is left out, because the flat netlist no longer has the signals it reads, and ``e2e_4k_cp192`` does not need it. The model is compiled at ``-O1`` to keep the compiler's memory down.
-* ``make gate-units-dv`` is the same test with all 20 units as their own netlists and only the glue of ``jdb_channel`` and ``jdb_rx_top`` in RTL. Each unit is synthesized alone with the parameters of its instance in the small build (``GATE_SMALL_PARAMS_jdb_loop``, for example), and Verilator builds each netlist as a hierarchical block (``dv/gate/gate_hier.vlt``), so that its memory is bounded by the largest unit rather than by the whole design.
+* ``make gate-units-dv`` is the same test with all 20 units as their own netlists and only the glue of ``jdb_channel`` and ``jdb_rx_top`` in RTL. Each unit is synthesized alone and whole with the parameters of its instance in the small build (``GATE_SMALL_PARAMS_jdb_loop``, for example), so the submodules that the layout plan cuts out of the larger units stay in. Verilator builds each netlist as a hierarchical block (``dv/gate/gate_hier.vlt``), so that its memory is bounded by the largest unit rather than by the whole design.
 
 .. list-table::
    :header-rows: 1

@@ -159,8 +159,10 @@ $(1) --test $(GATE_DV_TEST) +verilator+rand+reset+2 > $(3)/rtl.log 2>&1; \
   fi
 endef
 
-# Every unit of the small build as its own netlist, each synthesized alone with the parameters
-# of its instance there. The timing probe is left out so that jdb_window can go too.
+# Every unit of the small build as its own netlist, each synthesized alone and whole with the
+# parameters of its instance there. The submodules that the layout plan cuts out of a large
+# unit stay in, because the shell takes the unit's RTL ports. The timing probe is left out so
+# that jdb_window can go too.
 GATE_UNITS = $(TIMED_UNITS)
 GATE_SMALL_PARAMS_jdb_fft_sched = NUM_CHANNELS 1
 GATE_SMALL_PARAMS_jdb_fft = NUM_CHANNELS 1
@@ -178,7 +180,7 @@ gate-small-netlist-%:
 	@test -n "$(FLOW_HOME)" || { echo "FAIL gate: FLOW_HOME is not set"; exit 1; }
 	@echo "gate: synthesis of $* $(GATE_SMALL_PARAMS_$*)"
 	@$(MAKE) --no-print-directory -C syn pnr-netlist-$* PNR_WORK=$(GATE_SMALL_WORK) \
-	  PNR_PARAMS_$*="$(GATE_SMALL_PARAMS_$*)" > /dev/null || { echo "FAIL gate: synthesis of $* stopped"; exit 1; }
+	  PNR_PARAMS_$*="$(GATE_SMALL_PARAMS_$*)" PNR_SHELL_$*= > /dev/null || { echo "FAIL gate: synthesis of $* stopped"; exit 1; }
 	@mkdir -p $(GATE_BUILD)/small_units/$*
 	@sed -e 's/^module $*\b/module $*_netlist/' $(GATE_SMALL_WORK)/results/asap7/$*/base/1_2_yosys.v \
 	  > $(GATE_BUILD)/small_units/$*/netlist.v
