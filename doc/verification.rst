@@ -1041,8 +1041,12 @@ The netlist of the whole design from ``make synth`` has targets of its own. ``GA
      - ``e2e_4k_cp192`` passes, 448,320 beats with the RTL build's digest (637c74c85b47b92b), gate run 52 s, whole target 29 min at 0.7 GB
    * - ``make gate-x``
      - routed: ``jdb_chan_ctrl``, ``jdb_fft_sched``, ``jdb_window``, ``jdb_out``
-     - final RTL of this tree
+     - an earlier state of this tree, whose netlists were lost with its machine
      - every control output known, ``o_axis_tlast`` checked as control (5, 4, 6 and 4 outputs over 33 cycles)
+   * - ``make gate-x GATE_STAGE=route``
+     - routed: ``jdb_out``, ``jdb_fft_inbuf_logic``, ``jdb_half_phase``, ``jdb_reorder_logic``, ``jdb_fft_stage0_logic``, ``jdb_fft_stage_1_logic``, ``jdb_regs``, ``jdb_fft_stage_2_logic``, ``jdb_fft_stage_3_logic``, ``jdb_acq_run``, ``jdb_fft_stage_4``
+     - e179579
+     - every control output known in each of 15 routed netlists (1 to 18 control bits over 33 cycles), the enables of the cut-out RAMs included
    * - ``make gate-top-x``
      - whole small build, synthesized
      - 770276d
@@ -1051,10 +1055,26 @@ The netlist of the whole design from ``make synth`` has targets of its own. ``GA
      - whole small build, synthesized
      - 770276d
      - not built, stopped twice during verilation (after 19 and 30 min, at 7.2 GB), see below
+   * - ``make gate-top-x``
+     - whole small build, synthesized (725,011 cells)
+     - e179579
+     - every control output known (9 outputs over 33 cycles), 16 min with a peak of 7.4 GB in the Icarus compile
+   * - ``make gate-top-dv``
+     - whole small build, synthesized (725,011 cells)
+     - e179579
+     - not built, both runs ended during verilation (after 22 and 21 min, at 6.8 GB), see below
+   * - ``make gate-units-dv``
+     - all 20 units synthesized whole with the small build's parameters
+     - e179579
+     - not run to its end, see below
 
 The X check first counted ``o_axis_tlast`` of ``jdb_out`` as control and failed, because that flop was not reset and stayed X until the first beat. The check was then narrowed to TVALID, which AXI4-Stream allows. Since the output register resets TLAST with TVALID, it counts as control again. The same check on the ``jdb_out`` netlist of the RTL just before that change fails at every one of the 33 cycles on ``o_axis_tlast``. To see that the gate-level test can fail, one ``AO21x1`` cell of the scheduler netlist was changed by hand to ``OA21x2``, and ``test-sched`` stopped on ``a_first_tag``.
 
-The whole netlist of the small build (``1_2_yosys.v`` of ``make synth`` at 770276d) leaves reset with every control output known, but it has not run in a top-level test. ``make gate-top-dv`` was stopped by a memory guard after 19 minutes of verilation, before any C++ had been written. Verilator itself held a steady 7.2 GB, and the guard fired when the shared machine's free memory fell below 3 GB while the Icarus compile of ``gate-top-x`` peaked beside it. A second attempt, alone in memory but beside other work, held 7.1 GB and was stopped by hand after 30 minutes of verilation, still without C++, to free the machine for the final runs. Neither run shows whether the flat netlist builds here, only that its verilation takes more than half an hour. ``make gate-units-dv`` needs all 20 units synthesized alone, and at the machine's load the two largest (``jdb_fft`` and ``jdb_align``) were still in technology mapping after 20 minutes, so it has run with two units only. Of the units laid out on the final RTL, ``jdb_chan_ctrl``, ``jdb_fft_sched``, ``jdb_window`` and ``jdb_out`` had routed netlists, and all four pass ``make gate-x GATE_STAGE=route``.
+The routed netlists of e179579 are those of the layouts that have reached detailed route on that RTL, whole units and the parts of split ones. Some layouts ran more than once under later layout settings of the plan, with the same RTL, and each routed netlist was checked. Every one passes ``make gate-x GATE_STAGE=route``. In the RAM-less layouts the enable and write enable of each cut-out RAM are outputs of the netlist and are checked as control. The routed netlists of ``jdb_chan_ctrl``, ``jdb_fft_sched`` and ``jdb_window`` from the earlier runs were lost with their machine, and those units have not been laid out again on e179579.
+
+The whole netlist of the small build of e179579 (``1_2_yosys.v`` of ``make synth``, 725,011 cells, 70,662 flops and 58 macros) leaves reset with every control output known, but it has not run in a top-level test. Two runs of ``make gate-top-dv`` on it held a steady 6.8 GB during verilation, well below what the shared machine could give it, and had written no C++ when they ended. The first was stopped by hand after 22 minutes to free the memory for ``make gate-top-x``, and the second was ended by a signal from outside the target after 21 minutes. The same target on the 770276d netlist stopped after 19 and 30 minutes at 7.2 GB. For scale, the netlist of ``jdb_halfband`` alone (about 52,000 cells) verilates with the same flags in 143 s at 1.1 GB, and ``--flatten`` gives the same figures. So the flat build is limited by time here, not by memory, and we do not know how long its verilation and C++ compile would take. The RTL build of e179579 passes ``e2e_4k_cp192`` with 448,320 beats and digest 183bf8cd7f8639b1, which a finished gate build must match.
+
+``make gate-units-dv`` at first failed to build on e179579, because it synthesized each unit with the layout plan's cut-outs, so the netlists of ``jdb_align``, ``jdb_chest`` and the other split units lacked their submodules and had the cut-out pins as ports. It now synthesizes every unit whole. The first pass over all 20 units took 37 minutes, and the 7 split units were then synthesized again whole (``jdb_fft`` alone in 17 minutes). ``jdb_chest`` and ``jdb_align`` were still in synthesis when these figures were written, so the top-level test with all 20 netlists has not been run.
 
 Known issues
 ------------
