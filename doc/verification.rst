@@ -1066,7 +1066,7 @@ The netlist of the whole design from ``make synth`` has targets of its own. ``GA
    * - ``make gate-units-dv``
      - all 20 units synthesized whole with the small build's parameters
      - e179579
-     - not run to its end, see below
+     - not run, 18 of the 20 netlists made, see below
 
 The X check first counted ``o_axis_tlast`` of ``jdb_out`` as control and failed, because that flop was not reset and stayed X until the first beat. The check was then narrowed to TVALID, which AXI4-Stream allows. Since the output register resets TLAST with TVALID, it counts as control again. The same check on the ``jdb_out`` netlist of the RTL just before that change fails at every one of the 33 cycles on ``o_axis_tlast``. To see that the gate-level test can fail, one ``AO21x1`` cell of the scheduler netlist was changed by hand to ``OA21x2``, and ``test-sched`` stopped on ``a_first_tag``.
 
@@ -1074,7 +1074,7 @@ The routed netlists of e179579 are those of the layouts that have reached detail
 
 The whole netlist of the small build of e179579 (``1_2_yosys.v`` of ``make synth``, 725,011 cells, 70,662 flops and 58 macros) leaves reset with every control output known, but it has not run in a top-level test. Two runs of ``make gate-top-dv`` on it held a steady 6.8 GB during verilation, well below what the shared machine could give it, and had written no C++ when they ended. The first was stopped by hand after 22 minutes to free the memory for ``make gate-top-x``, and the second was ended by a signal from outside the target after 21 minutes. The same target on the 770276d netlist stopped after 19 and 30 minutes at 7.2 GB. For scale, the netlist of ``jdb_halfband`` alone (about 52,000 cells) verilates with the same flags in 143 s at 1.1 GB, and ``--flatten`` gives the same figures. So the flat build is limited by time here, not by memory, and we do not know how long its verilation and C++ compile would take. The RTL build of e179579 passes ``e2e_4k_cp192`` with 448,320 beats and digest 183bf8cd7f8639b1, which a finished gate build must match.
 
-``make gate-units-dv`` at first failed to build on e179579, because it synthesized each unit with the layout plan's cut-outs, so the netlists of ``jdb_align``, ``jdb_chest`` and the other split units lacked their submodules and had the cut-out pins as ports. It now synthesizes every unit whole. The first pass over all 20 units took 37 minutes, and the 7 split units were then synthesized again whole (``jdb_fft`` alone in 17 minutes). ``jdb_chest`` and ``jdb_align`` were still in synthesis when these figures were written, so the top-level test with all 20 netlists has not been run.
+``make gate-units-dv`` at first failed to build on e179579, because it synthesized each unit with the layout plan's cut-outs, so the netlists of ``jdb_align``, ``jdb_chest`` and the other split units lacked their submodules and had the cut-out pins as ports. It now synthesizes every unit whole. The first pass over all 20 units took 37 minutes, and the 7 split units were then synthesized again whole (``jdb_fft`` alone in 17 minutes). ``jdb_chest`` and ``jdb_align`` were stopped after about 15 minutes of synthesis to leave the machine to the layouts, so the top-level test with all 20 netlists has not been run on e179579.
 
 Known issues
 ------------
