@@ -50,9 +50,9 @@ export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
 # Hold is repaired against placement and global-route wire estimates, and the routed wires
-# of jdb_pilot_lock then left a flop-to-regfile path 3.4 ps short at BC, so we repair with
-# 20 ps in hand
-export HOLD_SLACK_MARGIN = 20
+# lose up to about 25 ps of it at BC on the hold-buffered output ports (jdb_half_phase and
+# jdb_fft_inbuf_logic ended 4.9 and 6.2 ps short with 20 ps in hand), so we repair with 40
+export HOLD_SLACK_MARGIN = 40
 export PRE_CTS_TCL = $(JDB_ROOT)/syn/pnr_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(JDB_ROOT)/syn/pnr_hold.tcl
 

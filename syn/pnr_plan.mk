@@ -85,8 +85,3 @@ $(foreach stage,1 2 3,\
   $(eval PNR_MODULE_jdb_fft_stage_$(stage)_logic = jdb_fft_stage)\
   $(eval PNR_PARAMS_jdb_fft_stage_$(stage)_logic = STAGE $(stage))\
   $(eval PNR_SHELL_jdb_fft_stage_$(stage)_logic = jdb_fft_delay))
-
-# Second attempts with a wider hold margin than the configuration's 20 ps, for layouts whose
-# output ports lost more than that between global and detailed route (jdb_half_phase: -4.9 ps
-# at BC on an o_half bit, which already ran through six hold buffers)
-PNR_HOLD_MARGIN_jdb_half_phase = 40
