@@ -295,25 +295,25 @@ module jdb_chest
   end
 
   jdb_chest_update u_update (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_valid     (i_beat.valid),
-      .i_beat      (i_beat),
-      .i_info      (i_info),
-      .i_ctx       (ctx),
-      .i_entry     (entry_in),
-      .i_restart   (restart_r),
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_valid         (i_beat.valid),
+      .i_beat          (i_beat),
+      .i_info          (i_info),
+      .i_ctx           (ctx),
+      .i_entry         (entry_in),
+      .i_restart       (restart_r),
       .i_restart_symbol(restart_symbol_r),
-      .o_meta_valid(meta_valid),
-      .o_meta      (meta),
-      .o_meta_ctx  (meta_ctx),
-      .o_lead_valid(lead_valid),
-      .o_lead      (lead),
-      .o_lead_ctx  (lead_ctx),
-      .o_entry     (lead_entry),
-      .o_mer_valid (mer_term_valid),
-      .o_mer_power (mer_term_power),
-      .o_mer_noise (mer_term_noise)
+      .o_meta_valid    (meta_valid),
+      .o_meta          (meta),
+      .o_meta_ctx      (meta_ctx),
+      .o_lead_valid    (lead_valid),
+      .o_lead          (lead),
+      .o_lead_ctx      (lead_ctx),
+      .o_entry         (lead_entry),
+      .o_mer_valid     (mer_term_valid),
+      .o_mer_power     (mer_term_power),
+      .o_mer_noise     (mer_term_noise)
   );
 
   // Write-back in pairs
@@ -470,6 +470,7 @@ module jdb_chest
       .OUT_W(RECIP_OUT_W)
   ) u_ratio_recip (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_valid(mer_term_valid),
       .i_x    (mer_term_power),
       .o_valid(recip_valid),
@@ -538,6 +539,7 @@ module jdb_chest
       .IN_W(COUNT_SUM_W)
   ) u_count_log (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_valid(mer_go_r),
       .i_x    (count_total_r),
       .o_valid(count_log_valid),
@@ -549,6 +551,7 @@ module jdb_chest
       .IN_W(RATIO_SUM_W)
   ) u_ratio_log (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_valid(mer_go_r),
       .i_x    (ratio_total_r),
       .o_valid(ratio_log_valid),
@@ -562,6 +565,7 @@ module jdb_chest
       .IN_W(16)
   ) u_gain_log (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_valid(mer_go_r),
       .i_x    (gain_total_r),
       .o_valid(gain_log_valid),
@@ -598,7 +602,7 @@ module jdb_chest
     logic [RATIO_WIDE_W-1:0] shifted;
     logic [RATIO_W-1:0] ratio;
     shifted = (RATIO_WIDE_W'(prod) << RATIO_LIFT) >> shift;
-    ratio = shifted[RATIO_W-1:0];
+    ratio   = shifted[RATIO_W-1:0];
     if (shifted > RATIO_WIDE_W'(RATIO_MAX)) begin
       ratio = RATIO_MAX;
     end else if (shifted == '0) begin

@@ -9,6 +9,7 @@ module jdb_cordic_stage #(
     parameter logic [Z_W-1:0] ATAN_SECOND = '0
 ) (
     input  logic                   i_clk,
+    input  logic                   i_rst_n,
     input  logic                   i_valid,
     input  logic signed [XY_W-1:0] i_x,
     input  logic signed [XY_W-1:0] i_y,
@@ -38,7 +39,11 @@ module jdb_cordic_stage #(
   end
 
   always_ff @(posedge i_clk) begin
-    o_valid <= i_valid;
+    if (!i_rst_n) begin
+      o_valid <= 1'b0;
+    end else begin
+      o_valid <= i_valid;
+    end
   end
 
   always_ff @(posedge i_clk) begin

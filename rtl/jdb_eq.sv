@@ -139,6 +139,7 @@ module jdb_eq
       .SHIFT(1)
   ) u_conj (
       .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
       .i_valid (i_beat.valid),
       .i_conj_b(1'b1),
       .i_a_re  (i_beat.bin.re),
@@ -176,6 +177,7 @@ module jdb_eq
       .OUT_W(18)
   ) u_recip (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_valid(valid_q[2]),
       .i_x    (power_r),
       .o_valid(recip_valid),
@@ -208,6 +210,7 @@ module jdb_eq
       .IN_W(POWER_W)
   ) u_power_log (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_valid(valid_q[2]),
       .i_x    (power_r),
       .o_valid(power_log_valid),
@@ -219,6 +222,7 @@ module jdb_eq
       .IN_W(16)
   ) u_gain_log (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_valid(valid_q[1]),
       .i_x    (gain_r),
       .o_valid(gain_log_valid),
@@ -230,6 +234,7 @@ module jdb_eq
       .IN_W(NOISE_MANT_W)
   ) u_noise_log (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_valid(valid_q[1]),
       .i_x    (noise_r.mant),
       .o_valid(noise_log_valid),

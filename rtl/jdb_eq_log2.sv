@@ -8,6 +8,7 @@ module jdb_eq_log2
     localparam int LATENCY = 3
 ) (
     input  logic             i_clk,
+    input  logic             i_rst_n,
     input  logic             i_valid,
     input  logic [ IN_W-1:0] i_x,
     output logic             o_valid,
@@ -29,7 +30,11 @@ module jdb_eq_log2
   logic [LOG2_FRAC_BITS-1:0] frac_r;
 
   always_ff @(posedge i_clk) begin
-    valid_r <= {valid_r[LATENCY-2:0], i_valid};
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[LATENCY-2:0], i_valid};
+    end
   end
 
   // Leading one
