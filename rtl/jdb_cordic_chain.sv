@@ -64,4 +64,12 @@ module jdb_cordic_chain
   assign o_y = stage_y[STAGES];
   assign o_z = stage_z[STAGES];
 
+`ifndef SYNTHESIS
+  a_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##STAGES o_valid);
+
+  a_no_extra_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(i_valid, STAGES));
+`endif
+
 endmodule

@@ -75,4 +75,18 @@ module jdb_cordic_stage #(
     end
   endtask
 
+`ifndef SYNTHESIS
+  a_reset_clears :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_valid);
+
+  // Vectoring turns toward the positive x axis, so x never shrinks there
+  if (VECTORING) begin : g_check_vectoring
+    a_x_grows :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_valid && !i_x[XY_W-1] |=> o_x >= $past(
+        i_x
+    ));
+  end
+`endif
+
 endmodule

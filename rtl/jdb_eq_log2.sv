@@ -75,4 +75,26 @@ module jdb_eq_log2
     $error("jdb_eq_log2: IN_W too small");
   end
 
+`ifndef SYNTHESIS
+  function automatic logic [POS_W-1:0] floor_log2(input logic [IN_W-1:0] value);
+    return POS_W'($clog2({1'b0, value} + 1'b1) - 1);
+  endfunction
+
+  a_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##LATENCY o_valid);
+
+  a_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##LATENCY o_zero == ($past(
+      i_x, LATENCY
+  ) == '0));
+
+  // The integer part is the position of the leading one
+  a_integer_part :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid && i_x != '0 |-> ##LATENCY
+                   o_log[LOG_W-1-:POS_W] == floor_log2(
+      $past(i_x, LATENCY)
+  ));
+`endif
+
 endmodule

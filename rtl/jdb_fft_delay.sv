@@ -113,4 +113,30 @@ module jdb_fft_delay #(
 
   end
 
+`ifndef SYNTHESIS
+  // Sampled delay check: one input in every DELAY + 1 cycles is held and compared with
+  // the output DELAY cycles later, which a full copy of the line would cost in simulation
+  localparam int PROBE_W = $clog2(DELAY + 1);
+
+  logic [PROBE_W-1:0] probe_age_r;
+  logic [  WIDTH-1:0] probe_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      probe_age_r <= '0;
+    end else if (probe_age_r == PROBE_W'(DELAY)) begin
+      probe_age_r <= '0;
+    end else begin
+      probe_age_r <= probe_age_r + 1'b1;
+    end
+    if (probe_age_r == '0) begin
+      probe_r <= i_data;
+    end
+  end
+
+  a_delay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   probe_age_r == PROBE_W'(DELAY) |-> o_data == probe_r);
+`endif
+
 endmodule

@@ -202,4 +202,20 @@ module jdb_rx_top
       .o_irq         (o_irq)
   );
 
+`ifndef SYNTHESIS
+  // Frames on the shared FFT belong to a channel of this build
+  a_fft_in_channel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   fft_in_first |-> 32'(fft_in_tag.channel) < NUM_CHANNELS);
+
+  a_fft_out_channel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   fft_first && !fft_discard |-> 32'(fft_tag.channel) < NUM_CHANNELS);
+
+  a_outputs_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_axis_tvalid, o_sample_ready, o_axil_bvalid, o_axil_rvalid, o_irq}
+  ));
+`endif
+
 endmodule
