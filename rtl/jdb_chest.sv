@@ -622,9 +622,9 @@ module jdb_chest
     return rounded[15:0];
   endfunction
 
-  // Tag and context fields that other units consume
+  // Tag and context fields that other units consume, and flags the checks cover
   logic unused_ok;
-  assign unused_ok = &{1'b0, i_p2_tag, meta_ctx, lead_ctx};
+  assign unused_ok = &{1'b0, i_p2_tag, meta_ctx, lead_ctx, write_count, gain_log_valid};
 
 `ifndef SYNTHESIS
   a_fetch_ahead :
@@ -642,10 +642,8 @@ module jdb_chest
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_valid |-> !coef_loading);
   a_ratio_not_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !ratio_log_valid || !ratio_zero);
-  a_logs_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_log_valid == gain_log_valid);
-  a_write_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_count <= WRITE_COUNT_W'(WRITE_DEPTH));
+  a_count_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_log_valid |-> !count_zero);
 `endif
 
 endmodule

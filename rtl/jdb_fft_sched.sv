@@ -160,8 +160,10 @@ module jdb_fft_sched
       i_fft_in_count
   ) + 1'b1));
 
-  a_one_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rd_start));
+  // The read started at the decision meets block position 0
+  a_start_feeds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   |o_rd_start |-> ##INBUF_RD_LATENCY o_fft_first);
 
   a_start_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |o_rd_start |-> |($past(
@@ -175,9 +177,11 @@ module jdb_fft_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_fft_first && !feed_drop_r && i_chan_active[feed_chan_r] |-> i_rd_valid[feed_chan_r]);
 
-  a_no_start_in_second_block :
+  // An 8K frame keeps the FFT input for two blocks
+  a_8k_two_blocks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    |o_rd_start |-> !(feed_r && second_block_r));
+                   o_fft_first && (o_fft_tag.mode == FFT_8K) |->
+                   (o_fft_valid && !o_fft_first) [* FFT_BLOCK]);
 `endif
 
 endmodule

@@ -115,8 +115,25 @@ module jdb_half_phase
   end
 
 `ifndef SYNTHESIS
-  fill_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r <= FILL_W'(HALF_PAIRS));
+  a_valid_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_valid, o_valid}));
+
+  // The whole-sample output of input n is input n - HALF_PAIRS, from a history of valid
+  // inputs kept apart from the line
+  iq16_t [HALF_PAIRS-1:0] history_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      history_r <= {history_r[HALF_PAIRS-2:0], i_sample};
+    end
+  end
+
+  a_whole_delay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid && (fill_r == FILL_W'(HALF_PAIRS)) |-> ##LATENCY
+                   o_valid && o_whole == $past(
+      history_r[HALF_PAIRS-1], LATENCY
+  ));
 `endif
 
 endmodule

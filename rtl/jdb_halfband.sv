@@ -142,13 +142,12 @@ module jdb_halfband
   assign o_sample.im = rail_out[1];
 
 `ifndef SYNTHESIS
-  fill_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r <= FILL_W'(HB_TAPS - 1));
+  a_valid_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_valid, o_valid}));
 
-  output_follows_full_input :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(
-      i_valid && line_full, LATENCY
-  ));
+  // Only a full line of real samples makes an output
+  a_output_after_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> line_full);
 `endif
 
 endmodule

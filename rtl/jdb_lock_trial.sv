@@ -204,10 +204,11 @@ module jdb_lock_trial
   assign o_strong = strong_r;
   assign o_zero_strong = zero_strong_r;
 
-`ifndef SYNTHESIS
-  a_window_fits_pads :
-  assert property (@(posedge i_clk) INT_SEARCH <= EST_HALF_MAX);
+  if (INT_SEARCH > EST_HALF_MAX) begin : g_window_past_pads
+    $error("jdb_lock_trial: the search window must fit in the estimator pads");
+  end
 
+`ifndef SYNTHESIS
   a_no_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid |-> state_r == TRIAL_ACC || state_r == TRIAL_DONE);

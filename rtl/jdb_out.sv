@@ -168,8 +168,37 @@ module jdb_out
   a_load_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> owed_r != '0);
 
-  a_no_load_in_chan_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_chan_rst_n |-> !load);
+  // The beats of a symbol leave together, unless a channel reset cuts the symbol short.
+  // A beat loaded before a channel reset may still be taken after it, and it then
+  // opens no symbol.
+  logic cut_r;
+  logic mid_symbol_r;
+  logic [15:0] mid_tuser_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cut_r <= 1'b0;
+      mid_symbol_r <= 1'b0;
+    end else begin
+      if (!i_chan_rst_n) begin
+        cut_r <= 1'b1;
+      end else if (load) begin
+        cut_r <= 1'b0;
+      end
+      if (!i_chan_rst_n) begin
+        mid_symbol_r <= 1'b0;
+      end else if (accept) begin
+        mid_symbol_r <= !o_axis_tlast && !cut_r;
+      end
+    end
+    if (accept) begin
+      mid_tuser_r <= o_axis_tuser;
+    end
+  end
+
+  a_symbol_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_axis_tvalid && mid_symbol_r |-> o_axis_tuser == mid_tuser_r);
 `endif
 
 endmodule

@@ -376,9 +376,29 @@ module jdb_regs
     tbus_sel.valid && !table_ack |=> tbus_sel.valid && $stable(
       tbus_sel
   ));
-  a_no_ready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_axil_awready && !o_axil_wready
-        && !o_axil_arready);
+
+  // Writes taken on both channels and not yet answered
+  logic [1:0] aw_owed_r;
+  logic [1:0] w_owed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_owed_r <= '0;
+      w_owed_r  <= '0;
+    end else begin
+      aw_owed_r <= aw_owed_r + 2'(i_axil_awvalid && o_axil_awready)
+          - 2'(o_axil_bvalid && i_axil_bready);
+      w_owed_r <= w_owed_r + 2'(i_axil_wvalid && o_axil_wready)
+          - 2'(o_axil_bvalid && i_axil_bready);
+    end
+  end
+
+  a_one_write_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_owed_r <= 2'd1 && w_owed_r <= 2'd1);
+
+  a_response_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_axil_bvalid |-> aw_owed_r == 2'd1 && w_owed_r == 2'd1);
 `endif
 
 endmodule

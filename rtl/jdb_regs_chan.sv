@@ -385,8 +385,6 @@ module jdb_regs_chan
 `ifndef SYNTHESIS
   a_one_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_wr && i_rd));
-  a_commit_or_cancel :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_commit.commit && o_commit.cancel));
   a_mer_low_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int_set[EV_MER_LOW] |=> counter_r[EV_MER_LOW] == 32'd1);

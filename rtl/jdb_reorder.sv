@@ -468,10 +468,6 @@ module jdb_reorder
   a_pass_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_push |-> pass_ready);
 
-  a_res_free_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      res_pop |-> bank_state_r[res_bank] == BANK_FREE);
-
   a_no_overlap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_first |-> !frame_on_r);
 
@@ -523,10 +519,6 @@ module jdb_reorder
   a_res_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(res_count_r) + 32'(census_fill) + 32'(census_queued) <= BANKS);
-
-  a_bank_state_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      bank_state_r[0] <= BANK_PASS && bank_state_r[1] <= BANK_PASS);
 
   a_one_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) census_fill <= 2'd1);

@@ -227,17 +227,31 @@ module jdb_window
   assign unused_ok = &{1'b0, i_acq_result.cfo_angle, i_acq_result.metric, start_cfg};
 
 `ifndef SYNTHESIS
-  a_first_is_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_first |-> o_sym_start && o_wr_valid);
+  // Samples written since the window's first, counted apart from the window's own counter
+  logic written_open_r;
+  logic [IDX_W:0] written_r;
+  fft_mode_e written_mode_r;
 
-  a_start_not_drop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_sym_start && o_window_drop));
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      written_open_r <= 1'b0;
+      written_r <= '0;
+    end else if (o_wr_valid) begin
+      written_open_r <= !o_wr_last;
+      written_r <= o_wr_first ? (IDX_W + 1)'(1) : written_r + 1'b1;
+    end
+    if (o_wr_first) begin
+      written_mode_r <= o_wr_tag.mode;
+    end
+  end
 
-  a_last_with_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_last |-> o_wr_valid && !o_wr_first);
+  a_windows_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_first |-> !written_open_r);
 
-  a_no_window_in_search :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) win_open |-> i_state != CH_SEARCH);
+  a_window_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_wr_last && !o_wr_first |-> 32'(written_r) + 1 ==
+                   ((written_mode_r == FFT_8K) ? N_MAX : N_MIN));
 
   a_start_fixed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
