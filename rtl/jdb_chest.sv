@@ -6,6 +6,7 @@
 module jdb_chest
   import jdb_pkg::*;
   import jdb_chest_pkg::*;
+  import jdb_eq_log2_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -21,14 +22,14 @@ module jdb_chest
     output logic o_coef_rd_en,
     output logic o_coef_rd_bank,
     output logic [7:0] o_coef_rd_addr,
-    input logic signed [17:0] i_coef_rd_data,
+    input coef_t i_coef_rd_data,
     input p2_beat_t i_beat,
     input sc_info_t i_info,
     output p2_beat_t o_beat,
     output sc_info_t o_info,
     output iq18_t o_est,
     output logic o_est_valid,
-    output logic [15:0] o_noise,
+    output noise_t o_noise,
     input logic i_p1_rd_en,
     input sc_index_t i_p1_rd_addr,
     output iq18_t o_p1_est,
@@ -43,8 +44,7 @@ module jdb_chest
   // Write-back pairs come every other beat at most and take the port in the next cycle
   localparam int WRITE_DEPTH = 2;
   localparam int WRITE_COUNT_W = $clog2(WRITE_DEPTH + 1);
-  localparam int RECIP_OUT_W = 18;
-  localparam int RECIP_SHIFT_W = $clog2(36 + 1);
+  localparam int RECIP_SHIFT_W = $clog2(EST_POWER_W + 1);
   localparam int RECIP_LATENCY = 8;
   localparam int RATIO_FRAC = 28;
   localparam int RATIO_W = 40;
@@ -52,20 +52,19 @@ module jdb_chest
   localparam int RATIO_LATENCY = RECIP_LATENCY + 2;
   localparam int COUNT_SUM_W = IDX_W + 1;
   localparam int RATIO_SUM_W = RATIO_W + IDX_W;
-  localparam int COUNT_LOG_W = $clog2(COUNT_SUM_W) + 8;
-  localparam int RATIO_LOG_W = $clog2(RATIO_SUM_W) + 8;
+  localparam int COUNT_LOG_W = $clog2(COUNT_SUM_W) + LOG2_OUT_FRAC;
+  localparam int RATIO_LOG_W = $clog2(RATIO_SUM_W) + LOG2_OUT_FRAC;
   localparam int P1_OUTLIER_MARGIN = 3;
   localparam int LOG_DIFF_W = RATIO_LOG_W + 1;
-  localparam int GAIN_LOG_W = $clog2(16) + 8;
+  localparam int GAIN_LOG_W = $clog2(GAIN_W) + LOG2_OUT_FRAC;
   localparam int MER_LOG_W = LOG_DIFF_W + 1;
   // log2 of 2^30 / 2^28, the scale of g^2 with g in Q1.15 over that of the ratios
-  localparam logic [GAIN_LOG_W:0] GAIN_SQ_ONE = (GAIN_LOG_W + 1)'((30 - RATIO_FRAC) * 256);
-  localparam int RATIO_LIFT = RATIO_FRAC - (RECIP_OUT_W - 1);
+  localparam logic [GAIN_LOG_W:0] GAIN_SQ_ONE =
+      (GAIN_LOG_W + 1)'((2 * GAIN_FRAC - RATIO_FRAC) << LOG2_OUT_FRAC);
+  localparam int RATIO_LIFT = RATIO_FRAC - RECIP_FRAC;
   localparam int RATIO_WIDE_W = RATIO_PROD_W + RATIO_LIFT;
   localparam logic [RATIO_W-1:0] RATIO_MAX = '1;
-  // 40 log10(2) in Q4.12: quarter decibels per unit of log2
-  localparam logic [15:0] QDB_PER_LOG2 = 16'd49321;
-  localparam int QDB_SHIFT = 12 + 8;
+  localparam int QDB_SHIFT = QDB_PER_LOG2_FRAC + LOG2_OUT_FRAC;
 
   typedef struct packed {
     logic [WORD_ADDR_W-1:0] addr;
@@ -117,7 +116,7 @@ module jdb_chest
   est_word_t p1_word_r;
   iq18_t p1_h;
   noise_t p1_noise;
-  logic [17:0] p1_magnitude;
+  logic [EST_W-1:0] p1_magnitude;
   logic [5:0] p1_h_lead;
   logic [5:0] p1_noise_lead;
   logic p1_outlier;
@@ -138,13 +137,13 @@ module jdb_chest
   beat_ctx_t lead_ctx;
   est_entry_t lead_entry;
   logic mer_term_valid;
-  logic [35:0] mer_term_power;
+  logic [EST_POWER_W-1:0] mer_term_power;
   logic [NOISE_FIX_W-1:0] mer_term_noise;
   logic sel_valid;
   logic sel_bank;
   set_kind_e sel_kind;
   logic [DIST_W-1:0] sel_distance;
-  logic [3:0] sel_half;
+  logic [HALF_W-1:0] sel_half;
   coef_t taps[NUM_TAPS];
   logic coef_loading;
 
@@ -160,7 +159,7 @@ module jdb_chest
   logic [RATIO_PROD_W-1:0] ratio_prod_r;
   logic [RECIP_SHIFT_W-1:0] ratio_shift_r;
   logic ratio_zero_r;
-  logic [15:0] gain_close_r;
+  logic [GAIN_W-1:0] gain_close_r;
   logic ratio_valid_r;
   logic [RATIO_W-1:0] ratio_r;
   logic [RATIO_SUM_W-1:0] ratio_sum_r;
@@ -174,7 +173,7 @@ module jdb_chest
   logic ratio_log_valid;
   logic [RATIO_LOG_W-1:0] ratio_log;
   logic ratio_zero;
-  logic [15:0] gain_total_r;
+  logic [GAIN_W-1:0] gain_total_r;
   logic gain_log_valid;
   logic [GAIN_LOG_W-1:0] gain_log;
   logic gain_zero;
@@ -349,9 +348,10 @@ module jdb_chest
   always_comb begin
     p1_h = p1_word_r[p1_odd_r[1]].h;
     p1_noise = p1_word_r[p1_odd_r[1]].noise;
-    p1_magnitude = (p1_h.re[17] ? ~p1_h.re : p1_h.re) | (p1_h.im[17] ? ~p1_h.im : p1_h.im);
+    p1_magnitude = (p1_h.re[EST_W-1] ? ~p1_h.re : p1_h.re)
+        | (p1_h.im[EST_W-1] ? ~p1_h.im : p1_h.im);
     p1_h_lead = '0;
-    for (int b = 0; b < 17; b++) begin
+    for (int b = 0; b < EST_W - 1; b++) begin
       if (p1_magnitude[b]) begin
         p1_h_lead = 6'(b);
       end
@@ -466,7 +466,7 @@ module jdb_chest
   assign mer_close = lead_valid && lead.meta.present && lead.beat.last;
 
   jdb_recip #(
-      .IN_W (36),
+      .IN_W (EST_POWER_W),
       .OUT_W(RECIP_OUT_W)
   ) u_ratio_recip (
       .i_clk  (i_clk),
@@ -562,7 +562,7 @@ module jdb_chest
   // The pilot estimates carry the noise scaled by g^2, so g^2 is put back to give the MER of
   // the data cells
   jdb_eq_log2 #(
-      .IN_W(16)
+      .IN_W(GAIN_W)
   ) u_gain_log (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

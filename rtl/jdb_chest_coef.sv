@@ -12,20 +12,20 @@ module jdb_chest_coef
     input logic i_rst_n,
 
     // Table load
-    input  logic               i_load,
-    input  logic               i_load_bank,
-    output logic               o_coef_rd_en,
-    output logic               o_coef_rd_bank,
-    output logic        [ 7:0] o_coef_rd_addr,
-    input  logic signed [17:0] i_coef_rd_data,
-    output logic               o_loading,
+    input  logic        i_load,
+    input  logic        i_load_bank,
+    output logic        o_coef_rd_en,
+    output logic        o_coef_rd_bank,
+    output logic  [7:0] o_coef_rd_addr,
+    input  coef_t       i_coef_rd_data,
+    output logic        o_loading,
 
     // Tap selection, taps one cycle later
     input  logic                   i_sel_valid,
     input  logic                   i_sel_bank,
     input  set_kind_e              i_sel_kind,
     input  logic      [DIST_W-1:0] i_sel_distance,
-    input  logic      [       3:0] i_sel_half,
+    input  logic      [HALF_W-1:0] i_sel_half,
     output coef_t                  o_taps        [NUM_TAPS]
 );
 

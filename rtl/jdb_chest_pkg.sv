@@ -6,6 +6,24 @@ package jdb_chest_pkg;
   localparam int STORE_WORDS = N_MAX / 2;
   localparam int WORD_ADDR_W = IDX_W - 1;
 
+  // Estimate component, |h|^2 of one estimate and the pilot gain g in Q1.15
+  localparam int EST_W = $bits(iq18_t) / 2;
+  localparam int EST_POWER_W = 2 * EST_W;
+  localparam int GAIN_W = 16;
+  localparam int GAIN_FRAC = 15;
+
+  // Reciprocal mantissa in Q1.17
+  localparam int RECIP_OUT_W = 18;
+  localparam int RECIP_FRAC = RECIP_OUT_W - 1;
+
+  // Averaging shifts and smoothing half-width as programmed
+  localparam int SHIFT_SET_W = 4;
+  localparam int HALF_W = 4;
+
+  // 40 log10(2) in Q4.12: quarter decibels per unit of log2
+  localparam logic [15:0] QDB_PER_LOG2 = 16'd49321;
+  localparam int QDB_PER_LOG2_FRAC = 12;
+
   // Residual energy as mant << exp, zero while no residual has been seen
   localparam int NOISE_MANT_W = 12;
   localparam int NOISE_EXP_W = 4;
@@ -57,11 +75,11 @@ package jdb_chest_pkg;
   typedef struct packed {
     logic update_ok;
     sym_num_t symbol;
-    logic [15:0] gain;
-    logic [3:0] avg_shift;
-    logic [3:0] noise_shift;
+    logic [GAIN_W-1:0] gain;
+    logic [SHIFT_SET_W-1:0] avg_shift;
+    logic [SHIFT_SET_W-1:0] noise_shift;
     logic [SYM_W-1:0] age_limit;
-    logic [3:0] half;
+    logic [HALF_W-1:0] half;
     logic bank;
   } beat_ctx_t;
 

@@ -12,10 +12,10 @@ module jdb_chest_smooth
     input logic i_rst_n,
 
     // Validity at the lead, six cycles ahead of the entry
-    input logic        i_meta_valid,
-    input meta_t       i_meta,
-    input logic  [3:0] i_meta_half,
-    input logic        i_meta_bank,
+    input logic               i_meta_valid,
+    input meta_t              i_meta,
+    input logic  [HALF_W-1:0] i_meta_half,
+    input logic               i_meta_bank,
 
     // Updated entry at the lead
     input logic  i_lead_valid,
@@ -26,15 +26,15 @@ module jdb_chest_smooth
     output logic                   o_sel_bank,
     output set_kind_e              o_sel_kind,
     output logic      [DIST_W-1:0] o_sel_distance,
-    output logic      [       3:0] o_sel_half,
+    output logic      [HALF_W-1:0] o_sel_half,
     input  coef_t                  i_taps        [NUM_TAPS],
 
     // Smoothed estimate of the bin EST_HALF_MAX behind the lead
-    output p2_beat_t        o_beat,
-    output sc_info_t        o_info,
-    output iq18_t           o_est,
-    output logic            o_est_valid,
-    output logic     [15:0] o_noise
+    output p2_beat_t o_beat,
+    output sc_info_t o_info,
+    output iq18_t    o_est,
+    output logic     o_est_valid,
+    output noise_t   o_noise
 );
 
   localparam int SPAN = NUM_TAPS - 1;
@@ -51,8 +51,9 @@ module jdb_chest_smooth
   localparam int RECIP_LATENCY = 8;
   localparam int KEEP = 2;
   localparam int SCALED_W = 22;
-  localparam int OUT_SHIFT = 17 + KEEP;
-  localparam int EST_PROD_W = SCALED_W + 19;
+  localparam int OUT_SHIFT = RECIP_FRAC + KEEP;
+  localparam int EST_PROD_W = SCALED_W + RECIP_OUT_W + 1;
+  localparam logic signed [EST_W-1:0] EST_MAX = {1'b0, {(EST_W - 1) {1'b1}}};
   localparam logic signed [SCALED_W-1:0] SCALED_MAX = {1'b0, {(SCALED_W - 1) {1'b1}}};
   localparam logic signed [SUM_W-1:0] WEIGHT_MIN = SUM_W'(1 << (COEF_FRAC - 2));
   // Cycle, counted from the window move, in which each result is valid
@@ -105,7 +106,7 @@ module jdb_chest_smooth
   logic [RECIP_LATENCY:1] sum_ok_q;
 
   logic recip_valid;
-  logic [17:0] recip_mant;
+  logic [RECIP_OUT_W-1:0] recip_mant;
   logic [RECIP_EXP_W-1:0] recip_shift;
   logic recip_zero;
 
@@ -129,7 +130,7 @@ module jdb_chest_smooth
   // Scaling by the reciprocal
   logic signed [SCALED_W-1:0] scaled_re_r;
   logic signed [SCALED_W-1:0] scaled_im_r;
-  logic [17:0] mant_r;
+  logic [RECIP_OUT_W-1:0] mant_r;
   logic est_ok_r;
   logic est_ok_2_r;
   logic signed [EST_PROD_W-1:0] est_re_r;
@@ -168,8 +169,8 @@ module jdb_chest_smooth
     end
   end
 
-  // Segment around the centre. Tap t weighs the bin t - 8 from the centre, which sits at
-  // window position 16 - t.
+  // Segment around the centre. Tap t weighs the bin t - CENTRE_TAP from the centre, which
+  // sits at window position SPAN - t.
   always_comb begin
     for (int t = 0; t < NUM_TAPS; t++) begin
       usable[t] = meta_win_r[SPAN-t].present && !meta_win_r[SPAN-t].excluded;
@@ -212,12 +213,12 @@ module jdb_chest_smooth
   end
 
   // Set choice, registered in the cycle after the window moves
-  logic [3:0] meta_half_r;
+  logic [HALF_W-1:0] meta_half_r;
   logic meta_bank_r;
 
   always_ff @(posedge i_clk) begin
     if (i_meta_valid) begin
-      meta_half_r <= (i_meta_half > 4'(EST_HALF_MAX)) ? 4'(EST_HALF_MAX) : i_meta_half;
+      meta_half_r <= (i_meta_half > HALF_W'(EST_HALF_MAX)) ? HALF_W'(EST_HALF_MAX) : i_meta_half;
       meta_bank_r <= i_meta_bank;
     end
   end
@@ -232,12 +233,12 @@ module jdb_chest_smooth
       o_sel_kind <= SET_NONE;
     end else if (meta_half_r == '0) begin
       o_sel_kind <= SET_BYPASS;
-    end else if (4'(left_run) >= meta_half_r && 4'(right_run) >= meta_half_r) begin
+    end else if (HALF_W'(left_run) >= meta_half_r && HALF_W'(right_run) >= meta_half_r) begin
       o_sel_kind <= SET_CENTRE;
-    end else if (4'(right_run) >= meta_half_r) begin
+    end else if (HALF_W'(right_run) >= meta_half_r) begin
       o_sel_kind <= SET_LEFT;
       o_sel_distance <= left_run;
-    end else if (4'(left_run) >= meta_half_r) begin
+    end else if (HALF_W'(left_run) >= meta_half_r) begin
       o_sel_kind <= SET_RIGHT;
       o_sel_distance <= right_run;
     end else begin
@@ -263,7 +264,7 @@ module jdb_chest_smooth
       sum_a_r[g] <= SUM_W'(weight_r[4*g]) + SUM_W'(weight_r[4*g+1])
                   + SUM_W'(weight_r[4*g+2]) + SUM_W'(weight_r[4*g+3]);
     end
-    sum_a_r[4]   <= SUM_W'(weight_r[16]);
+    sum_a_r[4]   <= SUM_W'(weight_r[SPAN]);
     sum_b_r[0]   <= sum_a_r[0] + sum_a_r[1] + sum_a_r[2];
     sum_b_r[1]   <= sum_a_r[3] + sum_a_r[4];
     weight_sum_r <= sum_b_r[0] + sum_b_r[1];
@@ -274,7 +275,7 @@ module jdb_chest_smooth
 
   jdb_recip #(
       .IN_W (RECIP_IN_W),
-      .OUT_W(18)
+      .OUT_W(RECIP_OUT_W)
   ) u_recip (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -327,8 +328,8 @@ module jdb_chest_smooth
       acc1_re_r[j] <= ACC1_W'(prod_re_r[2*j]) + ACC1_W'(prod_re_r[2*j+1]);
       acc1_im_r[j] <= ACC1_W'(prod_im_r[2*j]) + ACC1_W'(prod_im_r[2*j+1]);
     end
-    acc1_re_r[8] <= ACC1_W'(prod_re_r[16]);
-    acc1_im_r[8] <= ACC1_W'(prod_im_r[16]);
+    acc1_re_r[8] <= ACC1_W'(prod_re_r[SPAN]);
+    acc1_im_r[8] <= ACC1_W'(prod_im_r[SPAN]);
     for (int j = 0; j < 4; j++) begin
       acc2_re_r[j] <= ACC2_W'(acc1_re_r[2*j]) + ACC2_W'(acc1_re_r[2*j+1]);
       acc2_im_r[j] <= ACC2_W'(acc1_im_r[2*j]) + ACC2_W'(acc1_im_r[2*j+1]);
@@ -419,20 +420,25 @@ module jdb_chest_smooth
     return shifted[SCALED_W-1:0];
   endfunction
 
-  function automatic logic signed [17:0] round_out(input logic signed [EST_PROD_W-1:0] value);
+  function automatic logic signed [EST_W-1:0] round_out(input logic signed [EST_PROD_W-1:0] value);
     logic signed [EST_PROD_W-OUT_SHIFT:0] head;
     head = (EST_PROD_W - OUT_SHIFT + 1)'((value + (EST_PROD_W'(1) <<< (OUT_SHIFT - 1)))
                                          >>> OUT_SHIFT);
-    if (head > (EST_PROD_W - OUT_SHIFT + 1)'(18'sh1ffff)) begin
-      return 18'sh1ffff;
-    end else if (head < -(EST_PROD_W - OUT_SHIFT + 1)'(18'sh1ffff)) begin
-      return -18'sh1ffff;
+    if (head > (EST_PROD_W - OUT_SHIFT + 1)'(EST_MAX)) begin
+      return EST_MAX;
+    end else if (head < -(EST_PROD_W - OUT_SHIFT + 1)'(EST_MAX)) begin
+      return -EST_MAX;
     end
-    return head[17:0];
+    return head[EST_W-1:0];
   endfunction
 
   if (WEIGHT_DELAY < 1 || ACC_DELAY < 1 || CENTRE_DELAY < 2) begin : g_bad_delay
     $error("jdb_chest_smooth: pipeline delays out of range");
+  end
+
+  // The weight and product adder trees are built by hand for 17 taps
+  if (NUM_TAPS != 17 || CENTRE_TAP != SPAN / 2) begin : g_bad_taps
+    $error("jdb_chest_smooth: the adder trees are built for 17 taps around the centre");
   end
 
 `ifndef SYNTHESIS

@@ -30,26 +30,25 @@ module jdb_chest_update
 
     // Symbol MER terms, one per pilot with a residual
     output logic                   o_mer_valid,
-    output logic [           35:0] o_mer_power,
+    output logic [EST_POWER_W-1:0] o_mer_power,
     output logic [NOISE_FIX_W-1:0] o_mer_noise
 );
 
   localparam int STAGES = UPDATE_STAGES;
   localparam int META_STAGE = UPDATE_META_STAGE;
-  localparam int GAIN_FRAC = 15;
   localparam int SHARE_FRAC = 16;
   localparam int SHARE_W = SHARE_FRAC + 1;
-  localparam int STEP_PROD_W = 19 + SHARE_W + 1;
+  localparam int DIFF_W = EST_W + 1;
+  localparam int STEP_PROD_W = DIFF_W + SHARE_W + 1;
   localparam int MER_PROD_W = NOISE_FIX_W + SHARE_W;
   localparam logic [MEAN_COUNT_W-1:0] MEAN_COUNT_MAX = '1;
-  localparam int PROD_W = 18 + 17;
-  localparam int DIFF_W = 19;
+  localparam int PROD_W = EST_W + GAIN_W + 1;
   localparam int SQ_W = 2 * DIFF_W;
   localparam int RES_W = NOISE_FIX_W + 1;
   localparam int POS_W = $clog2(NOISE_FIX_W);
   localparam logic [NOISE_FIX_W-1:0] NOISE_MAX = '1;
-  localparam logic signed [17:0] H_MAX = 18'sh1ffff;
-  localparam logic signed [17:0] H_MIN = -18'sh20000;
+  localparam logic signed [EST_W-1:0] H_MAX = {1'b0, {(EST_W - 1) {1'b1}}};
+  localparam logic signed [EST_W-1:0] H_MIN = {1'b1, {(EST_W - 1) {1'b0}}};
 
   // Beat carried through the stages
   logic [STAGES:1] valid_q;
@@ -71,8 +70,8 @@ module jdb_chest_update
 
   // Stage results
   logic sign;
-  logic signed [17:0] y_re_sel;
-  logic signed [17:0] y_im_sel;
+  logic signed [EST_W-1:0] y_re_sel;
+  logic signed [EST_W-1:0] y_im_sel;
   logic signed [PROD_W-1:0] prod_re_r;
   logic signed [PROD_W-1:0] prod_im_r;
   logic sign_r;
@@ -87,8 +86,8 @@ module jdb_chest_update
   logic [NOISE_FIX_W-1:0] x_r;
   logic [NOISE_FIX_W-1:0] r_old_r;
   logic [SHARE_W-1:0] mean_share_r;
-  logic signed [35:0] hp_re_r;
-  logic signed [35:0] hp_im_r;
+  logic signed [EST_POWER_W-1:0] hp_re_r;
+  logic signed [EST_POWER_W-1:0] hp_im_r;
   logic [MER_PROD_W-1:0] kept_prod_r;
   logic [NOISE_FIX_W-1:0] sigma_steady_r;
   logic [NOISE_FIX_W-1:0] x_6_r;
@@ -98,7 +97,7 @@ module jdb_chest_update
   logic [NOISE_FIX_W-1:0] sigma_7_r;
   logic signed [RES_W-1:0] t_r;
   logic [NOISE_FIX_W-1:0] r_old_7_r;
-  logic [STAGES:7][35:0] power_r;
+  logic [STAGES:7][EST_POWER_W-1:0] power_r;
   logic [NOISE_FIX_W-1:0] sigma_8_r;
   logic [NOISE_FIX_W-1:0] r_new_r;
   logic [NOISE_FIX_W-1:0] sigma_r;
@@ -244,7 +243,7 @@ module jdb_chest_update
       t_r <= RES_W'(sigma_steady_r) - r_base_6_r;
     end
     r_old_7_r  <= r_old_6_r;
-    power_r[7] <= 36'(hp_re_r) + 36'(hp_im_r);
+    power_r[7] <= EST_POWER_W'(hp_re_r) + EST_POWER_W'(hp_im_r);
     for (int s = 8; s <= STAGES; s++) begin
       power_r[s] <= power_r[s-1];
     end
@@ -317,8 +316,8 @@ module jdb_chest_update
   assign o_mer_noise = sigma_r;
 
   // Round (p + sign * g) / 2^15 and saturate to 18 bits
-  function automatic logic signed [17:0] round_gain(input logic signed [PROD_W-1:0] prod,
-                                                    input logic neg, input logic [15:0] gain);
+  function automatic logic signed [EST_W-1:0] round_gain(
+      input logic signed [PROD_W-1:0] prod, input logic neg, input logic [GAIN_W-1:0] gain);
     // The fraction bits drop out in the shift
     /* verilator lint_off UNUSEDSIGNAL */
     logic signed [PROD_W:0] sum;
@@ -332,17 +331,17 @@ module jdb_chest_update
     end else if (head < (PROD_W - GAIN_FRAC + 1)'(H_MIN)) begin
       return H_MIN;
     end
-    return head[17:0];
+    return head[EST_W-1:0];
   endfunction
 
   // Half of the noise-average step 2^-b, zero for b = 0
-  function automatic logic [NOISE_FIX_W-1:0] half_step(input logic [3:0] shift);
+  function automatic logic [NOISE_FIX_W-1:0] half_step(input logic [SHIFT_SET_W-1:0] shift);
     return (shift == '0) ? '0 : NOISE_FIX_W'(1) << (shift - 4'd1);
   endfunction
 
   // The m-th pilot of an entry still joins a running mean when 1/m is at least 2^-a
   function automatic logic running_mean(input logic [MEAN_COUNT_W-1:0] count,
-                                        input logic [3:0] shift);
+                                        input logic [SHIFT_SET_W-1:0] shift);
     logic [3:0] mean;
     mean = 4'(count) + 4'd2;
     return (count != MEAN_COUNT_MAX) && ((16'(1) << shift) >= 16'(mean));
@@ -362,11 +361,11 @@ module jdb_chest_update
   endfunction
 
   // h + floor((d * share + 2^15) / 2^16), as one three-input add
-  function automatic logic signed [17:0] add_step(input logic signed [17:0] h,
-                                                  input logic signed [STEP_PROD_W-1:0] prod);
+  function automatic logic signed [EST_W-1:0] add_step(input logic signed [EST_W-1:0] h,
+                                                       input logic signed [STEP_PROD_W-1:0] prod);
     logic signed [STEP_PROD_W-1:0] sum;
     sum = (STEP_PROD_W'(h) <<< SHARE_FRAC) + prod + STEP_PROD_W'(1 << (SHARE_FRAC - 1));
-    return 18'(sum >>> SHARE_FRAC);
+    return EST_W'(sum >>> SHARE_FRAC);
   endfunction
 
   function automatic logic [NOISE_FIX_W-1:0] clamp_energy(input logic signed [SQ_W-1:0] energy);

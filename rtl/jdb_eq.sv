@@ -5,6 +5,7 @@
 module jdb_eq
   import jdb_pkg::*;
   import jdb_chest_pkg::*;
+  import jdb_eq_log2_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -15,29 +16,34 @@ module jdb_eq
     input sc_info_t i_info,
     input iq18_t i_est,
     input logic i_est_valid,
-    input logic [15:0] i_noise,
+    input noise_t i_noise,
     output logic o_valid,
     output eq_beat_t o_beat
 );
 
   localparam int STAGES = 13;
-  localparam int CONJ_W = 36;
-  localparam int POWER_W = 36;
+  localparam int CONJ_W = 2 * EST_W;
+  localparam int POWER_W = EST_POWER_W;
   localparam int RECIP_EXP_W = $clog2(POWER_W + 1);
   localparam int RECIP_AT = 10;
   localparam int CMULT_AT = 3;
   localparam int LOG_AT = 5;
   localparam int REL_AT = 8;
-  localparam int ALIGN = 17;
+  localparam int ALIGN = RECIP_FRAC;
   localparam int SCALED_W = 22;
   localparam int OUT_SHIFT = 21;
-  localparam int PROD_W = SCALED_W + 19;
+  localparam int PROD_W = SCALED_W + RECIP_OUT_W + 1;
   localparam int REL_W = 16;
-  localparam logic [15:0] QDB_PER_LOG2 = 16'd49321;
-  localparam int QDB_SHIFT = 20;
-  localparam int GAIN_FRAC = 15;
+  localparam int QDB_SHIFT = QDB_PER_LOG2_FRAC + LOG2_OUT_FRAC;
+  localparam int VALUE_W = $bits(iq16_t) / 2;
+  localparam int RELIABILITY_W = 8;
+  localparam int POWER_LOG_W = $clog2(POWER_W) + LOG2_OUT_FRAC;
+  localparam int GAIN_LOG_W = $clog2(GAIN_W) + LOG2_OUT_FRAC;
+  localparam int NOISE_LOG_W = $clog2(NOISE_MANT_W) + LOG2_OUT_FRAC;
+  localparam int LOG_ONE = 1 << LOG2_OUT_FRAC;
   localparam logic signed [SCALED_W-1:0] SCALED_MAX = {1'b0, {(SCALED_W - 1) {1'b1}}};
-  localparam logic signed [15:0] VALUE_MAX = 16'sh7fff;
+  localparam logic signed [VALUE_W-1:0] VALUE_MAX = {1'b0, {(VALUE_W - 1) {1'b1}}};
+  localparam logic [RELIABILITY_W-1:0] RELIABILITY_MAX = '1;
 
   typedef struct packed {
     logic active;
@@ -53,9 +59,9 @@ module jdb_eq
   logic [STAGES:1] valid_q;
   slot_t [STAGES:1] slot_q;
   noise_t noise_r;
-  logic [15:0] gain_r;
-  logic signed [35:0] pow_re_r;
-  logic signed [35:0] pow_im_r;
+  logic [GAIN_W-1:0] gain_r;
+  logic signed [POWER_W-1:0] pow_re_r;
+  logic signed [POWER_W-1:0] pow_im_r;
   logic [POWER_W-1:0] power_r;
 
   logic conj_valid;
@@ -65,12 +71,12 @@ module jdb_eq
   conj_t [RECIP_AT:CMULT_AT+1] conj_im_q;
 
   logic recip_valid;
-  logic [17:0] recip_mant;
+  logic [RECIP_OUT_W-1:0] recip_mant;
   logic [RECIP_EXP_W-1:0] recip_shift;
   logic recip_zero;
   logic signed [SCALED_W-1:0] scaled_re_r;
   logic signed [SCALED_W-1:0] scaled_im_r;
-  logic [17:0] mant_r;
+  logic [RECIP_OUT_W-1:0] mant_r;
   logic zero_r;
   logic signed [PROD_W-1:0] prod_re_r;
   logic signed [PROD_W-1:0] prod_im_r;
@@ -78,24 +84,24 @@ module jdb_eq
   iq16_t value_r;
 
   logic power_log_valid;
-  logic [13:0] power_log;
+  logic [POWER_LOG_W-1:0] power_log;
   logic power_zero;
   logic gain_log_valid;
-  logic [11:0] gain_log;
+  logic [GAIN_LOG_W-1:0] gain_log;
   logic gain_zero;
   logic noise_log_valid;
-  logic [11:0] noise_log;
+  logic [NOISE_LOG_W-1:0] noise_log;
   logic noise_zero;
   logic [LOG_AT:2][NOISE_EXP_W-1:0] noise_exp_q;
-  logic [11:0] gain_log_r;
+  logic [GAIN_LOG_W-1:0] gain_log_r;
   logic gain_zero_r;
-  logic [12:0] noise_log_r;
+  logic [NOISE_LOG_W:0] noise_log_r;
   logic noise_zero_r;
   logic signed [REL_W-1:0] rel_log_r;
   logic rel_void_r;
   logic signed [REL_W+16:0] rel_prod_r;
   logic rel_void_2_r;
-  logic [STAGES:REL_AT][7:0] rel_q;
+  logic [STAGES:REL_AT][RELIABILITY_W-1:0] rel_q;
 
   eq_beat_t held_r;
   logic held_valid_r;
@@ -133,8 +139,8 @@ module jdb_eq
 
   // Y conj(H), kept at full width
   jdb_cmult #(
-      .A_W  (18),
-      .B_W  (18),
+      .A_W  (EST_W),
+      .B_W  (EST_W),
       .OUT_W(CONJ_W),
       .SHIFT(1)
   ) u_conj (
@@ -174,7 +180,7 @@ module jdb_eq
 
   jdb_recip #(
       .IN_W (POWER_W),
-      .OUT_W(18)
+      .OUT_W(RECIP_OUT_W)
   ) u_recip (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -219,7 +225,7 @@ module jdb_eq
   );
 
   jdb_eq_log2 #(
-      .IN_W(16)
+      .IN_W(GAIN_W)
   ) u_gain_log (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -247,15 +253,15 @@ module jdb_eq
     for (int s = 3; s <= LOG_AT; s++) begin
       noise_exp_q[s] <= noise_exp_q[s-1];
     end
-    gain_log_r   <= gain_log;
-    gain_zero_r  <= gain_zero;
-    noise_log_r  <= 13'(noise_log) + {1'b0, noise_exp_q[LOG_AT-1], 8'd0};
+    gain_log_r <= gain_log;
+    gain_zero_r <= gain_zero;
+    noise_log_r <= (NOISE_LOG_W + 1)'(noise_log) + {1'b0, noise_exp_q[LOG_AT-1], LOG2_OUT_FRAC'(0)};
     noise_zero_r <= noise_zero;
   end
 
   always_ff @(posedge i_clk) begin
     rel_log_r <= REL_W'(power_log) + REL_W'({gain_log_r, 1'b0})
-               - REL_W'(2 * GAIN_FRAC * 256) - REL_W'(noise_log_r);
+               - REL_W'(2 * GAIN_FRAC * LOG_ONE) - REL_W'(noise_log_r);
     rel_void_r <= power_zero || gain_zero_r || noise_zero_r;
     rel_prod_r <= rel_log_r * $signed({1'b0, QDB_PER_LOG2});
     rel_void_2_r <= rel_void_r;
@@ -328,7 +334,7 @@ module jdb_eq
     return wide[SCALED_W-1:0];
   endfunction
 
-  function automatic logic signed [15:0] round_value(input logic signed [PROD_W-1:0] value);
+  function automatic logic signed [VALUE_W-1:0] round_value(input logic signed [PROD_W-1:0] value);
     logic signed [PROD_W-OUT_SHIFT:0] head;
     head = (PROD_W - OUT_SHIFT + 1)'((value + (PROD_W'(1) <<< (OUT_SHIFT - 1))) >>> OUT_SHIFT);
     if (head > (PROD_W - OUT_SHIFT + 1)'(VALUE_MAX)) begin
@@ -336,18 +342,18 @@ module jdb_eq
     end else if (head < -(PROD_W - OUT_SHIFT + 1)'(VALUE_MAX)) begin
       return -VALUE_MAX;
     end
-    return head[15:0];
+    return head[VALUE_W-1:0];
   endfunction
 
-  function automatic logic [7:0] quarter_db(input logic signed [REL_W+16:0] value);
+  function automatic logic [RELIABILITY_W-1:0] quarter_db(input logic signed [REL_W+16:0] value);
     logic signed [REL_W+16:0] rounded;
     rounded = (value + (REL_W + 17)'(1 << (QDB_SHIFT - 1))) >>> QDB_SHIFT;
     if (rounded < 0) begin
       return '0;
-    end else if (rounded > (REL_W + 17)'(255)) begin
-      return 8'd255;
+    end else if (rounded > (REL_W + 17)'(RELIABILITY_MAX)) begin
+      return RELIABILITY_MAX;
     end
-    return rounded[7:0];
+    return rounded[RELIABILITY_W-1:0];
   endfunction
 
   // Tag and class fields that other units consume
