@@ -310,10 +310,8 @@ module jdb_eq
       held_r <= arrive;
       held_r.last <= slot_q[STAGES].last;
     end
-    if (flush_r) begin
-      o_beat <= held_r;
-    end else begin
-      o_beat <= held_r;
+    o_beat <= held_r;
+    if (!flush_r) begin
       o_beat.last <= valid_q[STAGES] && slot_q[STAGES].last && !slot_q[STAGES].active;
     end
   end

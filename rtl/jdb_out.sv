@@ -4,7 +4,9 @@
 // reset stays on offer, unchanged, until it is taken.
 module jdb_out
   import jdb_pkg::*;
-(
+#(
+    localparam int TDATA_W = 64
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_chan_rst_n,
@@ -13,7 +15,7 @@ module jdb_out
     output logic o_space_ok,
     output logic o_axis_tvalid,
     input logic i_axis_tready,
-    output logic [63:0] o_axis_tdata,
+    output logic [TDATA_W-1:0] o_axis_tdata,
     output logic o_axis_tlast,
     output logic [15:0] o_axis_tuser,
     output logic o_symbol_out
@@ -25,6 +27,7 @@ module jdb_out
   localparam int SKID_DEPTH = 4;
   localparam int SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
   localparam int SPACE_MIN = P2_PIPE_MAX + 1;
+  localparam int TDATA_PAD_W = TDATA_W - ($bits(eq_beat_t) - SYM_W - 1);
 
   logic fifo_rst_n;
   logic [PTR_W-1:0] wr_ptr_r;
@@ -125,7 +128,7 @@ module jdb_out
   always_ff @(posedge i_clk) begin
     if (load) begin
       o_axis_tdata <= {
-        9'd0,
+        TDATA_PAD_W'(0),
         skid_beat.kind,
         skid_beat.index,
         skid_beat.reliability,

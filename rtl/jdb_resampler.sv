@@ -268,14 +268,14 @@ module jdb_resampler
   assign o_sample.im = rail_out[1];
 
 `ifndef SYNTHESIS
-  lag_in_line :
+  a_lag_in_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= LAG_COUNT_W'(LAG_MAX));
 
-  advance_in_range :
+  a_advance_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       update |-> position_sum >= 0 && position_sum < ADV_LIMIT);
 
-  count_no_wrap :
+  a_count_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       count_r >= LAG_COUNT_W'(-(LAST_PAIR + 1) - 4));
 `endif
