@@ -180,8 +180,8 @@ module jdb_fft_sched
   // An 8K frame keeps the FFT input for two blocks
   a_8k_two_blocks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_fft_first && (o_fft_tag.mode == FFT_8K) |->
-                   (o_fft_valid && !o_fft_first) [* FFT_BLOCK]);
+                   o_fft_first && (o_fft_tag.mode == FFT_8K) |-> ##FFT_BLOCK
+                   o_fft_valid && !o_fft_first);
 `endif
 
 endmodule
