@@ -11,8 +11,6 @@ module jdb_recip
     localparam int LATENCY = 8
 ) (
     input  logic             i_clk,
-    // Reads high when left open, and the valid chain then runs without reset
-    input  logic             i_rst_n = 1'b1,
     input  logic             i_valid,
     input  logic [ IN_W-1:0] i_x,
     output logic             o_valid,
@@ -69,11 +67,7 @@ module jdb_recip
   logic [Y_W-1:0] y_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_r <= '0;
-    end else begin
-      valid_r <= {valid_r[LATENCY-2:0], i_valid};
-    end
+    valid_r <= {valid_r[LATENCY-2:0], i_valid};
   end
 
   // Stage 1: leading zero bytes
@@ -190,17 +184,14 @@ module jdb_recip
 
 `ifndef SYNTHESIS
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##LATENCY o_valid);
-
-  a_reset_clears :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_valid);
+  assert property (@(posedge i_clk) i_valid |-> ##LATENCY o_valid);
 
   a_mant_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_x != '0 |-> ##LATENCY
+  assert property (@(posedge i_clk) i_valid && i_x != '0 |-> ##LATENCY
                    !o_zero && o_mant <= ONE && o_mant >= (ONE >> 1));
 
   a_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_x == '0 |-> ##LATENCY o_zero);
+  assert property (@(posedge i_clk) i_valid && i_x == '0 |-> ##LATENCY o_zero);
 `endif
 
 endmodule
