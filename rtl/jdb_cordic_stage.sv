@@ -70,4 +70,19 @@ module jdb_cordic_stage #(
     end
   endtask
 
+`ifndef SYNTHESIS
+  // Vectoring turns toward the positive x axis, so x never shrinks there. Inputs within
+  // an eighth of the range cannot overflow in two iterations, which keeps the check sound
+  // for the power-up contents of a chain that has no reset.
+  if (VECTORING) begin : g_check_vectoring
+    logic in_range;
+
+    assign in_range = (i_x[XY_W-1-:3] == 3'b000) && ((i_y[XY_W-1-:3] == 3'b000)
+        || (i_y[XY_W-1-:3] == 3'b111));
+
+    a_x_grows :
+    assert property (@(posedge i_clk) i_valid && in_range |=> o_x >= $past(i_x));
+  end
+`endif
+
 endmodule
