@@ -3,7 +3,8 @@
 // register bit, so the sample input opens in the second cycle after the last reset cycle.
 // The state machine walks SEARCH, COARSE, PILOT_LOCK, FILL and TRACK, and any return to
 // SEARCH bumps the epoch and asks for a sweep. FILL lasts a pattern period past the
-// scattered-pilot phase, and longer if the pulled-in resampler step landed late.
+// scattered-pilot phase, and longer if the pulled-in resampler step or a large window
+// alignment step landed late.
 module jdb_chan_ctrl
   import jdb_pkg::*;
 (
@@ -17,8 +18,8 @@ module jdb_chan_ctrl
     input logic i_acq_mismatch,
     input logic i_lock,
     input logic i_sp_phase_valid,
-    input logic i_pull_valid,
-    input sym_num_t i_pull_symbol,
+    input logic i_restart_valid,
+    input sym_num_t i_restart_symbol,
     input logic i_loss,
     input logic i_mode_change,
     input logic i_p2_done,
@@ -35,7 +36,8 @@ module jdb_chan_ctrl
 
   localparam int FILL_W = 10;
 
-  // FILL waits for a full pattern period of symbols with the pulled step, but ends once the
+  // FILL waits for a full pattern period of symbols from the restart symbol, the first
+  // after both the pulled step and the last large alignment step, but ends once the
   // next symbol lies this far past one period after the epoch's first symbol. With the
   // search inside its 5-symbol budget and about 2.2 symbols from a window to its first
   // output beat, the first output then stays within one period plus 16 symbols of the start.
@@ -71,7 +73,8 @@ module jdb_chan_ctrl
   logic phase_found_r;
   logic phase_found_nxt;
   sym_num_t restart_symbol_r;
-  logic pull_valid_r;
+  logic restart_valid_r;
+  logic restart_move_r;
   logic landed_r;
   logic [FILL_W-1:0] wait_limit_r;
   logic wait_over_r;
@@ -135,11 +138,16 @@ module jdb_chan_ctrl
           if (landed_r) begin
             settled_count_nxt = settled_count_r + 1'b1;
           end
+          if (restart_move_r) begin
+            settled_count_nxt = '0;
+          end
           fill_done = (fill_count_nxt >= done_period)
               && ((settled_count_nxt >= done_period) || wait_over_r);
           if (fill_done) begin
             state_nxt = CH_TRACK;
           end
+        end else if (restart_move_r) begin
+          settled_count_nxt = '0;
         end
       end
 
@@ -186,18 +194,23 @@ module jdb_chan_ctrl
   end
 
   // Landing and wait tests, registered to keep the symbol arithmetic out of the state
-  // update. The tag and the pull settle thousands of cycles before the pass ends.
+  // update. The tag settles thousands of cycles before the pass ends. A restart symbol
+  // that moves drops the count, also of a pass that ends while landed_r still holds the
+  // old answer.
   always_ff @(posedge i_clk) begin
     if (!rst_n_r) begin
       restart_symbol_r <= '0;
-      pull_valid_r <= 1'b0;
+      restart_valid_r <= 1'b0;
+      restart_move_r <= 1'b0;
       landed_r <= 1'b0;
       wait_limit_r <= '0;
       wait_over_r <= 1'b0;
     end else begin
-      restart_symbol_r <= i_pull_symbol + 1'b1;
-      pull_valid_r <= i_pull_valid;
-      landed_r <= pull_valid_r && sym_reached(i_p2_tag.symbol, restart_symbol_r);
+      restart_symbol_r <= i_restart_symbol;
+      restart_valid_r <= i_restart_valid;
+      restart_move_r <= restart_valid_r && i_restart_valid
+          && (i_restart_symbol != restart_symbol_r);
+      landed_r <= restart_valid_r && sym_reached(i_p2_tag.symbol, restart_symbol_r);
       wait_limit_r <= done_period + FILL_W'(STEP_WAIT_LIMIT - 1);
       wait_over_r <= (epoch_count_r >= wait_limit_r);
     end

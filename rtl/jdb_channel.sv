@@ -157,8 +157,8 @@ module jdb_channel
   logic res_adj_valid;
   logic signed [31:0] res_adj;
   logic gear;
-  logic pull_valid;
-  sym_num_t pull_symbol;
+  logic restart_valid;
+  sym_num_t restart_symbol;
   sym_num_t est_restart_symbol;
 
   // Window alignment
@@ -195,8 +195,8 @@ module jdb_channel
     .i_acq_mismatch   (acq_mismatch),
     .i_lock           (pl_lock),
     .i_sp_phase_valid (sp_phase_valid),
-    .i_pull_valid     (pull_valid),
-    .i_pull_symbol    (pull_symbol),
+    .i_restart_valid  (restart_valid),
+    .i_restart_symbol (restart_symbol),
     .i_loss           (pl_loss),
     .i_mode_change    (map_mode_change),
     .i_p2_done        (p2_done),
@@ -479,16 +479,17 @@ module jdb_channel
     .o_pred_phase      (pred_phase),
     .o_pred_delay      (pred_delay),
     .o_gear            (gear),
-    .o_pull_valid      (pull_valid),
-    .o_pull_symbol     (pull_symbol),
+    .o_restart_valid   (restart_valid),
+    .o_restart_symbol  (restart_symbol),
     .o_align_total     (align_total)
   );
 
   // Until the pulled-in resampler step reaches the windows, the symbols carry the clock
-  // offset's drift and its inter-carrier interference at the band edges. Up to the
-  // tracking gear, a pilot therefore restarts any store entry last written before the
-  // first symbol with the new step, so nothing of those symbols stays in the average.
-  assign est_restart_symbol = pull_valid ? pull_symbol + 1'b1 : p2_tag.symbol + 1'b1;
+  // offset's drift and its inter-carrier interference at the band edges, and windows
+  // before a large alignment step carry intersymbol interference. Up to the tracking
+  // gear, a pilot therefore restarts any store entry last written before the first symbol
+  // after both, so nothing of those symbols stays in the average.
+  assign est_restart_symbol = restart_valid ? restart_symbol : p2_tag.symbol + 1'b1;
 
   // Pass 2
   jdb_eq_derot u_eq_derot (

@@ -52,8 +52,8 @@ module jdb_loop
     output turn32_t o_pred_phase,
     output logic signed [31:0] o_pred_delay,
     output logic o_gear,
-    output logic o_pull_valid,
-    output sym_num_t o_pull_symbol,
+    output logic o_restart_valid,
+    output sym_num_t o_restart_symbol,
     output logic signed [31:0] o_align_total
 );
 
@@ -194,6 +194,9 @@ module jdb_loop
   logic scan_clear;
   logic scan_step;
   logic scan_done;
+  logic jump_valid;
+  sym_num_t jump_symbol;
+  sym_num_t pull_after;
 
   // Frequency pull-in
   logic [LENGTH_W-1:0] length;
@@ -406,17 +409,19 @@ module jdb_loop
     // The pull-in measures the drift without the alignment and the phase step that
     // landed on this symbol
     if ((loop_state_r == LOOP_COMP) && (comp_index_r == '0)) begin
-      err_drift_r <= sat_sub(err_drift_r, fit_jump_r);
+      err_drift_r <= err_drift_r - fit_jump_r;
     end
     if (loop_state_r == LOOP_COMP_MUL) begin
       err_drift_r <= sat_add(err_drift_r, comp_drift_r);
     end
 
-    // The product arrives three cycles after LOOP_COMP_MUL, so comp_tim_r is ready
-    comp_tim_r <= sat_add(comp_adj_r >>> ADJ_TO_ERR_SHIFT, align_landed);
+    // The product arrives three cycles after LOOP_COMP_MUL, so comp_tim_r is ready. The
+    // fitted delay wraps at 128 samples and the alignment total does not, so we subtract
+    // modulo that range, where the difference is always small.
+    comp_tim_r <= (comp_adj_r >>> ADJ_TO_ERR_SHIFT) + align_landed;
     if ((loop_state_r == LOOP_COMP_WAIT) && prod_valid) begin
       err_car_r <= err_car_r - prod[WORD_W-1:0];
-      err_tim_r <= sat_sub(err_tim_r, comp_tim_r);
+      err_tim_r <= err_tim_r - comp_tim_r;
     end
   end
 
@@ -705,6 +710,8 @@ module jdb_loop
       .i_rst_n        (i_rst_n),
       .i_clear        (align_clear),
       .i_mode         (mode_r),
+      .i_prefix       (prefix_r),
+      .i_fill         (i_state == CH_FILL),
       .i_busy         (align_busy),
       .i_window_end   (i_window_end),
       .i_window_symbol(i_window_symbol),
@@ -725,7 +732,9 @@ module jdb_loop
       .o_landed       (align_landed),
       .o_p1_jump      (p1_jump),
       .o_pred_delay   (align_pred_delay),
-      .o_total        (o_align_total)
+      .o_total        (o_align_total),
+      .o_jump_valid   (jump_valid),
+      .o_jump_symbol  (jump_symbol)
   );
 
   jdb_loop_land u_land (
@@ -802,7 +811,7 @@ module jdb_loop
         pred_phase_r <= i_fit.phase_delta;
       end
       if (fit_ok_r) begin
-        pred_delay_r <= sat_add(fit_delta_r, fit_jump_r);
+        pred_delay_r <= fit_delta_r + fit_jump_r;
       end
     end
   end
@@ -817,8 +826,13 @@ module jdb_loop
   assign o_pred_phase = pred_phase_r;
   assign o_pred_delay = align_pred_delay;
   assign o_gear = gear_r;
-  assign o_pull_valid = pulled;
-  assign o_pull_symbol = pull_symbol;
+
+  // The estimator and channel control restart from the first symbol whose window follows
+  // both the pulled step and the last large alignment landing before TRACK
+  assign pull_after = pull_symbol + 1'b1;
+  assign o_restart_valid = pulled;
+  assign o_restart_symbol = (jump_valid && sym_reached(jump_symbol, pull_after)) ? jump_symbol
+      : pull_after;
 
   // The carrier loop works on frequency only, because pass 2 removes every symbol's
   // common phase

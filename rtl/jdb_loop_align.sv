@@ -3,6 +3,7 @@
 // number of symbols later, and the step is kept after it lands. The kept steps give the loop
 // the alignment still in flight for the symbol it fits, and give pass 1 the jump that
 // landed between its window and the previous pass 1's, so the prediction holds the drift only.
+// Steps and totals are Q12.20 samples. What goes back to the fit's Q8.24 wraps with it.
 module jdb_loop_align
   import jdb_pkg::*;
   import jdb_loop_pkg::*;
@@ -14,6 +15,8 @@ module jdb_loop_align
     input logic i_rst_n,
     input logic i_clear,
     input fft_mode_e i_mode,
+    input logic [PREFIX_W-1:0] i_prefix,
+    input logic i_fill,
     input logic i_busy,
     input logic i_window_end,
     input sym_num_t i_window_symbol,
@@ -34,14 +37,19 @@ module jdb_loop_align
     output loop_word_t o_landed,
     output loop_word_t o_p1_jump,
     output loop_word_t o_pred_delay,
-    output loop_word_t o_total
+    output loop_word_t o_total,
+    output logic o_jump_valid,
+    output sym_num_t o_jump_symbol
 );
 
-  // Offsets in OFDM samples Q8.24
-  localparam loop_word_t ALIGN_DEAD = 32'sh0001_0000;
-  localparam loop_word_t ALIGN_FULL = 32'sh0100_0000;
-  localparam loop_word_t ALIGN_MAX = 32'sh0800_0000;
+  // Offsets in OFDM samples Q12.20
+  localparam loop_word_t ALIGN_DEAD = 32'sh0000_1000;
+  localparam loop_word_t ALIGN_FULL = 32'sh0010_0000;
   localparam int ALIGN_SHIFT = 2;
+
+  // The largest step is L/16 samples, so that its pieces land well inside the gap of L
+  // samples before the next window (Tracking, Window alignment)
+  localparam int MAX_SHIFT = ALIGN_FRAC - 4;
 
   typedef struct packed {
     logic valid;
@@ -51,6 +59,7 @@ module jdb_loop_align
   } align_t;
 
   // Measurement and issue
+  loop_word_t align_max_r;
   logic align_take;
   logic align_req_r;
   loop_word_t align_offset_r;
@@ -98,8 +107,12 @@ module jdb_loop_align
   loop_word_t p1_landed_r;
   loop_word_t p1_jump_r;
 
+  // Landing above one sample in FILL
+  logic jump_valid_r;
+  sym_num_t jump_symbol_r;
+
   // A measurement asks for the part of its offset that has not been issued yet. Offsets
-  // above one sample are issued whole up to ALIGN_MAX per symbol, smaller ones a quarter at
+  // above one sample are issued whole up to L/16 per symbol, smaller ones a quarter at
   // a time to average the measurement noise. No step is written while the loop reads them.
   assign align_take = i_align_valid && i_align_ok;
   assign align_write = align_step_valid_r && !i_window_end && !i_busy;
@@ -111,6 +124,10 @@ module jdb_loop_align
     if (window_seen_r && sym_reached(window_done_r, align_target_r)) begin
       align_target_final = window_done_r + 1'b1;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    align_max_r <= loop_word_t'(i_prefix) <<< MAX_SHIFT;
   end
 
   always_ff @(posedge i_clk) begin
@@ -148,10 +165,10 @@ module jdb_loop_align
       // Step and target
       if (align_diff_r) begin
         align_step_valid_r <= (align_remain_r > ALIGN_DEAD) || (align_remain_r < -ALIGN_DEAD);
-        if (align_remain_r > ALIGN_MAX) begin
-          align_step_r <= ALIGN_MAX;
-        end else if (align_remain_r < -ALIGN_MAX) begin
-          align_step_r <= -ALIGN_MAX;
+        if (align_remain_r > align_max_r) begin
+          align_step_r <= align_max_r;
+        end else if (align_remain_r < -align_max_r) begin
+          align_step_r <= -align_max_r;
         end else if ((align_remain_r > ALIGN_FULL) || (align_remain_r < -ALIGN_FULL)) begin
           align_step_r <= align_remain_r;
         end else begin
@@ -224,6 +241,19 @@ module jdb_loop_align
     end
   end
 
+  // A landing of more than one sample before TRACK means the store entries written from
+  // the windows before it no longer match, so the estimator restarts from the next symbol
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      jump_valid_r  <= 1'b0;
+      jump_symbol_r <= '0;
+    end else if (align_land && i_fill
+        && ((align_head_amount > ALIGN_FULL) || (align_head_amount < -ALIGN_FULL))) begin
+      jump_valid_r  <= 1'b1;
+      jump_symbol_r <= i_window_symbol + 1'b1;
+    end
+  end
+
   // Prediction for pass 1. The kept steps are in target order, so the newest with a target
   // before this symbol gives the total landed ahead of its window, and the steps that land
   // after an older symbol's window but before its pass (a cut frame, an output stall) all
@@ -257,23 +287,32 @@ module jdb_loop_align
     end
   end
 
+  // The jumps go to the prediction in the fit's format. The fit's delay wraps at 128
+  // samples, so the prediction is formed modulo that as well.
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < ALIGN_DEPTH; i++) begin
       entry_jump_r[i] <= sat_sub(align_r[i].total, p1_landed_r);
-      entry_pred_r[i] <= sat_sub(i_pred_delay, entry_jump_r[i]);
+      entry_pred_r[i] <= i_pred_delay - to_fit(entry_jump_r[i]);
     end
     base_jump_r <= sat_sub(align_base_r, p1_landed_r);
-    base_pred_r <= sat_sub(i_pred_delay, base_jump_r);
+    base_pred_r <= i_pred_delay - to_fit(base_jump_r);
   end
 
   assign o_land = align_land;
-  assign o_land_amount = align_head_amount;
-  assign o_landed = align_landed_r;
-  assign o_p1_jump = p1_jump_r;
+  assign o_land_amount = to_fit(align_head_amount);
+  assign o_landed = to_fit(align_landed_r);
+  assign o_p1_jump = to_fit(p1_jump_r);
   assign o_pred_delay = p1_pred;
   assign o_total = align_landed_total_r;
+  assign o_jump_valid = jump_valid_r;
+  assign o_jump_symbol = jump_symbol_r;
 
 `ifndef SYNTHESIS
+  // A landed step reaches the resampler whole in the fit's format
+  a_land_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      align_land |-> (align_head_amount <= align_max_r) && (align_head_amount >= -align_max_r));
+
   // A step that has not landed is never overwritten
   a_align_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

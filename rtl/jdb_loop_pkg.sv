@@ -8,6 +8,10 @@ package jdb_loop_pkg;
   localparam int ALIGN_DEPTH = 8;
   localparam int ALIGN_PTR_W = $clog2(ALIGN_DEPTH);
 
+  // Fractional bits of the fitted delay and of the alignment offsets, steps and totals
+  localparam int FIT_FRAC = 24;
+  localparam int ALIGN_FRAC = 20;
+
   // Symbol length N + L in output samples and its reciprocal 2^32 / (N + L)
   localparam int LENGTH_W = 14;
   localparam int RECIP_W = 21;
@@ -52,6 +56,11 @@ package jdb_loop_pkg;
           : {1'b0, {(LOOP_WORD_W - 1) {1'b1}}};
     end
     return sum[LOOP_WORD_W-1:0];
+  endfunction
+
+  // Alignment word in the fit's format, modulo the fit's range
+  function automatic loop_word_t to_fit(input loop_word_t value);
+    return value <<< (FIT_FRAC - ALIGN_FRAC);
   endfunction
 
   // Limit to one resampler adjustment

@@ -596,14 +596,14 @@ bool test_gear(const std::string& name) {
   return report(name, true, "");
 }
 
-
 // Window alignment as the tracking document gives it: what a measurement issues, which
-// window end it lands on, and the pieces the resampler receives
+// window end it lands on, and the pieces the resampler receives. Offsets, steps and totals
+// are Q12.20 samples, and the largest step is L/16.
 struct AlignModel {
-  static constexpr int64_t kDead = int64_t(1) << 16;
-  static constexpr int64_t kFull = int64_t(1) << 24;
-  static constexpr int64_t kMax = int64_t(8) << 24;
+  static constexpr int64_t kDead = int64_t(1) << 12;
+  static constexpr int64_t kFull = int64_t(1) << 20;
   static constexpr int64_t kPiece = 0xE00000;
+  int64_t max_step = 0;
   int delay_symbols = 0;
   int64_t issued = 0;
   int last_target = -1;
@@ -613,10 +613,10 @@ struct AlignModel {
     const int64_t remain = offset - issued;
     if (std::llabs(remain) <= kDead) return;
     int64_t step = remain;
-    if (remain > kMax) {
-      step = kMax;
-    } else if (remain < -kMax) {
-      step = -kMax;
+    if (remain > max_step) {
+      step = max_step;
+    } else if (remain < -max_step) {
+      step = -max_step;
     } else if (std::llabs(remain) <= kFull) {
       step = floor_shift(remain, 2);
     }
@@ -636,13 +636,18 @@ struct AlignModel {
     return sum;
   }
 
+  int64_t amount(int target) const {
+    const auto it = by_target.find(target);
+    return it == by_target.end() ? 0 : it->second;
+  }
+
+  // In the fit's Q8.24, which wraps at 128 samples
+  static int64_t to_fit(int64_t value) { return wrap32(value * 16); }
 
   // Resampler pieces in input samples Q2.30, positive later, so a late window moves back
   std::vector<int64_t> pieces(int target) const {
     std::vector<int64_t> out;
-    const auto it = by_target.find(target);
-    if (it == by_target.end()) return out;
-    int64_t remain = -it->second;
+    int64_t remain = -amount(target) * 16;
     while (remain != 0) {
       const int64_t piece = std::max(-kPiece, std::min(kPiece, remain));
       out.push_back(piece * 128);
@@ -652,15 +657,33 @@ struct AlignModel {
   }
 };
 
+// Resampler outputs in the gap between windows: one every other cycle, the same with a
+// second output in the cycle after every adjustment (an advance of 0 or 1, the most the
+// resampler gives), or input gaps with one output in six cycles on average and one stall
+// of 2,400 cycles
+enum class Input { kPlain, kDoubles, kGaps };
+
+struct AlignCase {
+  bool mode_8k;
+  int prefix;
+  double offset;
+  double ppm;
+  Input input;
+  int track_from;
+};
+
 // Alignment in closed loop: windows late by a fixed offset in the store frame, a clock
 // offset for the loop to track, and the resampler adjustments moving the plant. The
-// pieces, the prediction, the loop's outputs and the applied total are checked against
-// the models, and the windows must end on the offset. Two symbols get no pass, as after
-// a cut frame, while the first steps land.
-bool test_align(const std::string& name, bool mode_8k, int prefix, double offset, double ppm) {
+// pieces, the prediction, the loop's outputs, the applied total and the estimator restart
+// symbol are checked against the models, and the windows must end on the offset. Two
+// symbols get no pass, as after a cut frame, while the first steps land.
+bool test_align(const std::string& name, const AlignCase& c) {
   constexpr int kSymbols = 70;
   constexpr int kLateFrom = 30;
   constexpr int kLateTo = 36;
+  constexpr int kStall = 2400;
+  const bool mode_8k = c.mode_8k;
+  const int prefix = c.prefix;
   const int skip_from = mode_8k ? 3 : 5;
   const int skip_to = skip_from + 2;
   constexpr int kBodyCycles = 300;
@@ -672,12 +695,14 @@ bool test_align(const std::string& name, bool mode_8k, int prefix, double offset
   Vtb_loop& d = bench.dut();
   const int n = mode_8k ? 8192 : 4096;
   const double length = n + prefix;
-  const double ideal = kTwo31 * (1.0 + ppm * 1e-6);
+  const double ideal = kTwo31 * (1.0 + c.ppm * 1e-6);
   std::normal_distribution<double> noise(0.0, 1.0);
   std::uniform_real_distribution<double> jitter(-0.01, 0.01);
   std::uniform_int_distribution<int> percent(0, 99);
+  std::uniform_int_distribution<int> sixth(0, 5);
   AlignModel align;
   align.delay_symbols = mode_8k ? 2 : 4;
+  align.max_step = int64_t(prefix) << 16;
   LoopModel loop;
   char why[240];
 
@@ -700,9 +725,13 @@ bool test_align(const std::string& name, bool mode_8k, int prefix, double offset
   double late_sq = 0.0;
   int late_count = 0;
   int pieces_seen = 0;
+  int restart = 1;
+  int restarts = 0;
+  long min_margin = prefix;
+  size_t most_adjustments = 0;
 
   for (int m = 0; m < kSymbols; m++) {
-    if (m == 6) bench.set_state(kTrack);
+    if (m == c.track_from) bench.set_state(kTrack);
 
     // Window end of symbol m-1, then the gap of one prefix before window m opens
     if (m > 0) {
@@ -711,13 +740,38 @@ bool test_align(const std::string& name, bool mode_8k, int prefix, double offset
       d.i_window_symbol = m - 1;
       bench.tick();
       d.i_window_end = 0;
-      for (int k = 0; k < prefix; k++) {
-        d.i_res_valid = 1;
+      int outputs = 0;
+      bool toggle = true;
+      bool stalled = c.input != Input::kGaps;
+      while (outputs < prefix || (c.input != Input::kGaps && !toggle)) {
+        bool valid = false;
+        if (c.input == Input::kGaps) {
+          if (!stalled && outputs == prefix / 3) {
+            bench.idle(kStall);
+            stalled = true;
+          }
+          valid = sixth(bench.rng()) == 0;
+        } else {
+          valid = toggle;
+          toggle = !toggle;
+          if (c.input == Input::kDoubles && !bench.pulses().empty() &&
+              bench.pulses().back().cycle == bench.cycles() - 1) {
+            valid = true;
+          }
+        }
+        d.i_res_valid = valid;
         bench.tick();
         d.i_res_valid = 0;
-        bench.tick();
+        if (valid) outputs++;
       }
       const size_t last = bench.pulses().size();
+      if (last > first) {
+        const long end = bench.pulses()[last - 1].cycle;
+        const long margin = std::count_if(bench.outputs().begin(), bench.outputs().end(),
+                                          [&](long cycle) { return cycle > end; });
+        min_margin = std::min(min_margin, margin);
+        most_adjustments = std::max(most_adjustments, last - first);
+      }
       d.i_window_start = 1;
       d.i_window_symbol = m;
       bench.tick();
@@ -744,11 +798,11 @@ bool test_align(const std::string& name, bool mode_8k, int prefix, double offset
         // Three resampler outputs issued after the previous adjustment must have appeared
         if (i > 0) {
           const long from = bench.pulses()[first + i - 1].cycle + 13;
-          const long outputs = std::count_if(bench.outputs().begin(), bench.outputs().end(),
-                                             [&](long c) { return c >= from && c < pulse.cycle; });
-          if (outputs < 3) {
+          const long outputs_between = std::count_if(bench.outputs().begin(), bench.outputs().end(),
+                                                     [&](long cycle) { return cycle >= from && cycle < pulse.cycle; });
+          if (outputs_between < 3) {
             std::snprintf(why, sizeof why, "window end %d: adjustment %zu after %ld outputs", m - 1,
-                          i, outputs);
+                          i, outputs_between);
             return report(name, false, why);
           }
         }
@@ -769,6 +823,18 @@ bool test_align(const std::string& name, bool mode_8k, int prefix, double offset
                       int32_t(d.o_align_total), (long long)align.landed_before(m));
         return report(name, false, why);
       }
+
+      // A landing above one sample before TRACK moves the restart past its window. The pull
+      // of the first fit lands on symbol 0 here (no lead), so the restart is at least 1.
+      if (m < c.track_from && std::llabs(align.amount(m - 1)) > AlignModel::kFull) {
+        restart = std::max(restart, m);
+        restarts++;
+      }
+      if (!d.o_restart_valid || d.o_restart_symbol != restart) {
+        std::snprintf(why, sizeof why, "window end %d: restart %d at symbol %d, model %d", m - 1,
+                      int(d.o_restart_valid), int(d.o_restart_symbol), restart);
+        return report(name, false, why);
+      }
     }
 
     // Window m at the step in effect, measured from the window before it
@@ -783,10 +849,11 @@ bool test_align(const std::string& name, bool mode_8k, int prefix, double offset
 
     // Pass 1 of symbol m: the prediction is the drift plus every jump that landed since
     // the window of the previous pass
-    const int64_t jump = align.landed_before(m) - (last_pass < 0 ? 0 : align.landed_before(last_pass));
+    const int64_t jump = AlignModel::to_fit(align.landed_before(m) -
+                                            (last_pass < 0 ? 0 : align.landed_before(last_pass)));
     d.i_p1_symbol = m;
     bench.idle(2);
-    const int64_t want_pred = clean_pred - jump;
+    const int64_t want_pred = wrap32(clean_pred - jump);
     if (int64_t(int32_t(d.o_pred_delay)) != want_pred) {
       std::snprintf(why, sizeof why, "symbol %d: prediction %d, model %lld", m, int32_t(d.o_pred_delay),
                     (long long)want_pred);
@@ -797,7 +864,7 @@ bool test_align(const std::string& name, bool mode_8k, int prefix, double offset
     d.i_p1_start = 0;
     last_pass = m;
 
-    // Fit of symbol m against the store frame set by symbol 0
+    // Fit of symbol m against the store frame set by symbol 0, in Q8.24, which wraps
     const double delay = -(tau - tau_ref) + 0.002 * noise(bench.rng());
     const double delay_delta = delay - last_delay;
     last_delay = delay;
@@ -821,19 +888,18 @@ bool test_align(const std::string& name, bool mode_8k, int prefix, double offset
     fits++;
     if (ok) {
       // The loop sees the fit without the alignment that had landed by its window
-      const int64_t landed = align.landed_before(m);
-      prop_want = loop.update(s, track, freq_prev, step_prev, 0,
-                              wrap32(int64_t(delta_word) + jump),
+      const int64_t landed = AlignModel::to_fit(align.landed_before(m));
+      prop_want = loop.update(s, track, freq_prev, step_prev, 0, wrap32(int64_t(delta_word) + jump),
                               wrap32(int64_t(delay_word) + landed));
       prop_pending = true;
-      clean_pred = int64_t(delta_word) + jump;
+      clean_pred = wrap32(int64_t(delta_word) + jump);
     }
 
     // Alignment measurement of symbol m, or of an older symbol to force a late target
     const int measured = (m >= kLateFrom && m < kLateTo) ? m - align.delay_symbols : m;
     const bool align_ok = percent(bench.rng()) >= 10;
-    const double reading = offset + jitter(bench.rng());
-    const int64_t reading_word = std::llround(reading * 16777216.0);
+    const double reading = c.offset + jitter(bench.rng());
+    const int64_t reading_word = std::llround(reading * 1048576.0);
     d.i_align_valid = 1;
     d.i_align_symbol = measured;
     d.i_align_ok = align_ok;
@@ -844,7 +910,7 @@ bool test_align(const std::string& name, bool mode_8k, int prefix, double offset
     if (align_ok) align.measure(measured, reading_word, m - 1);
 
     // Where the window really sits against the offset, from the plant
-    const double late = offset - (tau - tau_ref);
+    const double late = c.offset - (tau - tau_ref);
     if (m >= kSymbols - 20) {
       late_sq += late * late;
       late_count++;
@@ -852,15 +918,16 @@ bool test_align(const std::string& name, bool mode_8k, int prefix, double offset
   }
 
   const double late_rms = std::sqrt(late_sq / late_count);
-  std::printf("  %s: applied %.4f samples for an offset of %.4f, %d pieces, window error %.4f rms over the last %d\n",
-              name.c_str(), int32_t(d.o_align_total) / 16777216.0, offset, pieces_seen, late_rms,
-              late_count);
+  std::printf("  %s: applied %.4f samples for an offset of %.4f, %d pieces, window error %.4f rms over the last %d, "
+              "%d restarts, at most %zu adjustments in a gap, ending %ld outputs before the window at the least\n",
+              name.c_str(), int32_t(d.o_align_total) / 1048576.0, c.offset, pieces_seen, late_rms, late_count,
+              restarts, most_adjustments, min_margin);
   if (pieces_seen < 10) return report(name, false, "alignment hardly split");
   if (late_rms > 0.02) return report(name, false, "windows did not settle on the offset");
 
   bench.set_state(kSearch);
   bench.idle(4);
-  if (d.o_align_total != 0 || d.o_pred_delay != 0) {
+  if (d.o_align_total != 0 || d.o_pred_delay != 0 || d.o_restart_valid) {
     return report(name, false, "search did not clear the alignment");
   }
   return report(name, true, "");
@@ -891,8 +958,12 @@ int main(int argc, char** argv) {
       {"loop_pull_4k_p10", [](const std::string& n) { return test_pull(n, false, 192, 10.0); }},
       {"loop_pull_4k_m10", [](const std::string& n) { return test_pull(n, false, 192, -10.0); }},
       {"loop_coupled_m10", [](const std::string& n) { return test_track(n, true, -10.0, 0.0, false); }},
-      {"loop_align_8k", [](const std::string& n) { return test_align(n, true, 1024, 14.22, 5.0); }},
-      {"loop_align_4k", [](const std::string& n) { return test_align(n, false, 192, -6.3, -5.0); }},
+      {"loop_align_8k", [](const std::string& n) { return test_align(n, {true, 1024, 14.22, 5.0, Input::kPlain, 6}); }},
+      {"loop_align_4k", [](const std::string& n) { return test_align(n, {false, 192, -6.3, -5.0, Input::kPlain, 6}); }},
+      {"loop_align_far_8k", [](const std::string& n) { return test_align(n, {true, 1024, 1100.37, 5.0, Input::kDoubles, 12}); }},
+      {"loop_align_far_8k_gaps", [](const std::string& n) { return test_align(n, {true, 1024, -1023.61, -5.0, Input::kGaps, 12}); }},
+      {"loop_align_far_4k", [](const std::string& n) { return test_align(n, {false, 192, -48.71, -2.0, Input::kDoubles, 12}); }},
+      {"loop_align_far_4k_gaps", [](const std::string& n) { return test_align(n, {false, 192, 47.29, 5.0, Input::kGaps, 12}); }},
   };
   int failed = 0;
   for (const Case& c : cases) {

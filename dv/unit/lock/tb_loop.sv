@@ -50,6 +50,8 @@ module tb_loop
     output logic [31:0] o_pred_phase,
     output logic [31:0] o_pred_delay,
     output logic o_gear,
+    output logic o_restart_valid,
+    output logic [15:0] o_restart_symbol,
     output logic [31:0] o_align_total
 );
 
@@ -126,8 +128,8 @@ module tb_loop
       .o_pred_phase    (o_pred_phase),
       .o_pred_delay    (o_pred_delay),
       .o_gear          (o_gear),
-      .o_pull_valid    (),
-      .o_pull_symbol   (),
+      .o_restart_valid (o_restart_valid),
+      .o_restart_symbol(o_restart_symbol),
       .o_align_total   (o_align_total)
   );
 
