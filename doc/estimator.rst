@@ -134,6 +134,10 @@ the store at 2^-3, that error would take many pattern periods to fade. Until the
 tracking gear (``i_restart``), a pilot therefore treats its entry as not fresh when the
 entry was last written before ``i_restart_symbol``, which is the first symbol whose
 window ran with the pulled step (or the current symbol + 1 before the pull is known).
+A window alignment step of more than one sample that lands before TRACK moves it on to
+the first symbol whose window follows that landing, if that is later, because entries
+learned from windows far from the path carry intersymbol interference (Tracking, Window
+alignment). A large step in TRACK restarts nothing, and the averaging refreshes the store.
 Non-pilot bins are not affected. With this rule the second pattern period of
 ``mer_budget`` adds 3.0e-6 of error over the ideal receiver, inside the 3.86e-6
 allowance, where it added 4.8e-6 without it (``make dv-long``, the second figure taken
@@ -147,8 +151,9 @@ after the phase would therefore start output while half of the scattered-pilot p
 the store still come from windows at the nominal step. That left the first 8 output
 symbols 0.87 dB below the ideal receiver after the first lock and 0.97 dB after a
 re-lock, against the specification's 0.5 dB. Channel control therefore also waits,
-before TRACK, until one pattern period of symbols has completed pass 2 with the pulled
-step (``i_pull_valid`` and ``i_pull_symbol`` of ``jdb_chan_ctrl``). The wait ends early
+before TRACK, until one pattern period of symbols has completed pass 2 from the same
+restart symbol (``i_restart_valid`` and ``i_restart_symbol`` of ``jdb_chan_ctrl``), and
+the count starts again when the symbol moves. The wait ends early
 once the next symbol lies ``STEP_WAIT_LIMIT`` (7) symbols past one pattern period after
 the first windowed symbol of the epoch. A search inside its budget of 5 symbols then
 still gives its first output within one pattern period plus 16 symbols of the start. A

@@ -302,7 +302,7 @@ A channel moves through five states, readable in ``STATE``.
      - lock declared (``LOCK`` event): the integer offset read zero for ``LOCK_CONFIRM`` symbols
    * - FILL
      - TRACK
-     - ``SP_PERIOD`` symbols have completed pass 2 after the scattered-pilot phase was found, and ``SP_PERIOD`` symbols have completed pass 2 with the loop's pulled-in resampler step, unless the next symbol is ``SP_PERIOD`` + 7 symbols after the epoch's first windowed symbol
+     - ``SP_PERIOD`` symbols have completed pass 2 after the scattered-pilot phase was found, and ``SP_PERIOD`` symbols have completed pass 2 since the restart symbol, unless the next symbol is ``SP_PERIOD`` + 7 symbols after the epoch's first windowed symbol. The restart symbol is the first whose window runs with the loop's pulled-in resampler step and follows every window alignment step of more than one sample taken in FILL.
    * - PILOT_LOCK, FILL, TRACK
      - SEARCH
      - loss of lock, or a commit that changes ``MODE`` or ``PREFIX`` applies (``LOSS_OF_LOCK`` event in both cases)
@@ -527,7 +527,7 @@ The reset values lock the 4K and 8K links without any live setting written. A fi
    * - 0x134
      - ``WINDOW_ALIGN``
      - RO
-     - [31:0] total shift that the window alignment has given the resampler since lock, signed OFDM samples Q8.24, positive when the windows moved earlier (0 outside FILL and TRACK)
+     - [31:0] total shift that the window alignment has given the resampler since lock, signed OFDM samples Q12.20 (±2,048), positive when the windows moved earlier (0 outside FILL and TRACK)
    * - 0x140 + 4·e, e = 0..11
      - counters
      - RW

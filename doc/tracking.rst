@@ -275,7 +275,7 @@ The queue, the kept updates and the kept alignment steps (below) are packed arra
 Window alignment
 ~~~~~~~~~~~~~~~~
 
-The fit measures delay only against the estimator store, whose frame is fixed by the first store symbol, so the loops hold the windows wherever the acquisition put them. The alignment discriminator (``jdb_align``) measures once per symbol where the strongest path sits in the store frame, as an offset ε in OFDM samples (Q8.24, positive when the windows are late). The loop moves the resampler until the windows sit on the programmed backoff of that path. The window start in the channel's own sample count never moves, and the resampler absorbs the shift as it absorbs the drift. Inside the loop, ``jdb_loop_align`` issues the steps and keeps them for the fits and the prediction, and ``jdb_loop_land`` paces each step into the resampler when it lands.
+The fit measures delay only against the estimator store, whose frame is fixed by the first store symbol, so the loops hold the windows wherever the acquisition put them. The alignment discriminator (``jdb_align``) measures once per symbol where the strongest path sits in the store frame, as an offset ε in OFDM samples (signed Q12.20, positive when the windows are late, saturated to ±2,047). The loop moves the resampler until the windows sit on the programmed backoff of that path. The window start in the channel's own sample count never moves, and the resampler absorbs the shift as it absorbs the drift. Inside the loop, ``jdb_loop_align`` issues the steps and keeps them for the fits and the prediction, and ``jdb_loop_land`` paces each step into the resampler when it lands.
 
 Because pass 2 keeps the store frame fixed, ε does not shrink as the windows move. It is a target, and the loop keeps the total A it has issued since lock. A measurement with ``o_ok`` set, in FILL or TRACK, issues a step from the remainder r = ε - A. Steps are taken from FILL on, so that the windows are in place before the output symbols that the MER and timing checks count:
 
@@ -288,16 +288,22 @@ Because pass 2 keeps the store frame fixed, ε does not shrink as the windows mo
      - none
    * - 2^-8 to 1 sample
      - r/4, which averages the measurement noise over a few symbols
-   * - 1 to 8 samples
+   * - 1 sample to L/16
      - r
-   * - above 8 samples
-     - ±8 samples (``ALIGN_MAX``)
+   * - above L/16
+     - ±L/16 (12 samples at the 192 prefix, 64 at the 1,024 prefix)
 
-For example, windows that are 14.22 samples late get 8 samples on the first measurement, 6.22 on the next and then quarters of what is left.
+L is the prefix found by the acquisition. Steps, remainders and totals are Q12.20, like ε, so a target of up to about 1,100 samples is held exactly. For example, windows that are 30.5 samples late at the 192 prefix get 12 samples on the first measurement, 12 and then 6.5 on the next two, and then quarters of what is left. At the 1,024 prefix the same windows get all 30.5 samples at once.
 
 A step is tied to a window end like every other correction. The measurement of symbol s names the window end of symbol s + D_A, with D_A = 4 in 4K and 2 in 8K (parameters ``ALIGN_4K`` and ``ALIGN_8K``). The measurement comes after pass 2, which starts once the fit is in (at most about 20,900 cycles after the window end, see above) and takes 128 setup cycles, N + 8 beats and the estimator and discriminator pipelines. With the discriminator's 94 cycles that comes to about 25,300 cycles in 4K, too close to three 4K symbols at the 192 prefix (25,728 cycles), so we wait four (34,304). In 8K it comes to about 29,400 cycles, less than two 8K symbols (33,536). A step whose window end has already passed, because the output held a pass back, is moved to the next window end, and targets always increase, so at most one step lands on a window end.
 
-At its window end the step goes to the resampler after the loop's own phase step, in pieces of at most 0.875 sample (1.75 input samples, so that the step plus the adjustment stays within the resampler's 0 to 4 input samples). Each adjustment waits 12 cycles and then three resampler outputs after the previous one. Every accumulator update therefore takes at most one adjustment, and the spare pair that an adjustment may use is free again before the next one. With an unbroken input a piece takes about 18 cycles, or 9 output samples, so a full 8-sample step with the phase step needs about 100 output samples of the gap. That is well within the shortest prefix of 192, and an assertion (``a_align_before_window``) checks that the sequence has ended when the next window opens.
+At its window end the step goes to the resampler after the loop's own phase step, in pieces of at most 0.875 sample (1.75 input samples, so that the step plus the adjustment stays within the resampler's 0 to 4 input samples). Each adjustment waits 12 cycles and then three resampler outputs after the previous one. Every accumulator update therefore takes at most one adjustment, and the spare pair that an adjustment may use is free again before the next one. The largest step follows from this pacing. With an unbroken input the resampler gives one output every other cycle, and sometimes two in a row just after an adjustment, so each adjustment after the first waits about 10 output samples. A step S is cut into ⌈S/0.875⌉ pieces behind the loop's own phase step, so its last piece goes out about
+
+.. math::
+
+   T(S) = 10 \left\lceil \frac{S}{0.875} \right\rceil \approx 11.4\,S
+
+output samples after the window end, within the gap of L samples before the next window. With S = L/16 this is about 0.71 L, which leaves a little over a quarter of the gap spare (about 55 samples at L = 192 and 290 at L = 1,024) for the rounding up of the piece count and the output bursts. A step of L/8 would not fit. Input gaps stretch the landing in cycles but not in output samples, because a 12-cycle wait then spans fewer outputs, so the unbroken input is the worst case. An assertion (``a_align_before_window``) checks that the sequence has ended when the next window opens. In ``make test-loop`` the largest steps ended 52 output samples before the window at the 192 prefix and 284 at the 1,024 prefix, and 114 and 614 with input gaps.
 
 A step that lands at the window end of symbol T moves the delay of symbol T + 1 and every later symbol by -step. Three things take it into account:
 
@@ -305,7 +311,11 @@ A step that lands at the window end of symbol T moves the delay of symbol T + 1 
 * The timing error becomes e_t = -``delay`` - A(m), where A(m) is the sum of the steps with a target before symbol m. The loop finds it as A less the steps still in flight for m, which it reads from its last eight steps while it subtracts its own corrections in flight. The proportional and integral parts therefore only ever see the drift.
 * The pull-in's drift is taken without the steps that landed since the previous pass.
 
-Everything returns to zero on channel reset, on leaving FILL and TRACK, and on an acquisition result. The loop reports the total that has landed as ``o_align_total`` (OFDM samples Q8.24, positive when the windows have moved earlier). We propose to read it as ``WINDOW_ALIGN`` at channel offset 0x134, read-only, [31:0] signed with the same format and reset value 0.
+The jumps and A(m) are turned into the fit's Q8.24 by a shift of 4 bits, and these sums are formed modulo 2^32, as the fit forms its own delay. The difference between the fitted delay and A(m) is always small, so e_t, the drift and the prediction are right even where the fitted delay has wrapped. Where every total stays within ±128 samples this gives the same words as saturating sums. Pass 1 and pass 2 themselves turn the bins by the fitted delay, which wraps at ±128 samples. A total beyond about ±120 samples therefore needs a wider fitted delay in the fit and in the pass-2 derotator.
+
+A landing of more than one sample before TRACK also restarts the estimator. Entries learned while the windows were far from the path carry intersymbol interference that the averaging would keep for many pattern periods. The loop therefore gives the estimator and channel control one restart symbol (``o_restart_symbol``, valid once the pull-in has been taken), which is the later of the first symbol after the pull-in's landing and the first symbol whose window follows the last such alignment landing. Up to the tracking gear, a pilot treats its entry as not fresh when it was last written before that symbol (Channel estimator page, Restart after lock), and channel control counts its FILL wait of one pattern period from it, with the same first-output limit. In TRACK a large step is not expected. If one lands, the output goes on and the store refreshes by its normal averaging.
+
+Everything returns to zero on channel reset, on leaving FILL and TRACK, and on an acquisition result. The loop reports the total that has landed as ``o_align_total`` (OFDM samples, signed Q12.20, positive when the windows have moved earlier), and firmware reads it as ``WINDOW_ALIGN``.
 
 Window alignment, discriminator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -547,5 +557,7 @@ Verification
    * - ``loop_pull_p10``, ``_m10``, ``loop_pull_4k_p10``, ``_m10``
      - ±10 ppm at 8K with the 1,024 prefix and at 4K with the 192 prefix: from the update on the second fit after lock, which refines the pull of the first, to the end of 60 symbols, the step stays within 0.5 ppm of the plant's clock
    * - ``loop_align_8k``, ``loop_align_4k``
-     - windows late by 14.22 samples at 8K with the 1,024 prefix and +5 ppm, and early by 6.3 samples at 4K with the 192 prefix and -5 ppm, with measurement noise of ±0.01 sample, one measurement in ten not ok and six stale measurements whose window end has passed: every adjustment after a window end against a testbench model of the alignment rules and of the loop (pieces exact, phase step within 1 LSB, step and frequency as above), at least three resampler outputs between adjustments, all before the next window, the prediction and ``o_align_total`` exact, the windows within 0.02 sample RMS of the offset over the last 20 of 70 symbols, and zero after SEARCH
+     - windows late by 14.22 samples at 8K with the 1,024 prefix and +5 ppm, and early by 6.3 samples at 4K with the 192 prefix and -5 ppm, with measurement noise of ±0.01 sample, one measurement in ten not ok, six stale measurements whose window end has passed and two symbols without a pass: every adjustment after a window end against a testbench model of the alignment rules and of the loop (pieces exact, phase step within 1 LSB, step and frequency as above), at least three resampler outputs between adjustments, all before the next window, the prediction, ``o_align_total`` and the restart symbol exact, the windows within 0.02 sample RMS of the offset over the last 20 of 70 symbols, and zero after SEARCH
+   * - ``loop_align_far_8k``, ``_far_8k_gaps``, ``_far_4k``, ``_far_4k_gaps``
+     - the same with offsets of +1,100.37 and -1,023.61 samples at 8K with the 1,024 prefix (±5 ppm) and -48.71 and +47.29 samples at 4K with the 192 prefix (-2 and +5 ppm), FILL until symbol 12, so that several steps of L/16 land before TRACK, and the fitted delay wrapping in Q8.24. The plain cases add a second resampler output in the cycle after every adjustment, and the ``_gaps`` cases give one output in six cycles on average with a stall of 2,400 cycles in every gap
 

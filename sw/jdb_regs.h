@@ -141,6 +141,8 @@
 #define JDB_FIT_PHASE 0x12Cu
 #define JDB_FIT_DELAY 0x130u
 #define JDB_WINDOW_ALIGN 0x134u
+/* WINDOW_ALIGN is signed OFDM samples, Q12.20 */
+#define JDB_WINDOW_ALIGN_FRAC_BITS 20u
 
 /* Channel page: counters, clear on write */
 #define JDB_COUNTER(e) (0x140u + 4u * (uint32_t)(e))
