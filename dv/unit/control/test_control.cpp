@@ -654,6 +654,73 @@ static void test_mer_counter() {
     CHECK(axi_write(chan(JDB_MER_THRESHOLD), 0) == JDB_RESP_OKAY, "MER_THRESHOLD clear");
 }
 
+// FILL wait: TRACK once a pattern period of passes has completed since the scattered-pilot
+// phase and since the restart symbol, with the count starting again when the restart
+// symbol moves, unless the epoch has already run a period plus 6 passes (the first-output
+// limit). The model keeps the counts from the interface rules, not from the RTL.
+struct FillCase {
+    int restart;
+    int move_after;
+    int moved;
+};
+
+static void run_fill_wait(std::mt19937& rng, const FillCase& c) {
+    const int period = 12;
+    setup_tables(rng, 12, 5, 2, period);
+    CHECK(dut->o_state == JDB_CH_COARSE, "acquisition before the fill wait");
+    dut->i_restart_valid = 0;
+    dut->i_restart_symbol = 0;
+    int epoch_passes = 0;
+    auto pass_done = [&](int m) {
+        dut->i_p2_symbol = (uint16_t)m;
+        dut->i_p2_bank = 1;
+        for (int i = 0; i < 6; i++) tick();
+        dut->i_p2_done = 1;
+        tick();
+        for (int i = 0; i < 4; i++) tick();
+        epoch_passes++;
+    };
+
+    pass_done(100);
+    CHECK(dut->o_state == JDB_CH_PILOT_LOCK, "pilot lock after the first pass, state %d", dut->o_state);
+    dut->i_lock = 1;
+    tick();
+    dut->i_sp_phase_valid = 1;
+    dut->i_sp_phase = 0;
+    tick();
+    dut->i_restart_valid = 1;
+    dut->i_restart_symbol = (uint16_t)c.restart;
+    int restart = c.restart;
+    int fill = 0;
+    int settled = 0;
+    bool track = false;
+    for (int m = 101; m < 140 && !track; m++) {
+        CHECK(dut->o_state == JDB_CH_FILL, "symbol %d: state %d in the fill wait", m, dut->o_state);
+        const bool cut = epoch_passes >= period + 6;
+        pass_done(m);
+        fill++;
+        if (m >= restart) settled++;
+        track = fill >= period && (settled >= period || cut);
+        const int want = track ? JDB_CH_TRACK : JDB_CH_FILL;
+        CHECK(dut->o_state == want, "restart %d moved to %d: symbol %d gives state %d, model %d", c.restart,
+              c.moved, m, dut->o_state, want);
+        if (m == c.move_after) {
+            restart = c.moved;
+            settled = 0;
+            dut->i_restart_symbol = (uint16_t)c.moved;
+            for (int i = 0; i < 3; i++) tick();
+        }
+    }
+    CHECK(track, "restart %d moved to %d: no TRACK", c.restart, c.moved);
+    dut->i_restart_valid = 0;
+}
+
+static void test_fill_wait(std::mt19937& rng) {
+    run_fill_wait(rng, {102, 0, 0});
+    run_fill_wait(rng, {102, 104, 105});
+    run_fill_wait(rng, {102, 109, 110});
+}
+
 int main(int argc, char** argv) {
     Verilated::commandArgs(argc, argv);
     dut = new Vjdb_control_tb;
@@ -666,6 +733,7 @@ int main(int argc, char** argv) {
     test_commits(rng);
     test_stream(rng);
     test_drops(rng);
+    test_fill_wait(rng);
     dut->final();
     std::printf("%s: %d failure(s), %llu cycles\n", failures ? "FAIL" : "PASS", failures,
                 (unsigned long long)cycles);
