@@ -197,6 +197,8 @@ module jdb_loop
   logic jump_valid;
   sym_num_t jump_symbol;
   sym_num_t pull_after;
+  logic restart_valid_r;
+  sym_num_t restart_symbol_r;
 
   // Frequency pull-in
   logic [LENGTH_W-1:0] length;
@@ -828,11 +830,23 @@ module jdb_loop
   assign o_gear = gear_r;
 
   // The estimator and channel control restart from the first symbol whose window follows
-  // both the pulled step and the last large alignment landing before TRACK
+  // both the pulled step and the last large alignment landing before TRACK. Both move at
+  // window ends, thousands of cycles before a pass reads them, so a register costs nothing.
   assign pull_after = pull_symbol + 1'b1;
-  assign o_restart_valid = pulled;
-  assign o_restart_symbol = (jump_valid && sym_reached(jump_symbol, pull_after)) ? jump_symbol
-      : pull_after;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restart_valid_r <= 1'b0;
+      restart_symbol_r <= '0;
+    end else begin
+      restart_valid_r <= pulled;
+      restart_symbol_r <= (jump_valid && sym_reached(jump_symbol, pull_after)) ? jump_symbol
+          : pull_after;
+    end
+  end
+
+  assign o_restart_valid = restart_valid_r;
+  assign o_restart_symbol = restart_symbol_r;
 
   // The carrier loop works on frequency only, because pass 2 removes every symbol's
   // common phase

@@ -962,8 +962,8 @@ int main(int argc, char** argv) {
       {"loop_align_4k", [](const std::string& n) { return test_align(n, {false, 192, -6.3, -5.0, Input::kPlain, 6}); }},
       {"loop_align_far_8k", [](const std::string& n) { return test_align(n, {true, 1024, 1100.37, 5.0, Input::kDoubles, 12}); }},
       {"loop_align_far_8k_gaps", [](const std::string& n) { return test_align(n, {true, 1024, -1023.61, -5.0, Input::kGaps, 12}); }},
-      {"loop_align_far_4k", [](const std::string& n) { return test_align(n, {false, 192, -48.71, -2.0, Input::kDoubles, 12}); }},
-      {"loop_align_far_4k_gaps", [](const std::string& n) { return test_align(n, {false, 192, 47.29, 5.0, Input::kGaps, 12}); }},
+      {"loop_align_far_4k", [](const std::string& n) { return test_align(n, {false, 192, -48.71, -2.0, Input::kDoubles, 14}); }},
+      {"loop_align_far_4k_gaps", [](const std::string& n) { return test_align(n, {false, 192, 47.29, 5.0, Input::kGaps, 14}); }},
   };
   int failed = 0;
   for (const Case& c : cases) {
