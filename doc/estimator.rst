@@ -159,10 +159,23 @@ the first windowed symbol of the epoch. A search inside its budget of 5 symbols 
 still gives its first output within one pattern period plus 16 symbols of the start. A
 lock that took longer, for example after an integer correction, still starts output with
 a few stale phases (``first_symbols_after_correction``, listed in the Verification plan,
-Known issues). With the wait, the first 8 output symbols measure 43.85 dB against 44.22
-dB after the first lock (``first_symbols_after_lock``) and 43.85 dB against 44.20 dB
-after a re-lock (``relock_after_fade``), and the first valid symbol comes at most 22.34
-symbols after the start, against 24 (``make dv-test``).
+Known issues). A longer wait does not fit the limit. With ``STEP_WAIT_LIMIT`` at 8 that
+case passed (43.75 dB against 44.17 dB), but ``reset_values_8k`` then gave its first
+output after 24.18 symbols. With the wait, the first 8 output symbols measure 43.89 dB
+against 44.22 dB after the first lock (``first_symbols_after_lock``) and 43.84 dB against
+44.20 dB after a re-lock (``relock_after_fade``), and the first valid symbol of these,
+``e2e_4k_cp192``, ``e2e_4k_cp1024``, ``reset_values_4k``, ``reset_values_8k`` and the two
+``acq_first_valid`` cases comes at most 23.07 symbols after the start, against 24.
+
+The restart after a large alignment step has a price when the windows were still inside
+the prefix. Without it, on the same RTL, the first 8 output symbols read 43.94 and 43.88
+dB in the two cases above, ``first_symbols_after_correction`` 43.68 dB against 43.65 dB
+with it, and the acquisition set's seeds 13 and 14 (4K, 1,024 prefix, windows 35 and 62
+samples early) 43.60 and 33.64 dB against 43.48 and 33.51 dB, while ``reset_values_8k``
+starts output at 22.18 symbols instead of 23.07. Those windows were early, so they held
+no intersymbol interference, and the restart only threw away averaged pilots. All these
+figures come from a build in which the discriminator's Q8.24 offset was shifted to Q12.20
+at its instance.
 
 Noise and MER
 -------------

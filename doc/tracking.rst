@@ -313,7 +313,7 @@ A step that lands at the window end of symbol T moves the delay of symbol T + 1 
 
 The jumps and A(m) are turned into the fit's Q8.24 by a shift of 4 bits, and these sums are formed modulo 2^32, as the fit forms its own delay. The difference between the fitted delay and A(m) is always small, so e_t, the drift and the prediction are right even where the fitted delay has wrapped. Where every total stays within ±128 samples this gives the same words as saturating sums. Pass 1 and pass 2 themselves turn the bins by the fitted delay, which wraps at ±128 samples. A total beyond about ±120 samples therefore needs a wider fitted delay in the fit and in the pass-2 derotator.
 
-A landing of more than one sample before TRACK also restarts the estimator. Entries learned while the windows were far from the path carry intersymbol interference that the averaging would keep for many pattern periods. The loop therefore gives the estimator and channel control one restart symbol (``o_restart_symbol``, valid once the pull-in has been taken), which is the later of the first symbol after the pull-in's landing and the first symbol whose window follows the last such alignment landing. Up to the tracking gear, a pilot treats its entry as not fresh when it was last written before that symbol (Channel estimator page, Restart after lock), and channel control counts its FILL wait of one pattern period from it, with the same first-output limit. In TRACK a large step is not expected. If one lands, the output goes on and the store refreshes by its normal averaging.
+A landing of more than one sample before TRACK also restarts the estimator. Entries learned while the windows were far from the path can carry intersymbol interference, which the averaging would keep for many pattern periods, and a step of more than a sample is taken as the sign that the windows were that far off. The loop therefore gives the estimator and channel control one restart symbol (``o_restart_symbol``, valid once the pull-in has been taken), which is the later of the first symbol after the pull-in's landing and the first symbol whose window follows the last such alignment landing. Up to the tracking gear, a pilot treats its entry as not fresh when it was last written before that symbol (Channel estimator page, Restart after lock), and channel control counts its FILL wait of one pattern period from it, with the same first-output limit. In TRACK a large step is not expected. If one lands, the output goes on and the store refreshes by its normal averaging.
 
 Everything returns to zero on channel reset, on leaving FILL and TRACK, and on an acquisition result. The loop reports the total that has landed as ``o_align_total`` (OFDM samples, signed Q12.20, positive when the windows have moved earlier), and firmware reads it as ``WINDOW_ALIGN``.
 
@@ -559,5 +559,5 @@ Verification
    * - ``loop_align_8k``, ``loop_align_4k``
      - windows late by 14.22 samples at 8K with the 1,024 prefix and +5 ppm, and early by 6.3 samples at 4K with the 192 prefix and -5 ppm, with measurement noise of ±0.01 sample, one measurement in ten not ok, six stale measurements whose window end has passed and two symbols without a pass: every adjustment after a window end against a testbench model of the alignment rules and of the loop (pieces exact, phase step within 1 LSB, step and frequency as above), at least three resampler outputs between adjustments, all before the next window, the prediction, ``o_align_total`` and the restart symbol exact, the windows within 0.02 sample RMS of the offset over the last 20 of 70 symbols, and zero after SEARCH
    * - ``loop_align_far_8k``, ``_far_8k_gaps``, ``_far_4k``, ``_far_4k_gaps``
-     - the same with offsets of +1,100.37 and -1,023.61 samples at 8K with the 1,024 prefix (±5 ppm) and -48.71 and +47.29 samples at 4K with the 192 prefix (-2 and +5 ppm), FILL until symbol 12, so that several steps of L/16 land before TRACK, and the fitted delay wrapping in Q8.24. The plain cases add a second resampler output in the cycle after every adjustment, and the ``_gaps`` cases give one output in six cycles on average with a stall of 2,400 cycles in every gap
+     - the same with offsets of +1,100.37 and -1,023.61 samples at 8K with the 1,024 prefix (±5 ppm) and -48.71 and +47.29 samples at 4K with the 192 prefix (-2 and +5 ppm), FILL until symbol 12 in 8K and 14 in 4K, so that several steps of L/16 land before TRACK (at 4K a few quarter steps too, which must not move the restart symbol) and, in 8K, more of them after it, and the fitted delay wrapping in Q8.24. The plain cases add a second resampler output in the cycle after every adjustment, and the ``_gaps`` cases give one output in six cycles on average with a stall of 2,400 cycles in every gap
 

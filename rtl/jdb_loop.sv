@@ -836,7 +836,7 @@ module jdb_loop
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      restart_valid_r <= 1'b0;
+      restart_valid_r  <= 1'b0;
       restart_symbol_r <= '0;
     end else begin
       restart_valid_r <= pulled;
