@@ -662,6 +662,7 @@ struct FillCase {
     int restart;
     int move_after;
     int moved;
+    bool with_done;
 };
 
 static void run_fill_wait(std::mt19937& rng, const FillCase& c) {
@@ -671,17 +672,21 @@ static void run_fill_wait(std::mt19937& rng, const FillCase& c) {
     dut->i_restart_valid = 0;
     dut->i_restart_symbol = 0;
     int epoch_passes = 0;
-    auto pass_done = [&](int m) {
+    // A move can also reach channel control together with the end of a pass, whose
+    // symbol always lies before the new restart symbol
+    auto pass_done = [&](int m, int move_to) {
         dut->i_p2_symbol = (uint16_t)m;
         dut->i_p2_bank = 1;
-        for (int i = 0; i < 6; i++) tick();
+        for (int i = 0; i < 5; i++) tick();
+        if (move_to > 0) dut->i_restart_symbol = (uint16_t)move_to;
+        tick();
         dut->i_p2_done = 1;
         tick();
         for (int i = 0; i < 4; i++) tick();
         epoch_passes++;
     };
 
-    pass_done(100);
+    pass_done(100, 0);
     CHECK(dut->o_state == JDB_CH_PILOT_LOCK, "pilot lock after the first pass, state %d", dut->o_state);
     dut->i_lock = 1;
     tick();
@@ -697,14 +702,19 @@ static void run_fill_wait(std::mt19937& rng, const FillCase& c) {
     for (int m = 101; m < 140 && !track; m++) {
         CHECK(dut->o_state == JDB_CH_FILL, "symbol %d: state %d in the fill wait", m, dut->o_state);
         const bool cut = epoch_passes >= period + 6;
-        pass_done(m);
+        const bool move_now = c.with_done && m == c.move_after;
+        pass_done(m, move_now ? c.moved : 0);
         fill++;
+        if (move_now) {
+            restart = c.moved;
+            settled = 0;
+        }
         if (m >= restart) settled++;
         track = fill >= period && (settled >= period || cut);
         const int want = track ? JDB_CH_TRACK : JDB_CH_FILL;
         CHECK(dut->o_state == want, "restart %d moved to %d: symbol %d gives state %d, model %d", c.restart,
               c.moved, m, dut->o_state, want);
-        if (m == c.move_after) {
+        if (!c.with_done && m == c.move_after) {
             restart = c.moved;
             settled = 0;
             dut->i_restart_symbol = (uint16_t)c.moved;
@@ -716,9 +726,10 @@ static void run_fill_wait(std::mt19937& rng, const FillCase& c) {
 }
 
 static void test_fill_wait(std::mt19937& rng) {
-    run_fill_wait(rng, {102, 0, 0});
-    run_fill_wait(rng, {102, 104, 105});
-    run_fill_wait(rng, {102, 109, 110});
+    run_fill_wait(rng, {102, 0, 0, false});
+    run_fill_wait(rng, {102, 104, 105, false});
+    run_fill_wait(rng, {102, 109, 110, false});
+    run_fill_wait(rng, {102, 104, 106, true});
 }
 
 int main(int argc, char** argv) {
