@@ -47,7 +47,8 @@ a full turn equal to 2 to the power of the angle width.
      - 12
    * - ``jdb_eq_derot``
      - pass-2 bin rotation by phase, slope and backoff ramp
-     - ``iq18_t`` bins, ``fit_t`` phase in turns × 2^32, delay in Q8.24 samples
+     - ``iq18_t`` bins, ``fit_t`` phase in turns × 2^32, delay in Q13.19 samples
+       modulo 8,192
      - 15
    * - ``jdb_ram_sp``, ``jdb_rf_1r1w``
      - single-port RAM, one-read one-write register file
@@ -89,7 +90,7 @@ the worst error it saw.
      - 0.93 LSB
    * - ``jdb_eq_derot``
      - \|v\| × 1.25e-5 + 1 LSB
-     - 2.29 LSB at full scale
+     - 2.27 LSB at full scale
 
 Two of these deserve a note. With the default 16 iterations the rotator's residual
 angle is about 3e-5 rad, which is already comparable to one LSB of an 18-bit angle,
@@ -148,15 +149,17 @@ At ``i_p2_start`` the block captures the mode and backoff from ``i_p2_tag`` and 
 and delay from ``i_fit``. A beat in the same cycle as ``i_p2_start`` already uses the new
 values. For subcarrier k, with f = k - N/2, the bin is turned by
 
-   -(phase / 2^32 + delay × f / (N × 2^24)) + backoff × f / N turns.
+   -(phase / 2^32 + delay × f / (N × 2^19)) + backoff × f / N turns.
 
-We hold the angle in turns × 2^37. At capture, D = backoff × 2^24 - delay and the
-negated phase are formed, and the angle of each beat is -phase × 2^5 + D × f', where
-f' is f in 8K and 2f in 4K, a 13-bit value taken straight from the index bits. D × f'
-is needed modulo 2^37 only, so it is split into two narrow multiplies (19 × 13 and
-18 × 13) in one stage, and two further stages add the phase and the upper partial
-product into a 20-bit angle. An 18-iteration rotator follows. Because the angle comes
-from the index of each beat, gaps in the stream and the order of the beats do not
+We hold the angle in turns × 2^32. At capture, D = backoff × 2^19 - delay and the
+negated phase are formed, and the angle of each beat is -phase + D × f', where f' is f
+in 8K and 2f in 4K, a 13-bit value taken straight from the index bits. D is formed in
+32 bits and wraps modulo 8,192 samples like the delay. A wrap changes D × f' by a
+multiple of 2^32, a whole number of turns, so the rotation is exact for a delay of any
+size. D × f' is needed modulo 2^32 only, so it is split into two narrow multiplies
+(19 × 13 and 14 × 13) in one stage, and two further stages add the phase and the upper
+partial product into a 20-bit angle. An 18-iteration rotator follows. Because the angle
+comes from the index of each beat, gaps in the stream and the order of the beats do not
 matter. Pad beats leave with a zero bin, and every other beat field and ``o_info`` pass
 through unchanged, 15 cycles later.
 
@@ -202,4 +205,7 @@ Verification
 ``make test-common`` builds each block in Verilator with assertions on and runs it
 against double-precision or exact integer models written from the definitions above.
 The CORDICs and the multiplier are run at two parameter sets each, and the RAM wrappers
-with flops and with macro models that scramble their output between reads.
+with flops and with macro models that scramble their output between reads. The pass-2
+derotator runs 16 symbols in both modes, with delays of a few samples, full-range words,
+delays of 200 to 900 samples, and four such delays moved by whole multiples of N beyond
+the word's range, which the model takes unwrapped.

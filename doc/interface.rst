@@ -523,7 +523,7 @@ The reset values lock the 4K and 8K links without any live setting written. A fi
    * - 0x130
      - ``FIT_DELAY``
      - RO
-     - [31:0] unwrapped phase slope
+     - [31:0] tracked delay (phase slope), signed OFDM samples Q13.19, wrapping modulo 8,192 samples
    * - 0x134
      - ``WINDOW_ALIGN``
      - RO

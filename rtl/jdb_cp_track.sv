@@ -2,7 +2,9 @@
 // the symbol's CP list we read the bin and the estimator store at the same subcarrier,
 // take the angle of bin * conj(H) against the prediction from the previous symbol, and
 // sum the weighted terms of the 2x2 least-squares system, one pilot per cycle. The solve
-// gives the change against the prediction, which is added to the unwrapped phase and delay.
+// gives the change against the prediction, which is added to the unwrapped phase and to
+// the delay. The delay is signed Q13.19 and wraps modulo 8,192 samples, which the pass-2
+// derotation cannot tell apart, so it can take up any alignment total.
 module jdb_cp_track
   import jdb_pkg::*;
 #(
@@ -39,8 +41,9 @@ module jdb_cp_track
   localparam int W_W = 16;
   localparam int Z_W = 32;
   localparam int Z_SHIFT = 4;
-  localparam int SLOPE_W = 26;
-  localparam int RAMP_W = SLOPE_W + 5;
+  localparam int DELAY_FRAC = 19;
+  localparam int SLOPE_W = 31;
+  localparam int SLOPE_FRAC = SLOPE_W - 32 + DELAY_FRAC;
   localparam int TERM_W = W_W + 9;
   localparam int WIDE_W = 44;
   localparam int SUM_W = 32;
@@ -111,7 +114,7 @@ module jdb_cp_track
   sym_num_t symbol_r;
   logic [P1_RD_LATENCY-1:0] list_pipe_r;
 
-  // Unwrapped state and prediction
+  // Accumulators and prediction
   turn32_t phase_r;
   logic signed [31:0] delay_r;
   logic started_r;
@@ -120,7 +123,7 @@ module jdb_cp_track
   logic [PREFIX_W-1:0] backoff_r;
   angle_t pred_angle;
   logic signed [SLOPE_W-1:0] pred_slope;
-  logic signed [RAMP_W-1:0] ramp_slope_r;
+  logic signed [SLOPE_W-1:0] ramp_slope_r;
 
   // Bin and store reads
   logic rd_en_r;
@@ -175,7 +178,7 @@ module jdb_cp_track
 
   // Prediction at the pilot, from the product bits at the angle's scale
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [X_W+RAMP_W-1:0] slope_prod_r;
+  logic signed [X_W+SLOPE_W-1:0] slope_prod_r;
   /* verilator lint_on UNUSEDSIGNAL */
   angle_t pred_r;
 
@@ -296,9 +299,11 @@ module jdb_cp_track
 
   // The store holds bins with the backoff ramp removed by pass 2, so the raw bins here
   // still carry it against the store. We take it out of the prediction, not out of the
-  // fit, because the loops must only see the timing error.
+  // fit, because the loops must only see the timing error. The slope wraps modulo 8,192
+  // samples like the delay. A wrap moves the product below by whole turns only, because
+  // x times 2^14 is even in both modes.
   always_ff @(posedge i_clk) begin
-    ramp_slope_r <= RAMP_W'(pred_slope) - $signed({2'b00, backoff_r, (SLOPE_W - 8)'(0)});
+    ramp_slope_r <= pred_slope - SLOPE_W'({backoff_r, SLOPE_FRAC'(0)});
   end
 
   assign o_cp_rd_en   = (state_r == CP_LIST);

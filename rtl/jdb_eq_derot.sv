@@ -2,7 +2,8 @@
 // phase, its delay slope and the window backoff, and each bin k is then turned by
 // -(phase + delay f / N) + backoff f / N turns, where f = k - N/2. The angle is formed
 // from the bin's own index with two narrow multiplies, so gaps and pads in the beat
-// stream need no bookkeeping, and a CORDIC does the rotation.
+// stream need no bookkeeping, and a CORDIC does the rotation. The slope wraps modulo
+// 8,192 samples with the delay, which changes the angle by whole turns only.
 module jdb_eq_derot
   import jdb_pkg::*;
 #(
@@ -25,19 +26,17 @@ module jdb_eq_derot
     output sc_info_t o_info
 );
 
-  // Angles are held in turns x 2^ACC_W: 2^32 per turn for the phase, and 2^5 more
-  // so that the delay slope over an 8K symbol stays exact.
-  localparam int ACC_W = 37;
-  localparam int DELAY_FRAC = 24;
+  // Angles are held in turns x 2^32, which keeps the Q13.19 slope over an 8K symbol exact
+  localparam int ACC_W = 32;
+  localparam int DELAY_FRAC = 19;
   localparam int FREQ_W = 13;
-  localparam int LOW_W = 19;
+  localparam int LOW_W = 18;
   localparam int HIGH_W = ACC_W - LOW_W;
   localparam int LOW_PROD_W = LOW_W + FREQ_W + 1;
   localparam int BIN_W = 18;
 
   // Half an angle LSB and the one that completes the phase negation
-  localparam logic [ACC_W-1:0] OFFSET_ROUND = (ACC_W'(1) << (ACC_W - ANGLE_W - 1)) +
-                                              (ACC_W'(1) << (ACC_W - 32));
+  localparam logic [ACC_W-1:0] OFFSET_ROUND = (ACC_W'(1) << (ACC_W - ANGLE_W - 1)) + ACC_W'(1);
 
   typedef logic signed [ACC_W-1:0] acc_t;
 
@@ -86,7 +85,7 @@ module jdb_eq_derot
   always_ff @(posedge i_clk) begin
     if (i_p2_start) begin
       slope_r  <= acc_t'({i_p2_tag.backoff, DELAY_FRAC'(0)}) - acc_t'(i_fit.delay);
-      offset_r <= acc_t'({~i_fit.phase, 5'd0}) + OFFSET_ROUND;
+      offset_r <= acc_t'(~i_fit.phase) + OFFSET_ROUND;
       mode_r   <= i_p2_tag.mode;
     end
   end

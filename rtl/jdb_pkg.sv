@@ -167,7 +167,8 @@ package jdb_pkg;
     logic [31:0] rdata;
   } tbus_rsp_t;
 
-  // Per-symbol result of the continuous-pilot fit (pass 1)
+  // Per-symbol result of the continuous-pilot fit (pass 1). The phases are turns x 2^32,
+  // the delays signed Q13.19 samples that wrap modulo 8,192 samples.
   typedef struct packed {
     logic valid;
     logic ok;

@@ -37,7 +37,8 @@ module jdb_track_solve #(
   localparam int MANT_W = 18;
   localparam int RECIP_EXP_W = $clog2(N_W + 1);
   localparam int PHASE_SHIFT = 8;
-  localparam int DELAY_SHIFT = 16;
+  localparam int DELAY_SHIFT = 21;
+  localparam int RESID_B_SHIFT = 18;
   localparam int RESID_SHIFT = 22;
   localparam int LOSS_SHIFT = 19;
   localparam logic [16:0] QUALITY_ONE = 17'h1_0000;
@@ -311,7 +312,7 @@ module jdb_track_solve #(
         mul_b = B_W'(norm_b);
       end
       OP_B_T1: begin
-        mul_a = A_W'(delay_r >>> 2);
+        mul_a = A_W'(b_prod_r >>> RESID_B_SHIFT);
         mul_b = B_W'(norm_b);
       end
       default: begin
@@ -396,7 +397,8 @@ module jdb_track_solve #(
     end
   end
 
-  // Phase in turns times 2^32 and delay in samples times 2^24
+  // Phase in turns times 2^32 and delay in samples times 2^19. The residual's b T1 takes
+  // b times 2^22 from the product itself, so the quality keeps its precision.
   assign phase_wide = a_prod_r >>> PHASE_SHIFT;
   assign delay_wide = b_prod_r >>> DELAY_SHIFT;
 

@@ -22,7 +22,7 @@ struct Symbol {
   bool mode_8k;
   unsigned backoff;
   uint32_t phase;
-  int32_t delay;
+  int64_t delay;  // samples x 2^19, not wrapped; the fit word is its low 32 bits
 };
 
 struct Expected {
@@ -128,22 +128,37 @@ int main(int argc, char **argv) {
   }
   dut->i_rst_n = 1;
 
-  for (int symbol_count = 0; symbol_count < 10; ++symbol_count) {
+  for (int symbol_count = 0; symbol_count < 16; ++symbol_count) {
     Symbol symbol;
     symbol.mode_8k = symbol_count % 2;
     symbol.backoff = (symbol_count < 2) ? 0 : static_cast<unsigned>(rng() % 2048);
     symbol.phase = static_cast<uint32_t>(rng());
-    // Realistic delays of a few samples, then full-range words
-    symbol.delay = (symbol_count < 6) ? static_cast<int32_t>(tb::random_signed(rng, 28))
-                                      : static_cast<int32_t>(rng());
     const int n = symbol.mode_8k ? 8192 : 4096;
+
+    // Delays of a few samples, full-range words, then several hundred samples. The last
+    // four add whole multiples of N, which the wrapped word must not tell apart.
+    if (symbol_count < 6) {
+      symbol.delay = tb::random_signed(rng, 23);
+    } else if (symbol_count < 10) {
+      symbol.delay = static_cast<int32_t>(rng());
+    } else {
+      const int64_t hundreds = 200 + static_cast<int64_t>(rng() % 700);
+      symbol.delay = (hundreds << 19) + static_cast<int64_t>(rng() % (1u << 19));
+      if (symbol_count % 4 >= 2) symbol.delay = -symbol.delay;
+      if (symbol_count >= 12) {
+        symbol.delay += static_cast<int64_t>(symbol_count % 2 ? 1 : -3) * n << 19;
+      }
+    }
+    std::printf("  symbol %d: %s, delay %.6f samples, backoff %u\n", symbol_count,
+                symbol.mode_8k ? "8K" : "4K", std::ldexp(double(symbol.delay), -19),
+                symbol.backoff);
 
     // Start alone, or in the cycle of the first beat
     const bool start_with_beat = rng() % 2;
     set_field(dut->i_p2_tag, kTagBackoffLsb, 11, symbol.backoff);
     set_field(dut->i_p2_tag, kTagModeLsb, 1, symbol.mode_8k);
     set_field(dut->i_fit, kFitPhaseLsb, 32, symbol.phase);
-    set_field(dut->i_fit, kFitDelayLsb, 32, static_cast<uint32_t>(symbol.delay));
+    set_field(dut->i_fit, kFitDelayLsb, 32, static_cast<uint32_t>(symbol.delay & 0xffffffff));
     dut->i_p2_start = 1;
     if (!start_with_beat) {
       dut->i_beat = 0;
@@ -178,7 +193,7 @@ int main(int argc, char **argv) {
 
       const double f = k - n / 2;
       const double turns = -(symbol.phase / 4294967296.0 +
-                             symbol.delay * f / (n * 16777216.0)) +
+                             std::ldexp(double(symbol.delay), -19) * f / n) +
                            f * symbol.backoff / n;
       const double theta = 2.0 * tb::kPi * tb::wrap_turns(turns);
       queue.push_back({cycle + kLatency, side, info, pad,

@@ -61,12 +61,17 @@ uint32_t to_turn32(double turns) {
   return static_cast<uint32_t>(static_cast<int64_t>(std::llround(wrap_turn(turns) * 4294967296.0)));
 }
 
-uint32_t to_q24(double samples) {
-  return static_cast<uint32_t>(static_cast<int32_t>(std::llround(samples * 16777216.0)));
+// Delays are signed Q13.19 samples and wrap modulo 8,192 samples
+constexpr double kDelayWrap = 8192.0;
+
+double wrap_samples(double d) { return d - kDelayWrap * std::floor(d / kDelayWrap + 0.5); }
+
+uint32_t to_q19(double samples) {
+  return static_cast<uint32_t>(std::llround(std::ldexp(wrap_samples(samples), 19)));
 }
 
 double from_turn32(uint32_t v) { return static_cast<int32_t>(v) / 4294967296.0; }
-double from_q24(uint32_t v) { return static_cast<int32_t>(v) / 16777216.0; }
+double from_q19(uint32_t v) { return std::ldexp(static_cast<int32_t>(v), -19); }
 
 // Weight of a pilot as the Tracking page defines it: |H|^2 shifted right by 18 bits and
 // saturated to 16 bits
@@ -150,7 +155,7 @@ Fit model_fit(const std::vector<Pilot>& pilots, const std::vector<int>& bin_re,
   const double solve_a = (1.0 + mag_a) * std::ldexp(1.0, -23) + mag_a * std::ldexp(1.0, -16);
   const double solve_b = (1.0 + mag_b) * std::ldexp(1.0, -23) + mag_b * std::ldexp(1.0, -16);
   fit.bound_phase = res_a + sum_a + solve_a + std::ldexp(1.0, -32);
-  fit.bound_delay = res_b + sum_b + solve_b + std::ldexp(1.0, -24);
+  fit.bound_delay = res_b + sum_b + solve_b + std::ldexp(1.0, -19);
   return fit;
 }
 
@@ -332,34 +337,74 @@ int main(int argc, char** argv) {
   for (int i = 0; i < 4; i++) tick();
 
   // Symbols: a drifting phase and delay, one symbol without estimates, one poor prediction,
-  // one noisy symbol for the quality and, last, strong estimates that saturate the weights
-  const int symbols = 11;
+  // one noisy symbol for the quality and strong estimates that saturate the weights
+  const int first_walk = 11;
+  const int max_symbols = 200;
   const double tol_quality = 200;
   double true_phase = 0.05, true_delay = 0.2;
   double model_phase = 0, model_delay = 0;
   bool started = false;
   double carried_phase = 0, carried_delay = 0;
   uint32_t hw_phase_prev = 0;
+  uint32_t hw_delay_prev = 0;
   int failures = 0;
   int schedules_checked = 0;
   std::vector<Pilot> store = list;
 
-  for (int s = 0; s < symbols; s++) {
+  // Then the windows walk as the alignment moves them: to +700 samples in jumps of 16 to
+  // 64, to -700, then in jumps of 1,000 until the delay word has wrapped, and last a few
+  // symbols of drift alone. The prediction carries every jump, on the Q8.24 grid of the
+  // alignment steps. One symbol of the walk has no estimates and follows the prediction.
+  enum class Walk { kUp, kDown, kWrap, kHold, kEnd };
+  Walk walk = Walk::kUp;
+  int hold_left = 3;
+  auto walk_jump = [&](double delay) {
+    double jump = 0.0;
+    switch (walk) {
+      case Walk::kUp:
+        jump = std::min(16.0 + 48.0 * uni(rng), 700.0 - delay);
+        if (delay + jump >= 700.0) walk = Walk::kDown;
+        break;
+      case Walk::kDown:
+        jump = std::max(-16.0 - 48.0 * uni(rng), -700.0 - delay);
+        if (delay + jump <= -700.0) walk = Walk::kWrap;
+        break;
+      case Walk::kWrap:
+        jump = -1000.0 + uni(rng);
+        if (delay + jump < -kDelayWrap / 2 - 300.0) walk = Walk::kHold;
+        break;
+      default:
+        if (--hold_left == 0) walk = Walk::kEnd;
+        break;
+    }
+    return std::ldexp(std::round(std::ldexp(jump, 24)), -24);
+  };
+
+  int symbols = 0;
+  for (int s = 0; s < max_symbols && walk != Walk::kEnd; s++) {
+    symbols = s + 1;
     double dphase = 0.07 + 0.01 * gauss(rng);
     double ddelay = 0.09 + 0.02 * gauss(rng);
+    double jump = (s >= first_walk) ? walk_jump(true_delay) : 0.0;
     true_phase += dphase;
-    true_delay += ddelay;
+    true_delay += ddelay + jump;
     double pred_phase = (s == 6) ? 0.0 : 0.07;
-    double pred_delay = (s == 6) ? 0.0 : 0.09;
+    double pred_delay = (s == 6) ? 0.0 : 0.09 + jump;
     if (s == 0) {
       pred_phase = 0.0;
       pred_delay = 0.0;
     }
-    bool no_store = (s == 4);
+    bool no_store = (s == 4) || (s == first_walk + 5);
     if (s == 10) {
       for (Pilot& p : list) {
         p.est_re = clamp18(12.0 * p.est_re);
         p.est_im = clamp18(12.0 * p.est_im);
+      }
+    }
+    if (s == first_walk) {
+      for (Pilot& p : list) {
+        p.est_re = store[&p - &list[0]].est_re;
+        p.est_im = store[&p - &list[0]].est_im;
       }
     }
     for (Pilot& p : list) p.est_valid = no_store ? false : store[&p - &list[0]].est_valid;
@@ -382,9 +427,9 @@ int main(int argc, char** argv) {
     }
 
     uint32_t pred_phase_word = to_turn32(pred_phase);
-    uint32_t pred_delay_word = to_q24(pred_delay);
+    uint32_t pred_delay_word = to_q19(pred_delay);
     Fit expect = model_fit(pilots, bin_re, bin_im, n, model_phase + from_turn32(pred_phase_word),
-                           model_delay + from_q24(pred_delay_word), started);
+                           model_delay + from_q19(pred_delay_word), started);
 
     top->i_pred_phase = pred_phase_word;
     top->i_pred_delay = pred_delay_word;
@@ -406,16 +451,22 @@ int main(int argc, char** argv) {
     }
 
     double hw_phase = from_turn32(top->o_fit_phase);
-    double hw_delay = from_q24(top->o_fit_delay);
+    double hw_delay = from_q19(top->o_fit_delay);
     double phase_err = wrap_turn(hw_phase - expect.phase);
-    double delay_err = hw_delay - expect.delay;
+    double delay_err = wrap_samples(hw_delay - expect.delay);
     double quality_err = double(top->o_fit_quality) - expect.quality;
-    bool delta_ok = static_cast<uint32_t>(top->o_fit_phase - hw_phase_prev) == top->o_fit_phase_delta;
+    bool delta_ok = static_cast<uint32_t>(top->o_fit_phase - hw_phase_prev) == top->o_fit_phase_delta &&
+                    static_cast<uint32_t>(top->o_fit_delay - hw_delay_prev) == top->o_fit_delay_delta;
 
     // A failed fit follows the prediction from the hardware's own last result, so it
     // keeps the error bound of that result
     double tol_phase = expect.ok ? expect.bound_phase : carried_phase;
     double tol_delay = expect.ok ? expect.bound_delay : carried_delay;
+
+    // The delay change against the model's, within the bounds of both fits
+    double delta_err =
+        wrap_samples(from_q19(top->o_fit_delay_delta) - (expect.delay - model_delay));
+    bool delay_delta_ok = std::fabs(delta_err) <= tol_delay + carried_delay;
 
     // Solve schedule, on full solves and on those stopped by the pilot count
     bool enough_pilots = expect.weighted >= kMinPilots;
@@ -431,15 +482,17 @@ int main(int argc, char** argv) {
     bool bound_ok = std::isfinite(tol_phase) && std::isfinite(tol_delay);
     bool bad = (bool(top->o_fit_ok) != expect.ok) || !bound_ok ||
                !(std::fabs(phase_err) <= tol_phase) || !(std::fabs(delay_err) <= tol_delay) ||
-               !delta_ok || top->o_fit_symbol != 100 + s ||
+               !delta_ok || !delay_delta_ok || top->o_fit_symbol != 100 + s ||
                (expect.ok && std::fabs(quality_err) > tol_quality) || !schedule_ok;
     std::printf("%s symbol %d: ok %d/%d phase %.6f (%.2e of %.2e) delay %.6f (%.2e of %.2e) "
-                "quality %u/%.0f, %d cycles, solve %ld/%d\n",
+                "change %.6f (%.2e) quality %u/%.0f, %d cycles, solve %ld/%d\n",
                 bad ? "FAIL" : "pass", s, top->o_fit_ok, expect.ok, hw_phase, phase_err, tol_phase,
-                hw_delay, delay_err, tol_delay, top->o_fit_quality, expect.quality, cycles,
-                solve_latency, solve_cycles(enough_pilots));
+                hw_delay, delay_err, tol_delay, from_q19(top->o_fit_delay_delta), delta_err,
+                top->o_fit_quality, expect.quality, cycles, solve_latency,
+                solve_cycles(enough_pilots));
     failures += bad;
     hw_phase_prev = top->o_fit_phase;
+    hw_delay_prev = top->o_fit_delay;
     model_phase = expect.phase;
     model_delay = expect.delay;
     started = started || expect.ok;
@@ -450,6 +503,10 @@ int main(int argc, char** argv) {
 
   top->final();
   delete top;
+  if (walk != Walk::kEnd) {
+    std::printf("FAIL: the walk did not finish in %d symbols\n", max_symbols);
+    return 1;
+  }
   if (schedules_checked < symbols / 2) {
     std::printf("FAIL: solve schedule checked on %d of %d symbols\n", schedules_checked, symbols);
     return 1;
