@@ -68,7 +68,7 @@ The angle of z is the symbol's phase at that pilot against the store, in turns. 
 
    r = \mathrm{wrap}\bigl(\arg z - (\phi_{m-1} + p_\phi) - (\tau_{m-1} + p_\tau - \beta)\, x\bigr)
 
-Here φ and τ are the unwrapped phase (turns) and delay (samples) of the previous symbol, p is the prediction from the loops and β is the window backoff from the tag. Pass 2 removes the backoff ramp before the store is updated, so the raw bins read here carry a ramp of -β·x turns against the store. It is taken out of the prediction only and never reaches φ, τ or the loops. With weights w = \|H\|² (zero where the store has no valid entry or reports the pilot as an outlier, as described in "Channel estimator, equalizer and output", Store) we solve the weighted least-squares fit r ≈ a + b·x:
+Here φ is the unwrapped phase (turns) and τ the delay (samples) of the previous symbol, p is the prediction from the loops and β is the window backoff from the tag. Pass 2 removes the backoff ramp before the store is updated, so the raw bins read here carry a ramp of -β·x turns against the store. It is taken out of the prediction only and never reaches φ, τ or the loops. With weights w = \|H\|² (zero where the store has no valid entry or reports the pilot as an outlier, as described in "Channel estimator, equalizer and output", Store) we solve the weighted least-squares fit r ≈ a + b·x:
 
 .. math::
 
@@ -78,6 +78,8 @@ Here φ and τ are the unwrapped phase (turns) and delay (samples) of the previo
    S_j = \sum w x^j, \quad T_j = \sum w x^j r
 
 and add the result to the accumulators: φ_m = φ_{m-1} + p_φ + a and τ_m = τ_{m-1} + p_τ + b. Pass 2 then derotates subcarrier k by exp(-j2π(φ_m + (τ_m - β) f/N)), so the store stays in the derotated domain and the residual of the next symbol is one symbol's drift.
+
+Because pass 2 keeps the store frame fixed, τ also takes up every window alignment step, and the alignment can move the windows by up to ±1,024 samples. We therefore keep τ in signed Q13.19 samples and let the 32-bit word wrap, so it holds τ modulo 8,192 samples. Nothing is lost by the wrap. With f an integer, the derotation depends on τ - β only modulo N, and N divides 8,192 in both modes. Pass 1 forms the predicted slope τ_{m-1} + p_τ - β in 31 bits (Q13.18), which wraps in the same way, and x·2^14 is even, so a wrap moves the predicted angle at every pilot by whole turns. The prediction p_τ and the solve's b are small and never wrap. ``delay_delta`` is the difference of two wrapped words and is exact as long as the true change stays below 4,096 samples. For example, a delay that walks to -4,700 samples reads +3,492 samples, and pass 2 turns every bin exactly as it would for -4,700.
 
 The fit quality is taken from the weighted residual left by the fit, σ² = (Q - a T_0 - b T_1) / S_0 with Q = Σ w r², in turns²:
 
@@ -101,7 +103,7 @@ The fit is ``ok`` when at least four pilots have a nonzero weight, the determina
    * - ``phase``, ``phase_delta``
      - turns × 2^32, signed
    * - ``delay``, ``delay_delta``
-     - OFDM samples, signed Q8.24
+     - OFDM samples, signed Q13.19, modulo 8,192 samples
    * - ``quality``
      - unsigned, as above
    * - ``ok``
@@ -137,9 +139,9 @@ Sums. For n weighted pilots, in weight units, S_0 is exact, S_1 and T_0 are off 
 
 where \|a\| and \|b\| are taken 2^-18 larger to cover the truncated prediction.
 
-Solve. The products are exact. Flooring the determinant into [2^23, 2^24) and the numerators with it adds (1 + \|a\|) · 2^-23. The reciprocal is within one LSB of its mantissa (same page, Accuracy), which is at least 2^16, and adds \|a\| · 2^-16. The delay takes \|b\| in both. The output floors add 2^-32 turn to the phase and 2^-24 sample to the delay.
+Solve. The products are exact. Flooring the determinant into [2^23, 2^24) and the numerators with it adds (1 + \|a\|) · 2^-23. The reciprocal is within one LSB of its mantissa (same page, Accuracy), which is at least 2^16, and adds \|a\| · 2^-16. The delay takes \|b\| in both. The output floors add 2^-32 turn to the phase and 2^-19 sample, the LSB of the delay word, to the delay. The wrap of the delay adds no error, so the delay is compared with the model modulo 8,192 samples.
 
-The bound is the sum of the three parts. A fit that fails follows the prediction from the last result, so it keeps that result's bound. For 78 weighted pilots with weights of 16 to 1,024 in 4K mode, the bound is about 3.9e-5 turn and 2.6e-4 sample, and the rounded terms make up most of the delay part (1.8e-4 sample). The same pilots with estimates 12 times stronger, most of them at the saturated weight, give 2.1e-5 turn and 8.2e-5 sample, where the residuals dominate. ``make test-tracking`` computes the bound for every symbol from the double-precision sums of its model and checks the phase and delay against it. Over its 24 runs the largest errors were 13% of the phase bound and 10% of the delay bound. The quality is checked to within 200 of the model, a figure without such a derivation.
+The bound is the sum of the three parts. A fit that fails follows the prediction from the last result, so it keeps that result's bound. For 78 weighted pilots with weights of 16 to 1,024 in 4K mode, the bound is about 3.9e-5 turn and 2.6e-4 sample, and the rounded terms make up most of the delay part (1.8e-4 sample). The same pilots with estimates 12 times stronger, most of them at the saturated weight, give 2.1e-5 turn and 8.4e-5 sample, where the residuals dominate. ``make test-tracking`` computes the bound for every symbol from the double-precision sums of its model and checks the phase and delay against it. Over its 24 runs (1,750 fits) the largest errors were 13% of the phase bound and 12% of the delay bound. The quality is checked to within 200 of the model, a figure without such a derivation.
 
 Area
 ~~~~
@@ -185,7 +187,7 @@ Area
      - reciprocals of S_0 and of the determinant
      - No, one block for both.
 
-No register array of the unit belongs behind a RAM wrapper. The largest one is the angle pipe, 12 stages of 32 bits, which is read at one place and is far below the size from which ``jdb_rf_1r1w`` uses a macro. The solve keeps its NORM, DET and RESID states as idle cycles, so a full solve still takes 42 cycles. A copy of the ``test-tracking`` testbench that prints the fit words gives the same words on all 24 runs before and after the changes, and ``e2e_4k_cp192`` and ``reset_values_8k`` keep their beat digests (637c74c85b47b92b and f8e6174b6d094276).
+No register array of the unit belongs behind a RAM wrapper. The largest one is the angle pipe, 12 stages of 32 bits, which is read at one place and is far below the size from which ``jdb_rf_1r1w`` uses a macro. The solve keeps its NORM, DET and RESID states as idle cycles, so a full solve still takes 42 cycles. A copy of the ``test-tracking`` testbench that prints the fit words gives the same words on all 24 runs before and after the changes, and ``e2e_4k_cp192`` and ``reset_values_8k`` keep their beat digests (637c74c85b47b92b and f8e6174b6d094276). The figures in this section were taken before the delay moved to Q13.19 and have not been measured since. That change keeps the widths of the ramp register and of its product.
 
 Pilot lock
 ----------
@@ -501,7 +503,7 @@ All fields are live settings, used from the cycle after they are written.
 Verification
 ------------
 
-``make test-tracking`` runs the pass-1 fit against a double-precision weighted least-squares model in the testbench, in 4K and 8K mode. Each run has 96 pilots with random references, 10 % excluded pilots carrying random bins, 10 % missing store entries, ten symbols with a drifting phase that wraps past half a turn, a symbol with no valid store entries, a symbol with a poor prediction and a noisy symbol. The fit must match the model within 2·10^-5 turn in phase, 10^-4 sample in delay and 200 in quality, with the same ``ok``.
+``make test-tracking`` runs the pass-1 fit against a double-precision weighted least-squares model in the testbench, in 4K and 8K mode. Each run has 96 pilots with random references, 10 % excluded pilots carrying random bins, 10 % missing store entries, ten symbols with a drifting phase that wraps past half a turn, a symbol with no valid store entries, a symbol with a poor prediction and a noisy symbol. The delay then walks as the window alignment would move it, with the prediction carrying every jump: to +700 samples and back to -700 in jumps of 16 to 64 samples a symbol, then in jumps of about 1,000 samples until the delay word has wrapped past -4,096, then three symbols of drift alone. One symbol of the walk has no valid store entries and follows the prediction. The phase and delay must lie within the bound of the fixed-point section above, the delay modulo 8,192 samples, and ``delay_delta`` within the bounds of both fits of the model's change. The quality must be within 200 and ``ok`` the same.
 
 ``make test-lock`` drives ``jdb_pilot_lock`` with pass-2 streams built from an OFDM symbol's bins in 4K mode: continuous pilots and scattered pilots boosted by 6 dB, PLC, data cells, guard and in-band exclusions and noise at 30 dB, with random gaps between beats and random values on idle beats. Symbols are windowed two ahead of pass 2, so two symbols of the old NCO generation follow every correction. A testbench model of the rules above predicts every symbol's correction, lock and loss. The cases are:
 
