@@ -37,7 +37,8 @@ module jdb_track_solve #(
   localparam int MANT_W = 18;
   localparam int RECIP_EXP_W = $clog2(N_W + 1);
   localparam int PHASE_SHIFT = 8;
-  localparam int DELAY_SHIFT = 16;
+  localparam int DELAY_SHIFT = 21;
+  localparam int RESID_B_SHIFT = 18;
   localparam int RESID_SHIFT = 22;
   localparam int LOSS_SHIFT = 19;
   localparam logic [16:0] QUALITY_ONE = 17'h1_0000;
@@ -127,6 +128,7 @@ module jdb_track_solve #(
   logic [N_W-1:0] recip_x;
   logic recip_out_valid;
   logic [MANT_W-1:0] recip_mant;
+  // Both operands are normalized, so the exponent is known without it
   /* verilator lint_off UNUSEDSIGNAL */
   logic [RECIP_EXP_W-1:0] recip_shift;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -139,7 +141,7 @@ module jdb_track_solve #(
   prod_t a_prod_r;
   prod_t b_prod_r;
   prod_t loss_r;
-  // The range checks use the head of the phase; the delay is bounded by its numerator
+  // The range checks use the head of the phase, and the delay is bounded by its numerator
   /* verilator lint_off UNUSEDSIGNAL */
   prod_t phase_wide;
   prod_t delay_wide;
@@ -310,7 +312,7 @@ module jdb_track_solve #(
         mul_b = B_W'(norm_b);
       end
       OP_B_T1: begin
-        mul_a = A_W'(delay_r >>> 2);
+        mul_a = A_W'(b_prod_r >>> RESID_B_SHIFT);
         mul_b = B_W'(norm_b);
       end
       default: begin
@@ -395,7 +397,8 @@ module jdb_track_solve #(
     end
   end
 
-  // Phase in turns times 2^32 and delay in samples times 2^24
+  // Phase in turns times 2^32 and delay in samples times 2^19. The residual's b T1 takes
+  // b times 2^22 from the product itself, so the quality keeps its precision.
   assign phase_wide = a_prod_r >>> PHASE_SHIFT;
   assign delay_wide = b_prod_r >>> DELAY_SHIFT;
 
