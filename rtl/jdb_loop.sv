@@ -74,6 +74,9 @@ module jdb_loop
   localparam int HISTORY_DEPTH = 4;
   localparam int HISTORY_PTR_W = $clog2(HISTORY_DEPTH);
   localparam int ADJ_TO_ERR_SHIFT = 7;
+  localparam int TIM_WIDE_W = WORD_W + FIT_FRAC - DELAY_FRAC;
+  localparam logic signed [TIM_WIDE_W-1:0] TIM_MAX = TIM_WIDE_W'(32'sh7FFF_FFFF);
+  localparam logic signed [TIM_WIDE_W-1:0] TIM_MIN = TIM_WIDE_W'(32'sh8000_0000);
   localparam bit COMPENSATE = (APPLY_4K > 0) || (APPLY_8K > 0);
 
   // The scan of the corrections in flight also reads every kept alignment step
@@ -188,6 +191,9 @@ module jdb_loop
   word_t p1_jump;
   word_t fit_jump_r;
   word_t fit_delta_r;
+  word_t fit_delay_r;
+  logic signed [TIM_WIDE_W-1:0] tim_wide_r;
+  word_t tim_word;
   logic fit_ok_r;
   logic piece_valid;
   word_t piece;
@@ -201,6 +207,9 @@ module jdb_loop
   sym_num_t restart_symbol_r;
 
   // Frequency pull-in
+  sym_num_t last_fit_symbol_r;
+  logic last_fit_seen_r;
+  logic drift_single_r;
   logic [LENGTH_W-1:0] length;
   logic [RECIP_W-1:0] recip;
   word_t err_drift_r;
@@ -387,8 +396,8 @@ module jdb_loop
   always_ff @(posedge i_clk) begin
     if (fit_take) begin
       err_car_r <= i_fit.phase_delta;
-      err_tim_r <= -i_fit.delay;
-      err_drift_r <= -i_fit.delay_delta;
+      fit_delay_r <= i_fit.delay;
+      err_drift_r <= -(i_fit.delay_delta <<< (FIT_FRAC - DELAY_FRAC));
       fit_symbol_r <= i_fit.symbol;
       freq_before_r <= freq_r;
     end
@@ -409,21 +418,34 @@ module jdb_loop
     end
 
     // The pull-in measures the drift without the alignment and the phase step that
-    // landed on this symbol
+    // landed on this symbol. The drift and the jump both wrap at 128 samples in Q8.24,
+    // which leaves their difference exact while the drift stays under 64 samples.
     if ((loop_state_r == LOOP_COMP) && (comp_index_r == '0)) begin
-      err_drift_r <= err_drift_r - fit_jump_r;
+      err_drift_r <= err_drift_r - to_fit(fit_jump_r);
     end
     if (loop_state_r == LOOP_COMP_MUL) begin
       err_drift_r <= sat_add(err_drift_r, comp_drift_r);
     end
 
-    // The product arrives three cycles after LOOP_COMP_MUL, so comp_tim_r is ready. The
-    // fitted delay wraps at 128 samples and the alignment total does not, so we subtract
-    // modulo that range, where the difference is always small.
-    comp_tim_r <= (comp_adj_r >>> ADJ_TO_ERR_SHIFT) + align_landed;
+    // The product arrives three cycles after LOOP_COMP_MUL, so tim_wide_r and comp_tim_r
+    // are ready. The fitted delay wraps at 8,192 samples and the alignment total does not,
+    // so the difference is taken in Q13.24, where it wraps the same way, and saturates to
+    // the loop word.
+    tim_wide_r <= -{fit_delay_r, (FIT_FRAC - DELAY_FRAC)'(0)}
+        - {align_landed[WORD_W-1], align_landed, (FIT_FRAC - ALIGN_FRAC)'(0)};
+    comp_tim_r <= comp_adj_r >>> ADJ_TO_ERR_SHIFT;
     if ((loop_state_r == LOOP_COMP_WAIT) && prod_valid) begin
       err_car_r <= err_car_r - prod[WORD_W-1:0];
-      err_tim_r <= err_tim_r - comp_tim_r;
+      err_tim_r <= sat_sub(tim_word, comp_tim_r);
+    end
+  end
+
+  always_comb begin
+    tim_word = tim_wide_r[WORD_W-1:0];
+    if (tim_wide_r > TIM_MAX) begin
+      tim_word = TIM_MAX[WORD_W-1:0];
+    end else if (tim_wide_r < TIM_MIN) begin
+      tim_word = TIM_MIN[WORD_W-1:0];
     end
   end
 
@@ -713,6 +735,7 @@ module jdb_loop
       .i_clear        (align_clear),
       .i_mode         (mode_r),
       .i_prefix       (prefix_r),
+      .i_backoff      (i_bank_cfg[i_next_bank].backoff),
       .i_fill         (i_state == CH_FILL),
       .i_busy         (align_busy),
       .i_window_end   (i_window_end),
@@ -760,6 +783,22 @@ module jdb_loop
     end
   end
 
+  // Pass 1 fits against the previous fit, so a drift spans one symbol only when the fit
+  // before it had the symbol just before
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !locked) begin
+      last_fit_seen_r <= 1'b0;
+      last_fit_symbol_r <= '0;
+      drift_single_r <= 1'b0;
+    end else if (i_fit.valid) begin
+      last_fit_seen_r <= 1'b1;
+      last_fit_symbol_r <= i_fit.symbol;
+      if (fit_take) begin
+        drift_single_r <= last_fit_seen_r && (i_fit.symbol == last_fit_symbol_r + 1'b1);
+      end
+    end
+  end
+
   assign length = {mode_r == FFT_8K, mode_r == FFT_4K, 1'b0, prefix_r};
   assign drift_valid = (loop_state_r == LOOP_COMP_WAIT) && prod_valid;
   assign update_end = (loop_state_r == LOOP_STEP);
@@ -774,6 +813,7 @@ module jdb_loop
       .i_gear        (gear_r),
       .i_fit_take    (fit_take),
       .i_drift       (err_drift_r),
+      .i_drift_single(drift_single_r),
       .i_drift_valid (drift_valid),
       .i_update_end  (update_end),
       .i_apply_symbol(apply_symbol),
@@ -788,9 +828,9 @@ module jdb_loop
       .o_pull_symbol (pull_symbol)
   );
 
-  // Prediction for the next symbol's fit. The delay prediction is the drift without the
-  // alignment, and jdb_loop_align adds what landed between the window of the previous
-  // pass 1 and this one.
+  // Prediction for the next symbol's fit, in the fit's Q13.19. The delay prediction is the
+  // drift without the alignment, and jdb_loop_align adds what landed between the window
+  // of the previous pass 1 and this one.
   always_ff @(posedge i_clk) begin
     if (i_fit.valid) begin
       fit_jump_r <= p1_jump;
@@ -813,7 +853,7 @@ module jdb_loop
         pred_phase_r <= i_fit.phase_delta;
       end
       if (fit_ok_r) begin
-        pred_delay_r <= fit_delta_r + fit_jump_r;
+        pred_delay_r <= fit_delta_r + (fit_jump_r >>> (ALIGN_FRAC - DELAY_FRAC));
       end
     end
   end

@@ -3,7 +3,7 @@
 // number of symbols later, and the step is kept after it lands. The kept steps give the loop
 // the alignment still in flight for the symbol it fits, and give pass 1 the jump that
 // landed between its window and the previous pass 1's, so the prediction holds the drift only.
-// Steps and totals are Q12.20 samples. What goes back to the fit's Q8.24 wraps with it.
+// Steps and totals are Q12.20 samples, and the prediction is in the fit's Q13.19.
 module jdb_loop_align
   import jdb_pkg::*;
   import jdb_loop_pkg::*;
@@ -16,6 +16,7 @@ module jdb_loop_align
     input logic i_clear,
     input fft_mode_e i_mode,
     input logic [PREFIX_W-1:0] i_prefix,
+    input logic [PREFIX_W-1:0] i_backoff,
     input logic i_fill,
     input logic i_busy,
     input logic i_window_end,
@@ -53,6 +54,7 @@ module jdb_loop_align
 
   typedef struct packed {
     logic valid;
+    logic outside;
     sym_num_t target;
     loop_word_t amount;
     loop_word_t total;
@@ -60,6 +62,8 @@ module jdb_loop_align
 
   // Measurement and issue
   loop_word_t align_max_r;
+  loop_word_t margin_r;
+  logic align_outside_r;
   logic align_take;
   logic align_req_r;
   loop_word_t align_offset_r;
@@ -107,7 +111,7 @@ module jdb_loop_align
   loop_word_t p1_landed_r;
   loop_word_t p1_jump_r;
 
-  // Landing above one sample in FILL
+  // Landing from outside the margin in FILL
   logic jump_valid_r;
   sym_num_t jump_symbol_r;
 
@@ -126,8 +130,10 @@ module jdb_loop_align
     end
   end
 
+  // The margin is the backoff, or one sample if that is larger
   always_ff @(posedge i_clk) begin
     align_max_r <= loop_word_t'(i_prefix) <<< MAX_SHIFT;
+    margin_r <= (i_backoff == '0) ? ALIGN_FULL : loop_word_t'(i_backoff) <<< ALIGN_FRAC;
   end
 
   always_ff @(posedge i_clk) begin
@@ -165,6 +171,7 @@ module jdb_loop_align
       // Step and target
       if (align_diff_r) begin
         align_step_valid_r <= (align_remain_r > ALIGN_DEAD) || (align_remain_r < -ALIGN_DEAD);
+        align_outside_r <= (align_remain_r > margin_r) || (align_remain_r < -margin_r);
         if (align_remain_r > align_max_r) begin
           align_step_r <= align_max_r;
         end else if (align_remain_r < -align_max_r) begin
@@ -208,6 +215,7 @@ module jdb_loop_align
       if (align_write) begin
         align_wr_r <= align_wr_r + 1'b1;
         align_r[align_wr_r].valid <= 1'b1;
+        align_r[align_wr_r].outside <= align_outside_r;
         align_r[align_wr_r].target <= align_target_final;
         align_r[align_wr_r].amount <= align_step_r;
         align_r[align_wr_r].total <= sat_add(align_issued_r, align_step_r);
@@ -241,14 +249,15 @@ module jdb_loop_align
     end
   end
 
-  // A landing of more than one sample before TRACK means the store entries written from
-  // the windows before it no longer match, so the estimator restarts from the next symbol
+  // The remainder a step was issued from is how far the windows sat from the target just
+  // before it lands, because every earlier step has landed by then. Beyond the margin the
+  // windows took in intersymbol interference, and the store entries written from them
+  // must go, so a landing in FILL restarts the estimator from the next symbol.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       jump_valid_r  <= 1'b0;
       jump_symbol_r <= '0;
-    end else if (align_land && i_fill
-        && ((align_head_amount > ALIGN_FULL) || (align_head_amount < -ALIGN_FULL))) begin
+    end else if (align_land && i_fill && align_r[align_land_r].outside) begin
       jump_valid_r  <= 1'b1;
       jump_symbol_r <= i_window_symbol + 1'b1;
     end
@@ -287,21 +296,20 @@ module jdb_loop_align
     end
   end
 
-  // The jumps go to the prediction in the fit's format. The fit's delay wraps at 128
-  // samples, so the prediction is formed modulo that as well.
+  // The jumps go to the prediction in the fit's Q13.19, which wraps at 8,192 samples
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < ALIGN_DEPTH; i++) begin
       entry_jump_r[i] <= sat_sub(align_r[i].total, p1_landed_r);
-      entry_pred_r[i] <= i_pred_delay - to_fit(entry_jump_r[i]);
+      entry_pred_r[i] <= i_pred_delay - (entry_jump_r[i] >>> (ALIGN_FRAC - DELAY_FRAC));
     end
     base_jump_r <= sat_sub(align_base_r, p1_landed_r);
-    base_pred_r <= i_pred_delay - to_fit(base_jump_r);
+    base_pred_r <= i_pred_delay - (base_jump_r >>> (ALIGN_FRAC - DELAY_FRAC));
   end
 
   assign o_land = align_land;
   assign o_land_amount = to_fit(align_head_amount);
-  assign o_landed = to_fit(align_landed_r);
-  assign o_p1_jump = to_fit(p1_jump_r);
+  assign o_landed = align_landed_r;
+  assign o_p1_jump = p1_jump_r;
   assign o_pred_delay = p1_pred;
   assign o_total = align_landed_total_r;
   assign o_jump_valid = jump_valid_r;

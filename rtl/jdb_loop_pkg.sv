@@ -8,8 +8,11 @@ package jdb_loop_pkg;
   localparam int ALIGN_DEPTH = 8;
   localparam int ALIGN_PTR_W = $clog2(ALIGN_DEPTH);
 
-  // Fractional bits of the fitted delay and of the alignment offsets, steps and totals
+  // Fractional bits of the timing error words (Q8.24, wrapping at 128 samples), of the
+  // fitted delay and its prediction (Q13.19, wrapping at 8,192 samples) and of the
+  // alignment offsets, steps and totals (Q12.20)
   localparam int FIT_FRAC = 24;
+  localparam int DELAY_FRAC = 19;
   localparam int ALIGN_FRAC = 20;
 
   // Symbol length N + L in output samples and its reciprocal 2^32 / (N + L)
@@ -58,7 +61,7 @@ package jdb_loop_pkg;
     return sum[LOOP_WORD_W-1:0];
   endfunction
 
-  // Alignment word in the fit's format, modulo the fit's range
+  // Alignment word as a timing error word, modulo 128 samples
   function automatic loop_word_t to_fit(input loop_word_t value);
     return value <<< (FIT_FRAC - ALIGN_FRAC);
   endfunction

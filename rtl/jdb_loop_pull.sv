@@ -4,7 +4,8 @@
 // clock has stepped. That fit catches up at once, from its own drift, and the next fit adds
 // the remainder, because the step may have come in the middle of the first fit's symbol.
 // The pull-in and its refinement place the windows the same way. The fits whose windows
-// still precede the landing then make no timing update. The drift is scaled by the
+// still precede the landing then make no timing update. A fit after a symbol without a
+// pass carries the drift of several symbols and never starts a catch-up. The drift is scaled by the
 // reciprocal of the symbol length, found here by restoring division.
 module jdb_loop_pull
   import jdb_pkg::*;
@@ -19,6 +20,7 @@ module jdb_loop_pull
     input logic i_gear,
     input logic i_fit_take,
     input loop_word_t i_drift,
+    input logic i_drift_single,
     input logic i_drift_valid,
     input logic i_update_end,
     input sym_num_t i_apply_symbol,
@@ -91,7 +93,7 @@ module jdb_loop_pull
 
   // Every flag names the update under way, from its drift to its last step. No catch-up
   // starts while a sequence is under way, whose fits still see the old rate.
-  assign repull_over = i_gear && (repull_hold_r == '0) && !remain_next_r
+  assign repull_over = i_gear && i_drift_single && (repull_hold_r == '0) && !remain_next_r
       && (quiet_count_r == '0) && ((i_drift > REPULL_DRIFT) || (i_drift < -REPULL_DRIFT));
 
   always_ff @(posedge i_clk) begin

@@ -47,6 +47,23 @@ int64_t floor_shift(int64_t value, int shift) { return value >> shift; }
 
 int32_t wrap32(int64_t value) { return static_cast<int32_t>(static_cast<uint32_t>(value)); }
 
+// Fit delays are Q13.19 samples wrapping at 8,192, the loop's timing words Q8.24 and the
+// alignment totals Q12.20. The timing error is -delay less the landed alignment modulo
+// 8,192 samples, saturated to the word. The drift and the jump wrap at 128 samples.
+constexpr double kDelayScale = 524288.0;
+
+int64_t timing_error(int32_t delay, int64_t landed) {
+  const int64_t range = int64_t(1) << 37;
+  int64_t wide = (-int64_t(delay) * 32 - landed * 16) % range;
+  if (wide >= range / 2) wide -= range;
+  if (wide < -range / 2) wide += range;
+  return std::max<int64_t>(INT32_MIN, std::min<int64_t>(INT32_MAX, wide));
+}
+
+int64_t drift_error(int32_t delay_delta, int64_t jump) {
+  return wrap32(-int64_t(delay_delta) * 32 - jump * 16);
+}
+
 // One loop update from the tracking document, on the block's own previous outputs
 struct LoopModel {
   static constexpr int64_t kPieceMax = 0xE00000;
@@ -71,10 +88,9 @@ struct LoopModel {
   };
 
   Out update(const Settings& s, bool track, int64_t freq_prev, int64_t step_prev,
-             int32_t phase_delta, int32_t delay_delta, int32_t delay) {
+             int32_t phase_delta, int64_t drift, int64_t e_tim, bool single) {
     const Gains& g = track ? s.track : s.acq;
     const int64_t e_car = phase_delta;
-    const int64_t e_tim = -int64_t(delay);
     const int64_t integral = freq_prev - prop + floor_shift(g.car_ki * e_car, 24);
     prop = floor_shift(g.car_kp * e_car, 24);
     Out out;
@@ -82,21 +98,20 @@ struct LoopModel {
     int64_t tim_int = step_prev - kStepNominal - couple;
     const int64_t length = (s.mode_8k ? 8192 : 4096) + s.prefix;
     const int64_t recip = (int64_t(1) << 32) / length;
-    const int64_t drift = -int64_t(delay_delta);
 
     // In the tracking gear a drift beyond 1/16 sample per symbol catches up at once: the
     // step moves by the drift and the phase step takes out the error, the drift of the
     // windows before the landing and the half window the fit measures at. The next fit adds
     // the remainder, the fits after it up to the landing make no timing update, and no
     // catch-up follows for eight fits. The pull-in and its refinement place the windows the
-    // same way.
+    // same way. A drift over several symbols, after one without a pass, never catches up.
     auto clamp_adj = [](int64_t error) {
       return std::max(-kPieceMax, std::min(kPieceMax, error)) * 128;
     };
     const int64_t half = floor_shift(drift * recip, s.mode_8k ? 20 : 21);
     out.adj = floor_shift(g.tim_kp * e_tim, 9);
     if (repull_hold > 0) repull_hold--;
-    const bool over = track && repull_hold == 0 && !remain_next && quiet == 0 &&
+    const bool over = track && single && repull_hold == 0 && !remain_next && quiet == 0 &&
                       std::llabs(drift) > (int64_t(1) << 20);
     if (over || (!track && !pulled)) {
       repull_amount = floor_shift(drift * recip, 25);
@@ -145,7 +160,7 @@ class Bench {
     dut_->i_clk = 0;
     dut_->i_rst_n = 0;
     dut_->i_state = kSearch;
-    // Every cycle is a window end of symbol 0 unless a case drives the windows itself
+    // Every cycle is a window end unless a case drives the windows itself
     dut_->i_window_end = 1;
     dut_->i_window_symbol = 0;
     apply_settings();
@@ -242,6 +257,13 @@ class Bench {
     dut_->i_fit_delay_delta = static_cast<uint32_t>(delay_delta);
     dut_->i_fit_phase = static_cast<uint32_t>(phase);
     dut_->i_fit_delay = static_cast<uint32_t>(delay);
+    // Symbols count up, and the free-running window ends follow the fitted symbol
+    dut_->i_fit_symbol = next_symbol_;
+    dut_->i_window_symbol = next_symbol_;
+    const bool locked_now = dut_->i_state == kFill || dut_->i_state == kTrack;
+    const bool single = locked_now && last_symbol_ >= 0 && next_symbol_ == last_symbol_ + 1;
+    last_symbol_ = locked_now ? next_symbol_ : -1;
+    next_symbol_++;
     tick();
     dut_->i_fit_valid = 0;
     idle(kSymbolCycles);
@@ -257,7 +279,8 @@ class Bench {
       return true;
     }
     const LoopModel::Out want =
-        model_.update(s_, use_track_gains, freq_prev, step_prev, phase_delta, delay_delta, delay);
+        model_.update(s_, use_track_gains, freq_prev, step_prev, phase_delta, drift_error(delay_delta, 0),
+                      timing_error(delay, 0), single);
     char why[200];
     if (std::llabs(freq() - want.freq) > 2) {
       std::snprintf(why, sizeof why, "frequency %lld, model %lld", (long long)freq(),
@@ -303,6 +326,8 @@ class Bench {
   LoopModel model_;
   std::string failure_;
   long cycles_ = 0;
+  int next_symbol_ = 0;
+  int last_symbol_ = -1;
   long nco_steps_ = 0;
   long adj_pulses_ = 0;
   int64_t last_adj_ = 0;
@@ -462,8 +487,8 @@ bool closed_loop(const std::string& name, Bench& bench, Plant& plant, int symbol
     const int32_t phase_word = wrap32(std::llround((phase - std::round(phase)) * kTwo32));
     const int32_t delta_word = wrap32(std::llround((phase_delta - std::round(phase_delta)) * kTwo32));
     const long adj_count = bench.adj_pulses();
-    if (!bench.fit(ok, quality, delta_word, wrap32(std::llround(delay_delta * 16777216.0)),
-                   phase_word, wrap32(std::llround(delay * 16777216.0)), track_gains,
+    if (!bench.fit(ok, quality, delta_word, wrap32(std::llround(delay_delta * kDelayScale)),
+                   phase_word, wrap32(std::llround(delay * kDelayScale)), track_gains,
                    ok && !low)) {
       return report(name, false, "symbol " + std::to_string(m) + ": " + bench.failure());
     }
@@ -583,7 +608,7 @@ bool test_gear(const std::string& name) {
       return report(name, false, "gear " + std::to_string(bench.gear()) + " after " +
                                      std::to_string(f) + " fits");
     }
-    if (!bench.fit(true, 60000, small(bench.rng()), 0, 0, small(bench.rng()) >> 4,
+    if (!bench.fit(true, 60000, small(bench.rng()), 0, 0, small(bench.rng()) >> 9,
                    f >= s.gear_count, true)) {
       return report(name, false, "fit " + std::to_string(f) + ": " + bench.failure());
     }
@@ -607,7 +632,9 @@ struct AlignModel {
   int delay_symbols = 0;
   int64_t issued = 0;
   int last_target = -1;
+  int64_t margin = kFull;
   std::map<int, int64_t> by_target;
+  std::map<int, int64_t> remain_by_target;
 
   void measure(int symbol, int64_t offset, int last_window_end) {
     const int64_t remain = offset - issued;
@@ -623,6 +650,7 @@ struct AlignModel {
     int target = std::max(symbol + delay_symbols, last_target + 1);
     target = std::max(target, last_window_end + 1);
     by_target[target] = step;
+    remain_by_target[target] = remain;
     issued += step;
     last_target = target;
   }
@@ -641,8 +669,13 @@ struct AlignModel {
     return it == by_target.end() ? 0 : it->second;
   }
 
-  // In the fit's Q8.24, which wraps at 128 samples
-  static int64_t to_fit(int64_t value) { return wrap32(value * 16); }
+  // A step landing from windows further than the margin (the backoff, at least one
+  // sample) from the target restarts the estimator in FILL. Every earlier step has landed
+  // by then, so that distance is the remainder the step was issued from.
+  bool restarts(int target) const {
+    const auto it = remain_by_target.find(target);
+    return it != remain_by_target.end() && std::llabs(it->second) > margin;
+  }
 
   // Resampler pieces in input samples Q2.30, positive later, so a late window moves back
   std::vector<int64_t> pieces(int target) const {
@@ -670,6 +703,9 @@ struct AlignCase {
   double ppm;
   Input input;
   int track_from;
+  int backoff;
+  // Restarts from alignment landings: -1 any number, 0 none, 1 at least one
+  int want_restarts;
 };
 
 // Alignment in closed loop: windows late by a fixed offset in the store frame, a clock
@@ -703,10 +739,12 @@ bool test_align(const std::string& name, const AlignCase& c) {
   AlignModel align;
   align.delay_symbols = mode_8k ? 2 : 4;
   align.max_step = int64_t(prefix) << 16;
+  align.margin = c.backoff > 0 ? int64_t(c.backoff) << 20 : AlignModel::kFull;
   LoopModel loop;
   char why[240];
 
   d.i_window_end = 0;
+  d.i_backoff = c.backoff;
   bench.set_state(kSearch);
   bench.idle(4);
   bench.acq_found(mode_8k, 0);
@@ -720,6 +758,7 @@ bool test_align(const std::string& name, const AlignCase& c) {
   int fits = 0;
   int64_t clean_pred = 0;
   int last_pass = -1;
+  int last_fit = -1;
   bool prop_pending = false;
   LoopModel::Out prop_want{};
   double late_sq = 0.0;
@@ -824,9 +863,9 @@ bool test_align(const std::string& name, const AlignCase& c) {
         return report(name, false, why);
       }
 
-      // A landing above one sample before TRACK moves the restart past its window. The pull
-      // of the first fit lands on symbol 0 here (no lead), so the restart is at least 1.
-      if (m < c.track_from && std::llabs(align.amount(m - 1)) > AlignModel::kFull) {
+      // A landing from beyond the margin before TRACK moves the restart past its window. The
+      // pull of the first fit lands on symbol 0 here (no lead), so the restart is at least 1.
+      if (m < c.track_from && align.restarts(m - 1)) {
         restart = std::max(restart, m);
         restarts++;
       }
@@ -849,11 +888,10 @@ bool test_align(const std::string& name, const AlignCase& c) {
 
     // Pass 1 of symbol m: the prediction is the drift plus every jump that landed since
     // the window of the previous pass
-    const int64_t jump = AlignModel::to_fit(align.landed_before(m) -
-                                            (last_pass < 0 ? 0 : align.landed_before(last_pass)));
+    const int64_t jump = align.landed_before(m) - (last_pass < 0 ? 0 : align.landed_before(last_pass));
     d.i_p1_symbol = m;
     bench.idle(2);
-    const int64_t want_pred = wrap32(clean_pred - jump);
+    const int64_t want_pred = wrap32(clean_pred - floor_shift(jump, 1));
     if (int64_t(int32_t(d.o_pred_delay)) != want_pred) {
       std::snprintf(why, sizeof why, "symbol %d: prediction %d, model %lld", m, int32_t(d.o_pred_delay),
                     (long long)want_pred);
@@ -864,14 +902,16 @@ bool test_align(const std::string& name, const AlignCase& c) {
     d.i_p1_start = 0;
     last_pass = m;
 
-    // Fit of symbol m against the store frame set by symbol 0, in Q8.24, which wraps
+    // Fit of symbol m against the store frame set by symbol 0, in Q13.19
     const double delay = -(tau - tau_ref) + 0.002 * noise(bench.rng());
     const double delay_delta = delay - last_delay;
     last_delay = delay;
-    const int32_t delay_word = wrap32(std::llround(delay * 16777216.0));
-    const int32_t delta_word = wrap32(std::llround(delay_delta * 16777216.0));
+    const int32_t delay_word = wrap32(std::llround(delay * kDelayScale));
+    const int32_t delta_word = wrap32(std::llround(delay_delta * kDelayScale));
     const bool ok = m < 3 || percent(bench.rng()) >= 5;
     const bool track = fits >= s.gear_count;
+    const bool single = last_fit >= 0 && m == last_fit + 1;
+    last_fit = m;
     const int64_t freq_prev = bench.freq();
     const int64_t step_prev = bench.step();
     d.i_fit_valid = 1;
@@ -888,11 +928,10 @@ bool test_align(const std::string& name, const AlignCase& c) {
     fits++;
     if (ok) {
       // The loop sees the fit without the alignment that had landed by its window
-      const int64_t landed = AlignModel::to_fit(align.landed_before(m));
-      prop_want = loop.update(s, track, freq_prev, step_prev, 0, wrap32(int64_t(delta_word) + jump),
-                              wrap32(int64_t(delay_word) + landed));
+      prop_want = loop.update(s, track, freq_prev, step_prev, 0, drift_error(delta_word, jump),
+                              timing_error(delay_word, align.landed_before(m)), single);
       prop_pending = true;
-      clean_pred = wrap32(int64_t(delta_word) + jump);
+      clean_pred = wrap32(int64_t(delta_word) + floor_shift(jump, 1));
     }
 
     // Alignment measurement of symbol m, or of an older symbol to force a late target
@@ -923,6 +962,8 @@ bool test_align(const std::string& name, const AlignCase& c) {
               name.c_str(), int32_t(d.o_align_total) / 1048576.0, c.offset, pieces_seen, late_rms, late_count,
               restarts, most_adjustments, min_margin);
   if (pieces_seen < 10) return report(name, false, "alignment hardly split");
+  if (c.want_restarts == 0 && restarts != 0) return report(name, false, "a landing inside the margin restarted");
+  if (c.want_restarts == 1 && restarts == 0) return report(name, false, "no restart for a landing beyond the margin");
   if (late_rms > 0.02) return report(name, false, "windows did not settle on the offset");
 
   bench.set_state(kSearch);
@@ -958,12 +999,15 @@ int main(int argc, char** argv) {
       {"loop_pull_4k_p10", [](const std::string& n) { return test_pull(n, false, 192, 10.0); }},
       {"loop_pull_4k_m10", [](const std::string& n) { return test_pull(n, false, 192, -10.0); }},
       {"loop_coupled_m10", [](const std::string& n) { return test_track(n, true, -10.0, 0.0, false); }},
-      {"loop_align_8k", [](const std::string& n) { return test_align(n, {true, 1024, 14.22, 5.0, Input::kPlain, 6}); }},
-      {"loop_align_4k", [](const std::string& n) { return test_align(n, {false, 192, -6.3, -5.0, Input::kPlain, 6}); }},
-      {"loop_align_far_8k", [](const std::string& n) { return test_align(n, {true, 1024, 1100.37, 5.0, Input::kDoubles, 12}); }},
-      {"loop_align_far_8k_gaps", [](const std::string& n) { return test_align(n, {true, 1024, -1023.61, -5.0, Input::kGaps, 12}); }},
-      {"loop_align_far_4k", [](const std::string& n) { return test_align(n, {false, 192, -48.71, -2.0, Input::kDoubles, 14}); }},
-      {"loop_align_far_4k_gaps", [](const std::string& n) { return test_align(n, {false, 192, 47.29, 5.0, Input::kGaps, 14}); }},
+      {"loop_align_8k", [](const std::string& n) { return test_align(n, {true, 1024, 14.22, 5.0, Input::kPlain, 6, 0, 1}); }},
+      {"loop_align_8k_inside", [](const std::string& n) { return test_align(n, {true, 1024, 14.22, 5.0, Input::kPlain, 6, 32, 0}); }},
+      {"loop_align_4k", [](const std::string& n) { return test_align(n, {false, 192, -6.3, -5.0, Input::kPlain, 6, 0, 1}); }},
+      {"loop_align_4k_inside", [](const std::string& n) { return test_align(n, {false, 192, -6.3, -5.0, Input::kPlain, 6, 8, 0}); }},
+      {"loop_align_4k_beyond", [](const std::string& n) { return test_align(n, {false, 192, -6.3, -5.0, Input::kPlain, 6, 4, 1}); }},
+      {"loop_align_far_8k", [](const std::string& n) { return test_align(n, {true, 1024, 1100.37, 5.0, Input::kDoubles, 12, 128, 1}); }},
+      {"loop_align_far_8k_gaps", [](const std::string& n) { return test_align(n, {true, 1024, -1023.61, -5.0, Input::kGaps, 12, 0, 1}); }},
+      {"loop_align_far_4k", [](const std::string& n) { return test_align(n, {false, 192, -48.71, -2.0, Input::kDoubles, 14, 0, 1}); }},
+      {"loop_align_far_4k_gaps", [](const std::string& n) { return test_align(n, {false, 192, 47.29, 5.0, Input::kGaps, 14, 16, 1}); }},
   };
   int failed = 0;
   for (const Case& c : cases) {
