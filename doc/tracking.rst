@@ -220,7 +220,7 @@ The carrier loop is a proportional-integral loop on the per-symbol phase change 
 
 On ``i_acq_found`` the frequency is set to ``cfo_angle``·2^16/N and on ``i_int_corr_valid`` the loop adds d·2^32/N. Both pulse ``o_nco_step``. The NCO phase adjustment is not used, because pass 2 removes every symbol's common phase.
 
-The timing loop works on the timing error e_t = -``delay`` (OFDM samples, Q8.24, positive when the symbol arrives late). The proportional part is a one-shot phase step of the resampler and the integral part moves its step:
+The timing loop works on the timing error e_t = -``delay``, positive when the symbol arrives late. The loop keeps its timing words in OFDM samples Q8.24, so e_t is the fitted delay shifted left by 5 bits and saturated to ±128 samples (the alignment below also enters here). The proportional part is a one-shot phase step of the resampler and the integral part moves its step:
 
 .. math::
 
@@ -230,14 +230,14 @@ The timing loop works on the timing error e_t = -``delay`` (OFDM samples, Q8.24,
 
 With ``COUPLE`` set, C = ``o_nco_freq``·``COUPLE_RATIO``/2^31 lets the step follow the carrier frequency, so that a carrier offset measured on the shared crystal is also taken out of the sampling rate. Otherwise C is zero. The timing integral stays active either way and takes up what the coupling misses.
 
-Left to the integral alone, a clock offset of 10 ppm takes tens of symbols to acquire, and the offset still left when the first symbols are output costs about 3.9·10^6·δ² of signal power (δ the offset as a fraction). We therefore pull the step in from the measured drift. On the first fit after lock that passes the rules above, in the acquisition gear, the step is set directly from that fit's ``delay_delta`` (the drift over one symbol, Q8.24 OFDM samples):
+Left to the integral alone, a clock offset of 10 ppm takes tens of symbols to acquire, and the offset still left when the first symbols are output costs about 3.9·10^6·δ² of signal power (δ the offset as a fraction). We therefore pull the step in from the measured drift. On the first fit after lock that passes the rules above, in the acquisition gear, the step is set directly from that fit's ``delay_delta`` (the drift over one symbol), taken into Q8.24 like e_t:
 
 .. math::
 
    \mathtt{o\_res\_step} = \mathtt{0x8000\_0000} - \frac{\mathtt{delay\_delta} \cdot R}{2^{25}},
    \qquad R = \left\lfloor \frac{2^{32}}{N + L} \right\rfloor
 
-The symbol length N + L is counted in output samples, and an input sample is half an output sample, which gives the factor 2^7 between the two formats. The integral is set to the new step offset less C, so the step is exactly the pulled value whether or not coupling is on. For example, at +10 ppm in 4K mode with the 192 prefix the drift is -0.0429 sample per symbol (``delay_delta`` = -719,407), R = 1,001,624, and the step becomes 0x8000_0000 + 21,474 (the true offset is 21,475).
+The symbol length N + L is counted in output samples, and an input sample is half an output sample, which gives the factor 2^7 between the two formats. The integral is set to the new step offset less C, so the step is exactly the pulled value whether or not coupling is on. For example, at +10 ppm in 4K mode with the 192 prefix the drift is -0.0429 sample per symbol (``delay_delta`` = -22,481 in Q13.19, -719,392 in Q8.24), R = 1,001,624, and the step becomes 0x8000_0000 + 21,474 (the true offset is 21,475).
 
 The first fill symbol finds the store empty, so its fit is not ok, and the first usable fit is measured against the store that this symbol's pass 2 wrote. Its ``delay_delta`` is therefore one symbol's drift between two windows at the nominal step. A single drift carries the noise of two fits, about 0.5 ppm rms at 4K with the testbench's 0.002 sample per fit, so the second usable fit, whose windows also ran at the nominal step, sets the step to the mean of its own product and the first one. Taking the pull on the first fit lands it one symbol earlier than waiting for two, and the refinement changes the step by a fraction of a ppm. Both updates also place the windows, with the phase steps of the clock-step catch-up below (the pull as the catch-up, the refinement as its remainder), so the first window after the landing starts in place rather than being walked in by the proportional part.
 
@@ -245,7 +245,7 @@ The loop reports the pull on ``o_pull_valid``, with the symbol whose window end 
 
 The pull-in and its refinement happen once per lock and are always on in the acquisition gear. Until the gear changes, the integral then holds its value and only the phase steps work on what timing error is left. Integrating that error would push the step off again by several ppm. The tracking gear runs the normal second-order loop from the pulled value. R comes from a restoring division of one bit per cycle, which restarts on ``i_acq_found`` with the found mode and prefix and finishes 33 cycles later, long before the first fit. The product uses the shared multiplier, so an update takes one cycle more.
 
-In the tracking gear the loop catches up when the clock steps. A usable fit whose drift d, taken without the phase step and the alignment that landed on its symbol, exceeds 1/16 sample per symbol (6.8 ppm at 8K with the 1,024 prefix, 14.6 ppm at 4K with the 192 prefix) moves the integral by the same product as the first pull-in, relative to the step in use, instead of its normal integral update. Its correction lands D symbols later like any other (see below), and until then every window still drifts by d. The fit also measures its window at the middle, half a window after the window start that the correction must put in place. The phase step of that update is therefore
+In the tracking gear the loop catches up when the clock steps. A usable fit that follows a fit of the symbol just before it, and whose drift d, taken without the phase step and the alignment that landed on its symbol, exceeds 1/16 sample per symbol (6.8 ppm at 8K with the 1,024 prefix, 14.6 ppm at 4K with the 192 prefix) moves the integral by the same product as the first pull-in, relative to the step in use, instead of its normal integral update. Its correction lands D symbols later like any other (see below), and until then every window still drifts by d. The fit also measures its window at the middle, half a window after the window start that the correction must put in place. The phase step of that update is therefore
 
 .. math::
 
@@ -253,7 +253,7 @@ In the tracking gear the loop catches up when the clock steps. A usable fit whos
 
 in place of the proportional part, so that the first window after the landing starts in place at the new rate. The second term is the pull product shifted right by 33 - log2 N instead of 25.
 
-The clock may have stepped in the middle of the fit's symbol, or in the symbol before, whose fit then stayed under the threshold. Either way d is only part of the new drift. The next usable fit therefore adds the remainder. The integral moves by the product of its drift d' less that of the first, and its phase step is e_t - d + (D + N/2(N + L))·d', where e_t is already taken without the first phase step in flight. The term -d is there because one window after the first landing runs with the first correction only. The fits after the remainder, up to the one whose window follows the first landing (D - 1 fits), make no timing update, because their errors are already accounted for. Both phase steps are limited to the 0.875 sample of a single resampler adjustment, which a 20 ppm step never reaches (at most about 0.7 sample at 8K with the 1,024 prefix). The integral holds for eight fits from the catch-up (``REPULL_HOLD``), and no further catch-up is allowed in that time, nor while the remainder or the quiet fits of the pull-in are still to come. In steady tracking the drift is a few thousandths of a sample, so the rule never fires on noise. For example, a step from -10 to +10 ppm at 8K with the 1,024 prefix gives a drift of about 0.18 sample per symbol.
+The clock may have stepped in the middle of the fit's symbol, or in the symbol before, whose fit then stayed under the threshold. Either way d is only part of the new drift. The next usable fit therefore adds the remainder. The integral moves by the product of its drift d' less that of the first, and its phase step is e_t - d + (D + N/2(N + L))·d', where e_t is already taken without the first phase step in flight. The term -d is there because one window after the first landing runs with the first correction only. The fits after the remainder, up to the one whose window follows the first landing (D - 1 fits), make no timing update, because their errors are already accounted for. Both phase steps are limited to the 0.875 sample of a single resampler adjustment, which a 20 ppm step never reaches (at most about 0.7 sample at 8K with the 1,024 prefix). The integral holds for eight fits from the catch-up (``REPULL_HOLD``), and no further catch-up is allowed in that time, nor while the remainder or the quiet fits of the pull-in are still to come. In steady tracking the drift is a few thousandths of a sample, so the rule never fires on noise. A fit after a symbol without a pass (a cut frame) measures the drift of two or more symbols, which a residual clock offset of a few ppm can push over the threshold, so such a fit never starts a catch-up and takes its normal update. For example, a step from -10 to +10 ppm at 8K with the 1,024 prefix gives a drift of about 0.18 sample per symbol.
 
 Counted from the symbol in which the step falls (symbol k), the windows of k + 1 and k + 2 are the first two that both run entirely at the new rate. By the fit of k + 2 at the latest the loop therefore has the whole drift, in the catch-up itself or in its remainder, as long as the whole drift is over the threshold. That correction lands at the window end of k + 2 + D, and the window of k + D + 3 is the first in place at the new rate. That is the fifth symbol after the step at 8K (D = 2) and the sixth at 4K (D = 3). When the step falls early in symbol k, the fit of k already catches up and the window of k + D + 2 is in place. A step whose drift stays under the threshold, below 6.8 ppm at 8K with the 1,024 prefix, is left to the proportional and integral parts.
 
@@ -313,9 +313,11 @@ A step that lands at the window end of symbol T moves the delay of symbol T + 1 
 * The timing error becomes e_t = -``delay`` - A(m), where A(m) is the sum of the steps with a target before symbol m. The loop finds it as A less the steps still in flight for m, which it reads from its last eight steps while it subtracts its own corrections in flight. The proportional and integral parts therefore only ever see the drift.
 * The pull-in's drift is taken without the steps that landed since the previous pass.
 
-The jumps and A(m) are turned into the fit's Q8.24 by a shift of 4 bits, and these sums are formed modulo 2^32, as the fit forms its own delay. The difference between the fitted delay and A(m) is always small, so e_t, the drift and the prediction are right even where the fitted delay has wrapped. Where every total stays within ±128 samples this gives the same words as saturating sums. Pass 1 and pass 2 themselves turn the bins by the fitted delay, which wraps at ±128 samples. A total beyond about ±120 samples therefore needs a wider fitted delay in the fit and in the pass-2 derotator.
+The fitted delay wraps modulo 8,192 samples (Pass 1 fit) and A(m) does not. e_t is therefore formed in 37 bits (Q13.24), where -``delay``·2^5 - A(m)·2^4 wraps exactly as the fitted delay does, and only then saturated to the loop word. The difference is always small, so e_t is right wherever the fitted delay has wrapped. For example, after a total A(m) of +1,100 samples, windows that have drifted 0.01 sample late read a fitted delay of -1,100.01 samples, and e_t is +0.01 sample. The prediction stays in Q13.19, and a jump enters it shifted right by one bit, so the prediction wraps with the fitted delay. The drift and the jump of one pass both wrap at 128 samples in Q8.24, which leaves their difference exact while the drift itself stays under 64 samples.
 
-A landing of more than one sample before TRACK also restarts the estimator. Entries learned while the windows were far from the path can carry intersymbol interference, which the averaging would keep for many pattern periods, and a step of more than a sample is taken as the sign that the windows were that far off. The loop therefore gives the estimator and channel control one restart symbol (``o_restart_symbol``, valid once the pull-in has been taken), which is the later of the first symbol after the pull-in's landing and the first symbol whose window follows the last such alignment landing. Up to the tracking gear, a pilot treats its entry as not fresh when it was last written before that symbol (Channel estimator page, Restart after lock), and channel control counts its FILL wait of one pattern period from it, with the same first-output limit. In TRACK a large step is not expected. If one lands, the output goes on and the store refreshes by its normal averaging.
+A step that lands in FILL from windows outside the intersymbol-interference-free part of the prefix also restarts the estimator. Entries learned from such windows carry intersymbol interference, which the averaging would keep for many pattern periods. We take the windows to be outside when they sat further from the target than the margin M just before the landing, where M is the window backoff of the current table bank (``backoff``), or one sample when the backoff is zero. Steps land in order, so that distance is the remainder r the step was issued from, and the rule is \|r\| > M. A step issued whole is its own remainder, so a correction of up to the backoff never restarts, and a larger one does. With a backoff of 32 samples, windows 14 samples late are moved without a restart. With a backoff of 8 samples they restart from the symbol after the landing. Of a far correction in steps of L/16, every step from beyond the margin restarts, and the last ones, inside it, do not. The rule is symmetric, although early windows keep clear of interference for the prefix less the backoff and the channel's spread, because the spread is not known here. The loop therefore gives the estimator and channel control one restart symbol (``o_restart_symbol``, valid once the pull-in has been taken), which is the later of the first symbol after the pull-in's landing and the first symbol whose window follows the last such alignment landing. Up to the tracking gear, a pilot treats its entry as not fresh when it was last written before that symbol (Channel estimator page, Restart after lock), and channel control counts its FILL wait of one pattern period from it, with the same first-output limit. In TRACK a large step is not expected. If one lands, the output goes on and the store refreshes by its normal averaging.
+
+The loops do not predict the common phase of a step. The windows move against the signal, and the NCO does not, so a step of S samples also turns the symbols that follow by c·S/N turn for a carrier offset of c subcarriers (0.0625 turn for 8 subcarriers and a 64-sample step at 8K). Pass 2 removes it from the bins with every symbol's phase, but the carrier loop takes it as the phase error of the symbol after the landing and moves the frequency by (K_p + K_i)/2^24 of it, which the following fits then walk back.
 
 Everything returns to zero on channel reset, on leaving FILL and TRACK, and on an acquisition result. The loop reports the total that has landed as ``o_align_total`` (OFDM samples, signed Q12.20, positive when the windows have moved earlier), and firmware reads it as ``WINDOW_ALIGN``.
 
@@ -560,6 +562,8 @@ Verification
      - ±10 ppm at 8K with the 1,024 prefix and at 4K with the 192 prefix: from the update on the second fit after lock, which refines the pull of the first, to the end of 60 symbols, the step stays within 0.5 ppm of the plant's clock
    * - ``loop_align_8k``, ``loop_align_4k``
      - windows late by 14.22 samples at 8K with the 1,024 prefix and +5 ppm, and early by 6.3 samples at 4K with the 192 prefix and -5 ppm, with measurement noise of ±0.01 sample, one measurement in ten not ok, six stale measurements whose window end has passed and two symbols without a pass: every adjustment after a window end against a testbench model of the alignment rules and of the loop (pieces exact, phase step within 1 LSB, step and frequency as above), at least three resampler outputs between adjustments, all before the next window, the prediction, ``o_align_total`` and the restart symbol exact, the windows within 0.02 sample RMS of the offset over the last 20 of 70 symbols, and zero after SEARCH
+   * - ``loop_align_8k_inside``, ``loop_align_4k_inside``, ``loop_align_4k_beyond``
+     - the same with backoffs of 32, 8 and 4 samples: the steps from inside the margin never move the restart symbol and the two inside cases must see no restart, and the beyond case must restart at the symbol after its landing. The fits of ``loop_align_4k_beyond`` after the two symbols without a pass see three symbols of drift, over 1/16 sample, which must not start a catch-up
    * - ``loop_align_far_8k``, ``_far_8k_gaps``, ``_far_4k``, ``_far_4k_gaps``
-     - the same with offsets of +1,100.37 and -1,023.61 samples at 8K with the 1,024 prefix (±5 ppm) and -48.71 and +47.29 samples at 4K with the 192 prefix (-2 and +5 ppm), FILL until symbol 12 in 8K and 14 in 4K, so that several steps of L/16 land before TRACK (at 4K a few quarter steps too, which must not move the restart symbol) and, in 8K, more of them after it, and the fitted delay wrapping in Q8.24. The plain cases add a second resampler output in the cycle after every adjustment, and the ``_gaps`` cases give one output in six cycles on average with a stall of 2,400 cycles in every gap
+     - the same with offsets of +1,100.37 and -1,023.61 samples at 8K with the 1,024 prefix (±5 ppm) and -48.71 and +47.29 samples at 4K with the 192 prefix (-2 and +5 ppm), backoffs of 128, 0, 0 and 16 samples, FILL until symbol 12 in 8K and 14 in 4K, so that several steps of L/16 land before TRACK (at 4K a few quarter steps too, which must not move the restart symbol, and at the 16-sample backoff the last whole step) and, in 8K, more of them after it. The fitted delay is Q13.19 and goes past ±128 samples, so e_t and the prediction are checked across the range where the old Q8.24 word wrapped. The plain cases add a second resampler output in the cycle after every adjustment, and the ``_gaps`` cases give one output in six cycles on average with a stall of 2,400 cycles in every gap
 

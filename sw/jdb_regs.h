@@ -140,6 +140,8 @@
 #define JDB_MER_MASK 0x0000FFFFu
 #define JDB_FIT_PHASE 0x12Cu
 #define JDB_FIT_DELAY 0x130u
+/* FIT_DELAY is signed OFDM samples, Q13.19, wrapping modulo 8,192 samples */
+#define JDB_FIT_DELAY_FRAC_BITS 19u
 #define JDB_WINDOW_ALIGN 0x134u
 /* WINDOW_ALIGN is signed OFDM samples, Q12.20 */
 #define JDB_WINDOW_ALIGN_FRAC_BITS 20u
