@@ -315,7 +315,7 @@ A step that lands at the window end of symbol T moves the delay of symbol T + 1 
 
 The fitted delay wraps modulo 8,192 samples (Pass 1 fit) and A(m) does not. e_t is therefore formed in 37 bits (Q13.24), where -``delay``·2^5 - A(m)·2^4 wraps exactly as the fitted delay does, and only then saturated to the loop word. The difference is always small, so e_t is right wherever the fitted delay has wrapped. For example, after a total A(m) of +1,100 samples, windows that have drifted 0.01 sample late read a fitted delay of -1,100.01 samples, and e_t is +0.01 sample. The prediction stays in Q13.19, and a jump enters it shifted right by one bit, so the prediction wraps with the fitted delay. The drift and the jump of one pass both wrap at 128 samples in Q8.24, which leaves their difference exact while the drift itself stays under 64 samples.
 
-A step that lands in FILL from windows outside the intersymbol-interference-free part of the prefix also restarts the estimator. Entries learned from such windows carry intersymbol interference, which the averaging would keep for many pattern periods. We take the windows to be outside when they sat further from the target than the margin M just before the landing, where M is the window backoff of the current table bank (``backoff``), or one sample when the backoff is zero. Steps land in order, so that distance is the remainder r the step was issued from, and the rule is \|r\| > M. A step issued whole is its own remainder, so a correction of up to the backoff never restarts, and a larger one does. With a backoff of 32 samples, windows 14 samples late are moved without a restart. With a backoff of 8 samples they restart from the symbol after the landing. Of a far correction in steps of L/16, every step from beyond the margin restarts, and the last ones, inside it, do not. The rule is symmetric, although early windows keep clear of interference for the prefix less the backoff and the channel's spread, because the spread is not known here. The loop therefore gives the estimator and channel control one restart symbol (``o_restart_symbol``, valid once the pull-in has been taken), which is the later of the first symbol after the pull-in's landing and the first symbol whose window follows the last such alignment landing. Up to the tracking gear, a pilot treats its entry as not fresh when it was last written before that symbol (Channel estimator page, Restart after lock), and channel control counts its FILL wait of one pattern period from it, with the same first-output limit. In TRACK a large step is not expected. If one lands, the output goes on and the store refreshes by its normal averaging.
+A step that lands in FILL from windows outside the intersymbol-interference-free part of the prefix also restarts the estimator. Entries learned from such windows carry intersymbol interference, which the averaging would keep for many pattern periods. We take the windows to be outside when they sat further from the target than the margin M just before the landing, where M is the window backoff of the current table bank (``backoff``), or one sample when the backoff is zero. Steps land in order, so that distance is the remainder r the step was issued from, and the rule is \|r\| > M. A step issued whole is its own remainder, so a correction of up to the backoff never restarts, and a larger one does. With a backoff of 32 samples, windows 14 samples late are moved without a restart. With a backoff of 8 samples they restart from the symbol after the landing. Of a far correction in steps of L/16, every step from beyond the margin restarts, and the last ones, inside it, do not. Early windows get the same margin. They would stay clear of interference for the prefix less the backoff and the channel's spread, but the spread is not known here, so the rule errs towards a restart. The loop therefore gives the estimator and channel control one restart symbol (``o_restart_symbol``, valid once the pull-in has been taken), which is the later of the first symbol after the pull-in's landing and the first symbol whose window follows the last such alignment landing. Up to the tracking gear, a pilot treats its entry as not fresh when it was last written before that symbol (Channel estimator page, Restart after lock), and channel control counts its FILL wait of one pattern period from it, with the same first-output limit. In TRACK a large step is not expected. If one lands, the output goes on and the store refreshes by its normal averaging.
 
 The loops do not predict the common phase of a step. The windows move against the signal, and the NCO does not, so a step of S samples also turns the symbols that follow by c·S/N turn for a carrier offset of c subcarriers (0.0625 turn for 8 subcarriers and a 64-sample step at 8K). Pass 2 removes it from the bins with every symbol's phase, but the carrier loop takes it as the phase error of the symbol after the landing and moves the frequency by (K_p + K_i)/2^24 of it, which the following fits then walk back.
 
