@@ -68,7 +68,7 @@ The angle of z is the symbol's phase at that pilot against the store, in turns. 
 
    r = \mathrm{wrap}\bigl(\arg z - (\phi_{m-1} + p_\phi) - (\tau_{m-1} + p_\tau - \beta)\, x\bigr)
 
-Here φ and τ are the unwrapped phase (turns) and delay (samples) of the previous symbol, p is the prediction from the loops and β is the window backoff from the tag. Pass 2 removes the backoff ramp before the store is updated, so the raw bins read here carry a ramp of -β·x turns against the store. It is taken out of the prediction only and never reaches φ, τ or the loops. With weights w = \|H\|² (zero where the store has no valid entry or reports the pilot as an outlier, as described in "Channel estimator, equalizer and output", Store) we solve the weighted least-squares fit r ≈ a + b·x:
+Here φ is the unwrapped phase (turns) and τ the delay (samples) of the previous symbol, p is the prediction from the loops and β is the window backoff from the tag. Pass 2 removes the backoff ramp before the store is updated, so the raw bins read here carry a ramp of -β·x turns against the store. It is taken out of the prediction only and never reaches φ, τ or the loops. With weights w = \|H\|² (zero where the store has no valid entry or reports the pilot as an outlier, as described in "Channel estimator, equalizer and output", Store) we solve the weighted least-squares fit r ≈ a + b·x:
 
 .. math::
 
@@ -78,6 +78,8 @@ Here φ and τ are the unwrapped phase (turns) and delay (samples) of the previo
    S_j = \sum w x^j, \quad T_j = \sum w x^j r
 
 and add the result to the accumulators: φ_m = φ_{m-1} + p_φ + a and τ_m = τ_{m-1} + p_τ + b. Pass 2 then derotates subcarrier k by exp(-j2π(φ_m + (τ_m - β) f/N)), so the store stays in the derotated domain and the residual of the next symbol is one symbol's drift.
+
+Because pass 2 keeps the store frame fixed, τ also takes up every window alignment step, and the alignment can move the windows by up to ±1,024 samples. We therefore keep τ in signed Q13.19 samples and let the 32-bit word wrap, so it holds τ modulo 8,192 samples. Nothing is lost by the wrap. With f an integer, the derotation depends on τ - β only modulo N, and N divides 8,192 in both modes. Pass 1 forms the predicted slope τ_{m-1} + p_τ - β in 31 bits (Q13.18), which wraps in the same way, and x·2^14 is even, so a wrap moves the predicted angle at every pilot by whole turns. The prediction p_τ and the solve's b are small and never wrap. ``delay_delta`` is the difference of two wrapped words and is exact as long as the true change stays below 4,096 samples. For example, a delay that walks to -4,700 samples reads +3,492 samples, and pass 2 turns every bin exactly as it would for -4,700.
 
 The fit quality is taken from the weighted residual left by the fit, σ² = (Q - a T_0 - b T_1) / S_0 with Q = Σ w r², in turns²:
 
@@ -101,7 +103,7 @@ The fit is ``ok`` when at least four pilots have a nonzero weight, the determina
    * - ``phase``, ``phase_delta``
      - turns × 2^32, signed
    * - ``delay``, ``delay_delta``
-     - OFDM samples, signed Q8.24
+     - OFDM samples, signed Q13.19, modulo 8,192 samples
    * - ``quality``
      - unsigned, as above
    * - ``ok``
@@ -137,9 +139,9 @@ Sums. For n weighted pilots, in weight units, S_0 is exact, S_1 and T_0 are off 
 
 where \|a\| and \|b\| are taken 2^-18 larger to cover the truncated prediction.
 
-Solve. The products are exact. Flooring the determinant into [2^23, 2^24) and the numerators with it adds (1 + \|a\|) · 2^-23. The reciprocal is within one LSB of its mantissa (same page, Accuracy), which is at least 2^16, and adds \|a\| · 2^-16. The delay takes \|b\| in both. The output floors add 2^-32 turn to the phase and 2^-24 sample to the delay.
+Solve. The products are exact. Flooring the determinant into [2^23, 2^24) and the numerators with it adds (1 + \|a\|) · 2^-23. The reciprocal is within one LSB of its mantissa (same page, Accuracy), which is at least 2^16, and adds \|a\| · 2^-16. The delay takes \|b\| in both. The output floors add 2^-32 turn to the phase and 2^-19 sample, the LSB of the delay word, to the delay. The wrap of the delay adds no error, so the delay is compared with the model modulo 8,192 samples.
 
-The bound is the sum of the three parts. A fit that fails follows the prediction from the last result, so it keeps that result's bound. For 78 weighted pilots with weights of 16 to 1,024 in 4K mode, the bound is about 3.9e-5 turn and 2.6e-4 sample, and the rounded terms make up most of the delay part (1.8e-4 sample). The same pilots with estimates 12 times stronger, most of them at the saturated weight, give 2.1e-5 turn and 8.2e-5 sample, where the residuals dominate. ``make test-tracking`` computes the bound for every symbol from the double-precision sums of its model and checks the phase and delay against it. Over its 24 runs the largest errors were 13% of the phase bound and 10% of the delay bound. The quality is checked to within 200 of the model, a figure without such a derivation.
+The bound is the sum of the three parts. A fit that fails follows the prediction from the last result, so it keeps that result's bound. For 78 weighted pilots with weights of 16 to 1,024 in 4K mode, the bound is about 3.9e-5 turn and 2.6e-4 sample, and the rounded terms make up most of the delay part (1.8e-4 sample). The same pilots with estimates 12 times stronger, most of them at the saturated weight, give 2.1e-5 turn and 8.4e-5 sample, where the residuals dominate. ``make test-tracking`` computes the bound for every symbol from the double-precision sums of its model and checks the phase and delay against it. Over its 24 runs (1,750 fits) the largest errors were 13% of the phase bound and 12% of the delay bound. The quality is checked to within 200 of the model, a figure without such a derivation.
 
 Area
 ~~~~
@@ -185,7 +187,7 @@ Area
      - reciprocals of S_0 and of the determinant
      - No, one block for both.
 
-No register array of the unit belongs behind a RAM wrapper. The largest one is the angle pipe, 12 stages of 32 bits, which is read at one place and is far below the size from which ``jdb_rf_1r1w`` uses a macro. The solve keeps its NORM, DET and RESID states as idle cycles, so a full solve still takes 42 cycles. A copy of the ``test-tracking`` testbench that prints the fit words gives the same words on all 24 runs before and after the changes, and ``e2e_4k_cp192`` and ``reset_values_8k`` keep their beat digests (637c74c85b47b92b and f8e6174b6d094276).
+No register array of the unit belongs behind a RAM wrapper. The largest one is the angle pipe, 12 stages of 32 bits, which is read at one place and is far below the size from which ``jdb_rf_1r1w`` uses a macro. The solve keeps its NORM, DET and RESID states as idle cycles, so a full solve still takes 42 cycles. A copy of the ``test-tracking`` testbench that prints the fit words gives the same words on all 24 runs before and after the changes, and ``e2e_4k_cp192`` and ``reset_values_8k`` keep their beat digests (637c74c85b47b92b and f8e6174b6d094276). The figures in this section were taken before the delay moved to Q13.19 and have not been measured since. That change keeps the widths of the ramp register and of its product.
 
 Pilot lock
 ----------
@@ -218,7 +220,7 @@ The carrier loop is a proportional-integral loop on the per-symbol phase change 
 
 On ``i_acq_found`` the frequency is set to ``cfo_angle``·2^16/N and on ``i_int_corr_valid`` the loop adds d·2^32/N. Both pulse ``o_nco_step``. The NCO phase adjustment is not used, because pass 2 removes every symbol's common phase.
 
-The timing loop works on the timing error e_t = -``delay`` (OFDM samples, Q8.24, positive when the symbol arrives late). The proportional part is a one-shot phase step of the resampler and the integral part moves its step:
+The timing loop works on the timing error e_t = -``delay``, positive when the symbol arrives late. The loop keeps its timing words in OFDM samples Q8.24, so e_t is the fitted delay shifted left by 5 bits and saturated to ±128 samples (the alignment below also enters here). The proportional part is a one-shot phase step of the resampler and the integral part moves its step:
 
 .. math::
 
@@ -228,14 +230,14 @@ The timing loop works on the timing error e_t = -``delay`` (OFDM samples, Q8.24,
 
 With ``COUPLE`` set, C = ``o_nco_freq``·``COUPLE_RATIO``/2^31 lets the step follow the carrier frequency, so that a carrier offset measured on the shared crystal is also taken out of the sampling rate. Otherwise C is zero. The timing integral stays active either way and takes up what the coupling misses.
 
-Left to the integral alone, a clock offset of 10 ppm takes tens of symbols to acquire, and the offset still left when the first symbols are output costs about 3.9·10^6·δ² of signal power (δ the offset as a fraction). We therefore pull the step in from the measured drift. On the first fit after lock that passes the rules above, in the acquisition gear, the step is set directly from that fit's ``delay_delta`` (the drift over one symbol, Q8.24 OFDM samples):
+Left to the integral alone, a clock offset of 10 ppm takes tens of symbols to acquire, and the offset still left when the first symbols are output costs about 3.9·10^6·δ² of signal power (δ the offset as a fraction). We therefore pull the step in from the measured drift. On the first fit after lock that passes the rules above, in the acquisition gear, the step is set directly from that fit's ``delay_delta`` (the drift over one symbol), taken into Q8.24 like e_t:
 
 .. math::
 
    \mathtt{o\_res\_step} = \mathtt{0x8000\_0000} - \frac{\mathtt{delay\_delta} \cdot R}{2^{25}},
    \qquad R = \left\lfloor \frac{2^{32}}{N + L} \right\rfloor
 
-The symbol length N + L is counted in output samples, and an input sample is half an output sample, which gives the factor 2^7 between the two formats. The integral is set to the new step offset less C, so the step is exactly the pulled value whether or not coupling is on. For example, at +10 ppm in 4K mode with the 192 prefix the drift is -0.0429 sample per symbol (``delay_delta`` = -719,407), R = 1,001,624, and the step becomes 0x8000_0000 + 21,474 (the true offset is 21,475).
+The symbol length N + L is counted in output samples, and an input sample is half an output sample, which gives the factor 2^7 between the two formats. The integral is set to the new step offset less C, so the step is exactly the pulled value whether or not coupling is on. For example, at +10 ppm in 4K mode with the 192 prefix the drift is -0.0429 sample per symbol (``delay_delta`` = -22,481 in Q13.19, -719,392 in Q8.24), R = 1,001,624, and the step becomes 0x8000_0000 + 21,474 (the true offset is 21,475).
 
 The first fill symbol finds the store empty, so its fit is not ok, and the first usable fit is measured against the store that this symbol's pass 2 wrote. Its ``delay_delta`` is therefore one symbol's drift between two windows at the nominal step. A single drift carries the noise of two fits, about 0.5 ppm rms at 4K with the testbench's 0.002 sample per fit, so the second usable fit, whose windows also ran at the nominal step, sets the step to the mean of its own product and the first one. Taking the pull on the first fit lands it one symbol earlier than waiting for two, and the refinement changes the step by a fraction of a ppm. Both updates also place the windows, with the phase steps of the clock-step catch-up below (the pull as the catch-up, the refinement as its remainder), so the first window after the landing starts in place rather than being walked in by the proportional part.
 
@@ -243,7 +245,7 @@ The loop reports the pull on ``o_pull_valid``, with the symbol whose window end 
 
 The pull-in and its refinement happen once per lock and are always on in the acquisition gear. Until the gear changes, the integral then holds its value and only the phase steps work on what timing error is left. Integrating that error would push the step off again by several ppm. The tracking gear runs the normal second-order loop from the pulled value. R comes from a restoring division of one bit per cycle, which restarts on ``i_acq_found`` with the found mode and prefix and finishes 33 cycles later, long before the first fit. The product uses the shared multiplier, so an update takes one cycle more.
 
-In the tracking gear the loop catches up when the clock steps. A usable fit whose drift d, taken without the phase step and the alignment that landed on its symbol, exceeds 1/16 sample per symbol (6.8 ppm at 8K with the 1,024 prefix, 14.6 ppm at 4K with the 192 prefix) moves the integral by the same product as the first pull-in, relative to the step in use, instead of its normal integral update. Its correction lands D symbols later like any other (see below), and until then every window still drifts by d. The fit also measures its window at the middle, half a window after the window start that the correction must put in place. The phase step of that update is therefore
+In the tracking gear the loop catches up when the clock steps. A usable fit that follows a fit of the symbol just before it, and whose drift d, taken without the phase step and the alignment that landed on its symbol, exceeds 1/16 sample per symbol (6.8 ppm at 8K with the 1,024 prefix, 14.6 ppm at 4K with the 192 prefix) moves the integral by the same product as the first pull-in, relative to the step in use, instead of its normal integral update. Its correction lands D symbols later like any other (see below), and until then every window still drifts by d. The fit also measures its window at the middle, half a window after the window start that the correction must put in place. The phase step of that update is therefore
 
 .. math::
 
@@ -251,7 +253,7 @@ In the tracking gear the loop catches up when the clock steps. A usable fit whos
 
 in place of the proportional part, so that the first window after the landing starts in place at the new rate. The second term is the pull product shifted right by 33 - log2 N instead of 25.
 
-The clock may have stepped in the middle of the fit's symbol, or in the symbol before, whose fit then stayed under the threshold. Either way d is only part of the new drift. The next usable fit therefore adds the remainder. The integral moves by the product of its drift d' less that of the first, and its phase step is e_t - d + (D + N/2(N + L))·d', where e_t is already taken without the first phase step in flight. The term -d is there because one window after the first landing runs with the first correction only. The fits after the remainder, up to the one whose window follows the first landing (D - 1 fits), make no timing update, because their errors are already accounted for. Both phase steps are limited to the 0.875 sample of a single resampler adjustment, which a 20 ppm step never reaches (at most about 0.7 sample at 8K with the 1,024 prefix). The integral holds for eight fits from the catch-up (``REPULL_HOLD``), and no further catch-up is allowed in that time, nor while the remainder or the quiet fits of the pull-in are still to come. In steady tracking the drift is a few thousandths of a sample, so the rule never fires on noise. For example, a step from -10 to +10 ppm at 8K with the 1,024 prefix gives a drift of about 0.18 sample per symbol.
+The clock may have stepped in the middle of the fit's symbol, or in the symbol before, whose fit then stayed under the threshold. Either way d is only part of the new drift. The next usable fit therefore adds the remainder. The integral moves by the product of its drift d' less that of the first, and its phase step is e_t - d + (D + N/2(N + L))·d', where e_t is already taken without the first phase step in flight. The term -d is there because one window after the first landing runs with the first correction only. The fits after the remainder, up to the one whose window follows the first landing (D - 1 fits), make no timing update, because their errors are already accounted for. Both phase steps are limited to the 0.875 sample of a single resampler adjustment, which a 20 ppm step never reaches (at most about 0.7 sample at 8K with the 1,024 prefix). The integral holds for eight fits from the catch-up (``REPULL_HOLD``), and no further catch-up is allowed in that time, nor while the remainder or the quiet fits of the pull-in are still to come. In steady tracking the drift is a few thousandths of a sample, so the rule never fires on noise. A fit after a symbol without a pass (a cut frame) measures the drift of two or more symbols, which a residual clock offset of a few ppm can push over the threshold, so such a fit never starts a catch-up and takes its normal update. For example, a step from -10 to +10 ppm at 8K with the 1,024 prefix gives a drift of about 0.18 sample per symbol.
 
 Counted from the symbol in which the step falls (symbol k), the windows of k + 1 and k + 2 are the first two that both run entirely at the new rate. By the fit of k + 2 at the latest the loop therefore has the whole drift, in the catch-up itself or in its remainder, as long as the whole drift is over the threshold. That correction lands at the window end of k + 2 + D, and the window of k + D + 3 is the first in place at the new rate. That is the fifth symbol after the step at 8K (D = 2) and the sixth at 4K (D = 3). When the step falls early in symbol k, the fit of k already catches up and the window of k + D + 2 is in place. A step whose drift stays under the threshold, below 6.8 ppm at 8K with the 1,024 prefix, is left to the proportional and integral parts.
 
@@ -275,7 +277,7 @@ The queue, the kept updates and the kept alignment steps (below) are packed arra
 Window alignment
 ~~~~~~~~~~~~~~~~
 
-The fit measures delay only against the estimator store, whose frame is fixed by the first store symbol, so the loops hold the windows wherever the acquisition put them. The alignment discriminator (``jdb_align``) measures once per symbol where the strongest path sits in the store frame, as an offset ε in OFDM samples (Q8.24, positive when the windows are late). The loop moves the resampler until the windows sit on the programmed backoff of that path. The window start in the channel's own sample count never moves, and the resampler absorbs the shift as it absorbs the drift. Inside the loop, ``jdb_loop_align`` issues the steps and keeps them for the fits and the prediction, and ``jdb_loop_land`` paces each step into the resampler when it lands.
+The fit measures delay only against the estimator store, whose frame is fixed by the first store symbol, so the loops hold the windows wherever the acquisition put them. The alignment discriminator (``jdb_align``) measures once per symbol where the strongest path sits in the store frame, as an offset ε in OFDM samples (signed Q12.20, positive when the windows are late, saturated to ±2,047). The loop moves the resampler until the windows sit on the programmed backoff of that path. The window start in the channel's own sample count never moves, and the resampler absorbs the shift as it absorbs the drift. Inside the loop, ``jdb_loop_align`` issues the steps and keeps them for the fits and the prediction, and ``jdb_loop_land`` paces each step into the resampler when it lands.
 
 Because pass 2 keeps the store frame fixed, ε does not shrink as the windows move. It is a target, and the loop keeps the total A it has issued since lock. A measurement with ``o_ok`` set, in FILL or TRACK, issues a step from the remainder r = ε - A. Steps are taken from FILL on, so that the windows are in place before the output symbols that the MER and timing checks count:
 
@@ -288,16 +290,22 @@ Because pass 2 keeps the store frame fixed, ε does not shrink as the windows mo
      - none
    * - 2^-8 to 1 sample
      - r/4, which averages the measurement noise over a few symbols
-   * - 1 to 8 samples
+   * - 1 sample to L/16
      - r
-   * - above 8 samples
-     - ±8 samples (``ALIGN_MAX``)
+   * - above L/16
+     - ±L/16 (12 samples at the 192 prefix, 64 at the 1,024 prefix)
 
-For example, windows that are 14.22 samples late get 8 samples on the first measurement, 6.22 on the next and then quarters of what is left.
+L is the prefix found by the acquisition. Steps, remainders and totals are Q12.20, like ε, so a target of up to about 1,100 samples is held exactly. For example, windows that are 30.5 samples late at the 192 prefix get 12 samples on the first measurement, 12 and then 6.5 on the next two, and then quarters of what is left. At the 1,024 prefix the same windows get all 30.5 samples at once.
 
 A step is tied to a window end like every other correction. The measurement of symbol s names the window end of symbol s + D_A, with D_A = 4 in 4K and 2 in 8K (parameters ``ALIGN_4K`` and ``ALIGN_8K``). The measurement comes after pass 2, which starts once the fit is in (at most about 20,900 cycles after the window end, see above) and takes 128 setup cycles, N + 8 beats and the estimator and discriminator pipelines. With the discriminator's 94 cycles that comes to about 25,300 cycles in 4K, too close to three 4K symbols at the 192 prefix (25,728 cycles), so we wait four (34,304). In 8K it comes to about 29,400 cycles, less than two 8K symbols (33,536). A step whose window end has already passed, because the output held a pass back, is moved to the next window end, and targets always increase, so at most one step lands on a window end.
 
-At its window end the step goes to the resampler after the loop's own phase step, in pieces of at most 0.875 sample (1.75 input samples, so that the step plus the adjustment stays within the resampler's 0 to 4 input samples). Each adjustment waits 12 cycles and then three resampler outputs after the previous one. Every accumulator update therefore takes at most one adjustment, and the spare pair that an adjustment may use is free again before the next one. With an unbroken input a piece takes about 18 cycles, or 9 output samples, so a full 8-sample step with the phase step needs about 100 output samples of the gap. That is well within the shortest prefix of 192, and an assertion (``a_align_before_window``) checks that the sequence has ended when the next window opens.
+At its window end the step goes to the resampler after the loop's own phase step, in pieces of at most 0.875 sample (1.75 input samples, so that the step plus the adjustment stays within the resampler's 0 to 4 input samples). Each adjustment waits 12 cycles and then three resampler outputs after the previous one. Every accumulator update therefore takes at most one adjustment, and the spare pair that an adjustment may use is free again before the next one. The largest step follows from this pacing. With an unbroken input the resampler gives one output every other cycle, and sometimes two in a row just after an adjustment, so each adjustment after the first waits about 10 output samples. A step S is cut into ⌈S/0.875⌉ pieces behind the loop's own phase step, so its last piece goes out about
+
+.. math::
+
+   T(S) = 10 \left\lceil \frac{S}{0.875} \right\rceil \approx 11.4\,S
+
+output samples after the window end, within the gap of L samples before the next window. With S = L/16 this is about 0.71 L, which leaves a little over a quarter of the gap spare (about 55 samples at L = 192 and 290 at L = 1,024) for the rounding up of the piece count and the output bursts. A step of L/8 would not fit. Input gaps stretch the landing in cycles but not in output samples, because a 12-cycle wait then spans fewer outputs, so the unbroken input is the worst case. An assertion (``a_align_before_window``) checks that the sequence has ended when the next window opens. In ``make test-loop`` the largest steps ended 52 output samples before the window at the 192 prefix and 284 at the 1,024 prefix, and 114 and 614 with input gaps.
 
 A step that lands at the window end of symbol T moves the delay of symbol T + 1 and every later symbol by -step. Three things take it into account:
 
@@ -305,7 +313,13 @@ A step that lands at the window end of symbol T moves the delay of symbol T + 1 
 * The timing error becomes e_t = -``delay`` - A(m), where A(m) is the sum of the steps with a target before symbol m. The loop finds it as A less the steps still in flight for m, which it reads from its last eight steps while it subtracts its own corrections in flight. The proportional and integral parts therefore only ever see the drift.
 * The pull-in's drift is taken without the steps that landed since the previous pass.
 
-Everything returns to zero on channel reset, on leaving FILL and TRACK, and on an acquisition result. The loop reports the total that has landed as ``o_align_total`` (OFDM samples Q8.24, positive when the windows have moved earlier). We propose to read it as ``WINDOW_ALIGN`` at channel offset 0x134, read-only, [31:0] signed with the same format and reset value 0.
+The fitted delay wraps modulo 8,192 samples (Pass 1 fit) and A(m) does not. e_t is therefore formed in 37 bits (Q13.24), where -``delay``·2^5 - A(m)·2^4 wraps exactly as the fitted delay does, and only then saturated to the loop word. The difference is always small, so e_t is right wherever the fitted delay has wrapped. For example, after a total A(m) of +1,100 samples, windows that have drifted 0.01 sample late read a fitted delay of -1,100.01 samples, and e_t is +0.01 sample. The prediction stays in Q13.19, and a jump enters it shifted right by one bit, so the prediction wraps with the fitted delay. The drift and the jump of one pass both wrap at 128 samples in Q8.24, which leaves their difference exact while the drift itself stays under 64 samples.
+
+A step that lands in FILL from windows outside the intersymbol-interference-free part of the prefix also restarts the estimator. Entries learned from such windows carry intersymbol interference, which the averaging would keep for many pattern periods. We take the windows to be outside when they sat further from the target than the margin M just before the landing, where M is the window backoff of the current table bank (``backoff``), or one sample when the backoff is zero. Steps land in order, so that distance is the remainder r the step was issued from, and the rule is \|r\| > M. A step issued whole is its own remainder, so a correction of up to the backoff never restarts, and a larger one does. With a backoff of 32 samples, windows 14 samples late are moved without a restart. With a backoff of 8 samples they restart from the symbol after the landing. Of a far correction in steps of L/16, every step from beyond the margin restarts, and the last ones, inside it, do not. Early windows get the same margin. They would stay clear of interference for the prefix less the backoff and the channel's spread, but the spread is not known here, so the rule errs towards a restart. The loop therefore gives the estimator and channel control one restart symbol (``o_restart_symbol``, valid once the pull-in has been taken), which is the later of the first symbol after the pull-in's landing and the first symbol whose window follows the last such alignment landing. Up to the tracking gear, a pilot treats its entry as not fresh when it was last written before that symbol (Channel estimator page, Restart after lock), and channel control counts its FILL wait of one pattern period from it, with the same first-output limit. In TRACK a large step is not expected. If one lands, the output goes on and the store refreshes by its normal averaging.
+
+The loops do not predict the common phase of a step. The windows move against the signal, and the NCO does not, so a step of S samples also turns the symbols that follow by c·S/N turn for a carrier offset of c subcarriers (0.0625 turn for 8 subcarriers and a 64-sample step at 8K). Pass 2 removes it from the bins with every symbol's phase, but the carrier loop takes it as the phase error of the symbol after the landing and moves the frequency by (K_p + K_i)/2^24 of it, which the following fits then walk back.
+
+Everything returns to zero on channel reset, on leaving FILL and TRACK, and on an acquisition result. The loop reports the total that has landed as ``o_align_total`` (OFDM samples, signed Q12.20, positive when the windows have moved earlier), and firmware reads it as ``WINDOW_ALIGN``.
 
 Window alignment, discriminator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -501,7 +515,7 @@ All fields are live settings, used from the cycle after they are written.
 Verification
 ------------
 
-``make test-tracking`` runs the pass-1 fit against a double-precision weighted least-squares model in the testbench, in 4K and 8K mode. Each run has 96 pilots with random references, 10 % excluded pilots carrying random bins, 10 % missing store entries, ten symbols with a drifting phase that wraps past half a turn, a symbol with no valid store entries, a symbol with a poor prediction and a noisy symbol. The fit must match the model within 2·10^-5 turn in phase, 10^-4 sample in delay and 200 in quality, with the same ``ok``.
+``make test-tracking`` runs the pass-1 fit against a double-precision weighted least-squares model in the testbench, in 4K and 8K mode. Each run has 96 pilots with random references, 10 % excluded pilots carrying random bins, 10 % missing store entries, ten symbols with a drifting phase that wraps past half a turn, a symbol with no valid store entries, a symbol with a poor prediction and a noisy symbol. The delay then walks as the window alignment would move it, with the prediction carrying every jump: to +700 samples and back to -700 in jumps of 16 to 64 samples a symbol, then in jumps of about 1,000 samples until the delay word has wrapped past -4,096, then three symbols of drift alone. One symbol of the walk has no valid store entries and follows the prediction. The phase and delay must lie within the bound of the fixed-point section above, the delay modulo 8,192 samples, and ``delay_delta`` within the bounds of both fits of the model's change. The quality must be within 200 and ``ok`` the same.
 
 ``make test-lock`` drives ``jdb_pilot_lock`` with pass-2 streams built from an OFDM symbol's bins in 4K mode: continuous pilots and scattered pilots boosted by 6 dB, PLC, data cells, guard and in-band exclusions and noise at 30 dB, with random gaps between beats and random values on idle beats. Symbols are windowed two ahead of pass 2, so two symbols of the old NCO generation follow every correction. A testbench model of the rules above predicts every symbol's correction, lock and loss. The cases are:
 
@@ -547,5 +561,9 @@ Verification
    * - ``loop_pull_p10``, ``_m10``, ``loop_pull_4k_p10``, ``_m10``
      - ±10 ppm at 8K with the 1,024 prefix and at 4K with the 192 prefix: from the update on the second fit after lock, which refines the pull of the first, to the end of 60 symbols, the step stays within 0.5 ppm of the plant's clock
    * - ``loop_align_8k``, ``loop_align_4k``
-     - windows late by 14.22 samples at 8K with the 1,024 prefix and +5 ppm, and early by 6.3 samples at 4K with the 192 prefix and -5 ppm, with measurement noise of ±0.01 sample, one measurement in ten not ok and six stale measurements whose window end has passed: every adjustment after a window end against a testbench model of the alignment rules and of the loop (pieces exact, phase step within 1 LSB, step and frequency as above), at least three resampler outputs between adjustments, all before the next window, the prediction and ``o_align_total`` exact, the windows within 0.02 sample RMS of the offset over the last 20 of 70 symbols, and zero after SEARCH
+     - windows late by 14.22 samples at 8K with the 1,024 prefix and +5 ppm, and early by 6.3 samples at 4K with the 192 prefix and -5 ppm, with measurement noise of ±0.01 sample, one measurement in ten not ok, six stale measurements whose window end has passed and two symbols without a pass: every adjustment after a window end against a testbench model of the alignment rules and of the loop (pieces exact, phase step within 1 LSB, step and frequency as above), at least three resampler outputs between adjustments, all before the next window, the prediction, ``o_align_total`` and the restart symbol exact, the windows within 0.02 sample RMS of the offset over the last 20 of 70 symbols, and zero after SEARCH
+   * - ``loop_align_8k_inside``, ``loop_align_4k_inside``, ``loop_align_4k_beyond``
+     - the same with backoffs of 32, 8 and 4 samples: the steps from inside the margin never move the restart symbol and the two inside cases must see no restart, and the beyond case must restart at the symbol after its landing. The fits of ``loop_align_4k_beyond`` after the two symbols without a pass see three symbols of drift, over 1/16 sample, which must not start a catch-up
+   * - ``loop_align_far_8k``, ``_far_8k_gaps``, ``_far_4k``, ``_far_4k_gaps``
+     - the same with offsets of +1,100.37 and -1,023.61 samples at 8K with the 1,024 prefix (±5 ppm) and -48.71 and +47.29 samples at 4K with the 192 prefix (-2 and +5 ppm), backoffs of 128, 0, 0 and 16 samples, FILL until symbol 12 in 8K and 14 in 4K, so that several steps of L/16 land before TRACK (at 4K a few quarter steps too, which must not move the restart symbol, and at the 16-sample backoff the last whole step) and, in 8K, more of them after it. The fitted delay is Q13.19 and goes past ±128 samples, so e_t and the prediction are checked across the range where the old Q8.24 word wrapped. The plain cases add a second resampler output in the cycle after every adjustment, and the ``_gaps`` cases give one output in six cycles on average with a stall of 2,400 cycles in every gap
 

@@ -47,6 +47,23 @@ int64_t floor_shift(int64_t value, int shift) { return value >> shift; }
 
 int32_t wrap32(int64_t value) { return static_cast<int32_t>(static_cast<uint32_t>(value)); }
 
+// Fit delays are Q13.19 samples wrapping at 8,192, the loop's timing words Q8.24 and the
+// alignment totals Q12.20. The timing error is -delay less the landed alignment modulo
+// 8,192 samples, saturated to the word. The drift and the jump wrap at 128 samples.
+constexpr double kDelayScale = 524288.0;
+
+int64_t timing_error(int32_t delay, int64_t landed) {
+  const int64_t range = int64_t(1) << 37;
+  int64_t wide = (-int64_t(delay) * 32 - landed * 16) % range;
+  if (wide >= range / 2) wide -= range;
+  if (wide < -range / 2) wide += range;
+  return std::max<int64_t>(INT32_MIN, std::min<int64_t>(INT32_MAX, wide));
+}
+
+int64_t drift_error(int32_t delay_delta, int64_t jump) {
+  return wrap32(-int64_t(delay_delta) * 32 - jump * 16);
+}
+
 // One loop update from the tracking document, on the block's own previous outputs
 struct LoopModel {
   static constexpr int64_t kPieceMax = 0xE00000;
@@ -71,10 +88,9 @@ struct LoopModel {
   };
 
   Out update(const Settings& s, bool track, int64_t freq_prev, int64_t step_prev,
-             int32_t phase_delta, int32_t delay_delta, int32_t delay) {
+             int32_t phase_delta, int64_t drift, int64_t e_tim, bool single) {
     const Gains& g = track ? s.track : s.acq;
     const int64_t e_car = phase_delta;
-    const int64_t e_tim = -int64_t(delay);
     const int64_t integral = freq_prev - prop + floor_shift(g.car_ki * e_car, 24);
     prop = floor_shift(g.car_kp * e_car, 24);
     Out out;
@@ -82,21 +98,20 @@ struct LoopModel {
     int64_t tim_int = step_prev - kStepNominal - couple;
     const int64_t length = (s.mode_8k ? 8192 : 4096) + s.prefix;
     const int64_t recip = (int64_t(1) << 32) / length;
-    const int64_t drift = -int64_t(delay_delta);
 
     // In the tracking gear a drift beyond 1/16 sample per symbol catches up at once: the
     // step moves by the drift and the phase step takes out the error, the drift of the
     // windows before the landing and the half window the fit measures at. The next fit adds
     // the remainder, the fits after it up to the landing make no timing update, and no
     // catch-up follows for eight fits. The pull-in and its refinement place the windows the
-    // same way.
+    // same way. A drift over several symbols, after one without a pass, never catches up.
     auto clamp_adj = [](int64_t error) {
       return std::max(-kPieceMax, std::min(kPieceMax, error)) * 128;
     };
     const int64_t half = floor_shift(drift * recip, s.mode_8k ? 20 : 21);
     out.adj = floor_shift(g.tim_kp * e_tim, 9);
     if (repull_hold > 0) repull_hold--;
-    const bool over = track && repull_hold == 0 && !remain_next && quiet == 0 &&
+    const bool over = track && single && repull_hold == 0 && !remain_next && quiet == 0 &&
                       std::llabs(drift) > (int64_t(1) << 20);
     if (over || (!track && !pulled)) {
       repull_amount = floor_shift(drift * recip, 25);
@@ -145,7 +160,7 @@ class Bench {
     dut_->i_clk = 0;
     dut_->i_rst_n = 0;
     dut_->i_state = kSearch;
-    // Every cycle is a window end of symbol 0 unless a case drives the windows itself
+    // Every cycle is a window end unless a case drives the windows itself
     dut_->i_window_end = 1;
     dut_->i_window_symbol = 0;
     apply_settings();
@@ -242,6 +257,13 @@ class Bench {
     dut_->i_fit_delay_delta = static_cast<uint32_t>(delay_delta);
     dut_->i_fit_phase = static_cast<uint32_t>(phase);
     dut_->i_fit_delay = static_cast<uint32_t>(delay);
+    // Symbols count up, and the free-running window ends follow the fitted symbol
+    dut_->i_fit_symbol = next_symbol_;
+    dut_->i_window_symbol = next_symbol_;
+    const bool locked_now = dut_->i_state == kFill || dut_->i_state == kTrack;
+    const bool single = locked_now && last_symbol_ >= 0 && next_symbol_ == last_symbol_ + 1;
+    last_symbol_ = locked_now ? next_symbol_ : -1;
+    next_symbol_++;
     tick();
     dut_->i_fit_valid = 0;
     idle(kSymbolCycles);
@@ -257,7 +279,8 @@ class Bench {
       return true;
     }
     const LoopModel::Out want =
-        model_.update(s_, use_track_gains, freq_prev, step_prev, phase_delta, delay_delta, delay);
+        model_.update(s_, use_track_gains, freq_prev, step_prev, phase_delta, drift_error(delay_delta, 0),
+                      timing_error(delay, 0), single);
     char why[200];
     if (std::llabs(freq() - want.freq) > 2) {
       std::snprintf(why, sizeof why, "frequency %lld, model %lld", (long long)freq(),
@@ -303,6 +326,8 @@ class Bench {
   LoopModel model_;
   std::string failure_;
   long cycles_ = 0;
+  int next_symbol_ = 0;
+  int last_symbol_ = -1;
   long nco_steps_ = 0;
   long adj_pulses_ = 0;
   int64_t last_adj_ = 0;
@@ -462,8 +487,8 @@ bool closed_loop(const std::string& name, Bench& bench, Plant& plant, int symbol
     const int32_t phase_word = wrap32(std::llround((phase - std::round(phase)) * kTwo32));
     const int32_t delta_word = wrap32(std::llround((phase_delta - std::round(phase_delta)) * kTwo32));
     const long adj_count = bench.adj_pulses();
-    if (!bench.fit(ok, quality, delta_word, wrap32(std::llround(delay_delta * 16777216.0)),
-                   phase_word, wrap32(std::llround(delay * 16777216.0)), track_gains,
+    if (!bench.fit(ok, quality, delta_word, wrap32(std::llround(delay_delta * kDelayScale)),
+                   phase_word, wrap32(std::llround(delay * kDelayScale)), track_gains,
                    ok && !low)) {
       return report(name, false, "symbol " + std::to_string(m) + ": " + bench.failure());
     }
@@ -583,7 +608,7 @@ bool test_gear(const std::string& name) {
       return report(name, false, "gear " + std::to_string(bench.gear()) + " after " +
                                      std::to_string(f) + " fits");
     }
-    if (!bench.fit(true, 60000, small(bench.rng()), 0, 0, small(bench.rng()) >> 4,
+    if (!bench.fit(true, 60000, small(bench.rng()), 0, 0, small(bench.rng()) >> 9,
                    f >= s.gear_count, true)) {
       return report(name, false, "fit " + std::to_string(f) + ": " + bench.failure());
     }
@@ -596,33 +621,36 @@ bool test_gear(const std::string& name) {
   return report(name, true, "");
 }
 
-
 // Window alignment as the tracking document gives it: what a measurement issues, which
-// window end it lands on, and the pieces the resampler receives
+// window end it lands on, and the pieces the resampler receives. Offsets, steps and totals
+// are Q12.20 samples, and the largest step is L/16.
 struct AlignModel {
-  static constexpr int64_t kDead = int64_t(1) << 16;
-  static constexpr int64_t kFull = int64_t(1) << 24;
-  static constexpr int64_t kMax = int64_t(8) << 24;
+  static constexpr int64_t kDead = int64_t(1) << 12;
+  static constexpr int64_t kFull = int64_t(1) << 20;
   static constexpr int64_t kPiece = 0xE00000;
+  int64_t max_step = 0;
   int delay_symbols = 0;
   int64_t issued = 0;
   int last_target = -1;
+  int64_t margin = kFull;
   std::map<int, int64_t> by_target;
+  std::map<int, int64_t> remain_by_target;
 
   void measure(int symbol, int64_t offset, int last_window_end) {
     const int64_t remain = offset - issued;
     if (std::llabs(remain) <= kDead) return;
     int64_t step = remain;
-    if (remain > kMax) {
-      step = kMax;
-    } else if (remain < -kMax) {
-      step = -kMax;
+    if (remain > max_step) {
+      step = max_step;
+    } else if (remain < -max_step) {
+      step = -max_step;
     } else if (std::llabs(remain) <= kFull) {
       step = floor_shift(remain, 2);
     }
     int target = std::max(symbol + delay_symbols, last_target + 1);
     target = std::max(target, last_window_end + 1);
     by_target[target] = step;
+    remain_by_target[target] = remain;
     issued += step;
     last_target = target;
   }
@@ -636,13 +664,23 @@ struct AlignModel {
     return sum;
   }
 
+  int64_t amount(int target) const {
+    const auto it = by_target.find(target);
+    return it == by_target.end() ? 0 : it->second;
+  }
+
+  // A step landing from windows further than the margin (the backoff, at least one
+  // sample) from the target restarts the estimator in FILL. Every earlier step has landed
+  // by then, so that distance is the remainder the step was issued from.
+  bool restarts(int target) const {
+    const auto it = remain_by_target.find(target);
+    return it != remain_by_target.end() && std::llabs(it->second) > margin;
+  }
 
   // Resampler pieces in input samples Q2.30, positive later, so a late window moves back
   std::vector<int64_t> pieces(int target) const {
     std::vector<int64_t> out;
-    const auto it = by_target.find(target);
-    if (it == by_target.end()) return out;
-    int64_t remain = -it->second;
+    int64_t remain = -amount(target) * 16;
     while (remain != 0) {
       const int64_t piece = std::max(-kPiece, std::min(kPiece, remain));
       out.push_back(piece * 128);
@@ -652,15 +690,36 @@ struct AlignModel {
   }
 };
 
+// Resampler outputs in the gap between windows: one every other cycle, the same with a
+// second output in the cycle after every adjustment (an advance of 0 or 1, the most the
+// resampler gives), or input gaps with one output in six cycles on average and one stall
+// of 2,400 cycles
+enum class Input { kPlain, kDoubles, kGaps };
+
+struct AlignCase {
+  bool mode_8k;
+  int prefix;
+  double offset;
+  double ppm;
+  Input input;
+  int track_from;
+  int backoff;
+  // Restarts from alignment landings: -1 any number, 0 none, 1 at least one
+  int want_restarts;
+};
+
 // Alignment in closed loop: windows late by a fixed offset in the store frame, a clock
 // offset for the loop to track, and the resampler adjustments moving the plant. The
-// pieces, the prediction, the loop's outputs and the applied total are checked against
-// the models, and the windows must end on the offset. Two symbols get no pass, as after
-// a cut frame, while the first steps land.
-bool test_align(const std::string& name, bool mode_8k, int prefix, double offset, double ppm) {
+// pieces, the prediction, the loop's outputs, the applied total and the estimator restart
+// symbol are checked against the models, and the windows must end on the offset. Two
+// symbols get no pass, as after a cut frame, while the first steps land.
+bool test_align(const std::string& name, const AlignCase& c) {
   constexpr int kSymbols = 70;
   constexpr int kLateFrom = 30;
   constexpr int kLateTo = 36;
+  constexpr int kStall = 2400;
+  const bool mode_8k = c.mode_8k;
+  const int prefix = c.prefix;
   const int skip_from = mode_8k ? 3 : 5;
   const int skip_to = skip_from + 2;
   constexpr int kBodyCycles = 300;
@@ -672,16 +731,20 @@ bool test_align(const std::string& name, bool mode_8k, int prefix, double offset
   Vtb_loop& d = bench.dut();
   const int n = mode_8k ? 8192 : 4096;
   const double length = n + prefix;
-  const double ideal = kTwo31 * (1.0 + ppm * 1e-6);
+  const double ideal = kTwo31 * (1.0 + c.ppm * 1e-6);
   std::normal_distribution<double> noise(0.0, 1.0);
   std::uniform_real_distribution<double> jitter(-0.01, 0.01);
   std::uniform_int_distribution<int> percent(0, 99);
+  std::uniform_int_distribution<int> sixth(0, 5);
   AlignModel align;
   align.delay_symbols = mode_8k ? 2 : 4;
+  align.max_step = int64_t(prefix) << 16;
+  align.margin = c.backoff > 0 ? int64_t(c.backoff) << 20 : AlignModel::kFull;
   LoopModel loop;
   char why[240];
 
   d.i_window_end = 0;
+  d.i_backoff = c.backoff;
   bench.set_state(kSearch);
   bench.idle(4);
   bench.acq_found(mode_8k, 0);
@@ -695,14 +758,19 @@ bool test_align(const std::string& name, bool mode_8k, int prefix, double offset
   int fits = 0;
   int64_t clean_pred = 0;
   int last_pass = -1;
+  int last_fit = -1;
   bool prop_pending = false;
   LoopModel::Out prop_want{};
   double late_sq = 0.0;
   int late_count = 0;
   int pieces_seen = 0;
+  int restart = 1;
+  int restarts = 0;
+  long min_margin = prefix;
+  size_t most_adjustments = 0;
 
   for (int m = 0; m < kSymbols; m++) {
-    if (m == 6) bench.set_state(kTrack);
+    if (m == c.track_from) bench.set_state(kTrack);
 
     // Window end of symbol m-1, then the gap of one prefix before window m opens
     if (m > 0) {
@@ -711,13 +779,38 @@ bool test_align(const std::string& name, bool mode_8k, int prefix, double offset
       d.i_window_symbol = m - 1;
       bench.tick();
       d.i_window_end = 0;
-      for (int k = 0; k < prefix; k++) {
-        d.i_res_valid = 1;
+      int outputs = 0;
+      bool toggle = true;
+      bool stalled = c.input != Input::kGaps;
+      while (outputs < prefix || (c.input != Input::kGaps && !toggle)) {
+        bool valid = false;
+        if (c.input == Input::kGaps) {
+          if (!stalled && outputs == prefix / 3) {
+            bench.idle(kStall);
+            stalled = true;
+          }
+          valid = sixth(bench.rng()) == 0;
+        } else {
+          valid = toggle;
+          toggle = !toggle;
+          if (c.input == Input::kDoubles && !bench.pulses().empty() &&
+              bench.pulses().back().cycle == bench.cycles() - 1) {
+            valid = true;
+          }
+        }
+        d.i_res_valid = valid;
         bench.tick();
         d.i_res_valid = 0;
-        bench.tick();
+        if (valid) outputs++;
       }
       const size_t last = bench.pulses().size();
+      if (last > first) {
+        const long end = bench.pulses()[last - 1].cycle;
+        const long margin = std::count_if(bench.outputs().begin(), bench.outputs().end(),
+                                          [&](long cycle) { return cycle > end; });
+        min_margin = std::min(min_margin, margin);
+        most_adjustments = std::max(most_adjustments, last - first);
+      }
       d.i_window_start = 1;
       d.i_window_symbol = m;
       bench.tick();
@@ -744,11 +837,11 @@ bool test_align(const std::string& name, bool mode_8k, int prefix, double offset
         // Three resampler outputs issued after the previous adjustment must have appeared
         if (i > 0) {
           const long from = bench.pulses()[first + i - 1].cycle + 13;
-          const long outputs = std::count_if(bench.outputs().begin(), bench.outputs().end(),
-                                             [&](long c) { return c >= from && c < pulse.cycle; });
-          if (outputs < 3) {
+          const long outputs_between = std::count_if(bench.outputs().begin(), bench.outputs().end(),
+                                                     [&](long cycle) { return cycle >= from && cycle < pulse.cycle; });
+          if (outputs_between < 3) {
             std::snprintf(why, sizeof why, "window end %d: adjustment %zu after %ld outputs", m - 1,
-                          i, outputs);
+                          i, outputs_between);
             return report(name, false, why);
           }
         }
@@ -769,6 +862,18 @@ bool test_align(const std::string& name, bool mode_8k, int prefix, double offset
                       int32_t(d.o_align_total), (long long)align.landed_before(m));
         return report(name, false, why);
       }
+
+      // A landing from beyond the margin before TRACK moves the restart past its window. The
+      // pull of the first fit lands on symbol 0 here (no lead), so the restart is at least 1.
+      if (m < c.track_from && align.restarts(m - 1)) {
+        restart = std::max(restart, m);
+        restarts++;
+      }
+      if (!d.o_restart_valid || d.o_restart_symbol != restart) {
+        std::snprintf(why, sizeof why, "window end %d: restart %d at symbol %d, model %d", m - 1,
+                      int(d.o_restart_valid), int(d.o_restart_symbol), restart);
+        return report(name, false, why);
+      }
     }
 
     // Window m at the step in effect, measured from the window before it
@@ -786,7 +891,7 @@ bool test_align(const std::string& name, bool mode_8k, int prefix, double offset
     const int64_t jump = align.landed_before(m) - (last_pass < 0 ? 0 : align.landed_before(last_pass));
     d.i_p1_symbol = m;
     bench.idle(2);
-    const int64_t want_pred = clean_pred - jump;
+    const int64_t want_pred = wrap32(clean_pred - floor_shift(jump, 1));
     if (int64_t(int32_t(d.o_pred_delay)) != want_pred) {
       std::snprintf(why, sizeof why, "symbol %d: prediction %d, model %lld", m, int32_t(d.o_pred_delay),
                     (long long)want_pred);
@@ -797,14 +902,16 @@ bool test_align(const std::string& name, bool mode_8k, int prefix, double offset
     d.i_p1_start = 0;
     last_pass = m;
 
-    // Fit of symbol m against the store frame set by symbol 0
+    // Fit of symbol m against the store frame set by symbol 0, in Q13.19
     const double delay = -(tau - tau_ref) + 0.002 * noise(bench.rng());
     const double delay_delta = delay - last_delay;
     last_delay = delay;
-    const int32_t delay_word = wrap32(std::llround(delay * 16777216.0));
-    const int32_t delta_word = wrap32(std::llround(delay_delta * 16777216.0));
+    const int32_t delay_word = wrap32(std::llround(delay * kDelayScale));
+    const int32_t delta_word = wrap32(std::llround(delay_delta * kDelayScale));
     const bool ok = m < 3 || percent(bench.rng()) >= 5;
     const bool track = fits >= s.gear_count;
+    const bool single = last_fit >= 0 && m == last_fit + 1;
+    last_fit = m;
     const int64_t freq_prev = bench.freq();
     const int64_t step_prev = bench.step();
     d.i_fit_valid = 1;
@@ -821,19 +928,17 @@ bool test_align(const std::string& name, bool mode_8k, int prefix, double offset
     fits++;
     if (ok) {
       // The loop sees the fit without the alignment that had landed by its window
-      const int64_t landed = align.landed_before(m);
-      prop_want = loop.update(s, track, freq_prev, step_prev, 0,
-                              wrap32(int64_t(delta_word) + jump),
-                              wrap32(int64_t(delay_word) + landed));
+      prop_want = loop.update(s, track, freq_prev, step_prev, 0, drift_error(delta_word, jump),
+                              timing_error(delay_word, align.landed_before(m)), single);
       prop_pending = true;
-      clean_pred = int64_t(delta_word) + jump;
+      clean_pred = wrap32(int64_t(delta_word) + floor_shift(jump, 1));
     }
 
     // Alignment measurement of symbol m, or of an older symbol to force a late target
     const int measured = (m >= kLateFrom && m < kLateTo) ? m - align.delay_symbols : m;
     const bool align_ok = percent(bench.rng()) >= 10;
-    const double reading = offset + jitter(bench.rng());
-    const int64_t reading_word = std::llround(reading * 16777216.0);
+    const double reading = c.offset + jitter(bench.rng());
+    const int64_t reading_word = std::llround(reading * 1048576.0);
     d.i_align_valid = 1;
     d.i_align_symbol = measured;
     d.i_align_ok = align_ok;
@@ -844,7 +949,7 @@ bool test_align(const std::string& name, bool mode_8k, int prefix, double offset
     if (align_ok) align.measure(measured, reading_word, m - 1);
 
     // Where the window really sits against the offset, from the plant
-    const double late = offset - (tau - tau_ref);
+    const double late = c.offset - (tau - tau_ref);
     if (m >= kSymbols - 20) {
       late_sq += late * late;
       late_count++;
@@ -852,15 +957,18 @@ bool test_align(const std::string& name, bool mode_8k, int prefix, double offset
   }
 
   const double late_rms = std::sqrt(late_sq / late_count);
-  std::printf("  %s: applied %.4f samples for an offset of %.4f, %d pieces, window error %.4f rms over the last %d\n",
-              name.c_str(), int32_t(d.o_align_total) / 16777216.0, offset, pieces_seen, late_rms,
-              late_count);
+  std::printf("  %s: applied %.4f samples for an offset of %.4f, %d pieces, window error %.4f rms over the last %d, "
+              "%d restarts, at most %zu adjustments in a gap, ending %ld outputs before the window at the least\n",
+              name.c_str(), int32_t(d.o_align_total) / 1048576.0, c.offset, pieces_seen, late_rms, late_count,
+              restarts, most_adjustments, min_margin);
   if (pieces_seen < 10) return report(name, false, "alignment hardly split");
+  if (c.want_restarts == 0 && restarts != 0) return report(name, false, "a landing inside the margin restarted");
+  if (c.want_restarts == 1 && restarts == 0) return report(name, false, "no restart for a landing beyond the margin");
   if (late_rms > 0.02) return report(name, false, "windows did not settle on the offset");
 
   bench.set_state(kSearch);
   bench.idle(4);
-  if (d.o_align_total != 0 || d.o_pred_delay != 0) {
+  if (d.o_align_total != 0 || d.o_pred_delay != 0 || d.o_restart_valid) {
     return report(name, false, "search did not clear the alignment");
   }
   return report(name, true, "");
@@ -891,8 +999,15 @@ int main(int argc, char** argv) {
       {"loop_pull_4k_p10", [](const std::string& n) { return test_pull(n, false, 192, 10.0); }},
       {"loop_pull_4k_m10", [](const std::string& n) { return test_pull(n, false, 192, -10.0); }},
       {"loop_coupled_m10", [](const std::string& n) { return test_track(n, true, -10.0, 0.0, false); }},
-      {"loop_align_8k", [](const std::string& n) { return test_align(n, true, 1024, 14.22, 5.0); }},
-      {"loop_align_4k", [](const std::string& n) { return test_align(n, false, 192, -6.3, -5.0); }},
+      {"loop_align_8k", [](const std::string& n) { return test_align(n, {true, 1024, 14.22, 5.0, Input::kPlain, 6, 0, 1}); }},
+      {"loop_align_8k_inside", [](const std::string& n) { return test_align(n, {true, 1024, 14.22, 5.0, Input::kPlain, 6, 32, 0}); }},
+      {"loop_align_4k", [](const std::string& n) { return test_align(n, {false, 192, -6.3, -5.0, Input::kPlain, 6, 0, 1}); }},
+      {"loop_align_4k_inside", [](const std::string& n) { return test_align(n, {false, 192, -6.3, -5.0, Input::kPlain, 6, 8, 0}); }},
+      {"loop_align_4k_beyond", [](const std::string& n) { return test_align(n, {false, 192, -6.3, -5.0, Input::kPlain, 6, 4, 1}); }},
+      {"loop_align_far_8k", [](const std::string& n) { return test_align(n, {true, 1024, 1100.37, 5.0, Input::kDoubles, 12, 128, 1}); }},
+      {"loop_align_far_8k_gaps", [](const std::string& n) { return test_align(n, {true, 1024, -1023.61, -5.0, Input::kGaps, 12, 0, 1}); }},
+      {"loop_align_far_4k", [](const std::string& n) { return test_align(n, {false, 192, -48.71, -2.0, Input::kDoubles, 14, 0, 1}); }},
+      {"loop_align_far_4k_gaps", [](const std::string& n) { return test_align(n, {false, 192, 47.29, 5.0, Input::kGaps, 14, 16, 1}); }},
   };
   int failed = 0;
   for (const Case& c : cases) {
