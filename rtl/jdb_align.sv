@@ -1,9 +1,10 @@
-// Fine-timing discriminator. Every valid estimate of a symbol is turned back by the current
-// delay estimate d and summed into four nested windows around the band centre, which give
-// the windowed impulse response at d and its slope. The fine window has a term engine of its
-// own, and the three nested windows share a second one through a replay store. After the last
-// beat each window yields the residual delay of the strongest path it sees, the finest window
-// in range moves d, and o_ok also needs that path to hold half of the estimate's power.
+// Timing discriminator. Every valid estimate of a symbol is turned back by the current delay
+// estimate d and summed into four nested windows around the band centre, which give the
+// windowed impulse response at d and its slope. The fine window has a term engine of its own,
+// and the three nested windows share a second one through a replay store. After the last beat
+// each window yields the residual delay of the strongest path it sees, the finest window in
+// range moves d, and o_ok also needs that path to hold 9/16 of the estimate's power. A coarse
+// path search over the whole prefix reseeds d when the result is not trusted.
 module jdb_align
   import jdb_pkg::*;
   import jdb_align_pkg::*;
@@ -34,7 +35,7 @@ module jdb_align
   localparam int WEIGHT_AT = G_AT - 4;
   localparam int TERMS_AT = G_AT + 2;
   localparam int ACC_AT = G_AT + 3;
-  localparam int PHASE_DROP = 5;
+  localparam int PHASE_DROP = OFFSET_FRAC - 19;
   localparam int PHASE_W = 32;
   localparam int MID = FINE - 1;
   localparam int SQUARE_W = 2 * G_W - 1;
@@ -43,16 +44,22 @@ module jdb_align
   localparam int STORE_ADDR_W = $clog2(STORE_DEPTH);
   localparam int READ_AT = 3;
 
-  // Stage rules in Q8.24 samples: move to the next finer window when the residual of the
+  // Stage rules on the Q8.24 residuals: move to the next finer window when the residual of the
   // window in use is at most STEP_IN, fall back when it is above HOLD
-  localparam logic signed [31:0] STEP_IN_0 = 32'sd8 <<< 24;
-  localparam logic signed [31:0] STEP_IN_1 = 32'sd2 <<< 24;
-  localparam logic signed [31:0] STEP_IN_2 = 32'sd1 <<< 23;
-  localparam logic signed [31:0] HOLD_1 = 32'sd16 <<< 24;
-  localparam logic signed [31:0] HOLD_2 = 32'sd4 <<< 24;
-  localparam logic signed [31:0] HOLD_3 = 32'sd1 <<< 24;
-  localparam logic signed [31:0] CONVERGED = 32'sd1 <<< 20;
-  localparam logic signed [32:0] OFFSET_MAX = 33'sd127 <<< 24;
+  localparam logic signed [31:0] STEP_IN_0 = 32'sd8 <<< DELTA_FRAC;
+  localparam logic signed [31:0] STEP_IN_1 = 32'sd2 <<< DELTA_FRAC;
+  localparam logic signed [31:0] STEP_IN_2 = 32'sd1 <<< (DELTA_FRAC - 1);
+  localparam logic signed [31:0] HOLD_1 = 32'sd16 <<< DELTA_FRAC;
+  localparam logic signed [31:0] HOLD_2 = 32'sd4 <<< DELTA_FRAC;
+  localparam logic signed [31:0] HOLD_3 = 32'sd1 <<< DELTA_FRAC;
+  localparam logic signed [31:0] CONVERGED = 32'sd1 <<< (DELTA_FRAC - 4);
+
+  // d in Q12.20 samples
+  localparam logic signed [32:0] OFFSET_MAX = 33'sd2047 <<< OFFSET_FRAC;
+
+  // A search result more than this far from d reseeds it
+  localparam logic signed [33:0] PULL_8K = 34'sd32 <<< OFFSET_FRAC;
+  localparam logic signed [33:0] PULL_4K = 34'sd24 <<< OFFSET_FRAC;
 
   typedef struct packed {
     logic valid;
@@ -162,7 +169,17 @@ module jdb_align
   logic pick_ok_r;
   logic converged_r;
   logic apply_r;
+  logic signed [31:0] update;
   logic signed [32:0] offset_sum;
+
+  // Seed from the previous symbol's path search
+  logic search_found;
+  search_eps_t search_eps;
+  logic signed [31:0] seed_offset;
+  logic signed [32:0] seed_gap_r;
+  logic signed [33:0] seed_miss;
+  logic signed [33:0] pull;
+  logic seed;
 
   assign running = i_state == CH_FILL || i_state == CH_TRACK;
 
@@ -441,10 +458,25 @@ module jdb_align
       .o_trust  (trust)
   );
 
+  // Path search over the whole prefix, on the estimates as they arrive
+  jdb_align_search u_search (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_run   (running),
+      .i_valid (ctx_in.valid),
+      .i_first (ctx_in.first),
+      .i_active(ctx_in.active),
+      .i_index (i_beat.index),
+      .i_mode  (i_p2_tag.mode),
+      .i_est   (i_est),
+      .o_found (search_found),
+      .o_eps   (search_eps)
+  );
+
   // Each result is compared with its window's limits as it arrives
   always_ff @(posedge i_clk) begin
     if (solve_valid) begin
-      delta_r[solve_window] <= solve_delta;
+      delta_r[solve_window] <= to_offset(solve_delta);
       window_ok_r[solve_window] <= solve_ok;
       fall_r[solve_window] <= !solve_ok || above(solve_delta, hold_limit(solve_window));
       rise_r[solve_window] <= solve_ok ? !above(solve_delta, step_limit(solve_window))
@@ -488,8 +520,18 @@ module jdb_align
     converged_r <= pick == window_t'(FINE) && settled_r[FINE] && trust;
   end
 
-  // Update and outputs
-  assign offset_sum = 33'(offset_r) + (pick_ok_r ? 33'(pick_delta_r) : 33'sd0);
+  // Update, or a seed when the result is not trusted and the search puts the strongest path
+  // beyond PULL of where the update would leave d
+  assign update = pick_ok_r ? pick_delta_r : '0;
+  assign offset_sum = 33'(offset_r) + 33'(update);
+  assign seed_offset = 32'(search_eps) <<< OFFSET_FRAC;
+  assign seed_miss = 34'(seed_gap_r) - 34'(update);
+  assign pull = (solve_mode_r == FFT_8K) ? PULL_8K : PULL_4K;
+  assign seed = search_found && !converged_r && (seed_miss > pull || seed_miss < -pull);
+
+  always_ff @(posedge i_clk) begin
+    seed_gap_r <= 33'(seed_offset) - 33'(offset_r);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !running) begin
@@ -501,7 +543,13 @@ module jdb_align
       o_stage <= '0;
     end else begin
       o_valid <= apply_r;
-      if (apply_r) begin
+      if (apply_r && seed) begin
+        offset_r <= seed_offset;
+        stage_r <= '0;
+        o_stage <= stage_code('0);
+        o_symbol <= symbol_r;
+        o_ok <= 1'b0;
+      end else if (apply_r) begin
         if (offset_sum > OFFSET_MAX) begin
           offset_r <= 32'(OFFSET_MAX);
         end else if (offset_sum < -OFFSET_MAX) begin
@@ -522,6 +570,13 @@ module jdb_align
   end
 
   assign o_offset = offset_r;
+
+  // Window residual from Q8.24 to the offset format, rounded
+  function automatic logic signed [31:0] to_offset(input logic signed [31:0] delta);
+    logic signed [32:0] rounded;
+    rounded = 33'(delta) + (33'sd1 <<< (DELTA_FRAC - OFFSET_FRAC - 1));
+    return 32'(rounded >>> (DELTA_FRAC - OFFSET_FRAC));
+  endfunction
 
   function automatic acc_t term_to_acc(input term_t term);
     return acc_t'(term);

@@ -1,4 +1,4 @@
-// Types and window constants of the fine-timing discriminator
+// Types and window constants of the timing discriminator and its path search
 package jdb_align_pkg;
   import jdb_pkg::*;
 
@@ -25,12 +25,48 @@ package jdb_align_pkg;
   localparam int POWER_MANT_W = 18;
   localparam int POWER_EXP_W = 8;
 
+  // A trusted path holds at least TRUST_NUM / 2^TRUST_LOG of the estimate power
+  localparam int TRUST_NUM = 9;
+  localparam int TRUST_LOG = 4;
+
   // Leading-one positions and the right shift that brings one down to bit top
   localparam int LEAD_W = 6;
 
   function automatic logic [LEAD_W-1:0] fit_shift(input logic [LEAD_W-1:0] lead,
                                                   input logic [LEAD_W-1:0] top);
     return (lead > top) ? lead - top : '0;
+  endfunction
+
+  // Offsets in signed Q12.20 OFDM samples, window residuals in Q8.24
+  localparam int OFFSET_FRAC = 20;
+  localparam int DELTA_FRAC = 24;
+
+  // Path search: runs of 64 points, one run every 512 subcarriers, against 64 candidate
+  // delays 32 samples apart. A phase index counts 128 to a turn.
+  localparam int SEARCH_POINTS = 64;
+  localparam int SEARCH_POINT_W = $clog2(SEARCH_POINTS);
+  localparam int SEARCH_RUN_LOG = 9;
+  localparam int SEARCH_QUALIFY = 56;
+  localparam int SEARCH_LANES = 8;
+  localparam int SEARCH_LANE_W = $clog2(SEARCH_LANES);
+  localparam int SEARCH_REPLAYS = 8;
+  localparam int SEARCH_REPLAY_W = $clog2(SEARCH_REPLAYS);
+  localparam int SEARCH_CANDIDATES = SEARCH_LANES * SEARCH_REPLAYS;
+  localparam int SEARCH_CAND_W = $clog2(SEARCH_CANDIDATES);
+  localparam int SEARCH_SPACING_LOG = 5;
+  localparam int SEARCH_TURN_W = 7;
+  localparam int SEARCH_EPS_W = 12;
+  // A peak is decisive at twice the mean power of the 64 candidates
+  localparam int SEARCH_DECISIVE_LOG = 5;
+
+  typedef logic signed [SEARCH_EPS_W-1:0] search_eps_t;
+
+  // Candidates in order of distance from zero, n = 0, 1, 2, 3, 4, ... for 0, -1, +1, -2, +2,
+  // ..., so that the first of two equal powers is the one nearer zero
+  function automatic search_eps_t candidate_step(input logic [SEARCH_CAND_W-1:0] n);
+    search_eps_t half;
+    half = search_eps_t'(n[SEARCH_CAND_W-1:1]);
+    return n[0] ? -(half + 1'b1) : half;
   endfunction
 
   typedef logic [WINDOW_W-1:0] window_t;

@@ -36,7 +36,6 @@ module jdb_align_solve
   localparam int RECIP_FRAC = MANT_W - 1;
   localparam int Q_SHIFT = 16;
   localparam int DELTA_PROD_W = 38;
-  localparam int OFFSET_FRAC = 24;
   localparam int SLOT_W = 4;
   localparam logic [SLOT_W-1:0] SLOT_LAST = 4'd14;
   // 2^19 / (2 pi), so den / (2 pi) = SCALE 2^(log2 den - 19)
@@ -332,7 +331,7 @@ module jdb_align_solve
     end
     if (slot_r == ST_SCALE) begin
       delta_e_r <= q_e_r + exp_t'(Q_SHIFT) + exp_t'(window_shift(second_window_r))
-                   - exp_t'(SCALE_SHIFT) + exp_t'(OFFSET_FRAC);
+                   - exp_t'(SCALE_SHIFT) + exp_t'(DELTA_FRAC);
     end
     if (slot_r == ST_DELTA_LEAD) begin
       delta_prod_r <= DELTA_PROD_W'(prod_r);

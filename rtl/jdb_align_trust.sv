@@ -1,7 +1,8 @@
 // Trust test of the fine window. A path that the windows may be aligned to must hold at least
-// half of the estimate's power, |A/S0|^2 >= (E/C)/2 with E the sum of |G|^2 over the C active
-// estimates. No other path can then be stronger, and a sidelobe or a weaker echo fails. The
-// test runs on held inputs and is ready four cycles after they settle.
+// 9/16 of the estimate's power, |A/S0|^2 >= (9/16)(E/C) with E the sum of |G|^2 over the C
+// active estimates. No other path can then be as strong, so a sidelobe, a weaker echo and
+// either of two equal paths fail. The test runs on held inputs and is ready five cycles after
+// they settle.
 module jdb_align_trust
   import jdb_pkg::*;
   import jdb_align_pkg::*;
@@ -22,19 +23,22 @@ module jdb_align_trust
 
   localparam int MANT_W = POWER_MANT_W;
   localparam int LEFT_W = MANT_W + EST_COUNT_W;
-  localparam int RIGHT_W = 2 * MANT_W;
+  localparam int NUM_W = $clog2(TRUST_NUM + 1);
+  localparam int RIGHT_W = 2 * MANT_W + NUM_W;
   localparam int ALIGN_W = RIGHT_W;
   localparam int EXP_W = POWER_EXP_W + 2;
-  // The half of the rule and the Q1.16 scale of S0 squared
-  localparam int LEFT_SCALE = 1 + 2 * WEIGHT_FRAC;
+  // The share of the rule and the Q1.16 scale of S0 squared
+  localparam int LEFT_SCALE = TRUST_LOG + 2 * WEIGHT_FRAC;
 
   typedef logic signed [EXP_W-1:0] exp_t;
 
   // Energy mantissa
   logic [LEAD_W-1:0] energy_shift_r;
   logic [MANT_W-1:0] energy_m_r;
+  logic [LEAD_W-1:0] energy_shift_2_r;
+  logic [MANT_W+NUM_W-1:0] energy_share_r;
 
-  // 2 |A|^2 C 2^32 against S0^2 E, as mantissa products and exponents
+  // 16 |A|^2 C 2^32 against 9 S0^2 E, as mantissa products and exponents
   logic [LEFT_W-1:0] left_r;
   logic [RIGHT_W-1:0] right_r;
   exp_t left_e_r;
@@ -53,10 +57,15 @@ module jdb_align_trust
   end
 
   always_ff @(posedge i_clk) begin
+    energy_shift_2_r <= energy_shift_r;
+    energy_share_r <= (MANT_W + NUM_W)'(energy_m_r) * (MANT_W + NUM_W)'(TRUST_NUM);
+  end
+
+  always_ff @(posedge i_clk) begin
     left_r <= LEFT_W'(i_power_m) * LEFT_W'(i_count);
-    right_r <= RIGHT_W'(i_s0_sq_m) * RIGHT_W'(energy_m_r);
+    right_r <= RIGHT_W'(i_s0_sq_m) * RIGHT_W'(energy_share_r);
     left_e_r <= exp_t'(i_power_e) + exp_t'(LEFT_SCALE);
-    right_e_r <= exp_t'(i_s0_sq_e) + exp_t'(energy_shift_r);
+    right_e_r <= exp_t'(i_s0_sq_e) + exp_t'(energy_shift_2_r);
   end
 
   always_ff @(posedge i_clk) begin

@@ -51,6 +51,7 @@ rtl/jdb_chest.sv
 rtl/jdb_align_pkg.sv
 rtl/jdb_align_term.sv
 rtl/jdb_align_trust.sv
+rtl/jdb_align_search.sv
 rtl/jdb_align_solve.sv
 rtl/jdb_align.sv
 rtl/jdb_eq.sv

@@ -1,10 +1,12 @@
-// Discriminator against a double-precision model of the window sums, residuals and stage rules
+// Discriminator against a double-precision model of the window sums, residuals, stage rules and
+// path search
 #include <algorithm>
 #include <cmath>
 #include <complex>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
+#include <deque>
 #include <random>
 #include <string>
 #include <vector>
@@ -26,22 +28,41 @@ constexpr int kPadBeats = 8;
 // o_valid after the cycle that takes the last estimate beat
 constexpr int kLatency = 94;
 constexpr int kSettled = 6;
+// From a start beyond the pull-in, the search seeds d on the second result
+constexpr int kSettledFar = 8;
 
 // Window half-widths N >> shift and the stage rules, in samples
 const int kWindowShift[kWindows] = {7, 5, 3, 1};
 const double kStepIn[kWindows - 1] = {8.0, 2.0, 0.5};
 const double kHold[kWindows] = {0.0, 16.0, 4.0, 1.0};
 constexpr double kConverged = 1.0 / 16.0;
-constexpr double kOffsetMax = 127.0;
+constexpr double kOffsetMax = 2047.0;
 constexpr double kQ24 = 16777216.0;
+constexpr double kQ20 = 1048576.0;
 constexpr double kWeightOne = 65536.0;
 constexpr double kDeltaMax = 2147483647.0 / 16777216.0;
 // The fine window is trusted when |A/S0|^2 is at least this share of the mean |G|^2, and the
 // RTL may answer either way within kTrustMargin of it
-constexpr double kTrustShare = 0.5;
+constexpr double kTrustShare = 9.0 / 16.0;
 constexpr double kTrustMargin = 0.01;
 // o_ok away from the direct path by more than this is a wrong peak
 constexpr double kWrongPeak = 0.5;
+
+// Path search: runs of 64 points every 512 subcarriers, 64 candidates 32 samples apart, a run
+// counts with 56 points, a result needs half of the runs and a peak at twice the mean
+constexpr int kRunSpacing = 512;
+constexpr int kRunPoints = 64;
+constexpr int kRunQualify = 56;
+constexpr int kCandidates = 64;
+constexpr int kCandidateSpacing = 32;
+constexpr double kDecisive = 2.0;
+// Either answer is taken within this share of the decisive rule, and a candidate other than
+// the model's best is taken when the model's second best is within it of the best
+constexpr double kSearchMargin = 0.05;
+// A search result this far from d reseeds an untrusted discriminator
+constexpr double kPull8k = 32.0;
+constexpr double kPull4k = 24.0;
+constexpr double kPullMargin = 0.01;
 
 struct Echo {
   int delay;
@@ -62,12 +83,15 @@ struct Case {
   int empty_symbols;
   // The store fills one scattered-pilot phase (every eighth subcarrier) per symbol
   bool filling;
-  // Starts beyond the pull-in: no settling is required, but o_ok must never be set away from
-  // the direct path, and the trust test must turn down at least one converged fine window
+  // Starts beyond the pull-in of the windows, which only the search brings in
   bool far = false;
   // One echo in place of the link's three, so that the windows start near the echo
   int echo_delay = 0;
   double echo_db = 0;
+  // Symbols after a restart by which o_ok must be set on the strongest path
+  int settle = kSettled;
+  // The echo is as strong as the direct path, and o_ok must never be set
+  bool equal = false;
 };
 
 struct Symbol {
@@ -88,6 +112,12 @@ struct Window {
 };
 
 struct Checks {
+  int search_checked = 0;
+  int search_found = 0;
+  int search_exact = 0;
+  int search_near = 0;
+  int search_sparse = 0;
+  int seeds = 0;
   double sum_worst = 0;
   double moment_worst = 0;
   double delta_worst = 0;
@@ -151,6 +181,63 @@ Window model_window(int w, const Symbol& sym, int n, double d) {
   r.ok = r.s0 >= half / 32.0 && power > 0 && spread > 0;
   if (r.ok) r.delta = residual(kWindowShift[w], r.a_re, r.a_im, r.b_re, r.b_im, r.s0, r.s1, r.s2);
   return r;
+}
+
+int candidate_step(int n) { return (n % 2) ? -(n / 2 + 1) : n / 2; }
+
+// Search of one symbol from the estimates, in double precision
+struct SearchModel {
+  std::vector<double> power;
+  int runs = 0;
+  int best = 0;
+  int second = -1;
+  double ratio = 0;
+  bool found = false;
+  bool borderline = false;
+};
+
+SearchModel model_search(const Symbol& sym, bool is_8k) {
+  const int n = is_8k ? 8192 : 4096;
+  const int span = is_8k ? 2 : 1;
+  SearchModel m;
+  m.power.assign(kCandidates, 0.0);
+  for (int start = 0; start < n; start += kRunSpacing) {
+    std::vector<cplx> x(kRunPoints);
+    int counted = 0;
+    for (int i = 0; i < kRunPoints; i++) {
+      bool all = true;
+      cplx sum = 0;
+      for (int e = 0; e < span; e++) {
+        const int k = start + span * i + e;
+        all = all && sym.active[k];
+        sum += cplx(sym.re[k], sym.im[k]);
+      }
+      if (all) {
+        x[i] = sum;
+        counted++;
+      }
+    }
+    if (counted < kRunQualify) continue;
+    m.runs++;
+    for (int c = 0; c < kCandidates; c++) {
+      cplx acc = 0;
+      for (int i = 0; i < kRunPoints; i++) acc += x[i] * std::polar(1.0, -kTwoPi * i * candidate_step(c) / 128.0);
+      m.power[c] += std::norm(acc);
+    }
+  }
+  double total = 0;
+  for (int c = 0; c < kCandidates; c++) {
+    total += m.power[c];
+    if (m.power[c] > m.power[m.best]) m.best = c;
+  }
+  for (int c = 0; c < kCandidates; c++) {
+    if (c != m.best && (m.second < 0 || m.power[c] > m.power[m.second])) m.second = c;
+  }
+  const bool enough = m.runs >= (n / kRunSpacing) / 2;
+  m.ratio = total > 0 ? m.power[m.best] * kCandidates / (kDecisive * total) : 0;
+  m.found = enough && m.ratio >= 1.0;
+  m.borderline = enough && std::fabs(m.ratio - 1.0) < kSearchMargin;
+  return m;
 }
 
 // Coherent power of the fine window against the mean power of the active estimates
@@ -224,6 +311,13 @@ class Bench {
   Window rtl_[kWindows];
   int feeds_ = 0, results_ = 0;
 
+  // Search results as the unit writes them
+  struct SearchEvent {
+    bool found;
+    int candidate;
+  };
+  std::deque<SearchEvent> search_events_;
+
   double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
   double gauss() { return std::normal_distribution<double>(0.0, 1.0)(rng_); }
   uint64_t junk() { return rng_(); }
@@ -273,13 +367,16 @@ class Bench {
       w.delta = double(static_cast<int32_t>(dut_->o_window_delta)) / kQ24;
       results_++;
     }
+    if (dut_->o_search_done) {
+      search_events_.push_back(SearchEvent{bool(dut_->o_search_found), int(dut_->o_search_candidate)});
+    }
     if (dut_->o_valid) {
       seen_valid_ = true;
       valid_cycle_ = cycle_;
       out_symbol_ = dut_->o_symbol;
       out_ok_ = dut_->o_ok;
       out_stage_ = dut_->o_stage;
-      out_offset_ = double(static_cast<int32_t>(dut_->o_offset)) / kQ24;
+      out_offset_ = double(static_cast<int32_t>(dut_->o_offset)) / kQ20;
     }
   }
 
@@ -409,6 +506,7 @@ int64_t Bench::drive(const Case& c, const Symbol& sym, int state, int restart_be
 
 bool Bench::run(const Case& c) {
   const int n = c.is_8k ? 8192 : 4096;
+  const double pull = c.is_8k ? kPull8k : kPull4k;
   Checks chk;
   Tracker model;
   int latency_bad = 0, latency_seen = -1;
@@ -431,6 +529,49 @@ bool Bench::run(const Case& c) {
   }
   if (c.echo_delay > 0) echoes = {Echo{c.echo_delay, c.echo_db}};
 
+  // Search results of the symbols in flight, matched in order against the unit's
+  struct Pending {
+    int symbol;
+    SearchModel model;
+    bool sparse;
+  };
+  std::deque<Pending> pending;
+  struct Seed {
+    bool found = false;
+    double eps = 0;
+  };
+  std::vector<Seed> seeds;
+  auto match_search = [&](int trial) {
+    while (!search_events_.empty() && !pending.empty()) {
+      const SearchEvent ev = search_events_.front();
+      const Pending p = pending.front();
+      search_events_.pop_front();
+      pending.pop_front();
+      const SearchModel& m = p.model;
+      chk.search_checked++;
+      if (p.sparse) chk.search_sparse++;
+      if (ev.found != m.found && !m.borderline) fail("search found", trial, p.symbol, ev.found, m.found, m.ratio);
+      Seed seed;
+      if (ev.found) {
+        chk.search_found++;
+        const bool near = m.second >= 0 && m.power[m.second] >= (1.0 - kSearchMargin) * m.power[m.best];
+        const int step = std::abs(candidate_step(ev.candidate) - candidate_step(m.best));
+        if (ev.candidate == m.best) {
+          chk.search_exact++;
+        } else if (near && (step <= 1 || ev.candidate == m.second)) {
+          chk.search_near++;
+        } else {
+          fail("search candidate", trial, p.symbol, candidate_step(ev.candidate) * kCandidateSpacing,
+               candidate_step(m.best) * kCandidateSpacing, m.power[ev.candidate] / m.power[m.best]);
+        }
+        seed.found = true;
+        seed.eps = candidate_step(ev.candidate) * kCandidateSpacing;
+      }
+      if (int(seeds.size()) <= p.symbol) seeds.resize(p.symbol + 1);
+      seeds[p.symbol] = seed;
+    }
+  };
+
   for (size_t trial = 0; trial < c.offsets.size(); trial++) {
     const double eps = c.offsets[trial];
     std::vector<double> echo_phase;
@@ -441,12 +582,16 @@ bool Bench::run(const Case& c) {
     dut_->i_state = kStateSearch;
     wait(10);
     model.restart();
+    pending.clear();
+    search_events_.clear();
+    seeds.clear();
+    int first_symbol = 0;
     int settled_at = -1;
     int since = 0;
     auto segment_end = [&](int s) {
-      if (since <= kSettled || c.far) return;
-      if (settled_at < 0 || settled_at > kSettled) {
-        fail("settling", int(trial), s, settled_at, kSettled, 0);
+      if (since <= c.settle || c.equal) return;
+      if (settled_at < 0 || settled_at > c.settle) {
+        fail("settling", int(trial), s, settled_at, c.settle, 0);
       } else {
         chk.settle_worst = std::max(chk.settle_worst, settled_at);
       }
@@ -462,6 +607,7 @@ bool Bench::run(const Case& c) {
       seen_valid_ = false;
       feeds_ = 0;
       results_ = 0;
+      pending.push_back(Pending{s, model_search(sym, c.is_8k), phases == 1});
       const int64_t last = drive(c, sym, restart ? kStateFill : state, restart ? n / 2 : -1);
       // The next symbol may follow right after the result
       for (int i = 0; i < kLatency + 10 && !seen_valid_; i++) wait(1);
@@ -469,13 +615,23 @@ bool Bench::run(const Case& c) {
       symbol_number_++;
 
       if (restart) {
-        // The symbol in flight is dropped and the estimate starts again
+        // The symbol in flight is dropped, with its search, and the estimate starts again
         if (seen_valid_) fail("o_valid after a restart", int(trial), s, 1, 0, 0);
+        match_search(int(trial));
+        if (!pending.empty() && pending.front().symbol < s) fail("search result missing", int(trial), s, 0, 1, 0);
+        pending.clear();
+        search_events_.clear();
         segment_end(s);
         model.restart();
+        first_symbol = s + 1;
         settled_at = -1;
         since = 0;
         continue;
+      }
+      match_search(int(trial));
+      if (!pending.empty() && pending.front().symbol < s) {
+        fail("search result late", int(trial), s, 0, 1, 0);
+        pending.pop_front();
       }
       if (!seen_valid_) {
         fail("no o_valid", int(trial), s, 0, 1, 0);
@@ -538,11 +694,29 @@ bool Bench::run(const Case& c) {
         chk.caught++;
       }
       if (win[pick].ok) model.stage = pick;
+
+      // Seed from the previous symbol's search when the result is not trusted
+      const bool have_seed = s > first_symbol && s - 1 < int(seeds.size()) && seeds[s - 1].found;
+      if (!ok && have_seed) {
+        const double miss = std::fabs(seeds[s - 1].eps - model.offset);
+        bool seeded = miss > pull;
+        // Within the margin of PULL either answer is taken
+        if (std::fabs(miss - pull) < kPullMargin + step_bound) {
+          seeded = out_stage_ == 0 && out_offset_ == seeds[s - 1].eps;
+        }
+        if (seeded) {
+          model.offset = seeds[s - 1].eps;
+          model.stage = 0;
+          step_bound = 0;
+          chk.seeds++;
+        }
+      }
       const int stage = (model.stage == 0) ? 0 : (model.stage == kFine) ? 2 : 1;
 
       if (out_symbol_ != int(uint16_t(symbol_number_ - 1))) fail("o_symbol", int(trial), s, out_symbol_, symbol_number_ - 1, 0);
       if (out_stage_ != stage) fail("o_stage", int(trial), s, out_stage_, stage, 0);
       if (out_ok_ != ok) fail("o_ok", int(trial), s, out_ok_, ok, 0);
+      if (c.equal && out_ok_) fail("o_ok with equal paths", int(trial), s, out_offset_, eps, 0);
       if (out_ok_ && std::fabs(out_offset_ - eps) > kWrongPeak) fail("o_ok on a wrong peak", int(trial), s, out_offset_, eps, kWrongPeak);
       const double offset_err = std::fabs(out_offset_ - model.offset);
       const double offset_bound = step_bound + 1e-6;
@@ -552,7 +726,7 @@ bool Bench::run(const Case& c) {
 
       // Raw outputs, sums and residuals, for a comparison of two builds
       if (std::getenv("ALIGN_DUMP")) {
-        std::printf("dump %d %d %d %d %08x", int(trial), s, out_stage_, int(out_ok_), uint32_t(int32_t(std::lround(out_offset_ * kQ24))));
+        std::printf("dump %d %d %d %d %08x", int(trial), s, out_stage_, int(out_ok_), uint32_t(int32_t(std::lround(out_offset_ * kQ20))));
         for (int w = 0; w < kWindows; w++) {
           const Window& r = rtl_[w];
           std::printf(" | %.0f %.0f %.0f %.0f %.0f %.0f %.0f %d %08x", r.a_re, r.a_im, r.b_re, r.b_im, r.s0 * kWeightOne,
@@ -561,9 +735,9 @@ bool Bench::run(const Case& c) {
         std::printf("\n");
       }
       if (std::getenv("ALIGN_TRACE")) {
-        std::printf("    trial %d symbol %d eps %.4f offset %.4f stage %d ok %d share %.4f residuals %.3f %.3f %.3f %.4f\n",
+        std::printf("    trial %d symbol %d eps %.4f offset %.4f stage %d ok %d share %.4f residuals %.3f %.3f %.3f %.4f seed %d %.0f\n",
                     int(trial), s, eps, out_offset_, out_stage_, out_ok_, share, rtl_[0].delta, rtl_[1].delta,
-                    rtl_[2].delta, rtl_[3].delta);
+                    rtl_[2].delta, rtl_[3].delta, int(have_seed), have_seed ? seeds[s - 1].eps : 0.0);
       }
       // Accuracy against the true direct-path delay
       const double limit = c.echoes ? 0.005 : 0.002;
@@ -574,29 +748,35 @@ bool Bench::run(const Case& c) {
         settled_at = -1;
       }
       chk.symbols++;
-      if (empty || c.far) continue;
+      if (empty || c.equal) continue;
       since++;
-      if (since >= kSettled) {
+      if (since >= c.settle) {
         chk.truth_worst = std::max(chk.truth_worst, truth_err);
         if (truth_err > limit || !out_ok_) fail("accuracy", int(trial), s, out_offset_, eps, limit);
       }
     }
     segment_end(c.symbols);
+    // The last symbol's search
+    wait(1000);
+    match_search(int(trial));
+    if (!pending.empty()) fail("search result missing", int(trial), c.symbols, 0, 1, 0);
   }
   if (latency_bad) fail("latency", 0, 0, latency_seen, kLatency, 0);
-  if (c.far && chk.caught == 0) fail("no wrong peak turned down", 0, 0, 0, 1, 0);
+  if (c.filling && chk.search_sparse == 0) fail("no sparse store searched", 0, 0, 0, 1, 0);
 
   std::printf("  %d symbols, latency %d cycles\n", chk.symbols, latency_seen);
   std::printf("  worst over bound: sums %.3f, moments %.3f, residuals %.3f, offset %.3f\n", chk.sum_worst,
               chk.moment_worst, chk.delta_worst, chk.offset_worst);
-  if (c.far) {
-    std::printf("  no settling required\n");
+  if (c.equal) {
+    std::printf("  no settling required, no o_ok allowed\n");
   } else {
-    std::printf("  worst error from symbol %d on %.5f sample (limit %.3f), settled by symbol %d\n", kSettled,
+    std::printf("  worst error from symbol %d on %.5f sample (limit %.3f), settled by symbol %d\n", c.settle,
                 chk.truth_worst, c.echoes ? 0.005 : 0.002, chk.settle_worst);
   }
   std::printf("  converged fine windows turned down by the trust test %d, within its margin %d\n", chk.caught,
               chk.borderline);
+  std::printf("  search: %d symbols checked, %d found, %d on the model's best, %d on a near tie, %d sparse stores, %d seeds\n",
+              chk.search_checked, chk.search_found, chk.search_exact, chk.search_near, chk.search_sparse, chk.seeds);
   std::printf("%s %s\n", chk.failures ? "FAIL" : "PASS", c.name.c_str());
   return chk.failures == 0;
 }
@@ -634,6 +814,16 @@ int main(int argc, char** argv) {
     return v;
   };
 
+  // Windows far off the strongest path, both signs, each with a random fraction
+  auto wide = [&](double near, double far) {
+    std::vector<double> v;
+    for (double base : {-far, -near, near, far}) {
+      const double frac = std::uniform_real_distribution<double>(0.0, 1.0)(pick);
+      v.push_back(base + (base < 0 ? -frac : frac));
+    }
+    return v;
+  };
+
   std::vector<Case> cases = {
       {"single_8k", true, spread(60, 9), false, 45, false, 0.0, 8, -1, 6000, 0, false},
       {"single_4k", false, spread(30, 9), false, 45, false, 0.0, 8, -1, 6000, 0, false},
@@ -646,8 +836,14 @@ int main(int argc, char** argv) {
       {"filling_8k", true, spread(60, 9), true, 35, false, 0.0, 10, -1, 5000, 1, true},
       {"filling_4k", false, spread(30, 9), true, 35, false, 0.0, 10, -1, 5000, 1, true},
       {"restart", true, spread(40, 3), false, 45, false, 0.02, 12, 4, 4000, 0, false},
-      {"far_8k", true, near_echo(120, 8), false, 35, false, 0.0, 10, -1, 5000, 0, false, true, 120, -6},
-      {"far_4k", false, near_echo(120, 8), false, 35, false, 0.0, 10, -1, 5000, 0, false, true, 120, -6},
+      {"far_8k", true, near_echo(120, 8), false, 35, false, 0.0, 10, -1, 5000, 0, false, true, 120, -6, kSettledFar},
+      {"far_4k", false, near_echo(120, 8), false, 35, false, 0.0, 10, -1, 5000, 0, false, true, 120, -6, kSettledFar},
+      {"wide_8k", true, wide(300, 1000), false, 35, false, 0.0, 12, -1, 5000, 0, false, true, 0, 0, kSettledFar},
+      {"wide_4k", false, wide(150, 400), false, 35, false, 0.0, 12, -1, 5000, 0, false, true, 0, 0, kSettledFar},
+      {"wide_echoes_8k", true, wide(300, 1000), true, 35, false, 0.0, 12, -1, 5000, 0, false, true, 0, 0, kSettledFar},
+      {"wide_echoes_4k", false, wide(150, 400), true, 35, false, 0.0, 12, -1, 5000, 0, false, true, 0, 0, kSettledFar},
+      {"equal_8k", true, near_echo(150, 4), false, 35, false, 0.0, 10, -1, 5000, 0, false, true, 300, 0, kSettled, true},
+      {"equal_4k", false, near_echo(75, 4), false, 35, false, 0.0, 10, -1, 5000, 0, false, true, 150, 0, kSettled, true},
   };
 
   int failed = 0, ran = 0;

@@ -1,4 +1,4 @@
-// Flat-port wrapper around the discriminator, with the window sums and results brought out
+// Flat-port wrapper around the discriminator, with the window sums, results and search brought out
 module tb_align
   import jdb_pkg::*;
   import jdb_align_pkg::*;
@@ -37,7 +37,10 @@ module tb_align
     output logic               o_window_valid,
     output logic        [ 1:0] o_window,
     output logic               o_window_ok,
-    output logic signed [31:0] o_window_delta
+    output logic signed [31:0] o_window_delta,
+    output logic               o_search_done,
+    output logic               o_search_found,
+    output logic        [ 5:0] o_search_candidate
 );
 
   frame_tag_t tag;
@@ -82,5 +85,10 @@ module tb_align
   assign o_window = u_dut.solve_window;
   assign o_window_ok = u_dut.solve_ok;
   assign o_window_delta = u_dut.solve_delta;
+
+  // Path search result of each symbol, in the pulse that writes it
+  assign o_search_done = u_dut.u_search.done_r;
+  assign o_search_found = u_dut.u_search.done_found_r;
+  assign o_search_candidate = u_dut.u_search.peak_at_r;
 
 endmodule

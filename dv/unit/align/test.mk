@@ -3,7 +3,7 @@ ALIGN_BUILD := $(BUILD)/align
 ALIGN_RTL := rtl/jdb_pkg.sv rtl/jdb_cordic_pkg.sv rtl/jdb_recip_seed_pkg.sv rtl/jdb_align_pkg.sv \
   rtl/jdb_rf_1r1w.sv rtl/jdb_cordic_stage.sv rtl/jdb_cordic_chain.sv rtl/jdb_cordic_rot.sv \
   rtl/jdb_recip.sv rtl/jdb_align_term.sv rtl/jdb_align_trust.sv \
-  rtl/jdb_align_solve.sv rtl/jdb_align.sv dv/unit/align/tb_align.sv
+  rtl/jdb_align_search.sv rtl/jdb_align_solve.sv rtl/jdb_align.sv dv/unit/align/tb_align.sv
 
 .PHONY: test-align
 test-align: $(ALIGN_BUILD)/Vtb_align
