@@ -310,7 +310,7 @@ Everything returns to zero on channel reset, on leaving FILL and TRACK, and on a
 Window alignment, discriminator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The loops hold the windows where the first store symbol found them, and the acquisition places that point a few to tens of samples off the direct path. ``jdb_align`` measures where the strongest path sits in the channel estimate, so that the timing loop can move the windows onto it. It reads the estimator's output stream (``est_value`` and ``est_valid`` beside ``est_beat`` and ``est_info``), which is in the store frame. Pass 2 has removed the backoff ramp and the tracked delay, so a window that starts exactly the backoff before the direct path sees the direct path at delay zero. A window that is late by ε samples sees the estimate turn as exp(+j2π f ε/N) with f = k - N/2, the same sign as the pass-1 delay, and ``jdb_align`` reports ε. ε does not change when the loop moves the resampler, because pass 2 keeps the store frame fixed. A phase slope or power centroid cannot be used here, because the echoes inside the prefix pull both by many samples.
+The loops hold the windows where the first store symbol found them, and the acquisition places that point a few to tens of samples off the direct path. ``jdb_align`` measures where the strongest path sits in the channel estimate, so that the timing loop can move the windows onto it. It reads the estimator's output stream (``est_value`` and ``est_valid`` beside ``est_beat`` and ``est_info``), which is in the store frame. Pass 2 has removed the backoff ramp and the tracked delay, so a window that starts exactly the backoff before the direct path sees the direct path at delay zero. A window that is late by ε samples sees the estimate turn as exp(+j2π f ε/N) with f = k - N/2, the same sign as the pass-1 delay, and ``jdb_align`` reports ε in OFDM samples as a signed Q12.20 value. ε does not change when the loop moves the resampler, because pass 2 keeps the store frame fixed. A phase slope or power centroid cannot be used here, because the echoes inside the prefix pull both by many samples.
 
 Every valid estimate of a symbol is turned back by the current estimate d and summed over a window of half-width F with a weight w(x), x = f/F:
 
@@ -355,19 +355,21 @@ Im{conj(A) B} is proportional to the slope of the power of the windowed impulse 
      -
      - 1 sample
 
-For a single path a window keeps the sign of its residual out to roughly three quarters of N/F, so the coarse window covers the ±60 samples the unit test starts from and the fine window only about ±1.5 samples. All four windows are summed in every symbol at the same d. After the last beat we start from the window in use, fall back while its residual is above its fall-back limit, then step in while its residual is at or below its step-in limit, and d moves by the residual of the window where this stops. A window needs a weight sum S_0 of at least F/32, which a store that holds only one scattered-pilot phase (every eighth subcarrier) still gives. A window with less weight falls back, and only the coarse window may be passed over on the way in. A finer window that is far from its path can settle on a sidelobe, so it must never be reached past a middle window that could not measure. When the chosen window has no weight, d and the stage stay as they are. Each residual saturates at ±128 samples and d at ±127.
+For a single path a window keeps the sign of its residual out to roughly three quarters of N/F, so the coarse window covers the ±60 samples the unit test starts from and the fine window only about ±1.5 samples. All four windows are summed in every symbol at the same d. After the last beat we start from the window in use, fall back while its residual is above its fall-back limit, then step in while its residual is at or below its step-in limit, and d moves by the residual of the window where this stops. A window needs a weight sum S_0 of at least F/32, which a store that holds only one scattered-pilot phase (every eighth subcarrier) still gives. A window with less weight falls back, and only the coarse window may be passed over on the way in. A finer window that is far from its path can settle on a sidelobe, so it must never be reached past a middle window that could not measure. When the chosen window has no weight, d and the stage stay as they are. Each residual is formed in Q8.24 and saturates at ±128 samples, and d is held in Q12.20 and saturates at ±2,047 samples.
 
 We use four windows where three were planned. An echo inside a window's main lobe pulls that window's answer towards it, and every window must leave the next finer one well inside its pull-in. With the 4K link echoes (14, 43 and 86 samples at -12, -18 and -24 dB) the coarser windows are pulled by several samples, so two middle windows, each four times finer than the one before, bridge the gap to the fine window. The step-in limits lie above the bias that these echoes leave in each window. Because all windows see the same symbol, the next window takes over in the same symbol instead of after a count of quiet symbols, and a window that has handed over is no longer consulted, so its bias does no harm. The fine window uses 1 - x², which gives the edges of an exclusion band inside the band less weight against the whole than (1 - x²)² does. The echoes leak into the fine window mainly through those edges.
 
-A converged fine window is only trusted when the path it sits on holds at least half of the power of the estimates:
+A converged fine window is only trusted when the path it sits on holds at least 9/16 of the power of the estimates:
 
 .. math::
 
-   \frac{|A|^2}{S_0^2} \ge \frac{1}{2} \cdot \frac{E}{C}, \quad E = \sum |G|^2
+   \frac{|A|^2}{S_0^2} \ge \frac{9}{16} \cdot \frac{E}{C}, \quad E = \sum |G|^2
 
-with A and S_0 of the fine window and E summed over the C estimates that count. For a single path \|A\|²/S_0² equals E/C less the noise power, and with the link echoes of the unit test the left side is about 0.92 of E/C. No other path can be stronger than one that holds half of the power, so a window that sits on a weaker echo or on a sidelobe of the direct path fails the test. ``o_ok`` then stays low, and the loop does not move the windows. The stage and d follow the rules above either way, so the discriminator stays on the peak it found and keeps reporting it as untrusted. It does not search for the direct path from there. For example, with a -6 dB echo 120 samples behind the direct path and the windows starting next to the echo, the fine window settles on the echo and reads 0.20, and a start next to the direct path reads 0.80.
+with A and S_0 of the fine window and E summed over the C estimates that count. For a single path \|A\|²/S_0² equals E/C less the noise power, and with the link echoes of the unit test the left side is about 0.92 of E/C. No other path can be as strong as one that holds more than half of the power, so a window that sits on a weaker echo or on a sidelobe of the direct path fails the test. ``o_ok`` then stays low, and the loop does not move the windows. The stage and d follow the rules above either way, and the path search below may then move d. For example, with a -6 dB echo 120 samples behind the direct path, a fine window settled on the echo reads 0.20, and one on the direct path reads 0.80.
 
-The result of a symbol leaves as one pulse on ``o_valid`` exactly 94 cycles after the cycle that takes its last estimate beat. The next symbol's first beat must not arrive before that pulse, because it is turned by the new d, and an assertion checks this. In the channel the gap is at least ``P2_PIPE_MAX`` cycles plus pass 1. d returns to zero and the coarse window is used again on channel reset and whenever the channel is not in FILL or TRACK. A symbol only counts when the channel runs from its first beat to its result, so a restart drops the symbol in flight.
+The rule was one half at first. With two paths of equal power, a fine window converged on either of them reads 0.444 to 0.501 (``equal_8k`` and ``equal_4k``, seed 1), because the other path leaks into it through the exclusion edges with a random phase. At one half such a window would be trusted now and then, on whichever path it happens to sit. At 9/16 it never is, and the single-path and echo cases lose nothing. The testbench found this, and ``jdb_align_trust`` forms the right side as 9 S_0² E with one more small product and one more pipeline stage.
+
+The result of a symbol leaves as one pulse on ``o_valid`` exactly 94 cycles after the cycle that takes its last estimate beat. The next symbol's first beat must not arrive before that pulse, because it is turned by the new d, and an assertion checks this. In the channel the gap is at least ``P2_PIPE_MAX`` cycles plus pass 1. d returns to zero, the coarse window is used again and the path search forgets its results on channel reset and whenever the channel is not in FILL or TRACK. A symbol only counts when the channel runs from its first beat to its result, so a restart drops the symbol in flight.
 
 .. list-table:: Outputs of ``jdb_align``
    :header-rows: 1
@@ -379,63 +381,141 @@ The result of a symbol leaves as one pulse on ``o_valid`` exactly 94 cycles afte
    * - ``o_symbol``
      - ``i_p2_tag.symbol`` of the measured symbol
    * - ``o_offset``
-     - d after the update, OFDM samples, signed Q8.24, positive when the windows are late, saturated to ±127
+     - d after the update or the seed, OFDM samples, signed Q12.20 (±2,048), positive when the windows are late, saturated to ±2,047
    * - ``o_stage``
      - window in use: 0 coarse, 1 either mid window, 2 fine
    * - ``o_ok``
-     - the fine window is in use, its residual is at most 1/16 sample and it passes the trust test, so the loop can act on the result
+     - the fine window is in use, its residual is at most 1/16 sample and it passes the trust test, so the loop can act on the result. Never set on a symbol that seeds d.
 
 The unit takes one beat per cycle. The rotation uses ``jdb_cordic_rot`` with an 18-bit angle, and the weights are formed from f² in Q1.16. Every term is rounded on its own, so a window sum is an exact integer that does not depend on the order in which its terms arrive. We use that to run the four windows on two term engines (``jdb_align_term``, a weight, four products and the three moments each). The fine window has one engine to itself and takes every beat. The three nested windows share the other. Window 2 takes its beats as they pass, and the rotated estimates inside window 1 (N/16 of them, 512 words of 39 bits in a ``jdb_rf_1r1w``) are written to a store on the way. Once the stream has left window 2 the store is read back twice, for window 1 and then for window 0, which takes N/16 + N/64 cycles against the 3N/8 beats still to come. The sums, residuals and outputs are therefore the same as with one engine per window, bit for bit. The replay relies on every index arriving in order, which pass 2 guarantees and an assertion checks.
 
 The energy E and the count C are summed beside the fine window. ``jdb_align_solve`` then takes each window through a fixed 30-step schedule with one multiplier, 18-bit mantissas and ``jdb_recip``. A new window starts every 15 steps while the one before waits for its reciprocal, and the latency does not depend on the data. The solve also hands the mantissas and exponents of \|A\|² and S_0² of the fine window to ``jdb_align_trust``, which forms both sides of the trust test with two products of 18-bit mantissas and compares them, well before the fine window's residual is out.
 
-A window error beyond the coarse window's pull-in (roughly ±95 samples for a single path, less with echoes or intersymbol interference) is not corrected. The fine window can then settle on a wrong peak, which the trust test turns down, so the windows stay where the acquisition put them. An exclusion band that removes nearly all of the coarse window's weight around the band centre leaves the pull-in of the N/32 window, roughly ±24 samples. If an echo were stronger than the direct path, the windows would be aligned to the echo, and if the direct path holds less than half of the power (an echo about as strong as it), no result is trusted.
+Path search
+^^^^^^^^^^^
 
-``make test-align`` drives ``jdb_align`` with estimate streams of the 4K and 8K links (band edges and one exclusion band as in the link tables), random gaps, stray pad beats, random values on excluded and missing entries, and the next symbol as soon as the result is out. A double-precision model in the testbench forms every window's sums at the delay the unit turned by, then the residuals and the stage rules. Per symbol the checks are:
+The coarse window pulls in from roughly ±95 samples in 8K and ±40 in 4K for a single path, and less with echoes, intersymbol interference or an exclusion band at the band centre (which leaves the N/32 window, roughly ±24 samples). Beyond that the fine window settles on a wrong peak, which the trust test turns down. ``jdb_align_search`` therefore looks for the strongest path over -1,024 to +992 samples in every symbol, in both sizes and for every prefix. It reads the same beats as the windows, before the rotation by d, so its answer is in the store frame like ε.
+
+The stream is cut into runs that start every 512 subcarriers. A run has 64 points, one estimate each in 4K and the sum of two adjacent estimates in 8K, so there are 8 runs in 4K and 16 in 8K, and the points are N/4,096 subcarriers apart in both sizes. A point counts when every estimate in it counts, and is zero otherwise. A run qualifies when at least 56 of its points count. For the 64 candidates ε_c = 32 m_c samples, m_c = -32 to 31, the search forms
+
+.. math::
+
+   X_j(c) = \sum_{i=0}^{63} x_i\, e^{-j2\pi i m_c/128}, \quad
+   P(c) = \sum_{j \text{ qualified}} |X_j(c)|^2
+
+The phase table is the same in both sizes because of the point spacing, and the phase of each run's start drops out of \|X\|². The main lobe of a run is ±64 samples, so a path is at most 16 samples from the nearest candidate, which sees it at least 3.9 dB down. The result is valid when at least half of the runs qualified (4 of 8, 8 of 16) and the peak is decisive, at least twice the mean of P (32 P_max ≥ Σ P). ε* is the delay of the peak. The candidates are taken in the order m = 0, -1, 1, -2, 2, and so on, and a later one must be strictly larger to take the peak, so of two equal powers the one nearer zero wins.
+
+For example, the 8K link echoes (124, 374 and 748 samples behind the direct path at -12, -18 and -24 dB) give a clear peak at the candidate nearest the direct path, and with two equal paths 300 samples apart the peak falls on either of them from symbol to symbol.
+
+With the points N/4,096 subcarriers apart, P repeats every 4,096 samples. A path in the span with echoes up to 1,024 samples behind it therefore never aliases into the span. A store that holds only some scattered-pilot phases (one subcarrier in eight, early in FILL) would alias every N/8 samples. It leaves at most 8 counted points in a 4K run and none in an 8K run, so no run qualifies and the symbol gives no result. In 8K, where a point needs both estimates of its pair, runs qualify only once the store holds all eight phases, and in 4K from seven.
+
+.. list-table:: Path search
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - span and spacing
+     - -1,024 to +992 samples, 64 candidates 32 samples apart, in 4K and 8K
+   * - runs
+     - 64 points from each 512 subcarriers (4K: 64 estimates, 8K: 64 pairs), 8 (4K) or 16 (8K) per symbol
+   * - qualified run
+     - at least 56 of its 64 points count
+   * - valid result
+     - at least half of the runs qualified and 32 P_max ≥ Σ P
+   * - ties
+     - the candidate nearer zero, then the negative one
+   * - result ready
+     - about 530 cycles after the last point of the last run (subcarrier 7,807 in 8K, 3,647 in 4K), at most about 150 cycles after the last beat
+
+Inside the search each point is scaled to 12 bits by a shift per symbol, which puts the largest part of the previous symbol's points one bit below the top. The first symbol after a restart takes the largest shift (9), and a symbol without a counted point keeps the shift. A run is written to one half of a double-buffered point store (128 words of 24 bits, a ``jdb_rf_1r1w`` that stays in flops). Once its last point is in, the run is replayed 8 times, each replay feeding 8 lanes, while the next run arrives in the other half. A lane is a 7-bit phase index that steps by its candidate's m, a 128-entry cosine table of 12 bits, four 12x12 products and a pair of 31-bit accumulators. At the end of a replay the eight sums are cut to 16 bits (X/2^14) and go one per cycle through one squarer, and \|X\|² is added to P(c), which sits in a second ``jdb_rf_1r1w`` (64 words of 35 bits). The 8 replays take 512 cycles, exactly the run period at one beat a cycle, and an assertion checks that a run never ends while the one before is still being replayed. A run that does not qualify is replayed, but its powers are not added. The first qualified run of a symbol writes P instead of adding to it, and the last run always writes P back, so the peak and the total are kept as P is written, and no memory is scanned.
+
+Seeding
+^^^^^^^
+
+Each search result is kept for the next symbol, in one of two slots chosen by the parity of the symbol. The result of symbol s therefore uses the search of symbol s - 1, however the beats and gaps fall, and a symbol that never finished leaves its slot empty. When the result of symbol s is not trusted (``o_ok`` low), the search of symbol s - 1 is valid, and ε* is more than PULL from the d that the update would give, d takes ε* and the stage returns to the coarse window. A trusted result is never reseeded. The discriminator then pulls in from ε* over the next symbols, and the trust test decides as before. The distance is formed on the Q12.20 values beside the update, in the cycle that writes d, so the latency stays 94 cycles.
+
+PULL is 32 samples in 8K and 24 in 4K. ε* can be 16 samples from the path it found, a little more with noise or an echo inside a run's main lobe, so PULL must be above 16, or a discriminator that is converging on the right path is reseeded symbol after symbol. With 16 in 4K that happened to paths 14 to 16 samples from the nearest candidate, and ``echoes_4k``, ``far_4k`` and ``wide_echoes_4k`` failed on seed 1. 24 leaves that margin and stays well inside the 4K pull-in of about ±40 samples. In 8K, 32 is well inside the pull-in of about ±95.
+
+The outcomes are then these:
+
+* One path that holds at least 9/16 of the power and lies within the span: the search finds it, the windows converge on it, the result is trusted and the loop moves the windows onto its programmed backoff. In the unit test this takes at most 8 symbols from a start up to 1,000 samples off.
+* An echo as strong as the direct path: neither holds 9/16 of the power, so no result is trusted. d may move between the two paths as the search picks one or the other, and the windows stay where the acquisition put them (``WINDOW_ALIGN`` stays 0).
+* An echo stronger than the direct path and holding 9/16 of the power: the windows are aligned to the echo.
+
+Verification
+^^^^^^^^^^^^
+
+``make test-align`` drives ``jdb_align`` with estimate streams of the 4K and 8K links (band edges and one exclusion band as in the link tables), random gaps, stray pad beats, random values on excluded and missing entries, and the next symbol as soon as the result is out. A double-precision model in the testbench forms every window's sums at the delay the unit turned by, then the residuals, the stage rules and the seeding, and it computes P(c) of every symbol in double precision from the same estimates. Per symbol the checks are:
 
 * every sum within Σ w (1 + 5·10^-5 \|H\|) + 0.5 + 3.1·10^-5 \|H\| over the window's terms (rounding, rotation and weight quantization), and every weight sum within 4·2^-16 per term;
 * every residual within 10^-4 (N/F)(1 + \|B\|²/\|A\|²) + 2·10^-4 \|δ\| of the same formula applied to the unit's own sums;
 * ``o_offset`` within the bound that the chosen window's sums carry into its residual, and ``o_stage``, ``o_ok``, ``o_symbol`` and the latency exactly, with the trust test formed from the model's own fine window and estimates (within 1 % of the threshold either answer is taken);
-* ``o_ok`` never set with ``o_offset`` more than 0.5 sample from the direct path;
-* from the sixth symbol after a restart, ``o_ok`` set and ``o_offset`` within 0.002 sample of the true delay without echoes and 0.005 with them, except in the ``far_*`` cases, which must instead see the trust test turn down at least one converged fine window.
+* the search result exactly once per finished symbol, its validity as the model's (either answer within 5 % of the decisive rule), and its candidate the model's best, or, when the model's second best is within 5 % of its best, within one candidate of the best or the second best itself;
+* no search result from a store that holds one subcarrier in eight (``filling_*``);
+* a seed exactly when the model's rule gives one (either answer within 0.01 sample of PULL), and then ``o_offset`` equal to ε* and ``o_stage`` coarse;
+* ``o_ok`` never set with ``o_offset`` more than 0.5 sample from the direct path, and never in the ``equal_*`` cases;
+* from the sixth symbol after a restart (the eighth in the ``far_*`` and ``wide_*`` cases), ``o_ok`` set and ``o_offset`` within 0.002 sample of the true delay without echoes and 0.005 with them, except in the ``equal_*`` cases.
 
 .. list-table:: Discriminator tests (``make test-align``, seed 1)
    :header-rows: 1
 
    * - Test
      - Stimulus
-     - Worst error from symbol 6 (samples)
+     - Worst error after settling (samples)
      - Settled by symbol
+     - Search results, off the model's best (near ties), seeds
    * - ``single_8k``, ``single_4k``
      - one path at nine offsets across ±60 (8K) and ±30 (4K) samples with random fractions, 45 dB
-     - 0.00006, 0.00012
-     - 4, 3
+     - 0.00007, 0.00011
+     - 3, 3
+     - 72 and 72 of 72, none, none
    * - ``noise35_8k``, ``noise35_4k``
      - the same at five offsets, 35 dB
-     - 0.00020, 0.00023
+     - 0.00017, 0.00017
      - 4, 3
+     - 40 and 40 of 40, none, none
    * - ``echoes_8k``, ``echoes_4k``
      - the three echoes of the link scenario at random phases (8K: 124, 374 and 748 samples, 4K: 14, 43 and 86), 35 dB
-     - 0.00037, 0.00258
+     - 0.00028, 0.00284
      - 4, 5
+     - 72 and 72 of 72, none, none
    * - ``exclusion_8k``, ``exclusion_4k``
      - echoes, a second exclusion band, a narrow one holding the centre, 5 % missing estimates and two leading symbols without any valid estimate, 35 dB (8K) and 45 dB (4K)
-     - 0.00116, 0.00199
-     - 6, 5
+     - 0.00088, 0.00235
+     - 4, 5
+     - 40 and 40 of 50 (none from the empty symbols), none, none
    * - ``filling_8k``, ``filling_4k``
      - echoes at nine offsets, the first symbol without valid estimates, then a store that fills one scattered-pilot phase (every eighth subcarrier) per symbol, 35 dB
-     - 0.00034, 0.00272
-     - 5, 4
+     - 0.00031, 0.00269
+     - 4, 5
+     - 18 and 27 of 90, none from the 9 stores of one phase, none, none
    * - ``restart``
      - the channel leaves FILL in the middle of the fifth symbol, which must give no result, and the estimate starts again from zero
-     - 0.00007
+     - 0.00004
      - 3
+     - 36 of 36, none, none
    * - ``far_8k``, ``far_4k``
      - the direct path 96 to 144 samples late, beyond the pull-in, with one echo at -6 dB 120 samples behind it, so that the windows start within 24 samples of the echo, 35 dB
-     - not required (38 and 42 converged fine windows turned down, no ``o_ok`` off the direct path)
-     - the direct path reached from 2 and 1 of the 8 starts
+     - 0.00058, 0.00073
+     - 6, 7
+     - 80 and 80 of 80, none, 8 and 9
+   * - ``wide_8k``, ``wide_4k``
+     - one path at about -1,000, -300, +300 and +1,000 samples (8K) or -400, -150, +150 and +400 (4K) with random fractions, 35 dB
+     - 0.00022, 0.00026
+     - 5, 5
+     - 48 and 48 of 48, 0 and 1 (1), 3 and 2
+   * - ``wide_echoes_8k``, ``wide_echoes_4k``
+     - the same with the three link echoes
+     - 0.00029, 0.00243
+     - 5, 7
+     - 48 and 48 of 48, 0 and 1 (1), 4 and 2
+   * - ``equal_8k``, ``equal_4k``
+     - the direct path 126 to 174 samples late (8K) or 51 to 99 (4K) and a second path of equal power 300 (8K) or 150 (4K) samples behind it, 35 dB
+     - no ``o_ok`` allowed, none set (27 and 24 converged fine windows turned down)
+     -
+     - 40 and 40 of 40, none, 3 and 2
 
-A symbol counts as settled when ``o_ok`` is set and the error is within the limit from that symbol on. ``make test-align`` runs seeds 1 and 2, and the table gives seed 1.
+A symbol counts as settled when ``o_ok`` is set and the error is within the limit from that symbol on. In the ``far_*`` cases the trust test turned down a converged fine window only once, because the search reseeds d before the fine window has settled on the echo. ``make test-align`` runs seeds 1 and 2, and the table gives seed 1. Built and run on one core, it takes about 2 minutes 20 seconds for both seeds together with the build.
 
 Register fields
 ---------------

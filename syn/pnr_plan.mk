@@ -53,10 +53,11 @@ PNR_SHELL_jdb_chest = jdb_chest_update jdb_chest_coef jdb_chest_smooth
 PNR_PARTS_jdb_chest = jdb_chest_update jdb_chest_coef jdb_chest jdb_chest_smooth
 
 # The discriminator's rotator, solve, two window engines (the fine one plain, the nested one
-# squared) and trust test, each alone
-PNR_SHELL_jdb_align = jdb_cordic_rot jdb_align_solve jdb_align_term jdb_align_trust
+# squared), trust test and path search, each alone
+PNR_SHELL_jdb_align = jdb_cordic_rot jdb_align_solve jdb_align_term jdb_align_trust \
+  jdb_align_search
 PNR_PARTS_jdb_align = jdb_cordic_rot_align jdb_align_solve jdb_align_term_fine \
-  jdb_align_term_nested jdb_align_trust jdb_align
+  jdb_align_term_nested jdb_align_trust jdb_align_search jdb_align
 PNR_MODULE_jdb_cordic_rot_align = jdb_cordic_rot
 PNR_PARAMS_jdb_cordic_rot_align = WIDTH 19
 PNR_MODULE_jdb_align_term_fine = jdb_align_term
