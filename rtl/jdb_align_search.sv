@@ -3,7 +3,8 @@
 // candidate delays 32 samples apart, and the power of each run is added per candidate. A run
 // is replayed eight times through eight lanes while the next one arrives, and the strongest
 // candidate is kept as the last run's powers are written. The outputs give the previous
-// symbol's result.
+// symbol's result, and the first symbol after a restart gives none, because its points have
+// no scale yet.
 module jdb_align_search
   import jdb_pkg::*;
   import jdb_align_pkg::*;
@@ -23,8 +24,8 @@ module jdb_align_search
 
   localparam int EST_W = 18;
   localparam int SUM_W = EST_W + 1;
-  localparam int POINT_W = 12;
-  localparam int TRIG_W = 12;
+  localparam int POINT_W = 10;
+  localparam int TRIG_W = 10;
   localparam int TURN = 1 << SEARCH_TURN_W;
   localparam int PROD_W = POINT_W + TRIG_W;
   localparam int LANE_W = PROD_W + 1 + SEARCH_POINT_W;
@@ -36,7 +37,8 @@ module jdb_align_search
   localparam int P_W = POWER_W + $clog2(RUNS_MAX);
   localparam int TOTAL_W = P_W + SEARCH_CAND_W;
   localparam int SHIFT_W = 4;
-  // Points are scaled so that the previous symbol's largest part sits one bit below the top
+  // Points are scaled so that the largest part the previous symbol could give sits one bit
+  // below the top
   localparam int POINT_TOP = POINT_W - 3;
   localparam logic [SHIFT_W-1:0] SHIFT_MAX = SHIFT_W'(SUM_W - 1 - POINT_TOP);
   localparam int STORE_W = 2 * POINT_W;
@@ -68,6 +70,7 @@ module jdb_align_search
     logic qualified;
     logic last;
     logic fresh;
+    logic scaled;
     logic parity;
     fft_mode_e mode;
     logic [RUNS_W-1:0] runs;
@@ -114,7 +117,9 @@ module jdb_align_search
   sum_t point_im_r;
   cpoint_t point_scaled;
   logic [SHIFT_W-1:0] shift_r;
-  logic [SUM_W-1:0] part_or_r;
+  logic scaled_r;
+  logic [EST_W-1:0] part_or_r;
+  logic [LEAD_W-1:0] part_lead;
 
   // Runs and the symbol
   logic parity_r;
@@ -172,6 +177,7 @@ module jdb_align_search
   logic [TOTAL_W-1:0] total_r;
   logic finish_r;
   logic [RUNS_W-1:0] finish_runs_r;
+  logic finish_scaled_r;
   fft_mode_e finish_mode_r;
   logic finish_parity_r;
   logic done_r;
@@ -253,19 +259,23 @@ module jdb_align_search
   assign point_scaled.re = scale(point_re_r, shift_r);
   assign point_scaled.im = scale(point_im_r, shift_r);
 
-  // Scale of each symbol from the parts of the one before. A symbol without any counted
-  // point keeps the scale, and the first one after a restart takes the largest shift.
+  // Scale of each symbol from every counted estimate of the one before, one bit more in 8K
+  // for the pair. A symbol without any keeps the scale.
+  assign part_lead = lead(SUM_W'(part_or_r)) + LEAD_W'(in_mode_r == FFT_8K);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
       shift_r <= SHIFT_MAX;
+      scaled_r <= 1'b0;
       part_or_r <= '0;
     end else if (in_valid_r && in_first_r) begin
       if (part_or_r != '0) begin
-        shift_r <= SHIFT_W'(fit_shift(lead(part_or_r), LEAD_W'(POINT_TOP)));
+        shift_r <= SHIFT_W'(fit_shift(part_lead, LEAD_W'(POINT_TOP)));
+        scaled_r <= 1'b1;
       end
-      part_or_r <= '0;
-    end else if (point_we_r) begin
-      part_or_r <= part_or_r | magnitude(point_re_r) | magnitude(point_im_r);
+      part_or_r <= in_active_r ? parts(in_est_r) : '0;
+    end else if (in_valid_r && in_active_r) begin
+      part_or_r <= part_or_r | parts(in_est_r);
     end
   end
 
@@ -347,6 +357,7 @@ module jdb_align_search
       job_r.qualified <= run_qualified;
       job_r.last <= point_last_run_r;
       job_r.fresh <= fresh_r;
+      job_r.scaled <= scaled_r;
       job_r.parity <= parity_r;
       job_r.mode <= symbol_mode_r;
       job_r.runs <= runs_r + RUNS_W'(run_qualified);
@@ -505,15 +516,17 @@ module jdb_align_search
   always_ff @(posedge i_clk) begin
     if (power_q[3].valid) begin
       finish_runs_r <= power_q[3].job.runs;
+      finish_scaled_r <= power_q[3].job.scaled;
       finish_mode_r <= power_q[3].job.mode;
       finish_parity_r <= power_q[3].job.parity;
     end
   end
 
-  // A result needs half of the runs and a decisive peak
+  // A result needs a scale, half of the runs and a decisive peak
   always_ff @(posedge i_clk) begin
     if (finish_r) begin
-      done_found_r <= finish_runs_r >= RUNS_W'((finish_mode_r == FFT_8K) ? RUNS_MAX / 2
+      done_found_r <= finish_scaled_r
+                      && finish_runs_r >= RUNS_W'((finish_mode_r == FFT_8K) ? RUNS_MAX / 2
                                                                          : RUNS_MAX / 4)
                       && peak_r != '0
                       && (TOTAL_W'(peak_r) << SEARCH_DECISIVE_LOG) >= total_r;
@@ -557,8 +570,9 @@ module jdb_align_search
     return point_t'(shifted);
   endfunction
 
-  function automatic logic [SUM_W-1:0] magnitude(input sum_t value);
-    return value[SUM_W-1] ? ~value : value;
+  // Ones' complement magnitudes of both parts, enough to place the leading one
+  function automatic logic [EST_W-1:0] parts(input iq18_t value);
+    return (value.re[EST_W-1] ? ~value.re : value.re) | (value.im[EST_W-1] ? ~value.im : value.im);
   endfunction
 
   function automatic logic [LEAD_W-1:0] lead(input logic [SUM_W-1:0] value);

@@ -28,8 +28,9 @@ constexpr int kPadBeats = 8;
 // o_valid after the cycle that takes the last estimate beat
 constexpr int kLatency = 94;
 constexpr int kSettled = 6;
-// From a start beyond the pull-in, the search seeds d on the second result
-constexpr int kSettledFar = 8;
+// From a start beyond the pull-in, the search of the second symbol (the first has no scale)
+// seeds d on the third result
+constexpr int kSettledFar = 9;
 
 // Window half-widths N >> shift and the stage rules, in samples
 const int kWindowShift[kWindows] = {7, 5, 3, 1};
@@ -196,7 +197,9 @@ struct SearchModel {
   bool borderline = false;
 };
 
-SearchModel model_search(const Symbol& sym, bool is_8k) {
+// A symbol only has a scale for its points when an earlier one since the restart had a counted
+// estimate
+SearchModel model_search(const Symbol& sym, bool is_8k, bool scaled) {
   const int n = is_8k ? 8192 : 4096;
   const int span = is_8k ? 2 : 1;
   SearchModel m;
@@ -233,7 +236,7 @@ SearchModel model_search(const Symbol& sym, bool is_8k) {
   for (int c = 0; c < kCandidates; c++) {
     if (c != m.best && (m.second < 0 || m.power[c] > m.power[m.second])) m.second = c;
   }
-  const bool enough = m.runs >= (n / kRunSpacing) / 2;
+  const bool enough = scaled && m.runs >= (n / kRunSpacing) / 2;
   m.ratio = total > 0 ? m.power[m.best] * kCandidates / (kDecisive * total) : 0;
   m.found = enough && m.ratio >= 1.0;
   m.borderline = enough && std::fabs(m.ratio - 1.0) < kSearchMargin;
@@ -534,6 +537,7 @@ bool Bench::run(const Case& c) {
     int symbol;
     SearchModel model;
     bool sparse;
+    bool partial;
   };
   std::deque<Pending> pending;
   struct Seed {
@@ -549,6 +553,11 @@ bool Bench::run(const Case& c) {
       pending.pop_front();
       const SearchModel& m = p.model;
       chk.search_checked++;
+      if (p.partial) {
+        // The half of a symbol after a restart has no scale and must give no result
+        if (ev.found) fail("search found after a restart", trial, p.symbol, 1, 0, 0);
+        continue;
+      }
       if (p.sparse) chk.search_sparse++;
       if (ev.found != m.found && !m.borderline) fail("search found", trial, p.symbol, ev.found, m.found, m.ratio);
       Seed seed;
@@ -586,6 +595,7 @@ bool Bench::run(const Case& c) {
     search_events_.clear();
     seeds.clear();
     int first_symbol = 0;
+    bool had_active = false;
     int settled_at = -1;
     int since = 0;
     auto segment_end = [&](int s) {
@@ -607,7 +617,9 @@ bool Bench::run(const Case& c) {
       seen_valid_ = false;
       feeds_ = 0;
       results_ = 0;
-      pending.push_back(Pending{s, model_search(sym, c.is_8k), phases == 1});
+      pending.push_back(Pending{s, model_search(sym, c.is_8k, had_active), phases == 1, false});
+      const bool any_active = std::find(sym.active.begin(), sym.active.end(), true) != sym.active.end();
+      had_active = had_active || any_active;
       const int64_t last = drive(c, sym, restart ? kStateFill : state, restart ? n / 2 : -1);
       // The next symbol may follow right after the result
       for (int i = 0; i < kLatency + 10 && !seen_valid_; i++) wait(1);
@@ -617,10 +629,14 @@ bool Bench::run(const Case& c) {
       if (restart) {
         // The symbol in flight is dropped, with its search, and the estimate starts again
         if (seen_valid_) fail("o_valid after a restart", int(trial), s, 1, 0, 0);
+        // The beats after the restart still finish the symbol's last run, without a scale
+        pending.back() = Pending{s, SearchModel{}, false, true};
         match_search(int(trial));
-        if (!pending.empty() && pending.front().symbol < s) fail("search result missing", int(trial), s, 0, 1, 0);
-        pending.clear();
-        search_events_.clear();
+        if (!pending.empty() && pending.front().symbol < s) {
+          fail("search result missing", int(trial), s, 0, 1, 0);
+          while (pending.front().symbol < s) pending.pop_front();
+        }
+        had_active = std::find(sym.active.begin() + n / 2, sym.active.end(), true) != sym.active.end();
         segment_end(s);
         model.restart();
         first_symbol = s + 1;
