@@ -403,9 +403,9 @@ The stream is cut into runs that start every 512 subcarriers. A run has 64 point
    X_j(c) = \sum_{i=0}^{63} x_i\, e^{-j2\pi i m_c/128}, \quad
    P(c) = \sum_{j \text{ qualified}} |X_j(c)|^2
 
-The phase table is the same in both sizes because of the point spacing, and the phase of each run's start drops out of \|X\|². The main lobe of a run is ±64 samples, so a path is at most 16 samples from the nearest candidate, which sees it at least 3.9 dB down. The result is valid when at least half of the runs qualified (4 of 8, 8 of 16) and the peak is decisive, at least twice the mean of P (32 P_max ≥ Σ P). ε* is the delay of the peak. The candidates are taken in the order m = 0, -1, 1, -2, 2, and so on, and a later one must be strictly larger to take the peak, so of two equal powers the one nearer zero wins.
+The phase table is the same in both sizes because of the point spacing, and the phase of each run's start drops out of \|X\|². The main lobe of a run is ±64 samples, so a path is at most 16 samples from the nearest candidate, which sees it at most 3.9 dB down. The result is valid when the points have a scale (below), at least half of the runs qualified (4 of 8, 8 of 16) and the peak is decisive, at least twice the mean of P (32 P_max ≥ Σ P). ε* is the delay of the peak. The candidates are taken in the order m = 0, -1, 1, -2, 2, and so on, and a later one must be strictly larger to take the peak, so of two equal powers the one nearer zero wins.
 
-For example, the 8K link echoes (124, 374 and 748 samples behind the direct path at -12, -18 and -24 dB) give a clear peak at the candidate nearest the direct path, and with two equal paths 300 samples apart the peak falls on either of them from symbol to symbol.
+For example, the 8K link echoes (124, 374 and 748 samples behind the direct path at -12, -18 and -24 dB) give a clear peak at the candidate nearest the direct path, and with two equal paths 300 samples apart the noise decides on which of the two the peak falls.
 
 With the points N/4,096 subcarriers apart, P repeats every 4,096 samples. A path in the span with echoes up to 1,024 samples behind it therefore never aliases into the span. A store that holds only some scattered-pilot phases (one subcarrier in eight, early in FILL) would alias every N/8 samples. It leaves at most 8 counted points in a 4K run and none in an 8K run, so no run qualifies and the symbol gives no result. In 8K, where a point needs both estimates of its pair, runs qualify only once the store holds all eight phases, and in 4K from seven.
 
@@ -421,13 +421,15 @@ With the points N/4,096 subcarriers apart, P repeats every 4,096 samples. A path
    * - qualified run
      - at least 56 of its 64 points count
    * - valid result
-     - at least half of the runs qualified and 32 P_max ≥ Σ P
+     - a scale from an earlier symbol, at least half of the runs qualified and 32 P_max ≥ Σ P
    * - ties
      - the candidate nearer zero, then the negative one
    * - result ready
      - about 530 cycles after the last point of the last run (subcarrier 7,807 in 8K, 3,647 in 4K), at most about 150 cycles after the last beat
 
-Inside the search each point is scaled to 12 bits by a shift per symbol, which puts the largest part of the previous symbol's points one bit below the top. The first symbol after a restart takes the largest shift (9), and a symbol without a counted point keeps the shift. A run is written to one half of a double-buffered point store (128 words of 24 bits, a ``jdb_rf_1r1w`` that stays in flops). Once its last point is in, the run is replayed 8 times, each replay feeding 8 lanes, while the next run arrives in the other half. A lane is a 7-bit phase index that steps by its candidate's m, a 128-entry cosine table of 12 bits, four 12x12 products and a pair of 31-bit accumulators. At the end of a replay the eight sums are cut to 16 bits (X/2^14) and go one per cycle through one squarer, and \|X\|² is added to P(c), which sits in a second ``jdb_rf_1r1w`` (64 words of 35 bits). The 8 replays take 512 cycles, exactly the run period at one beat a cycle, and an assertion checks that a run never ends while the one before is still being replayed. A run that does not qualify is replayed, but its powers are not added. The first qualified run of a symbol writes P instead of adding to it, and the last run always writes P back, so the peak and the total are kept as P is written, and no memory is scanned.
+Inside the search each point is scaled to 10 bits by a shift per symbol. The shift comes from the largest part of every counted estimate of the symbol before (doubled in 8K for the pair), and puts it one bit below the top, so a point only saturates when the estimates more than double from one symbol to the next. A symbol without any counted estimate keeps the shift. The first symbol after a restart has no scale and gives no result, whatever its store holds. In the channel this costs nothing, because the store fills one scattered-pilot phase per symbol early in FILL, and the sparse symbols set the scale before any run qualifies. A run is written to one half of a double-buffered point store (128 words of 20 bits, a ``jdb_rf_1r1w`` that stays in flops). Once its last point is in, the run is replayed 8 times, each replay feeding 8 lanes, while the next run arrives in the other half. A lane is a 7-bit phase index that steps by its candidate's m, a 128-entry cosine table of 10 bits (read twice, for the cosine and the sine), four 10x10 products and a pair of 27-bit accumulators. At the end of a replay the eight sums are cut to 16 bits (X/2^10) and go one per cycle through one squarer, and \|X\|² is added to P(c), which sits in a second ``jdb_rf_1r1w`` (64 words of 35 bits). The 8 replays take 512 cycles, exactly the run period at one beat a cycle, and an assertion checks that a run never ends while the one before is still being replayed. A run that does not qualify is replayed, but its powers are not added. The first qualified run of a symbol writes P instead of adding to it, and the last run always writes P back, so the peak and the total are kept as P is written, and no memory is scanned.
+
+The points and the table were 12 bits at first. Synthesized alone as in ``make unit-timing``, that search came to 43,748 cells, over the size of a layout, and 10 bits brought it to 34,313. With 10 bits, the first symbol after a restart, which then took the largest shift, was searched at 2 to 3 bits and once picked a candidate 6 % weaker than the model's best (``echoes_4k``, seed 1). That symbol now gives no result, and with it the scale of every later symbol comes from a symbol before it.
 
 Seeding
 ^^^^^^^
@@ -438,7 +440,7 @@ PULL is 32 samples in 8K and 24 in 4K. ε* can be 16 samples from the path it fo
 
 The outcomes are then these:
 
-* One path that holds at least 9/16 of the power and lies within the span: the search finds it, the windows converge on it, the result is trusted and the loop moves the windows onto its programmed backoff. In the unit test this takes at most 8 symbols from a start up to 1,000 samples off.
+* One path that holds at least 9/16 of the power and lies within the span: the search finds it, the windows converge on it, the result is trusted and the loop moves the windows onto its programmed backoff. From a start up to 1,000 samples off with a full store, the search of the second symbol seeds d at the third result, and ``o_ok`` must be set on the path by the ninth.
 * An echo as strong as the direct path: neither holds 9/16 of the power, so no result is trusted. d may move between the two paths as the search picks one or the other, and the windows stay where the acquisition put them (``WINDOW_ALIGN`` stays 0).
 * An echo stronger than the direct path and holding 9/16 of the power: the windows are aligned to the echo.
 
@@ -450,11 +452,11 @@ Verification
 * every sum within Σ w (1 + 5·10^-5 \|H\|) + 0.5 + 3.1·10^-5 \|H\| over the window's terms (rounding, rotation and weight quantization), and every weight sum within 4·2^-16 per term;
 * every residual within 10^-4 (N/F)(1 + \|B\|²/\|A\|²) + 2·10^-4 \|δ\| of the same formula applied to the unit's own sums;
 * ``o_offset`` within the bound that the chosen window's sums carry into its residual, and ``o_stage``, ``o_ok``, ``o_symbol`` and the latency exactly, with the trust test formed from the model's own fine window and estimates (within 1 % of the threshold either answer is taken);
-* the search result exactly once per finished symbol, its validity as the model's (either answer within 5 % of the decisive rule), and its candidate the model's best, or, when the model's second best is within 5 % of its best, within one candidate of the best or the second best itself;
+* the search result exactly once per finished symbol (and once for the half of a symbol after a restart, which must give none), its validity as the model's (either answer within 5 % of the decisive rule, none without a scale), and its candidate the model's best, or, when the model's second best is within 5 % of its best, within one candidate of the best or the second best itself;
 * no search result from a store that holds one subcarrier in eight (``filling_*``);
 * a seed exactly when the model's rule gives one (either answer within 0.01 sample of PULL), and then ``o_offset`` equal to ε* and ``o_stage`` coarse;
 * ``o_ok`` never set with ``o_offset`` more than 0.5 sample from the direct path, and never in the ``equal_*`` cases;
-* from the sixth symbol after a restart (the eighth in the ``far_*`` and ``wide_*`` cases), ``o_ok`` set and ``o_offset`` within 0.002 sample of the true delay without echoes and 0.005 with them, except in the ``equal_*`` cases.
+* from the sixth symbol after a restart (the ninth in the ``far_*`` and ``wide_*`` cases), ``o_ok`` set and ``o_offset`` within 0.002 sample of the true delay without echoes and 0.005 with them, except in the ``equal_*`` cases.
 
 .. list-table:: Discriminator tests (``make test-align``, seed 1)
    :header-rows: 1
@@ -463,59 +465,59 @@ Verification
      - Stimulus
      - Worst error after settling (samples)
      - Settled by symbol
-     - Search results, off the model's best (near ties), seeds
+     - Search results, seeds
    * - ``single_8k``, ``single_4k``
      - one path at nine offsets across ±60 (8K) and ±30 (4K) samples with random fractions, 45 dB
      - 0.00007, 0.00011
      - 3, 3
-     - 72 and 72 of 72, none, none
+     - 63 and 63 of 72, no seed
    * - ``noise35_8k``, ``noise35_4k``
      - the same at five offsets, 35 dB
      - 0.00017, 0.00017
      - 4, 3
-     - 40 and 40 of 40, none, none
+     - 35 and 35 of 40, no seed
    * - ``echoes_8k``, ``echoes_4k``
      - the three echoes of the link scenario at random phases (8K: 124, 374 and 748 samples, 4K: 14, 43 and 86), 35 dB
      - 0.00028, 0.00284
      - 4, 5
-     - 72 and 72 of 72, none, none
+     - 63 and 63 of 72, no seed
    * - ``exclusion_8k``, ``exclusion_4k``
      - echoes, a second exclusion band, a narrow one holding the centre, 5 % missing estimates and two leading symbols without any valid estimate, 35 dB (8K) and 45 dB (4K)
      - 0.00088, 0.00235
      - 4, 5
-     - 40 and 40 of 50 (none from the empty symbols), none, none
+     - 35 and 35 of 50, no seed
    * - ``filling_8k``, ``filling_4k``
      - echoes at nine offsets, the first symbol without valid estimates, then a store that fills one scattered-pilot phase (every eighth subcarrier) per symbol, 35 dB
      - 0.00031, 0.00269
      - 4, 5
-     - 18 and 27 of 90, none from the 9 stores of one phase, none, none
+     - 18 and 27 of 90, none from the 9 stores of one phase, no seed
    * - ``restart``
      - the channel leaves FILL in the middle of the fifth symbol, which must give no result, and the estimate starts again from zero
      - 0.00004
      - 3
-     - 36 of 36, none, none
+     - 30 of 36, no seed
    * - ``far_8k``, ``far_4k``
      - the direct path 96 to 144 samples late, beyond the pull-in, with one echo at -6 dB 120 samples behind it, so that the windows start within 24 samples of the echo, 35 dB
-     - 0.00058, 0.00073
-     - 6, 7
-     - 80 and 80 of 80, none, 8 and 9
+     - 0.00057, 0.00065
+     - 7, 7
+     - 72 and 72 of 80, 8 and 8 seeds
    * - ``wide_8k``, ``wide_4k``
      - one path at about -1,000, -300, +300 and +1,000 samples (8K) or -400, -150, +150 and +400 (4K) with random fractions, 35 dB
-     - 0.00022, 0.00026
-     - 5, 5
-     - 48 and 48 of 48, 0 and 1 (1), 3 and 2
+     - 0.00021, 0.00027
+     - 6, 6
+     - 44 and 44 of 48, 3 and 2 seeds
    * - ``wide_echoes_8k``, ``wide_echoes_4k``
      - the same with the three link echoes
      - 0.00029, 0.00243
-     - 5, 7
-     - 48 and 48 of 48, 0 and 1 (1), 4 and 2
+     - 6, 8
+     - 44 and 44 of 48, 4 and 2 seeds
    * - ``equal_8k``, ``equal_4k``
      - the direct path 126 to 174 samples late (8K) or 51 to 99 (4K) and a second path of equal power 300 (8K) or 150 (4K) samples behind it, 35 dB
-     - no ``o_ok`` allowed, none set (27 and 24 converged fine windows turned down)
+     - no ``o_ok`` allowed, none set (23 and 22 converged fine windows turned down)
      -
-     - 40 and 40 of 40, none, 3 and 2
+     - 36 and 36 of 40, 3 and 2 seeds
 
-A symbol counts as settled when ``o_ok`` is set and the error is within the limit from that symbol on. In the ``far_*`` cases the trust test turned down a converged fine window only once, because the search reseeds d before the fine window has settled on the echo. ``make test-align`` runs seeds 1 and 2, and the table gives seed 1. Built and run on one core, it takes about 2 minutes 20 seconds for both seeds together with the build.
+A symbol counts as settled when ``o_ok`` is set and the error is within the limit from that symbol on. Every search result was on the model's best candidate. The first symbol of each start gives no search result. A ``wide_*`` start without a seed is one that the coarse window brought in on its own, in steps of up to 128 samples (where its residual saturates) that kept d within PULL of the search. In the ``far_*`` cases the trust test turned down a converged fine window only once and twice, because the search reseeds d before the fine window settles on the echo. ``make test-align`` runs seeds 1 and 2, and the table gives seed 1. Each seed takes about 33 seconds of one core (user time, on a loaded machine).
 
 Register fields
 ---------------

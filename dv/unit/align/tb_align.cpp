@@ -712,6 +712,7 @@ bool Bench::run(const Case& c) {
       if (win[pick].ok) model.stage = pick;
 
       // Seed from the previous symbol's search when the result is not trusted
+      bool seeded_now = false;
       const bool have_seed = s > first_symbol && s - 1 < int(seeds.size()) && seeds[s - 1].found;
       if (!ok && have_seed) {
         const double miss = std::fabs(seeds[s - 1].eps - model.offset);
@@ -724,6 +725,7 @@ bool Bench::run(const Case& c) {
           model.offset = seeds[s - 1].eps;
           model.stage = 0;
           step_bound = 0;
+          seeded_now = true;
           chk.seeds++;
         }
       }
@@ -751,9 +753,9 @@ bool Bench::run(const Case& c) {
         std::printf("\n");
       }
       if (std::getenv("ALIGN_TRACE")) {
-        std::printf("    trial %d symbol %d eps %.4f offset %.4f stage %d ok %d share %.4f residuals %.3f %.3f %.3f %.4f seed %d %.0f\n",
+        std::printf("    trial %d symbol %d eps %.4f offset %.4f stage %d ok %d share %.4f residuals %.3f %.3f %.3f %.4f search %d %.0f seeded %d\n",
                     int(trial), s, eps, out_offset_, out_stage_, out_ok_, share, rtl_[0].delta, rtl_[1].delta,
-                    rtl_[2].delta, rtl_[3].delta, int(have_seed), have_seed ? seeds[s - 1].eps : 0.0);
+                    rtl_[2].delta, rtl_[3].delta, int(have_seed), have_seed ? seeds[s - 1].eps : 0.0, int(seeded_now));
       }
       // Accuracy against the true direct-path delay
       const double limit = c.echoes ? 0.005 : 0.002;
