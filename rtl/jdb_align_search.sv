@@ -223,6 +223,15 @@ module jdb_align_search
   always_ff @(posedge i_clk) begin
     if (in_valid_r && !in_closes) begin
       even_r <= in_est_r;
+    end
+  end
+
+  // A restart can leave the channel in the middle of a pair or a run, so their counts start
+  // from reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      even_active_r <= 1'b0;
+    end else if (in_valid_r && !in_closes) begin
       even_active_r <= in_active_r;
     end
   end
@@ -286,7 +295,9 @@ module jdb_align_search
   assign run_qualified = run_count >= (SEARCH_POINT_W + 1)'(SEARCH_QUALIFY);
 
   always_ff @(posedge i_clk) begin
-    if (point_we_r) begin
+    if (!i_rst_n || !i_run) begin
+      run_count_r <= '0;
+    end else if (point_we_r) begin
       run_count_r <= run_count;
     end
   end
@@ -594,9 +605,11 @@ module jdb_align_search
   endfunction
 
 `ifndef SYNTHESIS
-  // A run must not finish before the one before it has been replayed
+  // With beats back to back a run finishes as the one before issues its last point, and its
+  // replay follows without a gap
   a_replay_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) run_done |-> !replay_busy_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
+                   run_done |-> !replay_busy_r || (replay_r == '1 && replay_point_r == '1));
 
   a_burst_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)

@@ -93,6 +93,8 @@ struct Case {
   int settle = kSettled;
   // The echo is as strong as the direct path, and o_ok must never be set
   bool equal = false;
+  // Beats back to back, as pass 2 sends them, with the next symbol right after the result
+  bool gapless = false;
 };
 
 struct Symbol {
@@ -463,15 +465,15 @@ int64_t Bench::drive(const Case& c, const Symbol& sym, int state, int restart_be
   dut_->i_symbol = symbol_number_;
   dut_->i_tag_other = junk() & 0x7ffffffffULL;
   tick();
-  wait(static_cast<int>(junk() % 40));
+  if (!c.gapless) wait(static_cast<int>(junk() % 40));
   int64_t last_cycle = 0;
   for (int k = 0; k < n + kPadBeats; k++) {
-    while (uniform() < 0.1) {
+    while (!c.gapless && uniform() < 0.1) {
       idle();
       tick();
     }
     // A stray pad beat with an index inside the band must never count
-    if (k < n && uniform() < 0.002) {
+    if (k < n && !c.gapless && uniform() < 0.002) {
       idle();
       dut_->i_valid = 1;
       dut_->i_pad = 1;
@@ -623,7 +625,7 @@ bool Bench::run(const Case& c) {
       const int64_t last = drive(c, sym, restart ? kStateFill : state, restart ? n / 2 : -1);
       // The next symbol may follow right after the result
       for (int i = 0; i < kLatency + 10 && !seen_valid_; i++) wait(1);
-      wait(static_cast<int>(junk() % 100));
+      if (!c.gapless) wait(static_cast<int>(junk() % 100));
       symbol_number_++;
 
       if (restart) {
@@ -860,6 +862,8 @@ int main(int argc, char** argv) {
       {"wide_4k", false, wide(150, 400), false, 35, false, 0.0, 12, -1, 5000, 0, false, true, 0, 0, kSettledFar},
       {"wide_echoes_8k", true, wide(300, 1000), true, 35, false, 0.0, 12, -1, 5000, 0, false, true, 0, 0, kSettledFar},
       {"wide_echoes_4k", false, wide(150, 400), true, 35, false, 0.0, 12, -1, 5000, 0, false, true, 0, 0, kSettledFar},
+      {"gapless_8k", true, {wide(300, 1000)[0], wide(300, 1000)[3]}, true, 35, false, 0.0, 12, -1, 5000, 0, false, true, 0, 0, kSettledFar, false, true},
+      {"gapless_4k", false, {wide(150, 400)[0], wide(150, 400)[3]}, true, 35, false, 0.0, 12, -1, 5000, 0, false, true, 0, 0, kSettledFar, false, true},
       {"equal_8k", true, near_echo(150, 4), false, 35, false, 0.0, 10, -1, 5000, 0, false, true, 300, 0, kSettled, true},
       {"equal_4k", false, near_echo(75, 4), false, 35, false, 0.0, 10, -1, 5000, 0, false, true, 150, 0, kSettled, true},
   };
