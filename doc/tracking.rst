@@ -367,7 +367,7 @@ A converged fine window is only trusted when the path it sits on holds at least 
 
 with A and S_0 of the fine window and E summed over the C estimates that count. For a single path \|A\|²/S_0² equals E/C less the noise power, and with the link echoes of the unit test the left side is about 0.92 of E/C. No other path can be as strong as one that holds more than half of the power, so a window that sits on a weaker echo or on a sidelobe of the direct path fails the test. ``o_ok`` then stays low, and the loop does not move the windows. The stage and d follow the rules above either way, and the path search below may then move d. For example, with a -6 dB echo 120 samples behind the direct path, a fine window settled on the echo reads 0.20, and one on the direct path reads 0.80.
 
-The rule was one half at first. With two paths of equal power, a fine window converged on either of them reads 0.444 to 0.501 (``equal_8k`` and ``equal_4k``, seed 1), because the other path leaks into it through the exclusion edges with a random phase. At one half such a window would be trusted now and then, on whichever path it happens to sit. At 9/16 it never is, and the single-path and echo cases lose nothing. The testbench found this, and ``jdb_align_trust`` forms the right side as 9 S_0² E with one more small product and one more pipeline stage.
+The rule was one half at first. With two paths of equal power, a fine window converged on either of them reads 0.497 to 0.502 (46 symbols of ``equal_8k`` and ``equal_4k``, seed 1), because the other path leaks into it through the exclusion edges with a random phase. At one half such a window would be trusted now and then, on whichever path it happens to sit. At 9/16 it never is, and the single-path and echo cases lose nothing. The testbench found this, and ``jdb_align_trust`` forms the right side as 9 S_0² E with one more small product and one more pipeline stage.
 
 The result of a symbol leaves as one pulse on ``o_valid`` exactly 94 cycles after the cycle that takes its last estimate beat. The next symbol's first beat must not arrive before that pulse, because it is turned by the new d, and an assertion checks this. In the channel the gap is at least ``P2_PIPE_MAX`` cycles plus pass 1. d returns to zero, the coarse window is used again and the path search forgets its results on channel reset and whenever the channel is not in FILL or TRACK. A symbol only counts when the channel runs from its first beat to its result, so a restart drops the symbol in flight.
 
@@ -511,13 +511,18 @@ Verification
      - 0.00029, 0.00243
      - 6, 8
      - 44 and 44 of 48, 4 and 2 seeds
+   * - ``gapless_8k``, ``gapless_4k``
+     - the link echoes at about -1,000 and +1,000 samples (8K) or -400 and +400 (4K), beats back to back as pass 2 sends them and the next symbol right after the result, 35 dB
+     - 0.00031, 0.00228
+     - 6, 7
+     - 22 and 22 of 24, 2 and 2 seeds
    * - ``equal_8k``, ``equal_4k``
      - the direct path 126 to 174 samples late (8K) or 51 to 99 (4K) and a second path of equal power 300 (8K) or 150 (4K) samples behind it, 35 dB
-     - no ``o_ok`` allowed, none set (23 and 22 converged fine windows turned down)
+     - no ``o_ok`` allowed, none set (23 and 23 converged fine windows turned down)
      -
-     - 36 and 36 of 40, 3 and 2 seeds
+     - 36 and 36 of 40, 4 and 3 seeds
 
-A symbol counts as settled when ``o_ok`` is set and the error is within the limit from that symbol on. Every search result was on the model's best candidate. The first symbol of each start gives no search result. A ``wide_*`` start without a seed is one that the coarse window brought in on its own, in steps of up to 128 samples (where its residual saturates) that kept d within PULL of the search. In the ``far_*`` cases the trust test turned down a converged fine window only once and twice, because the search reseeds d before the fine window settles on the echo. ``make test-align`` runs seeds 1 and 2, and the table gives seed 1. Each seed takes about 33 seconds of one core (user time, on a loaded machine).
+A symbol counts as settled when ``o_ok`` is set and the error is within the limit from that symbol on. Every search result was on the model's best candidate. The first symbol of each start gives no search result. A ``wide_*`` start without a seed is one that the coarse window brought in on its own, in steps of up to 128 samples (where its residual saturates) that kept d within PULL of the search. With beats back to back a run ends in the cycle in which the one before issues its last point, and the ``gapless_*`` cases check that the replay goes on without a gap. In the ``far_*`` cases the trust test turned down a converged fine window only once and twice, because the search reseeds d before the fine window settles on the echo. ``make test-align`` runs seeds 1 and 2, and the table gives seed 1. Each seed takes about 33 seconds of one core (user time, on a loaded machine).
 
 Register fields
 ---------------
