@@ -4,7 +4,8 @@
 // and the three nested windows share a second one through a replay store. After the last beat
 // each window yields the residual delay of the strongest path it sees, the finest window in
 // range moves d, and o_ok also needs that path to hold 9/16 of the estimate's power. A coarse
-// path search over the whole prefix reseeds d when the result is not trusted.
+// path search over the whole prefix reseeds d when the fine window settles on a path that is
+// not trusted, or when it has not settled for eight symbols.
 module jdb_align
   import jdb_pkg::*;
   import jdb_align_pkg::*;
@@ -13,7 +14,7 @@ module jdb_align
     input  logic               i_rst_n,
     input  chan_state_e        i_state,
     input  logic               i_p2_start,
-    // Only the mode, symbol, beat flags, index and exclusion are read here
+    // Only the epoch, mode, symbol, beat flags, index and exclusion are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  frame_tag_t         i_p2_tag,
     input  p2_beat_t           i_beat,
@@ -57,9 +58,12 @@ module jdb_align
   // d in Q12.20 samples
   localparam logic signed [32:0] OFFSET_MAX = 33'sd2047 <<< OFFSET_FRAC;
 
-  // A search result more than this far from d reseeds it
-  localparam logic signed [33:0] PULL_8K = 34'sd32 <<< OFFSET_FRAC;
-  localparam logic signed [33:0] PULL_4K = 34'sd24 <<< OFFSET_FRAC;
+  // A search result more than SEED_FAR samples from d may reseed it, once the fine window has
+  // settled on a path that fails the trust test, or after SEED_WAIT results without a settled
+  // fine window
+  localparam logic signed [32:0] SEED_FAR = 33'sd64 <<< OFFSET_FRAC;
+  localparam int SEED_WAIT = 8;
+  localparam int QUIET_W = $clog2(SEED_WAIT);
 
   typedef struct packed {
     logic valid;
@@ -168,17 +172,22 @@ module jdb_align
   logic signed [31:0] pick_delta_r;
   logic pick_ok_r;
   logic converged_r;
+  logic settled_fine_r;
   logic apply_r;
   logic signed [31:0] update;
   logic signed [32:0] offset_sum;
 
   // Seed from the previous symbol's path search
+  logic [EPOCH_W-1:0] epoch_r;
+  logic epoch_seen_r;
+  logic new_epoch;
   logic search_found;
   search_eps_t search_eps;
   logic signed [31:0] seed_offset;
   logic signed [32:0] seed_gap_r;
-  logic signed [33:0] seed_miss;
-  logic signed [33:0] pull;
+  logic seed_far_r;
+  logic [1:0] searches_r;
+  logic [QUIET_W-1:0] quiet_r;
   logic seed;
 
   assign running = i_state == CH_FILL || i_state == CH_TRACK;
@@ -458,6 +467,24 @@ module jdb_align
       .o_trust  (trust)
   );
 
+  // The first beat of a symbol from a new epoch clears the search, so that nothing from before
+  // a relock can seed d
+  assign new_epoch = ctx_in.valid && ctx_in.first && epoch_seen_r && i_p2_tag.epoch != epoch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !running) begin
+      epoch_seen_r <= 1'b0;
+    end else if (ctx_in.valid && ctx_in.first) begin
+      epoch_seen_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ctx_in.valid && ctx_in.first) begin
+      epoch_r <= i_p2_tag.epoch;
+    end
+  end
+
   // Path search over the whole prefix, on the estimates as they arrive
   jdb_align_search u_search (
       .i_clk   (i_clk),
@@ -466,6 +493,8 @@ module jdb_align
       .i_valid (ctx_in.valid),
       .i_first (ctx_in.first),
       .i_active(ctx_in.active),
+      .i_open  (!i_info.excluded),
+      .i_clear (new_epoch),
       .i_index (i_beat.index),
       .i_mode  (i_p2_tag.mode),
       .i_est   (i_est),
@@ -518,20 +547,50 @@ module jdb_align
     pick_delta_r <= delta_r[pick];
     pick_ok_r <= window_ok_r[pick];
     converged_r <= pick == window_t'(FINE) && settled_r[FINE] && trust;
+    settled_fine_r <= pick == window_t'(FINE) && settled_r[FINE];
   end
 
-  // Update, or a seed when the result is not trusted and the search puts the strongest path
-  // beyond PULL of where the update would leave d
-  assign update = pick_ok_r ? pick_delta_r : '0;
-  assign offset_sum = 33'(offset_r) + 33'(update);
+  // Distance of the search result from d. Both hold still for the whole symbol before its
+  // update, so the two stages leave them settled long before apply_r.
   assign seed_offset = 32'(search_eps) <<< OFFSET_FRAC;
-  assign seed_miss = 34'(seed_gap_r) - 34'(update);
-  assign pull = (solve_mode_r == FFT_8K) ? PULL_8K : PULL_4K;
-  assign seed = search_found && !converged_r && (seed_miss > pull || seed_miss < -pull);
 
   always_ff @(posedge i_clk) begin
     seed_gap_r <= 33'(seed_offset) - 33'(offset_r);
+    seed_far_r <= seed_gap_r > SEED_FAR || seed_gap_r < -SEED_FAR;
   end
+
+  // Seeding gates. A seed needs a search that started after the last seed or restart, so it
+  // waits for the second symbol start. The quiet count holds the results in a row without a
+  // settled fine window since then.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !running) begin
+      searches_r <= '0;
+      quiet_r <= '0;
+    end else begin
+      if (new_epoch) begin
+        searches_r <= 2'd1;
+      end else if (ctx_in.valid && ctx_in.first && searches_r != 2'd2) begin
+        searches_r <= searches_r + 1'b1;
+      end
+      if (apply_r) begin
+        if (seed) begin
+          searches_r <= '0;
+          quiet_r <= '0;
+        end else if (settled_fine_r) begin
+          quiet_r <= '0;
+        end else if (quiet_r != QUIET_W'(SEED_WAIT - 1)) begin
+          quiet_r <= quiet_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Update, or a seed to the search result when it lies far from d and the fine window has
+  // either settled on a path that fails the trust test or not settled for SEED_WAIT results
+  assign update = pick_ok_r ? pick_delta_r : '0;
+  assign offset_sum = 33'(offset_r) + 33'(update);
+  assign seed = search_found && seed_far_r && searches_r == 2'd2
+                && (settled_fine_r ? !converged_r : quiet_r == QUIET_W'(SEED_WAIT - 1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !running) begin

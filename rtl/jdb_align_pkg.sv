@@ -46,7 +46,10 @@ package jdb_align_pkg;
   localparam int SEARCH_POINTS = 64;
   localparam int SEARCH_POINT_W = $clog2(SEARCH_POINTS);
   localparam int SEARCH_RUN_LOG = 9;
-  localparam int SEARCH_QUALIFY = 56;
+  // A run qualifies with at least 32 counted points and no more than one in eight of the
+  // points outside the exclusions missing, and it is open with at least 32 such points
+  localparam int SEARCH_PRESENT_MIN = 32;
+  localparam int SEARCH_MISSING_LOG = 3;
   localparam int SEARCH_LANES = 8;
   localparam int SEARCH_LANE_W = $clog2(SEARCH_LANES);
   localparam int SEARCH_REPLAYS = 8;

@@ -3,8 +3,8 @@
 // candidate delays 32 samples apart, and the power of each run is added per candidate. A run
 // is replayed eight times through eight lanes while the next one arrives, and the strongest
 // candidate is kept as the last run's powers are written. The outputs give the previous
-// symbol's result, and the first symbol after a restart gives none, because its points have
-// no scale yet.
+// symbol's result. A restart or a new epoch drops every result and the scale, so the first
+// symbol after either gives none.
 module jdb_align_search
   import jdb_pkg::*;
   import jdb_align_pkg::*;
@@ -15,6 +15,8 @@ module jdb_align_search
     input  logic        i_valid,
     input  logic        i_first,
     input  logic        i_active,
+    input  logic        i_open,
+    input  logic        i_clear,
     input  sc_index_t   i_index,
     input  fft_mode_e   i_mode,
     input  iq18_t       i_est,
@@ -72,8 +74,9 @@ module jdb_align_search
     logic fresh;
     logic scaled;
     logic parity;
-    fft_mode_e mode;
+    logic generation;
     logic [RUNS_W-1:0] runs;
+    logic [RUNS_W-1:0] open;
   } job_t;
 
   typedef struct packed {
@@ -94,6 +97,9 @@ module jdb_align_search
   logic in_valid_r;
   logic in_first_r;
   logic in_active_r;
+  logic in_open_r;
+  logic in_clear_r;
+  logic in_restart;
   sc_index_t in_index_r;
   fft_mode_e in_mode_r;
   iq18_t in_est_r;
@@ -105,11 +111,14 @@ module jdb_align_search
   // Points
   iq18_t even_r;
   logic even_active_r;
+  logic even_open_r;
   logic point_counted;
+  logic point_open;
   sum_t point_sum_re;
   sum_t point_sum_im;
   logic point_we_r;
   logic point_counted_r;
+  logic point_open_r;
   logic point_end_r;
   logic point_last_run_r;
   logic [SEARCH_POINT_W-1:0] point_addr_r;
@@ -124,13 +133,18 @@ module jdb_align_search
   // Runs and the symbol
   logic parity_r;
   logic fresh_r;
-  fft_mode_e symbol_mode_r;
   logic [RUNS_W-1:0] runs_r;
-  logic [SEARCH_POINT_W:0] run_count_r;
-  logic [SEARCH_POINT_W:0] run_count;
+  logic [RUNS_W-1:0] open_runs_r;
+  logic [SEARCH_POINT_W:0] present_r;
+  logic [SEARCH_POINT_W:0] present;
+  logic [SEARCH_POINT_W:0] missing_r;
+  logic [SEARCH_POINT_W:0] missing;
+  logic [SEARCH_POINT_W+SEARCH_MISSING_LOG:0] missing_share;
   logic run_done;
   logic run_qualified;
+  logic run_open;
   logic write_buffer_r;
+  logic generation_r;
 
   // Replay
   logic replay_busy_r;
@@ -177,12 +191,15 @@ module jdb_align_search
   logic [TOTAL_W-1:0] total_r;
   logic finish_r;
   logic [RUNS_W-1:0] finish_runs_r;
+  logic [RUNS_W-1:0] finish_open_r;
   logic finish_scaled_r;
-  fft_mode_e finish_mode_r;
   logic finish_parity_r;
+  logic finish_generation_r;
   logic done_r;
   logic done_found_r;
+  logic done_kept;
   logic done_parity_r;
+  logic done_generation_r;
   search_eps_t done_eps_r;
   logic [1:0] slot_found_r;
   search_eps_t [1:0] slot_eps_r;
@@ -199,10 +216,15 @@ module jdb_align_search
   always_ff @(posedge i_clk) begin
     in_first_r <= i_first;
     in_active_r <= i_active;
+    in_open_r <= i_open;
+    in_clear_r <= i_clear;
     in_index_r <= i_index;
     in_mode_r <= i_mode;
     in_est_r <= i_est;
   end
+
+  // First beat of a new epoch
+  assign in_restart = in_valid_r && in_first_r && in_clear_r;
 
   // Place of the beat: a run holds the first 64 (4K) or 128 (8K) subcarriers of each 512
   always_comb begin
@@ -231,18 +253,22 @@ module jdb_align_search
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
       even_active_r <= 1'b0;
+      even_open_r <= 1'b0;
     end else if (in_valid_r && !in_closes) begin
       even_active_r <= in_active_r;
+      even_open_r <= in_open_r;
     end
   end
 
   always_comb begin
     if (in_mode_r == FFT_8K) begin
       point_counted = in_active_r && even_active_r;
+      point_open = in_open_r && even_open_r;
       point_sum_re = sum_t'(even_r.re) + sum_t'(in_est_r.re);
       point_sum_im = sum_t'(even_r.im) + sum_t'(in_est_r.im);
     end else begin
       point_counted = in_active_r;
+      point_open = in_open_r;
       point_sum_re = sum_t'(in_est_r.re);
       point_sum_im = sum_t'(in_est_r.im);
     end
@@ -258,6 +284,7 @@ module jdb_align_search
 
   always_ff @(posedge i_clk) begin
     point_counted_r <= point_counted;
+    point_open_r <= point_open;
     point_end_r <= in_point == '1;
     point_last_run_r <= in_last_run;
     point_addr_r <= in_point;
@@ -278,7 +305,10 @@ module jdb_align_search
       scaled_r <= 1'b0;
       part_or_r <= '0;
     end else if (in_valid_r && in_first_r) begin
-      if (part_or_r != '0) begin
+      if (in_clear_r) begin
+        shift_r <= SHIFT_MAX;
+        scaled_r <= 1'b0;
+      end else if (part_or_r != '0) begin
         shift_r <= SHIFT_W'(fit_shift(part_lead, LEAD_W'(POINT_TOP)));
         scaled_r <= 1'b1;
       end
@@ -288,17 +318,27 @@ module jdb_align_search
     end
   end
 
-  // Runs: a run qualifies with at least 56 counted points
-  assign run_count = (point_addr_r == '0) ? (SEARCH_POINT_W + 1)'(point_counted_r)
-                                          : run_count_r + (SEARCH_POINT_W + 1)'(point_counted_r);
+  // Runs: counted points, and points outside the exclusions that are still missing. Only the
+  // missing ones count against a run, so a narrow channel or a wide exclusion band still
+  // qualifies its runs once the store has filled.
+  assign present = ((point_addr_r == '0) ? '0 : present_r)
+                   + (SEARCH_POINT_W + 1)'(point_counted_r);
+  assign missing = ((point_addr_r == '0) ? '0 : missing_r)
+                   + (SEARCH_POINT_W + 1)'(point_open_r && !point_counted_r);
+  assign missing_share = {missing, SEARCH_MISSING_LOG'(0)}
+                         - (SEARCH_POINT_W + SEARCH_MISSING_LOG + 1)'(missing);
   assign run_done = point_we_r && point_end_r;
-  assign run_qualified = run_count >= (SEARCH_POINT_W + 1)'(SEARCH_QUALIFY);
+  assign run_qualified = present >= (SEARCH_POINT_W + 1)'(SEARCH_PRESENT_MIN)
+                         && missing_share <= (SEARCH_POINT_W + SEARCH_MISSING_LOG + 1)'(present);
+  assign run_open = present + missing >= (SEARCH_POINT_W + 1)'(SEARCH_PRESENT_MIN);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
-      run_count_r <= '0;
+      present_r <= '0;
+      missing_r <= '0;
     end else if (point_we_r) begin
-      run_count_r <= run_count;
+      present_r <= present;
+      missing_r <= missing;
     end
   end
 
@@ -307,12 +347,14 @@ module jdb_align_search
       parity_r <= 1'b0;
       fresh_r <= 1'b0;
       runs_r <= '0;
+      open_runs_r <= '0;
       write_buffer_r <= 1'b0;
     end else begin
       if (in_valid_r && in_first_r) begin
         parity_r <= !parity_r;
         fresh_r <= 1'b1;
         runs_r <= '0;
+        open_runs_r <= '0;
       end
       if (run_done) begin
         write_buffer_r <= !write_buffer_r;
@@ -320,13 +362,19 @@ module jdb_align_search
           fresh_r <= 1'b0;
           runs_r <= runs_r + 1'b1;
         end
+        if (run_open) begin
+          open_runs_r <= open_runs_r + 1'b1;
+        end
       end
     end
   end
 
+  // A new epoch flips the generation, and a result of an older one is dropped as it finishes
   always_ff @(posedge i_clk) begin
-    if (in_valid_r && in_first_r) begin
-      symbol_mode_r <= in_mode_r;
+    if (!i_rst_n) begin
+      generation_r <= 1'b0;
+    end else if (in_restart) begin
+      generation_r <= !generation_r;
     end
   end
 
@@ -370,8 +418,9 @@ module jdb_align_search
       job_r.fresh <= fresh_r;
       job_r.scaled <= scaled_r;
       job_r.parity <= parity_r;
-      job_r.mode <= symbol_mode_r;
+      job_r.generation <= generation_r;
       job_r.runs <= runs_r + RUNS_W'(run_qualified);
+      job_r.open <= open_runs_r + RUNS_W'(run_open);
     end
   end
 
@@ -527,43 +576,48 @@ module jdb_align_search
   always_ff @(posedge i_clk) begin
     if (power_q[3].valid) begin
       finish_runs_r <= power_q[3].job.runs;
+      finish_open_r <= power_q[3].job.open;
       finish_scaled_r <= power_q[3].job.scaled;
-      finish_mode_r <= power_q[3].job.mode;
       finish_parity_r <= power_q[3].job.parity;
+      finish_generation_r <= power_q[3].job.generation;
     end
   end
 
-  // A result needs a scale, half of the runs and a decisive peak
+  // A result needs a scale, at least half of the open runs qualified and a decisive peak
   always_ff @(posedge i_clk) begin
     if (finish_r) begin
       done_found_r <= finish_scaled_r
-                      && finish_runs_r >= RUNS_W'((finish_mode_r == FFT_8K) ? RUNS_MAX / 2
-                                                                         : RUNS_MAX / 4)
+                      && finish_runs_r != '0
+                      && {finish_runs_r, 1'b0} >= (RUNS_W + 1)'(finish_open_r)
                       && peak_r != '0
                       && (TOTAL_W'(peak_r) << SEARCH_DECISIVE_LOG) >= total_r;
       done_eps_r <= candidate_step(peak_at_r) <<< SEARCH_SPACING_LOG;
       done_parity_r <= finish_parity_r;
+      done_generation_r <= finish_generation_r;
     end
   end
 
+  assign done_kept = done_found_r && done_generation_r == generation_r;
+
   // One result per symbol parity. A symbol clears its own slot as it starts, so a symbol
-  // that never finished leaves none.
+  // that never finished leaves none. The first beat of a new epoch clears both, and it wins
+  // over a result written in the same cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
       slot_found_r <= '0;
+      slot_eps_r <= '0;
     end else begin
       if (in_valid_r && in_first_r) begin
         slot_found_r[!parity_r] <= 1'b0;
       end
       if (done_r) begin
-        slot_found_r[done_parity_r] <= done_found_r;
+        slot_found_r[done_parity_r] <= done_kept;
+        slot_eps_r[done_parity_r] <= done_kept ? done_eps_r : '0;
       end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (done_r) begin
-      slot_eps_r[done_parity_r] <= done_eps_r;
+      if (in_restart) begin
+        slot_found_r <= '0;
+        slot_eps_r <= '0;
+      end
     end
   end
 

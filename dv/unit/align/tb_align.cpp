@@ -28,9 +28,14 @@ constexpr int kPadBeats = 8;
 // o_valid after the cycle that takes the last estimate beat
 constexpr int kLatency = 94;
 constexpr int kSettled = 6;
-// From a start beyond the pull-in, the search of the second symbol (the first has no scale)
-// seeds d on the third result
-constexpr int kSettledFar = 9;
+// A seed to a search result more than 64 (8K) or 32 (4K) samples from d needs a fine window
+// that settled on a path and failed the trust test, or kSeedWait results in a row without a
+// settled fine window since the start or the last seed. From a start beyond the pull-in d is
+// therefore seeded by the eighth result, and then pulls in as from a near start.
+constexpr double kSeedFar8k = 64.0;
+constexpr double kSeedFar4k = 64.0;
+constexpr int kSeedWait = 8;
+constexpr int kSettledFar = kSeedWait + kSettled;
 
 // Window half-widths N >> shift and the stage rules, in samples
 const int kWindowShift[kWindows] = {7, 5, 3, 1};
@@ -48,22 +53,27 @@ constexpr double kTrustShare = 9.0 / 16.0;
 constexpr double kTrustMargin = 0.01;
 // o_ok away from the direct path by more than this is a wrong peak
 constexpr double kWrongPeak = 0.5;
+// With two equal paths d must end this close to one of them
+constexpr double kEqualEnd = 0.05;
 
-// Path search: runs of 64 points every 512 subcarriers, 64 candidates 32 samples apart, a run
-// counts with 56 points, a result needs half of the runs and a peak at twice the mean
+// Path search: runs of 64 points every 512 subcarriers, 64 candidates 32 samples apart. A run
+// is open with 32 points outside the exclusions, and qualifies with 32 counted points and at
+// most one in eight of its open points missing. A result needs half of the open runs
+// qualified and a peak at twice the mean.
 constexpr int kRunSpacing = 512;
 constexpr int kRunPoints = 64;
-constexpr int kRunQualify = 56;
+constexpr int kRunPresent = 32;
+constexpr int kRunMissingShare = 8;
 constexpr int kCandidates = 64;
 constexpr int kCandidateSpacing = 32;
 constexpr double kDecisive = 2.0;
 // Either answer is taken within this share of the decisive rule, and a candidate other than
 // the model's best is taken when the model's second best is within it of the best
 constexpr double kSearchMargin = 0.05;
-// A search result this far from d reseeds an untrusted discriminator
-constexpr double kPull8k = 32.0;
-constexpr double kPull4k = 24.0;
-constexpr double kPullMargin = 0.01;
+// Either seeding answer is taken this close to kSeedFar
+constexpr double kSeedMargin = 0.01;
+// A seed after a relock this close to the old path came from a stale result
+constexpr double kStaleSeed = 48.0;
 
 struct Echo {
   int delay;
@@ -72,21 +82,19 @@ struct Echo {
 
 struct Case {
   std::string name;
-  bool is_8k;
+  bool is_8k = true;
+  // Direct path of each trial, samples late
   std::vector<double> offsets;
-  bool echoes;
-  double snr_db;
-  bool centre_band;
-  double missing;
-  int symbols;
-  int restart_symbol;
-  double amplitude;
-  int empty_symbols;
+  bool echoes = false;
+  double snr_db = 35;
+  bool centre_band = false;
+  double missing = 0;
+  int symbols = 8;
+  double amplitude = 5000;
+  int empty_symbols = 0;
   // The store fills one scattered-pilot phase (every eighth subcarrier) per symbol
-  bool filling;
-  // Starts beyond the pull-in of the windows, which only the search brings in
-  bool far = false;
-  // One echo in place of the link's three, so that the windows start near the echo
+  bool filling = false;
+  // One echo in place of the link's three
   int echo_delay = 0;
   double echo_db = 0;
   // Symbols after a restart by which o_ok must be set on the strongest path
@@ -95,6 +103,21 @@ struct Case {
   bool equal = false;
   // Beats back to back, as pass 2 sends them, with the next symbol right after the result
   bool gapless = false;
+  // Most seeds a trial may have, -1 for any number, and exactly that many when the trial starts
+  // at least seeds_beyond samples from the path
+  int seeds = -1;
+  double seeds_beyond = 1e9;
+  // Only this many subcarriers around the centre are outside the exclusions, 0 for the link
+  int active_band = 0;
+  // The channel leaves FILL at this beat of this symbol (-1 for none, beat -1 for N/2)
+  int restart_symbol = -1;
+  int restart_beat = -1;
+  // In place of the restart, the symbol arrives with a new epoch
+  bool relock_epoch = false;
+  // Direct path of each trial from the restart or new epoch on, empty for the same path
+  std::vector<double> relock_offsets;
+  // Accuracy required once settled, 0 for 0.002 sample without echoes and 0.005 with them
+  double limit = 0;
 };
 
 struct Symbol {
@@ -121,6 +144,9 @@ struct Checks {
   int search_near = 0;
   int search_sparse = 0;
   int seeds = 0;
+  int seeds_min = 0;
+  int equal_on_path = 0;
+  int seeds_max = 0;
   double sum_worst = 0;
   double moment_worst = 0;
   double delta_worst = 0;
@@ -192,6 +218,7 @@ int candidate_step(int n) { return (n % 2) ? -(n / 2 + 1) : n / 2; }
 struct SearchModel {
   std::vector<double> power;
   int runs = 0;
+  int open_runs = 0;
   int best = 0;
   int second = -1;
   double ratio = 0;
@@ -208,21 +235,25 @@ SearchModel model_search(const Symbol& sym, bool is_8k, bool scaled) {
   m.power.assign(kCandidates, 0.0);
   for (int start = 0; start < n; start += kRunSpacing) {
     std::vector<cplx> x(kRunPoints);
-    int counted = 0;
+    int counted = 0, missing = 0;
     for (int i = 0; i < kRunPoints; i++) {
-      bool all = true;
+      bool all = true, open = true;
       cplx sum = 0;
       for (int e = 0; e < span; e++) {
         const int k = start + span * i + e;
         all = all && sym.active[k];
+        open = open && !sym.excluded[k];
         sum += cplx(sym.re[k], sym.im[k]);
       }
       if (all) {
         x[i] = sum;
         counted++;
+      } else if (open) {
+        missing++;
       }
     }
-    if (counted < kRunQualify) continue;
+    if (counted + missing >= kRunPresent) m.open_runs++;
+    if (counted < kRunPresent || missing * kRunMissingShare > counted + missing) continue;
     m.runs++;
     for (int c = 0; c < kCandidates; c++) {
       cplx acc = 0;
@@ -238,7 +269,7 @@ SearchModel model_search(const Symbol& sym, bool is_8k, bool scaled) {
   for (int c = 0; c < kCandidates; c++) {
     if (c != m.best && (m.second < 0 || m.power[c] > m.power[m.second])) m.second = c;
   }
-  const bool enough = scaled && m.runs >= (n / kRunSpacing) / 2;
+  const bool enough = scaled && m.runs >= 1 && 2 * m.runs >= m.open_runs;
   m.ratio = total > 0 ? m.power[m.best] * kCandidates / (kDecisive * total) : 0;
   m.found = enough && m.ratio >= 1.0;
   m.borderline = enough && std::fabs(m.ratio - 1.0) < kSearchMargin;
@@ -306,6 +337,7 @@ class Bench {
   std::mt19937_64 rng_;
   int64_t cycle_ = 0;
   uint16_t symbol_number_ = 0;
+  int epoch_ = 1;
 
   // Results seen on the current symbol
   bool seen_valid_ = false;
@@ -315,6 +347,12 @@ class Bench {
   double out_offset_ = 0;
   Window rtl_[kWindows];
   int feeds_ = 0, results_ = 0;
+
+  // Seeding inputs and decision in the cycle that writes d
+  bool seen_apply_ = false;
+  bool rtl_seed_ = false;
+  bool offer_found_ = false;
+  int offer_eps_ = 0;
 
   // Search results as the unit writes them
   struct SearchEvent {
@@ -372,6 +410,12 @@ class Bench {
       w.delta = double(static_cast<int32_t>(dut_->o_window_delta)) / kQ24;
       results_++;
     }
+    if (dut_->o_apply) {
+      seen_apply_ = true;
+      rtl_seed_ = dut_->o_seed;
+      offer_found_ = dut_->o_offer_found;
+      offer_eps_ = int(sext(dut_->o_offer_eps, 12));
+    }
     if (dut_->o_search_done) {
       search_events_.push_back(SearchEvent{bool(dut_->o_search_found), int(dut_->o_search_candidate)});
     }
@@ -403,7 +447,10 @@ std::vector<bool> link_exclusions(const Case& c) {
   auto band = [&](int lo, int hi) {
     for (int k = lo; k <= hi; k++) ex[k] = true;
   };
-  if (c.is_8k) {
+  if (c.active_band > 0) {
+    band(0, n / 2 - c.active_band / 2 - 1);
+    band(n / 2 + c.active_band / 2, n - 1);
+  } else if (c.is_8k) {
     band(0, 295);
     band(7896, 8191);
     band(2800, 2927);
@@ -463,7 +510,8 @@ int64_t Bench::drive(const Case& c, const Symbol& sym, int state, int restart_be
   dut_->i_p2_start = 1;
   dut_->i_mode = c.is_8k;
   dut_->i_symbol = symbol_number_;
-  dut_->i_tag_other = junk() & 0x7ffffffffULL;
+  // Only the epoch of the rest of the tag holds still
+  dut_->i_tag_other = (junk() & 0x43fffffffULL) | (uint64_t(epoch_) << 30);
   tick();
   if (!c.gapless) wait(static_cast<int>(junk() % 40));
   int64_t last_cycle = 0;
@@ -511,7 +559,6 @@ int64_t Bench::drive(const Case& c, const Symbol& sym, int state, int restart_be
 
 bool Bench::run(const Case& c) {
   const int n = c.is_8k ? 8192 : 4096;
-  const double pull = c.is_8k ? kPull8k : kPull4k;
   Checks chk;
   Tracker model;
   int latency_bad = 0, latency_seen = -1;
@@ -539,7 +586,10 @@ bool Bench::run(const Case& c) {
     int symbol;
     SearchModel model;
     bool sparse;
+    // The half of a symbol after a restart, which must give no result
     bool partial;
+    // The symbol before a new epoch, whose result may be dropped as it finishes
+    bool either;
   };
   std::deque<Pending> pending;
   struct Seed {
@@ -555,14 +605,15 @@ bool Bench::run(const Case& c) {
       pending.pop_front();
       const SearchModel& m = p.model;
       chk.search_checked++;
+      if (int(seeds.size()) <= p.symbol) seeds.resize(p.symbol + 1);
+      seeds[p.symbol] = Seed{};
       if (p.partial) {
-        // The half of a symbol after a restart has no scale and must give no result
         if (ev.found) fail("search found after a restart", trial, p.symbol, 1, 0, 0);
         continue;
       }
+      if (p.either && !ev.found) continue;
       if (p.sparse) chk.search_sparse++;
       if (ev.found != m.found && !m.borderline) fail("search found", trial, p.symbol, ev.found, m.found, m.ratio);
-      Seed seed;
       if (ev.found) {
         chk.search_found++;
         const bool near = m.second >= 0 && m.power[m.second] >= (1.0 - kSearchMargin) * m.power[m.best];
@@ -575,16 +626,15 @@ bool Bench::run(const Case& c) {
           fail("search candidate", trial, p.symbol, candidate_step(ev.candidate) * kCandidateSpacing,
                candidate_step(m.best) * kCandidateSpacing, m.power[ev.candidate] / m.power[m.best]);
         }
-        seed.found = true;
-        seed.eps = candidate_step(ev.candidate) * kCandidateSpacing;
+        seeds[p.symbol] = Seed{true, double(candidate_step(ev.candidate) * kCandidateSpacing)};
       }
-      if (int(seeds.size()) <= p.symbol) seeds.resize(p.symbol + 1);
-      seeds[p.symbol] = seed;
     }
   };
 
   for (size_t trial = 0; trial < c.offsets.size(); trial++) {
-    const double eps = c.offsets[trial];
+    double eps = c.offsets[trial];
+    const double eps_before = eps;
+    const bool relock = c.restart_symbol >= 0 && !c.relock_offsets.empty();
     std::vector<double> echo_phase;
     for (size_t i = 0; i < echoes.size(); i++) echo_phase.push_back(kTwoPi * uniform());
     const double phase = kTwoPi * uniform();
@@ -596,10 +646,24 @@ bool Bench::run(const Case& c) {
     pending.clear();
     search_events_.clear();
     seeds.clear();
-    int first_symbol = 0;
     bool had_active = false;
     int settled_at = -1;
     int since = 0;
+    // Seeding state: the first symbol whose search may be offered, the last symbol whose search
+    // started before the last seed or restart, and the results in a row without a settled fine
+    // window
+    int offer_from = 0;
+    int gate = -1;
+    int quiet = 0;
+    int trial_seeds = 0;
+    bool relocked = false;
+    auto seeds_end = [&](int s) {
+      if (c.seeds < 0) return;
+      const bool exact = std::fabs(c.offsets[trial]) >= c.seeds_beyond;
+      if (trial_seeds > c.seeds || (exact && trial_seeds != c.seeds)) {
+        fail("seeds in the trial", int(trial), s, trial_seeds, c.seeds, 0);
+      }
+    };
     auto segment_end = [&](int s) {
       if (since <= c.settle || c.equal) return;
       if (settled_at < 0 || settled_at > c.settle) {
@@ -610,19 +674,38 @@ bool Bench::run(const Case& c) {
     };
 
     for (int s = 0; s < c.symbols; s++) {
+      const bool restart = s == c.restart_symbol && !c.relock_epoch;
+      const bool new_epoch = s == c.restart_symbol && c.relock_epoch;
+      if (new_epoch) {
+        // The search of the symbol before may still be in flight, and its result is dropped
+        // if it finishes after the first beat of the new epoch
+        for (Pending& p : pending) p.either = true;
+        epoch_ = (epoch_ + 1) & 15;
+        had_active = false;
+        offer_from = s;
+        gate = s - 1;
+        if (relock) eps = c.relock_offsets[trial];
+        relocked = relock;
+        segment_end(s);
+        seeds_end(s);
+        trial_seeds = 0;
+        settled_at = -1;
+        since = 0;
+      }
       // Early fill symbols can find the store empty or partly filled
       const bool empty = s < c.empty_symbols;
       const int phases = empty ? 0 : c.filling ? std::min(8, s - c.empty_symbols + 1) : 8;
       const Symbol sym = make_symbol(c, eps, echoes, echo_phase, phase, phases);
       const int state = (s < 2) ? kStateFill : kStateTrack;
-      const bool restart = s == c.restart_symbol;
       seen_valid_ = false;
+      seen_apply_ = false;
       feeds_ = 0;
       results_ = 0;
-      pending.push_back(Pending{s, model_search(sym, c.is_8k, had_active), phases == 1, false});
+      pending.push_back(Pending{s, model_search(sym, c.is_8k, had_active), phases == 1, false, false});
       const bool any_active = std::find(sym.active.begin(), sym.active.end(), true) != sym.active.end();
       had_active = had_active || any_active;
-      const int64_t last = drive(c, sym, restart ? kStateFill : state, restart ? n / 2 : -1);
+      const int restart_beat = c.restart_beat >= 0 ? c.restart_beat : n / 2;
+      const int64_t last = drive(c, sym, restart ? kStateFill : state, restart ? restart_beat : -1);
       // The next symbol may follow right after the result
       for (int i = 0; i < kLatency + 10 && !seen_valid_; i++) wait(1);
       if (!c.gapless) wait(static_cast<int>(junk() % 100));
@@ -632,16 +715,22 @@ bool Bench::run(const Case& c) {
         // The symbol in flight is dropped, with its search, and the estimate starts again
         if (seen_valid_) fail("o_valid after a restart", int(trial), s, 1, 0, 0);
         // The beats after the restart still finish the symbol's last run, without a scale
-        pending.back() = Pending{s, SearchModel{}, false, true};
+        pending.back() = Pending{s, SearchModel{}, false, true, false};
         match_search(int(trial));
         if (!pending.empty() && pending.front().symbol < s) {
           fail("search result missing", int(trial), s, 0, 1, 0);
           while (pending.front().symbol < s) pending.pop_front();
         }
-        had_active = std::find(sym.active.begin() + n / 2, sym.active.end(), true) != sym.active.end();
+        had_active = std::find(sym.active.begin() + restart_beat, sym.active.end(), true) != sym.active.end();
         segment_end(s);
+        seeds_end(s);
+        trial_seeds = 0;
         model.restart();
-        first_symbol = s + 1;
+        offer_from = s + 1;
+        gate = s;
+        quiet = 0;
+        if (relock) eps = c.relock_offsets[trial];
+        relocked = relock;
         settled_at = -1;
         since = 0;
         continue;
@@ -651,7 +740,7 @@ bool Bench::run(const Case& c) {
         fail("search result late", int(trial), s, 0, 1, 0);
         pending.pop_front();
       }
-      if (!seen_valid_) {
+      if (!seen_valid_ || !seen_apply_) {
         fail("no o_valid", int(trial), s, 0, 1, 0);
         continue;
       }
@@ -685,8 +774,13 @@ bool Bench::run(const Case& c) {
         // The solve on the RTL sums: 18-bit mantissas through the chain
         const double ref = residual(kWindowShift[w], r.a_re, r.a_im, r.b_re, r.b_im, r.s0, r.s1, r.s2);
         const double ratio = std::hypot(r.b_re, r.b_im) / std::hypot(r.a_re, r.a_im);
+        // The solve forms the spread S0 S2 - S1^2 on mantissas normalized on S0, so its relative
+        // error grows with S0^2 over the spread, which is 5 (fine) or 7 (nested) for the whole
+        // band and grows as the band narrows
+        const double spread_ratio = r.s0 * r.s0 / (r.s0 * r.s2 - r.s1 * r.s1) / (w == kFine ? 5.0 : 7.0);
+        const double narrow = std::max(1.0, spread_ratio);
         const double delta_bound =
-            std::ldexp(1.0, kWindowShift[w]) * 1e-4 * (1.0 + ratio * ratio) + 2e-4 * std::fabs(ref) + 1e-6;
+            narrow * (std::ldexp(1.0, kWindowShift[w]) * 1e-4 * (1.0 + ratio * ratio) + 2e-4 * std::fabs(ref)) + 1e-6;
         chk.delta_worst = std::max(chk.delta_worst, std::fabs(r.delta - ref) / delta_bound);
         if (std::fabs(r.delta - ref) > delta_bound) {
           fail("window residual", int(trial), s, r.delta, ref, delta_bound);
@@ -696,13 +790,15 @@ bool Bench::run(const Case& c) {
         const double model_bound = delta_bound + std::ldexp(1.0, kWindowShift[w]) * 2.0 *
                                                      (sum_bound / std::hypot(win[w].a_re, win[w].a_im)) /
                                                      (win[w].s2 / win[w].s0 - std::pow(win[w].s1 / win[w].s0, 2));
-        if (w == model.pick(win)) step_bound = model_bound;
+        if (w == model.pick(rtl_)) step_bound = model_bound;
       }
 
-      // Stage choice and update
-      const int pick = model.pick(win);
+      // Stage choice and update. The rules run on the unit's own residuals, checked above, so
+      // that a residual within its bound of a limit cannot split the model from the unit.
+      const double d_before = model.offset;
+      const int pick = model.pick(rtl_);
       if (win[pick].ok) model.offset = std::min(kOffsetMax, std::max(-kOffsetMax, model.offset + win[pick].delta));
-      const bool converged = pick == kFine && win[kFine].ok && std::fabs(win[kFine].delta) <= kConverged;
+      const bool converged = pick == kFine && rtl_[kFine].ok && std::fabs(rtl_[kFine].delta) <= kConverged;
       const double share = power_share(sym, win[kFine]);
       bool ok = converged && share >= kTrustShare;
       if (converged && std::fabs(share - kTrustShare) < kTrustMargin) {
@@ -713,23 +809,33 @@ bool Bench::run(const Case& c) {
       }
       if (win[pick].ok) model.stage = pick;
 
-      // Seed from the previous symbol's search when the result is not trusted
-      bool seeded_now = false;
-      const bool have_seed = s > first_symbol && s - 1 < int(seeds.size()) && seeds[s - 1].found;
-      if (!ok && have_seed) {
-        const double miss = std::fabs(seeds[s - 1].eps - model.offset);
-        bool seeded = miss > pull;
-        // Within the margin of PULL either answer is taken
-        if (std::fabs(miss - pull) < kPullMargin + step_bound) {
-          seeded = out_stage_ == 0 && out_offset_ == seeds[s - 1].eps;
+      // The search result of the symbol before, unless a restart or a new epoch came between
+      const bool offered = s - 1 >= offer_from && s - 1 < int(seeds.size()) && seeds[s - 1].found;
+      const double eps_star = offered ? seeds[s - 1].eps : 0.0;
+      if (offer_found_ != offered || (offered && offer_eps_ != int(eps_star))) {
+        fail("search result offered", int(trial), s, offer_found_ ? offer_eps_ : -9999, offered ? eps_star : -9999, 0);
+      }
+
+      // Seed when the result lies beyond kSeedFar of d, and the fine window settled on a path
+      // that failed the trust test or has not settled for kSeedWait results
+      const double seed_far = c.is_8k ? kSeedFar8k : kSeedFar4k;
+      const double miss = std::fabs(eps_star - d_before);
+      bool seeded = offered && s - 1 > gate && (converged ? !ok : quiet >= kSeedWait - 1) && miss > seed_far;
+      if (offered && std::fabs(miss - seed_far) < kSeedMargin) seeded = rtl_seed_;
+      if (rtl_seed_ != seeded) fail("seed", int(trial), s, rtl_seed_, seeded, miss);
+      if (seeded) {
+        model.offset = eps_star;
+        model.stage = 0;
+        step_bound = 0;
+        chk.seeds++;
+        trial_seeds++;
+        gate = s;
+        quiet = 0;
+        if (relocked && std::fabs(eps_star - eps_before) < kStaleSeed) {
+          fail("seed to the path before the relock", int(trial), s, eps_star, eps, kStaleSeed);
         }
-        if (seeded) {
-          model.offset = seeds[s - 1].eps;
-          model.stage = 0;
-          step_bound = 0;
-          seeded_now = true;
-          chk.seeds++;
-        }
+      } else {
+        quiet = converged ? 0 : std::min(quiet + 1, kSeedWait - 1);
       }
       const int stage = (model.stage == 0) ? 0 : (model.stage == kFine) ? 2 : 1;
 
@@ -755,12 +861,12 @@ bool Bench::run(const Case& c) {
         std::printf("\n");
       }
       if (std::getenv("ALIGN_TRACE")) {
-        std::printf("    trial %d symbol %d eps %.4f offset %.4f stage %d ok %d share %.4f residuals %.3f %.3f %.3f %.4f search %d %.0f seeded %d\n",
+        std::printf("    trial %d symbol %d eps %.4f offset %.4f stage %d ok %d share %.4f residuals %.3f %.3f %.3f %.4f search %d %.0f quiet %d seeded %d\n",
                     int(trial), s, eps, out_offset_, out_stage_, out_ok_, share, rtl_[0].delta, rtl_[1].delta,
-                    rtl_[2].delta, rtl_[3].delta, int(have_seed), have_seed ? seeds[s - 1].eps : 0.0, int(seeded_now));
+                    rtl_[2].delta, rtl_[3].delta, int(offered), eps_star, quiet, int(seeded));
       }
       // Accuracy against the true direct-path delay
-      const double limit = c.echoes ? 0.005 : 0.002;
+      const double limit = c.limit > 0 ? c.limit : c.echoes || c.echo_delay > 0 ? 0.005 : 0.002;
       const double truth_err = std::fabs(out_offset_ - eps);
       if (truth_err <= limit && out_ok_) {
         if (settled_at < 0) settled_at = since + 1;
@@ -768,14 +874,30 @@ bool Bench::run(const Case& c) {
         settled_at = -1;
       }
       chk.symbols++;
-      if (empty || c.equal) continue;
+      if (empty) continue;
       since++;
+      if (c.equal) {
+        // Once seeded, d ends on one of the two paths
+        if (s == c.symbols - 1) {
+          const double other = eps - c.echo_delay;
+          const double end_err = std::min(std::fabs(out_offset_ - eps), std::fabs(out_offset_ - other));
+          if (end_err <= kEqualEnd) chk.equal_on_path++;
+          if (trial_seeds > 0) {
+            chk.truth_worst = std::max(chk.truth_worst, end_err);
+            if (end_err > kEqualEnd) fail("equal paths end", int(trial), s, out_offset_, eps, kEqualEnd);
+          }
+        }
+        continue;
+      }
       if (since >= c.settle) {
         chk.truth_worst = std::max(chk.truth_worst, truth_err);
         if (truth_err > limit || !out_ok_) fail("accuracy", int(trial), s, out_offset_, eps, limit);
       }
     }
     segment_end(c.symbols);
+    seeds_end(c.symbols);
+    chk.seeds_min = trial == 0 ? trial_seeds : std::min(chk.seeds_min, trial_seeds);
+    chk.seeds_max = std::max(chk.seeds_max, trial_seeds);
     // The last symbol's search
     wait(1000);
     match_search(int(trial));
@@ -788,15 +910,20 @@ bool Bench::run(const Case& c) {
   std::printf("  worst over bound: sums %.3f, moments %.3f, residuals %.3f, offset %.3f\n", chk.sum_worst,
               chk.moment_worst, chk.delta_worst, chk.offset_worst);
   if (c.equal) {
-    std::printf("  no settling required, no o_ok allowed\n");
+    std::printf("  no o_ok allowed, %d of %zu trials end on a path, worst distance after a seed %.5f sample (limit %.3f)\n",
+                chk.equal_on_path, c.offsets.size(), chk.truth_worst, kEqualEnd);
   } else {
     std::printf("  worst error from symbol %d on %.5f sample (limit %.3f), settled by symbol %d\n", c.settle,
-                chk.truth_worst, c.echoes ? 0.005 : 0.002, chk.settle_worst);
+                chk.truth_worst, c.limit > 0 ? c.limit : c.echoes || c.echo_delay > 0 ? 0.005 : 0.002, chk.settle_worst);
   }
   std::printf("  converged fine windows turned down by the trust test %d, within its margin %d\n", chk.caught,
               chk.borderline);
-  std::printf("  search: %d symbols checked, %d found, %d on the model's best, %d on a near tie, %d sparse stores, %d seeds\n",
-              chk.search_checked, chk.search_found, chk.search_exact, chk.search_near, chk.search_sparse, chk.seeds);
+  std::printf("  search: %d symbols checked, %d found, %d on the model's best, %d on a near tie, %d sparse stores\n",
+              chk.search_checked, chk.search_found, chk.search_exact, chk.search_near, chk.search_sparse);
+  std::printf("  seeds: %d, %d to %d a trial", chk.seeds, chk.seeds_min, chk.seeds_max);
+  if (c.seeds == 0) std::printf(" (none allowed)");
+  if (c.seeds > 0) std::printf(" (at most %d, exactly %d from %.0f samples off)", c.seeds, c.seeds, c.seeds_beyond);
+  std::printf("\n");
   std::printf("%s %s\n", chk.failures ? "FAIL" : "PASS", c.name.c_str());
   return chk.failures == 0;
 }
@@ -844,29 +971,152 @@ int main(int argc, char** argv) {
     return v;
   };
 
-  std::vector<Case> cases = {
-      {"single_8k", true, spread(60, 9), false, 45, false, 0.0, 8, -1, 6000, 0, false},
-      {"single_4k", false, spread(30, 9), false, 45, false, 0.0, 8, -1, 6000, 0, false},
-      {"noise35_8k", true, spread(60, 5), false, 35, false, 0.0, 8, -1, 3000, 0, false},
-      {"noise35_4k", false, spread(30, 5), false, 35, false, 0.0, 8, -1, 3000, 0, false},
-      {"echoes_8k", true, spread(60, 9), true, 35, false, 0.0, 8, -1, 5000, 0, false},
-      {"echoes_4k", false, spread(30, 9), true, 35, false, 0.0, 8, -1, 5000, 0, false},
-      {"exclusion_8k", true, spread(60, 5), true, 35, true, 0.05, 10, -1, 5000, 2, false},
-      {"exclusion_4k", false, spread(30, 5), true, 45, true, 0.05, 10, -1, 5000, 2, false},
-      {"filling_8k", true, spread(60, 9), true, 35, false, 0.0, 10, -1, 5000, 1, true},
-      {"filling_4k", false, spread(30, 9), true, 35, false, 0.0, 10, -1, 5000, 1, true},
-      {"restart", true, spread(40, 3), false, 45, false, 0.02, 12, 4, 4000, 0, false},
-      {"far_8k", true, near_echo(120, 8), false, 35, false, 0.0, 10, -1, 5000, 0, false, true, 120, -6, kSettledFar},
-      {"far_4k", false, near_echo(120, 8), false, 35, false, 0.0, 10, -1, 5000, 0, false, true, 120, -6, kSettledFar},
-      {"wide_8k", true, wide(300, 1000), false, 35, false, 0.0, 12, -1, 5000, 0, false, true, 0, 0, kSettledFar},
-      {"wide_4k", false, wide(150, 400), false, 35, false, 0.0, 12, -1, 5000, 0, false, true, 0, 0, kSettledFar},
-      {"wide_echoes_8k", true, wide(300, 1000), true, 35, false, 0.0, 12, -1, 5000, 0, false, true, 0, 0, kSettledFar},
-      {"wide_echoes_4k", false, wide(150, 400), true, 35, false, 0.0, 12, -1, 5000, 0, false, true, 0, 0, kSettledFar},
-      {"gapless_8k", true, {wide(300, 1000)[0], wide(300, 1000)[3]}, true, 35, false, 0.0, 12, -1, 5000, 0, false, true, 0, 0, kSettledFar, false, true},
-      {"gapless_4k", false, {wide(150, 400)[0], wide(150, 400)[3]}, true, 35, false, 0.0, 12, -1, 5000, 0, false, true, 0, 0, kSettledFar, false, true},
-      {"equal_8k", true, near_echo(150, 4), false, 35, false, 0.0, 10, -1, 5000, 0, false, true, 300, 0, kSettled, true},
-      {"equal_4k", false, near_echo(75, 4), false, 35, false, 0.0, 10, -1, 5000, 0, false, true, 150, 0, kSettled, true},
+  // Both signs from lo to hi samples, alternating, each with a random place in its share
+  auto both_signs = [&](double lo, double hi, int count) {
+    std::vector<double> v;
+    for (int i = 0; i < count; i++) {
+      const double frac = std::uniform_real_distribution<double>(0.0, 1.0)(pick);
+      const double mag = lo + (hi - lo) * (i / 2 + frac) / ((count + 1) / 2);
+      v.push_back(i % 2 ? mag : -mag);
+    }
+    return v;
   };
+
+  auto make = [](const char* name, bool is_8k, std::vector<double> offsets) {
+    Case c;
+    c.name = name;
+    c.is_8k = is_8k;
+    c.offsets = std::move(offsets);
+    return c;
+  };
+
+  std::vector<Case> cases;
+  for (bool is_8k : {true, false}) {
+    Case c = make(is_8k ? "single_8k" : "single_4k", is_8k, spread(is_8k ? 60 : 30, 9));
+    c.snr_db = 45;
+    c.amplitude = 6000;
+    cases.push_back(c);
+  }
+  for (bool is_8k : {true, false}) {
+    Case c = make(is_8k ? "noise35_8k" : "noise35_4k", is_8k, spread(is_8k ? 60 : 30, 5));
+    c.amplitude = 3000;
+    cases.push_back(c);
+  }
+  for (bool is_8k : {true, false}) {
+    Case c = make(is_8k ? "echoes_8k" : "echoes_4k", is_8k, spread(is_8k ? 60 : 30, 9));
+    c.echoes = true;
+    cases.push_back(c);
+  }
+  for (bool is_8k : {true, false}) {
+    Case c = make(is_8k ? "exclusion_8k" : "exclusion_4k", is_8k, spread(is_8k ? 60 : 30, 5));
+    c.echoes = true;
+    c.snr_db = is_8k ? 35 : 45;
+    c.centre_band = true;
+    c.missing = 0.05;
+    c.symbols = 10;
+    c.empty_symbols = 2;
+    cases.push_back(c);
+  }
+  for (bool is_8k : {true, false}) {
+    Case c = make(is_8k ? "filling_8k" : "filling_4k", is_8k, spread(is_8k ? 60 : 30, 9));
+    c.echoes = true;
+    c.symbols = 10;
+    c.empty_symbols = 1;
+    c.filling = true;
+    cases.push_back(c);
+  }
+  {
+    Case c = make("restart", true, spread(40, 3));
+    c.snr_db = 45;
+    c.missing = 0.02;
+    c.symbols = 12;
+    c.restart_symbol = 4;
+    c.amplitude = 4000;
+    cases.push_back(c);
+  }
+  for (bool is_8k : {true, false}) {
+    Case c = make(is_8k ? "far_8k" : "far_4k", is_8k, near_echo(120, is_8k ? 6 : 8));
+    c.symbols = 16;
+    c.echo_delay = 120;
+    c.echo_db = -6;
+    c.settle = kSettledFar;
+    c.seeds = 1;
+    cases.push_back(c);
+  }
+  for (bool with_echoes : {false, true}) {
+    for (bool is_8k : {true, false}) {
+      const char* name = with_echoes ? (is_8k ? "wide_echoes_8k" : "wide_echoes_4k") : (is_8k ? "wide_8k" : "wide_4k");
+      Case c = make(name, is_8k, is_8k ? wide(300, 1000) : wide(150, 400));
+      c.echoes = with_echoes;
+      c.symbols = 18;
+      c.settle = kSettledFar;
+      c.seeds = 1;
+      if (is_8k) c.seeds_beyond = 1000;
+      cases.push_back(c);
+    }
+  }
+  for (bool is_8k : {true, false}) {
+    const double near = is_8k ? 300 : 150, far = is_8k ? 1000 : 400;
+    Case c = make(is_8k ? "gapless_8k" : "gapless_4k", is_8k, {wide(near, far)[0], wide(near, far)[3]});
+    c.echoes = true;
+    c.symbols = 18;
+    c.settle = kSettledFar;
+    c.gapless = true;
+    c.seeds = 1;
+    if (is_8k) c.seeds_beyond = far;
+    cases.push_back(c);
+  }
+  for (bool is_8k : {true, false}) {
+    Case c = make(is_8k ? "equal_8k" : "equal_4k", is_8k, near_echo(is_8k ? 150 : 75, 4));
+    c.symbols = 16;
+    c.echo_delay = is_8k ? 300 : 150;
+    c.equal = true;
+    c.seeds = 1;
+    cases.push_back(c);
+  }
+  // One path inside the coarse window's pull-in but beyond kSeedFar (8K), which the windows
+  // must bring in without a seed
+  for (bool is_8k : {true, false}) {
+    Case c = make(is_8k ? "pullin_8k" : "pullin_4k", is_8k, is_8k ? both_signs(66, 90, 4) : both_signs(30, 40, 4));
+    c.symbols = 10;
+    c.seeds = 0;
+    cases.push_back(c);
+  }
+  // One path with the link echoes 48 to 80 samples off in 4K, beyond the stated pull-in but
+  // mostly within kSeedFar of the search result
+  {
+    Case c = make("between_4k", false, both_signs(48, 80, 4));
+    c.echoes = true;
+    c.symbols = 18;
+    c.settle = kSettledFar;
+    c.seeds = 1;
+    cases.push_back(c);
+  }
+  // A 24 MHz channel at the band centre, the rest excluded, from beyond the pull-in
+  for (bool is_8k : {true, false}) {
+    Case c = make(is_8k ? "narrow_8k" : "narrow_4k", is_8k, is_8k ? both_signs(300, 301, 2) : both_signs(150, 151, 2));
+    c.active_band = is_8k ? 960 : 480;
+    c.limit = 0.01;
+    c.symbols = 18;
+    c.settle = kSettledFar;
+    c.seeds = 1;
+    cases.push_back(c);
+  }
+  // A path far off, then a relock in the middle of a symbol (8K) or a new epoch (4K) with the
+  // direct path 96 to 144 samples late and a -6 dB echo 120 samples behind it, near d
+  for (bool is_8k : {true, false}) {
+    Case c = make(is_8k ? "relock_8k" : "relock_epoch_4k", is_8k, is_8k ? both_signs(300, 301, 2) : both_signs(150, 151, 2));
+    c.relock_offsets = near_echo(120, 2);
+    c.restart_symbol = 6;
+    c.restart_beat = 16;
+    c.relock_epoch = !is_8k;
+    c.echo_delay = 120;
+    c.echo_db = -6;
+    c.symbols = 6 + 1 + kSettledFar + 2;
+    c.settle = kSettledFar;
+    c.seeds = 1;
+    cases.push_back(c);
+  }
 
   int failed = 0, ran = 0;
   for (const Case& c : cases) {

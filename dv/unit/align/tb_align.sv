@@ -40,7 +40,11 @@ module tb_align
     output logic signed [31:0] o_window_delta,
     output logic               o_search_done,
     output logic               o_search_found,
-    output logic        [ 5:0] o_search_candidate
+    output logic        [ 5:0] o_search_candidate,
+    output logic               o_apply,
+    output logic               o_seed,
+    output logic               o_offer_found,
+    output logic signed [11:0] o_offer_eps
 );
 
   frame_tag_t tag;
@@ -88,7 +92,13 @@ module tb_align
 
   // Path search result of each symbol, in the pulse that writes it
   assign o_search_done = u_dut.u_search.done_r;
-  assign o_search_found = u_dut.u_search.done_found_r;
+  assign o_search_found = u_dut.u_search.done_kept;
   assign o_search_candidate = u_dut.u_search.peak_at_r;
+
+  // Result offered to the seeding rule and the seed, in the cycle that writes d
+  assign o_apply = u_dut.apply_r;
+  assign o_seed = u_dut.seed;
+  assign o_offer_found = u_dut.search_found;
+  assign o_offer_eps = u_dut.search_eps;
 
 endmodule

@@ -6,9 +6,15 @@ ALIGN_RTL := rtl/jdb_pkg.sv rtl/jdb_cordic_pkg.sv rtl/jdb_recip_seed_pkg.sv rtl/
   rtl/jdb_align_search.sv rtl/jdb_align_solve.sv rtl/jdb_align.sv dv/unit/align/tb_align.sv
 
 .PHONY: test-align
+# The two seeds run side by side, each into its own log
 test-align: $(ALIGN_BUILD)/Vtb_align
-	$(ALIGN_BUILD)/Vtb_align +verilator+rand+reset+2 +seed=1
-	$(ALIGN_BUILD)/Vtb_align +verilator+rand+reset+2 +seed=2
+	@for seed in 1 2; do \
+	  $(ALIGN_BUILD)/Vtb_align +verilator+rand+reset+2 +seed=$$seed > $(ALIGN_BUILD)/seed$$seed.log 2>&1 & \
+	  eval pid$$seed=$$!; \
+	done; \
+	wait $$pid1; status1=$$?; wait $$pid2; status2=$$?; \
+	for seed in 1 2; do echo "seed $$seed"; cat $(ALIGN_BUILD)/seed$$seed.log; done; \
+	test $$status1 -eq 0 && test $$status2 -eq 0
 
 $(ALIGN_BUILD)/Vtb_align: $(ALIGN_RTL) dv/unit/align/tb_align.cpp dv/unit/align/test.mk $(COV_DEPS)
 	@mkdir -p $(ALIGN_BUILD)
