@@ -84,8 +84,8 @@ module jdb_align
 
   typedef struct packed {
     logic active;
-    g_t im;
-    g_t re;
+    g_t   im;
+    g_t   re;
   } store_t;
 
   logic running;
@@ -194,11 +194,11 @@ module jdb_align
 
   // Input
   always_comb begin
-    ctx_in.valid = i_beat.valid && !i_beat.pad;
+    ctx_in.valid  = i_beat.valid && !i_beat.pad;
     ctx_in.active = i_beat.valid && !i_beat.pad && !i_info.excluded && i_est_valid;
-    ctx_in.first = i_beat.first;
-    ctx_in.last = i_beat.last;
-    ctx_in.mode = i_p2_tag.mode;
+    ctx_in.first  = i_beat.first;
+    ctx_in.last   = i_beat.last;
+    ctx_in.mode   = i_p2_tag.mode;
     if (i_p2_tag.mode == FFT_8K) begin
       ctx_in.f = freq_t'({1'b0, i_beat.index}) - freq_t'(N_MAX / 2);
     end else begin
@@ -266,23 +266,24 @@ module jdb_align
   // it passes. The estimates inside window 1 are kept in a store and replayed for windows 1
   // and 0 once the stream has left window 2, which leaves 3N/8 beats for the N/16 + N/64
   // jobs. The sums are exact integers, so the order of the terms does not change them.
-  assign mid_live = ctx_q[WEIGHT_AT].valid
-                    && in_window(ctx_q[WEIGHT_AT].f, window_t'(MID), ctx_q[WEIGHT_AT].mode);
+  assign mid_live = ctx_q[WEIGHT_AT].valid && in_window(
+      ctx_q[WEIGHT_AT].f, window_t'(MID), ctx_q[WEIGHT_AT].mode
+  );
   assign replay_last = freq_t'((1 << window_log(replay_window_r, replay_mode_r)) - 1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !running) begin
       replay_armed_r <= 1'b0;
-      replay_run_r <= 1'b0;
+      replay_run_r   <= 1'b0;
     end else begin
       if (ctx_q[WEIGHT_AT].valid && ctx_q[WEIGHT_AT].first) begin
         replay_armed_r <= 1'b1;
       end
-      if (replay_armed_r && ctx_q[WEIGHT_AT].valid && !ctx_q[WEIGHT_AT].first
-          && !in_window(ctx_q[WEIGHT_AT].f, window_t'(MID), ctx_q[WEIGHT_AT].mode)
-          && !ctx_q[WEIGHT_AT].f[F_W-1]) begin
+      if (replay_armed_r && ctx_q[WEIGHT_AT].valid && !ctx_q[WEIGHT_AT].first && !in_window(
+              ctx_q[WEIGHT_AT].f, window_t'(MID), ctx_q[WEIGHT_AT].mode
+          ) && !ctx_q[WEIGHT_AT].f[F_W-1]) begin
         replay_armed_r <= 1'b0;
-        replay_run_r <= 1'b1;
+        replay_run_r   <= 1'b1;
       end
       if (replay_run_r && replay_f_r == replay_last && replay_window_r == '0) begin
         replay_run_r <= 1'b0;
@@ -341,8 +342,8 @@ module jdb_align
   );
 
   assign nested_active = job_q[G_AT-WEIGHT_AT].stored ? store_rdata.active : ctx_q[G_AT].active;
-  assign nested_g_re = job_q[G_AT-WEIGHT_AT].stored ? store_rdata.re : g_re;
-  assign nested_g_im = job_q[G_AT-WEIGHT_AT].stored ? store_rdata.im : g_im;
+  assign nested_g_re   = job_q[G_AT-WEIGHT_AT].stored ? store_rdata.re : g_re;
+  assign nested_g_im   = job_q[G_AT-WEIGHT_AT].stored ? store_rdata.im : g_im;
 
   jdb_align_term #(
       .SQUARE(1'b1)
@@ -390,10 +391,10 @@ module jdb_align
     if (ctx_q[ACC_AT-1].valid) begin
       if (ctx_q[ACC_AT-1].first) begin
         energy_r <= ENERGY_W'(est_power_r);
-        count_r <= EST_COUNT_W'(ctx_q[ACC_AT-1].active);
+        count_r  <= EST_COUNT_W'(ctx_q[ACC_AT-1].active);
       end else begin
         energy_r <= energy_r + ENERGY_W'(est_power_r);
-        count_r <= count_r + EST_COUNT_W'(ctx_q[ACC_AT-1].active);
+        count_r  <= count_r + EST_COUNT_W'(ctx_q[ACC_AT-1].active);
       end
     end
   end
@@ -419,7 +420,7 @@ module jdb_align
       solve_start_r <= ctx_q[ACC_AT-1].valid && ctx_q[ACC_AT-1].last && pending_r;
       if (ctx_q[ACC_AT-1].valid && ctx_q[ACC_AT-1].last && pending_r) begin
         sym_ok_r <= 1'b0;
-        live_r <= 1'b1;
+        live_r   <= 1'b1;
       end
       if (apply_r) begin
         pending_r <= 1'b0;
@@ -508,8 +509,9 @@ module jdb_align
       delta_r[solve_window] <= to_offset(solve_delta);
       window_ok_r[solve_window] <= solve_ok;
       fall_r[solve_window] <= !solve_ok || above(solve_delta, hold_limit(solve_window));
-      rise_r[solve_window] <= solve_ok ? !above(solve_delta, step_limit(solve_window))
-                                       : solve_window == '0;
+      rise_r[solve_window] <= solve_ok ? !above(
+          solve_delta, step_limit(solve_window)
+      ) : solve_window == '0;
       settled_r[solve_window] <= solve_ok && !above(solve_delta, CONVERGED);
     end
   end
@@ -535,10 +537,10 @@ module jdb_align
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !running) begin
       decide_r <= 1'b0;
-      apply_r <= 1'b0;
+      apply_r  <= 1'b0;
     end else begin
       decide_r <= solve_valid && solve_window == window_t'(FINE) && live_r;
-      apply_r <= decide_r;
+      apply_r  <= decide_r;
     end
   end
 
@@ -647,9 +649,9 @@ module jdb_align
     sums.a_im = term_to_acc(terms.a_im);
     sums.b_re = term_to_acc(terms.b_re);
     sums.b_im = term_to_acc(terms.b_im);
-    sums.s0 = moment_t'({1'b0, terms.s0});
-    sums.s1 = moment_t'(terms.s1);
-    sums.s2 = moment_t'({1'b0, terms.s2});
+    sums.s0   = moment_t'({1'b0, terms.s0});
+    sums.s1   = moment_t'(terms.s1);
+    sums.s2   = moment_t'({1'b0, terms.s2});
     return sums;
   endfunction
 

@@ -253,10 +253,10 @@ module jdb_align_search
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
       even_active_r <= 1'b0;
-      even_open_r <= 1'b0;
+      even_open_r   <= 1'b0;
     end else if (in_valid_r && !in_closes) begin
       even_active_r <= in_active_r;
-      even_open_r <= in_open_r;
+      even_open_r   <= in_open_r;
     end
   end
 
@@ -301,15 +301,15 @@ module jdb_align_search
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
-      shift_r <= SHIFT_MAX;
-      scaled_r <= 1'b0;
+      shift_r   <= SHIFT_MAX;
+      scaled_r  <= 1'b0;
       part_or_r <= '0;
     end else if (in_valid_r && in_first_r) begin
       if (in_clear_r) begin
-        shift_r <= SHIFT_MAX;
+        shift_r  <= SHIFT_MAX;
         scaled_r <= 1'b0;
       end else if (part_or_r != '0) begin
-        shift_r <= SHIFT_W'(fit_shift(part_lead, LEAD_W'(POINT_TOP)));
+        shift_r  <= SHIFT_W'(fit_shift(part_lead, LEAD_W'(POINT_TOP)));
         scaled_r <= 1'b1;
       end
       part_or_r <= in_active_r ? parts(in_est_r) : '0;
@@ -321,8 +321,7 @@ module jdb_align_search
   // Runs: counted points, and points outside the exclusions that are still missing. Only the
   // missing ones count against a run, so a narrow channel or a wide exclusion band still
   // qualifies its runs once the store has filled.
-  assign present = ((point_addr_r == '0) ? '0 : present_r)
-                   + (SEARCH_POINT_W + 1)'(point_counted_r);
+  assign present = ((point_addr_r == '0) ? '0 : present_r) + (SEARCH_POINT_W + 1)'(point_counted_r);
   assign missing = ((point_addr_r == '0) ? '0 : missing_r)
                    + (SEARCH_POINT_W + 1)'(point_open_r && !point_counted_r);
   assign missing_share = {missing, SEARCH_MISSING_LOG'(0)}
@@ -360,7 +359,7 @@ module jdb_align_search
         write_buffer_r <= !write_buffer_r;
         if (run_qualified) begin
           fresh_r <= 1'b0;
-          runs_r <= runs_r + 1'b1;
+          runs_r  <= runs_r + 1'b1;
         end
         if (run_open) begin
           open_runs_r <= open_runs_r + 1'b1;
@@ -566,10 +565,10 @@ module jdb_align_search
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
       finish_r <= 1'b0;
-      done_r <= 1'b0;
+      done_r   <= 1'b0;
     end else begin
       finish_r <= power_q[3].valid && power_q[3].job.last && power_q[3].candidate == '1;
-      done_r <= finish_r;
+      done_r   <= finish_r;
     end
   end
 
@@ -605,24 +604,24 @@ module jdb_align_search
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
       slot_found_r <= '0;
-      slot_eps_r <= '0;
+      slot_eps_r   <= '0;
     end else begin
       if (in_valid_r && in_first_r) begin
         slot_found_r[!parity_r] <= 1'b0;
       end
       if (done_r) begin
         slot_found_r[done_parity_r] <= done_kept;
-        slot_eps_r[done_parity_r] <= done_kept ? done_eps_r : '0;
+        slot_eps_r[done_parity_r]   <= done_kept ? done_eps_r : '0;
       end
       if (in_restart) begin
         slot_found_r <= '0;
-        slot_eps_r <= '0;
+        slot_eps_r   <= '0;
       end
     end
   end
 
   assign o_found = slot_found_r[!parity_r];
-  assign o_eps = slot_eps_r[!parity_r];
+  assign o_eps   = slot_eps_r[!parity_r];
 
   function automatic point_t scale(input sum_t value, input logic [SHIFT_W-1:0] shift);
     sum_t shifted;
