@@ -75,6 +75,7 @@ module jdb_acq_report
       .ITER   (16)
   ) u_angle (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_valid(report_start_r),
       .i_re   (angle_re_r),
       .i_im   (angle_im_r),
@@ -88,6 +89,7 @@ module jdb_acq_report
       .OUT_W(ANGLE_IN_W)
   ) u_recip (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_valid(report_start_r),
       .i_x    (recip_in_r),
       .o_valid(recip_valid),

@@ -239,6 +239,7 @@ module jdb_align
       .ITER   (CORDIC_ITER)
   ) u_rotate (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_valid(ctx_q[CORDIC_AT].valid),
       .i_re   (G_W'(est_q[CORDIC_AT].re)),
       .i_im   (G_W'(est_q[CORDIC_AT].im)),

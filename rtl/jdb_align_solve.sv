@@ -302,6 +302,7 @@ module jdb_align_solve
       .OUT_W(MANT_W)
   ) u_recip (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_valid(second_run_r && slot_r == ST_RECIP),
       .i_x    (RECIP_IN_W'(prod_r)),
       .o_valid(recip_valid),

@@ -470,6 +470,7 @@ module jdb_chest
       .OUT_W(RECIP_OUT_W)
   ) u_ratio_recip (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_valid(mer_term_valid),
       .i_x    (mer_term_power),
       .o_valid(recip_valid),

@@ -278,6 +278,7 @@ module jdb_chest_smooth
       .OUT_W(RECIP_OUT_W)
   ) u_recip (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_valid(token_q[SUM_AT-1]),
       .i_x    (sum_ok ? RECIP_IN_W'(weight_sum_r) : '0),
       .o_valid(recip_valid),

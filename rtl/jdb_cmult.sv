@@ -7,6 +7,7 @@ module jdb_cmult #(
     localparam int LATENCY = 3
 ) (
     input  logic                    i_clk,
+    input  logic                    i_rst_n,
     input  logic                    i_valid,
     input  logic                    i_conj_b,
     input  logic signed [  A_W-1:0] i_a_re,
@@ -39,9 +40,13 @@ module jdb_cmult #(
   logic signed [HEAD_W-1:0] head_re;
   logic signed [HEAD_W-1:0] head_im;
 
-  // Valid pipeline, flushed while the source is held in reset
+  // Valid pipeline
   always_ff @(posedge i_clk) begin
-    valid_r <= {valid_r[LATENCY-2:0], i_valid};
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[LATENCY-2:0], i_valid};
+    end
   end
 
   // Partial products
@@ -99,7 +104,10 @@ module jdb_cmult #(
 
 `ifndef SYNTHESIS
   a_latency :
-  assert property (@(posedge i_clk) i_valid |-> ##LATENCY o_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##LATENCY o_valid);
+
+  a_reset_clears :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_valid);
 `endif
 
 endmodule

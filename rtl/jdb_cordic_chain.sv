@@ -9,6 +9,7 @@ module jdb_cordic_chain
     localparam int STAGES = (ITER + 1) / 2
 ) (
     input  logic                   i_clk,
+    input  logic                   i_rst_n,
     input  logic                   i_valid,
     input  logic signed [XY_W-1:0] i_x,
     input  logic signed [XY_W-1:0] i_y,
@@ -46,6 +47,7 @@ module jdb_cordic_chain
         .ATAN_SECOND(Z_W'(atan_turns(FIRST + 1, Z_W)))
     ) u_stage (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_valid(stage_valid[s]),
         .i_x    (stage_x[s]),
         .i_y    (stage_y[s]),
@@ -64,10 +66,10 @@ module jdb_cordic_chain
 
 `ifndef SYNTHESIS
   a_latency :
-  assert property (@(posedge i_clk) i_valid |-> ##STAGES o_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##STAGES o_valid);
 
   a_no_extra_valid :
-  assert property (@(posedge i_clk) o_valid |-> $past(i_valid, STAGES));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(i_valid, STAGES));
 `endif
 
 endmodule

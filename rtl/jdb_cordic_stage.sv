@@ -9,6 +9,7 @@ module jdb_cordic_stage #(
     parameter logic [Z_W-1:0] ATAN_SECOND = '0
 ) (
     input  logic                   i_clk,
+    input  logic                   i_rst_n,
     input  logic                   i_valid,
     input  logic signed [XY_W-1:0] i_x,
     input  logic signed [XY_W-1:0] i_y,
@@ -38,7 +39,11 @@ module jdb_cordic_stage #(
   end
 
   always_ff @(posedge i_clk) begin
-    o_valid <= i_valid;
+    if (!i_rst_n) begin
+      o_valid <= 1'b0;
+    end else begin
+      o_valid <= i_valid;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -71,17 +76,16 @@ module jdb_cordic_stage #(
   endtask
 
 `ifndef SYNTHESIS
-  // Vectoring turns toward the positive x axis, so x never shrinks there. Inputs within
-  // an eighth of the range cannot overflow in two iterations, which keeps the check sound
-  // for the power-up contents of a chain that has no reset.
+  a_reset_clears :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_valid);
+
+  // Vectoring turns toward the positive x axis, so x never shrinks there
   if (VECTORING) begin : g_check_vectoring
-    logic in_range;
-
-    assign in_range = (i_x[XY_W-1-:3] == 3'b000) && ((i_y[XY_W-1-:3] == 3'b000)
-        || (i_y[XY_W-1-:3] == 3'b111));
-
     a_x_grows :
-    assert property (@(posedge i_clk) i_valid && in_range |=> o_x >= $past(i_x));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_valid && !i_x[XY_W-1] |=> o_x >= $past(
+        i_x
+    ));
   end
 `endif
 

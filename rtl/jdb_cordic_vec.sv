@@ -11,6 +11,7 @@ module jdb_cordic_vec
     localparam int LATENCY = (ITER + 1) / 2 + 2
 ) (
     input  logic                      i_clk,
+    input  logic                      i_rst_n,
     input  logic                      i_valid,
     input  logic signed [  WIDTH-1:0] i_re,
     input  logic signed [  WIDTH-1:0] i_im,
@@ -61,7 +62,11 @@ module jdb_cordic_vec
   assign im_ext = xy_t'(i_im) <<< GUARD;
 
   always_ff @(posedge i_clk) begin
-    valid_pre_r <= i_valid;
+    if (!i_rst_n) begin
+      valid_pre_r <= 1'b0;
+    end else begin
+      valid_pre_r <= i_valid;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -86,6 +91,7 @@ module jdb_cordic_vec
       .ITER     (ITER)
   ) u_chain (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_valid(valid_pre_r),
       .i_x    (x_pre_r),
       .i_y    (y_pre_r),
@@ -101,7 +107,11 @@ module jdb_cordic_vec
   assign angle_rounded = chain_z + ANGLE_ROUND;
 
   always_ff @(posedge i_clk) begin
-    valid_out_r <= chain_valid;
+    if (!i_rst_n) begin
+      valid_out_r <= 1'b0;
+    end else begin
+      valid_out_r <= chain_valid;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -130,7 +140,10 @@ module jdb_cordic_vec
 
 `ifndef SYNTHESIS
   a_latency :
-  assert property (@(posedge i_clk) i_valid |-> ##LATENCY o_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##LATENCY o_valid);
+
+  a_reset_clears :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_valid);
 `endif
 
 endmodule

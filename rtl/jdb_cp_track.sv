@@ -405,6 +405,7 @@ module jdb_cp_track
       .SHIFT(Z_SHIFT)
   ) u_cmult (
       .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
       .i_valid (b_valid_r),
       .i_conj_b(1'b1),
       .i_a_re  (b_bin_r.re),
@@ -473,6 +474,7 @@ module jdb_cp_track
       .ITER   (CORDIC_ITER)
   ) u_cordic (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_valid(e_valid_r),
       .i_re   (e_re_r),
       .i_im   (e_im_r),

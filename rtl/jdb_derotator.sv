@@ -72,6 +72,7 @@ module jdb_derotator
       .ITER   (ITER)
   ) u_rotator (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_valid(valid_r),
       .i_re   (sample_r.re),
       .i_im   (sample_r.im),

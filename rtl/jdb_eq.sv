@@ -145,6 +145,7 @@ module jdb_eq
       .SHIFT(1)
   ) u_conj (
       .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
       .i_valid (i_beat.valid),
       .i_conj_b(1'b1),
       .i_a_re  (i_beat.bin.re),
@@ -182,6 +183,7 @@ module jdb_eq
       .OUT_W(RECIP_OUT_W)
   ) u_recip (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_valid(valid_q[2]),
       .i_x    (power_r),
       .o_valid(recip_valid),

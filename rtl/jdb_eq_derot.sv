@@ -140,6 +140,7 @@ module jdb_eq_derot
       .ITER   (ITER)
   ) u_rotator (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_valid(valid_pipe_r[2]),
       .i_re   (bin_s3_r.re),
       .i_im   (bin_s3_r.im),

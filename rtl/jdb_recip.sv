@@ -11,6 +11,7 @@ module jdb_recip
     localparam int LATENCY = 8
 ) (
     input  logic             i_clk,
+    input  logic             i_rst_n,
     input  logic             i_valid,
     input  logic [ IN_W-1:0] i_x,
     output logic             o_valid,
@@ -67,7 +68,11 @@ module jdb_recip
   logic [Y_W-1:0] y_r;
 
   always_ff @(posedge i_clk) begin
-    valid_r <= {valid_r[LATENCY-2:0], i_valid};
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[LATENCY-2:0], i_valid};
+    end
   end
 
   // Stage 1: leading zero bytes
@@ -184,14 +189,17 @@ module jdb_recip
 
 `ifndef SYNTHESIS
   a_latency :
-  assert property (@(posedge i_clk) i_valid |-> ##LATENCY o_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##LATENCY o_valid);
+
+  a_reset_clears :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_valid);
 
   a_mant_range :
-  assert property (@(posedge i_clk) i_valid && i_x != '0 |-> ##LATENCY
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_x != '0 |-> ##LATENCY
                    !o_zero && o_mant <= ONE && o_mant >= (ONE >> 1));
 
   a_zero :
-  assert property (@(posedge i_clk) i_valid && i_x == '0 |-> ##LATENCY o_zero);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_x == '0 |-> ##LATENCY o_zero);
 `endif
 
 endmodule

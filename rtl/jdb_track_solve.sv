@@ -379,6 +379,7 @@ module jdb_track_solve #(
       .OUT_W(MANT_W)
   ) u_recip (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_valid(recip_valid),
       .i_x    (recip_x),
       .o_valid(recip_out_valid),

@@ -51,16 +51,10 @@ int main(int argc, char **argv) {
   bool order_ok = true;
 
   dut->i_clk = 0;
+  dut->i_rst_n = 0;
   dut->i_valid = 0;
   dut->eval();
-  for (int i = 0; i < 8; ++i) {
-    dut->i_clk = 1;
-    context->timeInc(1);
-    dut->eval();
-    dut->i_clk = 0;
-    context->timeInc(1);
-    dut->eval();
-  }
+  const bool reset_ok = tb::reset_clears_valid(*dut, *context, 8);
 
   while (sent < kVectors || !queue.empty()) {
     const bool valid = sent < kVectors && (rng() % 4 != 0);
@@ -112,7 +106,7 @@ int main(int argc, char **argv) {
     std::printf("  output valid out of step with the latency of %d at cycle %ld\n", kLatency,
                 cycle);
   }
-  const bool pass = check.report() && order_ok;
+  const bool pass = check.report() && order_ok && reset_ok;
   dut->final();
   char name[64];
   std::snprintf(name, sizeof name, "test-common cmult %d/%d/%d>>%d", A_W, B_W, OUT_W, SHIFT);

@@ -59,6 +59,30 @@ struct ErrorCheck {
   }
 };
 
+// Hold reset for a few cycles with valid offered, then idle after it. A valid chain that
+// the reset does not clear shows the offered inputs at the output.
+template <typename Dut, typename Context>
+bool reset_clears_valid(Dut &dut, Context &context, int cycles) {
+  bool clear = true;
+  for (int i = 0; i < 2 * cycles; ++i) {
+    const bool in_reset = i < cycles;
+    dut.i_rst_n = !in_reset;
+    dut.i_valid = in_reset;
+    dut.i_clk = 1;
+    context.timeInc(1);
+    dut.eval();
+    dut.i_clk = 0;
+    context.timeInc(1);
+    dut.eval();
+    if (dut.o_valid) {
+      clear = false;
+    }
+  }
+  dut.i_valid = 0;
+  std::printf("  %-28s %s\n", "valid cleared by reset", clear ? "yes" : "no");
+  return clear;
+}
+
 inline int finish(const char *test, bool pass) {
   std::printf("%s: %s\n", test, pass ? "PASS" : "FAIL");
   return pass ? 0 : 1;

@@ -52,16 +52,10 @@ int main(int argc, char **argv) {
   bool order_ok = true;
 
   dut->i_clk = 0;
+  dut->i_rst_n = 0;
   dut->i_valid = 0;
   dut->eval();
-  for (int i = 0; i < kLatency + 2; ++i) {
-    dut->i_clk = 1;
-    context->timeInc(1);
-    dut->eval();
-    dut->i_clk = 0;
-    context->timeInc(1);
-    dut->eval();
-  }
+  const bool reset_ok = tb::reset_clears_valid(*dut, *context, kLatency + 2);
 
   while (sent < kVectors || !queue.empty()) {
     const bool valid = sent < kVectors && (rng() % 3 != 0);
@@ -123,7 +117,7 @@ int main(int argc, char **argv) {
                 cycle);
   }
   absolute.report_worst();
-  const bool pass = check.report() && order_ok;
+  const bool pass = check.report() && order_ok && reset_ok;
   dut->final();
   char name[64];
   std::snprintf(name, sizeof name, "test-common cordic_rot %d/%d/%d", WIDTH, ANGLE_W, ITER);

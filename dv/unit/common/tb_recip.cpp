@@ -42,16 +42,10 @@ int main(int argc, char **argv) {
   bool order_ok = true;
 
   dut->i_clk = 0;
+  dut->i_rst_n = 0;
   dut->i_valid = 0;
   dut->eval();
-  for (int i = 0; i < kLatency + 2; ++i) {
-    dut->i_clk = 1;
-    context->timeInc(1);
-    dut->eval();
-    dut->i_clk = 0;
-    context->timeInc(1);
-    dut->eval();
-  }
+  const bool reset_ok = tb::reset_clears_valid(*dut, *context, kLatency + 2);
 
   while (sent < kVectors || !queue.empty()) {
     const bool valid = sent < kVectors && (rng() % 4 != 0);
@@ -115,7 +109,7 @@ int main(int argc, char **argv) {
     std::printf("  output valid out of step with the latency of %d at cycle %ld\n", kLatency,
                 cycle);
   }
-  const bool pass = mantissa.report() && exact_failures == 0 && order_ok;
+  const bool pass = mantissa.report() && exact_failures == 0 && order_ok && reset_ok;
   dut->final();
   return tb::finish("test-common recip 32/18", pass);
 }
