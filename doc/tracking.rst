@@ -369,7 +369,7 @@ with A and S_0 of the fine window and E summed over the C estimates that count. 
 
 The rule was one half at first. With two paths of equal power, a fine window converged on either of them reads 0.497 to 0.502 (46 symbols of ``equal_8k`` and ``equal_4k``, seed 1), because the other path leaks into it through the exclusion edges with a random phase. At one half such a window would be trusted now and then, on whichever path it happens to sit. At 9/16 it never is, and the single-path and echo cases lose nothing. The testbench found this, and ``jdb_align_trust`` forms the right side as 9 S_0² E with one more small product and one more pipeline stage.
 
-The result of a symbol leaves as one pulse on ``o_valid`` exactly 94 cycles after the cycle that takes its last estimate beat. The next symbol's first beat must not arrive before that pulse, because it is turned by the new d, and an assertion checks this. In the channel the gap is at least ``P2_PIPE_MAX`` cycles plus pass 1. d returns to zero, the coarse window is used again and the path search forgets its results on channel reset and whenever the channel is not in FILL or TRACK. A symbol only counts when the channel runs from its first beat to its result, so a restart drops the symbol in flight.
+The result of a symbol leaves as one pulse on ``o_valid`` exactly 94 cycles after the cycle that takes its last estimate beat. The next symbol's first beat must not arrive before that pulse, because it is turned by the new d, and an assertion checks this. In the channel the gap is at least ``P2_PIPE_MAX`` cycles plus pass 1. d returns to zero, the coarse window is used again and the path search forgets its results on channel reset and whenever the channel is not in FILL or TRACK. The path search also forgets its results and its scale on the first beat of a symbol whose ``i_p2_tag.epoch`` differs from that of the symbol before, so that nothing measured before a relock can seed d. A symbol only counts when the channel runs from its first beat to its result, so a restart drops the symbol in flight.
 
 .. list-table:: Outputs of ``jdb_align``
    :header-rows: 1
@@ -396,14 +396,14 @@ Path search
 
 The coarse window pulls in from roughly ±95 samples in 8K and ±40 in 4K for a single path, and less with echoes, intersymbol interference or an exclusion band at the band centre (which leaves the N/32 window, roughly ±24 samples). Beyond that the fine window settles on a wrong peak, which the trust test turns down. ``jdb_align_search`` therefore looks for the strongest path over -1,024 to +992 samples in every symbol, in both sizes and for every prefix. It reads the same beats as the windows, before the rotation by d, so its answer is in the store frame like ε.
 
-The stream is cut into runs that start every 512 subcarriers. A run has 64 points, one estimate each in 4K and the sum of two adjacent estimates in 8K, so there are 8 runs in 4K and 16 in 8K, and the points are N/4,096 subcarriers apart in both sizes. A point counts when every estimate in it counts, and is zero otherwise. A run qualifies when at least 56 of its points count. For the 64 candidates ε_c = 32 m_c samples, m_c = -32 to 31, the search forms
+The stream is cut into runs that start every 512 subcarriers. A run has 64 points, one estimate each in 4K and the sum of two adjacent estimates in 8K, so there are 8 runs in 4K and 16 in 8K, and the points are N/4,096 subcarriers apart in both sizes. A point counts when every estimate in it counts, and is zero otherwise. A point is open when none of its subcarriers is excluded, and a run is open when at least 32 of its points are. A run qualifies when at least 32 of its points count and at most one in eight of its open points is missing. Excluded subcarriers therefore never count against a run, only open ones that the store has not filled yet. For example, a 24 MHz channel at the band centre (960 subcarriers in 8K, 480 in 4K, the rest excluded) leaves two open runs in 8K and one in 4K, and each qualifies once the store is full. With 56 counted points of 64 as the rule, as it was at first, such a channel never gave a result. For the 64 candidates ε_c = 32 m_c samples, m_c = -32 to 31, the search forms
 
 .. math::
 
    X_j(c) = \sum_{i=0}^{63} x_i\, e^{-j2\pi i m_c/128}, \quad
    P(c) = \sum_{j \text{ qualified}} |X_j(c)|^2
 
-The phase table is the same in both sizes because of the point spacing, and the phase of each run's start drops out of \|X\|². The main lobe of a run is ±64 samples, so a path is at most 16 samples from the nearest candidate, which sees it at most 3.9 dB down. The result is valid when the points have a scale (below), at least half of the runs qualified (4 of 8, 8 of 16) and the peak is decisive, at least twice the mean of P (32 P_max ≥ Σ P). ε* is the delay of the peak. The candidates are taken in the order m = 0, -1, 1, -2, 2, and so on, and a later one must be strictly larger to take the peak, so of two equal powers the one nearer zero wins.
+The phase table is the same in both sizes because of the point spacing, and the phase of each run's start drops out of \|X\|². The main lobe of a run is ±64 samples, so a path is at most 16 samples from the nearest candidate, which sees it at most 3.9 dB down. The result is valid when the points have a scale (below), at least one run and at least half of the open runs qualified (8 of the 15 open runs of the 8K link band, 4 of 7 in 4K) and the peak is decisive, at least twice the mean of P (32 P_max ≥ Σ P). ε* is the delay of the peak. The candidates are taken in the order m = 0, -1, 1, -2, 2, and so on, and a later one must be strictly larger to take the peak, so of two equal powers the one nearer zero wins.
 
 For example, the 8K link echoes (124, 374 and 748 samples behind the direct path at -12, -18 and -24 dB) give a clear peak at the candidate nearest the direct path, and with two equal paths 300 samples apart the noise decides on which of the two the peak falls.
 
@@ -418,31 +418,44 @@ With the points N/4,096 subcarriers apart, P repeats every 4,096 samples. A path
      - -1,024 to +992 samples, 64 candidates 32 samples apart, in 4K and 8K
    * - runs
      - 64 points from each 512 subcarriers (4K: 64 estimates, 8K: 64 pairs), 8 (4K) or 16 (8K) per symbol
+   * - open run
+     - at least 32 of its 64 points without an excluded subcarrier
    * - qualified run
-     - at least 56 of its 64 points count
+     - at least 32 of its points count, and at most one in eight of its open points is missing
    * - valid result
-     - a scale from an earlier symbol, at least half of the runs qualified and 32 P_max ≥ Σ P
+     - a scale from an earlier symbol of the same epoch, at least one qualified run, at least half of the open runs qualified and 32 P_max ≥ Σ P
    * - ties
      - the candidate nearer zero, then the negative one
    * - result ready
      - about 530 cycles after the last point of the last run (subcarrier 7,807 in 8K, 3,647 in 4K), at most about 150 cycles after the last beat
 
-Inside the search each point is scaled to 10 bits by a shift per symbol. The shift comes from the largest part of every counted estimate of the symbol before (doubled in 8K for the pair), and puts it one bit below the top, so a point only saturates when the estimates more than double from one symbol to the next. A symbol without any counted estimate keeps the shift. The first symbol after a restart has no scale and gives no result, whatever its store holds. In the channel this costs nothing, because the store fills one scattered-pilot phase per symbol early in FILL, and the sparse symbols set the scale before any run qualifies. A run is written to one half of a double-buffered point store (128 words of 20 bits, a ``jdb_rf_1r1w`` that stays in flops). Once its last point is in, the run is replayed 8 times, each replay feeding 8 lanes, while the next run arrives in the other half. A lane is a 7-bit phase index that steps by its candidate's m, a 128-entry cosine table of 10 bits (read twice, for the cosine and the sine), four 10x10 products and a pair of 27-bit accumulators. At the end of a replay the eight sums are cut to 16 bits (X/2^10) and go one per cycle through one squarer, and \|X\|² is added to P(c), which sits in a second ``jdb_rf_1r1w`` (64 words of 35 bits). The 8 replays take 512 cycles, exactly the run period at one beat a cycle, and an assertion checks that a run never ends while the one before is still being replayed. A run that does not qualify is replayed, but its powers are not added. The first qualified run of a symbol writes P instead of adding to it, and the last run always writes P back, so the peak and the total are kept as P is written, and no memory is scanned.
+Inside the search each point is scaled to 10 bits by a shift per symbol. The shift comes from the largest part of every counted estimate of the symbol before (doubled in 8K for the pair), and puts it one bit below the top, so a point only saturates when the estimates more than double from one symbol to the next. A symbol without any counted estimate keeps the shift. The first symbol after a restart or of a new epoch has no scale and gives no result, whatever its store holds. In the channel this costs nothing, because the store fills one scattered-pilot phase per symbol early in FILL, and the sparse symbols set the scale before any run qualifies. A run is written to one half of a double-buffered point store (128 words of 20 bits, a ``jdb_rf_1r1w`` that stays in flops). Once its last point is in, the run is replayed 8 times, each replay feeding 8 lanes, while the next run arrives in the other half. A lane is a 7-bit phase index that steps by its candidate's m, a 128-entry cosine table of 10 bits (read twice, for the cosine and the sine), four 10x10 products and a pair of 27-bit accumulators. At the end of a replay the eight sums are cut to 16 bits (X/2^10) and go one per cycle through one squarer, and \|X\|² is added to P(c), which sits in a second ``jdb_rf_1r1w`` (64 words of 35 bits). The 8 replays take 512 cycles, exactly the run period at one beat a cycle. With beats back to back a run therefore ends in the cycle in which the one before issues its last point, and its replay follows without a gap. An assertion checks that a run never ends earlier. A run that does not qualify is replayed, but its powers are not added. The first qualified run of a symbol writes P instead of adding to it, and the last run always writes P back, so the peak and the total are kept as P is written, and no memory is scanned.
 
 The points and the table were 12 bits at first. Synthesized alone as in ``make unit-timing``, that search came to 43,748 cells, over the size of a layout, and 10 bits brought it to 34,313. With 10 bits, the first symbol after a restart, which then took the largest shift, was searched at 2 to 3 bits and once picked a candidate 6 % weaker than the model's best (``echoes_4k``, seed 1). That symbol now gives no result, and with it the scale of every later symbol comes from a symbol before it.
 
 Seeding
 ^^^^^^^
 
-Each search result is kept for the next symbol, in one of two slots chosen by the parity of the symbol. The result of symbol s therefore uses the search of symbol s - 1, however the beats and gaps fall, and a symbol that never finished leaves its slot empty. When the result of symbol s is not trusted (``o_ok`` low), the search of symbol s - 1 is valid, and ε* is more than PULL from the d that the update would give, d takes ε* and the stage returns to the coarse window. A trusted result is never reseeded. The discriminator then pulls in from ε* over the next symbols, and the trust test decides as before. The distance is formed on the Q12.20 values beside the update, in the cycle that writes d, so the latency stays 94 cycles.
+Each search result is kept for the next symbol, in one of two slots chosen by the parity of the symbol. The result of symbol s therefore uses the search of symbol s - 1, however the beats and gaps fall, and a symbol that never finished leaves its slot empty.
 
-PULL is 32 samples in 8K and 24 in 4K. ε* can be 16 samples from the path it found, a little more with noise or an echo inside a run's main lobe, so PULL must be above 16, or a discriminator that is converging on the right path is reseeded symbol after symbol. With 16 in 4K that happened to paths 14 to 16 samples from the nearest candidate, and ``echoes_4k``, ``far_4k`` and ``wide_echoes_4k`` failed on seed 1. 24 leaves that margin and stays well inside the 4K pull-in of about ±40 samples. In 8K, 32 is well inside the pull-in of about ±95.
+A seed moves d to ε*, returns the stage to the coarse window and leaves ``o_ok`` low. It needs all of the following:
+
+* a valid result from the search of symbol s - 1, and that search must have started after the last seed, restart or new epoch, so after a seed the result of the next symbol never counts;
+* ε* more than 64 samples from d as it stood before the symbol's update;
+* either a fine window that settled on a path (in use, residual at most 1/16 sample) that fails the trust test, or eight results in a row without a settled fine window since the start, the last seed or the last settled fine window.
+
+A discriminator that is still pulling in on the right path is therefore left alone, whatever the search says, because a correct pull-in settles the fine window within about six symbols, and a trusted result is never reseeded. The first case catches a window that converged on an echo or a sidelobe and acts on the first valid result. The second catches a window that is lost far from every path, where nothing settles. ε* can be 16 samples from the path it found, a little more with noise or an echo inside a run's main lobe, so the 64 samples keep a seed from pulling d off the path that it is converging on. The distance and the counts sit in registers that settle long before the update, so the decision adds a few gates to the cycle that writes d and the latency stays 94 cycles.
+
+Before this rule a seed fired whenever the result was not trusted and ε* lay more than 32 (8K) or 24 (4K) samples from the updated d. A search result that differed from a correct pull-in, such as a comparable echo or the result of a symbol from before a relock, could then reseed d while the fine window was still converging, and the two fought.
+
+The rule costs symbols when the windows start far from every path. They then wait for eight results before the seed and pull in over the next five or six, so ``o_ok`` is set on the path by the fourteenth symbol instead of the ninth. A start whose fine window first settles on an echo is seeded as soon as a valid result is offered (``far_*``). The coarse window also brings some far starts in on its own, in steps of up to 128 samples where its residual saturates, and then no seed fires at all. In seed 1 of the unit test this happened from ±300 samples in 8K and ±150 in 4K, and every start from ±1,000 samples in 8K was seeded exactly once. The 4K starts from ±400 samples are only held to at most one seed, because the coarse window can walk that far on its own.
 
 The outcomes are then these:
 
-* One path that holds at least 9/16 of the power and lies within the span: the search finds it, the windows converge on it, the result is trusted and the loop moves the windows onto its programmed backoff. From a start up to 1,000 samples off with a full store, the search of the second symbol seeds d at the third result, and ``o_ok`` must be set on the path by the ninth.
-* An echo as strong as the direct path: neither holds 9/16 of the power, so no result is trusted. d may move between the two paths as the search picks one or the other, and the windows stay where the acquisition put them (``WINDOW_ALIGN`` stays 0).
+* One path that holds at least 9/16 of the power and lies within the span: the windows converge on it, the result is trusted and the loop moves the windows onto its programmed backoff. From a start up to 1,000 samples off with a full store ``o_ok`` is set on the path by the fourteenth symbol, and within about six symbols when the path lies inside the coarse window's pull-in.
+* An echo as strong as the direct path: neither holds 9/16 of the power, so ``o_ok`` never rises, the loop never moves the windows, and they stay where the acquisition put them (``WINDOW_ALIGN`` stays 0). d is seeded at most once, onto the path that the search ranks first, or the windows bring it onto one of the two paths by themselves. It then stays there, because a settled fine window is only reseeded by a result more than 64 samples away, and the search keeps ranking the same path first, which with equal powers is the one nearer its candidate. d can also stay between the two paths, when the fine window settles on the noise there and ε* lies within 64 samples of d. In ``equal_8k`` and ``equal_4k`` every start of seeds 1 and 2 ended on one of the two paths with ``o_ok`` low.
 * An echo stronger than the direct path and holding 9/16 of the power: the windows are aligned to the echo.
+* A narrow channel (24 MHz at the centre of the band): the search finds the path from the open runs, and the windows end on it. The fine window then spans only the channel, so its noise is several times that of a full band, and the unit test allows 0.01 sample.
 
 Verification
 ^^^^^^^^^^^^
@@ -450,13 +463,14 @@ Verification
 ``make test-align`` drives ``jdb_align`` with estimate streams of the 4K and 8K links (band edges and one exclusion band as in the link tables), random gaps, stray pad beats, random values on excluded and missing entries, and the next symbol as soon as the result is out. A double-precision model in the testbench forms every window's sums at the delay the unit turned by, then the residuals, the stage rules and the seeding, and it computes P(c) of every symbol in double precision from the same estimates. Per symbol the checks are:
 
 * every sum within Σ w (1 + 5·10^-5 \|H\|) + 0.5 + 3.1·10^-5 \|H\| over the window's terms (rounding, rotation and weight quantization), and every weight sum within 4·2^-16 per term;
-* every residual within 10^-4 (N/F)(1 + \|B\|²/\|A\|²) + 2·10^-4 \|δ\| of the same formula applied to the unit's own sums;
-* ``o_offset`` within the bound that the chosen window's sums carry into its residual, and ``o_stage``, ``o_ok``, ``o_symbol`` and the latency exactly, with the trust test formed from the model's own fine window and estimates (within 1 % of the threshold either answer is taken);
-* the search result exactly once per finished symbol (and once for the half of a symbol after a restart, which must give none), its validity as the model's (either answer within 5 % of the decisive rule, none without a scale), and its candidate the model's best, or, when the model's second best is within 5 % of its best, within one candidate of the best or the second best itself;
+* every residual within k (10^-4 (N/F)(1 + \|B\|²/\|A\|²) + 2·10^-4 \|δ\|) of the same formula applied to the unit's own sums, with k = max(1, S_0²/(c (S_0 S_2 - S_1²))) and c = 5 for the fine window and 7 for the nested ones. The solve forms the spread S_0 S_2 - S_1² from mantissas normalized on S_0, so its relative error grows as the band narrows. For a full band k is 1, and for the 24 MHz channel about 44;
+* ``o_offset`` within the bound that the chosen window's sums carry into its residual, and ``o_stage``, ``o_ok``, ``o_symbol`` and the latency exactly. The stage rules run on the unit's own residuals, which the line above has checked, so that a residual within its bound of a limit cannot split the model from the unit. The trust test is formed from the model's own fine window and estimates (within 1 % of the threshold either answer is taken);
+* the search result exactly once per finished symbol (and once for the half of a symbol after a restart, which must give none, and for the symbol before a new epoch either its own or none), its validity as the model's (either answer within 5 % of the decisive rule, none without a scale), and its candidate the model's best, or, when the model's second best is within 5 % of its best, within one candidate of the best or the second best itself;
+* the result offered to the seeding rule in the cycle that writes d (found and ε*) exactly that of the symbol before, and none across a restart or a new epoch;
 * no search result from a store that holds one subcarrier in eight (``filling_*``);
-* a seed exactly when the model's rule gives one (either answer within 0.01 sample of PULL), and then ``o_offset`` equal to ε* and ``o_stage`` coarse;
-* ``o_ok`` never set with ``o_offset`` more than 0.5 sample from the direct path, and never in the ``equal_*`` cases;
-* from the sixth symbol after a restart (the ninth in the ``far_*`` and ``wide_*`` cases), ``o_ok`` set and ``o_offset`` within 0.002 sample of the true delay without echoes and 0.005 with them, except in the ``equal_*`` cases.
+* a seed exactly when the model's rule gives one (either answer within 0.01 sample of 64 samples), and then ``o_offset`` equal to ε* and ``o_stage`` coarse. From each start at most one seed in the far, wide, gapless, narrow, equal and relock cases, exactly one from ±1,000 samples in 8K, none in ``pullin_*``, and after a relock none within 48 samples of the path before it;
+* ``o_ok`` never set with ``o_offset`` more than 0.5 sample from the direct path, and never in the ``equal_*`` cases, where a d that was seeded must end within 0.05 sample of one of the two paths;
+* from the sixth symbol after a restart (the fourteenth in the far, wide, gapless, between, narrow and relock cases, counted from the relock), ``o_ok`` set and ``o_offset`` within 0.002 sample of the true delay without echoes and 0.005 with them (0.01 in ``narrow_*``), except in the ``equal_*`` cases.
 
 .. list-table:: Discriminator tests (``make test-align``, seed 1)
    :header-rows: 1
@@ -497,32 +511,52 @@ Verification
      - 3
      - 30 of 36, no seed
    * - ``far_8k``, ``far_4k``
-     - the direct path 96 to 144 samples late, beyond the pull-in, with one echo at -6 dB 120 samples behind it, so that the windows start within 24 samples of the echo, 35 dB
-     - 0.00057, 0.00065
-     - 7, 7
-     - 72 and 72 of 80, 8 and 8 seeds
+     - the direct path 96 to 144 samples late, beyond the pull-in, with one echo at -6 dB 120 samples behind it, so that the windows start within 24 samples of the echo, 35 dB, 6 (8K) and 8 (4K) starts
+     - 0.00061, 0.00071
+     - 9, 11
+     - 90 of 96 and 120 of 128, 4 and 5 seeds, at most one a start
    * - ``wide_8k``, ``wide_4k``
      - one path at about -1,000, -300, +300 and +1,000 samples (8K) or -400, -150, +150 and +400 (4K) with random fractions, 35 dB
-     - 0.00021, 0.00027
-     - 6, 6
-     - 44 and 44 of 48, 3 and 2 seeds
+     - 0.00022, 0.00028
+     - 11, 11
+     - 68 and 68 of 72, 2 and 2 seeds, one from each ±1,000 start
    * - ``wide_echoes_8k``, ``wide_echoes_4k``
      - the same with the three link echoes
-     - 0.00029, 0.00243
-     - 6, 8
-     - 44 and 44 of 48, 4 and 2 seeds
+     - 0.00036, 0.00260
+     - 11, 12
+     - 68 and 68 of 72, 3 and 2 seeds
    * - ``gapless_8k``, ``gapless_4k``
      - the link echoes at about -1,000 and +1,000 samples (8K) or -400 and +400 (4K), beats back to back as pass 2 sends them and the next symbol right after the result, 35 dB
-     - 0.00031, 0.00228
-     - 6, 7
-     - 22 and 22 of 24, 2 and 2 seeds
+     - 0.00024, 0.00241
+     - 11, 13
+     - 34 and 34 of 36, 2 and 2 seeds
    * - ``equal_8k``, ``equal_4k``
      - the direct path 126 to 174 samples late (8K) or 51 to 99 (4K) and a second path of equal power 300 (8K) or 150 (4K) samples behind it, 35 dB
-     - no ``o_ok`` allowed, none set (23 and 23 converged fine windows turned down)
+     - no ``o_ok`` allowed, none set, every start ends within 0.00068 and 0.00139 of one of the paths
      -
-     - 36 and 36 of 40, 4 and 3 seeds
+     - 60 and 60 of 64, 3 and 2 seeds, at most one a start
+   * - ``pullin_8k``, ``pullin_4k``
+     - one path 66 to 90 samples (8K) or 30 to 40 (4K) off, both signs, inside the coarse window's pull-in, 35 dB
+     - 0.00019, 0.00029
+     - 4, 3
+     - 36 and 36 of 40, no seed allowed, none
+   * - ``between_4k``
+     - the link echoes with the direct path 48 to 80 samples off, both signs, 35 dB
+     - 0.00268
+     - 5
+     - 68 of 72, no seed
+   * - ``narrow_8k``, ``narrow_4k``
+     - one path at about ±300 (8K) or ±150 (4K) samples, only 960 (8K) or 480 (4K) subcarriers at the centre outside the exclusions, 35 dB
+     - 0.00332, 0.00563
+     - 10, 5
+     - 34 and 34 of 36, 1 and 0 seeds
+   * - ``relock_8k``, ``relock_epoch_4k``
+     - one path at about ±300 (8K) or ±150 (4K) samples, then in the seventh symbol a restart at its 16th beat (8K) or a new epoch (4K), after which the direct path is 96 to 144 samples late with a -6 dB echo 120 samples behind it
+     - 0.00043, 0.00061
+     - 8, 6 after the relock
+     - 42 and 42 of 46, 2 and 1 seeds, none to the old path
 
-A symbol counts as settled when ``o_ok`` is set and the error is within the limit from that symbol on. Every search result was on the model's best candidate. The first symbol of each start gives no search result. A ``wide_*`` start without a seed is one that the coarse window brought in on its own, in steps of up to 128 samples (where its residual saturates) that kept d within PULL of the search. With beats back to back a run ends in the cycle in which the one before issues its last point, and the ``gapless_*`` cases check that the replay goes on without a gap. In the ``far_*`` cases the trust test turned down a converged fine window only once and twice, because the search reseeds d before the fine window settles on the echo. ``make test-align`` runs seeds 1 and 2, and the table gives seed 1. Each seed takes about 33 seconds of one core (user time, on a loaded machine).
+A symbol counts as settled when ``o_ok`` is set and the error is within the limit from that symbol on. Every search result was on the model's best candidate. The first symbol of each start gives no search result. A far start without a seed is one that the coarse window brought in on its own. With beats back to back a run ends in the cycle in which the one before issues its last point, and the ``gapless_*`` cases check that the replay goes on without a gap. In ``relock_8k`` the second start was seeded once before the restart, after its fine window settled on the old path's echo, and once after it onto the new path, and the first start took no seed. A build with the clear on a new epoch tied off failed ``relock_epoch_4k`` in both starts, because the old path's result was offered to the seeding rule in the first symbol of the new epoch. ``make test-align`` runs seeds 1 and 2 side by side, and the table gives seed 1. A seed takes about 54 seconds of one core (user time, on a loaded machine), and the whole target with its build took 1 minute 51 seconds on that machine.
 
 Register fields
 ---------------
