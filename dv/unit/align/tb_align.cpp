@@ -656,6 +656,7 @@ bool Bench::run(const Case& c) {
     int gate = -1;
     int quiet = 0;
     int trial_seeds = 0;
+    int all_seeds = 0;
     bool relocked = false;
     auto seeds_end = [&](int s) {
       if (c.seeds < 0) return;
@@ -829,6 +830,7 @@ bool Bench::run(const Case& c) {
         step_bound = 0;
         chk.seeds++;
         trial_seeds++;
+        all_seeds++;
         gate = s;
         quiet = 0;
         if (relocked && std::fabs(eps_star - eps_before) < kStaleSeed) {
@@ -896,8 +898,15 @@ bool Bench::run(const Case& c) {
     }
     segment_end(c.symbols);
     seeds_end(c.symbols);
-    chk.seeds_min = trial == 0 ? trial_seeds : std::min(chk.seeds_min, trial_seeds);
-    chk.seeds_max = std::max(chk.seeds_max, trial_seeds);
+    // One line per trial: start, the path after a relock, the last symbol's error and o_ok
+    double end_err = out_offset_ - eps;
+    if (c.equal && std::fabs(out_offset_ - (eps - c.echo_delay)) < std::fabs(end_err)) end_err = out_offset_ - (eps - c.echo_delay);
+    std::printf("  trial %d: path %.3f", int(trial), c.offsets[trial]);
+    if (relock) std::printf(", after the relock %.3f", eps);
+    std::printf(", last d %.4f, error %+.5f%s, seeds %d, o_ok %d\n", out_offset_, end_err,
+                c.equal ? " (nearer path)" : "", all_seeds, int(out_ok_));
+    chk.seeds_min = trial == 0 ? all_seeds : std::min(chk.seeds_min, all_seeds);
+    chk.seeds_max = std::max(chk.seeds_max, all_seeds);
     // The last symbol's search
     wait(1000);
     match_search(int(trial));
@@ -922,7 +931,8 @@ bool Bench::run(const Case& c) {
               chk.search_checked, chk.search_found, chk.search_exact, chk.search_near, chk.search_sparse);
   std::printf("  seeds: %d, %d to %d a trial", chk.seeds, chk.seeds_min, chk.seeds_max);
   if (c.seeds == 0) std::printf(" (none allowed)");
-  if (c.seeds > 0) std::printf(" (at most %d, exactly %d from %.0f samples off)", c.seeds, c.seeds, c.seeds_beyond);
+  if (c.seeds > 0) std::printf(" (at most %d from each start)", c.seeds);
+  if (c.seeds > 0 && c.seeds_beyond < 1e9) std::printf(" (exactly %d from %.0f samples off)", c.seeds, c.seeds_beyond);
   std::printf("\n");
   std::printf("%s %s\n", chk.failures ? "FAIL" : "PASS", c.name.c_str());
   return chk.failures == 0;
