@@ -757,6 +757,17 @@ module jdb_align
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    ctx_q[ACC_AT-1].valid && ctx_q[ACC_AT-1].last
                    |-> !replay_run_r && !jobs_in_flight);
+
+  // The seed reads a distance formed two cycles before from d and the search result
+  a_seed_offset_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !running) apply_r |-> $past(
+      offset_r, 2
+  ) == offset_r);
+
+  a_seed_search_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !running) apply_r |-> $past(
+      search_eps, 2
+  ) == search_eps);
 `endif
 
 endmodule

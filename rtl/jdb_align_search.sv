@@ -670,6 +670,10 @@ module jdb_align_search
 
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_r |=> !done_r);
+
+  a_clear_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
+                   i_clear |-> i_valid && i_first);
 `endif
 
 endmodule
