@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the architecture description. They worked concrete cases through it and reported the faults they could show. A second reading of the same plan later added the cases R16 to R21, and the changes made for synthesis, isolation and timing closure were read the same way (R22 to R26). The window alignment after lock and the changes around lock and re-enable were worked through the same way, partly by the tests that first showed the cases (R27 to R33). R34 is a case that the acquisition's sweep with the cyclic suffix showed. R35 and R36 came from the long clock-step runs and the reliability analysis. Each row gives the failing case, its severity, the fix now in the design, and the test or run that covers it. A covering test named here that is still on the known-issues list in the verification plan does not yet show the fix working.
+The architecture was reviewed before design work by reviewers who had only the requirements and the architecture description. They worked concrete cases through it and reported the faults they could show. A second reading of the same plan later added the cases R16 to R21, and the changes made for synthesis, isolation and timing closure were read the same way (R22 to R26). The window alignment after lock and the changes around lock and re-enable were worked through the same way, partly by the tests that first showed the cases (R27 to R33). R34 is a case that the acquisition's sweep with the cyclic suffix showed. R35 and R36 came from the long clock-step runs and the reliability analysis. The path search over the whole prefix and the changes that came with it (wrapping delay, restart after a large landing) were read the same way before they were built, by a reviewer who had no part in them (R37 to R44). Each row gives the failing case, its severity, the fix now in the design, and the test or run that covers it. A covering test named here that is still on the known-issues list in the verification plan does not yet show the fix working.
 
 .. list-table::
    :header-rows: 1
@@ -192,3 +192,43 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Minor
      - Each residual is scaled to the noise of one estimate before it is averaged, with the factor that the MER already used, and the average's step is rounded.
      - ``reliability_4k_45db``, ``reliability_4k_35db`` (``make dv-test``), ``reliability_8k_*`` (``make dv-long``)
+   * - R37
+     - The path search seeds the discriminator's d whenever its result is far from d and the discriminator has not converged. A start inside the pull-in with an echo that the search ranks close to the direct path, or a result left from before a relock, reseeds d while the fine window is still pulling in on the right path, and the two fight.
+     - Serious
+     - A seed needs a result from a search that started after the last seed, restart or new epoch, ε* at least 32 samples (one candidate spacing) from d, and either a settled fine window that fails the trust test or eight results in a row without a settled fine window (Tracking page, Seeding).
+     - ``pullin_8k``, ``pullin_4k``, ``near_seed_4k``, ``wide_*``, ``gapless_*``, ``far_*`` (``test-align``, seeds per start counted), ``acq_set_far_4k``
+   * - R38
+     - With the windows several hundred samples off, the pass-1 delay of the first fits exceeds the ±128 samples of its Q8.24 field, wraps, and the loop reads a wrong timing error.
+     - Serious
+     - The fitted delay, its change and the prediction are Q13.19 and wrap modulo 8,192 samples. The loop forms the timing error in 37 bits, where the landed alignment wraps the same way, and only then saturates it (Tracking page, Window alignment).
+     - walk to ±700 samples in ``test-tracking``, ``tb_eq_derot`` (``test-common``), ``test-loop``
+   * - R39
+     - A far start at a short prefix needs several L/16 steps, and the first of them lands only after the first-output cut-off of FILL. The output then starts with windows that are not yet on the backoff of the path.
+     - Moderate
+     - Not removed. A landing in FILL from beyond the margin restarts the estimator and its fill wait (R40), but the first-output limit still ends FILL. The far cases of the acquisition set show the outcome (Verification plan, Acquisition beyond the pull-in).
+     - ``acq_set_far_8k``, ``acq_set_far_4k``, ``acq_set_ci_far_4k``, ``acq_set_far_8k_cluster`` (``make dv-long``, ``make dv-test``)
+   * - R40
+     - The estimator restarted after every landed step of more than one sample, so a link whose windows needed a small correction inside the prefix lost a pattern period of output for nothing.
+     - Moderate
+     - A landing in FILL restarts the estimator only when the windows were further from the target than the backoff of the current bank (one sample at zero backoff) just before it.
+     - ``loop_align_8k_inside``, ``loop_align_4k_inside``, ``loop_align_4k_beyond`` (``test-loop``), FILL wait cases of ``test-control``
+   * - R41
+     - A narrow channel (24 MHz at the band centre) or a wide exclusion band: the search counted excluded subcarriers as missing, so no segment ever qualified and the search never gave a result.
+     - Moderate
+     - A run qualifies on its present points against its open (not excluded) ones, with at least 32 present points, and a result needs at least half of the open runs.
+     - ``narrow_8k``, ``narrow_4k`` (``test-align``)
+   * - R42
+     - After a channel reset or a relock, the search's last result stays valid and can seed d onto a path of the old link.
+     - Moderate
+     - The result, its scale and its found flag are cleared on restart, channel reset and the first beat of a new epoch, and a run in flight from the old epoch is dropped.
+     - ``relock_8k``, ``relock_epoch_4k`` (``test-align``)
+   * - R43
+     - A large window step also turns the symbols after it by c·S/N turn at a carrier offset of c subcarriers, which the loops do not predict, so the carrier loop takes it once as a phase error.
+     - Minor
+     - Not removed. Pass 2 takes the phase out of every symbol, and the effect on the frequency is written in the Tracking page (Window alignment).
+     - ``acq_set_far_*`` (MER from one pattern period after the first output)
+   * - R44
+     - Far paths at short prefixes take many symbols, because a step is at most L/16 (12 samples at the 192 prefix), so a path 200 samples off needs about 17 steps.
+     - Minor
+     - Not removed. The step limit comes from the landing time within the prefix gap (Tracking page, Window alignment).
+     - ``acq_set_far_4k``, ``acq_set_ci_far_4k``

@@ -455,10 +455,10 @@ Each search result is kept for the next symbol, in one of two slots chosen by th
 A seed moves d to ε*, returns the stage to the coarse window and leaves ``o_ok`` low. It needs all of the following:
 
 * a valid result from the search of symbol s - 1, and that search must have started after the last seed, restart or new epoch, so after a seed the result of the next symbol never counts;
-* ε* more than 64 samples from d as it stood before the symbol's update;
+* ε* at least 32 samples from d as it stood before the symbol's update;
 * either a fine window that settled on a path (in use, residual at most 1/16 sample) that fails the trust test, or eight results in a row without a settled fine window since the start, the last seed or the last settled fine window.
 
-A discriminator that is still pulling in on the right path is therefore left alone, whatever the search says, because a correct pull-in settles the fine window within about six symbols, and a trusted result is never reseeded. The first case catches a window that converged on an echo or a sidelobe and acts on the first valid result. The second catches a window that is lost far from every path, where nothing settles. ε* can be 16 samples from the path it found, a little more with noise or an echo inside a run's main lobe, so the 64 samples keep a seed from pulling d off the path that it is converging on. The distance and the counts sit in registers that settle long before the update, so the decision adds a few gates to the cycle that writes d and the latency stays 94 cycles.
+A discriminator that is still pulling in on the right path is therefore left alone, whatever the search says, because a correct pull-in settles the fine window within about six symbols, and a trusted result is never reseeded. The first case catches a window that converged on an echo or a sidelobe and acts on the first valid result. The second catches a window that is lost far from every path, where nothing settles. The distance is one candidate spacing. With 64 samples at first, a 4K path 72 samples from d was offered as the candidate at 64 and never seeded, beyond the coarse window's pull-in of about 40 samples (``acq_set_far_4k``). With 32, ε* of a path beyond the pull-in always seeds, and a settled fine window on the right path is never reseeded, because the trust test passes it. The distance and the counts sit in registers that settle long before the update, so the decision adds a few gates to the cycle that writes d and the latency stays 94 cycles.
 
 Before this rule a seed fired whenever the result was not trusted and ε* lay more than 32 (8K) or 24 (4K) samples from the updated d. A search result that differed from a correct pull-in, such as a comparable echo or the result of a symbol from before a relock, could then reseed d while the fine window was still converging, and the two fought.
 
@@ -467,7 +467,7 @@ The rule costs symbols when the windows start far from every path. They then wai
 The outcomes are then these:
 
 * One path that holds at least 9/16 of the power and lies within the span: the windows converge on it, the result is trusted and the loop moves the windows onto its programmed backoff. From a start up to 1,000 samples off with a full store ``o_ok`` is set on the path by the fourteenth symbol, and within about six symbols when the path lies inside the coarse window's pull-in.
-* An echo as strong as the direct path: neither holds 9/16 of the power, so ``o_ok`` never rises, the loop never moves the windows, and they stay where the acquisition put them (``WINDOW_ALIGN`` stays 0). d is seeded at most once, onto the path that the search ranks first, or the windows bring it onto one of the two paths by themselves. It then stays there, because a settled fine window is only reseeded by a result more than 64 samples away, and the search keeps ranking the same path first, which with equal powers is the one nearer its candidate. d can also stay between the two paths, when the fine window settles on the noise there and ε* lies within 64 samples of d. In ``equal_8k`` and ``equal_4k`` every start of seeds 1 and 2 ended on one of the two paths with ``o_ok`` low.
+* An echo as strong as the direct path: neither holds 9/16 of the power, so ``o_ok`` never rises, the loop never moves the windows, and they stay where the acquisition put them (``WINDOW_ALIGN`` stays 0). d is seeded at most once, onto the path that the search ranks first, or the windows bring it onto one of the two paths by themselves. It then stays there, because a settled fine window is only reseeded by a result at least 32 samples away, and the search keeps ranking the same path first, which with equal powers is the one nearer its candidate. d can also stay between the two paths, when the fine window settles on the noise there and ε* lies within 32 samples of d. In ``equal_8k`` and ``equal_4k`` every start of seeds 1 and 2 ended on one of the two paths with ``o_ok`` low.
 * An echo stronger than the direct path and holding 9/16 of the power: the windows are aligned to the echo.
 * A narrow channel (24 MHz at the centre of the band): the search finds the path from the open runs, and the windows end on it. The fine window then spans only the channel, so its noise is several times that of a full band, and the unit test allows 0.01 sample.
 
@@ -482,7 +482,7 @@ Verification
 * the search result exactly once per finished symbol (and once for the half of a symbol after a restart, which must give none, and for the symbol before a new epoch either its own or none), its validity as the model's (either answer within 5 % of the decisive rule, none without a scale), and its candidate the model's best, or, when the model's second best is within 5 % of its best, within one candidate of the best or the second best itself;
 * the result offered to the seeding rule in the cycle that writes d (found and ε*) exactly that of the symbol before, and none across a restart or a new epoch;
 * no search result from a store that holds one subcarrier in eight (``filling_*``);
-* a seed exactly when the model's rule gives one (either answer within 0.01 sample of 64 samples), and then ``o_offset`` equal to ε* and ``o_stage`` coarse. From each start at most one seed in the far, wide, gapless, narrow, equal and relock cases, exactly one from ±1,000 samples in 8K, none in ``pullin_*``, and after a relock none within 48 samples of the path before it;
+* a seed exactly when the model's rule gives one (either answer within 0.01 sample of 32 samples), and then ``o_offset`` equal to ε* and ``o_stage`` coarse. From each start at most one seed in the far, wide, gapless, narrow, equal and relock cases, exactly one from ±1,000 samples in 8K, none in ``pullin_*``, and after a relock none within 48 samples of the path before it;
 * ``o_ok`` never set with ``o_offset`` more than 0.5 sample from the direct path, and never in the ``equal_*`` cases, where a d that was seeded must end within 0.05 sample of one of the two paths;
 * from the sixth symbol after a restart (the fourteenth in the far, wide, gapless, between, narrow and relock cases, counted from the relock), ``o_ok`` set and ``o_offset`` within 0.002 sample of the true delay without echoes and 0.005 with them (0.01 in ``narrow_*``), except in the ``equal_*`` cases.
 
@@ -559,15 +559,20 @@ Verification
      - 0.00268
      - 5
      - 68 of 72, no seed
+   * - ``near_seed_4k``
+     - one path 56 to 80 samples off, both signs, with a -3 dB echo 96 samples behind it, 35 dB, so that the search offers the candidate 32 or 64 samples from d
+     - 0.00158
+     - 12
+     - 68 of 72, 1 seed
    * - ``narrow_8k``, ``narrow_4k``
      - one path at about ±300 (8K) or ±150 (4K) samples, only 960 (8K) or 480 (4K) subcarriers at the centre outside the exclusions, 35 dB
-     - 0.00332, 0.00563
-     - 10, 5
-     - 34 and 34 of 36, 1 and 0 seeds
+     - 0.00389, 0.00284
+     - 5, 5
+     - 34 and 34 of 36, no seed
    * - ``relock_8k``, ``relock_epoch_4k``
      - one path at about ±300 (8K) or ±150 (4K) samples, then in the seventh symbol a restart at its 16th beat (8K) or a new epoch (4K), after which the direct path is 96 to 144 samples late with a -6 dB echo 120 samples behind it
-     - 0.00043, 0.00061
-     - 8, 6 after the relock
+     - 0.00037, 0.00054
+     - 10, 6 after the relock
      - 42 and 42 of 46, 2 and 1 seeds, none to the old path
 
 A symbol counts as settled when ``o_ok`` is set and the error is within the limit from that symbol on. Every search result was on the model's best candidate. The first symbol of each start gives no search result. A far start without a seed is one that the coarse window brought in on its own. With beats back to back a run ends in the cycle in which the one before issues its last point, and the ``gapless_*`` cases check that the replay goes on without a gap. In ``relock_8k`` the second start was seeded once before the restart, after its fine window settled on the old path's echo, and once after it onto the new path, and the first start took no seed. A build with the clear on a new epoch tied off failed ``relock_epoch_4k`` in both starts, because the old path's result was offered to the seeding rule in the first symbol of the new epoch. ``make test-align`` runs seeds 1 and 2 side by side, and the table gives seed 1. A seed takes about 54 seconds of one core (user time, on a loaded machine), and the whole target with its build took 1 minute 51 seconds on that machine.

@@ -61,7 +61,7 @@ module jdb_align
   // A search result more than SEED_FAR samples from d may reseed it, once the fine window has
   // settled on a path that fails the trust test, or after SEED_WAIT results without a settled
   // fine window
-  localparam logic signed [32:0] SEED_FAR = 33'sd64 <<< OFFSET_FRAC;
+  localparam logic signed [32:0] SEED_FAR = 33'sd32 <<< OFFSET_FRAC;
   localparam int SEED_WAIT = 8;
   localparam int QUIET_W = $clog2(SEED_WAIT);
 
@@ -559,7 +559,7 @@ module jdb_align
 
   always_ff @(posedge i_clk) begin
     seed_gap_r <= 33'(seed_offset) - 33'(offset_r);
-    seed_far_r <= seed_gap_r > SEED_FAR || seed_gap_r < -SEED_FAR;
+    seed_far_r <= seed_gap_r >= SEED_FAR || seed_gap_r <= -SEED_FAR;
   end
 
   // Seeding gates. A seed needs a search that started after the last seed or restart, so it

@@ -86,12 +86,15 @@ double acquired_window_error(const Env& env, const ChannelRig& rig) {
   const auto& list = probe_windows(rig.ch);
   if (list.empty()) fail("timing probe: no window after the acquisition");
 
-  // A new schedule breaks the spacing of one symbol (two input samples per tx sample)
+  // A new schedule breaks the spacing of one symbol (two input samples per tx sample). An
+  // alignment step after lock moves one window by up to a sixteenth of the prefix, which is
+  // no break, so a break must be larger than that.
   const double spacing = 2.0 * (rig.tables.fft_size + rig.tables.prefix);
+  const double largest_step = 2.0 * rig.tables.prefix / 16.0;
   size_t first = 0;
   for (size_t i = 1; i < list.size(); i++) {
     const double step = std::ldexp(static_cast<double>(list[i].position - list[i - 1].position), -FRAC_BITS);
-    if (std::fabs(step - spacing) > 64.0) first = i;
+    if (std::fabs(step - spacing) > 64.0 + largest_step) first = i;
   }
   return probe_window_error(env, rig, list[first]);
 }

@@ -28,12 +28,12 @@ constexpr int kPadBeats = 8;
 // o_valid after the cycle that takes the last estimate beat
 constexpr int kLatency = 94;
 constexpr int kSettled = 6;
-// A seed to a search result more than 64 (8K) or 32 (4K) samples from d needs a fine window
+// A seed to a search result at least 32 samples from d needs a fine window
 // that settled on a path and failed the trust test, or kSeedWait results in a row without a
 // settled fine window since the start or the last seed. From a start beyond the pull-in d is
 // therefore seeded by the eighth result, and then pulls in as from a near start.
-constexpr double kSeedFar8k = 64.0;
-constexpr double kSeedFar4k = 64.0;
+constexpr double kSeedFar8k = 32.0;
+constexpr double kSeedFar4k = 32.0;
 constexpr int kSeedWait = 8;
 constexpr int kSettledFar = kSeedWait + kSettled;
 
@@ -821,7 +821,7 @@ bool Bench::run(const Case& c) {
       // that failed the trust test or has not settled for kSeedWait results
       const double seed_far = c.is_8k ? kSeedFar8k : kSeedFar4k;
       const double miss = std::fabs(eps_star - d_before);
-      bool seeded = offered && s - 1 > gate && (converged ? !ok : quiet >= kSeedWait - 1) && miss > seed_far;
+      bool seeded = offered && s - 1 > gate && (converged ? !ok : quiet >= kSeedWait - 1) && miss >= seed_far;
       if (offered && std::fabs(miss - seed_far) < kSeedMargin) seeded = rtl_seed_;
       if (rtl_seed_ != seeded) fail("seed", int(trial), s, rtl_seed_, seeded, miss);
       if (seeded) {
@@ -1097,6 +1097,17 @@ int main(int argc, char** argv) {
   {
     Case c = make("between_4k", false, both_signs(48, 80, 4));
     c.echoes = true;
+    c.symbols = 18;
+    c.settle = kSettledFar;
+    c.seeds = 1;
+    cases.push_back(c);
+  }
+  // 4K, the direct path 56 to 80 samples off with a -3 dB echo 96 samples behind it, so the
+  // fine window can settle on the echo and the search result lies one or two candidates away
+  {
+    Case c = make("near_seed_4k", false, both_signs(56, 80, 4));
+    c.echo_delay = 96;
+    c.echo_db = -3;
     c.symbols = 18;
     c.settle = kSettledFar;
     c.seeds = 1;
