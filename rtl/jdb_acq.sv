@@ -9,6 +9,7 @@
 // carrier offset comes from P summed over the peaks.
 module jdb_acq
   import jdb_pkg::*;
+  import jdb_acq_pkg::*;
 #(
     parameter int BLIND_WINDOW = 128,
     parameter int MIN_WINDOW = 48,
@@ -30,12 +31,12 @@ module jdb_acq
     output logic o_mismatch
 );
 
-  localparam int SUM_W = 26;
-  localparam int RED_W = 16;
-  localparam int SQ_W = 2 * RED_W;
+  localparam int SUM_W = ACQ_SUM_W;
+  localparam int RED_W = ACQ_RED_W;
+  localparam int SQ_W = ACQ_SQ_W;
   localparam int ANGLE_IN_W = 18;
-  localparam int WIN_MAX = 1024;
-  localparam int SUM_SCALE_W = $clog2($clog2(WIN_MAX) + 1);
+  localparam int WIN_MAX = ACQ_WIN_MAX;
+  localparam int SUM_SCALE_W = ACQ_SCALE_W;
   localparam int SCALE_MAX = $clog2(WIN_MAX);
   localparam int ANGLE_HEAD = ANGLE_IN_W - RED_W;
   localparam int HITS_W = 4;
@@ -386,9 +387,6 @@ module jdb_acq
 
   jdb_acq_refine #(
       .REFINE_TOL (REFINE_TOL),
-      .SUM_W      (SUM_W),
-      .SUM_SCALE_W(SUM_SCALE_W),
-      .SQ_W       (SQ_W),
       .HITS_W     (HITS_W),
       .ANGLE_HEAD (ANGLE_HEAD)
   ) u_refine (

@@ -7,15 +7,13 @@
 // towards itself, and P and R are summed over the run of consistent peaks for the report.
 module jdb_acq_refine
   import jdb_pkg::*;
+  import jdb_acq_pkg::*;
 #(
     parameter int REFINE_TOL = 32,
-    parameter int SUM_W = 26,
-    parameter int SUM_SCALE_W = 4,
-    parameter int SQ_W = 32,
     parameter int HITS_W = 4,
     parameter int ANGLE_HEAD = 2,
-    localparam int ACC_W = SUM_W + HITS_W,
-    localparam int SHIFT_W = SUM_SCALE_W + 1
+    localparam int ACC_W = ACQ_SUM_W + HITS_W,
+    localparam int SHIFT_W = ACQ_SCALE_W + 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -32,13 +30,13 @@ module jdb_acq_refine
     input logic i_full,
     input logic i_qual,
     input logic i_strong,
-    input logic signed [SQ_W:0] i_score,
-    input logic signed [SQ_W:0] i_newest_score,
-    input logic signed [SQ_W:0] i_coh_score,
-    input logic signed [SUM_W-1:0] i_p_re,
-    input logic signed [SUM_W-1:0] i_p_im,
-    input logic [SUM_W-1:0] i_energy,
-    input logic [SUM_SCALE_W-1:0] i_scale,
+    input acq_score_t i_score,
+    input acq_score_t i_newest_score,
+    input acq_score_t i_coh_score,
+    input logic signed [ACQ_SUM_W-1:0] i_p_re,
+    input logic signed [ACQ_SUM_W-1:0] i_p_im,
+    input logic [ACQ_SUM_W-1:0] i_energy,
+    input logic [ACQ_SCALE_W-1:0] i_scale,
     output logic o_fail,
     output logic o_accept,
     output sample_count_t o_ref_count,
@@ -91,53 +89,24 @@ module jdb_acq_refine
   logic seg_in;
   logic seg_last;
 
-  // Running maximum
+  // Running maxima
   logic best_any_r;
-  logic signed [SQ_W:0] best_score_r;
-  sample_count_t best_count_r;
-  logic signed [SUM_W-1:0] best_p_re_r;
-  logic signed [SUM_W-1:0] best_p_im_r;
-  logic [SUM_W-1:0] best_energy_r;
-  logic [SUM_SCALE_W-1:0] best_scale_r;
-  logic signed [SQ_W:0] best_newest_r;
-  sample_count_t best_newest_count_r;
-  logic signed [SUM_W-1:0] best_newest_p_re_r;
-  logic signed [SUM_W-1:0] best_newest_p_im_r;
-  logic [SUM_W-1:0] best_newest_energy_r;
-  logic [SUM_SCALE_W-1:0] best_newest_scale_r;
-  logic signed [SQ_W:0] best_coh_r;
-  sample_count_t best_coh_count_r;
-  logic signed [SUM_W-1:0] best_coh_p_re_r;
-  logic signed [SUM_W-1:0] best_coh_p_im_r;
-  logic [SUM_W-1:0] best_coh_energy_r;
-  logic [SUM_SCALE_W-1:0] best_coh_scale_r;
-  logic take_best;
-  logic take_newest;
-  logic take_coh;
+  acq_peak_t [PEAK_KINDS-1:0] sample_peak;
+  acq_peak_t [PEAK_KINDS-1:0] best_r;
+  acq_peak_t [PEAK_KINDS-1:0] seg_best;
+  logic [PEAK_KINDS-1:0] take;
 
   // Peak evaluation
   eval_state_e eval_r;
   logic peak_qual_r;
-  sample_count_t peak_count_r;
-  sample_count_t newest_count_r;
-  logic signed [SUM_W-1:0] newest_p_re_r;
-  logic signed [SUM_W-1:0] newest_p_im_r;
-  logic [SUM_W-1:0] newest_energy_r;
-  logic [SUM_SCALE_W-1:0] newest_scale_r;
-  sample_count_t coh_count_r;
-  logic signed [SUM_W-1:0] coh_p_re_r;
-  logic signed [SUM_W-1:0] coh_p_im_r;
-  logic [SUM_W-1:0] coh_energy_r;
-  logic [SUM_SCALE_W-1:0] coh_scale_r;
+  acq_peak_t peak_r;
+  acq_peak_t newest_r;
+  acq_peak_t coh_r;
   sample_count_t spread_r;
   sample_count_t coh_gap_r;
   sample_count_t sixteenth_roll_r;
   logic suffix_r;
   logic newest_later_r;
-  logic signed [SUM_W-1:0] peak_p_re_r;
-  logic signed [SUM_W-1:0] peak_p_im_r;
-  logic [SUM_W-1:0] peak_energy_r;
-  logic [SUM_SCALE_W-1:0] peak_scale_r;
   sample_count_t ref_count_r;
   sample_count_t peak_offset_r;
   sample_count_t deviation_r;
@@ -178,17 +147,32 @@ module jdb_acq_refine
   // samples, so that its peak over a suffix falls inside. A stretched segment ends as soon
   // as the peaks so far show a suffix, which saves up to half a roll-off of search time.
   assign seg_ahead = i_count - seg_start_r;
-  assign near_ahead = best_newest_count_r - seg_near_r;
+  assign near_ahead = best_r[PEAK_NEWEST].count - seg_near_r;
   assign seg_in = i_valid && i_full && fresh_r
       && (!seg_open_r || seg_end_valid_r || (seg_wait_r && !seg_ahead[COUNT_W-1]));
   assign seg_at_end = seg_in && seg_open_r && (i_count == seg_end_r);
   assign seg_stretch = seg_at_end && stretch_armed_r
-      && (take_newest || (best_any_r && !near_ahead[COUNT_W-1]));
+      && (take[PEAK_NEWEST] || (best_any_r && !near_ahead[COUNT_W-1]));
   assign seg_early_end = seg_in && seg_open_r && stretched_r && suffix_seen_r;
   assign seg_last = (seg_at_end && !seg_stretch) || seg_early_end;
-  assign take_best = i_qual && i_strong && (!best_any_r || (i_score > best_score_r));
-  assign take_newest = i_qual && i_strong && (!best_any_r || (i_newest_score > best_newest_r));
-  assign take_coh = i_qual && i_strong && (!best_any_r || (i_coh_score > best_coh_r));
+
+  // The three scores of this sample, each with its sums, against the running maxima
+  always_comb begin
+    for (int k = 0; k < PEAK_KINDS; k++) begin
+      sample_peak[k].count  = i_count;
+      sample_peak[k].p_re   = i_p_re;
+      sample_peak[k].p_im   = i_p_im;
+      sample_peak[k].energy = i_energy;
+      sample_peak[k].scale  = i_scale;
+    end
+    sample_peak[PEAK_BOUNDARY].score = i_score;
+    sample_peak[PEAK_NEWEST].score = i_newest_score;
+    sample_peak[PEAK_COH].score = i_coh_score;
+    for (int k = 0; k < PEAK_KINDS; k++) begin
+      take[k] = i_qual && i_strong && (!best_any_r || (sample_peak[k].score > best_r[k].score));
+      seg_best[k] = take[k] ? sample_peak[k] : best_r[k];
+    end
+  end
 
   // Samples summed before the restart drain first, so a segment opens only after a sample
   // of the new, still partial window has passed.
@@ -211,7 +195,7 @@ module jdb_acq_refine
         seg_wait_r <= 1'b0;
         if (seg_last) begin
           best_any_r <= 1'b0;
-        end else if (take_best) begin
+        end else if (take[PEAK_BOUNDARY]) begin
           best_any_r <= 1'b1;
         end
       end
@@ -228,8 +212,8 @@ module jdb_acq_refine
 
   // Suffix test on the peaks so far, the same as the evaluation's but two cycles behind
   always_ff @(posedge i_clk) begin
-    run_spread_r <= best_newest_count_r - best_count_r;
-    run_coh_gap_r <= best_newest_count_r - best_coh_count_r;
+    run_spread_r <= best_r[PEAK_NEWEST].count - best_r[PEAK_BOUNDARY].count;
+    run_coh_gap_r <= best_r[PEAK_NEWEST].count - best_r[PEAK_COH].count;
     suffix_seen_r <= best_any_r && (eighth_roll_r != '0)
         && !run_spread_r[COUNT_W-1] && (run_spread_r >= eighth_roll_r)
         && !run_coh_gap_r[COUNT_W-1] && (run_coh_gap_r >= sixteenth_roll_r);
@@ -246,29 +230,8 @@ module jdb_acq_refine
     end else if (seg_stretch) begin
       seg_end_r <= seg_far_r;
     end
-    if (seg_in && take_newest) begin
-      best_newest_r <= i_newest_score;
-      best_newest_count_r <= i_count;
-      best_newest_p_re_r <= i_p_re;
-      best_newest_p_im_r <= i_p_im;
-      best_newest_energy_r <= i_energy;
-      best_newest_scale_r <= i_scale;
-    end
-    if (seg_in && take_coh) begin
-      best_coh_r <= i_coh_score;
-      best_coh_count_r <= i_count;
-      best_coh_p_re_r <= i_p_re;
-      best_coh_p_im_r <= i_p_im;
-      best_coh_energy_r <= i_energy;
-      best_coh_scale_r <= i_scale;
-    end
-    if (seg_in && take_best) begin
-      best_score_r  <= i_score;
-      best_count_r  <= i_count;
-      best_p_re_r   <= i_p_re;
-      best_p_im_r   <= i_p_im;
-      best_energy_r <= i_energy;
-      best_scale_r  <= i_scale;
+    if (seg_in) begin
+      best_r <= seg_best;
     end
   end
 
@@ -334,25 +297,20 @@ module jdb_acq_refine
     end
   end
 
+  function automatic acq_peak_t move_back(input acq_peak_t peak, input sample_count_t shift);
+    acq_peak_t moved;
+    moved = peak;
+    moved.count = peak.count - shift;
+    return moved;
+  endfunction
+
   // Segment peak and estimate
   always_ff @(posedge i_clk) begin
     if (seg_last) begin
-      peak_qual_r   <= take_best || best_any_r;
-      peak_count_r  <= take_best ? i_count : best_count_r;
-      newest_count_r <= take_newest ? i_count : best_newest_count_r;
-      newest_p_re_r <= take_newest ? i_p_re : best_newest_p_re_r;
-      newest_p_im_r <= take_newest ? i_p_im : best_newest_p_im_r;
-      newest_energy_r <= take_newest ? i_energy : best_newest_energy_r;
-      newest_scale_r <= take_newest ? i_scale : best_newest_scale_r;
-      coh_count_r   <= take_coh ? i_count : best_coh_count_r;
-      coh_p_re_r    <= take_coh ? i_p_re : best_coh_p_re_r;
-      coh_p_im_r    <= take_coh ? i_p_im : best_coh_p_im_r;
-      coh_energy_r  <= take_coh ? i_energy : best_coh_energy_r;
-      coh_scale_r   <= take_coh ? i_scale : best_coh_scale_r;
-      peak_p_re_r   <= take_best ? i_p_re : best_p_re_r;
-      peak_p_im_r   <= take_best ? i_p_im : best_p_im_r;
-      peak_energy_r <= take_best ? i_energy : best_energy_r;
-      peak_scale_r  <= take_best ? i_scale : best_scale_r;
+      peak_qual_r <= take[PEAK_BOUNDARY] || best_any_r;
+      peak_r <= seg_best[PEAK_BOUNDARY];
+      newest_r <= seg_best[PEAK_NEWEST];
+      coh_r <= seg_best[PEAK_COH];
     end
     // Suffix check
     // Without a suffix all three scores peak at the end of the clean prefix. Noise in R Q
@@ -363,8 +321,8 @@ module jdb_acq_refine
     // boundary peak by an eighth and the coherence peak by a sixteenth of the roll-off. The
     // second test keeps a boundary peak pulled early by noise from passing for a suffix.
     if (eval_r == EVAL_SPREAD) begin
-      spread_r  <= newest_count_r - peak_count_r;
-      coh_gap_r <= newest_count_r - coh_count_r;
+      spread_r  <= newest_r.count - peak_r.count;
+      coh_gap_r <= newest_r.count - coh_r.count;
     end
     if (eval_r == EVAL_DECIDE) begin
       suffix_r <= !spread_r[COUNT_W-1] && (spread_r >= eighth_roll_r) && (eighth_roll_r != '0)
@@ -373,29 +331,17 @@ module jdb_acq_refine
     end
     if (eval_r == EVAL_SHIFT) begin
       if (suffix_r && i_suffix_coh) begin
-        peak_count_r  <= coh_count_r - i_suffix_shift;
-        peak_p_re_r   <= coh_p_re_r;
-        peak_p_im_r   <= coh_p_im_r;
-        peak_energy_r <= coh_energy_r;
-        peak_scale_r  <= coh_scale_r;
+        peak_r <= move_back(coh_r, i_suffix_shift);
       end else if (suffix_r) begin
-        peak_count_r <= peak_count_r - i_suffix_shift;
+        peak_r <= move_back(peak_r, i_suffix_shift);
       end else if (newest_later_r) begin
-        peak_count_r  <= newest_count_r;
-        peak_p_re_r   <= newest_p_re_r;
-        peak_p_im_r   <= newest_p_im_r;
-        peak_energy_r <= newest_energy_r;
-        peak_scale_r  <= newest_scale_r;
+        peak_r <= newest_r;
       end else begin
-        peak_count_r  <= coh_count_r;
-        peak_p_re_r   <= coh_p_re_r;
-        peak_p_im_r   <= coh_p_im_r;
-        peak_energy_r <= coh_energy_r;
-        peak_scale_r  <= coh_scale_r;
+        peak_r <= coh_r;
       end
     end
     if (eval_r == EVAL_OFFSET) begin
-      peak_offset_r <= peak_count_r - ref_count_r;
+      peak_offset_r <= peak_r.count - ref_count_r;
     end
     if (eval_r == EVAL_DEVIATE) begin
       deviation_r <= peak_offset_r - sample_count_t'(period_r);
@@ -403,8 +349,8 @@ module jdb_acq_refine
     // A consistent peak moves the estimate halfway from the last one, one period on, so the
     // jitter of single peaks averages out of the boundary
     if (eval_r == EVAL_CHECK) begin
-      ref_count_r <= consistent ? peak_count_r - sample_count_t'($signed(deviation_r) >>> 1) :
-          peak_count_r;
+      ref_count_r <= consistent ? peak_r.count - sample_count_t'($signed(deviation_r) >>> 1) :
+          peak_r.count;
     end
   end
 
@@ -414,19 +360,19 @@ module jdb_acq_refine
   assign acc_count = consistent ? hits_r + 1'b1 : HITS_W'(1);
 
   always_comb begin
-    angle_shift = SHIFT_W'(peak_scale_r) - SHIFT_W'(ANGLE_HEAD);
+    angle_shift = SHIFT_W'(peak_r.scale) - SHIFT_W'(ANGLE_HEAD);
     for (int b = 0; b < HITS_W; b++) begin
       if (acc_count > HITS_W'(1 << b)) begin
-        angle_shift = SHIFT_W'(peak_scale_r) - SHIFT_W'(ANGLE_HEAD) + SHIFT_W'(b + 1);
+        angle_shift = SHIFT_W'(peak_r.scale) - SHIFT_W'(ANGLE_HEAD) + SHIFT_W'(b + 1);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (eval_r == EVAL_CHECK) begin
-      acc_p_re_r <= (consistent ? acc_p_re_r : '0) + ACC_W'(peak_p_re_r);
-      acc_p_im_r <= (consistent ? acc_p_im_r : '0) + ACC_W'(peak_p_im_r);
-      acc_energy_r <= (consistent ? acc_energy_r : '0) + ACC_W'(peak_energy_r);
+      acc_p_re_r <= (consistent ? acc_p_re_r : '0) + ACC_W'(peak_r.p_re);
+      acc_p_im_r <= (consistent ? acc_p_im_r : '0) + ACC_W'(peak_r.p_im);
+      acc_energy_r <= (consistent ? acc_energy_r : '0) + ACC_W'(peak_r.energy);
       angle_shift_r <= angle_shift;
     end
   end
@@ -437,9 +383,10 @@ module jdb_acq_refine
   assign o_acc_energy = acc_energy_r;
   assign o_angle_shift = angle_shift_r;
 
-  // The early tolerance takes an eighth of the roll-off
+  // The early tolerance takes an eighth of the roll-off, and the scores of the segment
+  // peaks are no longer compared
   logic unused_ok;
-  assign unused_ok = &{1'b0, i_rolloff[2:0]};
+  assign unused_ok = &{1'b0, i_rolloff[2:0], peak_r.score, newest_r.score, coh_r.score};
 
 `ifndef SYNTHESIS
   a_decide_once :

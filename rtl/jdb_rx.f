@@ -6,6 +6,7 @@ rtl/jdb_halfband.sv
 rtl/jdb_half_phase.sv
 rtl/jdb_resampler.sv
 rtl/jdb_derotator.sv
+rtl/jdb_acq_pkg.sv
 rtl/jdb_acq_corr.sv
 rtl/jdb_acq_metric.sv
 rtl/jdb_acq_run.sv

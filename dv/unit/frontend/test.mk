@@ -1,6 +1,6 @@
 # Front-end unit tests: acquisition
 FRONTEND_BUILD := build/frontend
-FRONTEND_RTL := rtl/jdb_pkg.sv rtl/jdb_ram_sp.sv rtl/jdb_cordic_pkg.sv rtl/jdb_cordic_stage.sv rtl/jdb_cordic_chain.sv \
+FRONTEND_RTL := rtl/jdb_pkg.sv rtl/jdb_acq_pkg.sv rtl/jdb_ram_sp.sv rtl/jdb_cordic_pkg.sv rtl/jdb_cordic_stage.sv rtl/jdb_cordic_chain.sv \
   rtl/jdb_cordic_vec.sv rtl/jdb_recip_seed_pkg.sv rtl/jdb_recip.sv rtl/jdb_acq_corr.sv rtl/jdb_acq.sv
 FRONTEND_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -MAKEFLAGS OPT_FAST=-O2 $(call cov_flags,tb_acq)
