@@ -5,8 +5,9 @@
 // refine pass then correlates over the clean prefix and a quarter of the roll-off. It places
 // the boundary on the later of the per-symbol maxima of |P|^2 - R^2 and |P|^2 - R Q (Q the
 // energy of the delayed samples), or, where the transmitter's cyclic suffix shows, on the
-// maximum of |P|^2 - R Q or of |P|^2 - max(R, Q)^2 moved back by half the overhang. The
-// carrier offset comes from P summed over the peaks.
+// maximum of |P|^2 - R Q or of |P|^2 - max(R, Q)^2 moved back by half the overhang. A blind
+// prefix that the refine peaks do not bear out is replaced by the one their spacing snaps to.
+// The carrier offset comes from P summed over the peaks.
 module jdb_acq
   import jdb_pkg::*;
   import jdb_acq_pkg::*;
@@ -120,6 +121,9 @@ module jdb_acq
   sample_count_t suffix_shift_r;
   logic eval_fail;
   logic eval_accept;
+  logic resnap;
+  logic [PREFIX_W-1:0] resnap_prefix;
+  logic resnap_r;
   sample_count_t ref_count;
   logic signed [ACC_W-1:0] acc_p_re;
   logic signed [ACC_W-1:0] acc_p_im;
@@ -327,6 +331,7 @@ module jdb_acq
         state_nxt = ACQ_REFINE;
       end
       ACQ_REFINE: begin
+        corr_restart = resnap_r;
         if (eval_fail) begin
           state_nxt = ACQ_IDLE;
         end else if (eval_accept) begin
@@ -364,8 +369,10 @@ module jdb_acq
       mode_r <= FFT_4K;
       prefix_r <= '0;
       blind_found_r <= 1'b0;
+      resnap_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
+      resnap_r <= resnap && (state_r == ACQ_REFINE);
       if (state_r == ACQ_IDLE) begin
         window_r <= PREFIX_W'(BLIND_WINDOW);
         mode_r <= i_cfg.mode;
@@ -380,6 +387,14 @@ module jdb_acq
         lag_r <= blind_mode;
       end
       if (state_r == ACQ_REFINE_START) begin
+        window_r <= refine_window;
+      end
+
+      // The refine pass found a different prefix, so the window follows it
+      if ((state_r == ACQ_REFINE) && resnap) begin
+        prefix_r <= resnap_prefix;
+      end
+      if ((state_r == ACQ_REFINE) && resnap_r) begin
         window_r <= refine_window;
       end
     end
@@ -400,6 +415,9 @@ module jdb_acq
       .i_suffix_coh  (suffix_coh_r),
       .i_confirm     (i_live.acq_confirm),
       .i_blind_found (blind_found_r),
+      .i_cand_count  (i_live.cand_count),
+      .i_cand_prefix (i_live.cand_prefix),
+      .i_window      (refine_window),
       .i_valid       (m_valid),
       .i_count       (m_count),
       .i_full        (m_full_sel),
@@ -414,6 +432,8 @@ module jdb_acq
       .i_scale       (m_scale),
       .o_fail        (eval_fail),
       .o_accept      (eval_accept),
+      .o_resnap      (resnap),
+      .o_resnap_prefix(resnap_prefix),
       .o_ref_count   (ref_count),
       .o_acc_p_re    (acc_p_re),
       .o_acc_p_im    (acc_p_im),

@@ -5,11 +5,16 @@
 // boundary-score peak (i_suffix_coh), moved back by i_suffix_shift, is taken instead. A peak
 // within REFINE_TOL of its expected place is consistent and moves the estimate halfway
 // towards itself, and P and R are summed over the run of consistent peaks for the report.
+// After a blind hit, the first peak that misses its place snaps its spacing to the candidate
+// prefixes, and a different candidate replaces the blind one (o_resnap).
 module jdb_acq_refine
   import jdb_pkg::*;
   import jdb_acq_pkg::*;
 #(
     parameter int REFINE_TOL = 32,
+    parameter int SNAP_TOL = 16,
+    parameter int PREFIX_LIMIT = 1024,
+    parameter int SETTLE = 7,
     parameter int HITS_W = 4,
     parameter int ANGLE_HEAD = 2,
     localparam int ACC_W = ACQ_SUM_W + HITS_W,
@@ -25,6 +30,9 @@ module jdb_acq_refine
     input logic i_suffix_coh,
     input logic [3:0] i_confirm,
     input logic i_blind_found,
+    input logic [3:0] i_cand_count,
+    input logic [CAND_MAX-1:0][PREFIX_W-1:0] i_cand_prefix,
+    input logic [PREFIX_W-1:0] i_window,
     input logic i_valid,
     input sample_count_t i_count,
     input logic i_full,
@@ -39,6 +47,8 @@ module jdb_acq_refine
     input logic [ACQ_SCALE_W-1:0] i_scale,
     output logic o_fail,
     output logic o_accept,
+    output logic o_resnap,
+    output logic [PREFIX_W-1:0] o_resnap_prefix,
     output sample_count_t o_ref_count,
     output logic signed [ACC_W-1:0] o_acc_p_re,
     output logic signed [ACC_W-1:0] o_acc_p_im,
@@ -47,16 +57,23 @@ module jdb_acq_refine
 );
 
   localparam int PERIOD_W = IDX_W + 1;
+  localparam int CAND_IDX_W = $clog2(CAND_MAX);
+  localparam int SETTLE_W = $clog2(SETTLE + 1);
+  localparam sample_count_t WIDE_4K = sample_count_t'(N_MIN + PREFIX_LIMIT + REFINE_TOL);
+  localparam sample_count_t WIDE_8K = sample_count_t'(N_MAX + PREFIX_LIMIT + REFINE_TOL);
 
-  typedef enum logic [2:0] {
-    EVAL_IDLE    = 3'd0,
-    EVAL_SPREAD  = 3'd1,
-    EVAL_DECIDE  = 3'd2,
-    EVAL_SHIFT   = 3'd3,
-    EVAL_OFFSET  = 3'd4,
-    EVAL_DEVIATE = 3'd5,
-    EVAL_CHECK   = 3'd6,
-    EVAL_NEXT    = 3'd7
+  typedef enum logic [3:0] {
+    EVAL_IDLE    = 4'd0,
+    EVAL_SPREAD  = 4'd1,
+    EVAL_DECIDE  = 4'd2,
+    EVAL_SHIFT   = 4'd3,
+    EVAL_OFFSET  = 4'd4,
+    EVAL_DEVIATE = 4'd5,
+    EVAL_CHECK   = 4'd6,
+    EVAL_NEXT    = 4'd7,
+    EVAL_SNAP    = 4'd8,
+    EVAL_SETTLE  = 4'd9,
+    EVAL_MOVE    = 4'd10
   } eval_state_e;
 
   // Segments
@@ -88,6 +105,9 @@ module jdb_acq_refine
   sample_count_t seg_ahead;
   logic seg_in;
   logic seg_last;
+  logic seg_widen;
+  logic widen_armed_r;
+  sample_count_t seg_wide_r;
 
   // Running maxima
   logic best_any_r;
@@ -113,6 +133,30 @@ module jdb_acq_refine
   logic [HITS_W-1:0] hits_r;
   logic [HITS_W-1:0] confirm_need;
   logic consistent;
+
+  // Prefix snap of the peak spacing
+  logic snap_try;
+  logic snap_tried_r;
+  logic snap_live;
+  logic snap_end;
+  logic snap_take;
+  logic [CAND_IDX_W:0] snap_idx_r;
+  sample_count_t snap_spacing;
+  logic snap_range_r;
+  logic [PREFIX_W:0] snap_offset_r;
+  logic [PREFIX_W:0] snap_cand;
+  logic [PREFIX_W:0] snap_error;
+  logic [PREFIX_W:0] snap_err_r;
+  logic [PREFIX_W-1:0] snap_best_r;
+  logic [SETTLE_W-1:0] settle_r;
+  sample_count_t old_shift_r;
+  logic [PREFIX_W-1:0] old_window_r;
+  sample_count_t move_r;
+  sample_count_t shift_change_r;
+  logic [PREFIX_W:0] clean_len;
+  logic [PREFIX_W:0] plateau;
+  logic signed [PREFIX_W+1:0] window_change;
+  logic signed [PREFIX_W+1:0] window_move_r;
 
   // Sums over consistent peaks
   logic signed [ACC_W-1:0] acc_p_re_r;
@@ -154,7 +198,9 @@ module jdb_acq_refine
   assign seg_stretch = seg_at_end && stretch_armed_r
       && (take[PEAK_NEWEST] || (best_any_r && !near_ahead[COUNT_W-1]));
   assign seg_early_end = seg_in && seg_open_r && stretched_r && suffix_seen_r;
-  assign seg_last = (seg_at_end && !seg_stretch) || seg_early_end;
+  assign seg_widen = seg_at_end && widen_armed_r && i_blind_found && !best_any_r
+      && !take[PEAK_BOUNDARY];
+  assign seg_last = (seg_at_end && !seg_stretch && !seg_widen) || seg_early_end;
 
   // The three scores of this sample, each with its sums, against the running maxima
   always_comb begin
@@ -184,6 +230,7 @@ module jdb_acq_refine
       seg_wait_r <= 1'b0;
       stretch_armed_r <= 1'b0;
       stretched_r <= 1'b0;
+      widen_armed_r <= 1'b0;
       best_any_r <= 1'b0;
     end else begin
       if (i_valid && !i_full) begin
@@ -203,6 +250,9 @@ module jdb_acq_refine
         seg_wait_r <= 1'b1;
         stretch_armed_r <= 1'b1;
         stretched_r <= 1'b0;
+        widen_armed_r <= (i_prefix < PREFIX_W'(PREFIX_LIMIT));
+      end else if (seg_widen) begin
+        widen_armed_r <= 1'b0;
       end else if (seg_stretch) begin
         stretch_armed_r <= 1'b0;
         stretched_r <= 1'b1;
@@ -227,6 +277,11 @@ module jdb_acq_refine
       seg_end_r   <= ref_count_r + seg_lag_r;
       seg_near_r  <= ref_count_r + seg_lag_r - sample_count_t'(8);
       seg_far_r   <= ref_count_r + seg_far_lag_r;
+      seg_wide_r  <= ref_count_r + ((i_mode == FFT_8K) ? WIDE_8K : WIDE_4K);
+    end else if (seg_widen) begin
+      seg_end_r  <= seg_wide_r;
+      seg_near_r <= seg_wide_r - sample_count_t'(8);
+      seg_far_r  <= seg_wide_r + suffix_reach_r;
     end else if (seg_stretch) begin
       seg_end_r <= seg_far_r;
     end
@@ -254,6 +309,27 @@ module jdb_acq_refine
   assign o_fail = (eval_r == EVAL_CHECK) && !peak_qual_r;
   assign o_accept = (eval_r == EVAL_CHECK) && peak_qual_r
       && ((hits_r + 1'b1) >= confirm_need) && (consistent || (hits_r == '0));
+
+  // Prefix snap after a blind hit
+  // Two runs timed 20 samples off can snap the blind spacing to the neighbouring candidate,
+  // 64 samples away, and every refine peak then misses its place by that much. The spacing
+  // of two refine peaks is far more exact, so a peak that misses is snapped once more against
+  // the candidates, one per cycle. A near candidate that differs from the blind one replaces
+  // it, and the peak then counts as consistent.
+  assign snap_try = (eval_r == EVAL_CHECK) && peak_qual_r && (hits_r != '0) && !consistent
+      && i_blind_found && !snap_tried_r;
+  assign snap_cand = (PREFIX_W + 1)'(i_cand_prefix[snap_idx_r[CAND_IDX_W-1:0]]);
+  assign snap_spacing = peak_offset_r - sample_count_t'(period_r) + sample_count_t'(i_prefix);
+  assign snap_error = (snap_offset_r >= snap_cand) ? snap_offset_r - snap_cand
+      : snap_cand - snap_offset_r;
+  assign snap_live = (snap_idx_r < (CAND_IDX_W + 1)'(i_cand_count))
+      && (snap_idx_r < (CAND_IDX_W + 1)'(CAND_MAX));
+  assign snap_end = (eval_r == EVAL_SNAP) && !snap_live;
+  assign snap_take = snap_end && snap_range_r
+      && (snap_err_r <= (PREFIX_W + 1)'(SNAP_TOL) + (PREFIX_W + 1)'(snap_best_r[PREFIX_W-1:5]))
+      && (snap_best_r != i_prefix);
+  assign o_resnap = snap_take;
+  assign o_resnap_prefix = snap_best_r;
 
   // Evaluation steps
   always_ff @(posedge i_clk) begin
@@ -283,12 +359,31 @@ module jdb_acq_refine
           eval_r <= EVAL_CHECK;
         end
         EVAL_CHECK: begin
-          eval_r <= EVAL_NEXT;
-          if (consistent) begin
-            hits_r <= hits_r + 1'b1;
+          if (snap_try) begin
+            eval_r <= EVAL_SNAP;
           end else begin
-            hits_r <= HITS_W'(1);
+            eval_r <= EVAL_NEXT;
+            if (consistent) begin
+              hits_r <= hits_r + 1'b1;
+            end else begin
+              hits_r <= HITS_W'(1);
+            end
           end
+        end
+        EVAL_SNAP: begin
+          if (snap_take) begin
+            eval_r <= EVAL_SETTLE;
+          end else if (snap_end) begin
+            eval_r <= EVAL_CHECK;
+          end
+        end
+        EVAL_SETTLE: begin
+          if (settle_r == '0) begin
+            eval_r <= EVAL_MOVE;
+          end
+        end
+        EVAL_MOVE: begin
+          eval_r <= EVAL_CHECK;
         end
         default: begin
           eval_r <= EVAL_IDLE;
@@ -296,6 +391,55 @@ module jdb_acq_refine
       endcase
     end
   end
+
+  // Snap search, and the move of the estimate to the new prefix
+  // The peaks so far were taken with the window and suffix lead of the blind prefix. Without
+  // a suffix the peak sits at the symbol end whatever the window. Over a suffix it lies half
+  // the overhang past it, so the estimate moves by the change of the suffix shift less half
+  // the change of the window once the registers of the new prefix have settled.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_active) begin
+      snap_tried_r <= 1'b0;
+    end else if (snap_try) begin
+      snap_tried_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (snap_try) begin
+      snap_offset_r <= snap_spacing[PREFIX_W:0];
+      snap_range_r <= (snap_spacing < sample_count_t'(1 << PREFIX_W));
+      snap_idx_r <= '0;
+      snap_err_r <= '1;
+      snap_best_r <= '0;
+    end else if (eval_r == EVAL_SNAP) begin
+      snap_idx_r <= snap_idx_r + 1'b1;
+      if (snap_live && (snap_error < snap_err_r)) begin
+        snap_err_r  <= snap_error;
+        snap_best_r <= snap_cand[PREFIX_W-1:0];
+      end
+    end
+    if (snap_take) begin
+      old_shift_r <= i_suffix_shift;
+      old_window_r <= i_window;
+      settle_r <= SETTLE_W'(SETTLE);
+    end else if (settle_r != '0) begin
+      settle_r <= settle_r - 1'b1;
+    end
+    shift_change_r <= old_shift_r - i_suffix_shift;
+    window_move_r <= (window_change >>> 1) + $signed({2'b00, plateau[PREFIX_W:1]});
+    if ((eval_r == EVAL_SETTLE) && (settle_r == '0)) begin
+      move_r <= suffix_r ? shift_change_r - sample_count_t'(window_move_r) : '0;
+    end
+  end
+
+  // A window shorter than the new clean prefix fits inside it at several places, and the
+  // score is flat over them. The estimate then takes the earliest of them, since a late
+  // boundary costs more than an early one.
+  assign clean_len = {1'b0, i_prefix} - {1'b0, i_rolloff};
+  assign plateau = (!clean_len[PREFIX_W] && (clean_len > {1'b0, old_window_r}))
+      ? clean_len - {1'b0, old_window_r} : '0;
+  assign window_change = $signed({2'b00, old_window_r}) - $signed({2'b00, i_window});
 
   function automatic acq_peak_t move_back(input acq_peak_t peak, input sample_count_t shift);
     acq_peak_t moved;
@@ -343,12 +487,17 @@ module jdb_acq_refine
     if (eval_r == EVAL_OFFSET) begin
       peak_offset_r <= peak_r.count - ref_count_r;
     end
-    if (eval_r == EVAL_DEVIATE) begin
+    if ((eval_r == EVAL_DEVIATE) || (eval_r == EVAL_MOVE)) begin
       deviation_r <= peak_offset_r - sample_count_t'(period_r);
+    end
+    if (eval_r == EVAL_MOVE) begin
+      peak_r <= move_back(peak_r, -move_r);
     end
     // A consistent peak moves the estimate halfway from the last one, one period on, so the
     // jitter of single peaks averages out of the boundary
-    if (eval_r == EVAL_CHECK) begin
+    if (eval_r == EVAL_MOVE) begin
+      ref_count_r <= ref_count_r + move_r;
+    end else if ((eval_r == EVAL_CHECK) && !snap_try) begin
       ref_count_r <= consistent ? peak_r.count - sample_count_t'($signed(deviation_r) >>> 1) :
           peak_r.count;
     end
@@ -369,7 +518,7 @@ module jdb_acq_refine
   end
 
   always_ff @(posedge i_clk) begin
-    if (eval_r == EVAL_CHECK) begin
+    if ((eval_r == EVAL_CHECK) && !snap_try) begin
       acc_p_re_r <= (consistent ? acc_p_re_r : '0) + ACC_W'(peak_r.p_re);
       acc_p_im_r <= (consistent ? acc_p_im_r : '0) + ACC_W'(peak_r.p_im);
       acc_energy_r <= (consistent ? acc_energy_r : '0) + ACC_W'(peak_r.energy);
@@ -386,7 +535,8 @@ module jdb_acq_refine
   // The early tolerance takes an eighth of the roll-off, and the scores of the segment
   // peaks are no longer compared
   logic unused_ok;
-  assign unused_ok = &{1'b0, i_rolloff[2:0], peak_r.score, newest_r.score, coh_r.score};
+  assign unused_ok = &{1'b0, i_rolloff[2:0], peak_r.score, newest_r.score, coh_r.score,
+                       plateau[0]};
 
 `ifndef SYNTHESIS
   a_decide_once :
@@ -403,6 +553,17 @@ module jdb_acq_refine
   a_stretch_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     seg_stretch |=> !stretch_armed_r);
+
+  a_widen_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    seg_widen |-> (eval_r == EVAL_IDLE) && !seg_stretch);
+
+  a_resnap_after_blind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_resnap |-> i_blind_found && (eval_r == EVAL_SNAP) && (o_resnap_prefix != i_prefix));
+
+  a_resnap_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_resnap |-> snap_tried_r);
 `endif
 
 endmodule
