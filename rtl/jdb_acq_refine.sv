@@ -140,6 +140,7 @@ module jdb_acq_refine
   logic snap_live;
   logic snap_end;
   logic snap_take;
+  logic suffix_prev_r;
   logic [CAND_IDX_W:0] snap_idx_r;
   sample_count_t snap_spacing;
   logic snap_range_r;
@@ -316,6 +317,9 @@ module jdb_acq_refine
   // of two refine peaks is far more exact, so a peak that misses is snapped once more against
   // the candidates, one per cycle. A near candidate that differs from the blind one replaces
   // it, and the peak then counts as consistent.
+  // The snap is not taken when the suffix test of the peak went the other way from the peak
+  // before. At 17 dB a failed suffix test hands over the newest-sample peak, up to half a
+  // roll-off late, and with the 192 prefix that can pass for a step to 256.
   assign snap_try = (eval_r == EVAL_CHECK) && peak_qual_r && (hits_r != '0) && !consistent
       && i_blind_found && !snap_tried_r;
   assign snap_cand = (PREFIX_W + 1)'(i_cand_prefix[snap_idx_r[CAND_IDX_W-1:0]]);
@@ -327,7 +331,7 @@ module jdb_acq_refine
   assign snap_end = (eval_r == EVAL_SNAP) && !snap_live;
   assign snap_take = snap_end && snap_range_r
       && (snap_err_r <= (PREFIX_W + 1)'(SNAP_TOL) + (PREFIX_W + 1)'(snap_best_r[PREFIX_W-1:5]))
-      && (snap_best_r != i_prefix);
+      && (snap_best_r != i_prefix) && (suffix_r == suffix_prev_r);
   assign o_resnap = snap_take;
   assign o_resnap_prefix = snap_best_r;
 
@@ -500,6 +504,7 @@ module jdb_acq_refine
     end else if ((eval_r == EVAL_CHECK) && !snap_try) begin
       ref_count_r <= consistent ? peak_r.count - sample_count_t'($signed(deviation_r) >>> 1) :
           peak_r.count;
+      suffix_prev_r <= suffix_r;
     end
   end
 
