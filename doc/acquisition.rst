@@ -32,7 +32,7 @@ The acquisition is split over six modules:
    * - ``jdb_acq_run``
      - blind timing and prefix snap of one lag (one instance per lag)
    * - ``jdb_acq_refine``
-     - refine segments, peak evaluation with the suffix check, and the sums over consistent peaks
+     - refine segments, peak evaluation with the suffix check, the prefix check after a blind hit, and the sums over consistent peaks
    * - ``jdb_acq_report``
      - angle CORDIC, reciprocal of R and the metric
 
@@ -105,7 +105,55 @@ Over a suffix the lead becomes the suffix lead, which is half the overhang plus 
 
 The first segment starts at the first full-window sample and is N + L samples long. Each later segment runs from 64 samples plus an eighth of the roll-off before the expected next peak to 32 samples after it. A segment that ran on from the last peak would include that peak's falling edge, and with noise the edge can outscore the next peak. When the newest-sample score is still at its maximum over the last 8 samples of a later segment, the segment is stretched once, by five eighths of the roll-off, so that the newest-sample peak over a suffix lies inside it. A stretched segment ends as soon as its peaks so far pass the suffix test, usually well before the end of the stretch. Without that early end, a search that ends just under five symbols with a long roll-off can run over.
 
-If no sample of a segment takes part, the segment fails and the search restarts from the beginning. The expected position of the next peak is the current estimate plus N + L. A peak is consistent when it lies between 32 samples plus an eighth of the roll-off early and 32 samples late. It then moves the estimate halfway towards itself, so the estimate is the mean of the first two peaks and a running average after that. The peak jitters by up to about 30 samples at 17 dB with a short roll-off, almost all early, and under a long taper the early side is wider still. The search is accepted once ``acq_confirm`` consecutive peaks are consistent (the first peak counts as one, and 0 is taken as 1). After a blind hit the two runs already show one symbol period, so they count as one of the confirmations and the refine pass needs ``acq_confirm - 1`` peaks (at least one).
+If no sample of a segment takes part, the segment fails and the search restarts from the beginning (after a blind hit, a later segment is first widened, see below). The expected position of the next peak is the current estimate plus N + L. A peak is consistent when it lies between 32 samples plus an eighth of the roll-off early and 32 samples late. It then moves the estimate halfway towards itself, so the estimate is the mean of the first two peaks and a running average after that. The peak jitters by up to about 30 samples at 17 dB with a short roll-off, almost all early, and under a long taper the early side is wider still. The search is accepted once ``acq_confirm`` consecutive peaks are consistent (the first peak counts as one, and 0 is taken as 1). After a blind hit the two runs already show one symbol period, so they count as one of the confirmations and the refine pass needs ``acq_confirm - 1`` peaks (at least one).
+
+Prefix check after a blind hit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The blind pass times its runs to about 20 samples, and the candidates 192 and 256 are only 64 apart, so now and then two runs timed off in the same direction snap to the neighbouring candidate. Every refine peak then misses its expected place by a whole candidate step. The peaks still qualify, so the segment never fails, and they are never consistent, so the search never ends either. The spacing of two refine peaks is far more exact than that of two runs, and the refine pass uses it to check the blind prefix.
+
+The first refine peak that is not consistent after a blind hit has its spacing to the estimate, less N, compared with each candidate in turn, one per cycle. If the nearest candidate C lies within 16 + C/32 samples and differs from the blind prefix, it replaces the blind prefix, the correlator restarts with the window of C, and the peak counts as consistent. The check is made once per refine pass. A peak that snaps to no other candidate is handled as before.
+
+The snap is refused when the suffix test of the peak went the other way from that of the peak before. At 17 dB the suffix test sometimes fails on one segment, and the newest-sample peak taken instead lies up to half a roll-off late. In a directed 4K case with the 192 prefix, a roll-off of 64 and the suffix, such a peak came 44 samples late, its spacing of 236 snapped to 256, and the search reported the 256 prefix. The traced cases below keep the same suffix decision on both peaks.
+
+The peaks so far were found with the window and suffix lead of the blind prefix, so the estimate is moved to the new prefix once its registers have settled (7 cycles). Without a suffix nothing moves, because the peak sits at the symbol end for any window. Over a suffix the peak lies half the overhang past the symbol end, so the estimate moves by the change of the suffix shift less half the change of the window. When the old window is shorter than the new clean prefix, it fits inside the clean prefix at several places with the same score, and we move the estimate to the earliest of them (half the difference further), because a late boundary costs more than an early one.
+
+A blind prefix that is too short can also put the next refine segment wholly before the next peak, so that no sample takes part. After a blind hit, such a segment is widened once, to N + 1,024 + 32 samples after the estimate, where the peak of the longest prefix still lies inside. Its peak is then snapped as above, and without a suitable candidate the segment is evaluated as before.
+
+Each of the five sweep cases below found nothing in seven symbols before this check. We traced each with a copy of the unit testbench that prints the run and refine events:
+
+.. list-table:: Empty searches of the sweep and the prefix check
+   :header-rows: 1
+
+   * - Case
+     - Blind pass
+     - Refine pass before the check
+     - With the check
+   * - ``acq_seed_2720``, 8K, 256 prefix, roll-off 256
+     - runs of 225 and 155 samples, spacing 207 snapped to 192 (15 off, 49 from 256)
+     - every peak 63 to 67 samples late
+     - snapped to 256 at the second peak, found after 4.73 symbols, boundary 3 early
+   * - ``acq_sfx_seed_1333``, 4K, 256 prefix, roll-off 185, suffix
+     - first run cut by the fill, 54 samples shorter than the second (2 under the cut rule), spacing 208 snapped to 192
+     - peaks 39 to 76 samples late
+     - snapped to 256, estimate moved 19 samples later, found after 3.98 symbols, boundary 4 early
+   * - ``acq_sfx_seed_1554``, 4K, 1,024 prefix, roll-off 968, suffix
+     - second run a 76-sample fragment of a peak that dipped for 16 samples under the long taper, spacing 278 snapped to 256
+     - second segment 768 samples early with no sample taking part, so the search restarted and the new blind hit came after 5.2 symbols
+     - widened segment, spacing 1,004 snapped to 1,024, found after 3.09 symbols, boundary 11 early
+   * - ``acq_sfx_seed_1694``, 8K, 256 prefix, roll-off 251, suffix
+     - runs of 327 and 292 samples, spacing 211 snapped to 192
+     - every peak 59 to 71 samples late
+     - snapped to 256, found after 4.93 symbols, boundary 1 early
+   * - ``acq_sfx_seed_1717``, 8K, 192 prefix, roll-off 192, suffix
+     - runs of 206 and 235 samples, spacing 236 snapped to 256
+     - every peak 61 to 66 samples early
+     - snapped to 192, estimate moved 28 samples earlier, found after 4.74 symbols, boundary 1 early
+
+The same check also corrects ``acq_sfx_seed_3198`` (8K, 256 prefix, roll-off 256, suffix), which reported the 192 prefix after 6.38 symbols and now finds the 256 prefix after 4.39 symbols. No other case of ``make test-frontend`` changes.
+
+Sums and result
+~~~~~~~~~~~~~~~
 
 P and R are summed over the consistent peaks of the accepted run, up to 15 of them, and the angle and metric are taken from the sums. With the roll-off equal to the prefix, the angle of a single 48-sample peak at 17 dB has an RMS error of about 250 of 2^16, and two peaks bring that below 200. The CORDIC takes the summed P shifted right by s - 2 + ceil(log2 of the number of peaks), which fits 18 bits. On acceptance, ``o_found`` pulses with:
 
@@ -131,6 +179,34 @@ Search time
 The search needs the lag line to fill (N samples), two runs, the refine window and the refine segments. The refine pass cannot use the peak of the second run, because its window fills after that peak has passed, so its first peak comes one symbol later. With ``acq_confirm`` = 1 that is about 3 to 4.1 symbols for every mode and prefix, and each further refine peak adds one symbol.
 
 At the reset values (threshold 0.25, three confirmations) the refine pass needs two peaks. A prefix that starts right at the entry into search is timed by its first peak, because that run is armed while the window is still filling, and the search ends about 4.0 symbols after the entry. The worst start is one where the first copy begins a little before the lag line fills, so its run is dropped and the next two peaks give the runs. The search then ends just under five symbols after the entry (4.98 in the directed cases). A badly timed run costs one more symbol, which is what most of the sweep misses below are.
+
+Most searches that take more than five symbols lose that time in the blind pass, before the refine pass starts, and their refine passes need no more than the two peaks. In the plain sweep cases we traced, either a spacing fell about halfway between 192 and 256 and was refused by the margin rule (seeds 1,392, 1,866, 2,062, 2,222 and 2,234), or a short run of a few samples, a peak cut by a dip or a passing stretch of data, paired with the next run into a spacing that fits no candidate (seeds 1,091, 1,457, 1,537, 1,965, 2,224, 2,254 and 2,302).
+
+The metric cannot tell when to stop either. The |P|/R of a single refine peak read 0.86 to 1.00 with a neighbouring prefix in the six traced cases of the prefix check, and 0.95 to 1.00 with the right prefix in the twelve slow cases above, and seed 3,198 reported the wrong prefix with a metric of 60,466 of 2^16.
+
+We studied ending the search at the first refine peak instead of the second when the blind spacing was decisive, that is within X samples of its candidate and at least 16 samples nearer to it than to any other. A copy of the unit testbench recorded the first refine peak of seeds 1,001 to 2,000 of the sweep, with and without the suffix, and placed the boundary, angle and search time as an early end would have. The results against the design as it is:
+
+.. list-table:: Early end at the first refine peak, seeds 1,001 to 2,000
+   :header-rows: 1
+
+   * - X (samples)
+     - Early end taken, without and with suffix
+     - Passing cases that would miss
+     - Missing cases that would pass
+   * - 4
+     - 30 % and 26 %
+     - 1 and 5
+     - 1 and 7
+   * - 8
+     - 52 % and 47 %
+     - 1 and 11
+     - 1 and 9
+   * - 12
+     - 70 % and 65 %
+     - 3 and 14
+     - 2 and 12
+
+No early end took a wrong prefix up to X = 12. The new misses are boundaries from a single peak, which is not averaged, mostly with a roll-off of over half the prefix and the suffix (for example seed 1,516, 768 prefix with the roll-off equal to it, 6 samples late). Because every X loses cases that pass today, the early end was not built. Taking an ambiguous blind spacing and leaving the choice to the prefix check was not built either. A segment reaches only 32 samples past its expected peak, so a peak a whole step late is seen only when the segment is stretched. Taking the longer candidate instead, a peak a step early from the 192 prefix lies only 8 samples outside the early tolerance when the roll-off equals the prefix (64 against 32 + 24), and jitter could let the wrong prefix pass as consistent.
 
 Acquisition unit test
 ---------------------
@@ -185,28 +261,36 @@ The sweep draws each case from its seed alone: the FFT size, a prefix from the r
 .. list-table:: Sweep results
    :header-rows: 1
 
-   * - Target
+   * - Target and design
      - Cases
      - Missed without suffix
      - Missed with suffix
      - Search time (symbols)
-   * - ``make test-frontend`` (seeds 1 to 300)
+   * - ``make test-frontend`` (seeds 1 to 300), commits 5dce08b and 33c985f
      - 300 and 300
      - 1
      - 7
      - 3.94 to 6.06
-   * - ``make sweep-acq`` (seeds 1,001 to 4,000)
+   * - ``make sweep-acq`` (seeds 1,001 to 4,000), commit 5dce08b, before the prefix check
      - 3,000 and 3,000
      - 22
      - 110
      - 3.94 to 6.81
+   * - ``make sweep-acq`` (seeds 1,001 to 4,000), commit 33c985f, with the prefix check
+     - 3,000 and 3,000
+     - 21
+     - 105
+     - 3.09 to 6.81
 
-Every plain sweep seed that has missed with this or an earlier version of the design is replayed as a directed case (``acq_seed_N``, 43 seeds, of which 26 still miss), and so is every suffix seed that misses in ``make sweep-acq`` (``acq_sfx_seed_N``, 110 seeds). Without a suffix, 23 of the 3,300 sweep cases miss (0.7 %):
+With the prefix check, exactly six sweep cases change in ``make sweep-acq``, and all six pass where they missed: the five empty searches and seed 3,198 with the suffix. No other sweep case changes its result, its search time or its boundary. The later refusal on a changed suffix decision was not run through ``make sweep-acq``. It can only refuse a snap, and all six snaps of the sweep keep the suffix decision of the peak before, so the sweep cases are not expected to change.
+
+``make sweep-acq`` also runs the directed cases and the replayed seeds. The directed cases with the suffix come after the plain sweep and draw their data from the simulator's generator, so their stimulus changes whenever a sweep case before them runs for a different time. With the prefix check, 21 of the 34 changed: 14 still pass with other figures, 3 changed from missing to passing, 3 from passing to missing, and one still misses with other figures. Two of those misses reported the 256 prefix for a 192 prefix, which is what led to the refusal above. ``make test-frontend`` runs them before the sweep with the suffix, and there they do not change.
+
+Every plain sweep seed that has missed with this or an earlier version of the design is replayed as a directed case (``acq_seed_N``, 43 seeds, of which 25 still miss), and so is every suffix seed that missed in ``make sweep-acq`` before the prefix check (``acq_sfx_seed_N``, 110 seeds, of which 105 still miss). Without a suffix, 22 of the 3,300 sweep cases miss (0.7 %):
 
 * 19 searches take more than five symbols, at most 6.81. Most have a roll-off of over half the prefix or the 192 and 256 prefixes, where a run is sometimes timed 30 or more samples off and the search waits for a better pair of runs.
 * 2 boundaries are late by 6 and 7 samples with the roll-off equal to the prefix.
 * One angle error is 437 of 2^16, with the roll-off equal to the 192 prefix.
-* One search (seed 2,720, 8K with the roll-off equal to a 256 prefix) finds nothing in seven symbols, because runs timed off by up to 50 samples never snap.
 
 No boundary is early beyond its bound. The boundary errors of the sweep cases lie between -67 and +7 samples in 4K and between -70 and +6 in 8K, where the early side is mostly the lead.
 
@@ -256,14 +340,15 @@ The top-level transmitter sends a tapered cyclic suffix. Each symbol is extended
      - -3, -11 to +4, 0, 1
      - -3, -10 to +6, 1, 0
 
-With the suffix, 7 of the 300 sweep cases of ``make test-frontend`` miss (47 with the previous design, 239 before any suffix correction), and 110 of the 3,000 of ``make sweep-acq`` (476 and 2,369). Over the 3,300 cases the boundary errors lie between -88 and +21 samples in 4K and between -94 and +20 in 8K, where the early side is mostly the lead. The 117 misses are these:
+With the suffix, 7 of the 300 sweep cases of ``make test-frontend`` miss (47 with the previous design, 239 before any suffix correction), and 105 of the 3,000 of ``make sweep-acq`` (476 and 2,369). Over the 3,300 cases the boundary errors lie between -88 and +21 samples in 4K and between -94 and +20 in 8K, where the early side is mostly the lead. The 112 misses are these:
 
-* 78 searches take more than five symbols, at most 6.80. About a quarter have the roll-off equal to the prefix, where, as without a suffix, the blind runs are sometimes timed badly. In the three others we traced (seeds 63, 103 and 299) echoes pulled one segment's coherence peak 30 samples or more away from the one before, once onto the newest-sample peak so that the suffix test failed. Either makes the peaks inconsistent and costs a symbol.
+* 77 searches take more than five symbols, at most 6.80. About a quarter have the roll-off equal to the prefix, where, as without a suffix, the blind runs are sometimes timed badly. In the three others we traced (seeds 63, 103 and 299) echoes pulled one segment's coherence peak 30 samples or more away from the one before, once onto the newest-sample peak so that the suffix test failed. Either makes the peaks inconsistent and costs a symbol.
 * 31 boundaries are late by 5 to 21 samples against the bound of 4. Twelve have the roll-off equal to the prefix (up to 10 samples late). The latest are roll-offs of 83 to 149 with the 512 to 1,024 prefixes. In the two we traced (seeds 3,470 and 3,737) echoes pulled the boundary-score peak to within an eighth of the roll-off of the newest-sample peak, so the suffix test failed and the newest-sample peak was taken.
-* 10 are early beyond the bound, 9 of them by 1 to 7 samples with roll-offs of 716 or more, where the bound is 10 to 15 samples. The tenth (seed 3,198) reports the 192 prefix for a 256 prefix with the roll-off equal to it.
-* 4 searches find nothing in seven symbols (roll-offs of 185 to 968, two with the roll-off at or within 5 samples of the prefix).
+* 9 are early beyond the bound, by 1 to 7 samples with roll-offs of 716 or more, where the bound is 10 to 15 samples.
 
-Without a suffix no sweep case misses that passed with the previous design, the 6 early boundaries are gone, and seed 2,720 now finds nothing instead of the wrong prefix. Of the 34 directed cases with a suffix, 6 miss (16 with the previous design). Two of them passed before, both 8K at 17 dB (the 1,024 prefix with a roll-off of 128 and one confirmation, 20 samples late, and the 256 prefix with a roll-off of 128, one sample early beyond its bound). At 17 dB the newest-sample score rises little over a suffix against the noise, so the suffix test is less sure. The directed cases draw their data from the simulator's generator, so their figures move with any change of the design. Each miss of ``make test-frontend`` is listed as a known failure with its figure.
+Five of the misses are both slow and late. No search comes back empty, and no sweep case reports a wrong prefix.
+
+Without a suffix no sweep case misses that passed with the previous design, and the 6 early boundaries are gone. Of the 34 directed cases with a suffix, 6 miss (16 with the previous design). Two of them passed before, both 8K at 17 dB (the 1,024 prefix with a roll-off of 128 and one confirmation, 20 samples late, and the 256 prefix with a roll-off of 128, one sample early beyond its bound). At 17 dB the newest-sample score rises little over a suffix against the noise, so the suffix test is less sure. The directed cases draw their data from the simulator's generator, so their figures move with any change of the design. Each miss of ``make test-frontend`` is listed as a known failure with its figure.
 
 The window, the scores and the leads were chosen with ``dv/unit/frontend/refine_model.py``, a floating-point model of the refine peaks on the sweep's stimulus, which places the boundary from the first two peaks as the refine pass does. Over its first 400 seeds it puts no plain case and 4 cases with a suffix outside the bounds.
 
