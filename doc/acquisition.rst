@@ -266,7 +266,7 @@ The sweep draws each case from its seed alone: the FFT size, a prefix from the r
      - Missed without suffix
      - Missed with suffix
      - Search time (symbols)
-   * - ``make test-frontend`` (seeds 1 to 300), commits 5dce08b and 33c985f
+   * - ``make test-frontend`` (seeds 1 to 300), commits 5dce08b, 33c985f and 11304ba
      - 300 and 300
      - 1
      - 7
@@ -282,7 +282,7 @@ The sweep draws each case from its seed alone: the FFT size, a prefix from the r
      - 105
      - 3.09 to 6.81
 
-With the prefix check, exactly six sweep cases change in ``make sweep-acq``, and all six pass where they missed: the five empty searches and seed 3,198 with the suffix. No other sweep case changes its result, its search time or its boundary. The later refusal on a changed suffix decision was not run through ``make sweep-acq``. It can only refuse a snap, and all six snaps of the sweep keep the suffix decision of the peak before, so the sweep cases are not expected to change.
+With the prefix check, exactly six sweep cases change in ``make sweep-acq``, and all six pass where they missed: the five empty searches and seed 3,198 with the suffix. No other sweep case changes its result, its search time or its boundary. The later refusal on a changed suffix decision (commit 11304ba) was run through ``make sweep-acq SWEEP=300`` only (seeds 1,001 to 1,300), where all 600 sweep cases and all 153 replayed seeds give the same lines as at 33c985f. It can only refuse a snap, and all six snaps of the full sweep keep the suffix decision of the peak before, so the other sweep cases are not expected to change. ``make test-frontend`` gives the same lines at 33c985f and 11304ba.
 
 ``make sweep-acq`` also runs the directed cases and the replayed seeds. The directed cases with the suffix come after the plain sweep and draw their data from the simulator's generator, so their stimulus changes whenever a sweep case before them runs for a different time. With the prefix check, 21 of the 34 changed: 14 still pass with other figures, 3 changed from missing to passing, 3 from passing to missing, and one still misses with other figures. Two of those misses reported the 256 prefix for a 192 prefix, which is what led to the refusal above. ``make test-frontend`` runs them before the sweep with the suffix, and there they do not change.
 
