@@ -388,43 +388,48 @@ The profiles were chosen with the refine model of the acquisition unit test (Acq
 
 ``acq_set_equal_echo`` adds one echo of the same power as the direct path, 64 samples behind it (4K, 1,024 prefix, roll-off 128, backoff 32, carrier -0.262, +3.1 ppm, 45 dB). Its phase puts the nulls of the channel halfway between subcarriers (a spacing of 64 bins), so the deepest subcarrier is 26 dB below the direct path alone and the ideal receiver reads about 30 dB. The direct path then holds half the power, no alignment result is trusted, and the windows must stay where the acquisition put them. The case checks the mode and prefix, the first output limit, the MER of the set and from one pattern period after the first output on, ``WINDOW_ALIGN`` at 0, and the windows' move within the same allowance as above. The window against the backoff is reported only.
 
-On the RTL of this tree the three cases beyond the pull-in fail as expected, because it has no path search, and the equal echo passes:
+With the path search, the windows of all three cases beyond the pull-in end on the backoff of the direct path, and ``WINDOW_ALIGN`` equals their move. They still fail, on the first pattern period of output only. The search needs a full estimator store, so it gives its first result a pattern period into FILL, the seed and the fine window's pull-in follow, and the steps land after the first-output limit has ended FILL (the timeline in the Tracking page). In the 4K case the first output windows are still 72 samples late, and in the 8K case the last steps land during the fill wait. From one pattern period after the first output on, every case is within 0.3 dB of the ideal receiver. The equal echo passes as before:
 
-.. list-table:: Cases beyond the pull-in on this tree (small build, one run each)
+.. list-table:: Cases beyond the pull-in on this tree (small build, ``make dv-long``, one run each)
    :header-rows: 1
 
    * - Test
      - First output (symbols)
-     - MER, ideal (dB)
-     - Window, symbols 8 to 15 (samples)
-     - ``WINDOW_ALIGN``
+     - MER, ideal, first 8 symbols (dB)
+     - MER, ideal, from symbol 8 (dB)
+     - Window, symbols 8 to 15 (sample rms)
+     - ``WINDOW_ALIGN``, moved (samples)
      - Result
    * - ``acq_set_far_8k``
-     - 21.51
-     - 24.46, 40.21
-     - +201.66
-     - 0
-     - fails
+     - 22.63
+     - 39.00, 40.23
+     - 39.91, 40.20
+     - 0.0035
+     - +201.665, +201.765
+     - fails, first 8 symbols
    * - ``acq_set_far_8k_cluster``
-     - 25.29
-     - 25.29, 29.38
-     - +142.87
-     - 0
-     - fails
+     - 26.18
+     - 28.91, 29.42
+     - 29.10, 29.37
+     - 0.0108
+     - +142.883, +142.755
+     - fails, first output and first 8 symbols
    * - ``acq_set_far_4k``, ``acq_set_ci_far_4k``
      - 23.90
-     - 25.44, 27.54
-     - +72.05
-     - 0
-     - fail
+     - 26.15, 27.54
+     - 27.94, 27.98
+     - 0.0087
+     - +72.061, +71.987
+     - fails, first 8 symbols
    * - ``acq_set_equal_echo``
      - 21.91
-     - 29.43, 29.88 (29.51, 29.91 from symbol 8)
-     - -48.55 (moved -0.035)
-     - 0
+     - 29.42, 29.88
+     - 29.49, 29.91
+     - 48.55 (acquired -48.59, not aligned by design)
+     - 0, -0.035
      - passes
 
-In ``acq_set_far_8k_cluster`` the search also took about 9.7 symbols, against 4.5 for the same profile with another start phase, so its first output misses the limit too. The search time does not depend on the path search, and the case stays as it was drawn.
+In ``acq_set_far_8k_cluster`` the acquisition search also took about 9.7 symbols, against 4.5 for the same profile with another start phase, so its first output misses the limit too. The search time does not depend on the path search, and the case stays as it was drawn. The test takes the acquired window from the first window after the last break in the window spacing. A break must now be larger than the largest alignment step (a sixteenth of the prefix), because at first the test took each 64-sample step at the 1,024 prefix for a new schedule and compared ``WINDOW_ALIGN`` with the last step's remainder only.
 
 Slowest acquisition seeds
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1067,15 +1072,15 @@ Failing tests:
 * ``clock_step_8k_coupled`` and ``clock_step_8k_run`` (``make dv-long``) fail, and ``clock_step_8k`` passes. All three check the specification's rule for a clock step: only the symbol in which each step falls is exempt from the 20 dB floor, and from the fifth symbol after it the window at the FFT input must stay within 0.02 sample rms and, a pattern period later, the MER within 0.5 dB of the ideal receiver. ``clock_step_8k_run`` also checks the timing over the whole run against 0.02. On the current loop ``clock_step_8k_run`` meets the timing and MER parts: 0.0031, 0.0014 and 0.0029 sample rms before the steps and after each (peaks 0.0117, 0.0042 and 0.0089), and MER 34.19, 34.20 and 34.20 dB against 34.26, 34.26 and 34.24 dB. The window is back within 0.003 sample from the fourth symbol after each step, with a peak of 0.377 sample on the second. It fails the floor on tx symbol 571 at 19.96 dB, the symbol after the step symbol 570 (20.00 dB, exempt, like the first step's symbol 320 at 19.91 dB). Its window runs entirely at the old step, as does the next one (20.03 dB), and at 20 ppm in 8K such a window carries inter-carrier interference close to the floor before any correction can land. The timing over the whole run is 0.0246 sample rms (peak 0.377, mean -0.0006) against 0.02, from 0.1068 with the earlier re-pull. On the final RTL ``clock_step_8k`` passes: the step symbol 571 reads 19.96 dB (exempt), the two after it 20.19 and 20.08 dB, the stretches after the steps 0.0056 and 0.0054 sample rms with MER within 0.05 dB of the ideal receiver, and the timing over the whole run is 0.0250 sample rms (peak 0.372) against 0.02, which the test reports and does not check. ``clock_step_8k_coupled`` fails the floor on symbol 571 at 19.99 dB, the symbol after its step symbol. The same loop settles ``clock_reversal_4k`` to 0.0002 and 0.0007 sample rms about its place after the two steps, against 0.0071 and 0.0053 before (``make dv-test``).
 * 26 directed acquisition seeds (``acq_seed_*``) and 1 of the 300 CI sweep cases (``acq_sweep_*``) in ``test-frontend``, see below.
 * 6 of the 34 directed acquisition cases with a cyclic suffix (``acq_*_sfx``), 7 of the 300 sweep cases with a suffix (``acq_sfx_sweep_*``) and the 110 replayed suffix seeds of ``make sweep-acq`` (``acq_sfx_seed_*``) in ``test-frontend``. Most take a symbol too long or come out 1 to 17 samples beyond the late bound. In the cases traced, echoes had pulled one peak away from the next or hidden the suffix from the suffix test. Two of the directed cases passed with the previous design and miss now: ``acq_8k_l1024_r128_s3000_c1_sfx`` (20 samples late, because at 17 dB the boundary-score peak came only 10 samples before the newest-sample peak, short of the suffix test's 16) and ``acq_8k_l256_r128_s5000_c3_sfx`` (35 samples early against 34, from the scatter of the coherence peak at 17 dB). The directed cases draw their noise from one random stream shared in order, so a change in the search time of an earlier case changes the noise of every later one. A fix tried for these two passed both but moved seven other cases across their bounds that way, and was not kept (Acquisition page, suffix results).
-* 7 of the 24 small cases of the acquisition set (``make dv-long``, final RTL) and their directed cases ``acq_set_seed_N`` (`Acquisition set`_). The MER of the first pattern period of output is 0.51 to 0.63 dB below the ideal receiver's at seeds 9, 13, 14, 16 and 22, all 4K with the 768 or 1,024 prefix. The window is 0.082 sample rms from the backoff at seed 17 (roll-off equal to the 192 prefix, no backoff). At seed 11 the acquisition leaves the windows 43.97 samples early and the alignment issues no step. With the trust test taken out of a copy of the RTL (a diagnostic, not the product) the discriminator settles 6 samples further early on a wrong peak, so the trust test is right to hold ``o_ok`` low, and the miss is the discriminator's pull-in in this echo profile (echoes at 150, 371 and 399 samples).
-* ``acq_set_far_8k``, ``acq_set_far_8k_cluster``, ``acq_set_far_4k`` and ``acq_set_ci_far_4k`` (`Acquisition beyond the pull-in`_). The acquisition leaves the windows 201.8, 142.7 and 72.0 samples late, beyond the discriminator's pull-in, and ``WINDOW_ALIGN`` stays 0 because this RTL has no path search. ``acq_set_far_8k_cluster`` also misses the first-output limit (25.29 symbols), because its search took about 9.7 symbols.
+* 5 of the 24 small cases of the acquisition set (``make dv-long``) and their directed cases ``acq_set_seed_N`` (`Acquisition set`_). The MER of the first pattern period of output is 0.57 to 0.75 dB below the ideal receiver's at seeds 13, 14, 16 and 22, all 4K with the 768 or 1,024 prefix. The window is 0.0825 sample rms from the backoff at seed 17 (roll-off equal to the 192 prefix, no backoff). Seeds 9 and 11 pass since the path search, and at seed 11 the windows, acquired 43.97 samples early, are now aligned.
+* ``acq_set_far_8k``, ``acq_set_far_8k_cluster``, ``acq_set_far_4k`` and ``acq_set_ci_far_4k`` (`Acquisition beyond the pull-in`_). The windows, acquired 201.8, 142.7 and 72.0 samples late, end on the backoff of the direct path and ``WINDOW_ALIGN`` equals their move, but the MER of the first pattern period of output is 0.5 to 1.4 dB short of the ideal receiver. The path search needs a full estimator store, so the steps land only after the first-output limit has ended FILL, or during its last symbols (design review R39). ``acq_set_far_8k_cluster`` also misses the first-output limit (26.18 symbols), because its acquisition search took about 9.7 symbols.
 
 Targets not met:
 
 * Timing error at the FFT input over a whole run with two instant 20 ppm clock steps: 0.0250 sample rms in ``clock_step_8k`` and 0.0246 in ``clock_step_8k_run`` against 0.02 (``make dv-long``). The windows of the few symbols before each correction lands carry it (peaks of 0.37 sample), and from the fifth symbol after each step the runs meet the target.
 * Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq``), 23 miss: 19 searches take more than 5 symbols (at most 6.81), 2 boundaries are 6 and 7 samples too late against the test's bounds, 1 angle error is 437 of 2^16, and 1 search finds nothing. With the transmitter's cyclic suffix, 7 of the 300 sweep cases of ``make test-frontend`` and 110 of the 3,000 of ``make sweep-acq`` miss (47 and 476 with the previous suffix correction): 78 searches take more than 5 symbols (at most 6.80), 31 boundaries are 5 to 21 samples late, 10 are early beyond their bound (9 by 1 to 7 samples, one with a wrong prefix) and 4 searches find nothing. The boundary errors lie between -94 and +21 samples, the early side mostly the lead (Acquisition page, suffix results).
 * Layout (`Layout`_). Four of the 59 layouts of the plan (``jdb_chan_ctrl``, ``jdb_fft_sched``, ``jdb_window`` and ``jdb_out``) have been routed on this tree with the present constraints, and pass. ``jdb_reorder`` and ``jdb_fft_inbuf`` were run, passed CTS and global route with no overflow and no setup or hold violation on wire estimates (+308.3 and +848.9 ps setup at WC), and were stopped by hand in the first pass of detailed route when the router of ``jdb_reorder`` had grown to 9.9 GB. These were the second attempts at both units after the earlier runs (stopped in CTS at the hold buffer budget, and stopped with 1,080 router violations). The other 55 layouts have not been run to their end on this tree, and the earlier runs, of which nine routed without a failure, used older RTL, a 49 ps input minimum and 2 µm halos. Two parts are over the size of a layout on this machine because their own logic cannot be cut at a module boundary: ``jdb_halfband`` (51,949 cells) and ``jdb_chest_smooth`` (about 94,800). The alignment discriminator's new parts are each below 19,000 cells. The whole design has not been placed, and ``make synth`` stops after the floorplan's first step.
-* ``make synth`` has not been run to its end on the final RTL of this tree. Its figures in the README are of the RTL before the changes to the alignment discriminator, the loop, the estimator, the pass-1 fit and the acquisition, so the new replay-store macros of the discriminator and the timing of the changed units in the whole design have not been seen after synthesis.
+* ``make synth`` has run for the small build on commit e179579, before the path search, the wrapping delay, the acquisition fixes and the reset valid chains: 725,011 cells, 70,662 flops, 58 macros and +269.5 ps worst setup slack at WC without wires, 69 minutes of Yosys. The large build and the final RTL have not been synthesized whole.
 * The netlist of the whole design has passed the X check but no top-level test (`Gate-level checks`_). The Verilator build of the flat small build was stopped unfinished, and ``make gate-units-dv`` has run with two of its 20 units.
 * A full CI run on two cores takes well over the 10-minute aim of the first CI steps and over the half hour set once coverage, proofs and mutants joined: 5,407 s on a loaded machine, and 2,572 s for the test step alone on two cores of their own (`CI time`_). It stays inside the 120-minute limit.
 * The branch and line figures count Verilator's points only. Expressions inside an arm (the terms of a condition) are not measured, and the arms of an ``if`` that end in ``return`` inside a function cannot be measured with Verilator 5.052 (`Coverage`_).
@@ -1085,9 +1090,9 @@ Weaknesses found by review or probes:
 * The pass-1 fit in ``test-tracking`` is checked against a worst-case fixed-point bound (Tracking page, Fixed-point error of the fit). The largest errors seen are about a tenth of it, and its delay part (up to about 3e-4 sample for weak pilots) is looser than the fixed 1e-4 used before, so an error below the bound, such as a small bias, would pass. The fit quality is checked to within 200, a figure with no derivation.
 * The acquisition boundary tolerance in ``test-frontend`` was set from the window requirement after the first results were seen.
 * The acquisition's refine window (the clean prefix and a quarter of the roll-off), its suffix test (the newest-sample peak an eighth of the roll-off after the boundary-score peak and a sixteenth after the coherence peak), the choice between the coherence and boundary-score peaks at half the prefix, and the suffix lead (3 samples, a sixteenth of the clean prefix, and an eighth of the roll-off or a sixteenth of the shorter of roll-off and clean prefix) were chosen with ``dv/unit/frontend/refine_model.py`` on the stimulus of the ``test-frontend`` sweep, three echoes at fixed relative delays and powers, and checked against that sweep. No analysis bounds how often another channel hides a suffix or shows one where there is none.
-* The discriminator of the window alignment (``jdb_align``) pulls in from about ±95 samples in 8K and about 40 in 4K with a backoff, while the acquisition's sweeps with the transmitter's cyclic suffix leave boundaries up to 130 samples early and 92 late. Beyond the pull-in it can settle on a sidelobe or an echo. The trust test (Tracking page, Window alignment, discriminator) now keeps ``o_ok`` low there, so the windows are not moved onto the wrong peak (``far_8k`` and ``far_4k`` in ``test-align``), but nothing searches for the direct path, so the windows keep the acquisition's placement. The top-level cases ``acq_set_far_*`` start beyond the pull-in and fail for that reason (`Acquisition beyond the pull-in`_).
-* A channel whose direct path holds less than half of the power of the estimates, such as one with an echo about as strong as it, never passes the trust test, so its windows are never aligned. ``acq_set_equal_echo`` checks at the top level that its windows then stay where the acquisition put them and that its output still meets the MER of the set.
-* ``jdb_align`` is 73,960 cells and 9,462 µm² alone in ``make unit-timing`` (88,686 and 11,266 before its windows shared their engines, both runs on the same tools), and its replay store of 512 words of 39 bits adds four 128x64 register-file macros per channel in the full flow, which the README's figures of ``make synth`` do not include yet because the whole design has not been synthesized again. The rotator and the solve, about 15,000 cells each, were not changed. The trust test accounts for 6,772 cells and 904 µm² of the total, because the same run with ``o_ok`` taken without it reads 67,188 cells and 8,558 µm².
+* The path search of the window alignment needs a full estimator store, a pattern period into FILL, and the seed and the fine window's pull-in take about six more symbols, so windows that the acquisition leaves beyond the discriminator's pull-in (about ±95 samples in 8K and ±40 in 4K) reach the backoff only after the first output symbols. The first-output limit then holds, and the first pattern period of output is degraded (R39). At short prefixes a far path also takes many steps of L/16 (R44).
+* A channel whose strongest path holds less than 9/16 of the power of the estimates, such as one with an echo about as strong as it, never passes the trust test, so its windows are never aligned. ``acq_set_equal_echo`` checks at the top level that its windows then stay where the acquisition put them and that its output still meets the MER of the set.
+* ``jdb_align`` is 73,960 cells and 9,462 µm² alone in ``make unit-timing`` (88,686 and 11,266 before its windows shared their engines, both runs on the same tools), and its replay store of 512 words of 39 bits adds four 128x64 register-file macros per channel in the full flow. The path search adds about 34,300 cells alone (Tracking page, Path search), which no ``make synth`` of the whole design includes yet. The rotator and the solve, about 15,000 cells each, were not changed. The trust test accounts for 6,772 cells and 904 µm² of the total, because the same run with ``o_ok`` taken without it reads 67,188 cells and 8,558 µm².
 * The end-to-end tests check the reliability from the third pattern period on, within 3 dB of the true SNR. That is the testbench's own limit, because it runs before the steady state for which the specification gives the accuracy, while the noise averages still hold few residuals and read high (Channel estimator, equalizer and output page, Reliability accuracy). The specified accuracy is checked by the ``reliability_*`` tests only, on links with three echoes and white noise, and the 8K ones run in the long set.
 * The timing pull-in margin is smallest at 4K and -10 ppm (0.41 ppm of 0.5 ppm in ``test-loop``, after the refinement by the second fit), so an unlucky noise draw could exceed it. The first fit alone read 0.68 ppm there.
 * ``test-loop`` applies the loop's outputs three symbols late while the loop is built with ``APPLY_4K`` and ``APPLY_8K`` at zero, so the loop neither subtracts what is in flight nor waits in its quiet fits. Since the pull-in also places the windows, ``loop_align_4k`` settles to 0.0166 sample rms against its 0.02 (0.0015 before). The likely cause is that the proportional part corrects again what the pull's phase step already took out, which has not been checked further.
