@@ -630,7 +630,7 @@ The points that no test reaches are left in the figures, not excluded. Many of t
 CI time
 -------
 
-``.ci/run`` prints the wall time of every step (``TIME`` lines), and ``make dv-test`` the time of each top-level model build. The models that ``make test`` builds are the ones whose data ``make coverage`` merges, so coverage only reads them. The mutant copies build without coverage.
+``.ci/run`` first runs ``make venv``, which makes a virtual environment in ``build/venv`` with the pinned NumPy and SciPy. The Makefile puts it first on the path of every recipe, so every Python script of the build runs from it, and a system Python marked externally managed is left alone. The make runs below ``make test`` and in the mutant copies share the same environment. It prints the wall time of every step (``TIME`` lines), and ``make dv-test`` the time of each top-level model build. The models that ``make test`` builds are the ones whose data ``make coverage`` merges, so coverage only reads them. The mutant copies build without coverage.
 
 The top-level models build in a few minutes because only the code where the simulation spends its time is optimized. ``dv/tests.mk`` passes ``-O2`` as Verilator's ``OPT_FAST``, which covers the eval code and the testbench's own sources, and leaves the slow-path files (start-up, constructors and the coverage set-up) at ``OPT_SLOW``, which is no optimization. Before, ``-O2`` went in ``-CFLAGS`` and so reached every file, and the one function that registers the large model's coverage points (15,756 lines in a single 3.4 MB file) took about 20 minutes to compile alone. ``--output-split`` and ``--output-split-cfuncs`` now cut that function and the other large ones into pieces, and the build uses every core (``nproc``). The unit test builds pass their level the same way.
 
@@ -1015,7 +1015,7 @@ The netlist of the whole design from ``make synth`` has targets of its own. ``GA
 
 * ``make gate-top-x`` runs the X check of ``gate-x`` on the whole netlist. Its control outputs are ``o_sample_ready``, ``o_axis_tvalid``, ``o_axis_tlast``, the AXI4-Lite ready and valid flags and ``o_irq``.
 * ``make gate-top-dv`` builds the whole netlist in Verilator in place of the small top level and runs ``GATE_DV_TEST`` against the RTL build's beat digest, as ``gate-dv`` does. The timing probe is left out, because the flat netlist no longer has the signals it reads, and ``e2e_4k_cp192`` does not need it. The model is compiled at ``-O1`` to keep the compiler's memory down.
-* ``make gate-units-dv`` is the same test with all 20 units as their own netlists and only the glue of ``jdb_channel`` and ``jdb_rx_top`` in RTL. Each unit is synthesized alone with the parameters of its instance in the small build (``GATE_SMALL_PARAMS_jdb_loop``, for example), and Verilator builds each netlist as a hierarchical block (``dv/gate/gate_hier.vlt``), so that its memory is bounded by the largest unit rather than by the whole design.
+* ``make gate-units-dv`` is the same test with all 20 units as their own netlists and only the glue of ``jdb_channel`` and ``jdb_rx_top`` in RTL. Each unit is synthesized alone and whole with the parameters of its instance in the small build (``GATE_SMALL_PARAMS_jdb_loop``, for example), so the submodules that the layout plan cuts out of the larger units stay in. Verilator builds each netlist as a hierarchical block (``dv/gate/gate_hier.vlt``), so that its memory is bounded by the largest unit rather than by the whole design.
 
 .. list-table::
    :header-rows: 1
