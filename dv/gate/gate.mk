@@ -89,11 +89,6 @@ GATE_X_CONTROL_jdb_fft_twiddle = o_block[15]
 # whole bus must be known with idle inputs.
 GATE_X_CONTROL_jdb_align_term = o_terms[131:0]
 
-# Pipelines without reset, whose valid flags clear after their latency of idle input
-# (LATENCY of jdb_cmult, and of the CORDIC blocks at their default 16 iterations)
-GATE_X_IDLE_jdb_cmult_track = 3
-GATE_X_IDLE_jdb_cordic_vec = 10
-GATE_X_IDLE_jdb_cordic_rot_align = 10
 
 gate-x-%: gate-netlist-% | venv
 	@echo "gate-x: $* $(GATE_STAGE) netlist"
