@@ -134,6 +134,10 @@ the store at 2^-3, that error would take many pattern periods to fade. Until the
 tracking gear (``i_restart``), a pilot therefore treats its entry as not fresh when the
 entry was last written before ``i_restart_symbol``, which is the first symbol whose
 window ran with the pulled step (or the current symbol + 1 before the pull is known).
+A window alignment step of more than one sample that lands before TRACK moves it on to
+the first symbol whose window follows that landing, if that is later, because entries
+learned from windows far from the path carry intersymbol interference (Tracking, Window
+alignment). A large step in TRACK restarts nothing, and the averaging refreshes the store.
 Non-pilot bins are not affected. With this rule the second pattern period of
 ``mer_budget`` adds 3.0e-6 of error over the ideal receiver, inside the 3.86e-6
 allowance, where it added 4.8e-6 without it (``make dv-long``, the second figure taken
@@ -147,17 +151,31 @@ after the phase would therefore start output while half of the scattered-pilot p
 the store still come from windows at the nominal step. That left the first 8 output
 symbols 0.87 dB below the ideal receiver after the first lock and 0.97 dB after a
 re-lock, against the specification's 0.5 dB. Channel control therefore also waits,
-before TRACK, until one pattern period of symbols has completed pass 2 with the pulled
-step (``i_pull_valid`` and ``i_pull_symbol`` of ``jdb_chan_ctrl``). The wait ends early
+before TRACK, until one pattern period of symbols has completed pass 2 from the same
+restart symbol (``i_restart_valid`` and ``i_restart_symbol`` of ``jdb_chan_ctrl``), and
+the count starts again when the symbol moves. The wait ends early
 once the next symbol lies ``STEP_WAIT_LIMIT`` (7) symbols past one pattern period after
 the first windowed symbol of the epoch. A search inside its budget of 5 symbols then
 still gives its first output within one pattern period plus 16 symbols of the start. A
 lock that took longer, for example after an integer correction, still starts output with
 a few stale phases (``first_symbols_after_correction``, listed in the Verification plan,
-Known issues). With the wait, the first 8 output symbols measure 43.85 dB against 44.22
-dB after the first lock (``first_symbols_after_lock``) and 43.85 dB against 44.20 dB
-after a re-lock (``relock_after_fade``), and the first valid symbol comes at most 22.34
-symbols after the start, against 24 (``make dv-test``).
+Known issues). A longer wait does not fit the limit. With ``STEP_WAIT_LIMIT`` at 8 that
+case passed (43.75 dB against 44.17 dB), but ``reset_values_8k`` then gave its first
+output after 24.18 symbols. With the wait, the first 8 output symbols measure 43.89 dB
+against 44.22 dB after the first lock (``first_symbols_after_lock``) and 43.84 dB against
+44.20 dB after a re-lock (``relock_after_fade``), and the first valid symbol of these,
+``e2e_4k_cp192``, ``e2e_4k_cp1024``, ``reset_values_4k``, ``reset_values_8k`` and the two
+``acq_first_valid`` cases comes at most 23.07 symbols after the start, against 24.
+
+The restart after a large alignment step has a price when the windows were still inside
+the prefix. Without it, on the same RTL, the first 8 output symbols read 43.94 and 43.88
+dB in the two cases above, ``first_symbols_after_correction`` 43.68 dB against 43.65 dB
+with it, and the acquisition set's seeds 13 and 14 (4K, 1,024 prefix, windows 35 and 62
+samples early) 43.60 and 33.64 dB against 43.48 and 33.51 dB, while ``reset_values_8k``
+starts output at 22.18 symbols instead of 23.07. Those windows were early, so they held
+no intersymbol interference, and the restart only threw away averaged pilots. All these
+figures come from a build in which the discriminator's Q8.24 offset was shifted to Q12.20
+at its instance.
 
 Noise and MER
 -------------

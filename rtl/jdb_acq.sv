@@ -5,10 +5,12 @@
 // refine pass then correlates over the clean prefix and a quarter of the roll-off. It places
 // the boundary on the later of the per-symbol maxima of |P|^2 - R^2 and |P|^2 - R Q (Q the
 // energy of the delayed samples), or, where the transmitter's cyclic suffix shows, on the
-// maximum of |P|^2 - R Q or of |P|^2 - max(R, Q)^2 moved back by half the overhang. The
-// carrier offset comes from P summed over the peaks.
+// maximum of |P|^2 - R Q or of |P|^2 - max(R, Q)^2 moved back by half the overhang. A blind
+// prefix that the refine peaks do not bear out is replaced by the one their spacing snaps to.
+// The carrier offset comes from P summed over the peaks.
 module jdb_acq
   import jdb_pkg::*;
+  import jdb_acq_pkg::*;
 #(
     parameter int BLIND_WINDOW = 128,
     parameter int MIN_WINDOW = 48,
@@ -30,12 +32,12 @@ module jdb_acq
     output logic o_mismatch
 );
 
-  localparam int SUM_W = 26;
-  localparam int RED_W = 16;
-  localparam int SQ_W = 2 * RED_W;
+  localparam int SUM_W = ACQ_SUM_W;
+  localparam int RED_W = ACQ_RED_W;
+  localparam int SQ_W = ACQ_SQ_W;
   localparam int ANGLE_IN_W = 18;
-  localparam int WIN_MAX = 1024;
-  localparam int SUM_SCALE_W = $clog2($clog2(WIN_MAX) + 1);
+  localparam int WIN_MAX = ACQ_WIN_MAX;
+  localparam int SUM_SCALE_W = ACQ_SCALE_W;
   localparam int SCALE_MAX = $clog2(WIN_MAX);
   localparam int ANGLE_HEAD = ANGLE_IN_W - RED_W;
   localparam int HITS_W = 4;
@@ -119,6 +121,9 @@ module jdb_acq
   sample_count_t suffix_shift_r;
   logic eval_fail;
   logic eval_accept;
+  logic resnap;
+  logic [PREFIX_W-1:0] resnap_prefix;
+  logic resnap_r;
   sample_count_t ref_count;
   logic signed [ACC_W-1:0] acc_p_re;
   logic signed [ACC_W-1:0] acc_p_im;
@@ -326,6 +331,7 @@ module jdb_acq
         state_nxt = ACQ_REFINE;
       end
       ACQ_REFINE: begin
+        corr_restart = resnap_r;
         if (eval_fail) begin
           state_nxt = ACQ_IDLE;
         end else if (eval_accept) begin
@@ -363,8 +369,10 @@ module jdb_acq
       mode_r <= FFT_4K;
       prefix_r <= '0;
       blind_found_r <= 1'b0;
+      resnap_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
+      resnap_r <= resnap && (state_r == ACQ_REFINE);
       if (state_r == ACQ_IDLE) begin
         window_r <= PREFIX_W'(BLIND_WINDOW);
         mode_r <= i_cfg.mode;
@@ -381,14 +389,19 @@ module jdb_acq
       if (state_r == ACQ_REFINE_START) begin
         window_r <= refine_window;
       end
+
+      // The refine pass found a different prefix, so the window follows it
+      if ((state_r == ACQ_REFINE) && resnap) begin
+        prefix_r <= resnap_prefix;
+      end
+      if ((state_r == ACQ_REFINE) && resnap_r) begin
+        window_r <= refine_window;
+      end
     end
   end
 
   jdb_acq_refine #(
       .REFINE_TOL (REFINE_TOL),
-      .SUM_W      (SUM_W),
-      .SUM_SCALE_W(SUM_SCALE_W),
-      .SQ_W       (SQ_W),
       .HITS_W     (HITS_W),
       .ANGLE_HEAD (ANGLE_HEAD)
   ) u_refine (
@@ -402,6 +415,9 @@ module jdb_acq
       .i_suffix_coh  (suffix_coh_r),
       .i_confirm     (i_live.acq_confirm),
       .i_blind_found (blind_found_r),
+      .i_cand_count  (i_live.cand_count),
+      .i_cand_prefix (i_live.cand_prefix),
+      .i_window      (refine_window),
       .i_valid       (m_valid),
       .i_count       (m_count),
       .i_full        (m_full_sel),
@@ -416,6 +432,8 @@ module jdb_acq
       .i_scale       (m_scale),
       .o_fail        (eval_fail),
       .o_accept      (eval_accept),
+      .o_resnap      (resnap),
+      .o_resnap_prefix(resnap_prefix),
       .o_ref_count   (ref_count),
       .o_acc_p_re    (acc_p_re),
       .o_acc_p_im    (acc_p_im),

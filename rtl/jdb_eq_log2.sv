@@ -8,6 +8,7 @@ module jdb_eq_log2
     localparam int LATENCY = 3
 ) (
     input  logic             i_clk,
+    input  logic             i_rst_n,
     input  logic             i_valid,
     input  logic [ IN_W-1:0] i_x,
     output logic             o_valid,
@@ -29,7 +30,11 @@ module jdb_eq_log2
   logic [LOG2_FRAC_BITS-1:0] frac_r;
 
   always_ff @(posedge i_clk) begin
-    valid_r <= {valid_r[LATENCY-2:0], i_valid};
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[LATENCY-2:0], i_valid};
+    end
   end
 
   // Leading one
@@ -69,5 +74,27 @@ module jdb_eq_log2
   if (IN_W < LOG2_FRAC_BITS + 2) begin : g_bad_width
     $error("jdb_eq_log2: IN_W too small");
   end
+
+`ifndef SYNTHESIS
+  function automatic logic [POS_W-1:0] floor_log2(input logic [IN_W-1:0] value);
+    return POS_W'($clog2({1'b0, value} + 1'b1) - 1);
+  endfunction
+
+  a_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##LATENCY o_valid);
+
+  a_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##LATENCY o_zero == ($past(
+      i_x, LATENCY
+  ) == '0));
+
+  // The integer part is the position of the leading one
+  a_integer_part :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid && i_x != '0 |-> ##LATENCY
+                   o_log[LOG_W-1-:POS_W] == floor_log2(
+      $past(i_x, LATENCY)
+  ));
+`endif
 
 endmodule

@@ -10,6 +10,10 @@ GATE_CELLS = $(addprefix $(GATE_CELL_DIR)/asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF
   OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v) dv/gate/asap7_flops.v
 GATE_MACROS = dv/unit/common/fakeram_models.sv
 gate_netlist = $(GATE_PNR_WORK)/results/asap7/$(1)/base/$(if $(filter route,$(GATE_STAGE)),5_route.v,1_2_yosys.v)
+# A second layout of a module (PNR_MODULE_<layout>) keeps the module's name in its netlist,
+# and takes the module's settings of gate-x where it has none of its own
+gate_module = $(or $(PNR_MODULE_$(1)),$(1))
+gate_x_setting = $(or $(GATE_X_$(1)_$(2)),$(GATE_X_$(1)_$(call gate_module,$(2))))
 
 .PHONY: gate gate-sim gate-x gate-dv
 
@@ -26,10 +30,10 @@ gate-netlist-%:
 	    || { echo "FAIL gate: synthesis of $* stopped"; exit 1; }; \
 	fi
 	@mkdir -p $(GATE_BUILD)/$(GATE_STAGE)/$*
-	@sed -e 's/^module $*\b/module $*_netlist/' $(call gate_netlist,$*) \
+	@sed -e 's/^module $(call gate_module,$*)\b/module $*_netlist/' $(call gate_netlist,$*) \
 	  > $(GATE_BUILD)/$(GATE_STAGE)/$*/netlist.v
 	@grep -q '^module $*_netlist' $(GATE_BUILD)/$(GATE_STAGE)/$*/netlist.v \
-	  || { echo "FAIL gate: module $* not found in its netlist"; exit 1; }
+	  || { echo "FAIL gate: module $(call gate_module,$*) not found in its netlist"; exit 1; }
 
 # Scheduler netlist through the FFT scheduler unit test, with its bound checkers
 GATE_SIM_DIR = $(GATE_BUILD)/$(GATE_STAGE)/jdb_fft_sched
@@ -65,9 +69,31 @@ GATE_X_CONTROL_jdb_reorder = o_p2_issue[52] o_p2_beat[52]
 GATE_X_CONTROL_jdb_eq_derot = o_beat[52]
 GATE_X_CONTROL_jdb_regs = o_tbus[49] o_tbus[99] o_commit[17:16] o_commit[35:34]
 
-gate-x-%: gate-netlist-%
+# Parts of the larger units (fit_t 162 bits, fft_block_t 16 bits, tbus_rsp_t 34 bits with ack
+# on top, commit_status_t 5 flags, chan_status_t 270 bits with the state on top and the commit
+# flags at the bottom, chan_events_t 12 pulses). In a shell, the inputs of a cut-out submodule
+# are outputs named <instance>__<port>.
+GATE_X_CONTROL_jdb_cp_track = o_fit[161]
+GATE_X_CONTROL_jdb_chest_smooth = o_beat[52]
+GATE_X_CONTROL_jdb_chest = o_beat[52] u_update__i_beat[52]
+GATE_X_CONTROL_jdb_map = o_tbus[33] o_commit_status[4:0] u_stream__i_p2_issue[52]
+GATE_X_CONTROL_jdb_channel = o_tbus[33] o_status[269:267] o_status[4:0] o_events[11:0] \
+  u_map__i_tbus[49] u_map__i_commit[17:16] u_map__i_p2_issue[52] u_pilot_lock__i_p2_beat[52] \
+  u_pilot_lock__i_fit[161] u_loop__i_fit[161] u_eq_derot__i_fit[161] u_eq_derot__i_beat[52] \
+  u_chest__i_beat[52] u_align__i_beat[52] u_eq__i_beat[52]
+GATE_X_CONTROL_jdb_fft_stage0 = o_block[15]
+GATE_X_CONTROL_jdb_fft_stage = o_block[15]
+GATE_X_CONTROL_jdb_fft_twiddle = o_block[15]
+
+# The window engine has no flag of its own. An inactive estimate gives zero terms, so the
+# whole bus must be known with idle inputs.
+GATE_X_CONTROL_jdb_align_term = o_terms[131:0]
+
+
+gate-x-%: gate-netlist-% | venv
 	@echo "gate-x: $* $(GATE_STAGE) netlist"
-	@python3 dv/gate/gate_x_tb.py --module $*_netlist --control $(GATE_X_CONTROL_$*) \
+	@$(PYTHON) dv/gate/gate_x_tb.py --module $*_netlist --control $(foreach bit,$(call gate_x_setting,CONTROL,$*),'$(bit)') \
+	  $(if $(call gate_x_setting,IDLE,$*),--idle-cycles $(call gate_x_setting,IDLE,$*)) \
 	  -- $(GATE_BUILD)/$(GATE_STAGE)/$*/netlist.v \
 	  > $(GATE_BUILD)/$(GATE_STAGE)/$*/tb_gate_x.v
 	@iverilog -g2012 -o $(GATE_BUILD)/$(GATE_STAGE)/$*/gate_x.vvp -s tb_gate_x \
@@ -75,7 +101,8 @@ gate-x-%: gate-netlist-%
 	  $(GATE_CELLS) $(GATE_MACROS) > $(GATE_BUILD)/$(GATE_STAGE)/$*/build.log 2>&1 \
 	  || { tail -20 $(GATE_BUILD)/$(GATE_STAGE)/$*/build.log; echo "FAIL gate-x: $* build"; exit 1; }
 	@vvp -n $(GATE_BUILD)/$(GATE_STAGE)/$*/gate_x.vvp > $(GATE_BUILD)/$(GATE_STAGE)/$*/run.log 2>&1; \
-	  grep -E '^(NOTE|PASS|FAIL)' $(GATE_BUILD)/$(GATE_STAGE)/$*/run.log | head -40; \
+	  grep '^FAIL cycle' $(GATE_BUILD)/$(GATE_STAGE)/$*/run.log | head -20; \
+	  grep -E '^(NOTE|PASS|FAIL gate-x)' $(GATE_BUILD)/$(GATE_STAGE)/$*/run.log; \
 	  grep -q '^PASS gate-x' $(GATE_BUILD)/$(GATE_STAGE)/$*/run.log
 
 # Top-level small build with the listed units replaced by their netlists. A test passes when
@@ -91,9 +118,9 @@ GATE_DV_PARAMS ?=
 GATE_DV_VFLAGS ?=
 GATE_DV_DIR = $(GATE_DV_NETLISTS)/dv
 
-gate-dv: $(addprefix $(GATE_DV_NETLIST_RULE),$(GATE_DV_UNITS))
+gate-dv: $(addprefix $(GATE_DV_NETLIST_RULE),$(GATE_DV_UNITS)) | venv
 	@mkdir -p $(GATE_DV_DIR)
-	@$(foreach unit,$(GATE_DV_UNITS),python3 dv/gate/gate_shell.py --module $(unit) rtl/$(unit).sv \
+	@$(foreach unit,$(GATE_DV_UNITS),$(PYTHON) dv/gate/gate_shell.py --module $(unit) rtl/$(unit).sv \
 	  $(if $(GATE_$(GATE_DV_PARAMS)PARAMS_$(unit)),--params $(GATE_$(GATE_DV_PARAMS)PARAMS_$(unit))) \
 	  > $(GATE_DV_DIR)/$(unit)_shell.sv &&) true
 	@sed -e '/^-f/d' rtl/jdb_common.f rtl/jdb_rx.f \
@@ -127,8 +154,10 @@ $(1) --test $(GATE_DV_TEST) +verilator+rand+reset+2 > $(3)/rtl.log 2>&1; \
   fi
 endef
 
-# Every unit of the small build as its own netlist, each synthesized alone with the parameters
-# of its instance there. The timing probe is left out so that jdb_window can go too.
+# Every unit of the small build as its own netlist, each synthesized alone and whole with the
+# parameters of its instance there. The submodules that the layout plan cuts out of a large
+# unit stay in, because the shell takes the unit's RTL ports. The timing probe is left out so
+# that jdb_window can go too.
 GATE_UNITS = $(TIMED_UNITS)
 GATE_SMALL_PARAMS_jdb_fft_sched = NUM_CHANNELS 1
 GATE_SMALL_PARAMS_jdb_fft = NUM_CHANNELS 1
@@ -146,7 +175,7 @@ gate-small-netlist-%:
 	@test -n "$(FLOW_HOME)" || { echo "FAIL gate: FLOW_HOME is not set"; exit 1; }
 	@echo "gate: synthesis of $* $(GATE_SMALL_PARAMS_$*)"
 	@$(MAKE) --no-print-directory -C syn pnr-netlist-$* PNR_WORK=$(GATE_SMALL_WORK) \
-	  PNR_PARAMS_$*="$(GATE_SMALL_PARAMS_$*)" > /dev/null || { echo "FAIL gate: synthesis of $* stopped"; exit 1; }
+	  PNR_PARAMS_$*="$(GATE_SMALL_PARAMS_$*)" PNR_SHELL_$*= > /dev/null || { echo "FAIL gate: synthesis of $* stopped"; exit 1; }
 	@mkdir -p $(GATE_BUILD)/small_units/$*
 	@sed -e 's/^module $*\b/module $*_netlist/' $(GATE_SMALL_WORK)/results/asap7/$*/base/1_2_yosys.v \
 	  > $(GATE_BUILD)/small_units/$*/netlist.v
@@ -177,9 +206,9 @@ gate-top-netlist:
 	@mkdir -p $(GATE_TOP_DIR)
 
 # The X check of gate-x on the whole netlist
-gate-top-x: gate-top-netlist
+gate-top-x: gate-top-netlist | venv
 	@echo "gate-top-x: $(GATE_NETLIST)"
-	@python3 dv/gate/gate_x_tb.py --module jdb_rx_top -- $(GATE_NETLIST) > $(GATE_TOP_DIR)/tb_gate_x.v
+	@$(PYTHON) dv/gate/gate_x_tb.py --module jdb_rx_top -- $(GATE_NETLIST) > $(GATE_TOP_DIR)/tb_gate_x.v
 	@iverilog -g2012 -o $(GATE_TOP_DIR)/gate_x.vvp -s tb_gate_x $(GATE_TOP_DIR)/tb_gate_x.v \
 	  $(GATE_NETLIST) $(GATE_CELLS) $(GATE_MACROS) > $(GATE_TOP_DIR)/x_build.log 2>&1 \
 	  || { tail -20 $(GATE_TOP_DIR)/x_build.log; echo "FAIL gate-top-x: build"; exit 1; }
