@@ -20,7 +20,7 @@ RAM_BOX = Path("dv/mutants/jdb_ram_sp_box.sv")
 KNOWN = Path("dv/known_failures.txt")
 FIELDS = ["id", "kind", "file", "line", "old", "new", "test"]
 WORK = Path("build/mutants")
-# Time-outs from the runs pinned to two cores (doc/verification.rst, CI time)
+# Time-outs from the runs pinned to two cores (Verification plan, CI time)
 # a unit test in a copy with its build, test-frontend and its sweeps the longest
 RUN_TIMEOUT_S = 1800
 # the small top-level model of the copy built without coverage, then its test

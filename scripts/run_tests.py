@@ -14,7 +14,7 @@ from pathlib import Path
 
 KNOWN_FILE = Path("dv/known_failures.txt")
 # Time-out of each target, from its time pinned to two cores on a loaded machine
-# (doc/verification.rst, CI time). The step must leave .ci/run inside its 120 minutes.
+# (Verification plan, CI time). The step must leave .ci/run inside its 120 minutes.
 TARGET_TIMEOUT_S = {
     # both top-level models built from clean, then the CI set two tests at a time: 2,890 s
     "dv-test": 4500,
