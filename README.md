@@ -10,7 +10,7 @@ A two-channel DOCSIS 3.1 downstream OFDM receiver core in SystemVerilog. It take
                                    acquisition                                pass 1: CP fit -> loops
                                                                               pass 2: derotate -> estimator
                                                                                       -> equalizer -> AXI4-Stream
-                                                                         estimator -> window alignment -> loops
+                                                    estimator -> path search, discriminator -> loops
  map (two table banks, pilot LFSRs) feeds window, FFT tag, pass 1, pilot lock and pass 2
  registers (AXI4-Lite): live settings, shadow tables, commits, status, counters, interrupts
 ```
@@ -21,7 +21,7 @@ A two-channel DOCSIS 3.1 downstream OFDM receiver core in SystemVerilog. It take
 - Half-band prefilter, a half-sample phase stage and an 8-tap cubic Farrow resampler with a 32-bit phase accumulator, so all clock drift is absorbed before the FFT and the window never moves after lock.
 - One shared radix-2^2 SDF FFT (18-bit datapath, per-stage scaling) time-shared between the channels.
 - Continuous-pilot tracking of common phase and delay, second-order carrier and timing loops with two gears, corrections applied at a symbol boundary fixed in each channel's own sample count.
-- Window alignment after lock: a discriminator finds the strongest path in the channel estimate, and the resampler moves the windows onto the programmed backoff of that path (`WINDOW_ALIGN` reads the shift).
+- Window alignment after lock: a coarse power-delay search over ±1,024 samples and a nested discriminator find the strongest path in the channel estimate, and the resampler moves the windows onto the programmed backoff of that path from anywhere in the prefix (`WINDOW_ALIGN` reads the shift).
 - Channel estimation from scattered and continuous pilots with a per-subcarrier store, time averaging, aging and smoothing that stops at exclusion edges.
 - One-tap equalizer with a Newton-Raphson reciprocal and an 8-bit reliability per subcarrier.
 - Double-buffered tables committed at a symbol number, per-channel reset, counters, a per-channel MER threshold with its counter, and interrupts.
@@ -91,8 +91,9 @@ Each figure names the target that measured it. Targets of the specification that
 | Channel 0 output with channel 1 idle and disturbed (`isolation_compare`) | beat for beat identical | `make dv-test` |
 | First valid symbol, blind search, pattern period 8 (limit 24 symbols) | 19.51 symbols (8K, 1,024 prefix), 21.87 symbols (4K, 192 prefix), at most 22.71 over the CI set | `make dv-test` |
 | Reliability mean against the true \|H\|² over noise variance, steady state (`reliability_4k_45db`, `reliability_4k_35db`; 8K cases in `make dv-long`) | -0.03 and +0.10 dB in 4K on this tree, -0.01 and +0.09 dB in 8K on the estimator change before the merge, against the specified -0.9 to +0.6 dB | `make dv-test`, `make dv-long` |
-| Top-level blind acquisition set, 24 seeded small cases (both sizes, every prefix, roll-off 0 to the prefix, suffix, three echoes, ±0.5 subcarrier, ±10 ppm, 35 and 45 dB) | 17 pass; 7 miss (first-period MER 0.51 to 0.63 dB short at five, window 0.082 sample at one, 43.97 samples early with no alignment at one); the three CI cases and the three large cases beside a loaded channel pass | `make dv-long`, `make dv-test` |
-| Acquisition sweep, 300 seeded cases in CI and 3,000 outside, each without and with the cyclic suffix | 1 and 22 misses without the suffix, 7 and 110 with it, search 3.94 to 6.81 symbols | `make test-frontend`, `make sweep-acq` |
+| Top-level blind acquisition set, 24 seeded small cases (both sizes, every prefix, roll-off 0 to the prefix, suffix, three echoes, ±0.5 subcarrier, ±10 ppm, 35 and 45 dB) | 19 pass; 5 miss (first-period MER 0.57 to 0.75 dB short at four, window 0.0825 sample at one); the three CI cases and the three large cases beside a loaded channel pass | `make dv-long`, `make dv-test` |
+| Windows acquired beyond the discriminator's pull-in (`acq_set_far_8k`, `acq_set_far_8k_cluster`, `acq_set_far_4k`) | aligned onto the backoff of the direct path from +201.8, +142.7 and +72.0 samples, 0.0035 to 0.0108 sample rms from output symbol 8; the first 8 output symbols 0.5 to 1.4 dB short of the ideal receiver (known issue) | `make dv-long` |
+| Acquisition sweep, 300 seeded cases in CI and 3,000 outside, each without and with the cyclic suffix | 1 and 21 misses without the suffix, 7 and 105 with it, no empty search, search 3.94 to 6.81 symbols (`make sweep-acq` on the acquisition's final RTL before its last guard, which a 300-seed run left unchanged) | `make test-frontend`, `make sweep-acq` |
 | Equalized MER, `mer_8k` (8K, four exclusion bands, echoes to 950 samples) | 44.08 dB against 44.20 dB | `make dv-long` |
 | Equalized MER, `two_channel_load_long` (400 symbols, both channels 4K/192, then 8K/192, +10 ppm) | 44.13 and 44.13 dB (4K), 44.06 and 44.11 dB (8K) against 44.21 and 44.19 dB, no sample refused | `make dv-long` |
 | Timing error at the FFT input, `timing_8k_2000` (8K, 1,024 prefix, 35 dB, 1,992 symbols) | 0.0055 sample rms against 0.02 (mean +0.0019, spread about the mean 0.0052, peak 0.0572) | `make dv-long` |
