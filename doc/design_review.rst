@@ -205,7 +205,7 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - R39
      - A far start at a short prefix needs several L/16 steps, and the first of them lands only after the first-output cut-off of FILL. The output then starts with windows that are not yet on the backoff of the path.
      - Moderate
-     - Not removed. A landing in FILL from beyond the margin restarts the estimator and its fill wait (R40), but the first-output limit still ends FILL. The far cases of the acquisition set show the outcome (Verification plan, Acquisition beyond the pull-in).
+     - Not removed. A landing in FILL from beyond the margin restarts the estimator and its fill wait (R40), but the first-output limit still ends FILL, and the path search needs a full store, so the steps land in the last fill symbols or the first output symbols. The windows are on the backoff from one pattern period after the first output (Tracking page, Window alignment). The four far cases fail on the MER of their first pattern period and are on the known-issues list.
      - ``acq_set_far_8k``, ``acq_set_far_4k``, ``acq_set_ci_far_4k``, ``acq_set_far_8k_cluster`` (``make dv-long``, ``make dv-test``)
    * - R40
      - The estimator restarted after every landed step of more than one sample, so a link whose windows needed a small correction inside the prefix lost a pattern period of output for nothing.

@@ -317,6 +317,8 @@ The fitted delay wraps modulo 8,192 samples (Pass 1 fit) and A(m) does not. e_t 
 
 A step that lands in FILL from windows outside the intersymbol-interference-free part of the prefix also restarts the estimator. Entries learned from such windows carry intersymbol interference, which the averaging would keep for many pattern periods. We take the windows to be outside when they sat further from the target than the margin M just before the landing, where M is the window backoff of the current table bank (``backoff``), or one sample when the backoff is zero. Steps land in order, so that distance is the remainder r the step was issued from, and the rule is \|r\| > M. A step issued whole is its own remainder, so a correction of up to the backoff never restarts, and a larger one does. With a backoff of 32 samples, windows 14 samples late are moved without a restart. With a backoff of 8 samples they restart from the symbol after the landing. Of a far correction in steps of L/16, every step from beyond the margin restarts, and the last ones, inside it, do not. Early windows get the same margin. They would stay clear of interference for the prefix less the backoff and the channel's spread, but the spread is not known here, so the rule errs towards a restart. The loop therefore gives the estimator and channel control one restart symbol (``o_restart_symbol``, valid once the pull-in has been taken), which is the later of the first symbol after the pull-in's landing and the first symbol whose window follows the last such alignment landing. Up to the tracking gear, a pilot treats its entry as not fresh when it was last written before that symbol (Channel estimator page, Restart after lock), and channel control counts its FILL wait of one pattern period from it, with the same first-output limit. In TRACK a large step is not expected. If one lands, the output goes on and the store refreshes by its normal averaging.
 
+Windows that the acquisition leaves beyond the discriminator's pull-in reach the backoff too late for the first pattern period of output. The path search needs a full store, which FILL takes a pattern period to write. The seed, the fine window's pull-in, the trust test and the landing delay D_A then add about ten symbols, and the restart asks for another pattern period of fill. The first-output limit of one pattern period plus 16 symbols ends FILL before that. In ``acq_set_far_4k`` (4K, 512 prefix, windows 72 samples late) FILL starts at symbol 10.7 and the output at 23.9, while the windows still sit 72 samples late, and the steps land in the first output symbols. In ``acq_set_far_8k`` (201.8 samples late) the steps land during the last symbols of FILL. From one pattern period after the first output on, both are within 0.3 dB of the ideal receiver. Meeting the limit here would need a search that works from the sparse store of the first fill symbols, and we have not built one (design review R39).
+
 The loops do not predict the common phase of a step. The windows move against the signal, and the NCO does not, so a step of S samples also turns the symbols that follow by c·S/N turn for a carrier offset of c subcarriers (0.0625 turn for 8 subcarriers and a 64-sample step at 8K). Pass 2 removes it from the bins with every symbol's phase, but the carrier loop takes it as the phase error of the symbol after the landing and moves the frequency by (K_p + K_i)/2^24 of it, which the following fits then walk back.
 
 Everything returns to zero on channel reset, on leaving FILL and TRACK, and on an acquisition result. The loop reports the total that has landed as ``o_align_total`` (OFDM samples, signed Q12.20, positive when the windows have moved earlier), and firmware reads it as ``WINDOW_ALIGN``.
