@@ -68,7 +68,7 @@ The angle of z is the symbol's phase at that pilot against the store, in turns. 
 
    r = \mathrm{wrap}\bigl(\arg z - (\phi_{m-1} + p_\phi) - (\tau_{m-1} + p_\tau - \beta)\, x\bigr)
 
-Here φ and τ are the unwrapped phase (turns) and delay (samples) of the previous symbol, p is the prediction from the loops and β is the window backoff from the tag. Pass 2 removes the backoff ramp before the store is updated, so the raw bins read here carry a ramp of -β·x turns against the store. It is taken out of the prediction only and never reaches φ, τ or the loops. With weights w = \|H\|² (zero where the store has no valid entry or reports the pilot as an outlier, as described in "Channel estimator, equalizer and output", Store) we solve the weighted least-squares fit r ≈ a + b·x:
+Here φ is the unwrapped phase (turns) and τ the delay (samples) of the previous symbol, p is the prediction from the loops and β is the window backoff from the tag. Pass 2 removes the backoff ramp before the store is updated, so the raw bins read here carry a ramp of -β·x turns against the store. It is taken out of the prediction only and never reaches φ, τ or the loops. With weights w = \|H\|² (zero where the store has no valid entry or reports the pilot as an outlier, as described in "Channel estimator, equalizer and output", Store) we solve the weighted least-squares fit r ≈ a + b·x:
 
 .. math::
 
@@ -78,6 +78,8 @@ Here φ and τ are the unwrapped phase (turns) and delay (samples) of the previo
    S_j = \sum w x^j, \quad T_j = \sum w x^j r
 
 and add the result to the accumulators: φ_m = φ_{m-1} + p_φ + a and τ_m = τ_{m-1} + p_τ + b. Pass 2 then derotates subcarrier k by exp(-j2π(φ_m + (τ_m - β) f/N)), so the store stays in the derotated domain and the residual of the next symbol is one symbol's drift.
+
+Because pass 2 keeps the store frame fixed, τ also takes up every window alignment step, and the alignment can move the windows by up to ±1,024 samples. We therefore keep τ in signed Q13.19 samples and let the 32-bit word wrap, so it holds τ modulo 8,192 samples. Nothing is lost by the wrap. With f an integer, the derotation depends on τ - β only modulo N, and N divides 8,192 in both modes. Pass 1 forms the predicted slope τ_{m-1} + p_τ - β in 31 bits (Q13.18), which wraps in the same way, and x·2^14 is even, so a wrap moves the predicted angle at every pilot by whole turns. The prediction p_τ and the solve's b are small and never wrap. ``delay_delta`` is the difference of two wrapped words and is exact as long as the true change stays below 4,096 samples. For example, a delay that walks to -4,700 samples reads +3,492 samples, and pass 2 turns every bin exactly as it would for -4,700.
 
 The fit quality is taken from the weighted residual left by the fit, σ² = (Q - a T_0 - b T_1) / S_0 with Q = Σ w r², in turns²:
 
@@ -101,7 +103,7 @@ The fit is ``ok`` when at least four pilots have a nonzero weight, the determina
    * - ``phase``, ``phase_delta``
      - turns × 2^32, signed
    * - ``delay``, ``delay_delta``
-     - OFDM samples, signed Q8.24
+     - OFDM samples, signed Q13.19, modulo 8,192 samples
    * - ``quality``
      - unsigned, as above
    * - ``ok``
@@ -137,9 +139,9 @@ Sums. For n weighted pilots, in weight units, S_0 is exact, S_1 and T_0 are off 
 
 where \|a\| and \|b\| are taken 2^-18 larger to cover the truncated prediction.
 
-Solve. The products are exact. Flooring the determinant into [2^23, 2^24) and the numerators with it adds (1 + \|a\|) · 2^-23. The reciprocal is within one LSB of its mantissa (same page, Accuracy), which is at least 2^16, and adds \|a\| · 2^-16. The delay takes \|b\| in both. The output floors add 2^-32 turn to the phase and 2^-24 sample to the delay.
+Solve. The products are exact. Flooring the determinant into [2^23, 2^24) and the numerators with it adds (1 + \|a\|) · 2^-23. The reciprocal is within one LSB of its mantissa (same page, Accuracy), which is at least 2^16, and adds \|a\| · 2^-16. The delay takes \|b\| in both. The output floors add 2^-32 turn to the phase and 2^-19 sample, the LSB of the delay word, to the delay. The wrap of the delay adds no error, so the delay is compared with the model modulo 8,192 samples.
 
-The bound is the sum of the three parts. A fit that fails follows the prediction from the last result, so it keeps that result's bound. For 78 weighted pilots with weights of 16 to 1,024 in 4K mode, the bound is about 3.9e-5 turn and 2.6e-4 sample, and the rounded terms make up most of the delay part (1.8e-4 sample). The same pilots with estimates 12 times stronger, most of them at the saturated weight, give 2.1e-5 turn and 8.2e-5 sample, where the residuals dominate. ``make test-tracking`` computes the bound for every symbol from the double-precision sums of its model and checks the phase and delay against it. Over its 24 runs the largest errors were 13% of the phase bound and 10% of the delay bound. The quality is checked to within 200 of the model, a figure without such a derivation.
+The bound is the sum of the three parts. A fit that fails follows the prediction from the last result, so it keeps that result's bound. For 78 weighted pilots with weights of 16 to 1,024 in 4K mode, the bound is about 3.9e-5 turn and 2.6e-4 sample, and the rounded terms make up most of the delay part (1.8e-4 sample). The same pilots with estimates 12 times stronger, most of them at the saturated weight, give 2.1e-5 turn and 8.4e-5 sample, where the residuals dominate. ``make test-tracking`` computes the bound for every symbol from the double-precision sums of its model and checks the phase and delay against it. Over its 24 runs (1,750 fits) the largest errors were 13% of the phase bound and 12% of the delay bound. The quality is checked to within 200 of the model, a figure without such a derivation.
 
 Area
 ~~~~
@@ -185,7 +187,7 @@ Area
      - reciprocals of S_0 and of the determinant
      - No, one block for both.
 
-No register array of the unit belongs behind a RAM wrapper. The largest one is the angle pipe, 12 stages of 32 bits, which is read at one place and is far below the size from which ``jdb_rf_1r1w`` uses a macro. The solve keeps its NORM, DET and RESID states as idle cycles, so a full solve still takes 42 cycles. A copy of the ``test-tracking`` testbench that prints the fit words gives the same words on all 24 runs before and after the changes, and ``e2e_4k_cp192`` and ``reset_values_8k`` keep their beat digests (637c74c85b47b92b and f8e6174b6d094276).
+No register array of the unit belongs behind a RAM wrapper. The largest one is the angle pipe, 12 stages of 32 bits, which is read at one place and is far below the size from which ``jdb_rf_1r1w`` uses a macro. The solve keeps its NORM, DET and RESID states as idle cycles, so a full solve still takes 42 cycles. A copy of the ``test-tracking`` testbench that prints the fit words gives the same words on all 24 runs before and after the changes, and ``e2e_4k_cp192`` and ``reset_values_8k`` keep their beat digests (637c74c85b47b92b and f8e6174b6d094276). The figures in this section were taken before the delay moved to Q13.19 and have not been measured since. That change keeps the widths of the ramp register and of its product.
 
 Pilot lock
 ----------
@@ -218,7 +220,7 @@ The carrier loop is a proportional-integral loop on the per-symbol phase change 
 
 On ``i_acq_found`` the frequency is set to ``cfo_angle``·2^16/N and on ``i_int_corr_valid`` the loop adds d·2^32/N. Both pulse ``o_nco_step``. The NCO phase adjustment is not used, because pass 2 removes every symbol's common phase.
 
-The timing loop works on the timing error e_t = -``delay`` (OFDM samples, Q8.24, positive when the symbol arrives late). The proportional part is a one-shot phase step of the resampler and the integral part moves its step:
+The timing loop works on the timing error e_t = -``delay``, positive when the symbol arrives late. The loop keeps its timing words in OFDM samples Q8.24, so e_t is the fitted delay shifted left by 5 bits and saturated to ±128 samples (the alignment below also enters here). The proportional part is a one-shot phase step of the resampler and the integral part moves its step:
 
 .. math::
 
@@ -228,14 +230,14 @@ The timing loop works on the timing error e_t = -``delay`` (OFDM samples, Q8.24,
 
 With ``COUPLE`` set, C = ``o_nco_freq``·``COUPLE_RATIO``/2^31 lets the step follow the carrier frequency, so that a carrier offset measured on the shared crystal is also taken out of the sampling rate. Otherwise C is zero. The timing integral stays active either way and takes up what the coupling misses.
 
-Left to the integral alone, a clock offset of 10 ppm takes tens of symbols to acquire, and the offset still left when the first symbols are output costs about 3.9·10^6·δ² of signal power (δ the offset as a fraction). We therefore pull the step in from the measured drift. On the first fit after lock that passes the rules above, in the acquisition gear, the step is set directly from that fit's ``delay_delta`` (the drift over one symbol, Q8.24 OFDM samples):
+Left to the integral alone, a clock offset of 10 ppm takes tens of symbols to acquire, and the offset still left when the first symbols are output costs about 3.9·10^6·δ² of signal power (δ the offset as a fraction). We therefore pull the step in from the measured drift. On the first fit after lock that passes the rules above, in the acquisition gear, the step is set directly from that fit's ``delay_delta`` (the drift over one symbol), taken into Q8.24 like e_t:
 
 .. math::
 
    \mathtt{o\_res\_step} = \mathtt{0x8000\_0000} - \frac{\mathtt{delay\_delta} \cdot R}{2^{25}},
    \qquad R = \left\lfloor \frac{2^{32}}{N + L} \right\rfloor
 
-The symbol length N + L is counted in output samples, and an input sample is half an output sample, which gives the factor 2^7 between the two formats. The integral is set to the new step offset less C, so the step is exactly the pulled value whether or not coupling is on. For example, at +10 ppm in 4K mode with the 192 prefix the drift is -0.0429 sample per symbol (``delay_delta`` = -719,407), R = 1,001,624, and the step becomes 0x8000_0000 + 21,474 (the true offset is 21,475).
+The symbol length N + L is counted in output samples, and an input sample is half an output sample, which gives the factor 2^7 between the two formats. The integral is set to the new step offset less C, so the step is exactly the pulled value whether or not coupling is on. For example, at +10 ppm in 4K mode with the 192 prefix the drift is -0.0429 sample per symbol (``delay_delta`` = -22,481 in Q13.19, -719,392 in Q8.24), R = 1,001,624, and the step becomes 0x8000_0000 + 21,474 (the true offset is 21,475).
 
 The first fill symbol finds the store empty, so its fit is not ok, and the first usable fit is measured against the store that this symbol's pass 2 wrote. Its ``delay_delta`` is therefore one symbol's drift between two windows at the nominal step. A single drift carries the noise of two fits, about 0.5 ppm rms at 4K with the testbench's 0.002 sample per fit, so the second usable fit, whose windows also ran at the nominal step, sets the step to the mean of its own product and the first one. Taking the pull on the first fit lands it one symbol earlier than waiting for two, and the refinement changes the step by a fraction of a ppm. Both updates also place the windows, with the phase steps of the clock-step catch-up below (the pull as the catch-up, the refinement as its remainder), so the first window after the landing starts in place rather than being walked in by the proportional part.
 
@@ -243,7 +245,7 @@ The loop reports the pull on ``o_pull_valid``, with the symbol whose window end 
 
 The pull-in and its refinement happen once per lock and are always on in the acquisition gear. Until the gear changes, the integral then holds its value and only the phase steps work on what timing error is left. Integrating that error would push the step off again by several ppm. The tracking gear runs the normal second-order loop from the pulled value. R comes from a restoring division of one bit per cycle, which restarts on ``i_acq_found`` with the found mode and prefix and finishes 33 cycles later, long before the first fit. The product uses the shared multiplier, so an update takes one cycle more.
 
-In the tracking gear the loop catches up when the clock steps. A usable fit whose drift d, taken without the phase step and the alignment that landed on its symbol, exceeds 1/16 sample per symbol (6.8 ppm at 8K with the 1,024 prefix, 14.6 ppm at 4K with the 192 prefix) moves the integral by the same product as the first pull-in, relative to the step in use, instead of its normal integral update. Its correction lands D symbols later like any other (see below), and until then every window still drifts by d. The fit also measures its window at the middle, half a window after the window start that the correction must put in place. The phase step of that update is therefore
+In the tracking gear the loop catches up when the clock steps. A usable fit that follows a fit of the symbol just before it, and whose drift d, taken without the phase step and the alignment that landed on its symbol, exceeds 1/16 sample per symbol (6.8 ppm at 8K with the 1,024 prefix, 14.6 ppm at 4K with the 192 prefix) moves the integral by the same product as the first pull-in, relative to the step in use, instead of its normal integral update. Its correction lands D symbols later like any other (see below), and until then every window still drifts by d. The fit also measures its window at the middle, half a window after the window start that the correction must put in place. The phase step of that update is therefore
 
 .. math::
 
@@ -251,7 +253,7 @@ In the tracking gear the loop catches up when the clock steps. A usable fit whos
 
 in place of the proportional part, so that the first window after the landing starts in place at the new rate. The second term is the pull product shifted right by 33 - log2 N instead of 25.
 
-The clock may have stepped in the middle of the fit's symbol, or in the symbol before, whose fit then stayed under the threshold. Either way d is only part of the new drift. The next usable fit therefore adds the remainder. The integral moves by the product of its drift d' less that of the first, and its phase step is e_t - d + (D + N/2(N + L))·d', where e_t is already taken without the first phase step in flight. The term -d is there because one window after the first landing runs with the first correction only. The fits after the remainder, up to the one whose window follows the first landing (D - 1 fits), make no timing update, because their errors are already accounted for. Both phase steps are limited to the 0.875 sample of a single resampler adjustment, which a 20 ppm step never reaches (at most about 0.7 sample at 8K with the 1,024 prefix). The integral holds for eight fits from the catch-up (``REPULL_HOLD``), and no further catch-up is allowed in that time, nor while the remainder or the quiet fits of the pull-in are still to come. In steady tracking the drift is a few thousandths of a sample, so the rule never fires on noise. For example, a step from -10 to +10 ppm at 8K with the 1,024 prefix gives a drift of about 0.18 sample per symbol.
+The clock may have stepped in the middle of the fit's symbol, or in the symbol before, whose fit then stayed under the threshold. Either way d is only part of the new drift. The next usable fit therefore adds the remainder. The integral moves by the product of its drift d' less that of the first, and its phase step is e_t - d + (D + N/2(N + L))·d', where e_t is already taken without the first phase step in flight. The term -d is there because one window after the first landing runs with the first correction only. The fits after the remainder, up to the one whose window follows the first landing (D - 1 fits), make no timing update, because their errors are already accounted for. Both phase steps are limited to the 0.875 sample of a single resampler adjustment, which a 20 ppm step never reaches (at most about 0.7 sample at 8K with the 1,024 prefix). The integral holds for eight fits from the catch-up (``REPULL_HOLD``), and no further catch-up is allowed in that time, nor while the remainder or the quiet fits of the pull-in are still to come. In steady tracking the drift is a few thousandths of a sample, so the rule never fires on noise. A fit after a symbol without a pass (a cut frame) measures the drift of two or more symbols, which a residual clock offset of a few ppm can push over the threshold, so such a fit never starts a catch-up and takes its normal update. For example, a step from -10 to +10 ppm at 8K with the 1,024 prefix gives a drift of about 0.18 sample per symbol.
 
 Counted from the symbol in which the step falls (symbol k), the windows of k + 1 and k + 2 are the first two that both run entirely at the new rate. By the fit of k + 2 at the latest the loop therefore has the whole drift, in the catch-up itself or in its remainder, as long as the whole drift is over the threshold. That correction lands at the window end of k + 2 + D, and the window of k + D + 3 is the first in place at the new rate. That is the fifth symbol after the step at 8K (D = 2) and the sixth at 4K (D = 3). When the step falls early in symbol k, the fit of k already catches up and the window of k + D + 2 is in place. A step whose drift stays under the threshold, below 6.8 ppm at 8K with the 1,024 prefix, is left to the proportional and integral parts.
 
@@ -275,7 +277,7 @@ The queue, the kept updates and the kept alignment steps (below) are packed arra
 Window alignment
 ~~~~~~~~~~~~~~~~
 
-The fit measures delay only against the estimator store, whose frame is fixed by the first store symbol, so the loops hold the windows wherever the acquisition put them. The alignment discriminator (``jdb_align``) measures once per symbol where the strongest path sits in the store frame, as an offset ε in OFDM samples (Q8.24, positive when the windows are late). The loop moves the resampler until the windows sit on the programmed backoff of that path. The window start in the channel's own sample count never moves, and the resampler absorbs the shift as it absorbs the drift. Inside the loop, ``jdb_loop_align`` issues the steps and keeps them for the fits and the prediction, and ``jdb_loop_land`` paces each step into the resampler when it lands.
+The fit measures delay only against the estimator store, whose frame is fixed by the first store symbol, so the loops hold the windows wherever the acquisition put them. The alignment discriminator (``jdb_align``) measures once per symbol where the strongest path sits in the store frame, as an offset ε in OFDM samples (signed Q12.20, positive when the windows are late, saturated to ±2,047). The loop moves the resampler until the windows sit on the programmed backoff of that path. The window start in the channel's own sample count never moves, and the resampler absorbs the shift as it absorbs the drift. Inside the loop, ``jdb_loop_align`` issues the steps and keeps them for the fits and the prediction, and ``jdb_loop_land`` paces each step into the resampler when it lands.
 
 Because pass 2 keeps the store frame fixed, ε does not shrink as the windows move. It is a target, and the loop keeps the total A it has issued since lock. A measurement with ``o_ok`` set, in FILL or TRACK, issues a step from the remainder r = ε - A. Steps are taken from FILL on, so that the windows are in place before the output symbols that the MER and timing checks count:
 
@@ -288,16 +290,22 @@ Because pass 2 keeps the store frame fixed, ε does not shrink as the windows mo
      - none
    * - 2^-8 to 1 sample
      - r/4, which averages the measurement noise over a few symbols
-   * - 1 to 8 samples
+   * - 1 sample to L/16
      - r
-   * - above 8 samples
-     - ±8 samples (``ALIGN_MAX``)
+   * - above L/16
+     - ±L/16 (12 samples at the 192 prefix, 64 at the 1,024 prefix)
 
-For example, windows that are 14.22 samples late get 8 samples on the first measurement, 6.22 on the next and then quarters of what is left.
+L is the prefix found by the acquisition. Steps, remainders and totals are Q12.20, like ε, so a target of up to about 1,100 samples is held exactly. For example, windows that are 30.5 samples late at the 192 prefix get 12 samples on the first measurement, 12 and then 6.5 on the next two, and then quarters of what is left. At the 1,024 prefix the same windows get all 30.5 samples at once.
 
 A step is tied to a window end like every other correction. The measurement of symbol s names the window end of symbol s + D_A, with D_A = 4 in 4K and 2 in 8K (parameters ``ALIGN_4K`` and ``ALIGN_8K``). The measurement comes after pass 2, which starts once the fit is in (at most about 20,900 cycles after the window end, see above) and takes 128 setup cycles, N + 8 beats and the estimator and discriminator pipelines. With the discriminator's 94 cycles that comes to about 25,300 cycles in 4K, too close to three 4K symbols at the 192 prefix (25,728 cycles), so we wait four (34,304). In 8K it comes to about 29,400 cycles, less than two 8K symbols (33,536). A step whose window end has already passed, because the output held a pass back, is moved to the next window end, and targets always increase, so at most one step lands on a window end.
 
-At its window end the step goes to the resampler after the loop's own phase step, in pieces of at most 0.875 sample (1.75 input samples, so that the step plus the adjustment stays within the resampler's 0 to 4 input samples). Each adjustment waits 12 cycles and then three resampler outputs after the previous one. Every accumulator update therefore takes at most one adjustment, and the spare pair that an adjustment may use is free again before the next one. With an unbroken input a piece takes about 18 cycles, or 9 output samples, so a full 8-sample step with the phase step needs about 100 output samples of the gap. That is well within the shortest prefix of 192, and an assertion (``a_align_before_window``) checks that the sequence has ended when the next window opens.
+At its window end the step goes to the resampler after the loop's own phase step, in pieces of at most 0.875 sample (1.75 input samples, so that the step plus the adjustment stays within the resampler's 0 to 4 input samples). Each adjustment waits 12 cycles and then three resampler outputs after the previous one. Every accumulator update therefore takes at most one adjustment, and the spare pair that an adjustment may use is free again before the next one. The largest step follows from this pacing. With an unbroken input the resampler gives one output every other cycle, and sometimes two in a row just after an adjustment, so each adjustment after the first waits about 10 output samples. A step S is cut into ⌈S/0.875⌉ pieces behind the loop's own phase step, so its last piece goes out about
+
+.. math::
+
+   T(S) = 10 \left\lceil \frac{S}{0.875} \right\rceil \approx 11.4\,S
+
+output samples after the window end, within the gap of L samples before the next window. With S = L/16 this is about 0.71 L, which leaves a little over a quarter of the gap spare (about 55 samples at L = 192 and 290 at L = 1,024) for the rounding up of the piece count and the output bursts. A step of L/8 would not fit. Input gaps stretch the landing in cycles but not in output samples, because a 12-cycle wait then spans fewer outputs, so the unbroken input is the worst case. An assertion (``a_align_before_window``) checks that the sequence has ended when the next window opens. In ``make test-loop`` the largest steps ended 52 output samples before the window at the 192 prefix and 284 at the 1,024 prefix, and 114 and 614 with input gaps.
 
 A step that lands at the window end of symbol T moves the delay of symbol T + 1 and every later symbol by -step. Three things take it into account:
 
@@ -305,12 +313,20 @@ A step that lands at the window end of symbol T moves the delay of symbol T + 1 
 * The timing error becomes e_t = -``delay`` - A(m), where A(m) is the sum of the steps with a target before symbol m. The loop finds it as A less the steps still in flight for m, which it reads from its last eight steps while it subtracts its own corrections in flight. The proportional and integral parts therefore only ever see the drift.
 * The pull-in's drift is taken without the steps that landed since the previous pass.
 
-Everything returns to zero on channel reset, on leaving FILL and TRACK, and on an acquisition result. The loop reports the total that has landed as ``o_align_total`` (OFDM samples Q8.24, positive when the windows have moved earlier). We propose to read it as ``WINDOW_ALIGN`` at channel offset 0x134, read-only, [31:0] signed with the same format and reset value 0.
+The fitted delay wraps modulo 8,192 samples (Pass 1 fit) and A(m) does not. e_t is therefore formed in 37 bits (Q13.24), where -``delay``·2^5 - A(m)·2^4 wraps exactly as the fitted delay does, and only then saturated to the loop word. The difference is always small, so e_t is right wherever the fitted delay has wrapped. For example, after a total A(m) of +1,100 samples, windows that have drifted 0.01 sample late read a fitted delay of -1,100.01 samples, and e_t is +0.01 sample. The prediction stays in Q13.19, and a jump enters it shifted right by one bit, so the prediction wraps with the fitted delay. The drift and the jump of one pass both wrap at 128 samples in Q8.24, which leaves their difference exact while the drift itself stays under 64 samples.
+
+A step that lands in FILL from windows outside the intersymbol-interference-free part of the prefix also restarts the estimator. Entries learned from such windows carry intersymbol interference, which the averaging would keep for many pattern periods. We take the windows to be outside when they sat further from the target than the margin M just before the landing, where M is the window backoff of the current table bank (``backoff``), or one sample when the backoff is zero. Steps land in order, so that distance is the remainder r the step was issued from, and the rule is \|r\| > M. A step issued whole is its own remainder, so a correction of up to the backoff never restarts, and a larger one does. With a backoff of 32 samples, windows 14 samples late are moved without a restart. With a backoff of 8 samples they restart from the symbol after the landing. Of a far correction in steps of L/16, every step from beyond the margin restarts, and the last ones, inside it, do not. Early windows get the same margin. They would stay clear of interference for the prefix less the backoff and the channel's spread, but the spread is not known here, so the rule errs towards a restart. The loop therefore gives the estimator and channel control one restart symbol (``o_restart_symbol``, valid once the pull-in has been taken), which is the later of the first symbol after the pull-in's landing and the first symbol whose window follows the last such alignment landing. Up to the tracking gear, a pilot treats its entry as not fresh when it was last written before that symbol (Channel estimator page, Restart after lock), and channel control counts its FILL wait of one pattern period from it, with the same first-output limit. In TRACK a large step is not expected. If one lands, the output goes on and the store refreshes by its normal averaging.
+
+Windows that the acquisition leaves beyond the discriminator's pull-in reach the backoff too late for the first pattern period of output. The path search needs a full store, which FILL takes a pattern period to write. The seed, the fine window's pull-in, the trust test and the landing delay D_A then add about ten symbols, and the restart asks for another pattern period of fill. The first-output limit of one pattern period plus 16 symbols ends FILL before that. In ``acq_set_far_4k`` (4K, 512 prefix, windows 72 samples late) FILL starts at symbol 10.7 and the output at 23.9, while the windows still sit 72 samples late, and the steps land in the first output symbols. In ``acq_set_far_8k`` (201.8 samples late) the steps land during the last symbols of FILL. From one pattern period after the first output on, both are within 0.3 dB of the ideal receiver. Meeting the limit here would need a search that works from the sparse store of the first fill symbols, and we have not built one (design review R39).
+
+The loops do not predict the common phase of a step. The windows move against the signal, and the NCO does not, so a step of S samples also turns the symbols that follow by c·S/N turn for a carrier offset of c subcarriers (0.0625 turn for 8 subcarriers and a 64-sample step at 8K). Pass 2 removes it from the bins with every symbol's phase, but the carrier loop takes it as the phase error of the symbol after the landing and moves the frequency by (K_p + K_i)/2^24 of it, which the following fits then walk back.
+
+Everything returns to zero on channel reset, on leaving FILL and TRACK, and on an acquisition result. The loop reports the total that has landed as ``o_align_total`` (OFDM samples, signed Q12.20, positive when the windows have moved earlier), and firmware reads it as ``WINDOW_ALIGN``.
 
 Window alignment, discriminator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The loops hold the windows where the first store symbol found them, and the acquisition places that point a few to tens of samples off the direct path. ``jdb_align`` measures where the strongest path sits in the channel estimate, so that the timing loop can move the windows onto it. It reads the estimator's output stream (``est_value`` and ``est_valid`` beside ``est_beat`` and ``est_info``), which is in the store frame. Pass 2 has removed the backoff ramp and the tracked delay, so a window that starts exactly the backoff before the direct path sees the direct path at delay zero. A window that is late by ε samples sees the estimate turn as exp(+j2π f ε/N) with f = k - N/2, the same sign as the pass-1 delay, and ``jdb_align`` reports ε. ε does not change when the loop moves the resampler, because pass 2 keeps the store frame fixed. A phase slope or power centroid cannot be used here, because the echoes inside the prefix pull both by many samples.
+The loops hold the windows where the first store symbol found them, and the acquisition places that point a few to tens of samples off the direct path. ``jdb_align`` measures where the strongest path sits in the channel estimate, so that the timing loop can move the windows onto it. It reads the estimator's output stream (``est_value`` and ``est_valid`` beside ``est_beat`` and ``est_info``), which is in the store frame. Pass 2 has removed the backoff ramp and the tracked delay, so a window that starts exactly the backoff before the direct path sees the direct path at delay zero. A window that is late by ε samples sees the estimate turn as exp(+j2π f ε/N) with f = k - N/2, the same sign as the pass-1 delay, and ``jdb_align`` reports ε in OFDM samples as a signed Q12.20 value. ε does not change when the loop moves the resampler, because pass 2 keeps the store frame fixed. A phase slope or power centroid cannot be used here, because the echoes inside the prefix pull both by many samples.
 
 Every valid estimate of a symbol is turned back by the current estimate d and summed over a window of half-width F with a weight w(x), x = f/F:
 
@@ -355,19 +371,21 @@ Im{conj(A) B} is proportional to the slope of the power of the windowed impulse 
      -
      - 1 sample
 
-For a single path a window keeps the sign of its residual out to roughly three quarters of N/F, so the coarse window covers the ±60 samples the unit test starts from and the fine window only about ±1.5 samples. All four windows are summed in every symbol at the same d. After the last beat we start from the window in use, fall back while its residual is above its fall-back limit, then step in while its residual is at or below its step-in limit, and d moves by the residual of the window where this stops. A window needs a weight sum S_0 of at least F/32, which a store that holds only one scattered-pilot phase (every eighth subcarrier) still gives. A window with less weight falls back, and only the coarse window may be passed over on the way in. A finer window that is far from its path can settle on a sidelobe, so it must never be reached past a middle window that could not measure. When the chosen window has no weight, d and the stage stay as they are. Each residual saturates at ±128 samples and d at ±127.
+For a single path a window keeps the sign of its residual out to roughly three quarters of N/F, so the coarse window covers the ±60 samples the unit test starts from and the fine window only about ±1.5 samples. All four windows are summed in every symbol at the same d. After the last beat we start from the window in use, fall back while its residual is above its fall-back limit, then step in while its residual is at or below its step-in limit, and d moves by the residual of the window where this stops. A window needs a weight sum S_0 of at least F/32, which a store that holds only one scattered-pilot phase (every eighth subcarrier) still gives. A window with less weight falls back, and only the coarse window may be passed over on the way in. A finer window that is far from its path can settle on a sidelobe, so it must never be reached past a middle window that could not measure. When the chosen window has no weight, d and the stage stay as they are. Each residual is formed in Q8.24 and saturates at ±128 samples, and d is held in Q12.20 and saturates at ±2,047 samples.
 
 We use four windows where three were planned. An echo inside a window's main lobe pulls that window's answer towards it, and every window must leave the next finer one well inside its pull-in. With the 4K link echoes (14, 43 and 86 samples at -12, -18 and -24 dB) the coarser windows are pulled by several samples, so two middle windows, each four times finer than the one before, bridge the gap to the fine window. The step-in limits lie above the bias that these echoes leave in each window. Because all windows see the same symbol, the next window takes over in the same symbol instead of after a count of quiet symbols, and a window that has handed over is no longer consulted, so its bias does no harm. The fine window uses 1 - x², which gives the edges of an exclusion band inside the band less weight against the whole than (1 - x²)² does. The echoes leak into the fine window mainly through those edges.
 
-A converged fine window is only trusted when the path it sits on holds at least half of the power of the estimates:
+A converged fine window is only trusted when the path it sits on holds at least 9/16 of the power of the estimates:
 
 .. math::
 
-   \frac{|A|^2}{S_0^2} \ge \frac{1}{2} \cdot \frac{E}{C}, \quad E = \sum |G|^2
+   \frac{|A|^2}{S_0^2} \ge \frac{9}{16} \cdot \frac{E}{C}, \quad E = \sum |G|^2
 
-with A and S_0 of the fine window and E summed over the C estimates that count. For a single path \|A\|²/S_0² equals E/C less the noise power, and with the link echoes of the unit test the left side is about 0.92 of E/C. No other path can be stronger than one that holds half of the power, so a window that sits on a weaker echo or on a sidelobe of the direct path fails the test. ``o_ok`` then stays low, and the loop does not move the windows. The stage and d follow the rules above either way, so the discriminator stays on the peak it found and keeps reporting it as untrusted. It does not search for the direct path from there. For example, with a -6 dB echo 120 samples behind the direct path and the windows starting next to the echo, the fine window settles on the echo and reads 0.20, and a start next to the direct path reads 0.80.
+with A and S_0 of the fine window and E summed over the C estimates that count. For a single path \|A\|²/S_0² equals E/C less the noise power, and with the link echoes of the unit test the left side is about 0.92 of E/C. No other path can be as strong as one that holds more than half of the power, so a window that sits on a weaker echo or on a sidelobe of the direct path fails the test. ``o_ok`` then stays low, and the loop does not move the windows. The stage and d follow the rules above either way, and the path search below may then move d. For example, with a -6 dB echo 120 samples behind the direct path, a fine window settled on the echo reads 0.20, and one on the direct path reads 0.80.
 
-The result of a symbol leaves as one pulse on ``o_valid`` exactly 94 cycles after the cycle that takes its last estimate beat. The next symbol's first beat must not arrive before that pulse, because it is turned by the new d, and an assertion checks this. In the channel the gap is at least ``P2_PIPE_MAX`` cycles plus pass 1. d returns to zero and the coarse window is used again on channel reset and whenever the channel is not in FILL or TRACK. A symbol only counts when the channel runs from its first beat to its result, so a restart drops the symbol in flight.
+The rule was one half at first. With two paths of equal power, a fine window converged on either of them reads 0.497 to 0.502 (46 symbols of ``equal_8k`` and ``equal_4k``, seed 1), because the other path leaks into it through the exclusion edges with a random phase. At one half such a window would be trusted now and then, on whichever path it happens to sit. At 9/16 it never is, and the single-path and echo cases lose nothing. The testbench found this, and ``jdb_align_trust`` forms the right side as 9 S_0² E with one more small product and one more pipeline stage.
+
+The result of a symbol leaves as one pulse on ``o_valid`` exactly 94 cycles after the cycle that takes its last estimate beat. The next symbol's first beat must not arrive before that pulse, because it is turned by the new d, and an assertion checks this. In the channel the gap is at least ``P2_PIPE_MAX`` cycles plus pass 1. d returns to zero, the coarse window is used again and the path search forgets its results on channel reset and whenever the channel is not in FILL or TRACK. The path search also forgets its results and its scale on the first beat of a symbol whose ``i_p2_tag.epoch`` differs from that of the symbol before, so that nothing measured before a relock can seed d. A symbol only counts when the channel runs from its first beat to its result, so a restart drops the symbol in flight.
 
 .. list-table:: Outputs of ``jdb_align``
    :header-rows: 1
@@ -379,63 +397,187 @@ The result of a symbol leaves as one pulse on ``o_valid`` exactly 94 cycles afte
    * - ``o_symbol``
      - ``i_p2_tag.symbol`` of the measured symbol
    * - ``o_offset``
-     - d after the update, OFDM samples, signed Q8.24, positive when the windows are late, saturated to ±127
+     - d after the update or the seed, OFDM samples, signed Q12.20 (±2,048), positive when the windows are late, saturated to ±2,047
    * - ``o_stage``
      - window in use: 0 coarse, 1 either mid window, 2 fine
    * - ``o_ok``
-     - the fine window is in use, its residual is at most 1/16 sample and it passes the trust test, so the loop can act on the result
+     - the fine window is in use, its residual is at most 1/16 sample and it passes the trust test, so the loop can act on the result. Never set on a symbol that seeds d.
 
 The unit takes one beat per cycle. The rotation uses ``jdb_cordic_rot`` with an 18-bit angle, and the weights are formed from f² in Q1.16. Every term is rounded on its own, so a window sum is an exact integer that does not depend on the order in which its terms arrive. We use that to run the four windows on two term engines (``jdb_align_term``, a weight, four products and the three moments each). The fine window has one engine to itself and takes every beat. The three nested windows share the other. Window 2 takes its beats as they pass, and the rotated estimates inside window 1 (N/16 of them, 512 words of 39 bits in a ``jdb_rf_1r1w``) are written to a store on the way. Once the stream has left window 2 the store is read back twice, for window 1 and then for window 0, which takes N/16 + N/64 cycles against the 3N/8 beats still to come. The sums, residuals and outputs are therefore the same as with one engine per window, bit for bit. The replay relies on every index arriving in order, which pass 2 guarantees and an assertion checks.
 
 The energy E and the count C are summed beside the fine window. ``jdb_align_solve`` then takes each window through a fixed 30-step schedule with one multiplier, 18-bit mantissas and ``jdb_recip``. A new window starts every 15 steps while the one before waits for its reciprocal, and the latency does not depend on the data. The solve also hands the mantissas and exponents of \|A\|² and S_0² of the fine window to ``jdb_align_trust``, which forms both sides of the trust test with two products of 18-bit mantissas and compares them, well before the fine window's residual is out.
 
-A window error beyond the coarse window's pull-in (roughly ±95 samples for a single path, less with echoes or intersymbol interference) is not corrected. The fine window can then settle on a wrong peak, which the trust test turns down, so the windows stay where the acquisition put them. An exclusion band that removes nearly all of the coarse window's weight around the band centre leaves the pull-in of the N/32 window, roughly ±24 samples. If an echo were stronger than the direct path, the windows would be aligned to the echo, and if the direct path holds less than half of the power (an echo about as strong as it), no result is trusted.
+Path search
+^^^^^^^^^^^
 
-``make test-align`` drives ``jdb_align`` with estimate streams of the 4K and 8K links (band edges and one exclusion band as in the link tables), random gaps, stray pad beats, random values on excluded and missing entries, and the next symbol as soon as the result is out. A double-precision model in the testbench forms every window's sums at the delay the unit turned by, then the residuals and the stage rules. Per symbol the checks are:
+The coarse window pulls in from roughly ±95 samples in 8K and ±40 in 4K for a single path, and less with echoes, intersymbol interference or an exclusion band at the band centre (which leaves the N/32 window, roughly ±24 samples). Beyond that the fine window settles on a wrong peak, which the trust test turns down. ``jdb_align_search`` therefore looks for the strongest path over -1,024 to +992 samples in every symbol, in both sizes and for every prefix. It reads the same beats as the windows, before the rotation by d, so its answer is in the store frame like ε.
+
+The stream is cut into runs that start every 512 subcarriers. A run has 64 points, one estimate each in 4K and the sum of two adjacent estimates in 8K, so there are 8 runs in 4K and 16 in 8K, and the points are N/4,096 subcarriers apart in both sizes. A point counts when every estimate in it counts, and is zero otherwise. A point is open when none of its subcarriers is excluded, and a run is open when at least 32 of its points are. A run qualifies when at least 32 of its points count and at most one in eight of its open points is missing. Excluded subcarriers therefore never count against a run, only open ones that the store has not filled yet. For example, a 24 MHz channel at the band centre (960 subcarriers in 8K, 480 in 4K, the rest excluded) leaves two open runs in 8K and one in 4K, and each qualifies once the store is full. With 56 counted points of 64 as the rule, as it was at first, such a channel never gave a result. For the 64 candidates ε_c = 32 m_c samples, m_c = -32 to 31, the search forms
+
+.. math::
+
+   X_j(c) = \sum_{i=0}^{63} x_i\, e^{-j2\pi i m_c/128}, \quad
+   P(c) = \sum_{j \text{ qualified}} |X_j(c)|^2
+
+The phase table is the same in both sizes because of the point spacing, and the phase of each run's start drops out of \|X\|². The main lobe of a run is ±64 samples, so a path is at most 16 samples from the nearest candidate, which sees it at most 3.9 dB down. The result is valid when the points have a scale (below), at least one run and at least half of the open runs qualified (8 of the 15 open runs of the 8K link band, 4 of 7 in 4K) and the peak is decisive, at least twice the mean of P (32 P_max ≥ Σ P). ε* is the delay of the peak. The candidates are taken in the order m = 0, -1, 1, -2, 2, and so on, and a later one must be strictly larger to take the peak, so of two equal powers the one nearer zero wins.
+
+For example, the 8K link echoes (124, 374 and 748 samples behind the direct path at -12, -18 and -24 dB) give a clear peak at the candidate nearest the direct path, and with two equal paths 300 samples apart the noise decides on which of the two the peak falls.
+
+With the points N/4,096 subcarriers apart, P repeats every 4,096 samples. A path in the span with echoes up to 1,024 samples behind it therefore never aliases into the span. A store that holds only some scattered-pilot phases (one subcarrier in eight, early in FILL) would alias every N/8 samples. It leaves at most 8 counted points in a 4K run and none in an 8K run, so no run qualifies and the symbol gives no result. In 8K, where a point needs both estimates of its pair, runs qualify only once the store holds all eight phases, and in 4K from seven.
+
+.. list-table:: Path search
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - span and spacing
+     - -1,024 to +992 samples, 64 candidates 32 samples apart, in 4K and 8K
+   * - runs
+     - 64 points from each 512 subcarriers (4K: 64 estimates, 8K: 64 pairs), 8 (4K) or 16 (8K) per symbol
+   * - open run
+     - at least 32 of its 64 points without an excluded subcarrier
+   * - qualified run
+     - at least 32 of its points count, and at most one in eight of its open points is missing
+   * - valid result
+     - a scale from an earlier symbol of the same epoch, at least one qualified run, at least half of the open runs qualified and 32 P_max ≥ Σ P
+   * - ties
+     - the candidate nearer zero, then the negative one
+   * - result ready
+     - about 530 cycles after the last point of the last run (subcarrier 7,807 in 8K, 3,647 in 4K), at most about 150 cycles after the last beat
+
+Inside the search each point is scaled to 10 bits by a shift per symbol. The shift comes from the largest part of every counted estimate of the symbol before (doubled in 8K for the pair), and puts it one bit below the top, so a point only saturates when the estimates more than double from one symbol to the next. A symbol without any counted estimate keeps the shift. The first symbol after a restart or of a new epoch has no scale and gives no result, whatever its store holds. In the channel this costs nothing, because the store fills one scattered-pilot phase per symbol early in FILL, and the sparse symbols set the scale before any run qualifies. A run is written to one half of a double-buffered point store (128 words of 20 bits, a ``jdb_rf_1r1w`` that stays in flops). Once its last point is in, the run is replayed 8 times, each replay feeding 8 lanes, while the next run arrives in the other half. A lane is a 7-bit phase index that steps by its candidate's m, a 128-entry cosine table of 10 bits (read twice, for the cosine and the sine), four 10x10 products and a pair of 27-bit accumulators. At the end of a replay the eight sums are cut to 16 bits (X/2^10) and go one per cycle through one squarer, and \|X\|² is added to P(c), which sits in a second ``jdb_rf_1r1w`` (64 words of 35 bits). The 8 replays take 512 cycles, exactly the run period at one beat a cycle. With beats back to back a run therefore ends in the cycle in which the one before issues its last point, and its replay follows without a gap. An assertion checks that a run never ends earlier. A run that does not qualify is replayed, but its powers are not added. The first qualified run of a symbol writes P instead of adding to it, and the last run always writes P back, so the peak and the total are kept as P is written, and no memory is scanned.
+
+The points and the table were 12 bits at first. Synthesized alone as in ``make unit-timing``, that search came to 43,748 cells, over the size of a layout, and 10 bits brought it to 34,313. With 10 bits, the first symbol after a restart, which then took the largest shift, was searched at 2 to 3 bits and once picked a candidate 6 % weaker than the model's best (``echoes_4k``, seed 1). That symbol now gives no result, and with it the scale of every later symbol comes from a symbol before it.
+
+Seeding
+^^^^^^^
+
+Each search result is kept for the next symbol, in one of two slots chosen by the parity of the symbol. The result of symbol s therefore uses the search of symbol s - 1, however the beats and gaps fall, and a symbol that never finished leaves its slot empty.
+
+A seed moves d to ε*, returns the stage to the coarse window and leaves ``o_ok`` low. It needs all of the following:
+
+* a valid result from the search of symbol s - 1, and that search must have started after the last seed, restart or new epoch, so after a seed the result of the next symbol never counts;
+* ε* at least 32 samples from d as it stood before the symbol's update;
+* either a fine window that settled on a path (in use, residual at most 1/16 sample) that fails the trust test, or eight results in a row without a settled fine window since the start, the last seed or the last settled fine window.
+
+A discriminator that is still pulling in on the right path is therefore left alone, whatever the search says, because a correct pull-in settles the fine window within about six symbols, and a trusted result is never reseeded. The first case catches a window that converged on an echo or a sidelobe and acts on the first valid result. The second catches a window that is lost far from every path, where nothing settles. The distance is one candidate spacing. With 64 samples at first, a 4K path 72 samples from d was offered as the candidate at 64 and never seeded, beyond the coarse window's pull-in of about 40 samples (``acq_set_far_4k``). With 32, ε* of a path beyond the pull-in always seeds, and a settled fine window on the right path is never reseeded, because the trust test passes it. The distance and the counts sit in registers that settle long before the update, so the decision adds a few gates to the cycle that writes d and the latency stays 94 cycles.
+
+Before this rule a seed fired whenever the result was not trusted and ε* lay more than 32 (8K) or 24 (4K) samples from the updated d. A search result that differed from a correct pull-in, such as a comparable echo or the result of a symbol from before a relock, could then reseed d while the fine window was still converging, and the two fought.
+
+The rule costs symbols when the windows start far from every path. They then wait for eight results before the seed and pull in over the next five or six, so ``o_ok`` is set on the path by the fourteenth symbol instead of the ninth. A start whose fine window first settles on an echo is seeded as soon as a valid result is offered (``far_*``). The coarse window also brings some far starts in on its own, in steps of up to 128 samples where its residual saturates, and then no seed fires at all. In seed 1 of the unit test this happened from ±300 samples in 8K and ±150 in 4K, and every start from ±1,000 samples in 8K was seeded exactly once. The 4K starts from ±400 samples are only held to at most one seed, because the coarse window can walk that far on its own.
+
+The outcomes are then these:
+
+* One path that holds at least 9/16 of the power and lies within the span: the windows converge on it, the result is trusted and the loop moves the windows onto its programmed backoff. From a start up to 1,000 samples off with a full store ``o_ok`` is set on the path by the fourteenth symbol, and within about six symbols when the path lies inside the coarse window's pull-in.
+* An echo as strong as the direct path: neither holds 9/16 of the power, so ``o_ok`` never rises, the loop never moves the windows, and they stay where the acquisition put them (``WINDOW_ALIGN`` stays 0). d is seeded at most once, onto the path that the search ranks first, or the windows bring it onto one of the two paths by themselves. It then stays there, because a settled fine window is only reseeded by a result at least 32 samples away, and the search keeps ranking the same path first, which with equal powers is the one nearer its candidate. d can also stay between the two paths, when the fine window settles on the noise there and ε* lies within 32 samples of d. In ``equal_8k`` and ``equal_4k`` every start of seeds 1 and 2 ended on one of the two paths with ``o_ok`` low.
+* An echo stronger than the direct path and holding 9/16 of the power: the windows are aligned to the echo.
+* A narrow channel (24 MHz at the centre of the band): the search finds the path from the open runs, and the windows end on it. The fine window then spans only the channel, so its noise is several times that of a full band, and the unit test allows 0.01 sample.
+
+Verification
+^^^^^^^^^^^^
+
+``make test-align`` drives ``jdb_align`` with estimate streams of the 4K and 8K links (band edges and one exclusion band as in the link tables), random gaps, stray pad beats, random values on excluded and missing entries, and the next symbol as soon as the result is out. A double-precision model in the testbench forms every window's sums at the delay the unit turned by, then the residuals, the stage rules and the seeding, and it computes P(c) of every symbol in double precision from the same estimates. Per symbol the checks are:
 
 * every sum within Σ w (1 + 5·10^-5 \|H\|) + 0.5 + 3.1·10^-5 \|H\| over the window's terms (rounding, rotation and weight quantization), and every weight sum within 4·2^-16 per term;
-* every residual within 10^-4 (N/F)(1 + \|B\|²/\|A\|²) + 2·10^-4 \|δ\| of the same formula applied to the unit's own sums;
-* ``o_offset`` within the bound that the chosen window's sums carry into its residual, and ``o_stage``, ``o_ok``, ``o_symbol`` and the latency exactly, with the trust test formed from the model's own fine window and estimates (within 1 % of the threshold either answer is taken);
-* ``o_ok`` never set with ``o_offset`` more than 0.5 sample from the direct path;
-* from the sixth symbol after a restart, ``o_ok`` set and ``o_offset`` within 0.002 sample of the true delay without echoes and 0.005 with them, except in the ``far_*`` cases, which must instead see the trust test turn down at least one converged fine window.
+* every residual within k (10^-4 (N/F)(1 + \|B\|²/\|A\|²) + 2·10^-4 \|δ\|) of the same formula applied to the unit's own sums, with k = max(1, S_0²/(c (S_0 S_2 - S_1²))) and c = 5 for the fine window and 7 for the nested ones. The solve forms the spread S_0 S_2 - S_1² from mantissas normalized on S_0, so its relative error grows as the band narrows. For a full band k is 1, and for the 24 MHz channel about 44;
+* ``o_offset`` within the bound that the chosen window's sums carry into its residual, and ``o_stage``, ``o_ok``, ``o_symbol`` and the latency exactly. The stage rules run on the unit's own residuals, which the line above has checked, so that a residual within its bound of a limit cannot split the model from the unit. The trust test is formed from the model's own fine window and estimates (within 1 % of the threshold either answer is taken);
+* the search result exactly once per finished symbol (and once for the half of a symbol after a restart, which must give none, and for the symbol before a new epoch either its own or none), its validity as the model's (either answer within 5 % of the decisive rule, none without a scale), and its candidate the model's best, or, when the model's second best is within 5 % of its best, within one candidate of the best or the second best itself;
+* the result offered to the seeding rule in the cycle that writes d (found and ε*) exactly that of the symbol before, and none across a restart or a new epoch;
+* no search result from a store that holds one subcarrier in eight (``filling_*``);
+* a seed exactly when the model's rule gives one (either answer within 0.01 sample of 32 samples), and then ``o_offset`` equal to ε* and ``o_stage`` coarse. From each start at most one seed in the far, wide, gapless, narrow, equal and relock cases, exactly one from ±1,000 samples in 8K, none in ``pullin_*``, and after a relock none within 48 samples of the path before it;
+* ``o_ok`` never set with ``o_offset`` more than 0.5 sample from the direct path, and never in the ``equal_*`` cases, where a d that was seeded must end within 0.05 sample of one of the two paths;
+* from the sixth symbol after a restart (the fourteenth in the far, wide, gapless, between, narrow and relock cases, counted from the relock), ``o_ok`` set and ``o_offset`` within 0.002 sample of the true delay without echoes and 0.005 with them (0.01 in ``narrow_*``), except in the ``equal_*`` cases.
 
 .. list-table:: Discriminator tests (``make test-align``, seed 1)
    :header-rows: 1
 
    * - Test
      - Stimulus
-     - Worst error from symbol 6 (samples)
+     - Worst error after settling (samples)
      - Settled by symbol
+     - Search results, seeds
    * - ``single_8k``, ``single_4k``
      - one path at nine offsets across ±60 (8K) and ±30 (4K) samples with random fractions, 45 dB
-     - 0.00006, 0.00012
-     - 4, 3
+     - 0.00007, 0.00011
+     - 3, 3
+     - 63 and 63 of 72, no seed
    * - ``noise35_8k``, ``noise35_4k``
      - the same at five offsets, 35 dB
-     - 0.00020, 0.00023
+     - 0.00017, 0.00017
      - 4, 3
+     - 35 and 35 of 40, no seed
    * - ``echoes_8k``, ``echoes_4k``
      - the three echoes of the link scenario at random phases (8K: 124, 374 and 748 samples, 4K: 14, 43 and 86), 35 dB
-     - 0.00037, 0.00258
+     - 0.00028, 0.00284
      - 4, 5
+     - 63 and 63 of 72, no seed
    * - ``exclusion_8k``, ``exclusion_4k``
      - echoes, a second exclusion band, a narrow one holding the centre, 5 % missing estimates and two leading symbols without any valid estimate, 35 dB (8K) and 45 dB (4K)
-     - 0.00116, 0.00199
-     - 6, 5
+     - 0.00088, 0.00235
+     - 4, 5
+     - 35 and 35 of 50, no seed
    * - ``filling_8k``, ``filling_4k``
      - echoes at nine offsets, the first symbol without valid estimates, then a store that fills one scattered-pilot phase (every eighth subcarrier) per symbol, 35 dB
-     - 0.00034, 0.00272
-     - 5, 4
+     - 0.00031, 0.00269
+     - 4, 5
+     - 18 and 27 of 90, none from the 9 stores of one phase, no seed
    * - ``restart``
      - the channel leaves FILL in the middle of the fifth symbol, which must give no result, and the estimate starts again from zero
-     - 0.00007
+     - 0.00004
      - 3
+     - 30 of 36, no seed
    * - ``far_8k``, ``far_4k``
-     - the direct path 96 to 144 samples late, beyond the pull-in, with one echo at -6 dB 120 samples behind it, so that the windows start within 24 samples of the echo, 35 dB
-     - not required (38 and 42 converged fine windows turned down, no ``o_ok`` off the direct path)
-     - the direct path reached from 2 and 1 of the 8 starts
+     - the direct path 96 to 144 samples late, beyond the pull-in, with one echo at -6 dB 120 samples behind it, so that the windows start within 24 samples of the echo, 35 dB, 6 (8K) and 8 (4K) starts
+     - 0.00061, 0.00071
+     - 9, 11
+     - 90 of 96 and 120 of 128, 4 and 5 seeds, at most one a start
+   * - ``wide_8k``, ``wide_4k``
+     - one path at about -1,000, -300, +300 and +1,000 samples (8K) or -400, -150, +150 and +400 (4K) with random fractions, 35 dB
+     - 0.00022, 0.00028
+     - 11, 11
+     - 68 and 68 of 72, 2 and 2 seeds, one from each ±1,000 start
+   * - ``wide_echoes_8k``, ``wide_echoes_4k``
+     - the same with the three link echoes
+     - 0.00036, 0.00260
+     - 11, 12
+     - 68 and 68 of 72, 3 and 2 seeds
+   * - ``gapless_8k``, ``gapless_4k``
+     - the link echoes at about -1,000 and +1,000 samples (8K) or -400 and +400 (4K), beats back to back as pass 2 sends them and the next symbol right after the result, 35 dB
+     - 0.00024, 0.00241
+     - 11, 13
+     - 34 and 34 of 36, 2 and 2 seeds
+   * - ``equal_8k``, ``equal_4k``
+     - the direct path 126 to 174 samples late (8K) or 51 to 99 (4K) and a second path of equal power 300 (8K) or 150 (4K) samples behind it, 35 dB
+     - no ``o_ok`` allowed, none set, every start ends within 0.00068 and 0.00139 of one of the paths
+     -
+     - 60 and 60 of 64, 3 and 2 seeds, at most one a start
+   * - ``pullin_8k``, ``pullin_4k``
+     - one path 66 to 90 samples (8K) or 30 to 40 (4K) off, both signs, inside the coarse window's pull-in, 35 dB
+     - 0.00019, 0.00029
+     - 4, 3
+     - 36 and 36 of 40, no seed allowed, none
+   * - ``between_4k``
+     - the link echoes with the direct path 48 to 80 samples off, both signs, 35 dB
+     - 0.00268
+     - 5
+     - 68 of 72, no seed
+   * - ``near_seed_4k``
+     - one path 56 to 80 samples off, both signs, with a -3 dB echo 96 samples behind it, 35 dB, so that the search offers the candidate 32 or 64 samples from d
+     - 0.00158
+     - 12
+     - 68 of 72, 1 seed
+   * - ``narrow_8k``, ``narrow_4k``
+     - one path at about ±300 (8K) or ±150 (4K) samples, only 960 (8K) or 480 (4K) subcarriers at the centre outside the exclusions, 35 dB
+     - 0.00389, 0.00284
+     - 5, 5
+     - 34 and 34 of 36, no seed
+   * - ``relock_8k``, ``relock_epoch_4k``
+     - one path at about ±300 (8K) or ±150 (4K) samples, then in the seventh symbol a restart at its 16th beat (8K) or a new epoch (4K), after which the direct path is 96 to 144 samples late with a -6 dB echo 120 samples behind it
+     - 0.00037, 0.00054
+     - 10, 6 after the relock
+     - 42 and 42 of 46, 2 and 1 seeds, none to the old path
 
-A symbol counts as settled when ``o_ok`` is set and the error is within the limit from that symbol on. ``make test-align`` runs seeds 1 and 2, and the table gives seed 1.
+A symbol counts as settled when ``o_ok`` is set and the error is within the limit from that symbol on. Every search result was on the model's best candidate. The first symbol of each start gives no search result. A far start without a seed is one that the coarse window brought in on its own. With beats back to back a run ends in the cycle in which the one before issues its last point, and the ``gapless_*`` cases check that the replay goes on without a gap. In ``relock_8k`` the second start was seeded once before the restart, after its fine window settled on the old path's echo, and once after it onto the new path, and the first start took no seed. A build with the clear on a new epoch tied off failed ``relock_epoch_4k`` in both starts, because the old path's result was offered to the seeding rule in the first symbol of the new epoch. ``make test-align`` runs seeds 1 and 2 side by side, and the table gives seed 1. A seed takes about 54 seconds of one core (user time, on a loaded machine), and the whole target with its build took 1 minute 51 seconds on that machine.
 
 Register fields
 ---------------
@@ -501,7 +643,7 @@ All fields are live settings, used from the cycle after they are written.
 Verification
 ------------
 
-``make test-tracking`` runs the pass-1 fit against a double-precision weighted least-squares model in the testbench, in 4K and 8K mode. Each run has 96 pilots with random references, 10 % excluded pilots carrying random bins, 10 % missing store entries, ten symbols with a drifting phase that wraps past half a turn, a symbol with no valid store entries, a symbol with a poor prediction and a noisy symbol. The fit must match the model within 2·10^-5 turn in phase, 10^-4 sample in delay and 200 in quality, with the same ``ok``.
+``make test-tracking`` runs the pass-1 fit against a double-precision weighted least-squares model in the testbench, in 4K and 8K mode. Each run has 96 pilots with random references, 10 % excluded pilots carrying random bins, 10 % missing store entries, ten symbols with a drifting phase that wraps past half a turn, a symbol with no valid store entries, a symbol with a poor prediction and a noisy symbol. The delay then walks as the window alignment would move it, with the prediction carrying every jump: to +700 samples and back to -700 in jumps of 16 to 64 samples a symbol, then in jumps of about 1,000 samples until the delay word has wrapped past -4,096, then three symbols of drift alone. One symbol of the walk has no valid store entries and follows the prediction. The phase and delay must lie within the bound of the fixed-point section above, the delay modulo 8,192 samples, and ``delay_delta`` within the bounds of both fits of the model's change. The quality must be within 200 and ``ok`` the same.
 
 ``make test-lock`` drives ``jdb_pilot_lock`` with pass-2 streams built from an OFDM symbol's bins in 4K mode: continuous pilots and scattered pilots boosted by 6 dB, PLC, data cells, guard and in-band exclusions and noise at 30 dB, with random gaps between beats and random values on idle beats. Symbols are windowed two ahead of pass 2, so two symbols of the old NCO generation follow every correction. A testbench model of the rules above predicts every symbol's correction, lock and loss. The cases are:
 
@@ -547,5 +689,9 @@ Verification
    * - ``loop_pull_p10``, ``_m10``, ``loop_pull_4k_p10``, ``_m10``
      - ±10 ppm at 8K with the 1,024 prefix and at 4K with the 192 prefix: from the update on the second fit after lock, which refines the pull of the first, to the end of 60 symbols, the step stays within 0.5 ppm of the plant's clock
    * - ``loop_align_8k``, ``loop_align_4k``
-     - windows late by 14.22 samples at 8K with the 1,024 prefix and +5 ppm, and early by 6.3 samples at 4K with the 192 prefix and -5 ppm, with measurement noise of ±0.01 sample, one measurement in ten not ok and six stale measurements whose window end has passed: every adjustment after a window end against a testbench model of the alignment rules and of the loop (pieces exact, phase step within 1 LSB, step and frequency as above), at least three resampler outputs between adjustments, all before the next window, the prediction and ``o_align_total`` exact, the windows within 0.02 sample RMS of the offset over the last 20 of 70 symbols, and zero after SEARCH
+     - windows late by 14.22 samples at 8K with the 1,024 prefix and +5 ppm, and early by 6.3 samples at 4K with the 192 prefix and -5 ppm, with measurement noise of ±0.01 sample, one measurement in ten not ok, six stale measurements whose window end has passed and two symbols without a pass: every adjustment after a window end against a testbench model of the alignment rules and of the loop (pieces exact, phase step within 1 LSB, step and frequency as above), at least three resampler outputs between adjustments, all before the next window, the prediction, ``o_align_total`` and the restart symbol exact, the windows within 0.02 sample RMS of the offset over the last 20 of 70 symbols, and zero after SEARCH
+   * - ``loop_align_8k_inside``, ``loop_align_4k_inside``, ``loop_align_4k_beyond``
+     - the same with backoffs of 32, 8 and 4 samples: the steps from inside the margin never move the restart symbol and the two inside cases must see no restart, and the beyond case must restart at the symbol after its landing. The fits of ``loop_align_4k_beyond`` after the two symbols without a pass see three symbols of drift, over 1/16 sample, which must not start a catch-up
+   * - ``loop_align_far_8k``, ``_far_8k_gaps``, ``_far_4k``, ``_far_4k_gaps``
+     - the same with offsets of +1,100.37 and -1,023.61 samples at 8K with the 1,024 prefix (±5 ppm) and -48.71 and +47.29 samples at 4K with the 192 prefix (-2 and +5 ppm), backoffs of 128, 0, 0 and 16 samples, FILL until symbol 12 in 8K and 14 in 4K, so that several steps of L/16 land before TRACK (at 4K a few quarter steps too, which must not move the restart symbol, and at the 16-sample backoff the last whole step) and, in 8K, more of them after it. The fitted delay is Q13.19 and goes past ±128 samples, so e_t and the prediction are checked across the range where the old Q8.24 word wrapped. The plain cases add a second resampler output in the cycle after every adjustment, and the ``_gaps`` cases give one output in six cycles on average with a stall of 2,400 cycles in every gap
 

@@ -1,9 +1,11 @@
-// Fine-timing discriminator. Every valid estimate of a symbol is turned back by the current
-// delay estimate d and summed into four nested windows around the band centre, which give
-// the windowed impulse response at d and its slope. The fine window has a term engine of its
-// own, and the three nested windows share a second one through a replay store. After the last
-// beat each window yields the residual delay of the strongest path it sees, the finest window
-// in range moves d, and o_ok also needs that path to hold half of the estimate's power.
+// Timing discriminator. Every valid estimate of a symbol is turned back by the current delay
+// estimate d and summed into four nested windows around the band centre, which give the
+// windowed impulse response at d and its slope. The fine window has a term engine of its own,
+// and the three nested windows share a second one through a replay store. After the last beat
+// each window yields the residual delay of the strongest path it sees, the finest window in
+// range moves d, and o_ok also needs that path to hold 9/16 of the estimate's power. A coarse
+// path search over the whole prefix reseeds d when the fine window settles on a path that is
+// not trusted, or when it has not settled for eight symbols.
 module jdb_align
   import jdb_pkg::*;
   import jdb_align_pkg::*;
@@ -12,7 +14,7 @@ module jdb_align
     input  logic               i_rst_n,
     input  chan_state_e        i_state,
     input  logic               i_p2_start,
-    // Only the mode, symbol, beat flags, index and exclusion are read here
+    // Only the epoch, mode, symbol, beat flags, index and exclusion are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  frame_tag_t         i_p2_tag,
     input  p2_beat_t           i_beat,
@@ -34,7 +36,7 @@ module jdb_align
   localparam int WEIGHT_AT = G_AT - 4;
   localparam int TERMS_AT = G_AT + 2;
   localparam int ACC_AT = G_AT + 3;
-  localparam int PHASE_DROP = 5;
+  localparam int PHASE_DROP = OFFSET_FRAC - 19;
   localparam int PHASE_W = 32;
   localparam int MID = FINE - 1;
   localparam int SQUARE_W = 2 * G_W - 1;
@@ -43,16 +45,25 @@ module jdb_align
   localparam int STORE_ADDR_W = $clog2(STORE_DEPTH);
   localparam int READ_AT = 3;
 
-  // Stage rules in Q8.24 samples: move to the next finer window when the residual of the
+  // Stage rules on the Q8.24 residuals: move to the next finer window when the residual of the
   // window in use is at most STEP_IN, fall back when it is above HOLD
-  localparam logic signed [31:0] STEP_IN_0 = 32'sd8 <<< 24;
-  localparam logic signed [31:0] STEP_IN_1 = 32'sd2 <<< 24;
-  localparam logic signed [31:0] STEP_IN_2 = 32'sd1 <<< 23;
-  localparam logic signed [31:0] HOLD_1 = 32'sd16 <<< 24;
-  localparam logic signed [31:0] HOLD_2 = 32'sd4 <<< 24;
-  localparam logic signed [31:0] HOLD_3 = 32'sd1 <<< 24;
-  localparam logic signed [31:0] CONVERGED = 32'sd1 <<< 20;
-  localparam logic signed [32:0] OFFSET_MAX = 33'sd127 <<< 24;
+  localparam logic signed [31:0] STEP_IN_0 = 32'sd8 <<< DELTA_FRAC;
+  localparam logic signed [31:0] STEP_IN_1 = 32'sd2 <<< DELTA_FRAC;
+  localparam logic signed [31:0] STEP_IN_2 = 32'sd1 <<< (DELTA_FRAC - 1);
+  localparam logic signed [31:0] HOLD_1 = 32'sd16 <<< DELTA_FRAC;
+  localparam logic signed [31:0] HOLD_2 = 32'sd4 <<< DELTA_FRAC;
+  localparam logic signed [31:0] HOLD_3 = 32'sd1 <<< DELTA_FRAC;
+  localparam logic signed [31:0] CONVERGED = 32'sd1 <<< (DELTA_FRAC - 4);
+
+  // d in Q12.20 samples
+  localparam logic signed [32:0] OFFSET_MAX = 33'sd2047 <<< OFFSET_FRAC;
+
+  // A search result more than SEED_FAR samples from d may reseed it, once the fine window has
+  // settled on a path that fails the trust test, or after SEED_WAIT results without a settled
+  // fine window
+  localparam logic signed [32:0] SEED_FAR = 33'sd32 <<< OFFSET_FRAC;
+  localparam int SEED_WAIT = 8;
+  localparam int QUIET_W = $clog2(SEED_WAIT);
 
   typedef struct packed {
     logic valid;
@@ -73,8 +84,8 @@ module jdb_align
 
   typedef struct packed {
     logic active;
-    g_t im;
-    g_t re;
+    g_t   im;
+    g_t   re;
   } store_t;
 
   logic running;
@@ -161,18 +172,33 @@ module jdb_align
   logic signed [31:0] pick_delta_r;
   logic pick_ok_r;
   logic converged_r;
+  logic settled_fine_r;
   logic apply_r;
+  logic signed [31:0] update;
   logic signed [32:0] offset_sum;
+
+  // Seed from the previous symbol's path search
+  logic [EPOCH_W-1:0] epoch_r;
+  logic epoch_seen_r;
+  logic new_epoch;
+  logic search_found;
+  search_eps_t search_eps;
+  logic signed [31:0] seed_offset;
+  logic signed [32:0] seed_gap_r;
+  logic seed_far_r;
+  logic [1:0] searches_r;
+  logic [QUIET_W-1:0] quiet_r;
+  logic seed;
 
   assign running = i_state == CH_FILL || i_state == CH_TRACK;
 
   // Input
   always_comb begin
-    ctx_in.valid = i_beat.valid && !i_beat.pad;
+    ctx_in.valid  = i_beat.valid && !i_beat.pad;
     ctx_in.active = i_beat.valid && !i_beat.pad && !i_info.excluded && i_est_valid;
-    ctx_in.first = i_beat.first;
-    ctx_in.last = i_beat.last;
-    ctx_in.mode = i_p2_tag.mode;
+    ctx_in.first  = i_beat.first;
+    ctx_in.last   = i_beat.last;
+    ctx_in.mode   = i_p2_tag.mode;
     if (i_p2_tag.mode == FFT_8K) begin
       ctx_in.f = freq_t'({1'b0, i_beat.index}) - freq_t'(N_MAX / 2);
     end else begin
@@ -213,6 +239,7 @@ module jdb_align
       .ITER   (CORDIC_ITER)
   ) u_rotate (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_valid(ctx_q[CORDIC_AT].valid),
       .i_re   (G_W'(est_q[CORDIC_AT].re)),
       .i_im   (G_W'(est_q[CORDIC_AT].im)),
@@ -240,23 +267,24 @@ module jdb_align
   // it passes. The estimates inside window 1 are kept in a store and replayed for windows 1
   // and 0 once the stream has left window 2, which leaves 3N/8 beats for the N/16 + N/64
   // jobs. The sums are exact integers, so the order of the terms does not change them.
-  assign mid_live = ctx_q[WEIGHT_AT].valid
-                    && in_window(ctx_q[WEIGHT_AT].f, window_t'(MID), ctx_q[WEIGHT_AT].mode);
+  assign mid_live = ctx_q[WEIGHT_AT].valid && in_window(
+      ctx_q[WEIGHT_AT].f, window_t'(MID), ctx_q[WEIGHT_AT].mode
+  );
   assign replay_last = freq_t'((1 << window_log(replay_window_r, replay_mode_r)) - 1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !running) begin
       replay_armed_r <= 1'b0;
-      replay_run_r <= 1'b0;
+      replay_run_r   <= 1'b0;
     end else begin
       if (ctx_q[WEIGHT_AT].valid && ctx_q[WEIGHT_AT].first) begin
         replay_armed_r <= 1'b1;
       end
-      if (replay_armed_r && ctx_q[WEIGHT_AT].valid && !ctx_q[WEIGHT_AT].first
-          && !in_window(ctx_q[WEIGHT_AT].f, window_t'(MID), ctx_q[WEIGHT_AT].mode)
-          && !ctx_q[WEIGHT_AT].f[F_W-1]) begin
+      if (replay_armed_r && ctx_q[WEIGHT_AT].valid && !ctx_q[WEIGHT_AT].first && !in_window(
+              ctx_q[WEIGHT_AT].f, window_t'(MID), ctx_q[WEIGHT_AT].mode
+          ) && !ctx_q[WEIGHT_AT].f[F_W-1]) begin
         replay_armed_r <= 1'b0;
-        replay_run_r <= 1'b1;
+        replay_run_r   <= 1'b1;
       end
       if (replay_run_r && replay_f_r == replay_last && replay_window_r == '0) begin
         replay_run_r <= 1'b0;
@@ -315,8 +343,8 @@ module jdb_align
   );
 
   assign nested_active = job_q[G_AT-WEIGHT_AT].stored ? store_rdata.active : ctx_q[G_AT].active;
-  assign nested_g_re = job_q[G_AT-WEIGHT_AT].stored ? store_rdata.re : g_re;
-  assign nested_g_im = job_q[G_AT-WEIGHT_AT].stored ? store_rdata.im : g_im;
+  assign nested_g_re   = job_q[G_AT-WEIGHT_AT].stored ? store_rdata.re : g_re;
+  assign nested_g_im   = job_q[G_AT-WEIGHT_AT].stored ? store_rdata.im : g_im;
 
   jdb_align_term #(
       .SQUARE(1'b1)
@@ -364,10 +392,10 @@ module jdb_align
     if (ctx_q[ACC_AT-1].valid) begin
       if (ctx_q[ACC_AT-1].first) begin
         energy_r <= ENERGY_W'(est_power_r);
-        count_r <= EST_COUNT_W'(ctx_q[ACC_AT-1].active);
+        count_r  <= EST_COUNT_W'(ctx_q[ACC_AT-1].active);
       end else begin
         energy_r <= energy_r + ENERGY_W'(est_power_r);
-        count_r <= count_r + EST_COUNT_W'(ctx_q[ACC_AT-1].active);
+        count_r  <= count_r + EST_COUNT_W'(ctx_q[ACC_AT-1].active);
       end
     end
   end
@@ -393,7 +421,7 @@ module jdb_align
       solve_start_r <= ctx_q[ACC_AT-1].valid && ctx_q[ACC_AT-1].last && pending_r;
       if (ctx_q[ACC_AT-1].valid && ctx_q[ACC_AT-1].last && pending_r) begin
         sym_ok_r <= 1'b0;
-        live_r <= 1'b1;
+        live_r   <= 1'b1;
       end
       if (apply_r) begin
         pending_r <= 1'b0;
@@ -441,14 +469,50 @@ module jdb_align
       .o_trust  (trust)
   );
 
+  // The first beat of a symbol from a new epoch clears the search, so that nothing from before
+  // a relock can seed d
+  assign new_epoch = ctx_in.valid && ctx_in.first && epoch_seen_r && i_p2_tag.epoch != epoch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !running) begin
+      epoch_seen_r <= 1'b0;
+    end else if (ctx_in.valid && ctx_in.first) begin
+      epoch_seen_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ctx_in.valid && ctx_in.first) begin
+      epoch_r <= i_p2_tag.epoch;
+    end
+  end
+
+  // Path search over the whole prefix, on the estimates as they arrive
+  jdb_align_search u_search (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_run   (running),
+      .i_valid (ctx_in.valid),
+      .i_first (ctx_in.first),
+      .i_active(ctx_in.active),
+      .i_open  (!i_info.excluded),
+      .i_clear (new_epoch),
+      .i_index (i_beat.index),
+      .i_mode  (i_p2_tag.mode),
+      .i_est   (i_est),
+      .o_found (search_found),
+      .o_eps   (search_eps)
+  );
+
   // Each result is compared with its window's limits as it arrives
   always_ff @(posedge i_clk) begin
     if (solve_valid) begin
-      delta_r[solve_window] <= solve_delta;
+      delta_r[solve_window] <= to_offset(solve_delta);
       window_ok_r[solve_window] <= solve_ok;
       fall_r[solve_window] <= !solve_ok || above(solve_delta, hold_limit(solve_window));
-      rise_r[solve_window] <= solve_ok ? !above(solve_delta, step_limit(solve_window))
-                                       : solve_window == '0;
+      rise_r[solve_window] <= solve_ok ? !above(
+          solve_delta, step_limit(solve_window)
+      ) : solve_window == '0;
       settled_r[solve_window] <= solve_ok && !above(solve_delta, CONVERGED);
     end
   end
@@ -474,10 +538,10 @@ module jdb_align
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !running) begin
       decide_r <= 1'b0;
-      apply_r <= 1'b0;
+      apply_r  <= 1'b0;
     end else begin
       decide_r <= solve_valid && solve_window == window_t'(FINE) && live_r;
-      apply_r <= decide_r;
+      apply_r  <= decide_r;
     end
   end
 
@@ -486,10 +550,50 @@ module jdb_align
     pick_delta_r <= delta_r[pick];
     pick_ok_r <= window_ok_r[pick];
     converged_r <= pick == window_t'(FINE) && settled_r[FINE] && trust;
+    settled_fine_r <= pick == window_t'(FINE) && settled_r[FINE];
   end
 
-  // Update and outputs
-  assign offset_sum = 33'(offset_r) + (pick_ok_r ? 33'(pick_delta_r) : 33'sd0);
+  // Distance of the search result from d. Both hold still for the whole symbol before its
+  // update, so the two stages leave them settled long before apply_r.
+  assign seed_offset = 32'(search_eps) <<< OFFSET_FRAC;
+
+  always_ff @(posedge i_clk) begin
+    seed_gap_r <= 33'(seed_offset) - 33'(offset_r);
+    seed_far_r <= seed_gap_r >= SEED_FAR || seed_gap_r <= -SEED_FAR;
+  end
+
+  // Seeding gates. A seed needs a search that started after the last seed or restart, so it
+  // waits for the second symbol start. The quiet count holds the results in a row without a
+  // settled fine window since then.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !running) begin
+      searches_r <= '0;
+      quiet_r <= '0;
+    end else begin
+      if (new_epoch) begin
+        searches_r <= 2'd1;
+      end else if (ctx_in.valid && ctx_in.first && searches_r != 2'd2) begin
+        searches_r <= searches_r + 1'b1;
+      end
+      if (apply_r) begin
+        if (seed) begin
+          searches_r <= '0;
+          quiet_r <= '0;
+        end else if (settled_fine_r) begin
+          quiet_r <= '0;
+        end else if (quiet_r != QUIET_W'(SEED_WAIT - 1)) begin
+          quiet_r <= quiet_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Update, or a seed to the search result when it lies far from d and the fine window has
+  // either settled on a path that fails the trust test or not settled for SEED_WAIT results
+  assign update = pick_ok_r ? pick_delta_r : '0;
+  assign offset_sum = 33'(offset_r) + 33'(update);
+  assign seed = search_found && seed_far_r && searches_r == 2'd2
+                && (settled_fine_r ? !converged_r : quiet_r == QUIET_W'(SEED_WAIT - 1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !running) begin
@@ -501,7 +605,13 @@ module jdb_align
       o_stage <= '0;
     end else begin
       o_valid <= apply_r;
-      if (apply_r) begin
+      if (apply_r && seed) begin
+        offset_r <= seed_offset;
+        stage_r <= '0;
+        o_stage <= stage_code('0);
+        o_symbol <= symbol_r;
+        o_ok <= 1'b0;
+      end else if (apply_r) begin
         if (offset_sum > OFFSET_MAX) begin
           offset_r <= 32'(OFFSET_MAX);
         end else if (offset_sum < -OFFSET_MAX) begin
@@ -523,6 +633,13 @@ module jdb_align
 
   assign o_offset = offset_r;
 
+  // Window residual from Q8.24 to the offset format, rounded
+  function automatic logic signed [31:0] to_offset(input logic signed [31:0] delta);
+    logic signed [32:0] rounded;
+    rounded = 33'(delta) + (33'sd1 <<< (DELTA_FRAC - OFFSET_FRAC - 1));
+    return 32'(rounded >>> (DELTA_FRAC - OFFSET_FRAC));
+  endfunction
+
   function automatic acc_t term_to_acc(input term_t term);
     return acc_t'(term);
   endfunction
@@ -533,9 +650,9 @@ module jdb_align
     sums.a_im = term_to_acc(terms.a_im);
     sums.b_re = term_to_acc(terms.b_re);
     sums.b_im = term_to_acc(terms.b_im);
-    sums.s0 = moment_t'({1'b0, terms.s0});
-    sums.s1 = moment_t'(terms.s1);
-    sums.s2 = moment_t'({1'b0, terms.s2});
+    sums.s0   = moment_t'({1'b0, terms.s0});
+    sums.s1   = moment_t'(terms.s1);
+    sums.s2   = moment_t'({1'b0, terms.s2});
     return sums;
   endfunction
 
@@ -641,6 +758,17 @@ module jdb_align
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    ctx_q[ACC_AT-1].valid && ctx_q[ACC_AT-1].last
                    |-> !replay_run_r && !jobs_in_flight);
+
+  // The seed reads a distance formed two cycles before from d and the search result
+  a_seed_offset_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !running) apply_r |-> $past(
+      offset_r, 2
+  ) == offset_r);
+
+  a_seed_search_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !running) apply_r |-> $past(
+      search_eps, 2
+  ) == search_eps);
 `endif
 
 endmodule

@@ -4,7 +4,9 @@
 // reset stays on offer, unchanged, until it is taken.
 module jdb_out
   import jdb_pkg::*;
-(
+#(
+    localparam int TDATA_W = 64
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_chan_rst_n,
@@ -13,7 +15,7 @@ module jdb_out
     output logic o_space_ok,
     output logic o_axis_tvalid,
     input logic i_axis_tready,
-    output logic [63:0] o_axis_tdata,
+    output logic [TDATA_W-1:0] o_axis_tdata,
     output logic o_axis_tlast,
     output logic [15:0] o_axis_tuser,
     output logic o_symbol_out
@@ -25,6 +27,7 @@ module jdb_out
   localparam int SKID_DEPTH = 4;
   localparam int SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
   localparam int SPACE_MIN = P2_PIPE_MAX + 1;
+  localparam int TDATA_PAD_W = TDATA_W - ($bits(eq_beat_t) - SYM_W - 1);
 
   logic fifo_rst_n;
   logic [PTR_W-1:0] wr_ptr_r;
@@ -125,7 +128,7 @@ module jdb_out
   always_ff @(posedge i_clk) begin
     if (load) begin
       o_axis_tdata <= {
-        9'd0,
+        TDATA_PAD_W'(0),
         skid_beat.kind,
         skid_beat.index,
         skid_beat.reliability,
@@ -168,8 +171,37 @@ module jdb_out
   a_load_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> owed_r != '0);
 
-  a_no_load_in_chan_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_chan_rst_n |-> !load);
+  // The beats of a symbol leave together, unless a channel reset cuts the symbol short.
+  // A beat loaded before a channel reset may still be taken after it, and it then
+  // opens no symbol.
+  logic cut_r;
+  logic mid_symbol_r;
+  logic [15:0] mid_tuser_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cut_r <= 1'b0;
+      mid_symbol_r <= 1'b0;
+    end else begin
+      if (!i_chan_rst_n) begin
+        cut_r <= 1'b1;
+      end else if (load) begin
+        cut_r <= 1'b0;
+      end
+      if (!i_chan_rst_n) begin
+        mid_symbol_r <= 1'b0;
+      end else if (accept) begin
+        mid_symbol_r <= !o_axis_tlast && !cut_r;
+      end
+    end
+    if (accept) begin
+      mid_tuser_r <= o_axis_tuser;
+    end
+  end
+
+  a_symbol_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_axis_tvalid && mid_symbol_r |-> o_axis_tuser == mid_tuser_r);
 `endif
 
 endmodule

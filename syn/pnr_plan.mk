@@ -53,10 +53,11 @@ PNR_SHELL_jdb_chest = jdb_chest_update jdb_chest_coef jdb_chest_smooth
 PNR_PARTS_jdb_chest = jdb_chest_update jdb_chest_coef jdb_chest jdb_chest_smooth
 
 # The discriminator's rotator, solve, two window engines (the fine one plain, the nested one
-# squared) and trust test, each alone
-PNR_SHELL_jdb_align = jdb_cordic_rot jdb_align_solve jdb_align_term jdb_align_trust
+# squared), trust test and path search, each alone
+PNR_SHELL_jdb_align = jdb_cordic_rot jdb_align_solve jdb_align_term jdb_align_trust \
+  jdb_align_search
 PNR_PARTS_jdb_align = jdb_cordic_rot_align jdb_align_solve jdb_align_term_fine \
-  jdb_align_term_nested jdb_align_trust jdb_align
+  jdb_align_term_nested jdb_align_trust jdb_align_search jdb_align
 PNR_MODULE_jdb_cordic_rot_align = jdb_cordic_rot
 PNR_PARAMS_jdb_cordic_rot_align = WIDTH 19
 PNR_MODULE_jdb_align_term_fine = jdb_align_term
@@ -85,8 +86,3 @@ $(foreach stage,1 2 3,\
   $(eval PNR_MODULE_jdb_fft_stage_$(stage)_logic = jdb_fft_stage)\
   $(eval PNR_PARAMS_jdb_fft_stage_$(stage)_logic = STAGE $(stage))\
   $(eval PNR_SHELL_jdb_fft_stage_$(stage)_logic = jdb_fft_delay))
-
-# Second attempts with a wider hold margin than the configuration's 20 ps, for layouts whose
-# output ports lost more than that between global and detailed route (jdb_half_phase: -4.9 ps
-# at BC on an o_half bit, which already ran through six hold buffers)
-PNR_HOLD_MARGIN_jdb_half_phase = 40
