@@ -1051,7 +1051,7 @@ The netlist of the whole design from ``make synth`` has targets of its own. ``GA
    * - ``make gate-x GATE_STAGE=route``
      - routed: ``jdb_out``, ``jdb_fft_inbuf_logic``, ``jdb_half_phase``, ``jdb_reorder_logic``, ``jdb_fft_stage0_logic``, ``jdb_fft_stage_1_logic``, ``jdb_regs``, ``jdb_fft_stage_2_logic``, ``jdb_fft_stage_3_logic``, ``jdb_acq_run``, ``jdb_fft_stage_4``
      - e179579
-     - every control output known in each of 15 routed netlists (1 to 18 control bits over 33 cycles), the enables of the cut-out RAMs included
+     - every control output known in each of 16 routed netlists (1 to 18 control bits over 33 cycles), the enables of the cut-out RAMs included
    * - ``make gate-top-x``
      - whole small build, synthesized
      - 770276d
