@@ -1077,7 +1077,7 @@ The X check first counted ``o_axis_tlast`` of ``jdb_out`` as control and failed,
 
 The routed netlists of e179579 are those of the layouts that have reached detailed route on that RTL, whole units and the parts of split ones. Some layouts ran more than once under later layout settings of the plan, with the same RTL, and each routed netlist was checked. Every one passes ``make gate-x GATE_STAGE=route``. In the RAM-less layouts the enable and write enable of each cut-out RAM are outputs of the netlist and are checked as control. The routed netlists of ``jdb_chan_ctrl``, ``jdb_fft_sched`` and ``jdb_window`` from the earlier runs were lost with their machine, and those units have not been laid out again on e179579.
 
-The whole netlist of the small build of e179579 (``1_2_yosys.v`` of ``make synth``, 725,011 cells, 70,662 flops and 58 macros) leaves reset with every control output known, but it has not run in a top-level test. Two runs of ``make gate-top-dv`` on it held a steady 6.8 GB during verilation, well below what the shared machine could give it, and had written no C++ when they ended. The first was stopped by hand after 22 minutes to free the memory for ``make gate-top-x``, and the second was ended by a signal from outside the target after 21 minutes. The same target on the 770276d netlist stopped after 19 and 30 minutes at 7.2 GB. For scale, the netlist of ``jdb_halfband`` alone (about 52,000 cells) verilates with the same flags in 143 s at 1.1 GB, and ``--flatten`` gives the same figures. So the flat build is limited by time here, not by memory, and we do not know how long its verilation and C++ compile would take. The RTL build of e179579 passes ``e2e_4k_cp192`` with 448,320 beats and digest 183bf8cd7f8639b1, which a finished gate build must match.
+The whole netlist of the small build of e179579 (``1_2_yosys.v`` of ``make synth``, 725,011 cells, 70,662 flops and 58 macros) leaves reset with every control output known, but it has not run in a top-level test. Two runs of ``make gate-top-dv`` on it held a steady 6.8 GB during verilation, well below what the shared machine could give it, and had written no C++ when they ended. The first was stopped by hand after 22 minutes to free the memory for ``make gate-top-x``, and the second was ended by a signal from outside the target after 21 minutes. An attempt before them was stopped by a memory guard after 76 s, when the machine's available memory fell to 1.1 GB beside the floorplan of ``make synth``. The same target on the 770276d netlist stopped after 19 and 30 minutes at 7.2 GB. For scale, the netlist of ``jdb_halfband`` alone (about 52,000 cells) verilates with the same flags in 143 s at 1.1 GB, and ``--flatten`` gives the same figures. So the flat build is limited by time here, not by memory, and we do not know how long its verilation and C++ compile would take. The RTL build of e179579 passes ``e2e_4k_cp192`` with 448,320 beats and digest 183bf8cd7f8639b1, which a finished gate build must match.
 
 ``make gate-units-dv`` at first failed to build on e179579, because it synthesized each unit with the layout plan's cut-outs, so the netlists of ``jdb_align``, ``jdb_chest`` and the other split units lacked their submodules and had the cut-out pins as ports. It now synthesizes every unit whole. The first pass over all 20 units took 37 minutes, and the 7 split units were then synthesized again whole (``jdb_fft`` alone in 17 minutes). ``jdb_chest`` and ``jdb_align`` were stopped after about 15 minutes of synthesis to leave the machine to the layouts, so the top-level test with all 20 netlists has not been run on e179579.
 
