@@ -753,13 +753,15 @@ Layout
 
 The layout plan (``syn/pnr_plan.mk``, listed per unit in the README) puts every cell of the design in exactly one layout. A unit below about 40,000 cells in ``make unit-timing`` is laid out whole. A larger unit is laid out by parts: each submodule named in its ``PNR_SHELL_<unit>`` alone, and the unit's own logic as a shell, in which those submodules are black boxes whose pins become ports (``syn/pnr_shell.tcl``). For example, ``jdb_acq`` is laid out as ``jdb_acq_corr``, ``jdb_acq_metric``, ``jdb_acq_refine``, ``jdb_acq_report``, two layouts of ``jdb_acq_run`` (``LAG`` of 4,096 and 8,192, as its two instances) and a shell of 1,010 cells. A layout takes the parameters of its instance (``PNR_PARAMS_<layout>``), and a module with two differently parameterized instances gets a second layout name (``PNR_MODULE_<layout>``). ``jdb_halfband`` has neither submodules nor a size parameter, so it stays whole at 51,949 cells. ``jdb_rx_top`` has no cells of its own. The shell of ``jdb_channel`` holds its own logic (about 570 cells) and a buffer on each of the 7,416 net bits that run between two of its units, as does any shell for the nets between its cut-out submodules. The cells of each module with the hierarchy kept come from ``syn/unit_hier.sh``. No optimization crosses a module boundary there, so a unit's parts add up to more than its flat count (80,240 against 59,647 for ``jdb_acq``).
 
-Five settings differ from a plain run of the flow:
+Seven settings differ from a plain run of the flow:
 
 * Die size. The flow sizes the die from the cell area at 40% utilization, which leaves too little edge for the ports of the small control units (``jdb_chan_ctrl`` has 543 port bits, mostly map table entries) and too little height for a ``fakeram7_2048x39`` macro (166.6 µm) in a small unit. ``syn/pnr_summary.py`` lowers the utilization until the core edge needs no more than six pins per micron and the macros fit in rows with their halos and a tenth to spare, for example to 5.2% for ``jdb_chan_ctrl`` and 37.8% for ``jdb_reorder``.
 * Macro halo. The configuration keeps the 2 µm halo, but a layout with ``fakeram7_2048x39`` macros takes 5 µm, for the macro placement described below.
 * Port delays. Every port of a unit faces a flop of another unit, which in the whole design hangs on the same balanced clock tree as the unit's own flops and macros. The constraints therefore add the tree's latency to all four port delays, so a unit is neither charged for it on the hold side of its inputs nor credited with it on the setup side of its outputs alone. The figure is the earliest flop clock of the tree that CTS built for ``jdb_reorder`` at BC (244 ps, below), rounded down to 240 ps, and it is used at WC as well, where the tree is about 160 ps later. The early figure is the safe one for hold on both sides, and the setup slack at the ports is several times that difference. An earlier set counted the 240 ps on the input minimum only, and before that every delay came from an ideal clock, which asked for hold buffers on nearly every input path of a unit with macros.
 * Hold buffer budget. ``syn/pnr_hold.tcl`` raises the resizer's hold buffer budget to 100% of the instances before CTS and global route, because the skew between the flops and the macro clock pins of one unit can still need many buffers.
-* Hold margin. The flow repairs hold against wire estimates and by default with no margin. The first run of ``jdb_pilot_lock`` routed cleanly but missed hold at BC by 3.4 ps (0.1 ps with the BC libraries alone), on the path from the flop ``add_class_r[5]`` of ``jdb_lock_sp`` to the write address of a ``fakeregfile_128x64`` macro, whose hold time is 50 ps. The register drives the macro's write address directly, as a RAM write port should be driven, so the fix belongs to the flow, and ``syn/config.mk`` sets ``HOLD_SLACK_MARGIN`` to 20 ps.
+* Hold margin. The flow repairs hold against wire estimates and by default with no margin. The first run of ``jdb_pilot_lock`` routed cleanly but missed hold at BC by 3.4 ps (0.1 ps with the BC libraries alone), on the path from the flop ``add_class_r[5]`` of ``jdb_lock_sp`` to the write address of a ``fakeregfile_128x64`` macro, whose hold time is 50 ps. The register drives the macro's write address directly, as a RAM write port should be driven, so the fix belongs to the flow. With the 240 ps on the output minimum, an output port needs about 120 ps of hold buffers in a unit whose own tree is short, and the routed wires took back up to 25 ps of a 20 ps margin (``jdb_half_phase`` -4.9 ps, ``jdb_fft_inbuf_logic`` -6.2 ps and ``jdb_regs`` -2.3 ps at BC). ``syn/config.mk`` now sets ``HOLD_SLACK_MARGIN`` to 40 ps.
+* Shell clock pins. In a shell the flow's port buffering put a buffer on the clock pin of each cut-out submodule, which had become an output port, and CTS then found the clock net already buffered and built no tree (flops of ``jdb_fft_inbuf_logic`` clocked from 94 to 426 ps, hold -282 ps). ``syn/pnr_shell.tcl`` leaves those clock pins unconnected, since in the whole design the submodule hangs on the same tree.
+* Units with deep RAM macros. With ``fakeram7_2048x39`` macros in the layout, the detailed router of ``jdb_reorder`` grew by about 0.6 GB a minute in its first pass and passed 10 GB at a fifth of it, twice (below). These units are laid out without the macros (``PNR_DEEP_LOGIC`` in the plan): the RAM wrapper, or the FFT's delay line around it, is cut out to ports like a submodule of a shell. Nearly every RAM output bit then needs hold buffers for the output minimum, about two per bit, and at 40% the detailed placer could not fit them beside the pins, so these layouts get a die at 20%. The wrappers' own cells (bank decode, read-data hold and the multiplexers around the macros) are then in no layout, so the units with deep RAM macros still have no routed result as a whole (Known issues).
 
 After route, ``syn/pnr_report.tcl`` extracts the wires with OpenRCX, counts the cells, macros and signal nets that have no wire, reports the clock insertion delay at both corners, and reads the worst setup and hold slack at the WC (slow) and BC (fast) corners together, as the flow sets them up. With both corners loaded, OpenSTA warns that the XOR, XNOR and half-adder arcs of the fast library do not match those of the slow one, so ``syn/pnr_corner.tcl`` times each corner again with only its own libraries. Each slack in the table is the worse of the two runs. The violation count is read from the router's log and must equal the number of entries in its DRC report. A layout fails on an unrouted net, a router violation, a negative slack, or a report line that is missing or cannot be parsed, and ``make pnr`` then fails.
 
