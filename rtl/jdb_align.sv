@@ -92,8 +92,8 @@ module jdb_align
 
   // Beat context, carried beside the rotation
   ctx_t ctx_in;
-  ctx_t [ACC_AT-1:1] ctx_q;
-  iq18_t [CORDIC_AT:1] est_q;
+  ctx_t [ACC_AT-1:1] ctx_r;
+  iq18_t [CORDIC_AT:1] est_r;
 
   // Rotation by exp(-j 2 pi f d / N)
   logic signed [31:0] offset_r;
@@ -121,7 +121,7 @@ module jdb_align
   fft_mode_e replay_mode_r;
   freq_t replay_last;
   job_t job;
-  job_t [TERMS_AT-WEIGHT_AT:1] job_q;
+  job_t [TERMS_AT-WEIGHT_AT:1] job_r;
   freq_t job_f;
   logic [3:0] job_log;
   logic store_we;
@@ -208,14 +208,14 @@ module jdb_align
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ctx_q <= '0;
+      ctx_r <= '0;
     end else begin
-      ctx_q <= {ctx_q[ACC_AT-2:1], ctx_in};
+      ctx_r <= {ctx_r[ACC_AT-2:1], ctx_in};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    est_q <= {est_q[CORDIC_AT-1:1], i_est};
+    est_r <= {est_r[CORDIC_AT-1:1], i_est};
   end
 
   // Rotation angle -f d / N in turns, rounded to 18 bits. The low bits of d move the angle
@@ -223,14 +223,14 @@ module jdb_align
   assign offset_top = offset_r[31:PHASE_DROP];
 
   always_ff @(posedge i_clk) begin
-    phase_prod_r <= PHASE_W'(ctx_q[1].f) * PHASE_W'(offset_top);
+    phase_prod_r <= PHASE_W'(ctx_r[1].f) * PHASE_W'(offset_top);
   end
 
   assign angle_8k = phase_prod_r[31:14] + ANGLE_W'(phase_prod_r[13]);
   assign angle_4k = phase_prod_r[30:13] + ANGLE_W'(phase_prod_r[12]);
 
   always_ff @(posedge i_clk) begin
-    angle_r <= (ctx_q[2].mode == FFT_8K) ? -angle_8k : -angle_4k;
+    angle_r <= (ctx_r[2].mode == FFT_8K) ? -angle_8k : -angle_4k;
   end
 
   jdb_cordic_rot #(
@@ -240,9 +240,9 @@ module jdb_align
   ) u_rotate (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(ctx_q[CORDIC_AT].valid),
-      .i_re   (G_W'(est_q[CORDIC_AT].re)),
-      .i_im   (G_W'(est_q[CORDIC_AT].im)),
+      .i_valid(ctx_r[CORDIC_AT].valid),
+      .i_re   (G_W'(est_r[CORDIC_AT].re)),
+      .i_im   (G_W'(est_r[CORDIC_AT].im)),
       .i_angle(angle_r),
       .o_valid(rot_valid),
       .o_re   (g_re),
@@ -255,9 +255,9 @@ module jdb_align
   ) u_fine (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_f       (ctx_q[WEIGHT_AT].f),
-      .i_log_half(window_log(window_t'(FINE), ctx_q[WEIGHT_AT].mode)),
-      .i_active  (ctx_q[G_AT].active),
+      .i_f       (ctx_r[WEIGHT_AT].f),
+      .i_log_half(window_log(window_t'(FINE), ctx_r[WEIGHT_AT].mode)),
+      .i_active  (ctx_r[G_AT].active),
       .i_g_re    (g_re),
       .i_g_im    (g_im),
       .o_terms   (fine_terms)
@@ -267,8 +267,8 @@ module jdb_align
   // it passes. The estimates inside window 1 are kept in a store and replayed for windows 1
   // and 0 once the stream has left window 2, which leaves 3N/8 beats for the N/16 + N/64
   // jobs. The sums are exact integers, so the order of the terms does not change them.
-  assign mid_live = ctx_q[WEIGHT_AT].valid && in_window(
-      ctx_q[WEIGHT_AT].f, window_t'(MID), ctx_q[WEIGHT_AT].mode
+  assign mid_live = ctx_r[WEIGHT_AT].valid && in_window(
+      ctx_r[WEIGHT_AT].f, window_t'(MID), ctx_r[WEIGHT_AT].mode
   );
   assign replay_last = freq_t'((1 << window_log(replay_window_r, replay_mode_r)) - 1);
 
@@ -277,12 +277,12 @@ module jdb_align
       replay_armed_r <= 1'b0;
       replay_run_r   <= 1'b0;
     end else begin
-      if (ctx_q[WEIGHT_AT].valid && ctx_q[WEIGHT_AT].first) begin
+      if (ctx_r[WEIGHT_AT].valid && ctx_r[WEIGHT_AT].first) begin
         replay_armed_r <= 1'b1;
       end
-      if (replay_armed_r && ctx_q[WEIGHT_AT].valid && !ctx_q[WEIGHT_AT].first && !in_window(
-              ctx_q[WEIGHT_AT].f, window_t'(MID), ctx_q[WEIGHT_AT].mode
-          ) && !ctx_q[WEIGHT_AT].f[F_W-1]) begin
+      if (replay_armed_r && ctx_r[WEIGHT_AT].valid && !ctx_r[WEIGHT_AT].first && !in_window(
+              ctx_r[WEIGHT_AT].f, window_t'(MID), ctx_r[WEIGHT_AT].mode
+          ) && !ctx_r[WEIGHT_AT].f[F_W-1]) begin
         replay_armed_r <= 1'b0;
         replay_run_r   <= 1'b1;
       end
@@ -293,12 +293,12 @@ module jdb_align
   end
 
   always_ff @(posedge i_clk) begin
-    if (ctx_q[WEIGHT_AT].valid && ctx_q[WEIGHT_AT].first) begin
-      replay_mode_r <= ctx_q[WEIGHT_AT].mode;
+    if (ctx_r[WEIGHT_AT].valid && ctx_r[WEIGHT_AT].first) begin
+      replay_mode_r <= ctx_r[WEIGHT_AT].mode;
     end
     if (!replay_run_r) begin
       replay_window_r <= window_t'(1);
-      replay_f_r <= -freq_t'((1 << window_log(window_t'(1), ctx_q[WEIGHT_AT].mode)) - 1);
+      replay_f_r <= -freq_t'((1 << window_log(window_t'(1), ctx_r[WEIGHT_AT].mode)) - 1);
     end else if (replay_f_r == replay_last) begin
       replay_window_r <= '0;
       replay_f_r <= -freq_t'((1 << window_log(window_t'(0), replay_mode_r)) - 1);
@@ -311,23 +311,23 @@ module jdb_align
     job.valid = mid_live || replay_run_r;
     job.stored = !mid_live;
     job.window = mid_live ? window_t'(MID) : replay_window_r;
-    job_f = mid_live ? ctx_q[WEIGHT_AT].f : replay_f_r;
+    job_f = mid_live ? ctx_r[WEIGHT_AT].f : replay_f_r;
     job.addr = store_addr(job_f, replay_mode_r);
-    job_log = window_log(job.window, mid_live ? ctx_q[WEIGHT_AT].mode : replay_mode_r);
+    job_log = window_log(job.window, mid_live ? ctx_r[WEIGHT_AT].mode : replay_mode_r);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      job_q <= '0;
+      job_r <= '0;
     end else begin
-      job_q <= {job_q[TERMS_AT-WEIGHT_AT-1:1], job};
+      job_r <= {job_r[TERMS_AT-WEIGHT_AT-1:1], job};
     end
   end
 
   // Store of the rotated estimates inside window 1
-  assign store_we = ctx_q[G_AT].valid && in_window(ctx_q[G_AT].f, window_t'(1), ctx_q[G_AT].mode);
-  assign store_waddr = store_addr(ctx_q[G_AT].f, ctx_q[G_AT].mode);
-  assign store_wdata = '{active: ctx_q[G_AT].active, im: g_im, re: g_re};
+  assign store_we = ctx_r[G_AT].valid && in_window(ctx_r[G_AT].f, window_t'(1), ctx_r[G_AT].mode);
+  assign store_waddr = store_addr(ctx_r[G_AT].f, ctx_r[G_AT].mode);
+  assign store_wdata = '{active: ctx_r[G_AT].active, im: g_im, re: g_re};
 
   jdb_rf_1r1w #(
       .WIDTH(STORE_W),
@@ -337,14 +337,14 @@ module jdb_align
       .i_we   (store_we),
       .i_waddr(store_waddr),
       .i_wdata(store_wdata),
-      .i_re   (job_q[READ_AT].valid && job_q[READ_AT].stored),
-      .i_raddr(job_q[READ_AT].addr),
+      .i_re   (job_r[READ_AT].valid && job_r[READ_AT].stored),
+      .i_raddr(job_r[READ_AT].addr),
       .o_rdata(store_rdata)
   );
 
-  assign nested_active = job_q[G_AT-WEIGHT_AT].stored ? store_rdata.active : ctx_q[G_AT].active;
-  assign nested_g_re   = job_q[G_AT-WEIGHT_AT].stored ? store_rdata.re : g_re;
-  assign nested_g_im   = job_q[G_AT-WEIGHT_AT].stored ? store_rdata.im : g_im;
+  assign nested_active = job_r[G_AT-WEIGHT_AT].stored ? store_rdata.active : ctx_r[G_AT].active;
+  assign nested_g_re   = job_r[G_AT-WEIGHT_AT].stored ? store_rdata.re : g_re;
+  assign nested_g_im   = job_r[G_AT-WEIGHT_AT].stored ? store_rdata.im : g_im;
 
   jdb_align_term #(
       .SQUARE(1'b1)
@@ -361,18 +361,18 @@ module jdb_align
 
   // Sums, cleared or loaded by the first beat of a symbol
   always_ff @(posedge i_clk) begin
-    if (ctx_q[ACC_AT-1].valid && ctx_q[ACC_AT-1].first) begin
+    if (ctx_r[ACC_AT-1].valid && ctx_r[ACC_AT-1].first) begin
       sums_r[FINE] <= widen(fine_terms);
       for (int w = 0; w < FINE; w++) begin
         sums_r[w] <= '0;
       end
     end else begin
-      if (ctx_q[ACC_AT-1].valid) begin
+      if (ctx_r[ACC_AT-1].valid) begin
         sums_r[FINE] <= add(sums_r[FINE], fine_terms);
       end
-      if (job_q[TERMS_AT-WEIGHT_AT].valid) begin
-        sums_r[job_q[TERMS_AT-WEIGHT_AT].window] <=
-            add(sums_r[job_q[TERMS_AT-WEIGHT_AT].window], nested_terms);
+      if (job_r[TERMS_AT-WEIGHT_AT].valid) begin
+        sums_r[job_r[TERMS_AT-WEIGHT_AT].window] <=
+            add(sums_r[job_r[TERMS_AT-WEIGHT_AT].window], nested_terms);
       end
     end
   end
@@ -381,7 +381,7 @@ module jdb_align
   always_ff @(posedge i_clk) begin
     square_re_r <= SQUARE_W'(g_re) * SQUARE_W'(g_re);
     square_im_r <= SQUARE_W'(g_im) * SQUARE_W'(g_im);
-    if (ctx_q[G_AT+1].active) begin
+    if (ctx_r[G_AT+1].active) begin
       est_power_r <= (SQUARE_W + 1)'(square_re_r) + (SQUARE_W + 1)'(square_im_r);
     end else begin
       est_power_r <= '0;
@@ -389,13 +389,13 @@ module jdb_align
   end
 
   always_ff @(posedge i_clk) begin
-    if (ctx_q[ACC_AT-1].valid) begin
-      if (ctx_q[ACC_AT-1].first) begin
+    if (ctx_r[ACC_AT-1].valid) begin
+      if (ctx_r[ACC_AT-1].first) begin
         energy_r <= ENERGY_W'(est_power_r);
-        count_r  <= EST_COUNT_W'(ctx_q[ACC_AT-1].active);
+        count_r  <= EST_COUNT_W'(ctx_r[ACC_AT-1].active);
       end else begin
         energy_r <= energy_r + ENERGY_W'(est_power_r);
-        count_r  <= count_r + EST_COUNT_W'(ctx_q[ACC_AT-1].active);
+        count_r  <= count_r + EST_COUNT_W'(ctx_r[ACC_AT-1].active);
       end
     end
   end
@@ -418,8 +418,8 @@ module jdb_align
       if (ctx_in.valid && ctx_in.last && (sym_ok_r || ctx_in.first)) begin
         pending_r <= 1'b1;
       end
-      solve_start_r <= ctx_q[ACC_AT-1].valid && ctx_q[ACC_AT-1].last && pending_r;
-      if (ctx_q[ACC_AT-1].valid && ctx_q[ACC_AT-1].last && pending_r) begin
+      solve_start_r <= ctx_r[ACC_AT-1].valid && ctx_r[ACC_AT-1].last && pending_r;
+      if (ctx_r[ACC_AT-1].valid && ctx_r[ACC_AT-1].last && pending_r) begin
         sym_ok_r <= 1'b0;
         live_r   <= 1'b1;
       end
@@ -434,8 +434,8 @@ module jdb_align
     if (ctx_in.valid && ctx_in.last) begin
       symbol_r <= i_p2_tag.symbol;
     end
-    if (ctx_q[ACC_AT-1].valid && ctx_q[ACC_AT-1].last) begin
-      solve_mode_r <= ctx_q[ACC_AT-1].mode;
+    if (ctx_r[ACC_AT-1].valid && ctx_r[ACC_AT-1].last) begin
+      solve_mode_r <= ctx_r[ACC_AT-1].mode;
     end
   end
 
@@ -726,14 +726,14 @@ module jdb_align
                    ctx_in.valid && ctx_in.first |-> i_beat.index == '0);
 
   a_rotation_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctx_q[G_AT].valid |-> rot_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctx_r[G_AT].valid |-> rot_valid);
 
   logic jobs_in_flight;
 
   always_comb begin
     jobs_in_flight = 1'b0;
     for (int i = 1; i <= TERMS_AT - WEIGHT_AT; i++) begin
-      jobs_in_flight |= job_q[i].valid;
+      jobs_in_flight |= job_r[i].valid;
     end
   end
 
@@ -756,7 +756,7 @@ module jdb_align
   // The nested sums must be complete when the solve reads them
   a_replay_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   ctx_q[ACC_AT-1].valid && ctx_q[ACC_AT-1].last
+                   ctx_r[ACC_AT-1].valid && ctx_r[ACC_AT-1].last
                    |-> !replay_run_r && !jobs_in_flight);
 
   // The seed reads a distance formed two cycles before from d and the search result

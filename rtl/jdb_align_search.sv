@@ -153,7 +153,7 @@ module jdb_align_search
   logic [SEARCH_POINT_W-1:0] replay_point_r;
   job_t job_r;
   lane_ctl_t issue;
-  lane_ctl_t [4:1] lane_q;
+  lane_ctl_t [4:1] lane_r;
   cpoint_t store_rdata;
   cpoint_t point_q_r;
 
@@ -175,7 +175,7 @@ module jdb_align_search
   logic [SEARCH_REPLAY_W-1:0] burst_replay_r;
   job_t burst_job_r;
   power_ctl_t burst;
-  power_ctl_t [3:1] power_q;
+  power_ctl_t [3:1] power_pipe_r;
   x_t pick_re;
   x_t pick_im;
   logic [POWER_W-1:0] square_re_r;
@@ -433,9 +433,9 @@ module jdb_align_search
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
-      lane_q <= '0;
+      lane_r <= '0;
     end else begin
-      lane_q <= {lane_q[3:1], issue};
+      lane_r <= {lane_r[3:1], issue};
     end
   end
 
@@ -470,7 +470,7 @@ module jdb_align_search
 
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < SEARCH_LANES; l++) begin
-      if (lane_q[3].first) begin
+      if (lane_r[3].first) begin
         acc_re_r[l] <= lane_t'(prod_rc_r[l]) + lane_t'(prod_is_r[l]);
         acc_im_r[l] <= lane_t'(prod_ic_r[l]) - lane_t'(prod_rs_r[l]);
       end else begin
@@ -481,13 +481,13 @@ module jdb_align_search
   end
 
   always_ff @(posedge i_clk) begin
-    if (lane_q[4].valid && lane_q[4].last) begin
+    if (lane_r[4].valid && lane_r[4].last) begin
       for (int l = 0; l < SEARCH_LANES; l++) begin
         hold_r[l].re <= x_t'(acc_re_r[l] >>> X_SHIFT);
         hold_r[l].im <= x_t'(acc_im_r[l] >>> X_SHIFT);
       end
-      burst_replay_r <= lane_q[4].replay;
-      burst_job_r <= lane_q[4].job;
+      burst_replay_r <= lane_r[4].replay;
+      burst_job_r <= lane_r[4].job;
     end
   end
 
@@ -496,7 +496,7 @@ module jdb_align_search
     if (!i_rst_n || !i_run) begin
       burst_busy_r <= 1'b0;
       burst_lane_r <= '0;
-    end else if (lane_q[4].valid && lane_q[4].last) begin
+    end else if (lane_r[4].valid && lane_r[4].last) begin
       burst_busy_r <= 1'b1;
       burst_lane_r <= '0;
     end else if (burst_busy_r) begin
@@ -515,9 +515,9 @@ module jdb_align_search
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
-      power_q <= '0;
+      power_pipe_r <= '0;
     end else begin
-      power_q <= {power_q[2:1], burst};
+      power_pipe_r <= {power_pipe_r[2:1], burst};
     end
   end
 
@@ -525,8 +525,8 @@ module jdb_align_search
     square_re_r <= POWER_W'((2 * X_W)'(pick_re) * (2 * X_W)'(pick_re));
     square_im_r <= POWER_W'((2 * X_W)'(pick_im) * (2 * X_W)'(pick_im));
     power_r <= square_re_r + square_im_r;
-    base_r <= power_q[1].job.fresh ? '0 : p_rdata;
-    new_r <= base_r + (power_q[2].job.qualified ? P_W'(power_r) : '0);
+    base_r <= power_pipe_r[1].job.fresh ? '0 : p_rdata;
+    new_r <= base_r + (power_pipe_r[2].job.qualified ? P_W'(power_r) : '0);
   end
 
   // A run that does not qualify leaves the sums alone, except that the last run of a symbol
@@ -536,8 +536,9 @@ module jdb_align_search
       .DEPTH(SEARCH_CANDIDATES)
   ) u_powers (
       .i_clk  (i_clk),
-      .i_we   (power_q[3].valid && (power_q[3].job.qualified || power_q[3].job.last)),
-      .i_waddr(power_q[3].candidate),
+      .i_we   (power_pipe_r[3].valid
+               && (power_pipe_r[3].job.qualified || power_pipe_r[3].job.last)),
+      .i_waddr(power_pipe_r[3].candidate),
       .i_wdata(new_r),
       .i_re   (burst.valid),
       .i_raddr(burst.candidate),
@@ -547,15 +548,15 @@ module jdb_align_search
   // Peak and total of the last run's sums. Candidates arrive nearest to zero first, so a
   // later equal power does not take the peak.
   always_ff @(posedge i_clk) begin
-    if (power_q[3].valid && power_q[3].job.last) begin
-      if (power_q[3].candidate == '0) begin
+    if (power_pipe_r[3].valid && power_pipe_r[3].job.last) begin
+      if (power_pipe_r[3].candidate == '0) begin
         peak_r <= new_r;
         peak_at_r <= '0;
         total_r <= TOTAL_W'(new_r);
       end else begin
         if (new_r > peak_r) begin
           peak_r <= new_r;
-          peak_at_r <= power_q[3].candidate;
+          peak_at_r <= power_pipe_r[3].candidate;
         end
         total_r <= total_r + TOTAL_W'(new_r);
       end
@@ -567,18 +568,19 @@ module jdb_align_search
       finish_r <= 1'b0;
       done_r   <= 1'b0;
     end else begin
-      finish_r <= power_q[3].valid && power_q[3].job.last && power_q[3].candidate == '1;
+      finish_r <= power_pipe_r[3].valid && power_pipe_r[3].job.last
+          && power_pipe_r[3].candidate == '1;
       done_r   <= finish_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (power_q[3].valid) begin
-      finish_runs_r <= power_q[3].job.runs;
-      finish_open_r <= power_q[3].job.open;
-      finish_scaled_r <= power_q[3].job.scaled;
-      finish_parity_r <= power_q[3].job.parity;
-      finish_generation_r <= power_q[3].job.generation;
+    if (power_pipe_r[3].valid) begin
+      finish_runs_r <= power_pipe_r[3].job.runs;
+      finish_open_r <= power_pipe_r[3].job.open;
+      finish_scaled_r <= power_pipe_r[3].job.scaled;
+      finish_parity_r <= power_pipe_r[3].job.parity;
+      finish_generation_r <= power_pipe_r[3].job.generation;
     end
   end
 
@@ -666,7 +668,7 @@ module jdb_align_search
 
   a_burst_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
-                   lane_q[4].valid && lane_q[4].last |-> !burst_busy_r);
+                   lane_r[4].valid && lane_r[4].last |-> !burst_busy_r);
 
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_r |=> !done_r);

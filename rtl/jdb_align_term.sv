@@ -29,8 +29,8 @@ module jdb_align_term
   typedef logic signed [PROD_W-1:0] prod_t;
 
   // Job context ahead of the estimate
-  freq_t [4:1] f_q;
-  logic [3:0] log_q[4:1];
+  freq_t [4:1] f_r;
+  logic [3:0] log_r[4:1];
 
   // Weights
   logic [SQ_W-1:0] f_sq_r;
@@ -50,17 +50,17 @@ module jdb_align_term
   weight_t wx2_5_r;
 
   always_ff @(posedge i_clk) begin
-    f_q <= {f_q[3:1], i_f};
-    log_q[1] <= i_log_half;
+    f_r <= {f_r[3:1], i_f};
+    log_r[1] <= i_log_half;
     for (int i = 2; i <= 4; i++) begin
-      log_q[i] <= log_q[i-1];
+      log_r[i] <= log_r[i-1];
     end
   end
 
   // Weight of f
   always_ff @(posedge i_clk) begin
     f_sq_r <= SQ_W'(magnitude(i_f)) * SQ_W'(magnitude(i_f));
-    base_r <= base_weight(f_sq_r, log_q[1]);
+    base_r <= base_weight(f_sq_r, log_r[1]);
   end
 
   if (SQUARE) begin : g_square
@@ -76,7 +76,7 @@ module jdb_align_term
 
   always_ff @(posedge i_clk) begin
     weight_4_r <= weight_r;
-    wx_r <= scale_by_f(weight_r, f_q[3], log_q[3]);
+    wx_r <= scale_by_f(weight_r, f_r[3], log_r[3]);
   end
 
   // Terms w G and w x G, and the moments
@@ -88,7 +88,7 @@ module jdb_align_term
     prod_b_im_r <= prod_t'(wx_r) * prod_t'(i_g_im);
     weight_5_r <= weight_4_r;
     wx_5_r <= wx_r;
-    wx2_5_r <= weight_t'(scale_by_f_signed(wx_r, f_q[4], log_q[4]));
+    wx2_5_r <= weight_t'(scale_by_f_signed(wx_r, f_r[4], log_r[4]));
   end
 
   always_ff @(posedge i_clk) begin

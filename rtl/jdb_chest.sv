@@ -149,8 +149,8 @@ module jdb_chest
 
   // MER
   logic mer_close;
-  logic [RATIO_LATENCY:1] close_q;
-  logic [RECIP_LATENCY:1][NOISE_FIX_W-1:0] sigma_q;
+  logic [RATIO_LATENCY:1] close_r;
+  logic [RECIP_LATENCY:1][NOISE_FIX_W-1:0] sigma_r;
   logic recip_valid;
   logic [RECIP_OUT_W-1:0] recip_mant;
   logic [RECIP_SHIFT_W-1:0] recip_shift;
@@ -486,15 +486,15 @@ module jdb_chest
   end
 
   always_ff @(posedge i_clk) begin
-    sigma_q[1] <= mer_term_noise;
+    sigma_r[1] <= mer_term_noise;
     for (int s = 2; s <= RECIP_LATENCY; s++) begin
-      sigma_q[s] <= sigma_q[s-1];
+      sigma_r[s] <= sigma_r[s-1];
     end
   end
 
   // Ratio sigma^2 / |h|^2 = sigma^2 mant / 2^(17 + shift), kept with 28 fraction bits
   always_ff @(posedge i_clk) begin
-    ratio_prod_r  <= RATIO_PROD_W'(sigma_q[RECIP_LATENCY]) * RATIO_PROD_W'(recip_mant);
+    ratio_prod_r  <= RATIO_PROD_W'(sigma_r[RECIP_LATENCY]) * RATIO_PROD_W'(recip_mant);
     ratio_shift_r <= recip_shift;
     ratio_zero_r  <= recip_zero;
   end
@@ -505,18 +505,18 @@ module jdb_chest
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      close_q <= '0;
+      close_r <= '0;
       prod_valid_r <= 1'b0;
       ratio_valid_r <= 1'b0;
       ratio_sum_r <= '0;
       term_count_r <= '0;
       mer_go_r <= 1'b0;
     end else begin
-      close_q <= {close_q[RATIO_LATENCY-1:1], mer_close};
+      close_r <= {close_r[RATIO_LATENCY-1:1], mer_close};
       prod_valid_r <= recip_valid;
       ratio_valid_r <= prod_valid_r;
       mer_go_r <= 1'b0;
-      if (close_q[RATIO_LATENCY]) begin
+      if (close_r[RATIO_LATENCY]) begin
         ratio_sum_r <= '0;
         term_count_r <= '0;
         mer_go_r <= (term_count_r != '0) || ratio_valid_r;
@@ -528,7 +528,7 @@ module jdb_chest
   end
 
   always_ff @(posedge i_clk) begin
-    if (close_q[RATIO_LATENCY]) begin
+    if (close_r[RATIO_LATENCY]) begin
       count_total_r <= term_count_r + COUNT_SUM_W'(ratio_valid_r);
       ratio_total_r <= ratio_sum_r + (ratio_valid_r ? RATIO_SUM_W'(ratio_r) : '0);
       gain_total_r  <= gain_close_r;

@@ -92,18 +92,18 @@ module jdb_chest_smooth
   logic [NUM_TAPS-1:0] reach;
   logic [DIST_W-1:0] left_run;
   logic [DIST_W-1:0] right_run;
-  logic [SUM_AT-1:0] token_q;
+  logic [SUM_AT-1:0] token_r;
   logic [1:0][NUM_TAPS-1:0] mask_r;
-  logic [SUM_AT-1:0] centre_ok_q;
+  logic [SUM_AT-1:0] centre_ok_r;
 
   // Weights and their sum
   coef_t [NUM_TAPS-1:0] weight_r;
-  coef_t [WEIGHT_DELAY-1:0][NUM_TAPS-1:0] weight_q;
+  coef_t [WEIGHT_DELAY-1:0][NUM_TAPS-1:0] weight_pipe_r;
   sum_t [4:0] sum_a_r;
   sum_t [1:0] sum_b_r;
   logic signed [SUM_W-1:0] weight_sum_r;
   logic sum_ok;
-  logic [RECIP_LATENCY:1] sum_ok_q;
+  logic [RECIP_LATENCY:1] sum_ok_r;
 
   logic recip_valid;
   logic [RECIP_OUT_W-1:0] recip_mant;
@@ -122,10 +122,10 @@ module jdb_chest_smooth
   acc3_t [2:0] acc3_im_r;
   acc4_t [1:0] acc4_re_r;
   acc4_t [1:0] acc4_im_r;
-  acc_t [ACC_DELAY:0] acc_re_q;
-  acc_t [ACC_DELAY:0] acc_im_q;
-  centre_t [CENTRE_DELAY-1:0] centre_q;
-  logic [CENTRE_DELAY-1:0] centre_token_q;
+  acc_t [ACC_DELAY:0] acc_re_r;
+  acc_t [ACC_DELAY:0] acc_im_r;
+  centre_t [CENTRE_DELAY-1:0] centre_r;
+  logic [CENTRE_DELAY-1:0] centre_token_r;
 
   // Scaling by the reciprocal
   logic signed [SCALED_W-1:0] scaled_re_r;
@@ -206,9 +206,9 @@ module jdb_chest_smooth
   // Beat tokens behind the window
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      token_q <= '0;
+      token_r <= '0;
     end else begin
-      token_q <= {token_q[SUM_AT-2:0], i_meta_valid};
+      token_r <= {token_r[SUM_AT-2:0], i_meta_valid};
     end
   end
 
@@ -223,7 +223,7 @@ module jdb_chest_smooth
     end
   end
 
-  assign o_sel_valid = token_q[SEL_AT-1];
+  assign o_sel_valid = token_r[SEL_AT-1];
 
   always_ff @(posedge i_clk) begin
     o_sel_half <= meta_half_r;
@@ -248,7 +248,7 @@ module jdb_chest_smooth
       mask_r[0][t] <= usable[t] && meta_win_r[SPAN-t].valid;
     end
     mask_r[1]   <= mask_r[0];
-    centre_ok_q <= {centre_ok_q[SUM_AT-2:0], usable[CENTRE_TAP]};
+    centre_ok_r <= {centre_ok_r[SUM_AT-2:0], usable[CENTRE_TAP]};
   end
 
   // Weights
@@ -271,7 +271,7 @@ module jdb_chest_smooth
   end
 
   // Reciprocal of the weight sum. Too little weight left means no estimate.
-  assign sum_ok = centre_ok_q[SUM_AT-2] && (weight_sum_r >= WEIGHT_MIN);
+  assign sum_ok = centre_ok_r[SUM_AT-2] && (weight_sum_r >= WEIGHT_MIN);
 
   jdb_recip #(
       .IN_W (RECIP_IN_W),
@@ -279,7 +279,7 @@ module jdb_chest_smooth
   ) u_recip (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(token_q[SUM_AT-1]),
+      .i_valid(token_r[SUM_AT-1]),
       .i_x    (sum_ok ? RECIP_IN_W'(weight_sum_r) : '0),
       .o_valid(recip_valid),
       .o_mant (recip_mant),
@@ -288,17 +288,17 @@ module jdb_chest_smooth
   );
 
   always_ff @(posedge i_clk) begin
-    sum_ok_q[1] <= sum_ok;
+    sum_ok_r[1] <= sum_ok;
     for (int s = 2; s <= RECIP_LATENCY; s++) begin
-      sum_ok_q[s] <= sum_ok_q[s-1];
+      sum_ok_r[s] <= sum_ok_r[s-1];
     end
   end
 
   // Weights wait for the lead entry of the same beat
   always_ff @(posedge i_clk) begin
-    weight_q[0] <= weight_r;
+    weight_pipe_r[0] <= weight_r;
     for (int s = 1; s < WEIGHT_DELAY; s++) begin
-      weight_q[s] <= weight_q[s-1];
+      weight_pipe_r[s] <= weight_pipe_r[s-1];
     end
   end
 
@@ -313,13 +313,13 @@ module jdb_chest_smooth
 
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < NUM_TAPS; t++) begin
-      prod_re_r[t] <= weight_q[WEIGHT_DELAY-1][t] * lead_win_r[SPAN-t].h.re;
-      prod_im_r[t] <= weight_q[WEIGHT_DELAY-1][t] * lead_win_r[SPAN-t].h.im;
+      prod_re_r[t] <= weight_pipe_r[WEIGHT_DELAY-1][t] * lead_win_r[SPAN-t].h.re;
+      prod_im_r[t] <= weight_pipe_r[WEIGHT_DELAY-1][t] * lead_win_r[SPAN-t].h.im;
     end
-    centre_q[0].present <= lead_win_r[CENTRE_TAP].meta.present;
-    centre_q[0].beat <= lead_win_r[CENTRE_TAP].beat;
-    centre_q[0].info <= lead_win_r[CENTRE_TAP].info;
-    centre_q[0].noise <= lead_win_r[CENTRE_TAP].noise;
+    centre_r[0].present <= lead_win_r[CENTRE_TAP].meta.present;
+    centre_r[0].beat <= lead_win_r[CENTRE_TAP].beat;
+    centre_r[0].info <= lead_win_r[CENTRE_TAP].info;
+    centre_r[0].noise <= lead_win_r[CENTRE_TAP].noise;
   end
 
   // Sum of products, one adder level per stage, each level one bit wider than its inputs
@@ -346,31 +346,31 @@ module jdb_chest_smooth
     acc4_im_r[0] <= ACC4_W'(acc3_im_r[0]) + ACC4_W'(acc3_im_r[1]);
     acc4_re_r[1] <= ACC4_W'(acc3_re_r[2]);
     acc4_im_r[1] <= ACC4_W'(acc3_im_r[2]);
-    acc_re_q[0]  <= ACC_W'(acc4_re_r[0]) + ACC_W'(acc4_re_r[1]);
-    acc_im_q[0]  <= ACC_W'(acc4_im_r[0]) + ACC_W'(acc4_im_r[1]);
+    acc_re_r[0]  <= ACC_W'(acc4_re_r[0]) + ACC_W'(acc4_re_r[1]);
+    acc_im_r[0]  <= ACC_W'(acc4_im_r[0]) + ACC_W'(acc4_im_r[1]);
     for (int s = 1; s <= ACC_DELAY; s++) begin
-      acc_re_q[s] <= acc_re_q[s-1];
-      acc_im_q[s] <= acc_im_q[s-1];
+      acc_re_r[s] <= acc_re_r[s-1];
+      acc_im_r[s] <= acc_im_r[s-1];
     end
     for (int s = 1; s < CENTRE_DELAY; s++) begin
-      centre_q[s] <= centre_q[s-1];
+      centre_r[s] <= centre_r[s-1];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      centre_token_q <= '0;
+      centre_token_r <= '0;
     end else begin
-      centre_token_q <= {centre_token_q[CENTRE_DELAY-2:0], lead_token_r};
+      centre_token_r <= {centre_token_r[CENTRE_DELAY-2:0], lead_token_r};
     end
   end
 
   // Scale: acc / S = (acc >> (e - 2)) * mant / 2^19, with e the leading one of S
   always_ff @(posedge i_clk) begin
-    scaled_re_r <= scale_down(acc_re_q[ACC_DELAY], recip_shift);
-    scaled_im_r <= scale_down(acc_im_q[ACC_DELAY], recip_shift);
+    scaled_re_r <= scale_down(acc_re_r[ACC_DELAY], recip_shift);
+    scaled_im_r <= scale_down(acc_im_r[ACC_DELAY], recip_shift);
     mant_r <= recip_mant;
-    est_ok_r <= sum_ok_q[RECIP_LATENCY] && !recip_zero;
+    est_ok_r <= sum_ok_r[RECIP_LATENCY] && !recip_zero;
   end
 
   always_ff @(posedge i_clk) begin
@@ -388,8 +388,8 @@ module jdb_chest_smooth
       out_valid_r <= 1'b0;
       o_est_valid <= 1'b0;
     end else begin
-      out_valid_r <= centre_token_q[CENTRE_DELAY-1] && centre_q[CENTRE_DELAY-1].present;
-      o_est_valid <= centre_token_q[CENTRE_DELAY-1] && centre_q[CENTRE_DELAY-1].present
+      out_valid_r <= centre_token_r[CENTRE_DELAY-1] && centre_r[CENTRE_DELAY-1].present;
+      o_est_valid <= centre_token_r[CENTRE_DELAY-1] && centre_r[CENTRE_DELAY-1].present
                      && est_ok_2_r;
     end
   end
@@ -397,9 +397,9 @@ module jdb_chest_smooth
   always_ff @(posedge i_clk) begin
     o_est.re <= round_out(est_re_r);
     o_est.im <= round_out(est_im_r);
-    o_info <= centre_q[CENTRE_DELAY-1].info;
-    o_noise <= centre_q[CENTRE_DELAY-1].noise;
-    beat_out_r <= centre_q[CENTRE_DELAY-1].beat;
+    o_info <= centre_r[CENTRE_DELAY-1].info;
+    o_noise <= centre_r[CENTRE_DELAY-1].noise;
+    beat_out_r <= centre_r[CENTRE_DELAY-1].beat;
   end
 
   always_comb begin
@@ -445,7 +445,7 @@ module jdb_chest_smooth
   // The reciprocal must meet the sum of the same beat
   a_recip_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    centre_token_q[RECIP_AT-PROD_AT] |-> recip_valid);
+    centre_token_r[RECIP_AT-PROD_AT] |-> recip_valid);
   a_meta_lead_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_meta_valid |-> ##LEAD_GAP i_lead_valid);

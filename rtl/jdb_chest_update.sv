@@ -51,22 +51,22 @@ module jdb_chest_update
   localparam logic signed [EST_W-1:0] H_MIN = {1'b1, {(EST_W - 1) {1'b0}}};
 
   // Beat carried through the stages
-  logic [STAGES:1] valid_q;
-  p2_beat_t [STAGES:1] beat_q;
-  sc_info_t [STAGES:1] info_q;
+  logic [STAGES:1] valid_r;
+  p2_beat_t [STAGES:1] beat_r;
+  sc_info_t [STAGES:1] info_r;
   beat_ctx_t pass_ctx;
-  est_entry_t [STAGES:1] old_q;
-  logic [STAGES:1] upd_q;
+  est_entry_t [STAGES:1] old_r;
+  logic [STAGES:1] upd_r;
   sym_num_t restart_age_r;
   logic restart_r;
-  logic [STAGES:1] fresh_q;
-  logic [STAGES:1] known_q;
-  logic [STAGES:2] running_q;
+  logic [STAGES:1] fresh_r;
+  logic [STAGES:1] known_r;
+  logic [STAGES:2] running_r;
   logic [SHARE_W-1:0] share_r;
   logic [3:0] mean_next;
-  logic [4:3][3:0] mean_q;
-  iq18_t [STAGES:5] h_new_q;
-  iq18_t [4:3] hls_q;
+  logic [4:3][3:0] mean_r;
+  iq18_t [STAGES:5] h_new_r;
+  iq18_t [4:3] hls_pipe_r;
 
   // Stage results
   logic sign;
@@ -113,32 +113,32 @@ module jdb_chest_update
   // Beat pipeline
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_q <= '0;
+      valid_r <= '0;
     end else begin
-      valid_q <= {valid_q[STAGES-1:1], i_valid};
+      valid_r <= {valid_r[STAGES-1:1], i_valid};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    beat_q[1] <= i_beat;
-    info_q[1] <= i_info;
-    old_q[1] <= i_entry;
-    upd_q[1]  <= i_ctx.update_ok && i_beat.valid && !i_beat.pad
+    beat_r[1] <= i_beat;
+    info_r[1] <= i_info;
+    old_r[1] <= i_entry;
+    upd_r[1]  <= i_ctx.update_ok && i_beat.valid && !i_beat.pad
                  && (i_info.is_cp || i_info.is_sp) && !i_info.excluded;
     for (int s = 2; s <= STAGES; s++) begin
-      beat_q[s] <= beat_q[s-1];
-      info_q[s] <= info_q[s-1];
-      old_q[s]  <= old_q[s-1];
-      upd_q[s]  <= upd_q[s-1];
+      beat_r[s] <= beat_r[s-1];
+      info_r[s] <= info_r[s-1];
+      old_r[s]  <= old_r[s-1];
+      upd_r[s]  <= upd_r[s-1];
     end
     for (int s = 3; s <= STAGES; s++) begin
-      fresh_q[s]   <= fresh_q[s-1];
-      known_q[s]   <= known_q[s-1];
-      running_q[s] <= running_q[s-1];
+      fresh_r[s]   <= fresh_r[s-1];
+      known_r[s]   <= known_r[s-1];
+      running_r[s] <= running_r[s-1];
     end
-    mean_q[4] <= mean_q[3];
+    mean_r[4] <= mean_r[3];
     for (int s = 6; s <= STAGES; s++) begin
-      h_new_q[s] <= h_new_q[s-1];
+      h_new_r[s] <= h_new_r[s-1];
     end
   end
 
@@ -161,40 +161,40 @@ module jdb_chest_update
   always_ff @(posedge i_clk) begin
     hls_r.re <= round_gain(prod_re_r, sign_r, pass_ctx.gain);
     hls_r.im <= round_gain(prod_im_r, sign_r, pass_ctx.gain);
-    fresh_q[2] <= old_q[1].valid && !age_r[SYM_W-1] && (age_r <= pass_ctx.age_limit)
-        && !(upd_q[1] && restart_r && restart_age_r[SYM_W-1]);
-    known_q[2] <= (old_q[1].noise != '0);
-    running_q[2] <= running_mean(old_q[1].count, pass_ctx.avg_shift);
+    fresh_r[2] <= old_r[1].valid && !age_r[SYM_W-1] && (age_r <= pass_ctx.age_limit)
+        && !(upd_r[1] && restart_r && restart_age_r[SYM_W-1]);
+    known_r[2] <= (old_r[1].noise != '0);
+    running_r[2] <= running_mean(old_r[1].count, pass_ctx.avg_shift);
   end
 
-  assign mean_next = 4'(old_q[2].count) + 4'd2;
+  assign mean_next = 4'(old_r[2].count) + 4'd2;
 
   // Stage 3: residual against the old average, and the share of it that the average
   // takes. An entry starts as a running mean, 1/m for its m-th pilot, until 1/m would
   // fall below 2^-a, because a 2^-a average started from one pilot keeps most of that
   // pilot's noise for dozens of updates.
   always_ff @(posedge i_clk) begin
-    diff_re_r <= DIFF_W'(hls_r.re) - DIFF_W'(old_q[2].h.re);
-    diff_im_r <= DIFF_W'(hls_r.im) - DIFF_W'(old_q[2].h.im);
-    hls_q[3]  <= hls_r;
-    mean_q[3] <= mean_next;
-    if (running_q[2]) begin
+    diff_re_r <= DIFF_W'(hls_r.re) - DIFF_W'(old_r[2].h.re);
+    diff_im_r <= DIFF_W'(hls_r.im) - DIFF_W'(old_r[2].h.im);
+    hls_pipe_r[3]  <= hls_r;
+    mean_r[3] <= mean_next;
+    if (running_r[2]) begin
       share_r <= mean_share(mean_next);
     end else begin
       share_r <= SHARE_W'(1) << (SHARE_FRAC - 32'(pass_ctx.avg_shift));
     end
   end
 
-  assign o_meta_valid = valid_q[META_STAGE];
+  assign o_meta_valid = valid_r[META_STAGE];
   assign o_meta_ctx = pass_ctx;
-  assign o_meta.first = beat_q[META_STAGE].first;
-  assign o_meta.present = beat_q[META_STAGE].valid && !beat_q[META_STAGE].pad;
-  assign o_meta.excluded = info_q[META_STAGE].excluded;
-  assign o_meta.valid = upd_q[META_STAGE] || fresh_q[META_STAGE];
+  assign o_meta.first = beat_r[META_STAGE].first;
+  assign o_meta.present = beat_r[META_STAGE].valid && !beat_r[META_STAGE].pad;
+  assign o_meta.excluded = info_r[META_STAGE].excluded;
+  assign o_meta.valid = upd_r[META_STAGE] || fresh_r[META_STAGE];
 
   // Stage 4: step of the average and squared residual
   always_ff @(posedge i_clk) begin
-    hls_q[4]  <= hls_q[3];
+    hls_pipe_r[4]  <= hls_pipe_r[3];
     step_re_r <= diff_re_r * $signed({1'b0, share_r});
     step_im_r <= diff_im_r * $signed({1'b0, share_r});
     sq_re_r   <= diff_re_r * diff_re_r;
@@ -203,17 +203,17 @@ module jdb_chest_update
 
   // Stage 5: new average, residual energy, old noise average widened
   always_ff @(posedge i_clk) begin
-    if (!upd_q[4]) begin
-      h_new_q[5] <= old_q[4].h;
-    end else if (!fresh_q[4]) begin
-      h_new_q[5] <= hls_q[4];
+    if (!upd_r[4]) begin
+      h_new_r[5] <= old_r[4].h;
+    end else if (!fresh_r[4]) begin
+      h_new_r[5] <= hls_pipe_r[4];
     end else begin
-      h_new_q[5].re <= add_step(old_q[4].h.re, step_re_r);
-      h_new_q[5].im <= add_step(old_q[4].h.im, step_im_r);
+      h_new_r[5].re <= add_step(old_r[4].h.re, step_re_r);
+      h_new_r[5].im <= add_step(old_r[4].h.im, step_im_r);
     end
     x_r <= nonzero(clamp_energy(SQ_W'(sq_re_r) + SQ_W'(sq_im_r)));
-    r_old_r <= noise_value(old_q[4].noise);
-    mean_share_r <= mean_share(mean_q[4]);
+    r_old_r <= noise_value(old_r[4].noise);
+    mean_share_r <= mean_share(mean_r[4]);
   end
 
   // Stage 6: the variance of one pilot estimate, from this residual. Against a running mean
@@ -227,8 +227,8 @@ module jdb_chest_update
     x_6_r <= x_r;
     r_old_6_r <= r_old_r;
     r_base_6_r <= RES_W'(r_old_r) - RES_W'(half_step(pass_ctx.noise_shift));
-    hp_re_r <= h_new_q[5].re * h_new_q[5].re;
-    hp_im_r <= h_new_q[5].im * h_new_q[5].im;
+    hp_re_r <= h_new_r[5].re * h_new_r[5].re;
+    hp_im_r <= h_new_r[5].im * h_new_r[5].im;
   end
 
   // Stage 7: corrected variance, and its step against the old noise average as one
@@ -236,8 +236,8 @@ module jdb_chest_update
   assign kept_running = NOISE_FIX_W'(kept_prod_r >> SHARE_FRAC);
 
   always_ff @(posedge i_clk) begin
-    sigma_7_r <= running_q[6] ? x_6_r - kept_running : sigma_steady_r;
-    if (running_q[6]) begin
+    sigma_7_r <= running_r[6] ? x_6_r - kept_running : sigma_steady_r;
+    if (running_r[6]) begin
       t_r <= RES_W'(x_6_r) - r_base_6_r - RES_W'(kept_running);
     end else begin
       t_r <= RES_W'(sigma_steady_r) - r_base_6_r;
@@ -253,7 +253,7 @@ module jdb_chest_update
   // (2^b - 1) / 2 low, so the step is rounded. A corrected variance is at least 1, and so
   // is the average.
   always_ff @(posedge i_clk) begin
-    if (fresh_q[7] && known_q[7]) begin
+    if (fresh_r[7] && known_r[7]) begin
       r_new_r <= NOISE_FIX_W'($signed(RES_W'(r_old_7_r)) + (t_r >>> pass_ctx.noise_shift));
     end else begin
       r_new_r <= sigma_7_r;
@@ -274,11 +274,11 @@ module jdb_chest_update
   end
 
   always_ff @(posedge i_clk) begin
-    if (upd_q[8] && fresh_q[8]) begin
+    if (upd_r[8] && fresh_r[8]) begin
       noise_new_r.exp  <= noise_exp;
       noise_new_r.mant <= NOISE_MANT_W'(r_new_r >> noise_exp);
-    end else if (!upd_q[8] && fresh_q[8]) begin
-      noise_new_r <= old_q[8].noise;
+    end else if (!upd_r[8] && fresh_r[8]) begin
+      noise_new_r <= old_r[8].noise;
     end else begin
       noise_new_r <= '0;
     end
@@ -287,31 +287,31 @@ module jdb_chest_update
 
   // Updated entry
   always_comb begin
-    o_entry.h = h_new_q[STAGES];
-    o_entry.valid = upd_q[STAGES] || fresh_q[STAGES];
-    o_entry.symbol = upd_q[STAGES] ? pass_ctx.symbol : old_q[STAGES].symbol;
+    o_entry.h = h_new_r[STAGES];
+    o_entry.valid = upd_r[STAGES] || fresh_r[STAGES];
+    o_entry.symbol = upd_r[STAGES] ? pass_ctx.symbol : old_r[STAGES].symbol;
     o_entry.noise = noise_new_r;
-    if (!fresh_q[STAGES]) begin
+    if (!fresh_r[STAGES]) begin
       o_entry.count = '0;
-    end else if (upd_q[STAGES] && running_q[STAGES]) begin
-      o_entry.count = old_q[STAGES].count + 1'b1;
+    end else if (upd_r[STAGES] && running_r[STAGES]) begin
+      o_entry.count = old_r[STAGES].count + 1'b1;
     end else begin
-      o_entry.count = old_q[STAGES].count;
+      o_entry.count = old_r[STAGES].count;
     end
   end
 
-  assign o_lead_valid = valid_q[STAGES];
+  assign o_lead_valid = valid_r[STAGES];
   assign o_lead_ctx = pass_ctx;
-  assign o_lead.meta.first = beat_q[STAGES].first;
-  assign o_lead.meta.present = beat_q[STAGES].valid && !beat_q[STAGES].pad;
-  assign o_lead.meta.excluded = info_q[STAGES].excluded;
+  assign o_lead.meta.first = beat_r[STAGES].first;
+  assign o_lead.meta.present = beat_r[STAGES].valid && !beat_r[STAGES].pad;
+  assign o_lead.meta.excluded = info_r[STAGES].excluded;
   assign o_lead.meta.valid = o_entry.valid;
-  assign o_lead.beat = beat_q[STAGES];
-  assign o_lead.info = info_q[STAGES];
+  assign o_lead.beat = beat_r[STAGES];
+  assign o_lead.info = info_r[STAGES];
   assign o_lead.h = o_entry.h;
   assign o_lead.noise = o_entry.noise;
 
-  assign o_mer_valid = valid_q[STAGES] && upd_q[STAGES] && fresh_q[STAGES];
+  assign o_mer_valid = valid_r[STAGES] && upd_r[STAGES] && fresh_r[STAGES];
   assign o_mer_power = power_r[STAGES];
   assign o_mer_noise = sigma_r;
 
@@ -385,12 +385,12 @@ module jdb_chest_update
   end
 
   a_ctx_steady_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (valid_q != '0) |-> $stable(held_ctx));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (valid_r != '0) |-> $stable(held_ctx));
   a_valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid));
   a_noise_normal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_q[8] && upd_q[8] && fresh_q[8] |=> noise_new_r.mant != '0);
+    valid_r[8] && upd_r[8] && fresh_r[8] |=> noise_new_r.mant != '0);
 `endif
 
 endmodule

@@ -56,8 +56,8 @@ module jdb_eq
 
   typedef logic signed [CONJ_W-1:0] conj_t;
 
-  logic [STAGES:1] valid_q;
-  slot_t [STAGES:1] slot_q;
+  logic [STAGES:1] valid_r;
+  slot_t [STAGES:1] slot_r;
   noise_t noise_r;
   logic [GAIN_W-1:0] gain_r;
   logic signed [POWER_W-1:0] pow_re_r;
@@ -67,8 +67,8 @@ module jdb_eq
   logic conj_valid;
   logic signed [CONJ_W-1:0] conj_re;
   logic signed [CONJ_W-1:0] conj_im;
-  conj_t [RECIP_AT:CMULT_AT+1] conj_re_q;
-  conj_t [RECIP_AT:CMULT_AT+1] conj_im_q;
+  conj_t [RECIP_AT:CMULT_AT+1] conj_re_r;
+  conj_t [RECIP_AT:CMULT_AT+1] conj_im_r;
 
   logic recip_valid;
   logic [RECIP_OUT_W-1:0] recip_mant;
@@ -92,7 +92,7 @@ module jdb_eq
   logic noise_log_valid;
   logic [NOISE_LOG_W-1:0] noise_log;
   logic noise_zero;
-  logic [LOG_AT:2][NOISE_EXP_W-1:0] noise_exp_q;
+  logic [LOG_AT:2][NOISE_EXP_W-1:0] noise_exp_r;
   logic [GAIN_LOG_W-1:0] gain_log_r;
   logic gain_zero_r;
   logic [NOISE_LOG_W:0] noise_log_r;
@@ -101,7 +101,7 @@ module jdb_eq
   logic rel_void_r;
   logic signed [REL_W+16:0] rel_prod_r;
   logic rel_void_2_r;
-  logic [STAGES:REL_AT][RELIABILITY_W-1:0] rel_q;
+  logic [STAGES:REL_AT][RELIABILITY_W-1:0] rel_r;
 
   eq_beat_t held_r;
   logic held_valid_r;
@@ -111,29 +111,29 @@ module jdb_eq
   // Valid and slot pipeline
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_q <= '0;
+      valid_r <= '0;
     end else begin
-      valid_q <= {valid_q[STAGES-1:1], i_beat.valid};
+      valid_r <= {valid_r[STAGES-1:1], i_beat.valid};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    slot_q[1].active <= i_beat.valid && !i_beat.pad && !i_info.excluded && i_p2_emit;
-    slot_q[1].last   <= i_beat.last;
-    slot_q[1].est_ok <= i_est_valid;
-    slot_q[1].symbol <= i_p2_tag.symbol;
-    slot_q[1].index  <= i_beat.index;
+    slot_r[1].active <= i_beat.valid && !i_beat.pad && !i_info.excluded && i_p2_emit;
+    slot_r[1].last   <= i_beat.last;
+    slot_r[1].est_ok <= i_est_valid;
+    slot_r[1].symbol <= i_p2_tag.symbol;
+    slot_r[1].index  <= i_beat.index;
     if (i_info.is_cp) begin
-      slot_q[1].kind <= SC_CP;
+      slot_r[1].kind <= SC_CP;
     end else if (i_info.is_plc) begin
-      slot_q[1].kind <= SC_PLC;
+      slot_r[1].kind <= SC_PLC;
     end else if (i_info.is_sp) begin
-      slot_q[1].kind <= SC_SP;
+      slot_r[1].kind <= SC_SP;
     end else begin
-      slot_q[1].kind <= SC_DATA;
+      slot_r[1].kind <= SC_DATA;
     end
     for (int s = 2; s <= STAGES; s++) begin
-      slot_q[s] <= slot_q[s-1];
+      slot_r[s] <= slot_r[s-1];
     end
   end
 
@@ -158,11 +158,11 @@ module jdb_eq
   );
 
   always_ff @(posedge i_clk) begin
-    conj_re_q[CMULT_AT+1] <= conj_re;
-    conj_im_q[CMULT_AT+1] <= conj_im;
+    conj_re_r[CMULT_AT+1] <= conj_re;
+    conj_im_r[CMULT_AT+1] <= conj_im;
     for (int s = CMULT_AT + 2; s <= RECIP_AT; s++) begin
-      conj_re_q[s] <= conj_re_q[s-1];
-      conj_im_q[s] <= conj_im_q[s-1];
+      conj_re_r[s] <= conj_re_r[s-1];
+      conj_im_r[s] <= conj_im_r[s-1];
     end
   end
 
@@ -184,7 +184,7 @@ module jdb_eq
   ) u_recip (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(valid_q[2]),
+      .i_valid(valid_r[2]),
       .i_x    (power_r),
       .o_valid(recip_valid),
       .o_mant (recip_mant),
@@ -194,8 +194,8 @@ module jdb_eq
 
   // X = Y conj(H) / |H|^2 in Q3.12: (c << 1) mant 2^-17 2^-e 2^12, with c pre-shifted
   always_ff @(posedge i_clk) begin
-    scaled_re_r <= align(conj_re_q[RECIP_AT], recip_shift);
-    scaled_im_r <= align(conj_im_q[RECIP_AT], recip_shift);
+    scaled_re_r <= align(conj_re_r[RECIP_AT], recip_shift);
+    scaled_im_r <= align(conj_im_r[RECIP_AT], recip_shift);
     mant_r <= recip_mant;
     zero_r <= recip_zero;
   end
@@ -217,7 +217,7 @@ module jdb_eq
   ) u_power_log (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(valid_q[2]),
+      .i_valid(valid_r[2]),
       .i_x    (power_r),
       .o_valid(power_log_valid),
       .o_log  (power_log),
@@ -229,7 +229,7 @@ module jdb_eq
   ) u_gain_log (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(valid_q[1]),
+      .i_valid(valid_r[1]),
       .i_x    (gain_r),
       .o_valid(gain_log_valid),
       .o_log  (gain_log),
@@ -241,7 +241,7 @@ module jdb_eq
   ) u_noise_log (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(valid_q[1]),
+      .i_valid(valid_r[1]),
       .i_x    (noise_r.mant),
       .o_valid(noise_log_valid),
       .o_log  (noise_log),
@@ -249,13 +249,13 @@ module jdb_eq
   );
 
   always_ff @(posedge i_clk) begin
-    noise_exp_q[2] <= noise_r.exp;
+    noise_exp_r[2] <= noise_r.exp;
     for (int s = 3; s <= LOG_AT; s++) begin
-      noise_exp_q[s] <= noise_exp_q[s-1];
+      noise_exp_r[s] <= noise_exp_r[s-1];
     end
     gain_log_r <= gain_log;
     gain_zero_r <= gain_zero;
-    noise_log_r <= (NOISE_LOG_W + 1)'(noise_log) + {1'b0, noise_exp_q[LOG_AT-1], LOG2_OUT_FRAC'(0)};
+    noise_log_r <= (NOISE_LOG_W + 1)'(noise_log) + {1'b0, noise_exp_r[LOG_AT-1], LOG2_OUT_FRAC'(0)};
     noise_zero_r <= noise_zero;
   end
 
@@ -265,20 +265,20 @@ module jdb_eq
     rel_void_r <= power_zero || gain_zero_r || noise_zero_r;
     rel_prod_r <= rel_log_r * $signed({1'b0, QDB_PER_LOG2});
     rel_void_2_r <= rel_void_r;
-    rel_q[REL_AT] <= rel_void_2_r ? '0 : quarter_db(rel_prod_r);
+    rel_r[REL_AT] <= rel_void_2_r ? '0 : quarter_db(rel_prod_r);
     for (int s = REL_AT + 1; s <= STAGES; s++) begin
-      rel_q[s] <= rel_q[s-1];
+      rel_r[s] <= rel_r[s-1];
     end
   end
 
   // Beat at the end of the pipeline
   always_comb begin
     arrive.last = 1'b0;
-    arrive.symbol = slot_q[STAGES].symbol;
-    arrive.kind = slot_q[STAGES].kind;
-    arrive.index = slot_q[STAGES].index;
-    arrive.reliability = slot_q[STAGES].est_ok ? rel_q[STAGES] : '0;
-    arrive.value = slot_q[STAGES].est_ok ? value_r : '0;
+    arrive.symbol = slot_r[STAGES].symbol;
+    arrive.kind = slot_r[STAGES].kind;
+    arrive.index = slot_r[STAGES].index;
+    arrive.reliability = slot_r[STAGES].est_ok ? rel_r[STAGES] : '0;
+    arrive.value = slot_r[STAGES].est_ok ? value_r : '0;
   end
 
   // Hold one active beat until the next one or the symbol's end
@@ -294,11 +294,11 @@ module jdb_eq
         o_valid <= 1'b1;
         held_valid_r <= 1'b0;
       end
-      if (valid_q[STAGES] && slot_q[STAGES].active) begin
+      if (valid_r[STAGES] && slot_r[STAGES].active) begin
         o_valid <= held_valid_r || flush_r;
         held_valid_r <= 1'b1;
-        flush_r <= slot_q[STAGES].last;
-      end else if (valid_q[STAGES] && slot_q[STAGES].last && held_valid_r && !flush_r) begin
+        flush_r <= slot_r[STAGES].last;
+      end else if (valid_r[STAGES] && slot_r[STAGES].last && held_valid_r && !flush_r) begin
         o_valid <= 1'b1;
         held_valid_r <= 1'b0;
       end
@@ -306,13 +306,13 @@ module jdb_eq
   end
 
   always_ff @(posedge i_clk) begin
-    if (valid_q[STAGES] && slot_q[STAGES].active) begin
+    if (valid_r[STAGES] && slot_r[STAGES].active) begin
       held_r <= arrive;
-      held_r.last <= slot_q[STAGES].last;
+      held_r.last <= slot_r[STAGES].last;
     end
     o_beat <= held_r;
     if (!flush_r) begin
-      o_beat.last <= valid_q[STAGES] && slot_q[STAGES].last && !slot_q[STAGES].active;
+      o_beat.last <= valid_r[STAGES] && slot_r[STAGES].last && !slot_r[STAGES].active;
     end
   end
 
@@ -361,9 +361,9 @@ module jdb_eq
 
 `ifndef SYNTHESIS
   a_recip_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_q[RECIP_AT] |-> recip_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[RECIP_AT] |-> recip_valid);
   a_cmult_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_q[CMULT_AT] |-> conj_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[CMULT_AT] |-> conj_valid);
   a_output_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));
 `endif
