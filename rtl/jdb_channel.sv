@@ -109,7 +109,7 @@ module jdb_channel
   logic cp_rd_excluded;
   logic coef_rd_en;
   logic coef_rd_bank;
-  logic [7:0] coef_rd_addr;
+  logic [MAP_ADDR_W-1:0] coef_rd_addr;
   logic signed [17:0] coef_rd_data;
   sc_info_t p2_info;
   logic sp_phase_valid;

@@ -21,7 +21,7 @@ module jdb_chest
     input frame_tag_t i_p2_tag,
     output logic o_coef_rd_en,
     output logic o_coef_rd_bank,
-    output logic [7:0] o_coef_rd_addr,
+    output logic [MAP_ADDR_W-1:0] o_coef_rd_addr,
     input coef_t i_coef_rd_data,
     input p2_beat_t i_beat,
     input sc_info_t i_info,

@@ -12,13 +12,13 @@ module jdb_chest_coef
     input logic i_rst_n,
 
     // Table load
-    input  logic        i_load,
-    input  logic        i_load_bank,
-    output logic        o_coef_rd_en,
-    output logic        o_coef_rd_bank,
-    output logic  [7:0] o_coef_rd_addr,
-    input  coef_t       i_coef_rd_data,
-    output logic        o_loading,
+    input  logic                   i_load,
+    input  logic                   i_load_bank,
+    output logic                   o_coef_rd_en,
+    output logic                   o_coef_rd_bank,
+    output logic  [MAP_ADDR_W-1:0] o_coef_rd_addr,
+    input  coef_t                  i_coef_rd_data,
+    output logic                   o_loading,
 
     // Tap selection, taps one cycle later
     input  logic                   i_sel_valid,
@@ -73,9 +73,10 @@ module jdb_chest_coef
   assign o_loading = loading_r;
   assign o_coef_rd_en = loading_r;
   assign o_coef_rd_bank = bank_r;
-  assign o_coef_rd_addr = (set_r == '0) ? 8'(tap_r) :
-      8'(COEF_TABLE_EDGE_BASE - CENTRE_TAP) + 8'(COEF_TABLE_EDGE_STRIDE) * 8'(set_r - 1'b1)
-      + 8'(tap_r) + 8'(set_r - 1'b1);
+  assign o_coef_rd_addr = (set_r == '0) ? MAP_ADDR_W'(tap_r) :
+      MAP_ADDR_W'(COEF_TABLE_EDGE_BASE - CENTRE_TAP)
+      + MAP_ADDR_W'(COEF_TABLE_EDGE_STRIDE) * MAP_ADDR_W'(set_r - 1'b1)
+      + MAP_ADDR_W'(tap_r) + MAP_ADDR_W'(set_r - 1'b1);
 
   // Capture
   always_ff @(posedge i_clk) begin

@@ -27,16 +27,21 @@ module jdb_fft_inbuf
 
   localparam int SAMPLE_W = $bits(iq16_t);
   localparam int WORD_W = 2 * SAMPLE_W;
-  localparam int CAP_WORDS = (N_MAX + 2048) / 2;
+  localparam int ADMIT_BOUND = 3 * FFT_BLOCK;
+  localparam int ROOM_GUARD = 32;
+  // Half an 8K frame before it is ready, then the longest admission wait at half rate
+  localparam int CAP_SAMPLES = (N_MAX + ADMIT_BOUND) / 2;
+  localparam int CAP_WORDS = CAP_SAMPLES / 2;
   localparam int ADDR_W = $clog2(CAP_WORDS);
   localparam int SEQ_W = ADDR_W + 2;
+  localparam int ROOM_W = SEQ_W + 1;
   localparam int WFIFO_DEPTH = 4;
   localparam int QUEUE_DEPTH = 4;
   localparam int TAG_W = $bits(frame_tag_t);
   localparam int READY_MARGIN_WORDS = 32;
-  localparam int WAIT_W = 15;
-  localparam int ADMIT_BOUND = 3 * FFT_BLOCK;
-  localparam int ROOM_GUARD = 32;
+  // Head wait count, one spare bit above the deadline
+  localparam int WAIT_W = $clog2(ADMIT_BOUND + ROOM_GUARD) + 1;
+  localparam int SLACK_W = WAIT_W + 2;
   localparam int WORDS_4K = N_MIN / 2;
   localparam int WORDS_8K = N_MAX / 2;
 
@@ -97,12 +102,12 @@ module jdb_fft_inbuf
 
   // Room
   seq_t unread;
-  logic [SEQ_W:0] free_words;
+  logic [ROOM_W-1:0] free_words;
   seq_t new_words;
   seq_t head_unread;
   logic [WAIT_W-1:0] head_wait_r;
   logic head_eligible;
-  logic [WAIT_W+1:0] deadline_slack;
+  logic [SLACK_W-1:0] deadline_slack;
   logic fits_plain;
   logic fits_head;
   logic head_in_time;
@@ -293,16 +298,16 @@ module jdb_fft_inbuf
   // skips the channel for as long as the output is held off.
   assign head_eligible = o_frame_ready && i_bank_avail;
   assign unread = alloc_seq_r - rd_seq_r;
-  assign free_words = (SEQ_W + 1)'(CAP_WORDS) - (SEQ_W + 1)'(unread);
+  assign free_words = ROOM_W'(CAP_WORDS) - ROOM_W'(unread);
   assign new_words = frame_words(i_next_mode);
   assign head_unread = rd_active_r ? seq_t'(rd_words_left_r) + 1'b1 : head_words;
-  assign fits_plain = (SEQ_W + 1)'(new_words) <= free_words;
-  assign fits_head = (SEQ_W + 1)'(new_words) <= free_words + (SEQ_W + 1)'(head_unread);
+  assign fits_plain = ROOM_W'(new_words) <= free_words;
+  assign fits_head = ROOM_W'(new_words) <= free_words + ROOM_W'(head_unread);
 
   // A free word lasts four cycles at the writer's average rate of one sample every two cycles
-  assign deadline_slack = (WAIT_W + 2)'(head_wait_r) + (WAIT_W + 2)'({free_words, 2'b00});
+  assign deadline_slack = SLACK_W'(head_wait_r) + SLACK_W'({free_words, 2'b00});
   assign head_in_time = rd_active_r
-      || (head_eligible && (deadline_slack >= (WAIT_W + 2)'(ADMIT_BOUND + ROOM_GUARD)));
+      || (head_eligible && (deadline_slack >= SLACK_W'(ADMIT_BOUND + ROOM_GUARD)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -125,6 +125,8 @@ module jdb_loop
     OP_PULL
   } op_e;
 
+  localparam int OP_W = $bits(op_e);
+
   // State
   chan_state_e state_prev_r;
   logic search_entry;
@@ -245,7 +247,7 @@ module jdb_loop
   word_t err_car_r;
   word_t err_tim_r;
   op_e op_r;
-  logic [2:0] res_count_r;
+  logic [OP_W-1:0] res_count_r;
   logic mul_valid;
   word_t mul_a;
   word_t mul_b;
@@ -339,7 +341,7 @@ module jdb_loop
         end
       end
       LOOP_WAIT: begin
-        if (prod_valid && (res_count_r == 3'(OP_PULL))) begin
+        if (prod_valid && (res_count_r == OP_W'(OP_PULL))) begin
           loop_state_nxt = LOOP_CAR_INT;
         end
       end
@@ -525,10 +527,10 @@ module jdb_loop
   always_ff @(posedge i_clk) begin
     if (prod_valid && ((loop_state_r == LOOP_MUL) || (loop_state_r == LOOP_WAIT))) begin
       case (res_count_r)
-        3'(OP_CAR_KP): car_kp_prod_r <= prod;
-        3'(OP_CAR_KI): car_ki_prod_r <= prod;
-        3'(OP_TIM_KP): tim_kp_prod_r <= prod;
-        3'(OP_TIM_KI): tim_ki_prod_r <= prod;
+        OP_W'(OP_CAR_KP): car_kp_prod_r <= prod;
+        OP_W'(OP_CAR_KI): car_ki_prod_r <= prod;
+        OP_W'(OP_TIM_KP): tim_kp_prod_r <= prod;
+        OP_W'(OP_TIM_KI): tim_ki_prod_r <= prod;
         default: pull_prod_r <= prod;
       endcase
     end

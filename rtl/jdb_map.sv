@@ -32,7 +32,7 @@ module jdb_map
     output logic o_cp_rd_excluded,
     input logic i_coef_rd_en,
     input logic i_coef_rd_bank,
-    input logic [7:0] i_coef_rd_addr,
+    input logic [MAP_ADDR_W-1:0] i_coef_rd_addr,
     output logic signed [17:0] o_coef_rd_data,
     input logic i_p2_start,
     input frame_tag_t i_p2_tag,
@@ -42,34 +42,40 @@ module jdb_map
     input logic [8:0] i_sp_phase
 );
 
-  localparam int WORDS = 256;
-  localparam int WORD_ADDR_W = 8;
+  localparam int WORDS = MAP_WORDS;
+  localparam int WORD_ADDR_W = MAP_ADDR_W;
+  // Table bus: byte address of 32-bit words, one 1 KB page per table
+  localparam int BYTE_SEL_W = $clog2(MAP_WORD_W / 8);
+  localparam int TB_WORD_W = TBUS_ADDR_W - BYTE_SEL_W;
+  localparam int TB_PAGE_LSB = WORD_ADDR_W + BYTE_SEL_W;
+  localparam int TB_PAGE_W = TBUS_ADDR_W - TB_PAGE_LSB;
+  localparam int CP_ENTRY_W = $clog2(CP_MAX);
   localparam int COEF_W = 18;
   localparam int INFLIGHT_W = 5;
 
   // Table bus word addresses (byte offset / 4)
-  localparam logic [13:0] A_MODE = 14'h100;
-  localparam logic [13:0] A_PREFIX = 14'h101;
-  localparam logic [13:0] A_ROLLOFF = 14'h102;
-  localparam logic [13:0] A_BACKOFF = 14'h103;
-  localparam logic [13:0] A_SCALE = 14'h104;
-  localparam logic [13:0] A_CP_COUNT = 14'h105;
-  localparam logic [13:0] A_SP_PATTERN = 14'h106;
-  localparam logic [13:0] A_SP_PHASE = 14'h107;
-  localparam logic [13:0] A_PILOT_GAIN = 14'h108;
-  localparam logic [13:0] A_PLC = 14'h109;
-  localparam logic [13:0] A_CP_LFSR_POLY = 14'h10A;
-  localparam logic [13:0] A_CP_LFSR_SEED = 14'h10B;
-  localparam logic [13:0] A_CP_LFSR_LENGTH = 14'h10C;
-  localparam logic [13:0] A_SP_LFSR_POLY = 14'h10D;
-  localparam logic [13:0] A_SP_LFSR_SEED = 14'h10E;
-  localparam logic [13:0] A_SP_LFSR_LENGTH = 14'h10F;
-  localparam logic [13:0] A_EST = 14'h110;
-  localparam logic [13:0] A_EST_AGE_LIMIT = 14'h111;
-  localparam logic [13:0] A_TABLE_STATUS = 14'h13F;
-  localparam logic [5:0] A_CP_LIST_PAGE = 6'h02;
-  localparam logic [5:0] A_EXCL_PAGE = 6'h04;
-  localparam logic [5:0] A_COEF_PAGE = 6'h08;
+  localparam logic [TB_WORD_W-1:0] A_MODE = TB_WORD_W'('h100);
+  localparam logic [TB_WORD_W-1:0] A_PREFIX = TB_WORD_W'('h101);
+  localparam logic [TB_WORD_W-1:0] A_ROLLOFF = TB_WORD_W'('h102);
+  localparam logic [TB_WORD_W-1:0] A_BACKOFF = TB_WORD_W'('h103);
+  localparam logic [TB_WORD_W-1:0] A_SCALE = TB_WORD_W'('h104);
+  localparam logic [TB_WORD_W-1:0] A_CP_COUNT = TB_WORD_W'('h105);
+  localparam logic [TB_WORD_W-1:0] A_SP_PATTERN = TB_WORD_W'('h106);
+  localparam logic [TB_WORD_W-1:0] A_SP_PHASE = TB_WORD_W'('h107);
+  localparam logic [TB_WORD_W-1:0] A_PILOT_GAIN = TB_WORD_W'('h108);
+  localparam logic [TB_WORD_W-1:0] A_PLC = TB_WORD_W'('h109);
+  localparam logic [TB_WORD_W-1:0] A_CP_LFSR_POLY = TB_WORD_W'('h10A);
+  localparam logic [TB_WORD_W-1:0] A_CP_LFSR_SEED = TB_WORD_W'('h10B);
+  localparam logic [TB_WORD_W-1:0] A_CP_LFSR_LENGTH = TB_WORD_W'('h10C);
+  localparam logic [TB_WORD_W-1:0] A_SP_LFSR_POLY = TB_WORD_W'('h10D);
+  localparam logic [TB_WORD_W-1:0] A_SP_LFSR_SEED = TB_WORD_W'('h10E);
+  localparam logic [TB_WORD_W-1:0] A_SP_LFSR_LENGTH = TB_WORD_W'('h10F);
+  localparam logic [TB_WORD_W-1:0] A_EST = TB_WORD_W'('h110);
+  localparam logic [TB_WORD_W-1:0] A_EST_AGE_LIMIT = TB_WORD_W'('h111);
+  localparam logic [TB_WORD_W-1:0] A_TABLE_STATUS = TB_WORD_W'('h13F);
+  localparam logic [TB_PAGE_W-1:0] A_CP_LIST_PAGE = TB_PAGE_W'('h02);
+  localparam logic [TB_PAGE_W-1:0] A_EXCL_PAGE = TB_PAGE_W'('h04);
+  localparam logic [TB_PAGE_W-1:0] A_COEF_PAGE = TB_PAGE_W'('h08);
 
   typedef enum logic [2:0] {
     TB_IDLE  = 3'd0,
@@ -240,8 +246,8 @@ module jdb_map
   logic [1:0] excl_en;
   logic [1:0] excl_we;
   logic [1:0][WORD_ADDR_W-1:0] excl_addr;
-  logic [1:0][31:0] excl_wdata;
-  logic [1:0][31:0] excl_rdata;
+  logic [1:0][MAP_WORD_W-1:0] excl_wdata;
+  logic [1:0][MAP_WORD_W-1:0] excl_rdata;
   logic [1:0] coef_en;
   logic [1:0] coef_we;
   logic [1:0][WORD_ADDR_W-1:0] coef_addr;
@@ -250,7 +256,7 @@ module jdb_map
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     jdb_ram_sp #(
-        .WIDTH(32),
+        .WIDTH(MAP_WORD_W),
         .DEPTH(WORDS)
     ) u_excl_ram (
         .i_clk  (i_clk),
@@ -366,9 +372,9 @@ module jdb_map
   logic rsp_ack_r;
   logic rsp_err_r;
   logic [31:0] rsp_rdata_r;
-  logic [13:0] tb_word;
-  logic [5:0] tb_page;
-  logic [6:0] tb_cp_entry;
+  logic [TB_WORD_W-1:0] tb_word;
+  logic [TB_PAGE_W-1:0] tb_page;
+  logic [CP_ENTRY_W-1:0] tb_cp_entry;
   logic tb_is_scalar;
   logic tb_is_cp;
   logic tb_is_excl;
@@ -378,10 +384,10 @@ module jdb_map
   logic [31:0] scalar_rdata;
   bank_cfg_t shadow_cfg;
 
-  assign tb_word = i_tbus.addr[15:2];
-  assign tb_page = i_tbus.addr[15:10];
-  assign tb_cp_entry = tb_word[6:0];
-  assign tb_is_cp = (tb_page == A_CP_LIST_PAGE) && !tb_word[7];
+  assign tb_word = i_tbus.addr[TBUS_ADDR_W-1:BYTE_SEL_W];
+  assign tb_page = i_tbus.addr[TBUS_ADDR_W-1:TB_PAGE_LSB];
+  assign tb_cp_entry = tb_word[CP_ENTRY_W-1:0];
+  assign tb_is_cp = (tb_page == A_CP_LIST_PAGE) && !tb_word[CP_ENTRY_W];
   assign tb_is_excl = (tb_page == A_EXCL_PAGE);
   assign tb_is_coef = (tb_page == A_COEF_PAGE);
   assign tb_accept = (tb_state_r == TB_IDLE) && i_tbus.valid && !rsp_ack_r && !init_r;
@@ -492,7 +498,7 @@ module jdb_map
           cp_ref_r[b][i]   <= 1'b0;
           cp_excl_r[b][i]  <= 1'b0;
         end else begin
-          if (cp_wr && (shadow == 1'(b)) && (tb_cp_entry == 7'(i))) begin
+          if (cp_wr && (shadow == 1'(b)) && (tb_cp_entry == CP_ENTRY_W'(i))) begin
             cp_index_r[b][i] <= i_tbus.wdata[IDX_W-1:0];
           end
           if (expand_ref_wr && (shadow == 1'(b)) && (expand_ref_ptr == CP_PTR_W'(i))) begin
@@ -673,7 +679,10 @@ module jdb_map
   // Only the symbol number and bank of the tag, the word address and the coefficient bits
   // of the write data are read here
   logic unused_ok;
-  assign unused_ok = &{1'b0, i_sym_tag, i_tbus.addr[1:0], tb_word[13:8], tb_wdata_r[31:COEF_W]};
+  assign unused_ok = &{
+      1'b0, i_sym_tag, i_tbus.addr[BYTE_SEL_W-1:0], tb_word[TB_WORD_W-1:WORD_ADDR_W],
+      tb_wdata_r[31:COEF_W]
+  };
 
 `ifndef SYNTHESIS
   a_count_no_underflow :

@@ -13,9 +13,9 @@ module jdb_map_expand
     output logic [CP_PTR_W-1:0] o_cp_ptr,
     input sc_index_t i_cp_index,
     output logic o_word_rd,
-    output logic [7:0] o_word_addr,
+    output logic [MAP_ADDR_W-1:0] o_word_addr,
     input logic i_word_grant,
-    input logic [31:0] i_word_data,
+    input logic [MAP_WORD_W-1:0] i_word_data,
     output logic o_ref_wr,
     output logic [CP_PTR_W-1:0] o_ref_ptr,
     output logic o_ref_bit,
@@ -26,7 +26,8 @@ module jdb_map_expand
 );
 
   localparam int POS_W = IDX_W + 1;
-  localparam int WORD_BITS = 5;
+  localparam int WORD_BITS = $clog2(MAP_WORD_W);
+  localparam int STEP_W = $clog2(JUMP);
 
   typedef enum logic [1:0] {
     EXPAND_IDLE  = 2'd0,
@@ -38,7 +39,7 @@ module jdb_map_expand
   expand_state_e state_r;
   logic excl1_r;
   logic excl2_r;
-  logic [2:0] finish_steps;
+  logic [STEP_W-1:0] finish_steps;
   logic [CP_PTR_W-1:0] ptr1_r;
   logic [WORD_BITS-1:0] bit1_r;
   logic [CP_PTR_W-1:0] ptr2_r;
@@ -116,7 +117,7 @@ module jdb_map_expand
   end
 
   // Reference bit written at once, exclusion bit after the bitmap read
-  assign finish_steps = distance[2:0];
+  assign finish_steps = distance[STEP_W-1:0];
   assign o_ref_wr = finish && !i_restart;
   assign o_ref_ptr = ptr_r;
   assign o_ref_bit = ref_bit(ahead[finish_steps], mask);

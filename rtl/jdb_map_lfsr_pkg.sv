@@ -2,14 +2,14 @@
 package jdb_map_lfsr_pkg;
   import jdb_pkg::*;
 
-  localparam int LFSR_W = 16;
+  localparam int LFSR_W = PILOT_LFSR_W;
   localparam int JUMP = 8;
 
   // Mask of the programmed length, lengths above 16 act as 16
-  function automatic logic [LFSR_W-1:0] length_mask(input logic [4:0] length);
+  function automatic logic [LFSR_W-1:0] length_mask(input logic [PILOT_LFSR_LEN_W-1:0] length);
     logic [LFSR_W-1:0] mask;
     for (int i = 0; i < LFSR_W; i++) begin
-      mask[i] = (5'(i) < length);
+      mask[i] = (PILOT_LFSR_LEN_W'(i) < length);
     end
     return mask;
   endfunction

@@ -20,12 +20,12 @@ module jdb_map_stream
     input sc_index_t i_cp_index,
     output logic o_word_rd,
     output logic o_word_bank,
-    output logic [7:0] o_word_addr,
-    input logic [1:0][31:0] i_word_data,
+    output logic [MAP_ADDR_W-1:0] o_word_addr,
+    input logic [1:0][MAP_WORD_W-1:0] i_word_data,
     output sc_info_t o_p2_info
 );
 
-  localparam int WORD_BITS = 5;
+  localparam int WORD_BITS = $clog2(MAP_WORD_W);
   localparam int SPACING_W = 9;
 
   // Symbol set-up, latched at the start
@@ -149,7 +149,7 @@ module jdb_map_stream
 
   // Exclusion word: read at the first index of every 32, registered in stage 1
   logic word_bank;
-  logic [31:0] word_r;
+  logic [MAP_WORD_W-1:0] word_r;
 
   assign word_bank = i_p2_start ? i_p2_tag.cfg_bank : bank_r;
   assign o_word_rd = i_p2_issue.valid && !i_p2_issue.pad && (i_p2_issue.index[WORD_BITS-1:0] == '0);

@@ -28,6 +28,12 @@ package jdb_pkg;
   localparam int P2_SETUP_CYCLES = 128;
   localparam int OUT_FIFO_DEPTH = 128;
 
+  // Map tables: one exclusion bit per 8K subcarrier in 32-bit words, coefficients alongside
+  localparam int MAP_WORD_W = 32;
+  localparam int MAP_WORDS = N_MAX / MAP_WORD_W;
+  localparam int MAP_ADDR_W = $clog2(MAP_WORDS);
+  localparam int TBUS_ADDR_W = 16;
+
   // Sample and bin types
   typedef struct packed {
     logic signed [15:0] im;
@@ -82,10 +88,13 @@ package jdb_pkg;
   } frame_tag_t;
 
   // Pilot LFSR: Fibonacci, taps in poly bit i for x^(i+1)
+  localparam int PILOT_LFSR_W = 16;
+  localparam int PILOT_LFSR_LEN_W = $clog2(PILOT_LFSR_W + 1);
+
   typedef struct packed {
-    logic [15:0] poly;
-    logic [15:0] seed;
-    logic [4:0]  length;
+    logic [PILOT_LFSR_W-1:0] poly;
+    logic [PILOT_LFSR_W-1:0] seed;
+    logic [PILOT_LFSR_LEN_W-1:0] length;
   } lfsr_cfg_t;
 
   // Scalar part of one table bank
@@ -157,7 +166,7 @@ package jdb_pkg;
   typedef struct packed {
     logic valid;
     logic write;
-    logic [15:0] addr;
+    logic [TBUS_ADDR_W-1:0] addr;
     logic [31:0] wdata;
   } tbus_req_t;
 

@@ -45,6 +45,7 @@ module jdb_reorder
 );
 
   localparam int BANKS = 2;
+  localparam int BANK_COUNT_W = $clog2(BANKS + 1);
   localparam int BEAT_W = IDX_W + 1;
   localparam int DRAIN_W = $clog2(P2_PIPE_MAX + 1);
   localparam int SETUP_W = $clog2(P2_SETUP_CYCLES + 1);
@@ -68,10 +69,10 @@ module jdb_reorder
   bank_state_e [BANKS-1:0] bank_state_r;
   bank_state_e [BANKS-1:0] bank_state_nxt;
   frame_tag_t [BANKS-1:0] bank_tag_r;
-  logic [1:0] waiting_banks;
+  logic [BANK_COUNT_W-1:0] waiting_banks;
 
   // Reservations and pass queue
-  logic [1:0] res_count_r;
+  logic [BANK_COUNT_W-1:0] res_count_r;
   logic res_valid;
   logic res_pop;
   logic res_bank;
@@ -162,7 +163,7 @@ module jdb_reorder
     end
   end
 
-  assign o_bank_avail = i_rst_n && ((res_count_r + waiting_banks) < 2'(BANKS));
+  assign o_bank_avail = i_rst_n && ((res_count_r + waiting_banks) < BANK_COUNT_W'(BANKS));
   assign res_valid = (res_count_r != '0);
 
   always_ff @(posedge i_clk) begin
@@ -463,7 +464,8 @@ module jdb_reorder
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_admit |-> o_bank_avail);
 
   a_res_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_admit |-> res_count_r < 2'(BANKS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_admit |-> res_count_r < BANK_COUNT_W'(BANKS));
 
   a_pass_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_push |-> pass_ready);
