@@ -58,9 +58,9 @@ module jdb_align
   // d in Q12.20 samples
   localparam logic signed [32:0] OFFSET_MAX = 33'sd2047 <<< OFFSET_FRAC;
 
-  // A search result more than SEED_FAR samples from d may reseed it, once the fine window has
-  // settled on a path that fails the trust test, or after SEED_WAIT results without a settled
-  // fine window
+  // A search result at least SEED_FAR samples (one candidate spacing) from d may reseed it,
+  // once the fine window has settled on a path that fails the trust test, or after SEED_WAIT
+  // results without a settled fine window
   localparam logic signed [32:0] SEED_FAR = 33'sd32 <<< OFFSET_FRAC;
   localparam int SEED_WAIT = 8;
   localparam int QUIET_W = $clog2(SEED_WAIT);
