@@ -84,21 +84,21 @@ The testbench pairs each checked output symbol with its window by symbol number,
      - Peak
      - Output slope, RMS
    * - ``timing_8k_2000``
-     - 0.0055
-     - +0.0019
-     - 0.0052
-     - 0.0572
+     - 0.0051
+     - +0.0028
+     - 0.0043
+     - 0.0125
      - 0.0049
    * - ``mer_8k`` (45 dB, echoes to 950 samples, reported only)
-     - 0.0129
-     - +0.0018
-     - 0.0128
-     - 0.0544
+     - 0.0009
+     - -0.0007
+     - 0.0006
+     - 0.0020
      - 0.0002
 
 Before the window alignment (Tracking page, Window alignment) ``timing_8k_2000`` read 14.2198 rms with a mean of +14.2198, a spread of 0.0060 and a peak of 14.2895, so the target was missed on the mean alone, and ``mer_8k`` read 23.8250 rms with a mean of -23.8250, a spread of 0.0151 and a peak of 23.8399. The alignment moves the windows onto the backoff during fill, and what is left is the tracking error proper. The clock-step tests check the specification's rule for a clock step (Interface specification, Input samples) and report the probe for each stretch between the steps and for the whole run.
 
-The ``window_probe_*`` tests of the long set measure the first checked window over sizes, roll-offs and backoffs, and print the last one and ``WINDOW_ALIGN`` too. With a roll-off of zero the acquisition puts the window at the backoff less its boundary lead, within about 2 samples, which shows that the probe's own reference (the half-band and Farrow delays, the window schedule) is right. The acquisition now corrects the late boundary that the transmitter's cyclic suffix caused (Acquisition page), and the window alignment takes out the lead and the rest during fill, so in all 16 cases the first checked window lies within 0.13 sample of the backoff (-0.63 sample in the 8K case with the 1,024 prefix and no roll-off, whose lead is 65 samples) and the last within 0.03 sample.
+The ``window_probe_*`` tests of the long set measure the first checked window over sizes, roll-offs and backoffs, and print the last one and ``WINDOW_ALIGN`` too. With a roll-off of zero the acquisition puts the window at the backoff less its boundary lead, within about 2 samples, which shows that the probe's own reference (the half-band and Farrow delays, the window schedule) is right. The acquisition now corrects the late boundary that the transmitter's cyclic suffix caused (Acquisition page), and the window alignment takes out the lead and the rest during fill, so in all 16 cases on the final RTL the first checked window lies within 0.011 sample of the backoff (-0.098 sample in the 8K case with the 1,024 prefix and no roll-off, whose lead is 65 samples) and the last within 0.014 sample.
 
 ``clock_reversal_4k`` in the CI set steps the clock offset of a tracking 4K link with the 192 prefix from +10 to -10 ppm and back, each step instant. The acquisition offset sits under every window alike, so the test measures the window against its own place before the steps (its mean over 32 symbols from the 100th output symbol). Over symbols 100 to 199 after each step, which is the stretch that ``loop_clock_reversal`` in ``test-loop`` checks, the rms of the window start about that place must stay below 0.02 sample. ``RESAMPLER_STEP`` must be within 0.5 ppm of the step that the channel's clock needs (the bound of the loop's pull-in tests) and beyond the 5 ppm marks of the cover point, and the MER of the stretch within 0.5 dB of the ideal receiver. Lock must hold with no new acquisition or epoch, and no symbol may be missing or dropped.
 
@@ -223,7 +223,7 @@ The large build runs the same case on channel 0 after channel 1 has locked and i
 
 ``make dv-long`` runs the set with the rest of the long set. After ``make dv-build``, ``python3 scripts/run_dv.py --set long --only 'acq_set_*'`` runs it alone (``--only`` takes shell patterns). With ``--jobs 2`` the 24 small cases took 29 minutes on the loaded 8-core machine, 78 to 210 s each, about twice as long in 8K as in 4K.
 
-The set was run again on the final RTL of this tree, after the acquisition's suffix correction, the alignment's trust test and the loop's earlier pull-in had landed:
+The set was run again on the final RTL of this tree, with the path search, the wrapping delay and the acquisition's prefix check:
 
 .. list-table:: Acquisition set on the final RTL (``make dv-long``, ``make dv-test`` for the CI cases)
    :header-rows: 1
@@ -236,18 +236,18 @@ The set was run again on the final RTL of this tree, after the acquisition's suf
      - Window, symbols 8 to 15 (sample rms)
    * - ``acq_set_1`` to ``acq_set_24``
      - 24
-     - 7 (seeds 9, 11, 13, 14, 16, 17 and 22)
-     - 19.59 to 23.29
-     - -0.63 to -0.17
-     - 0.0000 to 0.0824, and 43.97 for seed 11
+     - 5 (seeds 13, 14, 16, 17 and 22)
+     - 19.59 to 23.65
+     - -0.75 to -0.17
+     - 0.0001 to 0.0825
    * - ``acq_set_ci_4k``, ``acq_set_ci_8k``, ``acq_set_ci_load``
      - 3
      - 0
-     - 19.96 to 21.99
-     - -0.27 to -0.25
-     - 0.0039 to 0.0056
+     - 20.90 to 21.99
+     - -0.30 to -0.27
+     - 0.0037 to 0.0054
 
-Every case found the drawn mode and prefix. Five of the twelve earlier misses now pass (seeds 1, 2, 6, 18 and 24), and no case that passed before misses. Seeds 9, 13, 14, 16 and 22 still lose 0.51 to 0.63 dB of MER over the first pattern period, and seed 17 (roll-off equal to the 192 prefix, no backoff) still leaves the window 0.082 sample from the backoff. Seed 11 (8K, 1,024 prefix, roll-off 220, echoes at 150, 371 and 399 samples) now reaches its first output within the limit (23.29 symbols), but its windows sit a steady 43.97 samples early and ``WINDOW_ALIGN`` reads zero, so the alignment never issued a step. A copy of the RTL with the trust test taken out (a diagnostic, not the product) moved the windows 6 samples further early onto a wrong peak, so the discriminator does not pull in from 44 samples in this echo profile, and the trust test keeps it from moving the windows the wrong way. In the earlier run, on the previous acquisition, this case missed only its first-output limit and its windows were aligned.
+Every case found the drawn mode and prefix. Seeds 9 and 11 now pass. At seed 11 (8K, 1,024 prefix, roll-off 220, echoes at 150, 371 and 399 samples) the acquisition leaves the windows 43.97 samples early, beyond what the discriminator pulls in from in this echo profile, and the path search now seeds it, so the windows end on the backoff. Seeds 13, 14, 16 and 22 lose 0.57 to 0.75 dB of MER over the first pattern period, all 4K with the 768 or 1,024 prefix, and seed 17 (roll-off equal to the 192 prefix, no backoff) leaves the window 0.0825 sample from the backoff. No case that passed before misses.
 
 The figures below come from one run of the set on the RTL of commit ``ee36f29``. The acquisition and the window alignment were being changed at the time, so they are a baseline to run again, not a final result.
 
