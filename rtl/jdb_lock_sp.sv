@@ -289,6 +289,9 @@ module jdb_lock_sp
   assign o_phase = o_valid ? report_phase : phase_r;
 
 `ifndef SYNTHESIS
+  a_add_from_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) add_valid_r |-> $past(rd_valid_r));
+
   a_phase_in_period :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_phase < period_r);
 

@@ -65,6 +65,8 @@ module jdb_track_mul #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##LATENCY o_p == $past(
       P_W'(i_a) * P_W'(i_b), LATENCY
   ));
+  a_no_spurious_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[0] |-> $past(i_valid));
 `endif
 
 endmodule
