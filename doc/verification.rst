@@ -770,44 +770,15 @@ After route, ``syn/pnr_report.tcl`` extracts the wires with OpenRCX, counts the 
 * Hold. Without hold repair, the clock tree that CTS builds for ``jdb_reorder`` reaches its flops from 244 ps and its macro clock pins at up to 445 ps at BC (407 to 517 ps over all sinks at WC). On the worst hold path the last wire, from a clock buffer to the clock pin in the corner of a 166.6 µm macro, takes 275 ps. With the 49 ps input minimum, 800 endpoints were within 20 ps of a hold violation at BC (389 macro pins and 411 flops), and 544 with the 240 ps minimum (372 macro pins and 172 flops). So the new input minimum removes most of the input paths, and the macro pins, which are driven by the unit's own flops, still need buffers for the skew of the tree.
 * Macro placement. With a 2 µm halo the macro placer set the six ``fakeram7_2048x39`` macros of ``jdb_fft_inbuf`` side by side in two groups of three, and four of them had their pin edge against the back of the next macro across a 4 µm slot with no cell rows (six of eight in ``jdb_reorder``). Every net of those 92 pins had to leave through the slot, next to the 2,008 hold buffers of that run. A 5 µm halo leaves a 10 µm channel with cell rows.
 
-No layout of the plan has finished on this tree. ``jdb_reorder`` and ``jdb_fft_inbuf`` were run with the settings above and passed global route, but both were stopped by hand in the first pass of detailed route to keep memory for the rest of the machine. The router of ``jdb_reorder`` grew to 9.9 GB, about 0.4 GB a minute, while it reported 0 violations at 10% of its first pass, and the machine was down to 2 GB available. The figures before that stop (slack in ps, from global-route wire estimates at WC):
+Before the RAM-less layouts, ``jdb_reorder`` and ``jdb_fft_inbuf`` were run twice with their macros and passed global route with no overflow and no setup or hold violation on wire estimates (+308.3 and +848.9 ps setup at WC). Both times the router of ``jdb_reorder`` grew by 0.4 to 0.6 GB a minute in its first pass and was stopped at 9.9 and 10.2 GB, at 10% and 20% of the pass, with 0 violations so far. A rerun of the detailed route alone without the maze log grew the same way (3.76 GB at 10% and 9.73 GB at 20%), so the log is not the cause. Why the router's memory grows like this has not been found. The shell of ``jdb_resampler``, which has no macro, grew the same way (9.7 GB at 30% of its first pass, 1,157 violations), and was stopped.
 
-.. list-table::
+The runs of the present queue (``make pnr`` one layout at a time at ``PNR_CORES=2``, three to four side by side beside other work) are below, every run of each layout in order. The RTL of the units that the path search, the wrapping delay, the acquisition fixes and the reset of the arithmetic valid chains changed was laid out at cdbba2c. Every other layout ran on e179579, and its synthesized logic is the same in the final RTL, whose changes to those units are in assertions only. A run stopped by the memory guard, which ends the largest detailed route when the machine's available memory falls below 1.5 GB, is no attempt at the layout. The hold margin is that of the configuration at the time of the run.
+
+.. list-table:: Layouts of this tree (``make pnr``, slack in ps)
    :header-rows: 1
 
-   * - Unit
-     - Core utilization
-     - Hold buffers in CTS and after global route
-     - Global-route overflow
-     - Setup WC
-     - Hold violations
-     - Detailed route when stopped
-     - Minutes
-   * - ``jdb_reorder``
-     - 37.8%
-     - 2,572 and 188
-     - 0
-     - +308.3
-     - 0
-     - first pass at 10%, 0 violations, 38 minutes in
-     - 79
-   * - ``jdb_fft_inbuf``
-     - 40%
-     - 665 and 0
-     - 0
-     - +848.9
-     - 0
-     - first pass, 20 minutes in, no count yet
-     - 64
-
-Why the router's memory grows like this on the units with ``fakeram7_2048x39`` macros has not been found. The earlier run of ``jdb_fft_inbuf`` also reached 10 GB.
-
-Small units laid out on the final RTL of this tree, with the present constraints and the hold margin, two at a time at ``PNR_CORES=2`` beside other work:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
+   * - Layout
+     - Run, hold margin
      - Cells
      - Macros
      - Router violations
@@ -817,48 +788,305 @@ Small units laid out on the final RTL of this tree, with the present constraints
      - Hold BC
      - Minutes
      - Result
-   * - ``jdb_chan_ctrl``
-     - 649
+   * - ``jdb_half_phase``
+     - 1, 20 ps
+     - 9,516
      - 0
      - 0
-     - +992.5
-     - +94.9
-     - +1,111.3
-     - +47.4
-     - 7.1
-     - pass
-   * - ``jdb_fft_sched``
-     - 1,018
-     - 0
-     - 0
-     - +920.0
-     - +92.3
-     - +1,069.0
-     - +46.5
-     - 6.5
-     - pass
-   * - ``jdb_window``
-     - 1,721
-     - 0
-     - 0
-     - +1,230.3
-     - +102.2
-     - +1,549.9
-     - +50.6
-     - 20.9
-     - pass
+     - +905.3
+     - +55.8
+     - +1,383.2
+     - -4.9
+     - 40.5
+     - FAIL: negative hold BC slack
    * - ``jdb_out``
-     - 2,168
+     - 1, 20 ps
+     - 2,617
      - 2
      - 0
-     - +1,123.6
-     - +98.5
-     - +1,173.8
-     - +25.3
-     - 31.2
+     - +1,044.9
+     - +98.6
+     - +1,136.2
+     - +7.8
+     - 10.7
+     - pass
+   * - ``jdb_reorder_logic``
+     - 1, 20 ps
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - 6.5
+     - fail, flow stopped in 5_1_grt: [ERROR DPL-0036] Detailed placement failed.
+   * - ``jdb_fft_inbuf_logic``
+     - 1, 20 ps
+     - 7,679
+     - 0
+     - 0
+     - +375.5
+     - -218.9
+     - +738.9
+     - -282.4
+     - 23.9
+     - FAIL: negative hold WC slack, negative hold BC slack
+   * - ``jdb_regs``
+     - 1, 20 ps
+     - 15,271
+     - 0
+     - 0
+     - +968.2
+     - +95.2
+     - +1,092.0
+     - -2.3
+     - 87.2
+     - FAIL: negative hold BC slack
+   * - ``jdb_reorder_logic``
+     - 2, 20 ps
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - 5.3
+     - fail, flow stopped in 5_1_grt: [ERROR DPL-0036] Detailed placement failed.
+   * - ``jdb_reorder_logic``
+     - 3, 20 ps
+     - 3,865
+     - 0
+     - 0
+     - +936.0
+     - +66.7
+     - +1,083.4
+     - +2.2
+     - 18.9
+     - pass
+   * - ``jdb_resampler``
+     - 1, 20 ps
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - 62.2
+     - fail, flow stopped in 5_2_route: terminated by a signal
+   * - ``jdb_half_phase``
+     - 2, 40 ps
+     - 9,783
+     - 0
+     - 0
+     - +904.7
+     - +74.0
+     - +1,379.2
+     - +16.8
+     - 39.7
+     - pass
+   * - ``jdb_fft_inbuf_logic``
+     - 2, 20 ps
+     - 5,188
+     - 0
+     - 0
+     - +789.9
+     - +95.2
+     - +1,015.0
+     - -6.2
+     - 18.8
+     - FAIL: negative hold BC slack
+   * - ``jdb_fft_stage0_logic``
+     - 1, 20 ps
+     - 1,946
+     - 0
+     - 0
+     - +603.5
+     - +92.5
+     - +921.4
+     - +4.5
+     - 10.9
+     - pass
+   * - ``jdb_fft_inbuf_logic``
+     - 3, 40 ps
+     - 5,700
+     - 0
+     - 0
+     - +720.1
+     - +95.0
+     - +983.7
+     - +12.0
+     - 24.6
+     - pass
+   * - ``jdb_fft_stage_1_logic``
+     - 1, 40 ps
+     - 1,860
+     - 0
+     - 0
+     - +600.5
+     - +94.6
+     - +922.5
+     - +27.0
+     - 9.1
+     - pass
+   * - ``jdb_fft_stage_2_logic``
+     - 1, 40 ps
+     - 2,158
+     - 0
+     - 0
+     - +342.0
+     - +93.1
+     - +792.2
+     - +25.4
+     - 9.7
+     - pass
+   * - ``jdb_acq_run``
+     - 1, 40 ps
+     - 2,905
+     - 0
+     - 0
+     - +704.8
+     - +93.6
+     - +1,175.7
+     - +29.1
+     - 12.8
+     - pass
+   * - ``jdb_fft_stage_3_logic``
+     - 1, 40 ps
+     - 1,911
+     - 0
+     - 0
+     - +692.2
+     - +94.3
+     - +963.0
+     - +26.9
+     - 8.9
+     - pass
+   * - ``jdb_out``
+     - 2, 40 ps
+     - 2,768
+     - 2
+     - 0
+     - +1,044.1
+     - +98.7
+     - +1,135.9
+     - +24.3
+     - 16.6
+     - pass
+   * - ``jdb_fft_stage_4``
+     - 1, 40 ps
+     - 2,776
+     - 3
+     - 0
+     - +809.7
+     - +91.9
+     - +1,222.4
+     - +26.0
+     - 15.0
+     - pass
+   * - ``jdb_reorder_logic``
+     - 4, 40 ps
+     - 4,359
+     - 0
+     - 0
+     - +892.6
+     - +74.0
+     - +1,062.5
+     - +19.8
+     - 18.2
+     - pass
+   * - ``jdb_acq_report``
+     - 1, 40 ps
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - 30.5
+     - fail, flow stopped in 5_2_route: terminated by a signal
+   * - ``jdb_derotator``
+     - 1, 40 ps
+     - -
+     - -
+     - 220
+     - -
+     - -
+     - -
+     - -
+     - 48.6
+     - fail, flow stopped in 5_2_route: terminated by a signal, router DRC report missing, router DRC violations
+   * - ``jdb_fft_stage_5``
+     - 1, 40 ps
+     - 2,666
+     - 3
+     - 0
+     - +1,189.5
+     - +92.3
+     - +1,410.4
+     - +23.3
+     - 17.7
+     - pass
+   * - ``jdb_fft_stage_6``
+     - 1, 40 ps
+     - 7,080
+     - 0
+     - 0
+     - +826.5
+     - +73.2
+     - +1,236.7
+     - +22.7
+     - 35.5
+     - pass
+   * - ``jdb_acq_refine``
+     - 1, 40 ps
+     - 11,777
+     - 0
+     - 0
+     - +474.9
+     - +85.8
+     - +963.9
+     - +16.4
+     - 44.5
+     - pass
+   * - ``jdb_fft_stage_7``
+     - 1, 40 ps
+     - 4,220
+     - 0
+     - 0
+     - +1,122.0
+     - +81.9
+     - +1,374.3
+     - +19.5
+     - 20.8
+     - pass
+   * - ``jdb_fft_stage_8``
+     - 1, 40 ps
+     - 3,140
+     - 0
+     - 0
+     - +755.1
+     - +85.7
+     - +1,188.1
+     - +21.9
+     - 12.6
+     - pass
+   * - ``jdb_fft_stage_9``
+     - 1, 40 ps
+     - 2,311
+     - 0
+     - 0
+     - +1,152.8
+     - +86.5
+     - +1,385.3
+     - +22.9
+     - 9.1
      - pass
 
-The routed netlists of these four pass ``make gate-x GATE_STAGE=route``, with ``o_axis_tlast`` of ``jdb_out`` checked as control. ``jdb_derotator`` was in detailed route and had not finished when these figures were written, and the rest of the queue below has not been run on this tree.
+The first two runs of ``jdb_reorder_logic`` stopped in detailed placement, with the 859 hold buffers of its RAM ports at 45% utilization (the second run kept the first run's floorplan), and the first run of ``jdb_fft_inbuf_logic`` had no clock tree (shell clock pins, above). ``jdb_regs`` (87 minutes) and ``jdb_half_phase`` missed hold at BC with the 20 ps margin, and ``jdb_half_phase`` passed at 40 ps. ``jdb_acq_report`` and ``jdb_derotator`` were stopped by the memory guard at 5.3 GB each, in their first pass of detailed route. The routed netlists were checked from X as they finished (`Gate-level checks`_). Every layout of the plan not in the table has not been run on this tree (the README's layout table).
 
 The earlier runs below were made on the RTL of commit 6e25364, before the window alignment, with a 49 ps input minimum, 2 µm halos and the die sized for the ports only. Only the second run of ``jdb_pilot_lock`` had the hold margin. ``jdb_loop``, ``jdb_chan_ctrl``, ``jdb_out`` and ``jdb_regs`` have changed since, and none of these results stands for the present constraints:
 
@@ -1101,8 +1329,8 @@ Targets not met:
 
 * Timing error at the FFT input over a whole run with two instant 20 ppm clock steps: 0.0250 sample rms in ``clock_step_8k`` and 0.0246 in ``clock_step_8k_run`` against 0.02 (``make dv-long``). The windows of the few symbols before each correction lands carry it (peaks of 0.37 sample), and from the fifth symbol after each step the runs meet the target.
 * Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq``), 23 miss: 19 searches take more than 5 symbols (at most 6.81), 2 boundaries are 6 and 7 samples too late against the test's bounds, 1 angle error is 437 of 2^16, and 1 search finds nothing. With the transmitter's cyclic suffix, 7 of the 300 sweep cases of ``make test-frontend`` and 110 of the 3,000 of ``make sweep-acq`` miss (47 and 476 with the previous suffix correction): 78 searches take more than 5 symbols (at most 6.80), 31 boundaries are 5 to 21 samples late, 10 are early beyond their bound (9 by 1 to 7 samples, one with a wrong prefix) and 4 searches find nothing. The boundary errors lie between -94 and +21 samples, the early side mostly the lead (Acquisition page, suffix results).
-* Layout (`Layout`_). Four of the 59 layouts of the plan (``jdb_chan_ctrl``, ``jdb_fft_sched``, ``jdb_window`` and ``jdb_out``) have been routed on this tree with the present constraints, and pass. ``jdb_reorder`` and ``jdb_fft_inbuf`` were run, passed CTS and global route with no overflow and no setup or hold violation on wire estimates (+308.3 and +848.9 ps setup at WC), and were stopped by hand in the first pass of detailed route when the router of ``jdb_reorder`` had grown to 9.9 GB. These were the second attempts at both units after the earlier runs (stopped in CTS at the hold buffer budget, and stopped with 1,080 router violations). The other 55 layouts have not been run to their end on this tree, and the earlier runs, of which nine routed without a failure, used older RTL, a 49 ps input minimum and 2 µm halos. Two parts are over the size of a layout on this machine because their own logic cannot be cut at a module boundary: ``jdb_halfband`` (51,949 cells) and ``jdb_chest_smooth`` (about 94,800). The alignment discriminator's new parts are each below 19,000 cells. The whole design has not been placed, and ``make synth`` stops after the floorplan's first step.
-* ``make synth`` has run for the small build on commit e179579, before the path search, the wrapping delay, the acquisition fixes and the reset valid chains: 725,011 cells, 70,662 flops, 58 macros and +269.5 ps worst setup slack at WC without wires, 69 minutes of Yosys. The large build and the final RTL have not been synthesized whole.
+* Layout (`Layout`_). Of the 60 layouts of the plan and the six RAM-less ones, 16 have routed and passed on this tree with the final RTL's logic, and ``jdb_regs`` missed hold by 2.3 ps at BC with the 20 ps margin of its run. The units with ``fakeram7_2048x39`` macros have no routed result with their macros after two attempts at ``jdb_reorder`` (the detailed router passed 10 GB at a fifth of its first pass both times); their logic without the RAM wrappers routes (``jdb_reorder_logic``, ``jdb_fft_inbuf_logic``, ``jdb_fft_stage0_logic``, ``jdb_fft_stage_1_logic`` to ``jdb_fft_stage_3_logic``). The shell of ``jdb_resampler`` was stopped at 9.7 GB in its first detailed-route pass. The other layouts, among them every unit the path search and the loop changes touched, have not routed on this tree, and ``jdb_halfband`` (51,949 cells) and ``jdb_chest_smooth`` (about 94,800) are over the size of a layout here. The whole design has not been placed.
+* ``make synth`` has run for the small build only: on e179579 (725,011 cells, 70,662 flops, 58 macros, +269.5 ps) and on the final RTL (cdbba2c: 790,145 cells, 77,980 flops, 58 macros, +237.8 ps worst setup slack at WC without wires, 72 minutes of Yosys). The large build has not been synthesized on the final RTL, and only the netlist of e179579 has been through the gate-level checks.
 * The netlist of the whole small build of e179579 has passed the X check (``make gate-top-x``) but no top-level test (`Gate-level checks`_). Its flat Verilator build was still verilating after 21 and 22 minutes when it was ended, and ``make gate-units-dv`` has 18 of its 20 unit netlists, without ``jdb_chest`` and ``jdb_align``. The final RTL has not been synthesized whole.
 * A full CI run on two cores takes well over the 10-minute aim of the first CI steps and over the half hour set once coverage, proofs and mutants joined: 5,407 s on a loaded machine, and 2,572 s for the test step alone on two cores of their own (`CI time`_). It stays inside the 120-minute limit.
 * The branch and line figures count Verilator's points only. Expressions inside an arm (the terms of a condition) are not measured, and the arms of an ``if`` that end in ``return`` inside a function cannot be measured with Verilator 5.052 (`Coverage`_).
@@ -1114,7 +1342,7 @@ Weaknesses found by review or probes:
 * The acquisition's refine window (the clean prefix and a quarter of the roll-off), its suffix test (the newest-sample peak an eighth of the roll-off after the boundary-score peak and a sixteenth after the coherence peak), the choice between the coherence and boundary-score peaks at half the prefix, and the suffix lead (3 samples, a sixteenth of the clean prefix, and an eighth of the roll-off or a sixteenth of the shorter of roll-off and clean prefix) were chosen with ``dv/unit/frontend/refine_model.py`` on the stimulus of the ``test-frontend`` sweep, three echoes at fixed relative delays and powers, and checked against that sweep. No analysis bounds how often another channel hides a suffix or shows one where there is none.
 * The path search of the window alignment needs a full estimator store, a pattern period into FILL, and the seed and the fine window's pull-in take about six more symbols, so windows that the acquisition leaves beyond the discriminator's pull-in (about ±95 samples in 8K and ±40 in 4K) reach the backoff only after the first output symbols. The first-output limit then holds, and the first pattern period of output is degraded (R39). At short prefixes a far path also takes many steps of L/16 (R44).
 * A channel whose strongest path holds less than 9/16 of the power of the estimates, such as one with an echo about as strong as it, never passes the trust test, so its windows are never aligned. ``acq_set_equal_echo`` checks at the top level that its windows then stay where the acquisition put them and that its output still meets the MER of the set.
-* ``jdb_align`` is 73,960 cells and 9,462 µm² alone in ``make unit-timing`` (88,686 and 11,266 before its windows shared their engines, both runs on the same tools), and its replay store of 512 words of 39 bits adds four 128x64 register-file macros per channel in the full flow. The path search adds about 34,300 cells alone (Tracking page, Path search), which no ``make synth`` of the whole design includes yet. The rotator and the solve, about 15,000 cells each, were not changed. The trust test accounts for 6,772 cells and 904 µm² of the total, because the same run with ``o_ok`` taken without it reads 67,188 cells and 8,558 µm².
+* ``jdb_align`` is 73,960 cells and 9,462 µm² alone in ``make unit-timing`` (88,686 and 11,266 before its windows shared their engines, both runs on the same tools), and its replay store of 512 words of 39 bits adds four 128x64 register-file macros per channel in the full flow. The path search adds about 34,300 cells alone (Tracking page, Path search), and the small build of the final RTL grew by 65,134 cells over e179579. The rotator and the solve, about 15,000 cells each, were not changed. The trust test accounts for 6,772 cells and 904 µm² of the total, because the same run with ``o_ok`` taken without it reads 67,188 cells and 8,558 µm².
 * The end-to-end tests check the reliability from the third pattern period on, within 3 dB of the true SNR. That is the testbench's own limit, because it runs before the steady state for which the specification gives the accuracy, while the noise averages still hold few residuals and read high (Channel estimator, equalizer and output page, Reliability accuracy). The specified accuracy is checked by the ``reliability_*`` tests only, on links with three echoes and white noise, and the 8K ones run in the long set.
 * The timing pull-in margin is smallest at 4K and -10 ppm (0.41 ppm of 0.5 ppm in ``test-loop``, after the refinement by the second fit), so an unlucky noise draw could exceed it. The first fit alone read 0.68 ppm there.
 * ``test-loop`` applies the loop's outputs three symbols late while the loop is built with ``APPLY_4K`` and ``APPLY_8K`` at zero, so the loop neither subtracts what is in flight nor waits in its quiet fits. Since the pull-in also places the windows, ``loop_align_4k`` settles to 0.0166 sample rms against its 0.02 (0.0015 before). The likely cause is that the proportional part corrects again what the pull's phase step already took out, which has not been checked further.
