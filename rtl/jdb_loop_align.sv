@@ -76,6 +76,7 @@ module jdb_loop_align
   logic align_write;
   sym_num_t align_target_final;
   loop_word_t align_issued_r;
+  logic align_last_seen_r;
   sym_num_t align_last_target_r;
   logic window_seen_r;
   sym_num_t window_done_r;
@@ -142,6 +143,7 @@ module jdb_loop_align
       align_diff_r <= 1'b0;
       align_step_valid_r <= 1'b0;
       align_issued_r <= '0;
+      align_last_seen_r <= 1'b0;
       align_last_target_r <= '0;
       window_seen_r <= 1'b0;
       window_done_r <= '0;
@@ -181,7 +183,9 @@ module jdb_loop_align
         end else begin
           align_step_r <= align_remain_r >>> ALIGN_SHIFT;
         end
-        if (!sym_reached(align_target_r, align_last_target_r + 1'b1)) begin
+        // Symbol numbers run on through a relock, so only a step issued since the clear
+        // bounds the target
+        if (align_last_seen_r && !sym_reached(align_target_r, align_last_target_r + 1'b1)) begin
           align_target_r <= align_last_target_r + 1'b1;
         end
       end
@@ -190,6 +194,7 @@ module jdb_loop_align
       if (align_write) begin
         align_step_valid_r <= 1'b0;
         align_issued_r <= sat_add(align_issued_r, align_step_r);
+        align_last_seen_r <= 1'b1;
         align_last_target_r <= align_target_final;
       end
     end
