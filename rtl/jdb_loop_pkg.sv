@@ -4,6 +4,12 @@ package jdb_loop_pkg;
   localparam int LOOP_WORD_W = 32;
   localparam int LOOP_PROD_W = 2 * LOOP_WORD_W;
 
+  typedef logic signed [LOOP_WORD_W-1:0] loop_word_t;
+  typedef logic signed [LOOP_PROD_W-1:0] loop_prod_t;
+
+  localparam loop_word_t LOOP_WORD_MAX = {1'b0, {(LOOP_WORD_W - 1) {1'b1}}};
+  localparam loop_word_t LOOP_WORD_MIN = {1'b1, {(LOOP_WORD_W - 1) {1'b0}}};
+
   // Alignment steps kept after they land, also the length of the loop's in-flight scan
   localparam int ALIGN_DEPTH = 8;
   localparam int ALIGN_PTR_W = $clog2(ALIGN_DEPTH);
@@ -21,32 +27,29 @@ package jdb_loop_pkg;
 
   // A single resampler adjustment of at most 0.875 sample (1.75 input samples) keeps the
   // step plus adjustment inside 0 to 4 input samples at any clock offset we track
-  localparam logic signed [LOOP_WORD_W-1:0] PIECE_MAX = 32'sh00E0_0000;
+  localparam loop_word_t PIECE_MAX = 32'sh00E0_0000;
 
   // Symbols from a fit to the window end its correction lands on, at most 3
   localparam int LEAD_W = 2;
-
-  typedef logic signed [LOOP_WORD_W-1:0] loop_word_t;
-  typedef logic signed [LOOP_PROD_W-1:0] loop_prod_t;
 
   // Saturate a product after its fixed-point shift
   function automatic loop_word_t sat_shift(input loop_prod_t value, input int shift);
     loop_prod_t shifted;
     shifted = value >>> shift;
-    if (shifted > loop_prod_t'(loop_word_t'({1'b0, {(LOOP_WORD_W - 1) {1'b1}}}))) begin
-      return {1'b0, {(LOOP_WORD_W - 1) {1'b1}}};
-    end else if (shifted < loop_prod_t'(loop_word_t'({1'b1, {(LOOP_WORD_W - 1) {1'b0}}}))) begin
-      return {1'b1, {(LOOP_WORD_W - 1) {1'b0}}};
+    if (shifted > loop_prod_t'(LOOP_WORD_MAX)) begin
+      return LOOP_WORD_MAX;
+    end else if (shifted < loop_prod_t'(LOOP_WORD_MIN)) begin
+      return LOOP_WORD_MIN;
     end
     return shifted[LOOP_WORD_W-1:0];
   endfunction
 
+  // Saturating difference and sum
   function automatic loop_word_t sat_sub(input loop_word_t a, input loop_word_t b);
     logic signed [LOOP_WORD_W:0] diff;
     diff = {a[LOOP_WORD_W-1], a} - {b[LOOP_WORD_W-1], b};
     if (diff[LOOP_WORD_W] != diff[LOOP_WORD_W-1]) begin
-      return diff[LOOP_WORD_W] ? {1'b1, {(LOOP_WORD_W - 1) {1'b0}}}
-          : {1'b0, {(LOOP_WORD_W - 1) {1'b1}}};
+      return diff[LOOP_WORD_W] ? LOOP_WORD_MIN : LOOP_WORD_MAX;
     end
     return diff[LOOP_WORD_W-1:0];
   endfunction
@@ -55,8 +58,7 @@ package jdb_loop_pkg;
     logic signed [LOOP_WORD_W:0] sum;
     sum = {a[LOOP_WORD_W-1], a} + {b[LOOP_WORD_W-1], b};
     if (sum[LOOP_WORD_W] != sum[LOOP_WORD_W-1]) begin
-      return sum[LOOP_WORD_W] ? {1'b1, {(LOOP_WORD_W - 1) {1'b0}}}
-          : {1'b0, {(LOOP_WORD_W - 1) {1'b1}}};
+      return sum[LOOP_WORD_W] ? LOOP_WORD_MIN : LOOP_WORD_MAX;
     end
     return sum[LOOP_WORD_W-1:0];
   endfunction
