@@ -19,10 +19,12 @@ module jdb_loop_land
     output loop_word_t o_piece
 );
 
+  // An output appears 12 cycles after the resampler issues it, so we skip those cycles
+  // before counting the outputs issued after the adjustment
   localparam int PACE_CYCLES = 12;
   localparam int PACE_OUTPUTS = 3;
-  localparam int PACE_W = 4;
-  localparam int OUTPUTS_W = 2;
+  localparam int PACE_W = $clog2(PACE_CYCLES + 1);
+  localparam int OUTPUTS_W = $clog2(PACE_OUTPUTS + 1);
 
   logic seq_active_r;
   loop_word_t seq_remain_r;
@@ -31,11 +33,14 @@ module jdb_loop_land
   logic [PACE_W-1:0] pace_cycles_r;
   logic [OUTPUTS_W-1:0] pace_outputs_r;
   logic pace_done;
+  logic seq_ready;
   logic piece_emit;
 
+  // A piece is clamped from the remainder a cycle after the remainder changes, so no piece
+  // goes out in that cycle
   assign pace_done = (pace_cycles_r == '0) && (pace_outputs_r == '0);
-  assign piece_emit = seq_active_r && pace_done && !seq_fresh_r && !i_adj_valid
-      && !i_loop_adj && (seq_remain_r != '0);
+  assign seq_ready = seq_active_r && pace_done && !seq_fresh_r && !i_adj_valid;
+  assign piece_emit = seq_ready && !i_loop_adj && (seq_remain_r != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -52,13 +57,13 @@ module jdb_loop_land
         seq_remain_r <= -i_land_amount;
       end else if (piece_emit) begin
         seq_remain_r <= seq_remain_r - seq_piece_r;
-      end else if (seq_active_r && pace_done && !seq_fresh_r && !i_adj_valid
-          && (seq_remain_r == '0)) begin
+      end else if (seq_ready && (seq_remain_r == '0)) begin
         seq_active_r <= 1'b0;
       end
 
       seq_piece_r <= clamp_piece(seq_remain_r);
 
+      // Pacing
       if (i_adj_valid) begin
         pace_cycles_r <= PACE_W'(PACE_CYCLES);
         pace_outputs_r <= OUTPUTS_W'(PACE_OUTPUTS);
@@ -76,6 +81,10 @@ module jdb_loop_land
 `ifndef SYNTHESIS
   a_land_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_land |-> !seq_active_r);
+
+  a_piece_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_piece_valid |-> (o_piece == clamp_piece(seq_remain_r)) && (o_piece != '0));
 
   // Every piece has been taken by the resampler before the next window opens
   a_align_before_window :
