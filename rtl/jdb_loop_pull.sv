@@ -1,12 +1,9 @@
-// Timing pull-in of one channel. In the acquisition gear the step is set from the drift of
-// the first usable fit after lock, and the second usable fit refines it to the mean of the
-// two drifts. In the tracking gear a fit whose drift is well beyond the noise means the
-// clock has stepped. That fit catches up at once, from its own drift, and the next fit adds
-// the remainder, because the step may have come in the middle of the first fit's symbol.
-// The pull-in and its refinement place the windows the same way. The fits whose windows
-// still precede the landing then make no timing update. A fit after a symbol without a
-// pass carries the drift of several symbols and never starts a catch-up. The drift is scaled by the
-// reciprocal of the symbol length, found here by restoring division.
+// Timing pull-in decisions of one channel. In the acquisition gear the first usable fit after
+// lock sets the step from its drift, and the second refines it to the mean of the two drifts.
+// In the tracking gear a drift well beyond the noise means the clock has stepped, so that fit
+// catches up at once and the next one adds the remainder, because the step may have come in
+// the middle of the first fit's symbol. The pull-in and its refinement place the windows the
+// same way, and the fits whose windows still precede the landing make no timing update.
 module jdb_loop_pull
   import jdb_pkg::*;
   import jdb_loop_pkg::*;
@@ -65,17 +62,14 @@ module jdb_loop_pull
   logic quiet_now_r;
   logic [HOLD_W-1:0] repull_hold_r;
 
-  // Reciprocal of the symbol length, 2^32 / (N + L), one bit per cycle. It restarts with
-  // every acquisition result and ends long before the first fit.
+  // Reciprocal of the symbol length, 2^32 / (N + L), by restoring division one bit per cycle.
+  // The dividend's single one enters on the first step. The division restarts with every
+  // acquisition result and ends long before the first fit.
   assign rem_shift = {rem_r, div_count_r == DIV_COUNT_W'(RECIP_SHIFT + 1)};
   assign rem_diff = {1'b0, rem_shift} - {2'b0, i_length};
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      div_count_r <= DIV_COUNT_W'(RECIP_SHIFT + 1);
-      rem_r <= '0;
-      recip_r <= '0;
-    end else if (i_acq_found) begin
+    if (!i_rst_n || i_acq_found) begin
       div_count_r <= DIV_COUNT_W'(RECIP_SHIFT + 1);
       rem_r <= '0;
       recip_r <= '0;
@@ -92,7 +86,8 @@ module jdb_loop_pull
   end
 
   // Every flag names the update under way, from its drift to its last step. No catch-up
-  // starts while a sequence is under way, whose fits still see the old rate.
+  // starts while a sequence is under way, whose fits still see the old rate. A fit after a
+  // symbol without a pass carries the drift of several symbols and never starts one either.
   assign repull_over = i_gear && i_drift_single && (repull_hold_r == '0) && !remain_next_r
       && (quiet_count_r == '0) && ((i_drift > REPULL_DRIFT) || (i_drift < -REPULL_DRIFT));
 
@@ -170,6 +165,9 @@ module jdb_loop_pull
   a_catch_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       repull_now_r |-> !remain_now_r && !quiet_now_r);
+
+  a_remain_not_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(remain_now_r && quiet_now_r));
 `endif
 
 endmodule
