@@ -1,17 +1,10 @@
-// Carrier and timing loops of one channel, run once per symbol on the pass-1 fit. The
-// carrier loop is a proportional-integral loop on the per-symbol phase change and sets
-// the NCO frequency. The timing loop is a proportional-integral loop on the fitted delay,
-// with the proportional part as a one-shot resampler phase step and the integral part
-// (optionally plus a term coupled to the carrier frequency) on the resampler step. Once
-// locked, the result of the fit of symbol s waits in a short queue and reaches the front end
-// at the end of the window of symbol s + APPLY_4K (or APPLY_8K), so the channel's own
-// sample count fixes where it lands, whatever the shared FFT's load. In the acquisition
-// gear the step is set from the drift of the first two usable fits, and the integral then
-// waits for the tracking gear. In the tracking gear a clock step
-// is caught up from the drift of the fit that first sees it, with a phase step that also
-// covers the windows still to come before the landing (jdb_loop_pull decides when). From
-// lock on, jdb_loop_align issues the window alignment steps and jdb_loop_land paces them
-// into the resampler.
+// Carrier and timing loops of one channel, run once per symbol on the pass-1 fit. The carrier
+// loop is a proportional-integral loop on the phase change and sets the NCO frequency. The
+// timing loop works on the fitted delay, with its proportional part as a one-shot resampler
+// phase step and its integral part (plus an optional term coupled to the carrier frequency) on
+// the resampler step. Once locked, the update from the fit of symbol s waits in a short queue
+// and lands at the window end of symbol s + APPLY_4K (or APPLY_8K), so the channel's own sample
+// count fixes where it lands, whatever the shared FFT's load.
 module jdb_loop
   import jdb_pkg::*;
   import jdb_loop_pkg::*;
@@ -59,24 +52,38 @@ module jdb_loop
 
   localparam int WORD_W = LOOP_WORD_W;
   localparam int GAIN_W = 16;
+  localparam int GEAR_W = $bits(i_live.gear_count);
+
+  // Product shifts
   localparam int CAR_SHIFT = 24;
   localparam int TIM_P_SHIFT = 9;
   localparam int TIM_I_SHIFT = 16;
   localparam int COUPLE_SHIFT = 31;
-  localparam logic [WORD_W-1:0] STEP_NOMINAL = 32'h8000_0000;
-  localparam int GEAR_W = 8;
   localparam int PULL_SHIFT = 25;
+
   // d N / 2(N + L) is d R N / 2^33, the pull product with a shorter shift
   localparam int HALF_SHIFT_8K = 33 - $clog2(N_MAX);
   localparam int HALF_SHIFT_4K = 33 - $clog2(N_MIN);
+
+  // NCO words per sample from an acquisition angle per symbol and from whole bins
+  localparam int ACQ_SHIFT_8K = WORD_W - $bits(turn16_t) - $clog2(N_MAX);
+  localparam int ACQ_SHIFT_4K = WORD_W - $bits(turn16_t) - $clog2(N_MIN);
+  localparam int CORR_SHIFT_8K = WORD_W - $clog2(N_MAX);
+  localparam int CORR_SHIFT_4K = WORD_W - $clog2(N_MIN);
+
+  // Resampler step of 2.0 input samples in Q2.30
+  localparam logic [WORD_W-1:0] STEP_NOMINAL = 32'h8000_0000;
+
+  // Resampler phase words are 2^7 times the timing error words
+  localparam int ADJ_TO_ERR_SHIFT = 7;
+
   localparam int QUEUE_DEPTH = 4;
   localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int HISTORY_DEPTH = 4;
   localparam int HISTORY_PTR_W = $clog2(HISTORY_DEPTH);
-  localparam int ADJ_TO_ERR_SHIFT = 7;
   localparam int TIM_WIDE_W = WORD_W + FIT_FRAC - DELAY_FRAC;
-  localparam logic signed [TIM_WIDE_W-1:0] TIM_MAX = TIM_WIDE_W'(32'sh7FFF_FFFF);
-  localparam logic signed [TIM_WIDE_W-1:0] TIM_MIN = TIM_WIDE_W'(32'sh8000_0000);
+  localparam logic signed [TIM_WIDE_W-1:0] TIM_MAX = TIM_WIDE_W'(LOOP_WORD_MAX);
+  localparam logic signed [TIM_WIDE_W-1:0] TIM_MIN = TIM_WIDE_W'(LOOP_WORD_MIN);
   localparam bit COMPENSATE = (APPLY_4K > 0) || (APPLY_8K > 0);
 
   // The scan of the corrections in flight also reads every kept alignment step
@@ -307,13 +314,10 @@ module jdb_loop
   end
 
   // Frequency words from the acquisition and from integer corrections
-  assign acq_freq = (i_acq_result.mode == FFT_8K)
-      ? word_t'(i_acq_result.cfo_angle) <<< 3 : word_t'(i_acq_result.cfo_angle) <<< 4;
-  assign corr_freq = (mode_r == FFT_8K) ? word_t'(i_int_corr) <<< (WORD_W - $clog2(
-      N_MAX
-  )) : word_t'(i_int_corr) <<< (WORD_W - $clog2(
-      N_MIN
-  ));
+  assign acq_freq = (i_acq_result.mode == FFT_8K) ? word_t'(i_acq_result.cfo_angle) <<< ACQ_SHIFT_8K
+      : word_t'(i_acq_result.cfo_angle) <<< ACQ_SHIFT_4K;
+  assign corr_freq = (mode_r == FFT_8K) ? word_t'(i_int_corr) <<< CORR_SHIFT_8K
+      : word_t'(i_int_corr) <<< CORR_SHIFT_4K;
 
   // Update sequence
   always_comb begin
@@ -405,14 +409,14 @@ module jdb_loop
     end
     if (loop_state_r == LOOP_IDLE) begin
       comp_index_r <= '0;
-      comp_freq_r <= '0;
-      comp_adj_r <= '0;
+      comp_freq_r  <= '0;
+      comp_adj_r   <= '0;
       comp_drift_r <= '0;
     end else if (loop_state_r == LOOP_COMP) begin
       comp_index_r <= comp_index_r + 1'b1;
       if (comp_in_flight) begin
         comp_freq_r <= sat_add(comp_freq_r, comp_entry.freq_change);
-        comp_adj_r <= sat_add(comp_adj_r, comp_entry.adj);
+        comp_adj_r  <= sat_add(comp_adj_r, comp_entry.adj);
       end
       if (comp_landed) begin
         comp_drift_r <= comp_entry.adj >>> ADJ_TO_ERR_SHIFT;
@@ -651,9 +655,9 @@ module jdb_loop
       LOOP_CAR_PROP: begin
         catch_sum_r <= sat_add(catch_base_r, catch_half_r);
         case (lead)
-          2'd0: catch_lead_r <= '0;
-          2'd1: catch_lead_r <= catch_once_r;
-          2'd2: catch_lead_r <= catch_twice_r;
+          LEAD_W'(0): catch_lead_r <= '0;
+          LEAD_W'(1): catch_lead_r <= catch_once_r;
+          LEAD_W'(2): catch_lead_r <= catch_twice_r;
           default: catch_lead_r <= sat_add(catch_twice_r, catch_once_r);
         endcase
       end
@@ -723,10 +727,10 @@ module jdb_loop
 
   // Window alignment, held off while the loop reads the kept steps
   assign align_clear = !locked || search_entry || i_acq_found;
-  assign scan_clear = (loop_state_r == LOOP_IDLE);
-  assign scan_step = (loop_state_r == LOOP_COMP);
-  assign scan_done = (loop_state_r == LOOP_COMP_MUL);
-  assign align_busy = fit_take || scan_step || scan_done;
+  assign scan_clear  = (loop_state_r == LOOP_IDLE);
+  assign scan_step   = (loop_state_r == LOOP_COMP);
+  assign scan_done   = (loop_state_r == LOOP_COMP_MUL);
+  assign align_busy  = fit_take || scan_step || scan_done;
 
   jdb_loop_align #(
       .ALIGN_4K(ALIGN_4K),
@@ -778,7 +782,7 @@ module jdb_loop
       .o_piece       (piece)
   );
 
-  // Pull-in, its refinement to the mean of two drifts, and the clock-step catch-up
+  // Mean of the first two pulls
   always_ff @(posedge i_clk) begin
     if (loop_state_r == LOOP_COUPLE) begin
       pull_mean_r <= sat_add(pull_first_r >>> 1, pull_r >>> 1);
@@ -793,7 +797,7 @@ module jdb_loop
       last_fit_symbol_r <= '0;
       drift_single_r <= 1'b0;
     end else if (i_fit.valid) begin
-      last_fit_seen_r <= 1'b1;
+      last_fit_seen_r   <= 1'b1;
       last_fit_symbol_r <= i_fit.symbol;
       if (fit_take) begin
         drift_single_r <= last_fit_seen_r && (i_fit.symbol == last_fit_symbol_r + 1'b1);
@@ -835,7 +839,7 @@ module jdb_loop
   // of the previous pass 1 and this one.
   always_ff @(posedge i_clk) begin
     if (i_fit.valid) begin
-      fit_jump_r <= p1_jump;
+      fit_jump_r  <= p1_jump;
       fit_delta_r <= i_fit.delay_delta;
     end
   end
@@ -881,7 +885,7 @@ module jdb_loop
       restart_valid_r  <= 1'b0;
       restart_symbol_r <= '0;
     end else begin
-      restart_valid_r <= pulled;
+      restart_valid_r  <= pulled;
       restart_symbol_r <= (jump_valid && sym_reached(jump_symbol, pull_after)) ? jump_symbol
           : pull_after;
     end
@@ -895,7 +899,8 @@ module jdb_loop
   assign o_nco_adj_valid = 1'b0;
   assign o_nco_adj = '0;
 
-  // Modes come from the acquisition result, not from the table banks
+  // Bank fields other than the backoff stay unread, because the mode and prefix come from
+  // the acquisition result
   logic unused_ok;
   assign unused_ok = &{1'b0, i_bank_cfg, i_next_bank, i_live, i_acq_result, i_fit};
 
