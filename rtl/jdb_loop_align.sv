@@ -43,7 +43,7 @@ module jdb_loop_align
     output sym_num_t o_jump_symbol
 );
 
-  // Offsets in OFDM samples Q12.20
+  // Dead band of 1/256 sample, whole steps above one sample and quarter steps below (Q12.20)
   localparam loop_word_t ALIGN_DEAD = 32'sh0000_1000;
   localparam loop_word_t ALIGN_FULL = 32'sh0010_0000;
   localparam int ALIGN_SHIFT = 2;
@@ -119,7 +119,7 @@ module jdb_loop_align
   // A measurement asks for the part of its offset that has not been issued yet. Offsets
   // above one sample are issued whole up to L/16 per symbol, smaller ones a quarter at
   // a time to average the measurement noise. No step is written while the loop reads them.
-  assign align_take = i_align_valid && i_align_ok;
+  assign align_take  = i_align_valid && i_align_ok;
   assign align_write = align_step_valid_r && !i_window_end && !i_busy;
 
   // A target window that has already ended moves to the next one, so the landing still
@@ -281,23 +281,23 @@ module jdb_loop_align
       p1_pick[i] = p1_before[i] && ((ALIGN_PTR_W'(i + 1) == align_wr_r)
           || !p1_before[(i+1)%ALIGN_DEPTH]);
     end
-    p1_pred = (p1_pick == '0) ? base_pred_r : '0;
+    p1_pred  = (p1_pick == '0) ? base_pred_r : '0;
     p1_total = (p1_pick == '0) ? align_base_r : '0;
-    p1_jump = (p1_pick == '0) ? base_jump_r : '0;
+    p1_jump  = (p1_pick == '0) ? base_jump_r : '0;
     for (int i = 0; i < ALIGN_DEPTH; i++) begin
-      p1_pred = p1_pred | (p1_pick[i] ? entry_pred_r[i] : '0);
+      p1_pred  = p1_pred | (p1_pick[i] ? entry_pred_r[i] : '0);
       p1_total = p1_total | (p1_pick[i] ? align_r[i].total : '0);
-      p1_jump = p1_jump | (p1_pick[i] ? entry_jump_r[i] : '0);
+      p1_jump  = p1_jump | (p1_pick[i] ? entry_jump_r[i] : '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       p1_landed_r <= '0;
-      p1_jump_r <= '0;
+      p1_jump_r   <= '0;
     end else if (i_p1_start) begin
       p1_landed_r <= p1_total;
-      p1_jump_r <= p1_jump;
+      p1_jump_r   <= p1_jump;
     end
   end
 
@@ -330,6 +330,12 @@ module jdb_loop_align
   a_align_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       align_write |-> (align_pending_r < (ALIGN_PTR_W + 1)'(ALIGN_DEPTH)) || align_land);
+
+  // Targets increase, so the kept steps stay in target order and one lands per window end
+  a_target_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      align_write && align_last_seen_r
+      |-> sym_reached(align_target_final, align_last_target_r + 1'b1));
 `endif
 
 endmodule
