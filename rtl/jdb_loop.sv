@@ -399,6 +399,15 @@ module jdb_loop
   assign comp_landed = COMPENSATE && (comp_index_r < SCAN_W'(HISTORY_DEPTH))
       && comp_entry.valid && (comp_entry.after == fit_symbol_r);
 
+  // Scan index
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (loop_state_r == LOOP_IDLE)) begin
+      comp_index_r <= '0;
+    end else if (loop_state_r == LOOP_COMP) begin
+      comp_index_r <= comp_index_r + 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (fit_take) begin
       err_car_r <= i_fit.phase_delta;
@@ -408,12 +417,10 @@ module jdb_loop
       freq_before_r <= freq_r;
     end
     if (loop_state_r == LOOP_IDLE) begin
-      comp_index_r <= '0;
       comp_freq_r  <= '0;
       comp_adj_r   <= '0;
       comp_drift_r <= '0;
     end else if (loop_state_r == LOOP_COMP) begin
-      comp_index_r <= comp_index_r + 1'b1;
       if (comp_in_flight) begin
         comp_freq_r <= sat_add(comp_freq_r, comp_entry.freq_change);
         comp_adj_r  <= sat_add(comp_adj_r, comp_entry.adj);
