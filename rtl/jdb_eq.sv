@@ -34,6 +34,7 @@ module jdb_eq
   localparam int OUT_SHIFT = 21;
   localparam int PROD_W = SCALED_W + RECIP_OUT_W + 1;
   localparam int REL_W = 16;
+  localparam int REL_PROD_W = REL_W + $bits(QDB_PER_LOG2) + 1;
   localparam int QDB_SHIFT = QDB_PER_LOG2_FRAC + LOG2_OUT_FRAC;
   localparam int VALUE_W = $bits(iq16_t) / 2;
   localparam int RELIABILITY_W = 8;
@@ -55,6 +56,7 @@ module jdb_eq
   } slot_t;
 
   typedef logic signed [CONJ_W-1:0] conj_t;
+  typedef logic signed [REL_PROD_W-1:0] rel_prod_t;
 
   logic [STAGES:1] valid_r;
   slot_t [STAGES:1] slot_r;
@@ -92,14 +94,14 @@ module jdb_eq
   logic noise_log_valid;
   logic [NOISE_LOG_W-1:0] noise_log;
   logic noise_zero;
-  logic [LOG_AT:2][NOISE_EXP_W-1:0] noise_exp_r;
+  logic [LOG_AT-1:2][NOISE_EXP_W-1:0] noise_exp_r;
   logic [GAIN_LOG_W-1:0] gain_log_r;
   logic gain_zero_r;
   logic [NOISE_LOG_W:0] noise_log_r;
   logic noise_zero_r;
   logic signed [REL_W-1:0] rel_log_r;
   logic rel_void_r;
-  logic signed [REL_W+16:0] rel_prod_r;
+  rel_prod_t rel_prod_r;
   logic rel_void_2_r;
   logic [STAGES:REL_AT][RELIABILITY_W-1:0] rel_r;
 
@@ -250,7 +252,7 @@ module jdb_eq
 
   always_ff @(posedge i_clk) begin
     noise_exp_r[2] <= noise_r.exp;
-    for (int s = 3; s <= LOG_AT; s++) begin
+    for (int s = 3; s < LOG_AT; s++) begin
       noise_exp_r[s] <= noise_exp_r[s-1];
     end
     gain_log_r <= gain_log;
@@ -343,18 +345,18 @@ module jdb_eq
     return head[VALUE_W-1:0];
   endfunction
 
-  function automatic logic [RELIABILITY_W-1:0] quarter_db(input logic signed [REL_W+16:0] value);
-    logic signed [REL_W+16:0] rounded;
-    rounded = (value + (REL_W + 17)'(1 << (QDB_SHIFT - 1))) >>> QDB_SHIFT;
+  function automatic logic [RELIABILITY_W-1:0] quarter_db(input rel_prod_t value);
+    rel_prod_t rounded;
+    rounded = (value + REL_PROD_W'(1 << (QDB_SHIFT - 1))) >>> QDB_SHIFT;
     if (rounded < 0) begin
       return '0;
-    end else if (rounded > (REL_W + 17)'(RELIABILITY_MAX)) begin
+    end else if (rounded > REL_PROD_W'(RELIABILITY_MAX)) begin
       return RELIABILITY_MAX;
     end
     return rounded[RELIABILITY_W-1:0];
   endfunction
 
-  // Tag and class fields that other units consume
+  // Fields that other units consume, and valids that only the assertions read
   logic unused_ok;
   assign unused_ok = &{1'b0, i_p2_tag, i_bank_cfg, i_info, i_beat.first, conj_valid, recip_valid,
                        power_log_valid, gain_log_valid, noise_log_valid};
@@ -364,6 +366,11 @@ module jdb_eq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[RECIP_AT] |-> recip_valid);
   a_cmult_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[CMULT_AT] |-> conj_valid);
+  a_power_log_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[LOG_AT] |-> power_log_valid);
+  a_scale_log_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[LOG_AT-1] |-> gain_log_valid && noise_log_valid);
   a_output_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));
 `endif
