@@ -27,13 +27,13 @@ module jdb_eq_derot
 );
 
   // Angles are held in turns x 2^32, which keeps the Q13.19 slope over an 8K symbol exact
-  localparam int ACC_W = 32;
+  localparam int ACC_W = $bits(turn32_t);
   localparam int DELAY_FRAC = 19;
-  localparam int FREQ_W = 13;
+  localparam int FREQ_W = IDX_W;
   localparam int LOW_W = 18;
   localparam int HIGH_W = ACC_W - LOW_W;
   localparam int LOW_PROD_W = LOW_W + FREQ_W + 1;
-  localparam int BIN_W = 18;
+  localparam int BIN_W = $bits(iq18_t) / 2;
 
   // Half an angle LSB and the one that completes the phase negation
   localparam logic [ACC_W-1:0] OFFSET_ROUND = (ACC_W'(1) << (ACC_W - ANGLE_W - 1)) + ACC_W'(1);
