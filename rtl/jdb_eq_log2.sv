@@ -84,17 +84,13 @@ module jdb_eq_log2
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##LATENCY o_valid);
 
   a_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##LATENCY o_zero == ($past(
-      i_x, LATENCY
-  ) == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid |-> ##LATENCY o_zero == ($past(i_x, LATENCY) == '0));
 
   // The integer part is the position of the leading one
   a_integer_part :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_valid && i_x != '0 |-> ##LATENCY
-                   o_log[LOG_W-1-:POS_W] == floor_log2(
-      $past(i_x, LATENCY)
-  ));
+      i_valid && i_x != '0 |-> ##LATENCY o_log[LOG_W-1-:POS_W] == floor_log2($past(i_x, LATENCY)));
 `endif
 
 endmodule
