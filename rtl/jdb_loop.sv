@@ -892,7 +892,7 @@ module jdb_loop
       restart_valid_r  <= 1'b0;
       restart_symbol_r <= '0;
     end else begin
-      restart_valid_r  <= pulled;
+      restart_valid_r <= pulled;
       restart_symbol_r <= (jump_valid && sym_reached(jump_symbol, pull_after)) ? jump_symbol
           : pull_after;
     end

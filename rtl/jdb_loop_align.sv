@@ -166,8 +166,7 @@ module jdb_loop_align
       align_diff_r <= align_req_r && !align_take && !align_diff_r && !align_step_valid_r;
       if (align_req_r && !align_diff_r && !align_step_valid_r) begin
         align_remain_r <= sat_sub(align_offset_r, align_issued_r);
-        align_target_r <= align_symbol_r
-            + sym_num_t'((i_mode == FFT_8K) ? ALIGN_8K : ALIGN_4K);
+        align_target_r <= align_symbol_r + sym_num_t'((i_mode == FFT_8K) ? ALIGN_8K : ALIGN_4K);
       end
 
       // Step and target

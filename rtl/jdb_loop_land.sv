@@ -38,8 +38,8 @@ module jdb_loop_land
 
   // A piece is clamped from the remainder a cycle after the remainder changes, so no piece
   // goes out in that cycle
-  assign pace_done = (pace_cycles_r == '0) && (pace_outputs_r == '0);
-  assign seq_ready = seq_active_r && pace_done && !seq_fresh_r && !i_adj_valid;
+  assign pace_done  = (pace_cycles_r == '0) && (pace_outputs_r == '0);
+  assign seq_ready  = seq_active_r && pace_done && !seq_fresh_r && !i_adj_valid;
   assign piece_emit = seq_ready && !i_loop_adj && (seq_remain_r != '0);
 
   always_ff @(posedge i_clk) begin
@@ -65,7 +65,7 @@ module jdb_loop_land
 
       // Pacing
       if (i_adj_valid) begin
-        pace_cycles_r <= PACE_W'(PACE_CYCLES);
+        pace_cycles_r  <= PACE_W'(PACE_CYCLES);
         pace_outputs_r <= OUTPUTS_W'(PACE_OUTPUTS);
       end else if (pace_cycles_r != '0) begin
         pace_cycles_r <= pace_cycles_r - 1'b1;

@@ -66,7 +66,7 @@ module jdb_loop_pull
   // The dividend's single one enters on the first step. The division restarts with every
   // acquisition result and ends long before the first fit.
   assign rem_shift = {rem_r, div_count_r == DIV_COUNT_W'(RECIP_SHIFT + 1)};
-  assign rem_diff = {1'b0, rem_shift} - {2'b0, i_length};
+  assign rem_diff  = {1'b0, rem_shift} - {2'b0, i_length};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_acq_found) begin
@@ -105,11 +105,11 @@ module jdb_loop_pull
       repull_hold_r <= '0;
     end else begin
       if (i_fit_take) begin
-        pull_now_r <= !i_gear && !pulled_r;
+        pull_now_r   <= !i_gear && !pulled_r;
         refine_now_r <= !i_gear && pulled_r && !refined_r;
         repull_now_r <= 1'b0;
         remain_now_r <= 1'b0;
-        quiet_now_r <= 1'b0;
+        quiet_now_r  <= 1'b0;
         if (repull_hold_r != '0) begin
           repull_hold_r <= repull_hold_r - 1'b1;
         end
@@ -119,7 +119,7 @@ module jdb_loop_pull
       if (i_drift_valid) begin
         repull_now_r <= repull_over;
         remain_now_r <= remain_next_r;
-        quiet_now_r <= (quiet_count_r != '0);
+        quiet_now_r  <= (quiet_count_r != '0);
       end
 
       if (i_update_end) begin
