@@ -43,7 +43,7 @@ module jdb_loop_align
     output sym_num_t o_jump_symbol
 );
 
-  // Offsets in OFDM samples Q12.20
+  // Dead band of 1/256 sample, whole steps above one sample and quarter steps below (Q12.20)
   localparam loop_word_t ALIGN_DEAD = 32'sh0000_1000;
   localparam loop_word_t ALIGN_FULL = 32'sh0010_0000;
   localparam int ALIGN_SHIFT = 2;
@@ -76,6 +76,7 @@ module jdb_loop_align
   logic align_write;
   sym_num_t align_target_final;
   loop_word_t align_issued_r;
+  logic align_last_seen_r;
   sym_num_t align_last_target_r;
   logic window_seen_r;
   sym_num_t window_done_r;
@@ -118,7 +119,7 @@ module jdb_loop_align
   // A measurement asks for the part of its offset that has not been issued yet. Offsets
   // above one sample are issued whole up to L/16 per symbol, smaller ones a quarter at
   // a time to average the measurement noise. No step is written while the loop reads them.
-  assign align_take = i_align_valid && i_align_ok;
+  assign align_take  = i_align_valid && i_align_ok;
   assign align_write = align_step_valid_r && !i_window_end && !i_busy;
 
   // A target window that has already ended moves to the next one, so the landing still
@@ -142,6 +143,7 @@ module jdb_loop_align
       align_diff_r <= 1'b0;
       align_step_valid_r <= 1'b0;
       align_issued_r <= '0;
+      align_last_seen_r <= 1'b0;
       align_last_target_r <= '0;
       window_seen_r <= 1'b0;
       window_done_r <= '0;
@@ -164,8 +166,7 @@ module jdb_loop_align
       align_diff_r <= align_req_r && !align_take && !align_diff_r && !align_step_valid_r;
       if (align_req_r && !align_diff_r && !align_step_valid_r) begin
         align_remain_r <= sat_sub(align_offset_r, align_issued_r);
-        align_target_r <= align_symbol_r
-            + sym_num_t'((i_mode == FFT_8K) ? ALIGN_8K : ALIGN_4K);
+        align_target_r <= align_symbol_r + sym_num_t'((i_mode == FFT_8K) ? ALIGN_8K : ALIGN_4K);
       end
 
       // Step and target
@@ -181,7 +182,9 @@ module jdb_loop_align
         end else begin
           align_step_r <= align_remain_r >>> ALIGN_SHIFT;
         end
-        if (!sym_reached(align_target_r, align_last_target_r + 1'b1)) begin
+        // Symbol numbers run on through a relock, so only a step issued since the clear
+        // bounds the target
+        if (align_last_seen_r && !sym_reached(align_target_r, align_last_target_r + 1'b1)) begin
           align_target_r <= align_last_target_r + 1'b1;
         end
       end
@@ -190,6 +193,7 @@ module jdb_loop_align
       if (align_write) begin
         align_step_valid_r <= 1'b0;
         align_issued_r <= sat_add(align_issued_r, align_step_r);
+        align_last_seen_r <= 1'b1;
         align_last_target_r <= align_target_final;
       end
     end
@@ -276,23 +280,23 @@ module jdb_loop_align
       p1_pick[i] = p1_before[i] && ((ALIGN_PTR_W'(i + 1) == align_wr_r)
           || !p1_before[(i+1)%ALIGN_DEPTH]);
     end
-    p1_pred = (p1_pick == '0) ? base_pred_r : '0;
+    p1_pred  = (p1_pick == '0) ? base_pred_r : '0;
     p1_total = (p1_pick == '0) ? align_base_r : '0;
-    p1_jump = (p1_pick == '0) ? base_jump_r : '0;
+    p1_jump  = (p1_pick == '0) ? base_jump_r : '0;
     for (int i = 0; i < ALIGN_DEPTH; i++) begin
-      p1_pred = p1_pred | (p1_pick[i] ? entry_pred_r[i] : '0);
+      p1_pred  = p1_pred | (p1_pick[i] ? entry_pred_r[i] : '0);
       p1_total = p1_total | (p1_pick[i] ? align_r[i].total : '0);
-      p1_jump = p1_jump | (p1_pick[i] ? entry_jump_r[i] : '0);
+      p1_jump  = p1_jump | (p1_pick[i] ? entry_jump_r[i] : '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       p1_landed_r <= '0;
-      p1_jump_r <= '0;
+      p1_jump_r   <= '0;
     end else if (i_p1_start) begin
       p1_landed_r <= p1_total;
-      p1_jump_r <= p1_jump;
+      p1_jump_r   <= p1_jump;
     end
   end
 
@@ -325,6 +329,12 @@ module jdb_loop_align
   a_align_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       align_write |-> (align_pending_r < (ALIGN_PTR_W + 1)'(ALIGN_DEPTH)) || align_land);
+
+  // Targets increase, so the kept steps stay in target order and one lands per window end
+  a_target_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      align_write && align_last_seen_r
+      |-> sym_reached(align_target_final, align_last_target_r + 1'b1));
 `endif
 
 endmodule
