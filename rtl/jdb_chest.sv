@@ -54,10 +54,16 @@ module jdb_chest
   localparam int RATIO_SUM_W = RATIO_W + IDX_W;
   localparam int COUNT_LOG_W = $clog2(COUNT_SUM_W) + LOG2_OUT_FRAC;
   localparam int RATIO_LOG_W = $clog2(RATIO_SUM_W) + LOG2_OUT_FRAC;
+  // Pass-1 outlier test on leading-one positions, counted on the scale of |h|^2
+  localparam int P1_LEAD_W = $clog2(EST_POWER_W);
+  localparam int P1_SUM_W = P1_LEAD_W + 1;
   localparam int P1_OUTLIER_MARGIN = 3;
   localparam int LOG_DIFF_W = RATIO_LOG_W + 1;
   localparam int GAIN_LOG_W = $clog2(GAIN_W) + LOG2_OUT_FRAC;
   localparam int MER_LOG_W = LOG_DIFF_W + 1;
+  localparam int MER_W = $bits(o_mer);
+  localparam int MER_PROD_W = MER_LOG_W + $bits(QDB_PER_LOG2) + 1;
+  localparam logic [MER_W-1:0] MER_MAX = '1;
   // log2 of 2^30 / 2^28, the scale of g^2 with g in Q1.15 over that of the ratios
   localparam logic [GAIN_LOG_W:0] GAIN_SQ_ONE =
       (GAIN_LOG_W + 1)'((2 * GAIN_FRAC - RATIO_FRAC) << LOG2_OUT_FRAC);
@@ -72,8 +78,11 @@ module jdb_chest
   } write_t;
 
   // Symbol context
+  bank_cfg_t start_cfg;
   beat_ctx_t ctx_r;
   logic [WORD_ADDR_W-1:0] last_word_r;
+  logic restart_r;
+  sym_num_t restart_symbol_r;
   beat_ctx_t ctx;
 
   // Store port
@@ -117,8 +126,8 @@ module jdb_chest
   iq18_t p1_h;
   noise_t p1_noise;
   logic [EST_W-1:0] p1_magnitude;
-  logic [5:0] p1_h_lead;
-  logic [5:0] p1_noise_lead;
+  logic [P1_LEAD_W-1:0] p1_h_lead;
+  logic [P1_LEAD_W-1:0] p1_noise_lead;
   logic p1_outlier;
 
   // Sweep and pass state
@@ -184,24 +193,22 @@ module jdb_chest
   logic mer_diff_valid_r;
   logic signed [MER_LOG_W-1:0] mer_diff_r;
   logic mer_prod_valid_r;
-  logic signed [MER_LOG_W+16:0] mer_prod_r;
-
-  logic restart_r;
-  sym_num_t restart_symbol_r;
+  logic signed [MER_PROD_W-1:0] mer_prod_r;
 
   // Symbol context, taken at the pass start from the symbol's own bank
+  assign start_cfg = i_bank_cfg[i_p2_tag.cfg_bank];
+
   always_ff @(posedge i_clk) begin
     if (i_p2_start) begin
       restart_r <= i_restart;
       restart_symbol_r <= i_restart_symbol;
       ctx_r.update_ok <= 1'b0;
       ctx_r.symbol <= i_p2_tag.symbol;
-      ctx_r.gain <= i_bank_cfg[i_p2_tag.cfg_bank].pilot_gain;
-      ctx_r.avg_shift <= i_gear ? i_bank_cfg[i_p2_tag.cfg_bank].est_avg_track
-                                : i_bank_cfg[i_p2_tag.cfg_bank].est_avg_acq;
-      ctx_r.noise_shift <= i_bank_cfg[i_p2_tag.cfg_bank].est_noise_avg;
-      ctx_r.age_limit <= i_bank_cfg[i_p2_tag.cfg_bank].est_age_limit;
-      ctx_r.half <= i_bank_cfg[i_p2_tag.cfg_bank].est_half;
+      ctx_r.gain <= start_cfg.pilot_gain;
+      ctx_r.avg_shift <= i_gear ? start_cfg.est_avg_track : start_cfg.est_avg_acq;
+      ctx_r.noise_shift <= start_cfg.est_noise_avg;
+      ctx_r.age_limit <= start_cfg.est_age_limit;
+      ctx_r.half <= start_cfg.est_half;
       ctx_r.bank <= i_p2_tag.cfg_bank;
       last_word_r <= (i_p2_tag.mode == FFT_8K) ? WORD_ADDR_W'(N_MAX / 2 - 1)
                                                : WORD_ADDR_W'(N_MIN / 2 - 1);
@@ -217,7 +224,8 @@ module jdb_chest
   // Port arbitration: pass-1 read, write-back, prefetch, sweep
   assign p1_go = i_p1_rd_en;
   assign write_go = !p1_go && write_valid;
-  assign fetch_ready = fetch_active_r && (32'(fetch_count) + 32'(fetch_pending_r) < PREFETCH_DEPTH);
+  assign fetch_ready = fetch_active_r
+                       && (int'(fetch_count) + int'(fetch_pending_r) < PREFETCH_DEPTH);
   assign fetch_go = !p1_go && !write_valid && fetch_ready;
   assign sweep_go = !p1_go && !write_valid && !fetch_ready && sweep_active_r;
 
@@ -353,17 +361,17 @@ module jdb_chest
     p1_h_lead = '0;
     for (int b = 0; b < EST_W - 1; b++) begin
       if (p1_magnitude[b]) begin
-        p1_h_lead = 6'(b);
+        p1_h_lead = P1_LEAD_W'(b);
       end
     end
     p1_noise_lead = '0;
     for (int b = 0; b < NOISE_MANT_W; b++) begin
       if (p1_noise.mant[b]) begin
-        p1_noise_lead = 6'(b);
+        p1_noise_lead = P1_LEAD_W'(b);
       end
     end
     p1_outlier = (p1_noise.mant != '0)
-        && (7'(p1_noise_lead) + 7'(p1_noise.exp) + 7'(P1_OUTLIER_MARGIN)
+        && (P1_SUM_W'(p1_noise_lead) + P1_SUM_W'(p1_noise.exp) + P1_SUM_W'(P1_OUTLIER_MARGIN)
             >= {p1_h_lead, 1'b0});
   end
 
@@ -611,20 +619,20 @@ module jdb_chest
     return ratio;
   endfunction
 
-  function automatic logic [15:0] quarter_db(input logic signed [MER_LOG_W+16:0] value);
-    logic signed [MER_LOG_W+16:0] rounded;
-    rounded = (value + (MER_LOG_W + 17)'(1 << (QDB_SHIFT - 1))) >>> QDB_SHIFT;
+  function automatic logic [MER_W-1:0] quarter_db(input logic signed [MER_PROD_W-1:0] value);
+    logic signed [MER_PROD_W-1:0] rounded;
+    rounded = (value + MER_PROD_W'(1 << (QDB_SHIFT - 1))) >>> QDB_SHIFT;
     if (rounded < 0) begin
       return '0;
-    end else if (rounded > (MER_LOG_W + 17)'(signed'({1'b0, 16'hffff}))) begin
-      return 16'hffff;
+    end else if (rounded > MER_PROD_W'(signed'({1'b0, MER_MAX}))) begin
+      return MER_MAX;
     end
-    return rounded[15:0];
+    return rounded[MER_W-1:0];
   endfunction
 
-  // Tag and context fields that other units consume, and flags the checks cover
+  // Tag, bank and context fields that only other units read
   logic unused_ok;
-  assign unused_ok = &{1'b0, i_p2_tag, meta_ctx, lead_ctx, write_count, gain_log_valid};
+  assign unused_ok = &{1'b0, i_p2_tag, start_cfg, meta_ctx, lead_ctx};
 
 `ifndef SYNTHESIS
   a_fetch_ahead :
@@ -633,6 +641,9 @@ module jdb_chest
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_pending_r |-> fetch_room);
   a_write_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_push |-> write_ready);
+  a_write_never_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    write_count < WRITE_COUNT_W'(WRITE_DEPTH));
   a_no_pass_during_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p2_start |-> !sweep_active_r);
   a_p1_outside_pass :
@@ -640,8 +651,14 @@ module jdb_chest
     i_p1_rd_en |-> !fetch_active_r && !pass_open_r);
   a_coef_loaded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_valid |-> !coef_loading);
+  a_recip_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mer_term_valid |-> ##RECIP_LATENCY recip_valid);
+  a_logs_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    count_log_valid == ratio_log_valid && count_log_valid == gain_log_valid);
   a_ratio_not_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !ratio_log_valid || !ratio_zero);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ratio_log_valid |-> !ratio_zero);
   a_count_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_log_valid |-> !count_zero);
 `endif
