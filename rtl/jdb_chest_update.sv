@@ -42,6 +42,9 @@ module jdb_chest_update
   localparam int STEP_PROD_W = DIFF_W + SHARE_W + 1;
   localparam int MER_PROD_W = NOISE_FIX_W + SHARE_W;
   localparam logic [MEAN_COUNT_W-1:0] MEAN_COUNT_MAX = '1;
+  localparam int MEAN_W = MEAN_COUNT_W + 1;
+  // 2^a for every programmable a
+  localparam int AVG_SPAN_W = 1 << SHIFT_SET_W;
   localparam int PROD_W = EST_W + GAIN_W + 1;
   localparam int SQ_W = 2 * DIFF_W;
   localparam int RES_W = NOISE_FIX_W + 1;
@@ -56,15 +59,15 @@ module jdb_chest_update
   sc_info_t [STAGES:1] info_r;
   beat_ctx_t pass_ctx;
   est_entry_t [STAGES:1] old_r;
-  logic [STAGES:1] upd_r;
+  logic [STAGES:1] update_r;
   sym_num_t restart_age_r;
   logic restart_r;
   logic [STAGES:1] fresh_r;
   logic [STAGES:1] known_r;
   logic [STAGES:2] running_r;
   logic [SHARE_W-1:0] share_r;
-  logic [3:0] mean_next;
-  logic [4:3][3:0] mean_r;
+  logic [MEAN_W-1:0] mean_next;
+  logic [4:3][MEAN_W-1:0] mean_r;
   iq18_t [STAGES:5] h_new_r;
   iq18_t [4:3] hls_pipe_r;
 
@@ -123,13 +126,13 @@ module jdb_chest_update
     beat_r[1] <= i_beat;
     info_r[1] <= i_info;
     old_r[1] <= i_entry;
-    upd_r[1]  <= i_ctx.update_ok && i_beat.valid && !i_beat.pad
-                 && (i_info.is_cp || i_info.is_sp) && !i_info.excluded;
+    update_r[1] <= i_ctx.update_ok && i_beat.valid && !i_beat.pad
+                   && (i_info.is_cp || i_info.is_sp) && !i_info.excluded;
     for (int s = 2; s <= STAGES; s++) begin
-      beat_r[s] <= beat_r[s-1];
-      info_r[s] <= info_r[s-1];
-      old_r[s]  <= old_r[s-1];
-      upd_r[s]  <= upd_r[s-1];
+      beat_r[s]   <= beat_r[s-1];
+      info_r[s]   <= info_r[s-1];
+      old_r[s]    <= old_r[s-1];
+      update_r[s] <= update_r[s-1];
     end
     for (int s = 3; s <= STAGES; s++) begin
       fresh_r[s]   <= fresh_r[s-1];
@@ -162,12 +165,12 @@ module jdb_chest_update
     hls_r.re <= round_gain(prod_re_r, sign_r, pass_ctx.gain);
     hls_r.im <= round_gain(prod_im_r, sign_r, pass_ctx.gain);
     fresh_r[2] <= old_r[1].valid && !age_r[SYM_W-1] && (age_r <= pass_ctx.age_limit)
-        && !(upd_r[1] && restart_r && restart_age_r[SYM_W-1]);
+        && !(update_r[1] && restart_r && restart_age_r[SYM_W-1]);
     known_r[2] <= (old_r[1].noise != '0);
     running_r[2] <= running_mean(old_r[1].count, pass_ctx.avg_shift);
   end
 
-  assign mean_next = 4'(old_r[2].count) + 4'd2;
+  assign mean_next = mean_rank(old_r[2].count);
 
   // Stage 3: residual against the old average, and the share of it that the average
   // takes. An entry starts as a running mean, 1/m for its m-th pilot, until 1/m would
@@ -176,7 +179,7 @@ module jdb_chest_update
   always_ff @(posedge i_clk) begin
     diff_re_r <= DIFF_W'(hls_r.re) - DIFF_W'(old_r[2].h.re);
     diff_im_r <= DIFF_W'(hls_r.im) - DIFF_W'(old_r[2].h.im);
-    hls_pipe_r[3]  <= hls_r;
+    hls_pipe_r[3] <= hls_r;
     mean_r[3] <= mean_next;
     if (running_r[2]) begin
       share_r <= mean_share(mean_next);
@@ -190,20 +193,20 @@ module jdb_chest_update
   assign o_meta.first = beat_r[META_STAGE].first;
   assign o_meta.present = beat_r[META_STAGE].valid && !beat_r[META_STAGE].pad;
   assign o_meta.excluded = info_r[META_STAGE].excluded;
-  assign o_meta.valid = upd_r[META_STAGE] || fresh_r[META_STAGE];
+  assign o_meta.valid = update_r[META_STAGE] || fresh_r[META_STAGE];
 
   // Stage 4: step of the average and squared residual
   always_ff @(posedge i_clk) begin
-    hls_pipe_r[4]  <= hls_pipe_r[3];
+    hls_pipe_r[4] <= hls_pipe_r[3];
     step_re_r <= diff_re_r * $signed({1'b0, share_r});
     step_im_r <= diff_im_r * $signed({1'b0, share_r});
-    sq_re_r   <= diff_re_r * diff_re_r;
-    sq_im_r   <= diff_im_r * diff_im_r;
+    sq_re_r <= diff_re_r * diff_re_r;
+    sq_im_r <= diff_im_r * diff_im_r;
   end
 
   // Stage 5: new average, residual energy, old noise average widened
   always_ff @(posedge i_clk) begin
-    if (!upd_r[4]) begin
+    if (!update_r[4]) begin
       h_new_r[5] <= old_r[4].h;
     end else if (!fresh_r[4]) begin
       h_new_r[5] <= hls_pipe_r[4];
@@ -223,7 +226,7 @@ module jdb_chest_update
   // reads high for as long as it remembers the first pilots of a running mean.
   always_ff @(posedge i_clk) begin
     kept_prod_r <= MER_PROD_W'(x_r) * MER_PROD_W'(mean_share_r);
-    sigma_steady_r <= x_r - (x_r >> (pass_ctx.avg_shift + 4'd1));
+    sigma_steady_r <= x_r - (x_r >> (pass_ctx.avg_shift + SHIFT_SET_W'(1)));
     x_6_r <= x_r;
     r_old_6_r <= r_old_r;
     r_base_6_r <= RES_W'(r_old_r) - RES_W'(half_step(pass_ctx.noise_shift));
@@ -274,10 +277,10 @@ module jdb_chest_update
   end
 
   always_ff @(posedge i_clk) begin
-    if (upd_r[8] && fresh_r[8]) begin
+    if (update_r[8] && fresh_r[8]) begin
       noise_new_r.exp  <= noise_exp;
       noise_new_r.mant <= NOISE_MANT_W'(r_new_r >> noise_exp);
-    end else if (!upd_r[8] && fresh_r[8]) begin
+    end else if (!update_r[8] && fresh_r[8]) begin
       noise_new_r <= old_r[8].noise;
     end else begin
       noise_new_r <= '0;
@@ -288,12 +291,12 @@ module jdb_chest_update
   // Updated entry
   always_comb begin
     o_entry.h = h_new_r[STAGES];
-    o_entry.valid = upd_r[STAGES] || fresh_r[STAGES];
-    o_entry.symbol = upd_r[STAGES] ? pass_ctx.symbol : old_r[STAGES].symbol;
+    o_entry.valid = update_r[STAGES] || fresh_r[STAGES];
+    o_entry.symbol = update_r[STAGES] ? pass_ctx.symbol : old_r[STAGES].symbol;
     o_entry.noise = noise_new_r;
     if (!fresh_r[STAGES]) begin
       o_entry.count = '0;
-    end else if (upd_r[STAGES] && running_r[STAGES]) begin
+    end else if (update_r[STAGES] && running_r[STAGES]) begin
       o_entry.count = old_r[STAGES].count + 1'b1;
     end else begin
       o_entry.count = old_r[STAGES].count;
@@ -311,7 +314,7 @@ module jdb_chest_update
   assign o_lead.h = o_entry.h;
   assign o_lead.noise = o_entry.noise;
 
-  assign o_mer_valid = valid_r[STAGES] && upd_r[STAGES] && fresh_r[STAGES];
+  assign o_mer_valid = valid_r[STAGES] && update_r[STAGES] && fresh_r[STAGES];
   assign o_mer_power = power_r[STAGES];
   assign o_mer_noise = sigma_r;
 
@@ -336,26 +339,30 @@ module jdb_chest_update
 
   // Half of the noise-average step 2^-b, zero for b = 0
   function automatic logic [NOISE_FIX_W-1:0] half_step(input logic [SHIFT_SET_W-1:0] shift);
-    return (shift == '0) ? '0 : NOISE_FIX_W'(1) << (shift - 4'd1);
+    return (shift == '0) ? '0 : NOISE_FIX_W'(1) << (shift - SHIFT_SET_W'(1));
+  endfunction
+
+  // Rank m of an entry's next pilot in its running mean, from a count of m - 2
+  function automatic logic [MEAN_W-1:0] mean_rank(input logic [MEAN_COUNT_W-1:0] count);
+    return MEAN_W'(count) + MEAN_W'(2);
   endfunction
 
   // The m-th pilot of an entry still joins a running mean when 1/m is at least 2^-a
   function automatic logic running_mean(input logic [MEAN_COUNT_W-1:0] count,
                                         input logic [SHIFT_SET_W-1:0] shift);
-    logic [3:0] mean;
-    mean = 4'(count) + 4'd2;
-    return (count != MEAN_COUNT_MAX) && ((16'(1) << shift) >= 16'(mean));
+    return (count != MEAN_COUNT_MAX)
+        && ((AVG_SPAN_W'(1) << shift) >= AVG_SPAN_W'(mean_rank(count)));
   endfunction
 
   // 1/m in Q1.16, rounded, for m = 2..8
-  function automatic logic [SHARE_W-1:0] mean_share(input logic [3:0] mean);
+  function automatic logic [SHARE_W-1:0] mean_share(input logic [MEAN_W-1:0] mean);
     case (mean)
-      4'd2: return SHARE_W'(32768);
-      4'd3: return SHARE_W'(21845);
-      4'd4: return SHARE_W'(16384);
-      4'd5: return SHARE_W'(13107);
-      4'd6: return SHARE_W'(10923);
-      4'd7: return SHARE_W'(9362);
+      MEAN_W'(2): return SHARE_W'(32768);
+      MEAN_W'(3): return SHARE_W'(21845);
+      MEAN_W'(4): return SHARE_W'(16384);
+      MEAN_W'(5): return SHARE_W'(13107);
+      MEAN_W'(6): return SHARE_W'(10923);
+      MEAN_W'(7): return SHARE_W'(9362);
       default: return SHARE_W'(8192);
     endcase
   endfunction
@@ -388,9 +395,13 @@ module jdb_chest_update
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (valid_r != '0) |-> $stable(held_ctx));
   a_valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid));
+  a_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    valid_r[STAGES] && update_r[STAGES] && fresh_r[STAGES] && running_r[STAGES]
+    |-> old_r[STAGES].count != MEAN_COUNT_MAX);
   a_noise_normal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_r[8] && upd_r[8] && fresh_r[8] |=> noise_new_r.mant != '0);
+    valid_r[8] && update_r[8] && fresh_r[8] |=> noise_new_r.mant != '0);
 `endif
 
 endmodule
