@@ -33,8 +33,11 @@ module jdb_chest_coef
   localparam int TAP_W = $clog2(NUM_TAPS);
   localparam coef_t ONE = coef_t'(1 << COEF_FRAC);
 
+  // Copy, and the same regrouped by tap
   coef_t [NUM_SETS-1:0][NUM_TAPS-1:0] coef_r;
+  coef_t [NUM_TAPS-1:0][NUM_SETS-1:0] column;
 
+  // Load sequence
   logic loading_r;
   logic bank_r;
   logic [SET_W-1:0] set_r;
@@ -109,8 +112,6 @@ module jdb_chest_coef
   end
 
   // Regrouped by tap, so that each tap reads from its own column of sets
-  coef_t [NUM_TAPS-1:0][NUM_SETS-1:0] column;
-
   always_comb begin
     for (int t = 0; t < NUM_TAPS; t++) begin
       for (int s = 0; s < NUM_SETS; s++) begin
@@ -166,6 +167,9 @@ module jdb_chest_coef
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> !loading_r);
   a_sel_loaded_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sel_valid |-> i_sel_bank == bank_r);
+  a_half_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sel_valid |-> i_sel_half <= HALF_W'(EST_HALF_MAX));
   a_edge_dist :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_sel_valid && (i_sel_kind == SET_LEFT || i_sel_kind == SET_RIGHT)

@@ -39,13 +39,16 @@ module jdb_chest_smooth
 
   localparam int SPAN = NUM_TAPS - 1;
   localparam int LEAD_GAP = UPDATE_STAGES - UPDATE_META_STAGE;
+  // Adder trees, one bit wider per level
+  localparam int TREE_LEVELS = $clog2(NUM_TAPS);
   localparam int PROD_W = 2 * COEF_W;
   localparam int ACC1_W = PROD_W + 1;
   localparam int ACC2_W = PROD_W + 2;
   localparam int ACC3_W = PROD_W + 3;
   localparam int ACC4_W = PROD_W + 4;
-  localparam int ACC_W = PROD_W + 5;
-  localparam int SUM_W = COEF_W + 5;
+  localparam int ACC_W = PROD_W + TREE_LEVELS;
+  localparam int SUM_W = COEF_W + TREE_LEVELS;
+  // Scaling by the reciprocal of the weight sum
   localparam int RECIP_IN_W = 32;
   localparam int RECIP_EXP_W = $clog2(RECIP_IN_W + 1);
   localparam int RECIP_LATENCY = 8;
@@ -55,6 +58,7 @@ module jdb_chest_smooth
   localparam int EST_PROD_W = SCALED_W + RECIP_OUT_W + 1;
   localparam logic signed [EST_W-1:0] EST_MAX = {1'b0, {(EST_W - 1) {1'b1}}};
   localparam logic signed [SCALED_W-1:0] SCALED_MAX = {1'b0, {(SCALED_W - 1) {1'b1}}};
+  // A quarter of unit weight
   localparam logic signed [SUM_W-1:0] WEIGHT_MIN = SUM_W'(1 << (COEF_FRAC - 2));
   // Cycle, counted from the window move, in which each result is valid
   localparam int SEL_AT = 2;
@@ -93,6 +97,8 @@ module jdb_chest_smooth
   logic [DIST_W-1:0] left_run;
   logic [DIST_W-1:0] right_run;
   logic [SUM_AT-1:0] token_r;
+  logic [HALF_W-1:0] meta_half_r;
+  logic meta_bank_r;
   logic [1:0][NUM_TAPS-1:0] mask_r;
   logic [SUM_AT-1:0] centre_ok_r;
 
@@ -135,6 +141,10 @@ module jdb_chest_smooth
   logic est_ok_2_r;
   logic signed [EST_PROD_W-1:0] est_re_r;
   logic signed [EST_PROD_W-1:0] est_im_r;
+
+  // Outputs
+  p2_beat_t beat_out_r;
+  logic out_valid_r;
 
   // Windows. A symbol's first beat drops whatever the window still holds.
   always_ff @(posedge i_clk) begin
@@ -213,9 +223,6 @@ module jdb_chest_smooth
   end
 
   // Set choice, registered in the cycle after the window moves
-  logic [HALF_W-1:0] meta_half_r;
-  logic meta_bank_r;
-
   always_ff @(posedge i_clk) begin
     if (i_meta_valid) begin
       meta_half_r <= (i_meta_half > HALF_W'(EST_HALF_MAX)) ? HALF_W'(EST_HALF_MAX) : i_meta_half;
@@ -380,9 +387,6 @@ module jdb_chest_smooth
   end
 
   // Outputs
-  p2_beat_t beat_out_r;
-  logic out_valid_r;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
