@@ -226,7 +226,8 @@ module jdb_chest_update
   // reads high for as long as it remembers the first pilots of a running mean.
   always_ff @(posedge i_clk) begin
     kept_prod_r <= MER_PROD_W'(x_r) * MER_PROD_W'(mean_share_r);
-    sigma_steady_r <= x_r - (x_r >> (pass_ctx.avg_shift + SHIFT_SET_W'(1)));
+    // a + 1 is formed one bit wider than a, or a = 15 would keep none of the residual
+    sigma_steady_r <= x_r - (x_r >> ((SHIFT_SET_W + 1)'(pass_ctx.avg_shift) + 1'b1));
     x_6_r <= x_r;
     r_old_6_r <= r_old_r;
     r_base_6_r <= RES_W'(r_old_r) - RES_W'(half_step(pass_ctx.noise_shift));
