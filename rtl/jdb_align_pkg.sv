@@ -2,10 +2,15 @@
 package jdb_align_pkg;
   import jdb_pkg::*;
 
-  // Four nested windows centred on the band centre, each with its own sums
+  // Four nested windows centred on the band centre, each with its own sums, from the
+  // narrowest (coarse in time) to the whole band (fine)
   localparam int WINDOW_W = 2;
   localparam int WINDOWS = 1 << WINDOW_W;
+  localparam int COARSE = 0;
   localparam int FINE = WINDOWS - 1;
+
+  // log2 of a window's half-width and of its fraction of N
+  localparam int LOG_W = 4;
 
   // Estimates after the rotation, Q1.16 weights and the rounded terms
   localparam int G_W = 19;
@@ -38,8 +43,11 @@ package jdb_align_pkg;
   endfunction
 
   // Offsets in signed Q12.20 OFDM samples, window residuals in Q8.24
+  localparam int OFFSET_W = 32;
   localparam int OFFSET_FRAC = 20;
   localparam int DELTA_FRAC = 24;
+
+  typedef logic signed [OFFSET_W-1:0] offset_t;
 
   // Path search: runs of 64 points, one run every 512 subcarriers, against 64 candidate
   // delays 32 samples apart. A phase index counts 128 to a turn.
@@ -73,6 +81,13 @@ package jdb_align_pkg;
   endfunction
 
   typedef logic [WINDOW_W-1:0] window_t;
+
+  // Stage as reported, both middle windows as mid
+  typedef enum logic [1:0] {
+    STAGE_COARSE = 2'd0,
+    STAGE_MID    = 2'd1,
+    STAGE_FINE   = 2'd2
+  } stage_e;
   typedef logic signed [F_W-1:0] freq_t;
   typedef logic signed [G_W-1:0] g_t;
   typedef logic [WEIGHT_W-1:0] weight_t;
@@ -103,19 +118,19 @@ package jdb_align_pkg;
   } align_sums_t;
 
   // Half-width of each window as N >> shift: N/128, N/32, N/8 and the whole band
-  function automatic logic [3:0] window_shift(input window_t window);
+  function automatic logic [LOG_W-1:0] window_shift(input window_t window);
     case (window)
-      2'd0: return 4'd7;
-      2'd1: return 4'd5;
-      2'd2: return 4'd3;
-      default: return 4'd1;
+      window_t'(0): return LOG_W'(7);
+      window_t'(1): return LOG_W'(5);
+      window_t'(2): return LOG_W'(3);
+      default: return LOG_W'(1);
     endcase
   endfunction
 
   // log2 of the half-width in subcarriers
-  function automatic logic [3:0] window_log(input window_t window, input fft_mode_e mode);
-    logic [3:0] log_n;
-    log_n = (mode == FFT_8K) ? 4'd13 : 4'd12;
+  function automatic logic [LOG_W-1:0] window_log(input window_t window, input fft_mode_e mode);
+    logic [LOG_W-1:0] log_n;
+    log_n = (mode == FFT_8K) ? LOG_W'($clog2(N_MAX)) : LOG_W'($clog2(N_MIN));
     return log_n - window_shift(window);
   endfunction
 
