@@ -1,11 +1,10 @@
-// Timing discriminator. Every valid estimate of a symbol is turned back by the current delay
-// estimate d and summed into four nested windows around the band centre, which give the
-// windowed impulse response at d and its slope. The fine window has a term engine of its own,
-// and the three nested windows share a second one through a replay store. After the last beat
-// each window yields the residual delay of the strongest path it sees, the finest window in
-// range moves d, and o_ok also needs that path to hold 9/16 of the estimate's power. A coarse
-// path search over the whole prefix reseeds d when the fine window settles on a path that is
-// not trusted, or when it has not settled for eight symbols.
+// Timing discriminator. We turn every valid estimate of a symbol back by the current delay
+// estimate d and sum it into four nested windows around the band centre, which give the
+// windowed impulse response at d and its slope. After the last beat each window yields the
+// residual delay of the strongest path it sees, the finest window in range moves d, and o_ok
+// also needs that path to hold 9/16 of the estimate's power. A coarse path search over the
+// whole prefix reseeds d when the fine window settles on a path that is not trusted, or when
+// it has not settled for eight symbols.
 module jdb_align
   import jdb_pkg::*;
   import jdb_align_pkg::*;
@@ -29,41 +28,58 @@ module jdb_align
     output logic signed [31:0] o_offset
 );
 
+  // Beat timing: rotator input, rotated estimate, and the term engines, which take the
+  // frequency four cycles ahead of the estimate and give the terms two cycles after it
   localparam int ANGLE_W = 18;
   localparam int CORDIC_ITER = 16;
+  localparam int CORDIC_LATENCY = (CORDIC_ITER + 1) / 2 + 2;
+  localparam int TERM_LEAD = 4;
+  localparam int TERM_LATENCY = 2;
   localparam int CORDIC_AT = 3;
-  localparam int G_AT = CORDIC_AT + (CORDIC_ITER + 1) / 2 + 2;
-  localparam int WEIGHT_AT = G_AT - 4;
-  localparam int TERMS_AT = G_AT + 2;
-  localparam int ACC_AT = G_AT + 3;
-  localparam int PHASE_DROP = OFFSET_FRAC - 19;
+  localparam int G_AT = CORDIC_AT + CORDIC_LATENCY;
+  localparam int WEIGHT_AT = G_AT - TERM_LEAD;
+  localparam int TERMS_AT = G_AT + TERM_LATENCY;
+  localparam int ACC_AT = TERMS_AT + 1;
+
+  // The product f d keeps the fraction bits of d that put f d / N_MAX, in turns, at its top
   localparam int PHASE_W = 32;
+  localparam int PHASE_FRAC = PHASE_W - IDX_W;
+  localparam int PHASE_DROP = OFFSET_FRAC - PHASE_FRAC;
+
+  // Window 2 is live, and the estimates of window 1 are stored for it and window 0
   localparam int MID = FINE - 1;
+  localparam int STORED = MID - 1;
   localparam int SQUARE_W = 2 * G_W - 1;
   localparam int STORE_W = 2 * G_W + 1;
-  localparam int STORE_DEPTH = N_MAX >> (window_shift(window_t'(1)) - 1);
+  localparam int STORE_DEPTH = N_MAX >> (window_shift(window_t'(STORED)) - 1);
   localparam int STORE_ADDR_W = $clog2(STORE_DEPTH);
-  localparam int READ_AT = 3;
+  localparam int READ_AT = TERM_LEAD - 1;
 
   // Stage rules on the Q8.24 residuals: move to the next finer window when the residual of the
   // window in use is at most STEP_IN, fall back when it is above HOLD
-  localparam logic signed [31:0] STEP_IN_0 = 32'sd8 <<< DELTA_FRAC;
-  localparam logic signed [31:0] STEP_IN_1 = 32'sd2 <<< DELTA_FRAC;
-  localparam logic signed [31:0] STEP_IN_2 = 32'sd1 <<< (DELTA_FRAC - 1);
-  localparam logic signed [31:0] HOLD_1 = 32'sd16 <<< DELTA_FRAC;
-  localparam logic signed [31:0] HOLD_2 = 32'sd4 <<< DELTA_FRAC;
-  localparam logic signed [31:0] HOLD_3 = 32'sd1 <<< DELTA_FRAC;
-  localparam logic signed [31:0] CONVERGED = 32'sd1 <<< (DELTA_FRAC - 4);
+  localparam offset_t STEP_IN_0 = offset_t'(8) <<< DELTA_FRAC;
+  localparam offset_t STEP_IN_1 = offset_t'(2) <<< DELTA_FRAC;
+  localparam offset_t STEP_IN_2 = offset_t'(1) <<< (DELTA_FRAC - 1);
+  localparam offset_t HOLD_1 = offset_t'(16) <<< DELTA_FRAC;
+  localparam offset_t HOLD_2 = offset_t'(4) <<< DELTA_FRAC;
+  localparam offset_t HOLD_3 = offset_t'(1) <<< DELTA_FRAC;
+  localparam offset_t CONVERGED = offset_t'(1) <<< (DELTA_FRAC - 4);
 
-  // d in Q12.20 samples
-  localparam logic signed [32:0] OFFSET_MAX = 33'sd2047 <<< OFFSET_FRAC;
+  // d in Q12.20 samples, within the whole samples of that format
+  localparam int OFFSET_WHOLE_MAX = (1 << (OFFSET_W - OFFSET_FRAC - 1)) - 1;
+  localparam logic signed [OFFSET_W:0] OFFSET_MAX =
+      (OFFSET_W + 1)'(OFFSET_WHOLE_MAX) <<< OFFSET_FRAC;
 
   // A search result at least SEED_FAR samples (one candidate spacing) from d may reseed it,
   // once the fine window has settled on a path that fails the trust test, or after SEED_WAIT
-  // results without a settled fine window
-  localparam logic signed [32:0] SEED_FAR = 33'sd32 <<< OFFSET_FRAC;
+  // results without a settled fine window. A search must also have started after the last
+  // seed or restart, which is the case from the second symbol start.
+  localparam logic signed [OFFSET_W:0] SEED_FAR =
+      (OFFSET_W + 1)'(1 << SEARCH_SPACING_LOG) <<< OFFSET_FRAC;
   localparam int SEED_WAIT = 8;
   localparam int QUIET_W = $clog2(SEED_WAIT);
+  localparam int SEED_STARTS = 2;
+  localparam int STARTS_W = $clog2(SEED_STARTS + 1);
 
   typedef struct packed {
     logic valid;
@@ -96,8 +112,8 @@ module jdb_align
   iq18_t [CORDIC_AT:1] est_r;
 
   // Rotation by exp(-j 2 pi f d / N)
-  logic signed [31:0] offset_r;
-  logic signed [31-PHASE_DROP:0] offset_top;
+  offset_t offset_r;
+  logic signed [OFFSET_W-1-PHASE_DROP:0] offset_top;
   // Bits below the rounding bit of the angle drop out
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [PHASE_W-1:0] phase_prod_r;
@@ -123,7 +139,7 @@ module jdb_align
   job_t job;
   job_t [TERMS_AT-WEIGHT_AT:1] job_r;
   freq_t job_f;
-  logic [3:0] job_log;
+  logic [LOG_W-1:0] job_log;
   logic store_we;
   logic [STORE_ADDR_W-1:0] store_waddr;
   store_t store_wdata;
@@ -159,23 +175,23 @@ module jdb_align
   logic solve_valid;
   window_t solve_window;
   logic solve_ok;
-  logic signed [31:0] solve_delta;
-  logic signed [31:0] delta_r[WINDOWS];
+  offset_t solve_delta;
+  offset_t delta_r[WINDOWS];
   logic [WINDOWS-1:0] window_ok_r;
   logic [WINDOWS-1:0] fall_r;
   logic [WINDOWS-1:0] rise_r;
   logic [WINDOWS-1:0] settled_r;
   logic decide_r;
-  logic [WINDOW_W-1:0] stage_r;
+  window_t stage_r;
   window_t pick;
   window_t pick_r;
-  logic signed [31:0] pick_delta_r;
+  offset_t pick_delta_r;
   logic pick_ok_r;
   logic converged_r;
   logic settled_fine_r;
   logic apply_r;
-  logic signed [31:0] update;
-  logic signed [32:0] offset_sum;
+  offset_t update;
+  logic signed [OFFSET_W:0] offset_sum;
 
   // Seed from the previous symbol's path search
   logic [EPOCH_W-1:0] epoch_r;
@@ -183,10 +199,10 @@ module jdb_align
   logic new_epoch;
   logic search_found;
   search_eps_t search_eps;
-  logic signed [31:0] seed_offset;
-  logic signed [32:0] seed_gap_r;
+  offset_t seed_offset;
+  logic signed [OFFSET_W:0] seed_gap_r;
   logic seed_far_r;
-  logic [1:0] searches_r;
+  logic [STARTS_W-1:0] searches_r;
   logic [QUIET_W-1:0] quiet_r;
   logic seed;
 
@@ -220,14 +236,14 @@ module jdb_align
 
   // Rotation angle -f d / N in turns, rounded to 18 bits. The low bits of d move the angle
   // by less than a quarter of its LSB, so they are left out of the product.
-  assign offset_top = offset_r[31:PHASE_DROP];
+  assign offset_top = offset_r[OFFSET_W-1:PHASE_DROP];
 
   always_ff @(posedge i_clk) begin
     phase_prod_r <= PHASE_W'(ctx_r[1].f) * PHASE_W'(offset_top);
   end
 
-  assign angle_8k = phase_prod_r[31:14] + ANGLE_W'(phase_prod_r[13]);
-  assign angle_4k = phase_prod_r[30:13] + ANGLE_W'(phase_prod_r[12]);
+  assign angle_8k = phase_prod_r[PHASE_W-1-:ANGLE_W] + ANGLE_W'(phase_prod_r[PHASE_W-1-ANGLE_W]);
+  assign angle_4k = phase_prod_r[PHASE_W-2-:ANGLE_W] + ANGLE_W'(phase_prod_r[PHASE_W-2-ANGLE_W]);
 
   always_ff @(posedge i_clk) begin
     angle_r <= (ctx_r[2].mode == FFT_8K) ? -angle_8k : -angle_4k;
@@ -286,7 +302,7 @@ module jdb_align
         replay_armed_r <= 1'b0;
         replay_run_r   <= 1'b1;
       end
-      if (replay_run_r && replay_f_r == replay_last && replay_window_r == '0) begin
+      if (replay_run_r && replay_f_r == replay_last && replay_window_r == window_t'(COARSE)) begin
         replay_run_r <= 1'b0;
       end
     end
@@ -297,11 +313,11 @@ module jdb_align
       replay_mode_r <= ctx_r[WEIGHT_AT].mode;
     end
     if (!replay_run_r) begin
-      replay_window_r <= window_t'(1);
-      replay_f_r <= -freq_t'((1 << window_log(window_t'(1), ctx_r[WEIGHT_AT].mode)) - 1);
+      replay_window_r <= window_t'(STORED);
+      replay_f_r <= -freq_t'((1 << window_log(window_t'(STORED), ctx_r[WEIGHT_AT].mode)) - 1);
     end else if (replay_f_r == replay_last) begin
-      replay_window_r <= '0;
-      replay_f_r <= -freq_t'((1 << window_log(window_t'(0), replay_mode_r)) - 1);
+      replay_window_r <= window_t'(COARSE);
+      replay_f_r <= -freq_t'((1 << window_log(window_t'(COARSE), replay_mode_r)) - 1);
     end else begin
       replay_f_r <= replay_f_r + 1'b1;
     end
@@ -325,7 +341,9 @@ module jdb_align
   end
 
   // Store of the rotated estimates inside window 1
-  assign store_we = ctx_r[G_AT].valid && in_window(ctx_r[G_AT].f, window_t'(1), ctx_r[G_AT].mode);
+  assign store_we = ctx_r[G_AT].valid && in_window(
+      ctx_r[G_AT].f, window_t'(STORED), ctx_r[G_AT].mode
+  );
   assign store_waddr = store_addr(ctx_r[G_AT].f, ctx_r[G_AT].mode);
   assign store_wdata = '{active: ctx_r[G_AT].active, im: g_im, re: g_re};
 
@@ -456,7 +474,7 @@ module jdb_align
       .o_s0_sq_e(fine_s0_sq_e)
   );
 
-  // The fine window is trusted only on a path that holds half of the estimate's power
+  // Trust test of the fine window's path
   jdb_align_trust u_trust (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -512,7 +530,7 @@ module jdb_align
       fall_r[solve_window] <= !solve_ok || above(solve_delta, hold_limit(solve_window));
       rise_r[solve_window] <= solve_ok ? !above(
           solve_delta, step_limit(solve_window)
-      ) : solve_window == '0;
+      ) : solve_window == window_t'(COARSE);
       settled_r[solve_window] <= solve_ok && !above(solve_delta, CONVERGED);
     end
   end
@@ -524,7 +542,7 @@ module jdb_align
   always_comb begin
     pick = stage_r;
     for (int i = 0; i < FINE; i++) begin
-      if (pick != '0 && fall_r[pick]) begin
+      if (pick != window_t'(COARSE) && fall_r[pick]) begin
         pick = pick - 1'b1;
       end
     end
@@ -555,24 +573,23 @@ module jdb_align
 
   // Distance of the search result from d. Both hold still for the whole symbol before its
   // update, so the two stages leave them settled long before apply_r.
-  assign seed_offset = 32'(search_eps) <<< OFFSET_FRAC;
+  assign seed_offset = offset_t'(search_eps) <<< OFFSET_FRAC;
 
   always_ff @(posedge i_clk) begin
-    seed_gap_r <= 33'(seed_offset) - 33'(offset_r);
+    seed_gap_r <= (OFFSET_W + 1)'(seed_offset) - (OFFSET_W + 1)'(offset_r);
     seed_far_r <= seed_gap_r >= SEED_FAR || seed_gap_r <= -SEED_FAR;
   end
 
-  // Seeding gates. A seed needs a search that started after the last seed or restart, so it
-  // waits for the second symbol start. The quiet count holds the results in a row without a
-  // settled fine window since then.
+  // Seeding gates: symbol starts since the last seed or restart, the first start of a new
+  // epoch counting as one, and the results in a row without a settled fine window
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !running) begin
       searches_r <= '0;
       quiet_r <= '0;
     end else begin
       if (new_epoch) begin
-        searches_r <= 2'd1;
-      end else if (ctx_in.valid && ctx_in.first && searches_r != 2'd2) begin
+        searches_r <= STARTS_W'(1);
+      end else if (ctx_in.valid && ctx_in.first && searches_r != STARTS_W'(SEED_STARTS)) begin
         searches_r <= searches_r + 1'b1;
       end
       if (apply_r) begin
@@ -591,8 +608,8 @@ module jdb_align
   // Update, or a seed to the search result when it lies far from d and the fine window has
   // either settled on a path that fails the trust test or not settled for SEED_WAIT results
   assign update = pick_ok_r ? pick_delta_r : '0;
-  assign offset_sum = 33'(offset_r) + 33'(update);
-  assign seed = search_found && seed_far_r && searches_r == 2'd2
+  assign offset_sum = (OFFSET_W + 1)'(offset_r) + (OFFSET_W + 1)'(update);
+  assign seed = search_found && seed_far_r && searches_r == STARTS_W'(SEED_STARTS)
                 && (settled_fine_r ? !converged_r : quiet_r == QUIET_W'(SEED_WAIT - 1));
 
   always_ff @(posedge i_clk) begin
@@ -608,16 +625,16 @@ module jdb_align
       if (apply_r && seed) begin
         offset_r <= seed_offset;
         stage_r <= '0;
-        o_stage <= stage_code('0);
+        o_stage <= stage_code(window_t'(COARSE));
         o_symbol <= symbol_r;
         o_ok <= 1'b0;
       end else if (apply_r) begin
         if (offset_sum > OFFSET_MAX) begin
-          offset_r <= 32'(OFFSET_MAX);
+          offset_r <= OFFSET_W'(OFFSET_MAX);
         end else if (offset_sum < -OFFSET_MAX) begin
-          offset_r <= 32'(-OFFSET_MAX);
+          offset_r <= OFFSET_W'(-OFFSET_MAX);
         end else begin
-          offset_r <= 32'(offset_sum);
+          offset_r <= OFFSET_W'(offset_sum);
         end
         if (pick_ok_r) begin
           stage_r <= pick_r;
@@ -634,10 +651,10 @@ module jdb_align
   assign o_offset = offset_r;
 
   // Window residual from Q8.24 to the offset format, rounded
-  function automatic logic signed [31:0] to_offset(input logic signed [31:0] delta);
-    logic signed [32:0] rounded;
-    rounded = 33'(delta) + (33'sd1 <<< (DELTA_FRAC - OFFSET_FRAC - 1));
-    return 32'(rounded >>> (DELTA_FRAC - OFFSET_FRAC));
+  function automatic offset_t to_offset(input offset_t delta);
+    logic signed [OFFSET_W:0] rounded;
+    rounded = (OFFSET_W + 1)'(delta) + ((OFFSET_W + 1)'(1) <<< (DELTA_FRAC - OFFSET_FRAC - 1));
+    return OFFSET_W'(rounded >>> (DELTA_FRAC - OFFSET_FRAC));
   endfunction
 
   function automatic acc_t term_to_acc(input term_t term);
@@ -672,35 +689,34 @@ module jdb_align
 
   // Store word of f inside window 1
   function automatic logic [STORE_ADDR_W-1:0] store_addr(input freq_t f, input fft_mode_e mode);
-    return STORE_ADDR_W'(f + freq_t'(1 << window_log(window_t'(1), mode)));
+    return STORE_ADDR_W'(f + freq_t'(1 << window_log(window_t'(STORED), mode)));
   endfunction
 
-  // Both middle windows report as mid
-  function automatic logic [1:0] stage_code(input window_t window);
-    if (window == '0) begin
-      return 2'd0;
+  function automatic stage_e stage_code(input window_t window);
+    if (window == window_t'(COARSE)) begin
+      return STAGE_COARSE;
     end else if (window == window_t'(FINE)) begin
-      return 2'd2;
+      return STAGE_FINE;
     end
-    return 2'd1;
+    return STAGE_MID;
   endfunction
 
-  function automatic logic above(input logic signed [31:0] delta, input logic signed [31:0] limit);
+  function automatic logic above(input offset_t delta, input offset_t limit);
     return delta > limit || delta < -limit;
   endfunction
 
-  function automatic logic signed [31:0] step_limit(input window_t window);
+  function automatic offset_t step_limit(input window_t window);
     case (window)
-      2'd0: return STEP_IN_0;
-      2'd1: return STEP_IN_1;
+      window_t'(0): return STEP_IN_0;
+      window_t'(1): return STEP_IN_1;
       default: return STEP_IN_2;
     endcase
   endfunction
 
-  function automatic logic signed [31:0] hold_limit(input window_t window);
+  function automatic offset_t hold_limit(input window_t window);
     case (window)
-      2'd1: return HOLD_1;
-      2'd2: return HOLD_2;
+      window_t'(1): return HOLD_1;
+      window_t'(2): return HOLD_2;
       default: return HOLD_3;
     endcase
   endfunction
@@ -710,11 +726,15 @@ module jdb_align
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |=> !o_valid);
 
   a_stage :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stage != 2'd3);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stage <= STAGE_FINE);
 
   a_offset_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   33'(offset_r) <= OFFSET_MAX && 33'(offset_r) >= -OFFSET_MAX);
+                   (OFFSET_W + 1)'(offset_r) <= OFFSET_MAX
+                   && (OFFSET_W + 1)'(offset_r) >= -OFFSET_MAX);
+
+  a_searches_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) searches_r <= STARTS_W'(SEED_STARTS));
 
   // The next symbol must not start before the solve has moved d
   a_symbol_gap :
