@@ -22,7 +22,6 @@ module jdb_align_solve
     output logic        [    POWER_EXP_W-1:0] o_s0_sq_e
 );
 
-  localparam int LAST_WINDOW = (1 << WINDOW_W) - 1;
   localparam int MANT_W = 18;
   localparam int MUL_A_W = 20;
   localparam int MUL_B_W = 19;
@@ -36,39 +35,42 @@ module jdb_align_solve
   localparam int RECIP_FRAC = MANT_W - 1;
   localparam int Q_SHIFT = 16;
   localparam int DELTA_PROD_W = 38;
-  localparam int SLOT_W = 4;
-  localparam logic [SLOT_W-1:0] SLOT_LAST = 4'd14;
+  // A window is used with a weight sum of at least F / 2^WEIGHT_SHARE_LOG
+  localparam int WEIGHT_SHARE_LOG = 5;
   // 2^19 / (2 pi), so den / (2 pi) = SCALE 2^(log2 den - 19)
-  localparam logic signed [MUL_B_W-1:0] SCALE = 19'sd83443;
+  localparam logic signed [MUL_B_W-1:0] SCALE = MUL_B_W'(83443);
   localparam int SCALE_SHIFT = 19;
-  localparam logic signed [31:0] DELTA_MAX = 32'sh7fff_ffff;
-  localparam logic signed [31:0] DELTA_MIN = -32'sh7fff_ffff;
+  localparam offset_t DELTA_MAX = {1'b0, {(OFFSET_W - 1) {1'b1}}};
+  localparam offset_t DELTA_MIN = -DELTA_MAX;
 
   // Schedule of one window in two halves of 15 slots. A product issued in one slot is in
   // prod_r two slots later, and the halves of two windows share the multiplier without
   // collision (first half 2 to 8, 13 and 14, second half 9 and 11).
-  localparam logic [SLOT_W-1:0] ST_LEAD = 4'd0;
-  localparam logic [SLOT_W-1:0] ST_NORM = 4'd1;
-  localparam logic [SLOT_W-1:0] ST_CROSS_1 = 4'd2;
-  localparam logic [SLOT_W-1:0] ST_CROSS_2 = 4'd3;
-  localparam logic [SLOT_W-1:0] ST_POWER_1 = 4'd4;
-  localparam logic [SLOT_W-1:0] ST_POWER_2 = 4'd5;
-  localparam logic [SLOT_W-1:0] ST_MOMENT_1 = 4'd6;
-  localparam logic [SLOT_W-1:0] ST_MOMENT_2 = 4'd7;
-  localparam logic [SLOT_W-1:0] ST_MOMENT_0 = 4'd8;
-  localparam logic [SLOT_W-1:0] ST_TERMS_LEAD = 4'd11;
-  localparam logic [SLOT_W-1:0] ST_TERMS_NORM = 4'd12;
-  localparam logic [SLOT_W-1:0] ST_X = 4'd13;
-  localparam logic [SLOT_W-1:0] ST_Y = 4'd14;
+  localparam int SLOT_W = 4;
+  localparam logic [SLOT_W-1:0] SLOT_LAST = SLOT_W'(14);
+  localparam logic [SLOT_W-1:0] MUL_LATENCY = SLOT_W'(2);
+  localparam logic [SLOT_W-1:0] ST_LEAD = SLOT_W'(0);
+  localparam logic [SLOT_W-1:0] ST_NORM = SLOT_W'(1);
+  localparam logic [SLOT_W-1:0] ST_CROSS_1 = SLOT_W'(2);
+  localparam logic [SLOT_W-1:0] ST_CROSS_2 = SLOT_W'(3);
+  localparam logic [SLOT_W-1:0] ST_POWER_1 = SLOT_W'(4);
+  localparam logic [SLOT_W-1:0] ST_POWER_2 = SLOT_W'(5);
+  localparam logic [SLOT_W-1:0] ST_MOMENT_1 = SLOT_W'(6);
+  localparam logic [SLOT_W-1:0] ST_MOMENT_2 = SLOT_W'(7);
+  localparam logic [SLOT_W-1:0] ST_MOMENT_0 = SLOT_W'(8);
+  localparam logic [SLOT_W-1:0] ST_TERMS_LEAD = SLOT_W'(11);
+  localparam logic [SLOT_W-1:0] ST_TERMS_NORM = SLOT_W'(12);
+  localparam logic [SLOT_W-1:0] ST_X = SLOT_W'(13);
+  localparam logic [SLOT_W-1:0] ST_Y = SLOT_W'(14);
 
   // Second half
-  localparam logic [SLOT_W-1:0] ST_X_TAKE = 4'd0;
-  localparam logic [SLOT_W-1:0] ST_RECIP = 4'd1;
-  localparam logic [SLOT_W-1:0] ST_X_NORM = 4'd2;
-  localparam logic [SLOT_W-1:0] ST_Q = 4'd9;
-  localparam logic [SLOT_W-1:0] ST_SCALE = 4'd11;
-  localparam logic [SLOT_W-1:0] ST_DELTA_LEAD = 4'd13;
-  localparam logic [SLOT_W-1:0] ST_LAST = 4'd14;
+  localparam logic [SLOT_W-1:0] ST_X_TAKE = SLOT_W'(0);
+  localparam logic [SLOT_W-1:0] ST_RECIP = SLOT_W'(1);
+  localparam logic [SLOT_W-1:0] ST_X_NORM = SLOT_W'(2);
+  localparam logic [SLOT_W-1:0] ST_Q = SLOT_W'(9);
+  localparam logic [SLOT_W-1:0] ST_SCALE = SLOT_W'(11);
+  localparam logic [SLOT_W-1:0] ST_DELTA_LEAD = SLOT_W'(13);
+  localparam logic [SLOT_W-1:0] ST_LAST = SLOT_W'(14);
 
   typedef logic signed [MANT_W-1:0] mant_t;
   typedef logic signed [EXP_W-1:0] exp_t;
@@ -83,6 +85,7 @@ module jdb_align_solve
   logic busy;
   align_sums_t sums;
   logic [ACC_W-1:0] range_ab;
+  logic [LOG_W:0] weight_min_log;
 
   // Normalized sums
   logic [LEAD_W-1:0] shift_ab_r;
@@ -143,6 +146,8 @@ module jdb_align_solve
   assign range_ab = magnitude(sums.a_re) | magnitude(sums.a_im) | magnitude(sums.b_re)
                     | magnitude(sums.b_im);
   assign prod = wide_t'(prod_r);
+  assign weight_min_log = (LOG_W + 1)'(window_log(first_window_r, i_mode))
+                          + (LOG_W + 1)'(WEIGHT_FRAC - WEIGHT_SHARE_LOG);
 
   // Sequence
   always_ff @(posedge i_clk) begin
@@ -160,7 +165,7 @@ module jdb_align_solve
     end else if (busy) begin
       if (slot_r == SLOT_LAST) begin
         slot_r <= '0;
-        first_run_r <= first_run_r && first_window_r != window_t'(LAST_WINDOW);
+        first_run_r <= first_run_r && first_window_r != window_t'(FINE);
         first_window_r <= first_window_r + 1'b1;
         second_run_r <= first_run_r;
         second_window_r <= first_window_r;
@@ -170,14 +175,12 @@ module jdb_align_solve
     end
   end
 
-  // Normalize A and B together, and the weight sums on S0. A window with less than F/32 of
-  // weight is not used.
+  // Normalize A and B together, and the weight sums on S0
   always_ff @(posedge i_clk) begin
     if (slot_r == ST_LEAD) begin
       shift_ab_r <= fit_shift(leading_one(WIDE_W'(range_ab)), LEAD_W'(MANT_W - 2));
       shift_s_r <= fit_shift(leading_one(WIDE_W'(sums.s0)), LEAD_W'(MANT_W - 2));
-      weight_ok_r <= sums.s0 >= (moment_t'(1) <<< ({1'b0, window_log(first_window_r, i_mode)}
-                                                    + 5'd11));
+      weight_ok_r <= sums.s0 >= (moment_t'(1) <<< weight_min_log);
     end
     if (slot_r == ST_NORM) begin
       a_re_r <= mant_t'(sums.a_re >>> shift_ab_r);
@@ -253,13 +256,13 @@ module jdb_align_solve
   // Sums of products
   always_ff @(posedge i_clk) begin
     unique case (slot_r)
-      ST_CROSS_1 + 4'd2: num_r <= prod;
-      ST_CROSS_2 + 4'd2: num_r <= num_r - prod;
-      ST_POWER_1 + 4'd2: power_r <= prod;
-      ST_POWER_2 + 4'd2: power_r <= power_r + prod;
-      ST_MOMENT_1 + 4'd2: spread_r <= prod;
-      ST_MOMENT_2 + 4'd2: spread_r <= spread_r - prod;
-      ST_MOMENT_0 + 4'd2: s0_sq_r <= prod;
+      ST_CROSS_1 + MUL_LATENCY: num_r <= prod;
+      ST_CROSS_2 + MUL_LATENCY: num_r <= num_r - prod;
+      ST_POWER_1 + MUL_LATENCY: power_r <= prod;
+      ST_POWER_2 + MUL_LATENCY: power_r <= power_r + prod;
+      ST_MOMENT_1 + MUL_LATENCY: spread_r <= prod;
+      ST_MOMENT_2 + MUL_LATENCY: spread_r <= spread_r - prod;
+      ST_MOMENT_0 + MUL_LATENCY: s0_sq_r <= prod;
       default: begin
       end
     endcase
@@ -284,9 +287,9 @@ module jdb_align_solve
     end
   end
 
-  // |A|^2 and S0^2 of the last window, held for the trust test
+  // |A|^2 and S0^2 of the fine window, held for the trust test
   always_ff @(posedge i_clk) begin
-    if (first_run_r && first_window_r == window_t'(LAST_WINDOW) && slot_r == ST_TERMS_NORM) begin
+    if (first_run_r && first_window_r == window_t'(FINE) && slot_r == ST_TERMS_NORM) begin
       o_power_m <= MANT_W'(power_r >>> shift_power_r);
       o_power_e <= POWER_EXP_W'(shift_power_r) + POWER_EXP_W'(shift_ab_r)
                    + POWER_EXP_W'(shift_ab_r);
@@ -370,16 +373,15 @@ module jdb_align_solve
     return LEAD_W'(jdb_pkg::leading_one(jdb_pkg::LEAD_VALUE_W'(value)));
   endfunction
 
-  function automatic logic signed [31:0] to_offset(input logic signed [DELTA_PROD_W-1:0] value,
-                                                   input exp_t shift,
-                                                   input logic [LEAD_W-1:0] lead);
-    // Only the low 32 bits are kept, the range was checked on the leading one
+  function automatic offset_t to_offset(input logic signed [DELTA_PROD_W-1:0] value,
+                                        input exp_t shift, input logic [LEAD_W-1:0] lead);
+    // Only the low bits are kept, the range was checked on the leading one
     /* verilator lint_off UNUSEDSIGNAL */
     logic signed [DELTA_PROD_W-1:0] shifted;
     /* verilator lint_on UNUSEDSIGNAL */
     if (value == '0) begin
       return '0;
-    end else if (int'(lead) + int'(shift) >= 31) begin
+    end else if (int'(lead) + int'(shift) >= OFFSET_W - 1) begin
       return value[DELTA_PROD_W-1] ? DELTA_MIN : DELTA_MAX;
     end else if (shift >= 0) begin
       shifted = value <<< shift;
@@ -388,12 +390,15 @@ module jdb_align_solve
     end else begin
       shifted = value >>> (-shift);
     end
-    return shifted[31:0];
+    return shifted[OFFSET_W-1:0];
   endfunction
 
 `ifndef SYNTHESIS
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy);
+
+  a_slot_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_r <= SLOT_LAST);
 
   a_recip_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
