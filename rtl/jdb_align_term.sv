@@ -9,17 +9,17 @@ module jdb_align_term
     // (1 - x^2)^2 when set, else 1 - x^2
     parameter bit SQUARE = 1'b1
 ) (
-    input  logic               i_clk,
+    input  logic                     i_clk,
     // Only the assertions read the reset
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic               i_rst_n,
+    input  logic                     i_rst_n,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  freq_t              i_f,
-    input  logic         [3:0] i_log_half,
-    input  logic               i_active,
-    input  g_t                 i_g_re,
-    input  g_t                 i_g_im,
-    output align_terms_t       o_terms
+    input  freq_t                    i_f,
+    input  logic         [LOG_W-1:0] i_log_half,
+    input  logic                     i_active,
+    input  g_t                       i_g_re,
+    input  g_t                       i_g_im,
+    output align_terms_t             o_terms
 );
 
   localparam int SQ_W = 2 * IDX_W;
@@ -30,7 +30,7 @@ module jdb_align_term
 
   // Job context ahead of the estimate
   freq_t [4:1] f_r;
-  logic [3:0] log_r[4:1];
+  logic [LOG_W-1:0] log_r[4:1];
 
   // Weights
   logic [SQ_W-1:0] f_sq_r;
@@ -97,9 +97,9 @@ module jdb_align_term
       o_terms.a_im <= term_t'((prod_a_im_r + TERM_ROUND) >>> WEIGHT_FRAC);
       o_terms.b_re <= term_t'((prod_b_re_r + TERM_ROUND) >>> WEIGHT_FRAC);
       o_terms.b_im <= term_t'((prod_b_im_r + TERM_ROUND) >>> WEIGHT_FRAC);
-      o_terms.s0 <= weight_5_r;
-      o_terms.s1 <= wx_5_r;
-      o_terms.s2 <= wx2_5_r;
+      o_terms.s0   <= weight_5_r;
+      o_terms.s1   <= wx_5_r;
+      o_terms.s2   <= wx2_5_r;
     end else begin
       o_terms <= '0;
     end
@@ -110,7 +110,8 @@ module jdb_align_term
   endfunction
 
   // (F^2 - f^2) / F^2 in Q1.16, zero outside the window
-  function automatic weight_t base_weight(input logic [SQ_W-1:0] f_sq, input logic [3:0] log_half);
+  function automatic weight_t base_weight(input logic [SQ_W-1:0] f_sq,
+                                          input logic [LOG_W-1:0] log_half);
     logic [SQ_W-1:0] half_sq;
     logic [SQ_W-1:0] room;
     half_sq = SQ_W'(1) << (2 * log_half);
@@ -125,14 +126,14 @@ module jdb_align_term
 
   // w f / F and wx f / F, rounded down
   function automatic wx_t scale_by_f(input weight_t weight, input freq_t f,
-                                     input logic [3:0] log_half);
+                                     input logic [LOG_W-1:0] log_half);
     logic signed [WEIGHT_W+F_W:0] product;
     product = (WEIGHT_W + F_W + 1)'($signed({1'b0, weight})) * (WEIGHT_W + F_W + 1)'(f);
     return wx_t'(product >>> log_half);
   endfunction
 
   function automatic wx_t scale_by_f_signed(input wx_t wx, input freq_t f,
-                                            input logic [3:0] log_half);
+                                            input logic [LOG_W-1:0] log_half);
     logic signed [WX_W+F_W-1:0] product;
     product = (WX_W + F_W)'(wx) * (WX_W + F_W)'(f);
     return wx_t'(product >>> log_half);
