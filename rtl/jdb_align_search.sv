@@ -3,8 +3,8 @@
 // candidate delays 32 samples apart, and the power of each run is added per candidate. A run
 // is replayed eight times through eight lanes while the next one arrives, and the strongest
 // candidate is kept as the last run's powers are written. The outputs give the previous
-// symbol's result. A restart or a new epoch drops every result and the scale, so the first
-// symbol after either gives none.
+// symbol's result, and a restart or a new epoch drops every result and the scale, so the
+// first symbol after either gives none.
 module jdb_align_search
   import jdb_pkg::*;
   import jdb_align_pkg::*;
@@ -24,9 +24,10 @@ module jdb_align_search
     output search_eps_t o_eps
 );
 
-  localparam int EST_W = 18;
+  localparam int EST_W = $bits(iq18_t) / 2;
   localparam int SUM_W = EST_W + 1;
   localparam int POINT_W = 10;
+  localparam int POINT_MAX = (1 << (POINT_W - 1)) - 1;
   localparam int TRIG_W = 10;
   localparam int TURN = 1 << SEARCH_TURN_W;
   localparam int PROD_W = POINT_W + TRIG_W;
@@ -181,6 +182,7 @@ module jdb_align_search
   logic [POWER_W-1:0] square_re_r;
   logic [POWER_W-1:0] square_im_r;
   logic [POWER_W-1:0] power_r;
+  logic power_we;
   logic [P_W-1:0] p_rdata;
   logic [P_W-1:0] base_r;
   logic [P_W-1:0] new_r;
@@ -531,13 +533,15 @@ module jdb_align_search
 
   // A run that does not qualify leaves the sums alone, except that the last run of a symbol
   // always writes them back, because the peak is found as they are written
+  assign power_we = power_pipe_r[3].valid
+                    && (power_pipe_r[3].job.qualified || power_pipe_r[3].job.last);
+
   jdb_rf_1r1w #(
       .WIDTH(P_W),
       .DEPTH(SEARCH_CANDIDATES)
   ) u_powers (
       .i_clk  (i_clk),
-      .i_we   (power_pipe_r[3].valid
-               && (power_pipe_r[3].job.qualified || power_pipe_r[3].job.last)),
+      .i_we   (power_we),
       .i_waddr(power_pipe_r[3].candidate),
       .i_wdata(new_r),
       .i_re   (burst.valid),
@@ -628,10 +632,10 @@ module jdb_align_search
   function automatic point_t scale(input sum_t value, input logic [SHIFT_W-1:0] shift);
     sum_t shifted;
     shifted = value >>> shift;
-    if (shifted > sum_t'((1 << (POINT_W - 1)) - 1)) begin
-      return point_t'((1 << (POINT_W - 1)) - 1);
-    end else if (shifted < -sum_t'((1 << (POINT_W - 1)) - 1)) begin
-      return -point_t'((1 << (POINT_W - 1)) - 1);
+    if (shifted > sum_t'(POINT_MAX)) begin
+      return point_t'(POINT_MAX);
+    end else if (shifted < -sum_t'(POINT_MAX)) begin
+      return -point_t'(POINT_MAX);
     end
     return point_t'(shifted);
   endfunction
@@ -665,6 +669,11 @@ module jdb_align_search
   a_replay_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
                    run_done |-> !replay_busy_r || (replay_r == '1 && replay_point_r == '1));
+
+  // A run is written into one half of the point store while the other is replayed
+  a_buffer_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
+                   point_we_r && replay_busy_r |-> write_buffer_r != replay_buffer_r);
 
   a_burst_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
