@@ -28,8 +28,7 @@ module jdb_align
     output logic signed [31:0] o_offset
 );
 
-  // Beat timing: rotator input, rotated estimate, and the term engines, which take the
-  // frequency four cycles ahead of the estimate and give the terms two cycles after it
+  // Beat timing through the rotator and the term engines
   localparam int ANGLE_W = 18;
   localparam int CORDIC_ITER = 16;
   localparam int CORDIC_LATENCY = (CORDIC_ITER + 1) / 2 + 2;
@@ -46,7 +45,7 @@ module jdb_align
   localparam int PHASE_FRAC = PHASE_W - IDX_W;
   localparam int PHASE_DROP = OFFSET_FRAC - PHASE_FRAC;
 
-  // Window 2 is live, and the estimates of window 1 are stored for it and window 0
+  // Live and stored nested windows
   localparam int MID = FINE - 1;
   localparam int STORED = MID - 1;
   localparam int SQUARE_W = 2 * G_W - 1;
@@ -65,7 +64,7 @@ module jdb_align
   localparam offset_t HOLD_3 = offset_t'(1) <<< DELTA_FRAC;
   localparam offset_t CONVERGED = offset_t'(1) <<< (DELTA_FRAC - 4);
 
-  // d in Q12.20 samples, within the whole samples of that format
+  // Range of d in Q12.20 samples
   localparam int OFFSET_WHOLE_MAX = (1 << (OFFSET_W - OFFSET_FRAC - 1)) - 1;
   localparam logic signed [OFFSET_W:0] OFFSET_MAX =
       (OFFSET_W + 1)'(OFFSET_WHOLE_MAX) <<< OFFSET_FRAC;
@@ -90,7 +89,7 @@ module jdb_align
     fft_mode_e mode;
   } ctx_t;
 
-  // Job of the shared engine: a live estimate of window 2, or a stored one of window 1 or 0
+  // Job of the shared nested engine
   typedef struct packed {
     logic valid;
     logic stored;
@@ -522,7 +521,7 @@ module jdb_align
       .o_eps   (search_eps)
   );
 
-  // Each result is compared with its window's limits as it arrives
+  // Window limits, per result
   always_ff @(posedge i_clk) begin
     if (solve_valid) begin
       delta_r[solve_window] <= to_offset(solve_delta);
@@ -580,8 +579,7 @@ module jdb_align
     seed_far_r <= seed_gap_r >= SEED_FAR || seed_gap_r <= -SEED_FAR;
   end
 
-  // Seeding gates: symbol starts since the last seed or restart, the first start of a new
-  // epoch counting as one, and the results in a row without a settled fine window
+  // Seeding gates
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !running) begin
       searches_r <= '0;
@@ -605,8 +603,7 @@ module jdb_align
     end
   end
 
-  // Update, or a seed to the search result when it lies far from d and the fine window has
-  // either settled on a path that fails the trust test or not settled for SEED_WAIT results
+  // Update or seed
   assign update = pick_ok_r ? pick_delta_r : '0;
   assign offset_sum = (OFFSET_W + 1)'(offset_r) + (OFFSET_W + 1)'(update);
   assign seed = search_found && seed_far_r && searches_r == STARTS_W'(SEED_STARTS)

@@ -375,7 +375,7 @@ module jdb_align_solve
 
   function automatic offset_t to_offset(input logic signed [DELTA_PROD_W-1:0] value,
                                         input exp_t shift, input logic [LEAD_W-1:0] lead);
-    // Only the low bits are kept, the range was checked on the leading one
+    // The leading one bounds the range, so only the low bits are kept
     /* verilator lint_off UNUSEDSIGNAL */
     logic signed [DELTA_PROD_W-1:0] shifted;
     /* verilator lint_on UNUSEDSIGNAL */
