@@ -974,6 +974,155 @@ bool test_align(const std::string& name, const AlignCase& c) {
   return report(name, true, "");
 }
 
+// Alignment across a relock with the window symbols high in their 16-bit count. Steps land
+// from symbol 0 on, the windows then run on in TRACK without measurements, and the relock
+// comes at relock_from. The count runs on through the relock while the alignment starts
+// again from zero, so the first step after it must still land on the window end D_A
+// symbols after its measurement.
+struct RelockCase {
+  bool mode_8k;
+  int prefix;
+  int relock_from;
+  double offset_before;
+  double offset_after;
+};
+
+bool align_relock_run(const std::string& name, const RelockCase& c) {
+  constexpr int kMeasured = 10;
+  constexpr int kLanded = 18;
+  constexpr int kUnlocked = 5;
+  constexpr int kAfter = 16;
+  constexpr int kBodyCycles = 300;
+  Settings s;
+  s.mode_8k = c.mode_8k;
+  s.prefix = c.prefix;
+  Bench bench(s, seed_of(name) + c.relock_from);
+  Vtb_loop& d = bench.dut();
+  const int delay_symbols = c.mode_8k ? 2 : 4;
+  const int relock_from = c.relock_from;
+  const int relock_to = relock_from + kUnlocked;
+  const int last = relock_to + kAfter;
+  auto fresh = [&]() {
+    AlignModel model;
+    model.delay_symbols = delay_symbols;
+    model.max_step = int64_t(c.prefix) << 16;
+    return model;
+  };
+  AlignModel align = fresh();
+  int first_after = -1;
+  char why[240];
+
+  d.i_window_end = 0;
+  d.i_backoff = 0;
+  bench.set_state(kSearch);
+  bench.idle(4);
+  bench.acq_found(c.mode_8k, 0);
+  bench.set_state(kPilotLock);
+  bench.idle(40);
+  bench.set_state(kFill);
+
+  for (int m = 0; m < last; m++) {
+    if (m == 4) bench.set_state(kTrack);
+
+    // Relock: SEARCH, a new acquisition and FILL, while the windows go on counting
+    if (m == relock_from) bench.set_state(kSearch);
+    if (m == relock_from + 2) {
+      bench.acq_found(c.mode_8k, 0);
+      bench.set_state(kPilotLock);
+    }
+    if (m == relock_to) {
+      bench.set_state(kFill);
+      align = fresh();
+    }
+    const bool locked = m < relock_from || m >= relock_to;
+    const bool measure = locked && (m < kMeasured || m >= relock_to);
+    const bool quiet = m >= kLanded && m < relock_from - 2;
+
+    // Window end of symbol m-1, then the gap of one prefix before window m opens. The long
+    // run in TRACK has no step in flight and gets a short gap.
+    if (m > 0) {
+      const size_t first = bench.pulses().size();
+      d.i_window_end = 1;
+      d.i_window_symbol = (m - 1) & 0xFFFF;
+      bench.tick();
+      d.i_window_end = 0;
+      for (int i = 0; i < (quiet ? 2 : 2 * c.prefix); i++) {
+        d.i_res_valid = i & 1 ? 0 : 1;
+        bench.tick();
+      }
+      d.i_res_valid = 0;
+      d.i_window_start = 1;
+      d.i_window_symbol = m & 0xFFFF;
+      bench.tick();
+      d.i_window_start = 0;
+
+      // The first step after the relock, named by the measurement of first_after
+      const int64_t total = int32_t(d.o_align_total);
+      if (first_after >= 0 && m - 1 == first_after + delay_symbols && total == 0) {
+        std::snprintf(why, sizeof why,
+                      "first step after the relock at symbol %d did not land on window end %d",
+                      first_after & 0xFFFF, (m - 1) & 0xFFFF);
+        return report(name, false, why);
+      }
+
+      const std::vector<int64_t> want = locked ? align.pieces(m - 1) : std::vector<int64_t>();
+      const size_t count = bench.pulses().size() - first;
+      if (count != want.size()) {
+        std::snprintf(why, sizeof why, "window end %d: %zu adjustments, model %zu", m - 1, count,
+                      want.size());
+        return report(name, false, why);
+      }
+      for (size_t i = 0; i < want.size(); i++) {
+        if (bench.pulses()[first + i].value != want[i]) {
+          std::snprintf(why, sizeof why, "window end %d: adjustment %zu is %lld, model %lld", m - 1, i,
+                        (long long)bench.pulses()[first + i].value, (long long)want[i]);
+          return report(name, false, why);
+        }
+      }
+      const int64_t want_total = locked ? align.landed_before(m) : 0;
+      if (total != want_total) {
+        std::snprintf(why, sizeof why, "window end %d: applied alignment %lld, model %lld", m - 1,
+                      (long long)total, (long long)want_total);
+        return report(name, false, why);
+      }
+    }
+    if (!measure) {
+      if (!quiet) bench.idle(kBodyCycles);
+      continue;
+    }
+
+    // Alignment measurement of symbol m
+    const double offset = m < relock_from ? c.offset_before : c.offset_after;
+    const int64_t offset_word = std::llround(offset * 1048576.0);
+    d.i_align_valid = 1;
+    d.i_align_symbol = m & 0xFFFF;
+    d.i_align_ok = 1;
+    d.i_align_offset = static_cast<uint32_t>(wrap32(offset_word));
+    bench.tick();
+    d.i_align_valid = 0;
+    bench.idle(kBodyCycles);
+    align.measure(m, offset_word, m - 1);
+    if (m >= relock_to && first_after < 0) first_after = m;
+  }
+
+  // Steps above one sample go whole, so the total ends on the offset exactly
+  const int64_t total = int32_t(d.o_align_total);
+  std::printf("  %s: relock at symbol %d, first step after it at %d landing on %d, applied %.4f samples "
+              "for an offset of %.4f\n",
+              name.c_str(), relock_from, first_after & 0xFFFF,
+              (first_after + delay_symbols) & 0xFFFF, total / 1048576.0, c.offset_after);
+  if (total != std::llround(c.offset_after * 1048576.0)) {
+    return report(name, false, "alignment after the relock did not reach the offset");
+  }
+  return true;
+}
+
+bool test_align_relock(const std::string& name) {
+  const bool at_40000 = align_relock_run(name, {true, 1024, 40000, 100.25, -70.5});
+  const bool at_65000 = align_relock_run(name, {false, 192, 65000, 30.25, -30.5});
+  return at_40000 && at_65000 && report(name, true, "");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1008,6 +1157,7 @@ int main(int argc, char** argv) {
       {"loop_align_far_8k_gaps", [](const std::string& n) { return test_align(n, {true, 1024, -1023.61, -5.0, Input::kGaps, 12, 0, 1}); }},
       {"loop_align_far_4k", [](const std::string& n) { return test_align(n, {false, 192, -48.71, -2.0, Input::kDoubles, 14, 0, 1}); }},
       {"loop_align_far_4k_gaps", [](const std::string& n) { return test_align(n, {false, 192, 47.29, 5.0, Input::kGaps, 14, 16, 1}); }},
+      {"loop_align_relock", test_align_relock},
   };
   int failed = 0;
   for (const Case& c : cases) {
