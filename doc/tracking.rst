@@ -694,4 +694,6 @@ Verification
      - the same with backoffs of 32, 8 and 4 samples: the steps from inside the margin never move the restart symbol and the two inside cases must see no restart, and the beyond case must restart at the symbol after its landing. The fits of ``loop_align_4k_beyond`` after the two symbols without a pass see three symbols of drift, over 1/16 sample, which must not start a catch-up
    * - ``loop_align_far_8k``, ``_far_8k_gaps``, ``_far_4k``, ``_far_4k_gaps``
      - the same with offsets of +1,100.37 and -1,023.61 samples at 8K with the 1,024 prefix (±5 ppm) and -48.71 and +47.29 samples at 4K with the 192 prefix (-2 and +5 ppm), backoffs of 128, 0, 0 and 16 samples, FILL until symbol 12 in 8K and 14 in 4K, so that several steps of L/16 land before TRACK (at 4K a few quarter steps too, which must not move the restart symbol, and at the 16-sample backoff the last whole step) and, in 8K, more of them after it. The fitted delay is Q13.19 and goes past ±128 samples, so e_t and the prediction are checked across the range where the old Q8.24 word wrapped. The plain cases add a second resampler output in the cycle after every adjustment, and the ``_gaps`` cases give one output in six cycles on average with a stall of 2,400 cycles in every gap
+   * - ``loop_align_relock``
+     - a relock with the window symbols at 40,000 (8K, 1,024 prefix) and at 65,000 (4K, 192 prefix), long after the steps of the first lock: the first step measured after the relock must land on the window end D_A symbols later, the pieces and ``o_align_total`` follow the testbench model at every window end, the total is zero out of lock, and it ends equal to the new offset. Symbol numbers run on through a relock, so a bound taken from the last target before the clear would hold the step back until the count wraps
 
