@@ -8,6 +8,7 @@
 #include <cstdlib>
 #include <memory>
 #include <random>
+#include <string>
 #include <vector>
 
 #include "Vtb_chest.h"
@@ -115,6 +116,7 @@ class Model {
   std::vector<std::vector<int>> coef = std::vector<std::vector<int>>(2, std::vector<int>(256, 0));
   double mer_ratio = 0.0;  // sum of each pilot's noise over its channel power
   int mer_terms = 0;
+  int steady_terms = 0;  // tracking-gear updates past the running mean
 
   void sweep() {
     for (auto& e : store) e = Entry();
@@ -128,6 +130,7 @@ class Model {
     const bool learn = sym.state == CH_FILL || sym.state == CH_TRACK;
     mer_ratio = 0.0;
     mer_terms = 0;
+    steady_terms = 0;
 
     // Update every entry the pass touches
     for (int k = 0; k < n; ++k) {
@@ -188,6 +191,7 @@ class Model {
         const double ratio_max = std::ldexp(1.0, 12) - lsb;
         mer_ratio += power == 0.0 ? ratio_max : std::min(std::max(double(kept) / power, lsb), ratio_max);
         if (running) ++e.count;
+        if (!running && sym.gear) ++steady_terms;
         ++mer_terms;
       }
       e.valid = true;
@@ -363,6 +367,14 @@ void apply_settings(Vtb_chest* dut, const Settings& s, const SymbolCfg& sym) {
   dut->i_gear = sym.gear;
 }
 
+// Optional +name=value override of a run setting
+int plusarg(VerilatedContext* context, const char* name, int fallback) {
+  const std::string prefix = std::string(name) + "=";
+  const std::string match = context->commandArgsPlusMatch(prefix.c_str());
+  if (match.empty()) return fallback;
+  return std::atoi(match.c_str() + 1 + prefix.size());
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -374,6 +386,14 @@ int main(int argc, char** argv) {
   auto uniform = [&](double lo, double hi) { return std::uniform_real_distribution<double>(lo, hi)(rng); };
   auto chance = [&](double p) { return uniform(0.0, 1.0) < p; };
   Settings set;
+  set.avg_track = plusarg(bench.context.get(), "avg_track", set.avg_track);
+  const int symbols = plusarg(bench.context.get(), "symbols", 16);
+  const bool overridden = set.avg_track != Settings().avg_track || symbols != 16;
+  if (set.avg_track < 0 || set.avg_track > 15 || symbols < 6) {
+    std::printf("bad settings: tracking shift %d, %d symbols\n", set.avg_track, symbols);
+    return 2;
+  }
+  if (overridden) std::printf("settings: tracking shift %d, %d symbols\n", set.avg_track, symbols);
   SymbolCfg idle_sym;
   apply_settings(dut, set, idle_sym);
 
@@ -415,9 +435,9 @@ int main(int argc, char** argv) {
     return 9000.0 * std::polar(1.0, -2 * M_PI * f * 80) + 3000.0 * std::polar(1.0, -2 * M_PI * f * 230 + 1.0);
   };
 
-  const int symbols = 16;
   uint16_t symbol_number = 65528;
   int bad_symbols = 0;
+  int steady_updates = 0;
   for (int s = 0; s < symbols; ++s, ++symbol_number) {
     SymbolCfg sym;
     sym.n = s >= symbols - 2 ? 8192 : 4096;
@@ -457,6 +477,7 @@ int main(int argc, char** argv) {
       bins[k] = {int(std::lround(y.real())), int(std::lround(y.imag()))};
     }
     std::vector<Expected> expect = model.pass(sym, set, info, bins);
+    steady_updates += model.steady_terms;
 
     // Pass 2
     apply_settings(dut, set, sym);
@@ -471,7 +492,7 @@ int main(int argc, char** argv) {
       apply_settings(dut, set, sym);
       bench.tick();
     }
-    const bool sweep_in_pass = (s == 11);
+    const bool sweep_in_pass = (s == symbols - 5);
     const double busy = (s % 3 == 0) ? 1.0 : 0.6;
     for (int k = 0; k < n + HALF_MAX; ++k) {
       while (!chance(busy)) {
@@ -586,6 +607,11 @@ int main(int argc, char** argv) {
   }
 
   dut->final();
+
+  // The noise scale past the running mean is only checked if some entry got there
+  if (steady_updates == 0) bench.fail("no pilot update reached the steady state of the tracking average");
+  if (overridden)
+    std::printf("tracking shift %d: %d steady-state pilot updates\n", set.avg_track, steady_updates);
   if (bench.errors) {
     std::printf("FAIL chest: %d errors in %d of %d symbols\n", bench.errors, bad_symbols, symbols);
     return 1;
