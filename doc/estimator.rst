@@ -596,6 +596,8 @@ and a 12-bin segment at W = 8, W = 3 and W = 0, a region without pilots and a re
 whose pilots stop and age out, a symbol-number wrap, a symbol in the pilot-lock state,
 the sweep after reset from random RAM contents, a sweep requested during a pass,
 pass-1 reads and the MER. Values are compared exactly except the smoothed estimate and
-the MER, which are held to the bounds above. ``make test-eq`` checks the equalizer's
+the MER, which are held to the bounds above. A second run of 48 symbols sets the tracking
+shift a to 15, its largest value, and carries every pilot past its running mean into the
+steady state, where the noise term E - floor(E/2^(a+1)) needs a shift of 16. ``make test-eq`` checks the equalizer's
 value and reliability against double precision (within one LSB and one step) and the
 ``last`` flag with the top subcarriers excluded.
