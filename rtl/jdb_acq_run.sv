@@ -103,6 +103,7 @@ module jdb_acq_run
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_active) begin
       armed_r <= 1'b0;
+      armed_cut_r <= 1'b0;
       in_run_r <= 1'b0;
       have_mark_r <= 1'b0;
       have_prev_r <= 1'b0;
