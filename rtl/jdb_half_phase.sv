@@ -37,21 +37,24 @@ module jdb_half_phase
   typedef logic signed [ACC_W-1:0] acc_t;
 
   logic [FILL_W-1:0] fill_r;
+  logic line_full;
   logic [LATENCY-1:0] valid_r;
   sample_t [RAILS-1:0] rail_in;
   sample_t [RAILS-1:0] rail_whole;
   sample_t [RAILS-1:0] rail_half;
 
   // Pairs start once HALF_PAIRS inputs lie ahead of input 0
+  assign line_full = (fill_r == FILL_W'(HALF_PAIRS));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fill_r  <= '0;
       valid_r <= '0;
     end else begin
-      if (i_valid && (fill_r != FILL_W'(HALF_PAIRS))) begin
+      if (i_valid && !line_full) begin
         fill_r <= fill_r + 1'b1;
       end
-      valid_r <= {valid_r[LATENCY-2:0], i_valid && (fill_r == FILL_W'(HALF_PAIRS))};
+      valid_r <= {valid_r[LATENCY-2:0], i_valid && line_full};
     end
   end
 
@@ -87,7 +90,7 @@ module jdb_half_phase
 
     // Multiply, two adder levels, then round and saturate
     always_ff @(posedge i_clk) begin
-      /* verilator lint_off UNUSEDSIGNAL */  // low product bits are dropped by design
+      /* verilator lint_off UNUSEDSIGNAL */  // low product bits dropped
       logic signed [PROD_FULL_W-1:0] full_prod;
       /* verilator lint_on UNUSEDSIGNAL */
       for (int pair = 0; pair < HALF_PAIRS; pair++) begin
@@ -118,6 +121,12 @@ module jdb_half_phase
   a_valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_valid, o_valid}));
 
+  a_output_after_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> line_full);
+
+  a_fill_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r <= FILL_W'(HALF_PAIRS));
+
   // The whole-sample output of input n is input n - HALF_PAIRS, from a history of valid
   // inputs kept apart from the line
   iq16_t [HALF_PAIRS-1:0] history_r;
@@ -130,7 +139,7 @@ module jdb_half_phase
 
   a_whole_delay :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_valid && (fill_r == FILL_W'(HALF_PAIRS)) |-> ##LATENCY
+                   i_valid && line_full |-> ##LATENCY
                    o_valid && o_whole == $past(
       history_r[HALF_PAIRS-1], LATENCY
   ));

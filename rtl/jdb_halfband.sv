@@ -1,8 +1,7 @@
-// Half-band low-pass prefilter at the input rate, ahead of the 2:1 resampler.
-// A 119-tap delay line shifts once per valid input, so gaps in i_valid are never samples.
-// Mirrored taps are pre-added, each of the 30 non-zero coefficient pairs takes one multiply,
-// and the centre tap of 0.5 is a shift. The products, the centre term and the rounding
-// constant go through a five-level registered adder tree.
+// Half-band low-pass prefilter at the input rate, ahead of the 2:1 resampler. The 119-tap
+// line shifts only on a valid input, so gaps in i_valid are never taken for samples. We
+// pre-add mirrored taps so that each of the 30 non-zero coefficient pairs costs one multiply,
+// take the centre tap of 0.5 as a shift, and sum it all in a registered adder tree.
 module jdb_halfband
   import jdb_pkg::*;
   import jdb_halfband_coef_pkg::*;
@@ -97,7 +96,7 @@ module jdb_halfband
 
     // One multiply per pair
     always_ff @(posedge i_clk) begin
-      /* verilator lint_off UNUSEDSIGNAL */  // low product bits are dropped by design
+      /* verilator lint_off UNUSEDSIGNAL */  // low product bits dropped
       logic signed [PROD_FULL_W-1:0] full_prod;
       /* verilator lint_on UNUSEDSIGNAL */
       for (int pair = 0; pair < HB_PAIRS; pair++) begin
@@ -148,6 +147,9 @@ module jdb_halfband
   // Only a full line of real samples makes an output
   a_output_after_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> line_full);
+
+  a_fill_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r <= FILL_W'(HB_TAPS - 1));
 `endif
 
 endmodule
