@@ -33,13 +33,14 @@ module jdb_resampler
   localparam int LAST_PAIR = (CENTRE + FARROW_TAPS) / 2;
   localparam int GRID_LEN = 2 * (LAST_PAIR + 2 ** LAG_W - 1);
 
-  // Position: 30 fraction bits, up to 4 samples advance per output
+  // Position: 30 fraction bits, up to ADV_MAX samples advance per output
   localparam int POS_W = 32;
   localparam int FRAC_W = 30;
   localparam int SUM_W = POS_W + 2;
   localparam int ADV_W = 3;
+  localparam int ADV_MAX = 4;
   localparam int LAG_COUNT_W = 6;
-  localparam logic signed [SUM_W-1:0] ADV_LIMIT = SUM_W'(5) <<< FRAC_W;
+  localparam logic signed [SUM_W-1:0] ADV_LIMIT = SUM_W'(ADV_MAX + 1) <<< FRAC_W;
 
   // Datapath widths: GUARD fraction bits below the sample LSB throughout
   localparam int MU_W = 16;
@@ -207,7 +208,7 @@ module jdb_resampler
 
     // Sub-filter products, even orders on sums and odd orders on differences
     always_ff @(posedge i_clk) begin
-      /* verilator lint_off UNUSEDSIGNAL */  // low product bits are dropped by design
+      /* verilator lint_off UNUSEDSIGNAL */  // low product bits dropped
       logic signed [PROD_FULL_W-1:0] full_prod;
       /* verilator lint_on UNUSEDSIGNAL */
       for (int order = 0; order < SUBFILTERS; order++) begin
@@ -277,7 +278,7 @@ module jdb_resampler
 
   a_count_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      count_r >= LAG_COUNT_W'(-(LAST_PAIR + 1) - 4));
+      count_r >= LAG_COUNT_W'(-(LAST_PAIR + 1) - ADV_MAX));
 `endif
 
 endmodule
