@@ -82,9 +82,9 @@ module jdb_derotator
       .o_im   (o_sample.im)
   );
 
-  // Valid and generation beside the rotator. They are reset, so a channel reset drops
-  // the samples in flight, and the generation shifts every cycle so that o_nco_gen
-  // always shows the generation in force LATENCY cycles before.
+  // Valid and generation beside the rotator
+  // The generation shifts every cycle, not with the samples, so o_nco_gen shows the
+  // generation in force LATENCY cycles before.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_pipe_r <= '0;
@@ -100,7 +100,7 @@ module jdb_derotator
 
 `ifndef SYNTHESIS
   a_rotator_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> rot_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == rot_valid);
 
   a_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
