@@ -1,10 +1,9 @@
-// Prefix autocorrelation at lags 4,096 and 8,192 over a moving window of W samples. Samples
-// are rounded to 12 bits and kept in pairs in two cascaded 4,096-sample delay lines, each a
-// single-port RAM read and rewritten once per pair. The lag products, the sample energy and
-// the energy of the selected lag's delayed sample are summed over the window, and the product
-// leaving the window is read back from a product delay line in RAM. A restart clears the
-// sums and takes a new window length. The sums leave with their scale, ceil(log2 W), so the
-// metric can keep the same bits for every window.
+// Prefix autocorrelation at lags 4,096 and 8,192 over a moving window of W samples. We round
+// samples to 12 bits and keep them in pairs in two cascaded 4,096-sample delay lines, each a
+// single-port RAM read and rewritten once per pair. The lag products and the energies of the
+// newest and the selected lag's delayed sample are summed over the window, and the product
+// leaving the window is read back from a product line in RAM. The sums leave with their
+// scale, ceil(log2 W), so the metric can keep the same bits for every window.
 module jdb_acq_corr
   import jdb_pkg::*;
 #(
@@ -38,6 +37,7 @@ module jdb_acq_corr
     output logic [SUM_SCALE_W-1:0] o_scale
 );
 
+  localparam int IN_W = 16;
   localparam int LAG_SHORT = N_MIN;
   localparam int LAG_LONG = N_MAX;
   localparam int PAIR_W = 4 * X_W;
@@ -49,7 +49,7 @@ module jdb_acq_corr
   localparam int TERMS_W = TERMS * PROD_W;
   localparam int MUL_W = 2 * X_W;
   localparam int DROP = MUL_W - PROD_W;
-  localparam int DROP_IN = 16 - X_W;
+  localparam int DROP_IN = IN_W - X_W;
   localparam int DIFF_W = PROD_W + 1;
   localparam int FILL_W = PREFIX_W + 1;
   localparam int RUN_W = IDX_W + 1;
@@ -87,6 +87,7 @@ module jdb_acq_corr
   logic [PAIR_W/2-1:0] short_rdata[2];
   logic [PAIR_W/2-1:0] long_rdata[2];
   logic line_en;
+  logic [LINE_ADDR_W-1:0] line_addr;
   logic [PAIR_W-1:0] short_rword;
   logic [PAIR_W-1:0] long_rword;
 
@@ -180,14 +181,14 @@ module jdb_acq_corr
 
   // Rounding drops the low bits on purpose
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic signed [X_W-1:0] round_x(input logic signed [15:0] value);
-    logic signed [16:0] rounded;
-    logic signed [16-DROP_IN:0] shifted;
-    rounded = 17'(value) + 17'(1 << (DROP_IN - 1));
-    shifted = rounded[16:DROP_IN];
-    if (shifted > (17 - DROP_IN)'(X_MAX)) begin
+  function automatic logic signed [X_W-1:0] round_x(input logic signed [IN_W-1:0] value);
+    logic signed [IN_W:0] rounded;
+    logic signed [IN_W-DROP_IN:0] shifted;
+    rounded = (IN_W + 1)'(value) + (IN_W + 1)'(1 << (DROP_IN - 1));
+    shifted = rounded[IN_W:DROP_IN];
+    if (shifted > (IN_W + 1 - DROP_IN)'(X_MAX)) begin
       return X_MAX;
-    end else if (shifted < -(17 - DROP_IN)'(X_MAX)) begin
+    end else if (shifted < -(IN_W + 1 - DROP_IN)'(X_MAX)) begin
       return -X_MAX;
     end else begin
       return X_W'(shifted);
@@ -259,8 +260,6 @@ module jdb_acq_corr
       pair_count_r[1] <= in_count_r;
     end
   end
-
-  logic [LINE_ADDR_W-1:0] line_addr;
 
   assign line_en   = pair_done || line_wr_r;
   assign line_addr = line_wr_r ? pair_idx_r - 1'b1 : pair_idx_r;
@@ -550,10 +549,10 @@ module jdb_acq_corr
     end
   end
 
-  assign o_p4_re  = sum_r[0];
-  assign o_p4_im  = sum_r[1];
-  assign o_p8_re  = sum_r[2];
-  assign o_p8_im  = sum_r[3];
+  assign o_p4_re = sum_r[0];
+  assign o_p4_im = sum_r[1];
+  assign o_p8_re = sum_r[2];
+  assign o_p8_im = sum_r[3];
   assign o_energy = sum_r[4];
   assign o_energy_old = sum_r[5];
 
@@ -573,6 +572,13 @@ module jdb_acq_corr
 
   a_energy_old_positive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !o_energy_old[SUM_W-1]);
+
+  a_run_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r <= RUN_W'(LAG_LONG));
+
+  a_fill_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_r <= FILL_W'(WIN_MAX) && full4_r <= FILL_W'(WIN_MAX) && full8_r <= FILL_W'(WIN_MAX));
 `endif
 
 endmodule
