@@ -1,9 +1,8 @@
-// Qualifying test and refine scores on the correlator sums, five stages per sample.
-// The sums are scaled down by their window scale to 16 bits and squared, and |P'|^2 of each
-// lag is compared with (threshold R')^2 where the window is live. The selected lag also gets
-// three refine scores against the energy R' of the newest and Q' of the delayed samples:
-// |P'|^2 - max(R', Q')^2, |P'|^2 - R'^2 and |P'|^2 - R' Q'. The strong flag is
-// |P'|^2 >= R'^2 / 2, and the unscaled sums travel alongside.
+// Qualifying test and refine scores on the correlator sums. We scale the sums down by their
+// window scale to 16 bits and square them, and a lag qualifies where its window is live and
+// |P'|^2 clears (threshold R')^2. The selected lag also gets three refine scores against the
+// energies R' of the newest and Q' of the delayed samples (|P'|^2 - max(R', Q')^2,
+// |P'|^2 - R'^2 and |P'|^2 - R' Q') and a strong flag for |P'|^2 >= R'^2 / 2.
 module jdb_acq_metric
   import jdb_pkg::*;
 #(
@@ -96,19 +95,19 @@ module jdb_acq_metric
   always_ff @(posedge i_clk) begin
     // Scale
     if (i_valid) begin
-      s_p4_re_r  <= RED_W'(i_p4_re >>> i_scale);
-      s_p4_im_r  <= RED_W'(i_p4_im >>> i_scale);
-      s_p8_re_r  <= RED_W'(i_p8_re >>> i_scale);
-      s_p8_im_r  <= RED_W'(i_p8_im >>> i_scale);
-      s_level_r  <= RED_W'(i_energy >> i_scale);
+      s_p4_re_r <= RED_W'(i_p4_re >>> i_scale);
+      s_p4_im_r <= RED_W'(i_p4_im >>> i_scale);
+      s_p8_re_r <= RED_W'(i_p8_re >>> i_scale);
+      s_p8_im_r <= RED_W'(i_p8_im >>> i_scale);
+      s_level_r <= RED_W'(i_energy >> i_scale);
       s_old_level_r <= RED_W'(i_energy_old >> i_scale);
-      s_count_r  <= i_count;
-      s_full_r   <= i_full;
-      s_live_r   <= i_live;
-      s_p_re_r   <= (i_lag == FFT_8K) ? i_p8_re : i_p4_re;
-      s_p_im_r   <= (i_lag == FFT_8K) ? i_p8_im : i_p4_im;
+      s_count_r <= i_count;
+      s_full_r <= i_full;
+      s_live_r <= i_live;
+      s_p_re_r <= (i_lag == FFT_8K) ? i_p8_re : i_p4_re;
+      s_p_im_r <= (i_lag == FFT_8K) ? i_p8_im : i_p4_im;
       s_energy_r <= i_energy;
-      s_scale_r  <= i_scale;
+      s_scale_r <= i_scale;
     end
 
     // Square
@@ -135,14 +134,14 @@ module jdb_acq_metric
       for (int g = 0; g < LAGS; g++) begin
         q_psq2_r[g] <= q_sq_re_r[g] + q_sq_im_r[g];
       end
-      q_level_r <= q_scaled_r[SQ_W-1:RED_W];
+      q_level_r  <= q_scaled_r[SQ_W-1:RED_W];
       q_msq_r[0] <= (q_osq_r > q_rsq_r[0]) ? q_osq_r : q_rsq_r[0];
     end
 
     // Threshold level squared
     if (q_valid_r[1]) begin
       q_psq3_r <= q_psq2_r;
-      q_tsq_r  <= SQ_W'(q_level_r) * SQ_W'(q_level_r);
+      q_tsq_r <= SQ_W'(q_level_r) * SQ_W'(q_level_r);
       q_msq_r[1] <= q_msq_r[0];
     end
 
@@ -151,7 +150,7 @@ module jdb_acq_metric
       for (int g = 0; g < LAGS; g++) begin
         o_qual[g] <= q_live_r[2][g] && (q_psq3_r[g] >= q_tsq_r);
       end
-      o_score  <= (SQ_W + 1)'(q_psq_sel) - (SQ_W + 1)'(q_msq_r[1]);
+      o_score <= (SQ_W + 1)'(q_psq_sel) - (SQ_W + 1)'(q_msq_r[1]);
       o_newest_score <= (SQ_W + 1)'(q_psq_sel) - (SQ_W + 1)'(q_rsq_r[2]);
       o_coh_score <= (SQ_W + 1)'(q_psq_sel) - (SQ_W + 1)'(q_cross_r[2]);
       o_strong <= q_psq_sel >= (q_rsq_r[2] >> 1);
@@ -159,7 +158,7 @@ module jdb_acq_metric
 
     for (int s = 1; s < 3; s++) begin
       if (q_valid_r[s-1]) begin
-        q_rsq_r[s] <= q_rsq_r[s-1];
+        q_rsq_r[s]   <= q_rsq_r[s-1];
         q_cross_r[s] <= q_cross_r[s-1];
       end
     end
@@ -200,6 +199,9 @@ module jdb_acq_metric
   a_scaled_old_energy_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid |-> ((i_energy_old >> i_scale) >> RED_W) == '0);
+
+  a_qual_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_qual & ~o_live) == '0);
 `endif
 
 endmodule
