@@ -86,13 +86,12 @@ module jdb_acq_run
   logic [SNAP_W-1:0] snap_tol;
 
   // Run edges
-  // Data alone clears a low threshold over the blind window now and then, but rarely for
-  // RISE_LEN samples, while a prefix holds the metric up for well over that. The
-  // non-qualifying sample in front keeps a window that fills inside a prefix from starting
-  // a run short of the true edge. A run ends after FALL_LEN non-qualifying samples in a row
-  // and is timed from the first of them, because under a long taper the metric can dip
-  // for a few samples in mid-peak. After a run we wait half a symbol, so the ragged tail of
-  // one peak counts once.
+  // Data alone clears a low threshold now and then, but rarely for RISE_LEN samples, while a
+  // prefix holds the metric up for well over that. The non-qualifying sample in front keeps
+  // a window that fills inside a prefix from starting a run short of the true edge. A run is
+  // timed from the first of its FALL_LEN closing samples, because under a long taper the
+  // metric can dip for a few samples in mid-peak. After a run we wait half a symbol, so the
+  // ragged tail of one peak counts once.
   assign rise = i_valid && i_qual && armed_r && !in_run_r && (streak_r == STREAK_W'(RISE_LEN - 1))
       && (hold_r == '0);
   assign fall = i_valid && !i_qual && in_run_r && (gap_r == GAP_W'(FALL_LEN - 1));
@@ -220,6 +219,7 @@ module jdb_acq_run
       && (snap_idx_r < (CAND_IDX_W + 1)'(CAND_MAX));
 
   assign snap_end = snap_busy_r && !snap_live;
+
   // Longer prefixes get a wider tolerance, since their long tapers time runs less exactly.
   // A spacing about as close to a second candidate is not taken, because one of the two
   // runs was then timed badly.
@@ -259,6 +259,15 @@ module jdb_acq_run
   a_snap_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     snap_busy_r |-> snap_idx_r <= (CAND_IDX_W + 1)'(CAND_MAX));
+
+  a_hit_after_snap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hit |-> !snap_busy_r);
+
+  a_gap_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (gap_r != '0) |-> in_run_r);
+
+  a_streak_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) streak_r <= STREAK_W'(RISE_LEN));
 `endif
 
 endmodule
