@@ -1,12 +1,10 @@
-// Refine pass of the acquisition: boundary from the running maxima of three scores per segment.
-// The first segment is one symbol long, and each later one spans the expected next peak.
-// Without a cyclic suffix the later of the newest-sample and coherence peaks is taken. Over a
-// suffix the newest-sample score peaks well after the other two, and the coherence or the
-// boundary-score peak (i_suffix_coh), moved back by i_suffix_shift, is taken instead. A peak
-// within REFINE_TOL of its expected place is consistent and moves the estimate halfway
-// towards itself, and P and R are summed over the run of consistent peaks for the report.
-// After a blind hit, the first peak that misses its place snaps its spacing to the candidate
-// prefixes, and a different candidate replaces the blind one (o_resnap).
+// Refine pass of the acquisition: the boundary from the running maxima of three scores over
+// one segment per symbol. Without a cyclic suffix we take the later of the newest-sample and
+// coherence peaks, and over a suffix the coherence or boundary-score peak (i_suffix_coh) moved
+// back by i_suffix_shift. A peak within REFINE_TOL of its expected place is consistent, moves
+// the estimate halfway towards itself and adds its P and R to the sums for the report. After a
+// blind hit, the first peak that misses snaps its spacing to the candidate prefixes, and a
+// different candidate replaces the blind one (o_resnap).
 module jdb_acq_refine
   import jdb_pkg::*;
   import jdb_acq_pkg::*;
@@ -59,6 +57,7 @@ module jdb_acq_refine
   localparam int PERIOD_W = IDX_W + 1;
   localparam int CAND_IDX_W = $clog2(CAND_MAX);
   localparam int SETTLE_W = $clog2(SETTLE + 1);
+  localparam int STRETCH_TAIL = 8;
   localparam sample_count_t WIDE_4K = sample_count_t'(N_MIN + PREFIX_LIMIT + REFINE_TOL);
   localparam sample_count_t WIDE_8K = sample_count_t'(N_MAX + PREFIX_LIMIT + REFINE_TOL);
 
@@ -183,14 +182,12 @@ module jdb_acq_refine
   // Segment membership
   // Only samples with |P|/R of at least 0.71 compete, because the scores of plain data are
   // near zero wherever the sample energy dips, as inside a tapered prefix, and would beat a
-  // true peak there.
-  // Later segments run from REFINE_TOL beyond the early tolerance before the next expected
-  // peak to REFINE_TOL after it, because the peak slides early far more than late. A segment
-  // that started right after the last peak would see its falling edge, which can outscore a
-  // noisy next peak.
-  // A segment is stretched once when the newest-sample score still rises over its last 8
-  // samples, so that its peak over a suffix falls inside. A stretched segment ends as soon
-  // as the peaks so far show a suffix, which saves up to half a roll-off of search time.
+  // true peak there. Later segments run from REFINE_TOL beyond the early tolerance before the
+  // next expected peak to REFINE_TOL after it, because the peak slides early far more than
+  // late, and a segment that started right after the last peak would see its falling edge.
+  // A segment is stretched once when the newest-sample score still rises over its last
+  // STRETCH_TAIL samples, so that its peak over a suffix falls inside, and it then ends as
+  // soon as the peaks so far show a suffix.
   assign seg_ahead = i_count - seg_start_r;
   assign near_ahead = best_r[PEAK_NEWEST].count - seg_near_r;
   assign seg_in = i_valid && i_full && fresh_r
@@ -276,12 +273,12 @@ module jdb_acq_refine
     end else if (eval_r == EVAL_NEXT) begin
       seg_start_r <= ref_count_r + seg_lead_r;
       seg_end_r   <= ref_count_r + seg_lag_r;
-      seg_near_r  <= ref_count_r + seg_lag_r - sample_count_t'(8);
+      seg_near_r  <= ref_count_r + seg_lag_r - sample_count_t'(STRETCH_TAIL);
       seg_far_r   <= ref_count_r + seg_far_lag_r;
       seg_wide_r  <= ref_count_r + ((i_mode == FFT_8K) ? WIDE_8K : WIDE_4K);
     end else if (seg_widen) begin
       seg_end_r  <= seg_wide_r;
-      seg_near_r <= seg_wide_r - sample_count_t'(8);
+      seg_near_r <= seg_wide_r - sample_count_t'(STRETCH_TAIL);
       seg_far_r  <= seg_wide_r + suffix_reach_r;
     end else if (seg_stretch) begin
       seg_end_r <= seg_far_r;
@@ -314,12 +311,11 @@ module jdb_acq_refine
   // Prefix snap after a blind hit
   // Two runs timed 20 samples off can snap the blind spacing to the neighbouring candidate,
   // 64 samples away, and every refine peak then misses its place by that much. The spacing
-  // of two refine peaks is far more exact, so a peak that misses is snapped once more against
-  // the candidates, one per cycle. A near candidate that differs from the blind one replaces
-  // it, and the peak then counts as consistent.
-  // The snap is not taken when the suffix test of the peak went the other way from the peak
-  // before. At 17 dB a failed suffix test hands over the newest-sample peak, up to half a
-  // roll-off late, and with the 192 prefix that can pass for a step to 256.
+  // of two refine peaks is far more exact, so a peak that misses is snapped again, one
+  // candidate per cycle, and a near candidate other than the blind one replaces it. The snap
+  // is refused when the suffix test of the peak went the other way from the peak before,
+  // because at 17 dB a failed suffix test hands over the newest-sample peak up to half a
+  // roll-off late, which with the 192 prefix can pass for a step to 256.
   assign snap_try = (eval_r == EVAL_CHECK) && peak_qual_r && (hits_r != '0) && !consistent
       && i_blind_found && !snap_tried_r;
   assign snap_cand = (PREFIX_W + 1)'(i_cand_prefix[snap_idx_r[CAND_IDX_W-1:0]]);
@@ -431,7 +427,7 @@ module jdb_acq_refine
       settle_r <= settle_r - 1'b1;
     end
     shift_change_r <= old_shift_r - i_suffix_shift;
-    window_move_r <= (window_change >>> 1) + $signed({2'b00, plateau[PREFIX_W:1]});
+    window_move_r  <= (window_change >>> 1) + $signed({2'b00, plateau[PREFIX_W:1]});
     if ((eval_r == EVAL_SETTLE) && (settle_r == '0)) begin
       move_r <= suffix_r ? shift_change_r - sample_count_t'(window_move_r) : '0;
     end
@@ -502,8 +498,11 @@ module jdb_acq_refine
     if (eval_r == EVAL_MOVE) begin
       ref_count_r <= ref_count_r + move_r;
     end else if ((eval_r == EVAL_CHECK) && !snap_try) begin
-      ref_count_r <= consistent ? peak_r.count - sample_count_t'($signed(deviation_r) >>> 1) :
-          peak_r.count;
+      if (consistent) begin
+        ref_count_r <= peak_r.count - sample_count_t'($signed(deviation_r) >>> 1);
+      end else begin
+        ref_count_r <= peak_r.count;
+      end
       suffix_prev_r <= suffix_r;
     end
   end
@@ -537,27 +536,23 @@ module jdb_acq_refine
   assign o_acc_energy = acc_energy_r;
   assign o_angle_shift = angle_shift_r;
 
-  // The early tolerance takes an eighth of the roll-off, and the scores of the segment
-  // peaks are no longer compared
+  // The roll-off is used from an eighth up, and the scores of the segment peaks are not
+  // read after the running maxima
   logic unused_ok;
-  assign unused_ok = &{1'b0, i_rolloff[2:0], peak_r.score, newest_r.score, coh_r.score,
-                       plateau[0]};
+  assign unused_ok = &{1'b0, i_rolloff[2:0], peak_r.score, newest_r.score, coh_r.score, plateau[0]};
 
 `ifndef SYNTHESIS
   a_decide_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_fail && o_accept));
 
   a_segment_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    seg_last |-> eval_r == EVAL_IDLE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_last |-> eval_r == EVAL_IDLE);
 
   a_stretch_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    seg_stretch |-> eval_r == EVAL_IDLE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_stretch |-> eval_r == EVAL_IDLE);
 
   a_stretch_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    seg_stretch |=> !stretch_armed_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_stretch |=> !stretch_armed_r);
 
   a_widen_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
