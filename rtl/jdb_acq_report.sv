@@ -26,7 +26,9 @@ module jdb_acq_report
 );
 
   localparam int RECIP_W = 32;
-  localparam int EXP_W = 6;
+  localparam int EXP_W = $clog2(RECIP_W + 1);
+  localparam int ANGLE_W = 16;
+  localparam int CORDIC_ITER = 16;
   localparam int METRIC_W = 16;
   localparam int MAG_PROD_W = 2 * ANGLE_IN_W;
   localparam int METRIC_LEFT = SHIFT_MAX - 1;
@@ -71,8 +73,8 @@ module jdb_acq_report
 
   jdb_cordic_vec #(
       .WIDTH  (ANGLE_IN_W),
-      .ANGLE_W(16),
-      .ITER   (16)
+      .ANGLE_W(ANGLE_W),
+      .ITER   (CORDIC_ITER)
   ) u_angle (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
