@@ -1,13 +1,10 @@
 // Blind acquisition of FFT size, prefix length, symbol boundary and fractional carrier offset.
-// The correlator gives both lags' prefix correlations P and the window energy R for every
-// sample, and a sample qualifies when |P|/R clears the threshold. The blind pass times each
-// lag's runs of qualifying samples and snaps their spacing less N to a candidate prefix. The
-// refine pass then correlates over the clean prefix and a quarter of the roll-off. It places
-// the boundary on the later of the per-symbol maxima of |P|^2 - R^2 and |P|^2 - R Q (Q the
-// energy of the delayed samples), or, where the transmitter's cyclic suffix shows, on the
-// maximum of |P|^2 - R Q or of |P|^2 - max(R, Q)^2 moved back by half the overhang. A blind
-// prefix that the refine peaks do not bear out is replaced by the one their spacing snaps to.
-// The carrier offset comes from P summed over the peaks.
+// The correlator gives both lags' prefix correlation P and window energy R for every sample,
+// and the blind pass times each lag's runs of samples whose |P|/R clears the threshold and
+// snaps their spacing less N to a candidate prefix. The refine pass then correlates over the
+// clean prefix and a quarter of the roll-off, places the boundary on the per-symbol score
+// peaks (moved back where the transmitter's cyclic suffix shows) and replaces a blind prefix
+// that its peaks do not bear out. The carrier offset comes from P summed over those peaks.
 module jdb_acq
   import jdb_pkg::*;
   import jdb_acq_pkg::*;
@@ -36,6 +33,7 @@ module jdb_acq
   localparam int RED_W = ACQ_RED_W;
   localparam int SQ_W = ACQ_SQ_W;
   localparam int ANGLE_IN_W = 18;
+  localparam int METRIC_W = 16;
   localparam int WIN_MAX = ACQ_WIN_MAX;
   localparam int SUM_SCALE_W = ACQ_SCALE_W;
   localparam int SCALE_MAX = $clog2(WIN_MAX);
@@ -132,13 +130,13 @@ module jdb_acq
 
   // Report
   logic angle_valid;
-  logic signed [15:0] angle;
-  logic [15:0] metric;
+  turn16_t angle;
+  logic [METRIC_W-1:0] metric;
   sample_count_t boundary;
   logic metric_step_r;
   acq_result_t result_r;
 
-  // Sample count, shared in meaning with the window
+  // Sample count, the same count as the window's, so the boundary needs no translation
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
@@ -154,28 +152,28 @@ module jdb_acq
       .SUM_W  (SUM_W),
       .WIN_MAX(WIN_MAX)
   ) u_corr (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_run    (searching),
-      .i_restart(corr_restart),
-      .i_window (window_r),
-      .i_lag    (lag_r),
-      .i_valid  (i_valid),
-      .i_sample (i_sample),
-      .i_count  (count_r),
-      .o_valid  (c_valid),
-      .o_count  (c_count),
-      .o_full4  (c_full4),
-      .o_full8  (c_full8),
-      .o_live4  (c_live4),
-      .o_live8  (c_live8),
-      .o_p4_re  (c_p4_re),
-      .o_p4_im  (c_p4_im),
-      .o_p8_re  (c_p8_re),
-      .o_p8_im  (c_p8_im),
-      .o_energy (c_energy),
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_run       (searching),
+      .i_restart   (corr_restart),
+      .i_window    (window_r),
+      .i_lag       (lag_r),
+      .i_valid     (i_valid),
+      .i_sample    (i_sample),
+      .i_count     (count_r),
+      .o_valid     (c_valid),
+      .o_count     (c_count),
+      .o_full4     (c_full4),
+      .o_full8     (c_full8),
+      .o_live4     (c_live4),
+      .o_live8     (c_live8),
+      .o_p4_re     (c_p4_re),
+      .o_p4_im     (c_p4_im),
+      .o_p8_re     (c_p8_re),
+      .o_p8_im     (c_p8_im),
+      .o_energy    (c_energy),
       .o_energy_old(c_energy_old),
-      .o_scale  (c_scale)
+      .o_scale     (c_scale)
   );
 
   jdb_acq_metric #(
@@ -183,34 +181,34 @@ module jdb_acq
       .SUM_SCALE_W(SUM_SCALE_W),
       .RED_W      (RED_W)
   ) u_metric (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_lag      (lag_r),
-      .i_threshold(i_live.acq_threshold),
-      .i_valid    (c_valid),
-      .i_count    (c_count),
-      .i_full     ({c_full8, c_full4}),
-      .i_live     ({c_live8, c_live4}),
-      .i_p4_re    (c_p4_re),
-      .i_p4_im    (c_p4_im),
-      .i_p8_re    (c_p8_re),
-      .i_p8_im    (c_p8_im),
-      .i_energy   (c_energy),
-      .i_energy_old(c_energy_old),
-      .i_scale    (c_scale),
-      .o_valid    (m_valid),
-      .o_count    (m_count),
-      .o_full     (m_full),
-      .o_live     (m_live),
-      .o_qual     (m_qual),
-      .o_strong   (m_strong),
-      .o_score    (m_score),
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_lag         (lag_r),
+      .i_threshold   (i_live.acq_threshold),
+      .i_valid       (c_valid),
+      .i_count       (c_count),
+      .i_full        ({c_full8, c_full4}),
+      .i_live        ({c_live8, c_live4}),
+      .i_p4_re       (c_p4_re),
+      .i_p4_im       (c_p4_im),
+      .i_p8_re       (c_p8_re),
+      .i_p8_im       (c_p8_im),
+      .i_energy      (c_energy),
+      .i_energy_old  (c_energy_old),
+      .i_scale       (c_scale),
+      .o_valid       (m_valid),
+      .o_count       (m_count),
+      .o_full        (m_full),
+      .o_live        (m_live),
+      .o_qual        (m_qual),
+      .o_strong      (m_strong),
+      .o_score       (m_score),
       .o_newest_score(m_newest_score),
-      .o_coh_score(m_coh_score),
-      .o_p_re     (m_p_re),
-      .o_p_im     (m_p_im),
-      .o_energy   (m_energy),
-      .o_scale    (m_scale)
+      .o_coh_score   (m_coh_score),
+      .o_p_re        (m_p_re),
+      .o_p_im        (m_p_im),
+      .o_energy      (m_energy),
+      .o_scale       (m_scale)
   );
 
   assign m_full_sel = (lag_r == FFT_8K) ? m_full[1] : m_full[0];
@@ -245,12 +243,13 @@ module jdb_acq
   assign blind_mode = lag_hit[0] ? FFT_4K : FFT_8K;
   assign blind_prefix = lag_hit[0] ? lag_prefix[0] : lag_prefix[1];
 
-  // Refine window: the clean prefix and a quarter of the roll-off, at least MIN_WINDOW, even
-  // Over a suffix the window overhangs the clean prefix into both tapers, which keeps the
-  // boundary score steep on both sides of its peak. Without a suffix the falling edge at the
+  // Refine window
+  // We take the clean prefix and a quarter of the roll-off, at least MIN_WINDOW and even. Over
+  // a suffix the window then overhangs the clean prefix into both tapers, which keeps the
+  // boundary score steep on both sides of its peak, while without one the falling edge at the
   // symbol end stays sharp.
   assign clean_len = {1'b0, prefix_r} - {1'b0, i_cfg.rolloff};
-  assign taper_len = {3'b000, i_cfg.rolloff[PREFIX_W-1:2]};
+  assign taper_len = (PREFIX_W + 1)'(i_cfg.rolloff[PREFIX_W-1:2]);
 
   always_comb begin
     if (clean_len[PREFIX_W]) begin
@@ -275,8 +274,8 @@ module jdb_acq
   end
 
   // Boundary lead: BOUNDARY_LEAD, a sixteenth of the clean prefix and 1/256 of the roll-off
-  // Echoes inside the prefix carry the correlation a few samples past the symbol end, so
-  // the peak can come late. We spend a quarter of the early margin against that. A long taper
+  // Echoes inside the prefix carry the correlation a few samples past the symbol end, so the
+  // peak can come late, and we spend a quarter of the early margin against that. A long taper
   // scatters the peak by a few samples either way, hence the roll-off term.
   always_ff @(posedge i_clk) begin
     if (clean_len[PREFIX_W]) begin
@@ -287,15 +286,14 @@ module jdb_acq
     end
   end
 
-  // Suffix lead: BOUNDARY_LEAD, SUFFIX_MARGIN, a sixteenth of the clean prefix and a share of
-  // the roll-off
+  // Suffix lead: half the overhang, BOUNDARY_LEAD, SUFFIX_MARGIN, a sixteenth of the clean
+  // prefix and a share of the roll-off
   // Over a suffix both the coherence and the boundary-score peak centre the window on the
   // clean prefix, so they come late by half the overhang, and echoes pull them later still.
-  // Up to a roll-off of half the prefix we take the coherence peak, which is the steadier
-  // there, and give it an eighth of the roll-off against the pull of the echoes. Above that
-  // we take the boundary-score peak and give it a sixteenth of the shorter of the roll-off
-  // and the clean prefix. The refine pass takes the shift and the difference of the two
-  // leads in one step.
+  // Up to a roll-off of half the prefix we take the coherence peak, the steadier there, and
+  // give it an eighth of the roll-off against the echoes. Above that we take the
+  // boundary-score peak and give it a sixteenth of the shorter of the roll-off and the clean
+  // prefix. The refine pass takes the shift and the difference of the two leads in one step.
   always_ff @(posedge i_clk) begin
     suffix_coh_r <= !clean_len[PREFIX_W] && (i_cfg.rolloff <= clean_len[PREFIX_W-1:0]);
     if (clean_len[PREFIX_W]) begin
@@ -371,7 +369,7 @@ module jdb_acq
       blind_found_r <= 1'b0;
       resnap_r <= 1'b0;
     end else begin
-      state_r <= state_nxt;
+      state_r  <= state_nxt;
       resnap_r <= resnap && (state_r == ACQ_REFINE);
       if (state_r == ACQ_IDLE) begin
         window_r <= PREFIX_W'(BLIND_WINDOW);
@@ -401,51 +399,51 @@ module jdb_acq
   end
 
   jdb_acq_refine #(
-      .REFINE_TOL (REFINE_TOL),
-      .HITS_W     (HITS_W),
-      .ANGLE_HEAD (ANGLE_HEAD)
+      .REFINE_TOL(REFINE_TOL),
+      .HITS_W    (HITS_W),
+      .ANGLE_HEAD(ANGLE_HEAD)
   ) u_refine (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_active      (state_r == ACQ_REFINE),
-      .i_mode        (mode_r),
-      .i_prefix      (prefix_r),
-      .i_rolloff     (i_cfg.rolloff),
-      .i_suffix_shift(suffix_shift_r),
-      .i_suffix_coh  (suffix_coh_r),
-      .i_confirm     (i_live.acq_confirm),
-      .i_blind_found (blind_found_r),
-      .i_cand_count  (i_live.cand_count),
-      .i_cand_prefix (i_live.cand_prefix),
-      .i_window      (refine_window),
-      .i_valid       (m_valid),
-      .i_count       (m_count),
-      .i_full        (m_full_sel),
-      .i_qual        (m_qual_sel),
-      .i_strong      (m_strong),
-      .i_score       (m_score),
-      .i_newest_score(m_newest_score),
-      .i_coh_score   (m_coh_score),
-      .i_p_re        (m_p_re),
-      .i_p_im        (m_p_im),
-      .i_energy      (m_energy),
-      .i_scale       (m_scale),
-      .o_fail        (eval_fail),
-      .o_accept      (eval_accept),
-      .o_resnap      (resnap),
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_active       (state_r == ACQ_REFINE),
+      .i_mode         (mode_r),
+      .i_prefix       (prefix_r),
+      .i_rolloff      (i_cfg.rolloff),
+      .i_suffix_shift (suffix_shift_r),
+      .i_suffix_coh   (suffix_coh_r),
+      .i_confirm      (i_live.acq_confirm),
+      .i_blind_found  (blind_found_r),
+      .i_cand_count   (i_live.cand_count),
+      .i_cand_prefix  (i_live.cand_prefix),
+      .i_window       (refine_window),
+      .i_valid        (m_valid),
+      .i_count        (m_count),
+      .i_full         (m_full_sel),
+      .i_qual         (m_qual_sel),
+      .i_strong       (m_strong),
+      .i_score        (m_score),
+      .i_newest_score (m_newest_score),
+      .i_coh_score    (m_coh_score),
+      .i_p_re         (m_p_re),
+      .i_p_im         (m_p_im),
+      .i_energy       (m_energy),
+      .i_scale        (m_scale),
+      .o_fail         (eval_fail),
+      .o_accept       (eval_accept),
+      .o_resnap       (resnap),
       .o_resnap_prefix(resnap_prefix),
-      .o_ref_count   (ref_count),
-      .o_acc_p_re    (acc_p_re),
-      .o_acc_p_im    (acc_p_im),
-      .o_acc_energy  (acc_energy),
-      .o_angle_shift (angle_shift)
+      .o_ref_count    (ref_count),
+      .o_acc_p_re     (acc_p_re),
+      .o_acc_p_im     (acc_p_im),
+      .o_acc_energy   (acc_energy),
+      .o_angle_shift  (angle_shift)
   );
 
   jdb_acq_report #(
-      .ACC_W        (ACC_W),
-      .SHIFT_W      (SHIFT_W),
-      .SHIFT_MAX    (SHIFT_MAX),
-      .ANGLE_IN_W   (ANGLE_IN_W)
+      .ACC_W     (ACC_W),
+      .SHIFT_W   (SHIFT_W),
+      .SHIFT_MAX (SHIFT_MAX),
+      .ANGLE_IN_W(ANGLE_IN_W)
   ) u_report (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -514,6 +512,9 @@ module jdb_acq
   a_one_lag_mode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == ACQ_REFINE) |-> (lag_r == mode_r));
+
+  a_found_from_metric :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_found |-> state_r == ACQ_FOUND);
 `endif
 
 endmodule
