@@ -57,10 +57,14 @@ module jdb_fifo #(
   end
 
 `ifndef SYNTHESIS
-  // The fill count must agree with the distance between the pointers
+  a_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= DEPTH);
+
+  // Fill count against the pointer distance
   a_count_matches_pointers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   32'(wr_ptr_r) == (32'(rd_ptr_r) + 32'(count_r)) % DEPTH);
+                   int'(wr_ptr_r) == (int'(rd_ptr_r) + int'(count_r)) % DEPTH);
+
   a_stable_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid && !i_ready |=> o_valid && $stable(
