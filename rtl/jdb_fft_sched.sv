@@ -142,7 +142,7 @@ module jdb_fft_sched
   end
 
   // Forward the samples
-  // A channel that leaves reset or loses its read data mid-frame is padded with zeros.
+  // A channel that is reset or loses its read data mid-frame is padded with zeros.
   assign feed_gone = feed_r && (!i_chan_active[feed_chan_r] || !i_rd_valid[feed_chan_r]);
   assign feed_cut = feed_drop_r || feed_gone || i_rd_cut[feed_chan_r];
 
@@ -164,6 +164,10 @@ module jdb_fft_sched
   a_start_feeds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    |o_rd_start |-> ##INBUF_RD_LATENCY o_fft_first);
+
+  // An admission is pending only between the decision and the boundary
+  a_pend_in_block_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_r |-> i_fft_in_count > DECIDE_POS);
 
   a_start_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |o_rd_start |-> |($past(
