@@ -28,7 +28,6 @@ module jdb_fft_tagq
   logic [PTR_W-1:0] rd_ptr_r;
   logic [FILL_W-1:0] count_r;
   logic [PTR_W-1:0] youngest;
-  logic full;
 
   function automatic logic channel_discard(input logic [NUM_CHANNELS-1:0] discard,
                                            input logic channel);
@@ -47,7 +46,6 @@ module jdb_fft_tagq
   end
 
   assign youngest = wr_ptr_r - 1'b1;
-  assign full = (count_r == FILL_W'(DEPTH));
   assign o_empty = (count_r == '0);
   assign o_tag = tag_r[rd_ptr_r];
   assign o_discard = discard_r[rd_ptr_r] || channel_discard(i_discard, tag_r[rd_ptr_r].channel);
@@ -95,6 +93,12 @@ module jdb_fft_tagq
   end
 
 `ifndef SYNTHESIS
+  logic full;
+
+  assign full = (count_r == FILL_W'(DEPTH));
+
+  a_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= DEPTH);
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push && full |-> i_pop);
   a_no_underflow :
@@ -129,8 +133,12 @@ module jdb_fft_tagq
   for (genvar k = 0; k < TRACKS; k++) begin : g_track
     logic head;
     frame_tag_t expected;
+    logic expected_discard;
 
     assign head = track_on_r[k] && (track_ahead_r[k] == '0);
+    assign expected_discard = track_discard_r[k] || channel_discard(
+        i_discard, track_tag_r[k].channel
+    );
 
     always_comb begin
       expected = track_tag_r[k];
@@ -177,11 +185,7 @@ module jdb_fft_tagq
     a_track_order :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) head |-> o_tag == expected);
     a_track_discard :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        head |-> o_discard == (track_discard_r[k]
-        || channel_discard(
-        i_discard, track_tag_r[k].channel
-    )));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) head |-> o_discard == expected_discard);
   end
 `endif
 
