@@ -61,6 +61,7 @@ module jdb_fft
   // Output
   fft_sample_t last_data;
   block_pos_t last_pos;
+  block_pos_t last_pos_reversed;
   /* verilator lint_off UNUSEDSIGNAL */
   // The schedule is spent by the time a block leaves stage 12
   fft_block_t last_block;
@@ -222,11 +223,9 @@ module jdb_fft
   assign out_first = out_valid && (last_pos == '0) && !last_block.odd;
   assign out_last = out_valid && (last_pos == LAST_POS) &&
                     ((last_block.mode == FFT_4K) || last_block.odd);
-  assign out_bin_num = (last_block.mode == FFT_8K) ? {bit_reverse(
-      last_pos
-  ), last_block.odd} : {1'b0, bit_reverse(
-      last_pos
-  )};
+  assign last_pos_reversed = bit_reverse(last_pos);
+  assign out_bin_num = (last_block.mode == FFT_8K) ? {last_pos_reversed, last_block.odd}
+                                                    : {1'b0, last_pos_reversed};
   assign frame_sat = (sat_acc_r && !out_first) || last_data.sat;
 
   // Tags
