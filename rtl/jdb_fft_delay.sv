@@ -114,8 +114,8 @@ module jdb_fft_delay #(
   end
 
 `ifndef SYNTHESIS
-  // Sampled delay check: one input in every DELAY + 1 cycles is held and compared with
-  // the output DELAY cycles later, which a full copy of the line would cost in simulation
+  // Sampled delay check. We hold one input in every DELAY + 1 cycles and compare it with the
+  // output DELAY cycles later, because a full copy of the line would slow the simulation.
   localparam int PROBE_W = $clog2(DELAY + 1);
 
   logic [PROBE_W-1:0] probe_age_r;
