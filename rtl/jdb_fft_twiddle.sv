@@ -23,7 +23,8 @@ module jdb_fft_twiddle
 
   localparam bit AFTER_STAGE0 = (LOG2_SIZE == FFT_LOG2_BLOCK + 1);
   localparam int SIZE = 2 ** LOG2_SIZE;
-  localparam int LOG2_EIGHTH = LOG2_SIZE - 3;
+  localparam int OCTANT_W = 3;
+  localparam int LOG2_EIGHTH = LOG2_SIZE - OCTANT_W;
   localparam int INDEX_W = LOG2_EIGHTH + 1;
   localparam int COEF_W = TWIDDLE_COS_W + 1;
   localparam int PROD_W = FFT_DATA_W + COEF_W;
@@ -31,25 +32,28 @@ module jdb_fft_twiddle
   localparam int SHIFT_W = ACC_W - TWIDDLE_FRAC_W;
   localparam bit FACTORED = (LOG2_SIZE >= 10);
   localparam int REBUILD_LATENCY = FACTORED ? 2 : 0;
-  localparam int LOOKAHEAD = 5 + REBUILD_LATENCY;
+  // Ahead, exponent, index, pair and coefficient registers
+  localparam int COEF_LATENCY = 5;
+  localparam int LOOKAHEAD = COEF_LATENCY + REBUILD_LATENCY;
   localparam int LATENCY = 3;
   localparam logic signed [COEF_W-1:0] COEF_ONE = COEF_W'(2 ** TWIDDLE_FRAC_W);
   localparam logic signed [ACC_W-1:0] ROUND_HALF = ACC_W'(2 ** (TWIDDLE_FRAC_W - 1));
 
   typedef logic [LOG2_SIZE-1:0] exponent_t;
   typedef logic [INDEX_W-1:0] index_t;
+  typedef logic [OCTANT_W-1:0] octant_t;
 
   // Coefficient pipeline
   block_pos_t ahead_r;
   exponent_t exponent;
   exponent_t exponent_r;
-  logic [2:0] octant;
+  octant_t octant;
   logic [LOG2_EIGHTH-1:0] offset;
   index_t index_r;
-  logic [2:0] index_octant_r;
+  octant_t index_octant_r;
   twiddle_pair_t pair;
   twiddle_pair_t pair_r;
-  logic [2:0] pair_octant_r;
+  octant_t pair_octant_r;
   logic [TWIDDLE_COS_W-1:0] cos_mag;
   logic [TWIDDLE_SIN_W-1:0] sin_mag;
   logic signed [COEF_W-1:0] major;
@@ -107,7 +111,7 @@ module jdb_fft_twiddle
   end
 
   // Octant and table index, mirrored in odd octants
-  assign octant = exponent_r[LOG2_SIZE-1:LOG2_SIZE-3];
+  assign octant = exponent_r[LOG2_SIZE-1:LOG2_EIGHTH];
   assign offset = exponent_r[LOG2_EIGHTH-1:0];
 
   always_ff @(posedge i_clk) begin
@@ -154,7 +158,7 @@ module jdb_fft_twiddle
     twiddle_coarse_t coarse_r;
     twiddle_fine_t fine_r;
     twiddle_fix_t part_fix_r;
-    logic [2:0] part_octant_r;
+    octant_t part_octant_r;
     logic [TWIDDLE_COARSE_COS_W-1:0] coarse_cos;
     logic [TWIDDLE_COARSE_SIN_W-1:0] coarse_sin;
     logic [HIGH_COS_W-1:0] high_cos;
@@ -175,7 +179,7 @@ module jdb_fft_twiddle
     logic [SUM_W-1:0] prod_sin_sin_r;
     logic [SUM_W-1:0] prod_cos_sin_r;
     twiddle_fix_t prod_fix_r;
-    logic [2:0] prod_octant_r;
+    octant_t prod_octant_r;
     /* verilator lint_off UNUSEDSIGNAL */
     // The guard bits are dropped
     logic [SUM_W-1:0] cos_sum;
