@@ -44,6 +44,7 @@ module jdb_fft_inbuf
   localparam int SLACK_W = WAIT_W + 2;
   localparam int WORDS_4K = N_MIN / 2;
   localparam int WORDS_8K = N_MAX / 2;
+  localparam int WORDS_LEFT_W = $clog2(WORDS_8K);
 
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [ADDR_W-1:0] addr_t;
@@ -81,7 +82,7 @@ module jdb_fft_inbuf
   logic rd_phase_r;
   seq_t rd_seq_r;
   addr_t rd_addr_r;
-  logic [IDX_W-2:0] rd_words_left_r;
+  logic [WORDS_LEFT_W-1:0] rd_words_left_r;
   logic rd_cut_r;
   seq_t committed;
   logic word_present;
@@ -246,10 +247,11 @@ module jdb_fft_inbuf
         rd_addr_r <= next_addr(rd_addr_r);
         rd_cut_r  <= issue_cut;
       end
+      // The count reaches zero at the frame's last word
       if (i_rd_start) begin
         rd_active_r <= 1'b1;
         rd_end_r <= rd_seq_r + head_words;
-        rd_words_left_r <= (IDX_W - 1)'(head_words - 2'd2);
+        rd_words_left_r <= WORDS_LEFT_W'(head_words - 2'd2);
       end else if (rd_issue) begin
         rd_words_left_r <= rd_words_left_r - 1'b1;
         if (rd_words_left_r == '0) begin
@@ -323,7 +325,7 @@ module jdb_fft_inbuf
     end
   end
 
-  // The queue's own full flag is checked below
+  // Queue fill unused, last flag read only by an assertion
   logic unused_ok;
   assign unused_ok = &{1'b0, queue_count, i_wr_last};
 
@@ -343,10 +345,12 @@ module jdb_fft_inbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wfifo_push |-> wfifo_ready);
 
   a_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid && i_wr_first |-> queue_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr_valid && i_wr_first |-> queue_ready);
 
   a_first_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid && i_wr_first |-> !high_half_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr_valid && i_wr_first |-> !high_half_r);
 
   a_last_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid && i_wr_last |-> high_half_r);
