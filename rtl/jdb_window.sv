@@ -1,7 +1,7 @@
 // FFT window placement and symbol numbering for one channel. When acquisition reports a
 // boundary, we put the first window start at boundary + L - B and step it forward by whole
-// symbols until it lies ahead of the sample count, after which it advances by N + L per
-// symbol and never moves again. Each window samples the next bank and the input buffer's
+// symbols until it lies ahead of the sample count. From then on it advances by N + L per
+// symbol and is never adjusted. Each window samples the next bank and the input buffer's
 // room at its first sample, then either writes N samples with a tag or is dropped whole.
 module jdb_window
   import jdb_pkg::*;
@@ -250,8 +250,12 @@ module jdb_window
 
   a_window_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_wr_last && !o_wr_first |-> 32'(written_r) + 1 ==
+                   o_wr_last && !o_wr_first |-> int'(written_r) + 1 ==
                    ((written_mode_r == FFT_8K) ? N_MAX : N_MIN));
+
+  // Window countdown bound
+  a_left_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) win_active_r |-> win_left_r != '0);
 
   a_start_fixed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
