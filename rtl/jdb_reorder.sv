@@ -83,7 +83,8 @@ module jdb_reorder
   logic pass_pop;
   logic pass_head;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0] pass_count;
+  // Read only by the assertions
+  logic [BANK_COUNT_W-1:0] pass_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // FFT side
@@ -493,13 +494,11 @@ module jdb_reorder
 
   a_frame_events_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(collision_r && frame_free));
-`endif
 
-`ifndef SYNTHESIS
   // Bank census
-  logic [1:0] census_fill;
-  logic [1:0] census_queued;
-  logic [1:0] census_pass;
+  logic [BANK_COUNT_W-1:0] census_fill;
+  logic [BANK_COUNT_W-1:0] census_queued;
+  logic [BANK_COUNT_W-1:0] census_pass;
 
   always_comb begin
     census_fill   = '0;
@@ -520,13 +519,13 @@ module jdb_reorder
 
   a_res_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(res_count_r) + 32'(census_fill) + 32'(census_queued) <= BANKS);
+      int'(res_count_r) + int'(census_fill) + int'(census_queued) <= BANKS);
 
   a_one_fill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) census_fill <= 2'd1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) census_fill <= BANK_COUNT_W'(1));
 
   a_one_pass :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) census_pass <= 2'd1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) census_pass <= BANK_COUNT_W'(1));
 
   a_frame_in_fill_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
