@@ -104,7 +104,7 @@ module jdb_ram_sp #(
 
 `ifndef SYNTHESIS
   a_addr_range :
-  assert property (@(posedge i_clk) i_en |-> 32'(i_addr) < DEPTH);
+  assert property (@(posedge i_clk) i_en |-> int'(i_addr) < DEPTH);
 `endif
 
 endmodule

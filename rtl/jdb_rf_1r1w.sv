@@ -112,21 +112,21 @@ module jdb_rf_1r1w #(
 
     assign rdata   = bank_rdata[rbank_r][WIDTH-1:0];
     assign o_rdata = read_r ? rdata : hold_r;
-
-`ifndef SYNTHESIS
-    // The macro leaves a read of the word being written undefined, where the flop
-    // model returns the old data
-    a_no_collision :
-    assert property (@(posedge i_clk) !(i_we && i_re && i_waddr == i_raddr));
-`endif
   end
 
 `ifndef SYNTHESIS
   a_waddr_range :
-  assert property (@(posedge i_clk) i_we |-> 32'(i_waddr) < DEPTH);
+  assert property (@(posedge i_clk) i_we |-> int'(i_waddr) < DEPTH);
 
   a_raddr_range :
-  assert property (@(posedge i_clk) i_re |-> 32'(i_raddr) < DEPTH);
+  assert property (@(posedge i_clk) i_re |-> int'(i_raddr) < DEPTH);
+
+  // The macro leaves a read of the word being written undefined, where the flop model
+  // returns the old data
+  if (USE_MACRO) begin : g_macro_checks
+    a_no_collision :
+    assert property (@(posedge i_clk) !(i_we && i_re && i_waddr == i_raddr));
+  end
 `endif
 
 endmodule
