@@ -21,9 +21,11 @@ module jdb_cordic_rot
     output logic signed [  WIDTH-1:0] o_im
 );
 
+  // Two bits of headroom for the CORDIC gain of 1.65 on a diagonal input
+  localparam int HEADROOM = 2;
   localparam int GUARD = xy_guard(ITER);
   localparam int Z_GUARD = angle_guard(ITER);
-  localparam int XY_W = WIDTH + 2 + GUARD;
+  localparam int XY_W = WIDTH + HEADROOM + GUARD;
   localparam int Z_W = ANGLE_W + Z_GUARD;
   localparam int GAIN_FRAC = WIDTH + 2;
   localparam int PROD_W = XY_W + GAIN_FRAC + 1;

@@ -20,9 +20,11 @@ module jdb_cordic_vec
     output logic signed [ANGLE_W-1:0] o_angle
 );
 
+  // Two bits of headroom for the CORDIC gain of 1.65 on a diagonal input
+  localparam int HEADROOM = 2;
   localparam int GUARD = xy_guard(ITER);
   localparam int Z_GUARD = angle_guard(ITER);
-  localparam int XY_W = WIDTH + 2 + GUARD;
+  localparam int XY_W = WIDTH + HEADROOM + GUARD;
   localparam int Z_W = ANGLE_W + Z_GUARD;
   localparam int GAIN_FRAC = WIDTH + 2;
   localparam int PROD_W = XY_W + GAIN_FRAC + 1;
