@@ -20,12 +20,15 @@ module jdb_recip
     output logic             o_zero
 );
 
-  localparam int BYTES = (IN_W + 7) / 8;
-  localparam int PAD_W = 8 * BYTES;
+  localparam int BYTE_W = 8;
+  localparam int BIT_IDX_W = $clog2(BYTE_W);
+  localparam int BYTES = (IN_W + BYTE_W - 1) / BYTE_W;
+  localparam int PAD_W = BYTE_W * BYTES;
   localparam int BYTE_IDX_W = (BYTES > 1) ? $clog2(BYTES) : 1;
   localparam int LZ_W = $clog2(PAD_W);
-  localparam int MANT_W = OUT_W + 4;
-  localparam int T_FRAC = OUT_W + 4;
+  localparam int GUARD = 4;
+  localparam int MANT_W = OUT_W + GUARD;
+  localparam int T_FRAC = OUT_W + GUARD;
   localparam int P_FRAC = MANT_W - 1 + SEED_W;
   localparam int P_W = P_FRAC + 1;
   localparam int Y_FRAC = SEED_W + T_FRAC;
@@ -48,7 +51,7 @@ module jdb_recip
   logic [BYTE_IDX_W-1:0] lead_bytes_r;
   logic [PAD_W-1:0] x_bit_r;
   logic [LZ_W-1:0] lead_zeros_r;
-  logic [2:0] lead_bits;
+  logic [BIT_IDX_W-1:0] lead_bits;
   logic [PAD_W-1:0] norm;
   logic [PAD_W-1:0] norm_r;
   logic [7:3][EXP_W-1:0] shift_r;
@@ -80,7 +83,7 @@ module jdb_recip
 
   always_comb begin
     for (int b = 0; b < BYTES; b++) begin
-      byte_nonzero[b] = |x_pad[8*b+:8];
+      byte_nonzero[b] = |x_pad[BYTE_W*b+:BYTE_W];
     end
     lead_bytes = BYTE_IDX_W'(BYTES - 1);
     for (int b = 0; b < BYTES; b++) begin
@@ -101,18 +104,18 @@ module jdb_recip
   // Stage 2: byte shift
   always_ff @(posedge i_clk) begin
     if (valid_r[0]) begin
-      x_bit_r <= x_byte_r << (8 * lead_bytes_r);
-      lead_zeros_r <= LZ_W'(8 * lead_bytes_r);
+      x_bit_r <= x_byte_r << (BYTE_W * lead_bytes_r);
+      lead_zeros_r <= LZ_W'(BYTE_W * lead_bytes_r);
       zero_r[1] <= zero_r[0];
     end
   end
 
   // Stage 3: bit shift and exponent
   always_comb begin
-    lead_bits = 3'd7;
-    for (int b = 0; b < 8; b++) begin
-      if (x_bit_r[PAD_W-8+b]) begin
-        lead_bits = 3'(7 - b);
+    lead_bits = BIT_IDX_W'(BYTE_W - 1);
+    for (int b = 0; b < BYTE_W; b++) begin
+      if (x_bit_r[PAD_W-BYTE_W+b]) begin
+        lead_bits = BIT_IDX_W'(BYTE_W - 1 - b);
       end
     end
     norm = x_bit_r << lead_bits;
@@ -193,6 +196,9 @@ module jdb_recip
 
   a_reset_clears :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_valid);
+
+  a_no_extra_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(i_valid, LATENCY));
 
   a_mant_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_x != '0 |-> ##LATENCY
