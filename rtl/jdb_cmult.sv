@@ -108,6 +108,9 @@ module jdb_cmult #(
 
   a_reset_clears :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_valid);
+
+  a_no_extra_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(i_valid, LATENCY));
 `endif
 
 endmodule
