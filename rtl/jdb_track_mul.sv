@@ -61,10 +61,12 @@ module jdb_track_mul #(
 `ifndef SYNTHESIS
   a_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##LATENCY o_valid);
+
   a_product :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##LATENCY o_p == $past(
       P_W'(i_a) * P_W'(i_b), LATENCY
   ));
+
   a_no_spurious_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[0] |-> $past(i_valid));
 `endif
