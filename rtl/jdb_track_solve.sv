@@ -1,29 +1,30 @@
-// Weighted least-squares solve for the common phase and delay of one symbol. The six
-// pilot sums are normalized together on the weight sum, the 2x2 system is solved by
-// Cramer's rule with one shared multiplier and the reciprocal of the determinant, and
-// the weighted residual left after the fit gives the quality. Each step runs once per
-// symbol, so one multiplier and one reciprocal are sequenced through all of them. The
-// sums must be held from i_start to o_done, and are normalized where the operands of
-// the multiplier are chosen.
+// Weighted least-squares solve for the common phase and delay of one symbol. We normalize
+// the six pilot sums together on the weight sum, solve the 2x2 system by Cramer's rule with
+// the reciprocal of the determinant, and take the quality from the weighted residual left
+// after the fit. A solve runs once per symbol, so one multiplier and one reciprocal are
+// sequenced through every step.
 module jdb_track_solve #(
     parameter int SUM_W = 32,
-    parameter int MIN_PILOTS = 4
+    parameter int MIN_PILOTS = 4,
+    localparam int PILOTS_W = 8,
+    localparam int RESULT_W = 32,
+    localparam int QUALITY_W = 16
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_start,
-    input  logic        [      7:0] i_pilots,
-    input  logic signed [SUM_W-1:0] i_s0,
-    input  logic signed [SUM_W-1:0] i_s1,
-    input  logic signed [SUM_W-1:0] i_s2,
-    input  logic signed [SUM_W-1:0] i_t0,
-    input  logic signed [SUM_W-1:0] i_t1,
-    input  logic signed [SUM_W-1:0] i_q,
-    output logic                    o_done,
-    output logic                    o_ok,
-    output logic signed [     31:0] o_phase,
-    output logic signed [     31:0] o_delay,
-    output logic        [     15:0] o_quality
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_start,
+    input  logic        [ PILOTS_W-1:0] i_pilots,
+    input  logic signed [    SUM_W-1:0] i_s0,
+    input  logic signed [    SUM_W-1:0] i_s1,
+    input  logic signed [    SUM_W-1:0] i_s2,
+    input  logic signed [    SUM_W-1:0] i_t0,
+    input  logic signed [    SUM_W-1:0] i_t1,
+    input  logic signed [    SUM_W-1:0] i_q,
+    output logic                        o_done,
+    output logic                        o_ok,
+    output logic signed [ RESULT_W-1:0] o_phase,
+    output logic signed [ RESULT_W-1:0] o_delay,
+    output logic        [QUALITY_W-1:0] o_quality
 );
 
   localparam int N_W = 24;
@@ -41,9 +42,9 @@ module jdb_track_solve #(
   localparam int RESID_B_SHIFT = 18;
   localparam int RESID_SHIFT = 22;
   localparam int LOSS_SHIFT = 19;
-  localparam logic [16:0] QUALITY_ONE = 17'h1_0000;
-  localparam logic signed [2*N_W-1:0] NUM_MAX = (2 * N_W)'((1 << (A_W - 1)) - 1);
-  localparam logic signed [A_W+B_W-1:0] PHASE_MAX = (A_W + B_W)'(32'sh7fff_ffff);
+  localparam logic [QUALITY_W:0] QUALITY_ONE = (QUALITY_W + 1)'(1) << QUALITY_W;
+  localparam logic signed [D_W-1:0] NUM_MAX = D_W'((1 << (A_W - 1)) - 1);
+  localparam logic signed [P_W-1:0] PHASE_MAX = P_W'({1'b0, {(RESULT_W - 1) {1'b1}}});
 
   typedef logic signed [N_W-1:0] norm_t;
   typedef logic signed [P_W-1:0] prod_t;
@@ -105,7 +106,7 @@ module jdb_track_solve #(
 
   // Products
   op_e op_r;
-  logic [3:0] res_count_r;
+  op_e prod_op_r;
   logic mul_valid;
   logic signed [A_W-1:0] mul_a;
   logic signed [B_W-1:0] mul_b;
@@ -146,12 +147,12 @@ module jdb_track_solve #(
   prod_t phase_wide;
   prod_t delay_wide;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [31:0] phase_r;
-  logic signed [31:0] delay_r;
+  logic signed [RESULT_W-1:0] phase_r;
+  logic signed [RESULT_W-1:0] delay_r;
   prod_t resid_r;
   norm_t resid_norm;
   prod_t loss_shifted;
-  logic [15:0] quality_r;
+  logic [QUALITY_W-1:0] quality_r;
   logic ok_r;
   logic done_r;
 
@@ -164,7 +165,7 @@ module jdb_track_solve #(
       SOLVE_LEAD: state_nxt = SOLVE_NORM;
       SOLVE_NORM: state_nxt = fail_r ? SOLVE_DONE : SOLVE_MUL_A;
       SOLVE_MUL_A: if (op_r == OP_S1_T0) state_nxt = SOLVE_WAIT_A;
-      SOLVE_WAIT_A: if (prod_valid && (res_count_r == 4'(OP_S1_T0))) state_nxt = SOLVE_DET;
+      SOLVE_WAIT_A: if (prod_valid && (prod_op_r == OP_S1_T0)) state_nxt = SOLVE_DET;
       SOLVE_DET: state_nxt = SOLVE_DET_LEAD;
       SOLVE_DET_LEAD: state_nxt = SOLVE_DET_NORM;
       SOLVE_DET_NORM: state_nxt = fail_r ? SOLVE_DONE : SOLVE_RECIP;
@@ -174,7 +175,7 @@ module jdb_track_solve #(
         end
       end
       SOLVE_MUL_B: if (op_r == OP_B) state_nxt = SOLVE_WAIT_B;
-      SOLVE_WAIT_B: if (prod_valid && (res_count_r == 4'(OP_B))) state_nxt = SOLVE_SCALE;
+      SOLVE_WAIT_B: if (prod_valid && (prod_op_r == OP_B)) state_nxt = SOLVE_SCALE;
       SOLVE_SCALE: state_nxt = SOLVE_MUL_C;
       SOLVE_MUL_C: begin
         if (fail_r) begin
@@ -183,7 +184,7 @@ module jdb_track_solve #(
           state_nxt = SOLVE_WAIT_C;
         end
       end
-      SOLVE_WAIT_C: if (prod_valid && (res_count_r == 4'(OP_B_T1))) state_nxt = SOLVE_RESID_A;
+      SOLVE_WAIT_C: if (prod_valid && (prod_op_r == OP_B_T1)) state_nxt = SOLVE_RESID_A;
       SOLVE_RESID_A: state_nxt = SOLVE_RESID_B;
       SOLVE_RESID_B: state_nxt = SOLVE_MUL_D;
       SOLVE_MUL_D: state_nxt = SOLVE_WAIT_D;
@@ -197,7 +198,7 @@ module jdb_track_solve #(
     if (!i_rst_n) begin
       state_r <= SOLVE_IDLE;
       op_r <= OP_S0_S2;
-      res_count_r <= '0;
+      prod_op_r <= OP_S0_S2;
       recip_count_r <= 1'b0;
       fail_r <= 1'b0;
       done_r <= 1'b0;
@@ -210,7 +211,7 @@ module jdb_track_solve #(
       end
       if (state_r == SOLVE_IDLE) begin
         op_r <= OP_S0_S2;
-        res_count_r <= '0;
+        prod_op_r <= OP_S0_S2;
         recip_count_r <= 1'b0;
         fail_r <= 1'b0;
       end else begin
@@ -218,7 +219,7 @@ module jdb_track_solve #(
           op_r <= op_e'(op_r + 1'b1);
         end
         if (prod_valid) begin
-          res_count_r <= res_count_r + 1'b1;
+          prod_op_r <= op_e'(prod_op_r + 1'b1);
         end
         if (recip_out_valid) begin
           recip_count_r <= 1'b1;
@@ -228,7 +229,7 @@ module jdb_track_solve #(
       // Checks: enough weighted pilots, a usable determinant, the phase within half a turn
       case (state_r)
         SOLVE_LEAD: begin
-          if ((i_pilots < 8'(MIN_PILOTS)) || (i_s0 <= 0)) begin
+          if ((i_pilots < PILOTS_W'(MIN_PILOTS)) || (i_s0 <= 0)) begin
             fail_r <= 1'b1;
           end
         end
@@ -259,7 +260,8 @@ module jdb_track_solve #(
   end
 
   // Normalize on the weight sum, which bounds every other sum. One shifter serves the
-  // first operand and the quality's Q, the other the second operand.
+  // first operand and the quality's Q, the other the second operand. The sums are shifted
+  // here as each operand is chosen, so they must be held from i_start to o_done.
   assign norm_shift = LEAD_W'(SUM_W - 2) - lead_r;
 
   always_ff @(posedge i_clk) begin
@@ -308,7 +310,7 @@ module jdb_track_solve #(
         mul_b = $signed(B_W'(mant_det_r));
       end
       OP_A_T0: begin
-        mul_a = A_W'(phase_r >>> 10);
+        mul_a = A_W'(phase_r >>> (RESULT_W - RESID_SHIFT));
         mul_b = B_W'(norm_b);
       end
       OP_B_T1: begin
@@ -339,15 +341,15 @@ module jdb_track_solve #(
   // pair arrives, and the weighted residual as a T0 and b T1 arrive
   always_ff @(posedge i_clk) begin
     if (prod_valid) begin
-      case (res_count_r)
-        4'(OP_S0_S2), 4'(OP_S2_T0), 4'(OP_S0_T1): first_r <= prod;
-        4'(OP_S1_S1): det_r <= det_t'(first_r - prod);
-        4'(OP_S1_T1): a_num_r <= det_t'(first_r - prod);
-        4'(OP_S1_T0): b_num_r <= det_t'(first_r - prod);
-        4'(OP_A): a_prod_r <= prod;
-        4'(OP_B): b_prod_r <= prod;
-        4'(OP_A_T0): resid_r <= (prod_t'(norm_a) <<< RESID_SHIFT) - prod;
-        4'(OP_B_T1): resid_r <= resid_r - prod;
+      case (prod_op_r)
+        OP_S0_S2, OP_S2_T0, OP_S0_T1: first_r <= prod;
+        OP_S1_S1: det_r <= det_t'(first_r - prod);
+        OP_S1_T1: a_num_r <= det_t'(first_r - prod);
+        OP_S1_T0: b_num_r <= det_t'(first_r - prod);
+        OP_A: a_prod_r <= prod;
+        OP_B: b_prod_r <= prod;
+        OP_A_T0: resid_r <= (prod_t'(norm_a) <<< RESID_SHIFT) - prod;
+        OP_B_T1: resid_r <= resid_r - prod;
         default: loss_r <= prod;
       endcase
     end
@@ -405,8 +407,8 @@ module jdb_track_solve #(
 
   always_ff @(posedge i_clk) begin
     if (state_r == SOLVE_SCALE) begin
-      phase_r <= phase_wide[31:0];
-      delay_r <= delay_wide[31:0];
+      phase_r <= phase_wide[RESULT_W-1:0];
+      delay_r <= delay_wide[RESULT_W-1:0];
     end
   end
 
@@ -421,7 +423,7 @@ module jdb_track_solve #(
       end else if (loss_shifted == '0) begin
         quality_r <= '1;
       end else begin
-        quality_r <= 16'(QUALITY_ONE - 17'(loss_shifted));
+        quality_r <= QUALITY_W'(QUALITY_ONE - (QUALITY_W + 1)'(loss_shifted));
       end
     end
     if (state_r == SOLVE_LEAD) begin
@@ -451,6 +453,11 @@ module jdb_track_solve #(
   a_det_normalized :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == SOLVE_RECIP |-> det_norm_r[N_W-1]);
+
+  // Products land only in the states that take them
+  a_product_awaited :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) prod_valid |-> state_r inside {
+      SOLVE_MUL_A, SOLVE_WAIT_A, SOLVE_WAIT_B, SOLVE_WAIT_C, SOLVE_WAIT_D});
 `endif
 
 endmodule
