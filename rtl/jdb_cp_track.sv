@@ -41,20 +41,31 @@ module jdb_cp_track
   localparam int W_W = 16;
   localparam int Z_W = 32;
   localparam int Z_SHIFT = 4;
+  localparam int PHASE_W = $bits(turn32_t);
+  localparam int DELAY_W = 32;
   localparam int DELAY_FRAC = 19;
   localparam int SLOPE_W = 31;
-  localparam int SLOPE_FRAC = SLOPE_W - 32 + DELAY_FRAC;
-  localparam int TERM_W = W_W + 9;
+  localparam int SLOPE_FRAC = SLOPE_W - DELAY_W + DELAY_FRAC;
+  localparam int TERM_FRAC = 8;
+  localparam int TERM_W = W_W + TERM_FRAC + 1;
   localparam int WIDE_W = 44;
   localparam int SUM_W = 32;
   localparam int SQ_W = 36;
+  localparam int PILOTS_W = 8;
+  localparam int QUALITY_W = 16;
   localparam int CMULT_LATENCY = 3;
   localparam int CORDIC_ITER = 16;
   localparam int CORDIC_LATENCY = (CORDIC_ITER + 1) / 2 + 2;
   localparam int NORM_STAGES = 2;
   localparam int ANGLE_DELAY = NORM_STAGES + CORDIC_LATENCY;
   localparam int TERM_STAGES = 5;
-  localparam int DRAIN = 2 * P1_RD_LATENCY + 5 + CMULT_LATENCY + ANGLE_DELAY + TERM_STAGES;
+
+  // Last list entry to its term: both reads, the read enable and bin registers, the
+  // product, the angle and the terms, then a margin before the solve takes the sums
+  localparam int READ_REGS = 2;
+  localparam int DRAIN_MARGIN = 3;
+  localparam int DRAIN = 2 * P1_RD_LATENCY + READ_REGS + CMULT_LATENCY + ANGLE_DELAY
+      + TERM_STAGES + DRAIN_MARGIN;
   localparam int DRAIN_W = $clog2(DRAIN + 1);
   localparam int LEAD_W = $clog2(Z_W);
   localparam int KEEP_BITS = ANGLE_W - 2;
@@ -63,6 +74,7 @@ module jdb_cp_track
   typedef logic signed [ANGLE_W-1:0] angle_t;
   typedef logic signed [TERM_W-1:0] term_t;
   typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [DELAY_W-1:0] delay_t;
 
   typedef struct packed {
     logic ref_bit;
@@ -85,7 +97,7 @@ module jdb_cp_track
     CP_COMMIT
   } cp_state_e;
 
-  // Subcarrier of an index, as a fraction of N times 2^14
+  // Subcarrier of an index, as a fraction of N times 2^X_W
   function automatic x_t index_to_x(input sc_index_t index, input fft_mode_e mode);
     sc_index_t half;
     logic signed [IDX_W:0] freq;
@@ -116,10 +128,10 @@ module jdb_cp_track
 
   // Accumulators and prediction
   turn32_t phase_r;
-  logic signed [31:0] delay_r;
+  delay_t delay_r;
   logic started_r;
   turn32_t base_phase_r;
-  logic signed [31:0] base_delay_r;
+  delay_t base_delay_r;
   logic [PREFIX_W-1:0] backoff_r;
   angle_t pred_angle;
   logic signed [SLOPE_W-1:0] pred_slope;
@@ -187,28 +199,28 @@ module jdb_cp_track
   x_t res_x_r;
   angle_t res_resid_r;
   logic [W_W-1:0] res_weight_r;
-  logic fp_valid_r;
-  x_t fp_x_r;
-  angle_t fp_resid_r;
-  logic fp_weighted_r;
-  term_t fp_s0_r;
-  logic signed [WIDE_W-1:0] fp_wx_r;
-  logic signed [WIDE_W-1:0] fp_wr_r;
-  logic ft_valid_r;
-  x_t ft_x_r;
-  angle_t ft_resid_r;
-  logic ft_weighted_r;
-  term_t ft_s0_r;
-  term_t ft_s1_r;
-  term_t ft_t0_r;
-  logic sp_valid_r;
-  logic sp_weighted_r;
-  term_t sp_s0_r;
-  term_t sp_s1_r;
-  term_t sp_t0_r;
-  logic signed [WIDE_W-1:0] sp_xs1_r;
-  logic signed [WIDE_W-1:0] sp_rs1_r;
-  logic signed [WIDE_W-1:0] sp_rt0_r;
+  logic prod1_valid_r;
+  x_t prod1_x_r;
+  angle_t prod1_resid_r;
+  logic prod1_weighted_r;
+  term_t prod1_s0_r;
+  logic signed [WIDE_W-1:0] prod1_wx_r;
+  logic signed [WIDE_W-1:0] prod1_wr_r;
+  logic term1_valid_r;
+  x_t term1_x_r;
+  angle_t term1_resid_r;
+  logic term1_weighted_r;
+  term_t term1_s0_r;
+  term_t term1_s1_r;
+  term_t term1_t0_r;
+  logic prod2_valid_r;
+  logic prod2_weighted_r;
+  term_t prod2_s0_r;
+  term_t prod2_s1_r;
+  term_t prod2_t0_r;
+  logic signed [WIDE_W-1:0] prod2_xs1_r;
+  logic signed [WIDE_W-1:0] prod2_rs1_r;
+  logic signed [WIDE_W-1:0] prod2_rt0_r;
   logic term_valid_r;
   logic term_weighted_r;
   term_t term_s0_r;
@@ -223,19 +235,19 @@ module jdb_cp_track
   sum_t sum_t0_r;
   sum_t sum_t1_r;
   sum_t sum_q_r;
-  logic [7:0] pilots_r;
+  logic [PILOTS_W-1:0] pilots_r;
 
   // Solve and update
   logic solve_start;
   logic solve_done;
   logic solve_ok;
   turn32_t solve_phase;
-  logic signed [31:0] solve_delay;
-  logic [15:0] solve_quality;
+  delay_t solve_delay;
+  logic [QUALITY_W-1:0] solve_quality;
   logic fit_ok_r;
   turn32_t new_phase_r;
-  logic signed [31:0] new_delay_r;
-  logic [15:0] quality_r;
+  delay_t new_delay_r;
+  logic [QUALITY_W-1:0] quality_r;
   fit_t fit_r;
   logic done_r;
 
@@ -294,8 +306,8 @@ module jdb_cp_track
   end
 
   // The fit is taken against this prediction, truncated to the angle and slope widths
-  assign pred_angle = base_phase_r[31-:ANGLE_W];
-  assign pred_slope = base_delay_r[31-:SLOPE_W];
+  assign pred_angle = base_phase_r[PHASE_W-1-:ANGLE_W];
+  assign pred_slope = base_delay_r[DELAY_W-1-:SLOPE_W];
 
   // The store holds bins with the backoff ramp removed by pass 2, so the raw bins here
   // still carry it against the store. We take it out of the prediction, not out of the
@@ -496,17 +508,17 @@ module jdb_cp_track
   // Residual against the prediction, wrapped to half a turn
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      res_valid_r  <= 1'b0;
-      fp_valid_r   <= 1'b0;
-      ft_valid_r   <= 1'b0;
-      sp_valid_r   <= 1'b0;
-      term_valid_r <= 1'b0;
+      res_valid_r   <= 1'b0;
+      prod1_valid_r <= 1'b0;
+      term1_valid_r <= 1'b0;
+      prod2_valid_r <= 1'b0;
+      term_valid_r  <= 1'b0;
     end else begin
-      res_valid_r  <= f_side.valid && angle_valid;
-      fp_valid_r   <= res_valid_r;
-      ft_valid_r   <= fp_valid_r;
-      sp_valid_r   <= ft_valid_r;
-      term_valid_r <= sp_valid_r;
+      res_valid_r   <= f_side.valid && angle_valid;
+      prod1_valid_r <= res_valid_r;
+      term1_valid_r <= prod1_valid_r;
+      prod2_valid_r <= term1_valid_r;
+      term_valid_r  <= prod2_valid_r;
     end
   end
 
@@ -516,38 +528,38 @@ module jdb_cp_track
     res_resid_r <= angle - pred_r;
   end
 
-  // Terms of the normal equations, all scaled by 2^8 in weight units and rounded to
-  // nearest, because truncation would bias the small terms of weak pilots
+  // Terms of the normal equations, all scaled by 2^TERM_FRAC in weight units and rounded
+  // to nearest, because truncation would bias the small terms of weak pilots
   always_ff @(posedge i_clk) begin
-    fp_x_r <= res_x_r;
-    fp_resid_r <= res_resid_r;
-    fp_weighted_r <= (res_weight_r != '0);
-    fp_s0_r <= term_t'({res_weight_r, 8'b0});
-    fp_wx_r <= WIDE_W'($signed({1'b0, res_weight_r}) * res_x_r);
-    fp_wr_r <= WIDE_W'($signed({1'b0, res_weight_r}) * res_resid_r);
+    prod1_x_r <= res_x_r;
+    prod1_resid_r <= res_resid_r;
+    prod1_weighted_r <= (res_weight_r != '0);
+    prod1_s0_r <= term_t'({res_weight_r, TERM_FRAC'(0)});
+    prod1_wx_r <= WIDE_W'($signed({1'b0, res_weight_r}) * res_x_r);
+    prod1_wr_r <= WIDE_W'($signed({1'b0, res_weight_r}) * res_resid_r);
 
-    ft_x_r <= fp_x_r;
-    ft_resid_r <= fp_resid_r;
-    ft_weighted_r <= fp_weighted_r;
-    ft_s0_r <= fp_s0_r;
-    ft_s1_r <= round_shift(fp_wx_r, 6);
-    ft_t0_r <= round_shift(fp_wr_r, 10);
+    term1_x_r <= prod1_x_r;
+    term1_resid_r <= prod1_resid_r;
+    term1_weighted_r <= prod1_weighted_r;
+    term1_s0_r <= prod1_s0_r;
+    term1_s1_r <= round_shift(prod1_wx_r, X_W - TERM_FRAC);
+    term1_t0_r <= round_shift(prod1_wr_r, ANGLE_W - TERM_FRAC);
 
-    sp_weighted_r <= ft_weighted_r;
-    sp_s0_r <= ft_s0_r;
-    sp_s1_r <= ft_s1_r;
-    sp_t0_r <= ft_t0_r;
-    sp_xs1_r <= WIDE_W'(ft_s1_r * ft_x_r);
-    sp_rs1_r <= WIDE_W'(ft_s1_r * ft_resid_r);
-    sp_rt0_r <= WIDE_W'(ft_t0_r * ft_resid_r);
+    prod2_weighted_r <= term1_weighted_r;
+    prod2_s0_r <= term1_s0_r;
+    prod2_s1_r <= term1_s1_r;
+    prod2_t0_r <= term1_t0_r;
+    prod2_xs1_r <= WIDE_W'(term1_s1_r * term1_x_r);
+    prod2_rs1_r <= WIDE_W'(term1_s1_r * term1_resid_r);
+    prod2_rt0_r <= WIDE_W'(term1_t0_r * term1_resid_r);
 
-    term_weighted_r <= sp_weighted_r;
-    term_s0_r <= sp_s0_r;
-    term_s1_r <= sp_s1_r;
-    term_t0_r <= sp_t0_r;
-    term_s2_r <= round_shift(sp_xs1_r, 14);
-    term_t1_r <= round_shift(sp_rs1_r, 18);
-    term_q_r <= round_shift(sp_rt0_r, 18);
+    term_weighted_r <= prod2_weighted_r;
+    term_s0_r <= prod2_s0_r;
+    term_s1_r <= prod2_s1_r;
+    term_t0_r <= prod2_t0_r;
+    term_s2_r <= round_shift(prod2_xs1_r, X_W);
+    term_t1_r <= round_shift(prod2_rs1_r, ANGLE_W);
+    term_q_r <= round_shift(prod2_rt0_r, ANGLE_W);
   end
 
   always_ff @(posedge i_clk) begin
@@ -608,8 +620,8 @@ module jdb_cp_track
       fit_ok_r  <= solve_ok;
       quality_r <= solve_quality;
       if (solve_ok) begin
-        new_phase_r <= {pred_angle, {(32 - ANGLE_W) {1'b0}}} + solve_phase;
-        new_delay_r <= {pred_slope, {(32 - SLOPE_W) {1'b0}}} + solve_delay;
+        new_phase_r <= {pred_angle, {(PHASE_W - ANGLE_W) {1'b0}}} + solve_phase;
+        new_delay_r <= {pred_slope, {(DELAY_W - SLOPE_W) {1'b0}}} + solve_delay;
       end else if (started_r) begin
         new_phase_r <= base_phase_r;
         new_delay_r <= base_delay_r;
@@ -657,14 +669,23 @@ module jdb_cp_track
   end
 
   assign o_fit = fit_r;
+  assign o_p1_done = done_r;
 
   logic unused_ok;
   assign unused_ok = &{1'b0, i_p1_tag};
-  assign o_p1_done = done_r;
 
 `ifndef SYNTHESIS
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p1_start |-> state_r == CP_IDLE);
+
+  a_ptr_in_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == CP_LIST |-> ptr_r < count_r);
+
+  // The sums must hold still while the solve reads them
+  a_terms_in_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      term_valid_r |-> state_r inside {CP_LIST, CP_DRAIN});
+
   a_residual_from_pilot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) res_valid_r |-> $past(
       f_side.valid && angle_valid
@@ -672,8 +693,8 @@ module jdb_cp_track
 
   a_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      solve_start |-> !rd_en_r && !b_valid_r && !c_valid_r && !res_valid_r && !fp_valid_r
-      && !ft_valid_r && !sp_valid_r && !term_valid_r);
+      solve_start |-> !rd_en_r && !b_valid_r && !c_valid_r && !res_valid_r && !prod1_valid_r
+      && !term1_valid_r && !prod2_valid_r && !term_valid_r);
 
   a_cmult_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c_valid_r |-> z_valid);
