@@ -5,7 +5,10 @@
 // and from fill on we watch the pilot energy and the fit for loss of lock.
 module jdb_pilot_lock
   import jdb_pkg::*;
-(
+#(
+    localparam int OFFSET_W = 5,
+    localparam int SP_POS_W = 9
+) (
     input logic i_clk,
     input logic i_rst_n,
     input chan_state_e i_state,
@@ -18,18 +21,18 @@ module jdb_pilot_lock
     input sc_info_t i_p2_info,
     input fit_t i_fit,
     output logic o_int_corr_valid,
-    output logic signed [4:0] o_int_corr,
-    output logic signed [4:0] o_int_offset,
+    output logic signed [OFFSET_W-1:0] o_int_corr,
+    output logic signed [OFFSET_W-1:0] o_int_offset,
     output logic o_lock,
     output logic o_loss,
     output logic o_sp_phase_valid,
-    output logic [8:0] o_sp_phase
+    output logic [SP_POS_W-1:0] o_sp_phase
 );
 
   localparam int E_W = 24;
   localparam int E_SHIFT = 12;
   localparam int SQ_W = 36;
-  localparam int OFFSET_W = 5;
+  localparam int SP_SHIFT_W = SP_POS_W - 1;
   localparam int CONFIRM_W = 4;
   localparam int CORR_COUNT_W = 8;
 
@@ -96,10 +99,10 @@ module jdb_pilot_lock
   logic loss_r;
 
   // Scattered-pilot phase
-  logic [8:0] sp_spacing;
-  logic [7:0] sp_shift;
-  logic [8:0] sp_offset;
-  logic [8:0] sp_period;
+  logic [SP_POS_W-1:0] sp_spacing;
+  logic [SP_SHIFT_W-1:0] sp_shift;
+  logic [SP_POS_W-1:0] sp_offset;
+  logic [SP_POS_W-1:0] sp_period;
 
   // Bin energy
   assign end_index = (i_p2_tag.mode == FFT_8K) ? sc_index_t'(N_MAX + EST_HALF_MAX - 1)
@@ -322,6 +325,9 @@ module jdb_pilot_lock
 
   a_lock_in_pilot_lock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lock |-> i_state == CH_PILOT_LOCK);
+
+  a_lock_without_corr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lock |-> !o_int_corr_valid);
 
   a_stream_after_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p2_start |-> !i_p2_beat.valid);
