@@ -6,7 +6,9 @@
 module jdb_lock_trial
   import jdb_pkg::*;
 #(
-    parameter int E_W = 24
+    parameter int E_W = 24,
+    localparam int THR_W = 16,
+    localparam int OFFSET_W = 5
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -16,22 +18,21 @@ module jdb_lock_trial
     input logic [E_W-1:0] i_energy,
     input logic i_cp,
     input logic i_excluded,
-    input logic [15:0] i_threshold,
+    input logic [THR_W-1:0] i_threshold,
     output logic o_done,
-    output logic signed [4:0] o_offset,
+    output logic signed [OFFSET_W-1:0] o_offset,
     output logic o_strong,
     output logic o_zero_strong
 );
 
   localparam int TRIALS = 2 * INT_SEARCH + 1;
   localparam int CENTER = INT_SEARCH;
-  localparam int C_W = E_W + CP_PTR_W;
-  localparam int SUM_W = C_W + $clog2(TRIALS);
+  localparam int ACC_W = E_W + CP_PTR_W;
+  localparam int SUM_W = ACC_W + $clog2(TRIALS);
   localparam int TRIAL_W = $clog2(TRIALS);
-  localparam int THR_W = 16;
   localparam int THR_FRAC = 12;
   localparam int PROD_W = (SUM_W + 1) + (THR_W + 1);
-  localparam int LHS_W = C_W + $clog2(TRIALS) + THR_FRAC;
+  localparam int LHS_W = ACC_W + $clog2(TRIALS) + THR_FRAC;
 
   typedef enum logic [2:0] {
     TRIAL_ACC,
@@ -50,11 +51,11 @@ module jdb_lock_trial
   logic eligible;
 
   // Trials
-  logic [TRIALS-1:0][C_W-1:0] trial_r;
+  logic [TRIALS-1:0][ACC_W-1:0] trial_r;
   trial_state_e state_r;
   logic [TRIAL_W-1:0] scan_r;
   logic [TRIAL_W-1:0] best_idx_r;
-  logic [C_W-1:0] best_r;
+  logic [ACC_W-1:0] best_r;
   logic [SUM_W-1:0] sum_r;
 
   // Ratio test
@@ -142,7 +143,7 @@ module jdb_lock_trial
       end
     end else if (eligible && (state_r == TRIAL_ACC)) begin
       for (int t = 0; t < TRIALS; t++) begin
-        trial_r[t] <= trial_r[t] + C_W'(energy_win_r[t]);
+        trial_r[t] <= trial_r[t] + ACC_W'(energy_win_r[t]);
       end
     end
   end
@@ -162,7 +163,7 @@ module jdb_lock_trial
     end
   end
 
-  // Best over mean against the threshold: best * TRIALS * 2^12 > threshold * sum
+  // Best over mean against the threshold: best * TRIALS * 2^THR_FRAC > threshold * sum
   assign mul_valid = (state_r == TRIAL_MUL);
 
   jdb_track_mul #(
@@ -200,7 +201,7 @@ module jdb_lock_trial
   end
 
   assign o_done = done_r;
-  assign o_offset = 5'(best_idx_r) - 5'(CENTER);
+  assign o_offset = OFFSET_W'(best_idx_r) - OFFSET_W'(CENTER);
   assign o_strong = strong_r;
   assign o_zero_strong = zero_strong_r;
 
@@ -212,6 +213,10 @@ module jdb_lock_trial
   a_no_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid |-> state_r == TRIAL_ACC || state_r == TRIAL_DONE);
+
+  a_scan_in_trials :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == TRIAL_SCAN |-> scan_r < TRIAL_W'(TRIALS));
 `endif
 
 endmodule
