@@ -9,28 +9,29 @@ module jdb_lock_sp
   import jdb_pkg::*;
 #(
     parameter int E_W = 24,
-    parameter int CLASSES = 256
+    parameter int CLASSES = 256,
+    localparam int POS_W = 9,
+    localparam int SHIFT_W = POS_W - 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_enable,
     input logic i_start,
     input sym_num_t i_symbol,
-    input logic [8:0] i_spacing,
-    input logic [7:0] i_shift,
-    input logic [8:0] i_offset,
-    input logic [8:0] i_period,
+    input logic [POS_W-1:0] i_spacing,
+    input logic [SHIFT_W-1:0] i_shift,
+    input logic [POS_W-1:0] i_offset,
+    input logic [POS_W-1:0] i_period,
     input logic i_valid,
     input logic i_first,
     input logic i_last,
     input logic i_include,
     input logic [E_W-1:0] i_energy,
     output logic o_valid,
-    output logic [8:0] o_phase
+    output logic [POS_W-1:0] o_phase
 );
 
   localparam int CLASS_W = $clog2(CLASSES);
-  localparam int POS_W = 9;
   localparam int ACC_W = E_W + IDX_W;
 
   typedef enum logic [1:0] {
@@ -92,13 +93,13 @@ module jdb_lock_sp
   logic [POS_W-1:0] target_r;
   logic [POS_W-1:0] pos_r;
   logic [POS_W-1:0] pos_next;
-  logic [8:0] index_r;
-  logic [8:0] index_next;
+  logic [POS_W-1:0] index_r;
+  logic [POS_W-1:0] index_next;
   logic report;
   logic report_same;
   logic report_next;
-  logic [8:0] report_phase;
-  logic [8:0] phase_r;
+  logic [POS_W-1:0] report_phase;
+  logic [POS_W-1:0] phase_r;
 
   // Pattern and residue of each beat
   always_ff @(posedge i_clk) begin
@@ -298,6 +299,10 @@ module jdb_lock_sp
   a_spacing_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_enable |-> spacing_r <= POS_W'(CLASSES) && spacing_r != '0);
+
+  a_residue_in_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_enable |-> residue < spacing_r);
 
   a_shift_below_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
