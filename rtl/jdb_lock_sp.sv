@@ -270,7 +270,16 @@ module jdb_lock_sp
       found_symbol_r <= symbol_r;
       found_next_r <= symbol_r + 1'b1;
       target_r <= class_pos;
-      pos_r <= (offset_r >= spacing_r) ? offset_r - spacing_r : offset_r;
+    end
+  end
+
+  // Pattern walk
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pos_r   <= '0;
+      index_r <= '0;
+    end else if (state_r == SP_COLLECT && end_r) begin
+      pos_r   <= (offset_r >= spacing_r) ? offset_r - spacing_r : offset_r;
       index_r <= '0;
     end else if (state_r == SP_SEARCH) begin
       pos_r <= pos_next;
