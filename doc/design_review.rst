@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the architecture description. They worked concrete cases through it and reported the faults they could show. A second reading of the same plan later added the cases R16 to R21, and the changes made for synthesis, isolation and timing closure were read the same way (R22 to R26). The window alignment after lock and the changes around lock and re-enable were worked through the same way, partly by the tests that first showed the cases (R27 to R33). R34 is a case that the acquisition's sweep with the cyclic suffix showed. R35 and R36 came from the long clock-step runs and the reliability analysis. The path search over the whole prefix and the changes that came with it (wrapping delay, restart after a large landing) were read the same way before they were built, by a reviewer who had no part in them (R37 to R44). Each row gives the failing case, its severity, the fix now in the design, and the test or run that covers it. A covering test named here that is still on the known-issues list in the verification plan does not yet show the fix working.
+The architecture was reviewed before design work by reviewers who had only the requirements and the architecture description. They worked concrete cases through it and reported the faults they could show. A second reading of the same plan later added the cases R16 to R21, and the changes made for synthesis, isolation and timing closure were read the same way (R22 to R26). The window alignment after lock and the changes around lock and re-enable were worked through the same way, partly by the tests that first showed the cases (R27 to R33). R34 is a case that the acquisition's sweep with the cyclic suffix showed. R35 and R36 came from the long clock-step runs and the reliability analysis. The path search over the whole prefix and the changes that came with it (wrapping delay, restart after a large landing) were read the same way before they were built, by a reviewer who had no part in them (R37 to R44). R45 and R46 were found in a reading of the whole RTL before release, each with a unit test that fails without its fix. Each row gives the failing case, its severity, the fix now in the design, and the test or run that covers it. A covering test named here that is still on the known-issues list in the verification plan does not yet show the fix working.
 
 .. list-table::
    :header-rows: 1
@@ -232,3 +232,13 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Minor
      - Not removed. The step limit comes from the landing time within the prefix gap (Tracking page, Window alignment).
      - ``acq_set_far_4k``, ``acq_set_ci_far_4k``
+   * - R45
+     - A relock with the window symbols past 32,768. Symbol numbers run on through a relock, but the clear set the last alignment target to zero, so the first step after the relock was held back to target 1, which the windows do not reach until the 16-bit count wraps.
+     - Serious
+     - The last target bounds the next one only once a step has been issued since the clear.
+     - ``loop_align_relock`` in ``test-loop``
+   * - R46
+     - Tracking shift a = 15. The steady-state noise E - floor(E/2^(a+1)) formed a + 1 in the four bits of a, so the shift wrapped to zero, the noise average decayed to zero and the reliability read as noiseless.
+     - Serious
+     - a + 1 is formed one bit wider.
+     - second run of ``test-chest`` (a = 15, 48 symbols)
