@@ -20,9 +20,13 @@ module jdb_regs_chan
     output logic o_int_pending
 );
 
+  localparam int DATA_W = 32;
+  localparam int BYTE_SEL_W = 2;
+  localparam int WORD_W = $bits(i_addr) - BYTE_SEL_W;
   localparam int NUM_EVENTS = 12;
   localparam int EV_MER_LOW = 11;
-  localparam int WORD_W = 8;
+  localparam int CAND_SEL_W = $clog2(CAND_MAX);
+  localparam int COUNTER_SEL_W = $clog2(NUM_EVENTS);
 
   // Word offsets
   localparam logic [WORD_W-1:0] W_CTRL = 8'h00;
@@ -56,38 +60,173 @@ module jdb_regs_chan
   localparam logic [WORD_W-1:0] W_INT_STATUS = 8'h60;
   localparam logic [WORD_W-1:0] W_INT_ENABLE = 8'h61;
 
+  // Register fields, most significant first. Reserved fields are named by their top bit,
+  // and the union below only elaborates while every layout is exactly one word.
+  typedef struct packed {
+    logic [28:0] reserved_31;
+    logic couple;
+    logic blind;
+    logic enable;
+  } ctrl_reg_t;
+
+  typedef struct packed {
+    logic [30:0] reserved_31;
+    logic reset;
+  } chan_reset_reg_t;
+
+  typedef struct packed {
+    logic [3:0]  reserved_31;
+    logic [3:0]  cand_count;
+    logic [3:0]  reserved_23;
+    logic [3:0]  confirm;
+    logic [15:0] threshold;
+  } acq_reg_t;
+
+  typedef struct packed {
+    logic [DATA_W-PREFIX_W-1:0] reserved_31;
+    logic [PREFIX_W-1:0] prefix;
+  } cand_reg_t;
+
+  typedef struct packed {
+    logic [15:0] ki;
+    logic [15:0] kp;
+  } gain_reg_t;
+
+  typedef struct packed {
+    logic [23:0] reserved_31;
+    logic [7:0]  count;
+  } gear_reg_t;
+
+  typedef struct packed {
+    logic [7:0]  max_corrections;
+    logic [3:0]  reserved_23;
+    logic [3:0]  confirm;
+    logic [15:0] threshold;
+  } lock_reg_t;
+
+  typedef struct packed {
+    logic [11:0] reserved_31;
+    logic [3:0]  count;
+    logic [15:0] fit_threshold;
+  } loss_reg_t;
+
+  // MER and MER_THRESHOLD, in quarter decibels
+  typedef struct packed {
+    logic [15:0] reserved_31;
+    logic [15:0] quarter_db;
+  } mer_reg_t;
+
+  typedef struct packed {
+    logic [DATA_W-SYM_W-3:0] reserved_31;
+    logic cancel;
+    logic commit;
+    sym_num_t symbol;
+  } commit_reg_t;
+
+  typedef struct packed {
+    logic [26:0] reserved_31;
+    logic active_bank;
+    logic shadow_locked;
+    logic late;
+    logic applied;
+    logic pending;
+  } commit_status_reg_t;
+
+  typedef struct packed {
+    logic [6:0] reserved_31;
+    logic [8:0] sp_phase;
+    logic [2:0] reserved_15;
+    logic signed [4:0] int_offset;
+    logic [EPOCH_W-1:0] epoch;
+    logic reserved_3;
+    chan_state_e state;
+  } state_reg_t;
+
+  typedef struct packed {
+    logic [14:0] reserved_31;
+    fft_mode_e mode;
+    logic [15-PREFIX_W:0] reserved_15;
+    logic [PREFIX_W-1:0] prefix;
+  } acq_result_reg_t;
+
+  typedef struct packed {
+    logic [DATA_W-COUNT_W-1:0] reserved_31;
+    sample_count_t boundary;
+  } acq_boundary_reg_t;
+
+  typedef struct packed {
+    logic [15:0] metric;
+    turn16_t angle;
+  } acq_cfo_reg_t;
+
+  // INT_STATUS and INT_ENABLE, bit e for event e
+  typedef struct packed {
+    logic [DATA_W-NUM_EVENTS-1:0] reserved_31;
+    logic [NUM_EVENTS-1:0] mask;
+  } event_reg_t;
+
+  typedef union packed {
+    logic [DATA_W-1:0] word;
+    ctrl_reg_t ctrl;
+    chan_reset_reg_t chan_reset;
+    acq_reg_t acq;
+    cand_reg_t cand;
+    gain_reg_t gain;
+    gear_reg_t gear;
+    lock_reg_t lock;
+    loss_reg_t loss;
+    mer_reg_t mer;
+    commit_reg_t commit;
+    commit_status_reg_t commit_status;
+    state_reg_t state;
+    acq_result_reg_t acq_result;
+    acq_boundary_reg_t acq_boundary;
+    acq_cfo_reg_t acq_cfo;
+    event_reg_t events;
+  } chan_reg_t;
+
   // Reset values of the live settings. The loop gains are set for the longest symbol (8K
   // with the 1,024 prefix), where a fixed gain removes the largest share of the error per
   // symbol, so shorter symbols keep their stability margin and track more slowly.
+  localparam logic [15:0] ACQ_THRESHOLD_RESET = 16'h4000;
+  localparam logic [3:0] ACQ_CONFIRM_RESET = 4'd3;
+  localparam logic [3:0] CAND_COUNT_RESET = 4'd5;
   localparam logic [15:0] CAR_KI_ACQ_RESET = 16'd910;
   localparam logic [15:0] CAR_KI_TRACK_RESET = 16'd182;
   localparam logic [15:0] TIM_KP_ACQ_RESET = 16'd9830;
   localparam logic [15:0] TIM_KI_ACQ_RESET = 16'd9;
   localparam logic [15:0] TIM_KP_TRACK_RESET = 16'd5243;
   localparam logic [15:0] TIM_KI_TRACK_RESET = 16'd4;
+  localparam logic [7:0] GEAR_COUNT_RESET = 8'd16;
   localparam logic [15:0] LOCK_THRESHOLD_RESET = 16'h2000;
+  localparam logic [3:0] LOCK_CONFIRM_RESET = 4'd2;
+  localparam logic [7:0] MAX_CORRECTIONS_RESET = 8'd4;
+  localparam logic [15:0] FIT_THRESHOLD_RESET = 16'h2000;
+  localparam logic [3:0] LOSS_COUNT_RESET = 4'd4;
   localparam logic [PREFIX_W-1:0] CAND_RESET[CAND_MAX] = '{
-      11'd192,
-      11'd256,
-      11'd512,
-      11'd768,
-      11'd1024,
-      11'd0,
-      11'd0,
-      11'd0
+      PREFIX_W'(192),
+      PREFIX_W'(256),
+      PREFIX_W'(512),
+      PREFIX_W'(768),
+      PREFIX_W'(1024),
+      PREFIX_W'(0),
+      PREFIX_W'(0),
+      PREFIX_W'(0)
   };
 
   logic [WORD_W-1:0] word;
-  logic [2:0] cand_sel;
-  logic [3:0] counter_sel;
+  logic [CAND_SEL_W-1:0] cand_sel;
+  logic [COUNTER_SEL_W-1:0] counter_sel;
   logic is_cand;
   logic is_counter;
+  chan_reg_t wdata;
 
-  assign word = i_addr[9:2];
-  assign cand_sel = 3'(word - W_CAND_FIRST);
-  assign counter_sel = 4'(word - W_COUNTER_FIRST);
+  assign word = i_addr[$bits(i_addr)-1:BYTE_SEL_W];
+  assign cand_sel = CAND_SEL_W'(word - W_CAND_FIRST);
+  assign counter_sel = COUNTER_SEL_W'(word - W_COUNTER_FIRST);
   assign is_cand = (word >= W_CAND_FIRST) && (word <= W_CAND_LAST);
   assign is_counter = (word >= W_COUNTER_FIRST) && (word <= W_COUNTER_LAST);
+  assign wdata = i_wdata;
 
   // MER of the output symbols against the threshold
   logic [15:0] mer_threshold_r;
@@ -160,88 +299,88 @@ module jdb_regs_chan
   // Live settings
   live_cfg_t live_r;
   logic chan_rst_r;
-  logic [SYM_W-1:0] commit_symbol_r;
+  sym_num_t commit_symbol_r;
   commit_req_t commit_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       live_r <= '0;
       live_r.blind <= 1'b1;
-      live_r.cand_count <= 4'd5;
+      live_r.cand_count <= CAND_COUNT_RESET;
       for (int i = 0; i < CAND_MAX; i++) begin
         live_r.cand_prefix[i] <= CAND_RESET[i];
       end
-      live_r.acq_threshold <= 16'h4000;
-      live_r.acq_confirm <= 4'd3;
+      live_r.acq_threshold <= ACQ_THRESHOLD_RESET;
+      live_r.acq_confirm <= ACQ_CONFIRM_RESET;
       live_r.car_ki_acq <= CAR_KI_ACQ_RESET;
       live_r.car_ki_track <= CAR_KI_TRACK_RESET;
       live_r.tim_kp_acq <= TIM_KP_ACQ_RESET;
       live_r.tim_ki_acq <= TIM_KI_ACQ_RESET;
       live_r.tim_kp_track <= TIM_KP_TRACK_RESET;
       live_r.tim_ki_track <= TIM_KI_TRACK_RESET;
-      live_r.gear_count <= 8'd16;
+      live_r.gear_count <= GEAR_COUNT_RESET;
       live_r.lock_threshold <= LOCK_THRESHOLD_RESET;
-      live_r.lock_confirm <= 4'd2;
-      live_r.max_corrections <= 8'd4;
-      live_r.fit_threshold <= 16'h2000;
-      live_r.loss_count <= 4'd4;
+      live_r.lock_confirm <= LOCK_CONFIRM_RESET;
+      live_r.max_corrections <= MAX_CORRECTIONS_RESET;
+      live_r.fit_threshold <= FIT_THRESHOLD_RESET;
+      live_r.loss_count <= LOSS_COUNT_RESET;
       mer_threshold_r <= '0;
       chan_rst_r <= 1'b0;
       commit_symbol_r <= '0;
     end else if (wr_en) begin
       if (is_cand) begin
-        live_r.cand_prefix[cand_sel] <= i_wdata[PREFIX_W-1:0];
+        live_r.cand_prefix[cand_sel] <= wdata.cand.prefix;
       end
       unique case (word)
         W_CTRL: begin
-          live_r.enable <= i_wdata[0];
-          live_r.blind  <= i_wdata[1];
-          live_r.couple <= i_wdata[2];
+          live_r.enable <= wdata.ctrl.enable;
+          live_r.blind  <= wdata.ctrl.blind;
+          live_r.couple <= wdata.ctrl.couple;
         end
         W_CHAN_RESET: begin
-          chan_rst_r <= i_wdata[0];
+          chan_rst_r <= wdata.chan_reset.reset;
         end
         W_ACQ: begin
-          live_r.acq_threshold <= i_wdata[15:0];
-          live_r.acq_confirm <= i_wdata[19:16];
-          live_r.cand_count <= i_wdata[27:24];
+          live_r.acq_threshold <= wdata.acq.threshold;
+          live_r.acq_confirm <= wdata.acq.confirm;
+          live_r.cand_count <= wdata.acq.cand_count;
         end
         W_CAR_GAIN_ACQ: begin
-          live_r.car_kp_acq <= i_wdata[15:0];
-          live_r.car_ki_acq <= i_wdata[31:16];
+          live_r.car_kp_acq <= wdata.gain.kp;
+          live_r.car_ki_acq <= wdata.gain.ki;
         end
         W_CAR_GAIN_TRACK: begin
-          live_r.car_kp_track <= i_wdata[15:0];
-          live_r.car_ki_track <= i_wdata[31:16];
+          live_r.car_kp_track <= wdata.gain.kp;
+          live_r.car_ki_track <= wdata.gain.ki;
         end
         W_TIM_GAIN_ACQ: begin
-          live_r.tim_kp_acq <= i_wdata[15:0];
-          live_r.tim_ki_acq <= i_wdata[31:16];
+          live_r.tim_kp_acq <= wdata.gain.kp;
+          live_r.tim_ki_acq <= wdata.gain.ki;
         end
         W_TIM_GAIN_TRACK: begin
-          live_r.tim_kp_track <= i_wdata[15:0];
-          live_r.tim_ki_track <= i_wdata[31:16];
+          live_r.tim_kp_track <= wdata.gain.kp;
+          live_r.tim_ki_track <= wdata.gain.ki;
         end
         W_GEAR: begin
-          live_r.gear_count <= i_wdata[7:0];
+          live_r.gear_count <= wdata.gear.count;
         end
         W_COUPLE_RATIO: begin
-          live_r.couple_ratio <= i_wdata;
+          live_r.couple_ratio <= wdata.word;
         end
         W_LOCK: begin
-          live_r.lock_threshold <= i_wdata[15:0];
-          live_r.lock_confirm <= i_wdata[19:16];
-          live_r.max_corrections <= i_wdata[31:24];
+          live_r.lock_threshold <= wdata.lock.threshold;
+          live_r.lock_confirm <= wdata.lock.confirm;
+          live_r.max_corrections <= wdata.lock.max_corrections;
         end
         W_LOSS: begin
-          live_r.fit_threshold <= i_wdata[15:0];
-          live_r.loss_count <= i_wdata[19:16];
+          live_r.fit_threshold <= wdata.loss.fit_threshold;
+          live_r.loss_count <= wdata.loss.count;
         end
         W_MER_THRESHOLD: begin
-          mer_threshold_r <= i_wdata[15:0];
+          mer_threshold_r <= wdata.mer.quarter_db;
         end
         W_COMMIT: begin
-          commit_symbol_r <= i_wdata[SYM_W-1:0];
+          commit_symbol_r <= wdata.commit.symbol;
         end
         default: begin
         end
@@ -254,9 +393,9 @@ module jdb_regs_chan
     if (!i_rst_n) begin
       commit_r <= '0;
     end else begin
-      commit_r.commit <= wr_en && (word == W_COMMIT) && i_wdata[16] && !i_wdata[17];
-      commit_r.cancel <= wr_en && (word == W_COMMIT) && i_wdata[17];
-      commit_r.symbol <= i_wdata[SYM_W-1:0];
+      commit_r.commit <= wr_en && (word == W_COMMIT) && wdata.commit.commit && !wdata.commit.cancel;
+      commit_r.cancel <= wr_en && (word == W_COMMIT) && wdata.commit.cancel;
+      commit_r.symbol <= wdata.commit.symbol;
     end
   end
 
@@ -265,15 +404,15 @@ module jdb_regs_chan
   assign o_chan_rst = chan_rst_r;
 
   // Event counters, saturating, cleared by any write
-  logic [NUM_EVENTS-1:0][31:0] counter_r;
+  logic [NUM_EVENTS-1:0][DATA_W-1:0] counter_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       counter_r <= '0;
     end else begin
       for (int e = 0; e < NUM_EVENTS; e++) begin
-        if (wr_en && is_counter && (counter_sel == 4'(e))) begin
-          counter_r[e] <= 32'(events[e]);
+        if (wr_en && is_counter && (counter_sel == COUNTER_SEL_W'(e))) begin
+          counter_r[e] <= DATA_W'(events[e]);
         end else if (events[e] && (counter_r[e] != '1)) begin
           counter_r[e] <= counter_r[e] + 1'b1;
         end
@@ -288,8 +427,8 @@ module jdb_regs_chan
   logic [NUM_EVENTS-1:0] int_set;
   logic mer_counter_clear;
 
-  assign int_clear = (wr_en && (word == W_INT_STATUS)) ? i_wdata[NUM_EVENTS-1:0] : '0;
-  assign mer_counter_clear = wr_en && is_counter && (counter_sel == 4'(EV_MER_LOW));
+  assign int_clear = (wr_en && (word == W_INT_STATUS)) ? wdata.events.mask : '0;
+  assign mer_counter_clear = wr_en && is_counter && (counter_sel == COUNTER_SEL_W'(EV_MER_LOW));
 
   // A run of low-MER symbols interrupts once, at the symbol that takes the counter to one,
   // so a poor link cannot raise an interrupt every symbol
@@ -305,7 +444,7 @@ module jdb_regs_chan
     end else begin
       int_status_r <= (int_status_r & ~int_clear) | int_set;
       if (wr_en && (word == W_INT_ENABLE)) begin
-        int_enable_r <= i_wdata[NUM_EVENTS-1:0];
+        int_enable_r <= wdata.events.mask;
       end
     end
   end
@@ -313,81 +452,108 @@ module jdb_regs_chan
   assign o_int_pending = |(int_status_r & int_enable_r);
 
   // Read data
+  chan_reg_t rdata;
+
   always_comb begin
-    o_rdata = '0;
+    rdata = '0;
     if (is_cand) begin
-      o_rdata[PREFIX_W-1:0] = live_r.cand_prefix[cand_sel];
+      rdata.cand.prefix = live_r.cand_prefix[cand_sel];
     end else if (is_counter) begin
-      o_rdata = counter_r[counter_sel];
+      rdata.word = counter_r[counter_sel];
     end else begin
       unique case (word)
-        W_CTRL: o_rdata[2:0] = {live_r.couple, live_r.blind, live_r.enable};
-        W_CHAN_RESET: o_rdata[0] = chan_rst_r;
-        W_ACQ: begin
-          o_rdata[15:0]  = live_r.acq_threshold;
-          o_rdata[19:16] = live_r.acq_confirm;
-          o_rdata[27:24] = live_r.cand_count;
+        W_CTRL: begin
+          rdata.ctrl.enable = live_r.enable;
+          rdata.ctrl.blind  = live_r.blind;
+          rdata.ctrl.couple = live_r.couple;
         end
-        W_CAR_GAIN_ACQ: o_rdata = {live_r.car_ki_acq, live_r.car_kp_acq};
-        W_CAR_GAIN_TRACK: o_rdata = {live_r.car_ki_track, live_r.car_kp_track};
-        W_TIM_GAIN_ACQ: o_rdata = {live_r.tim_ki_acq, live_r.tim_kp_acq};
-        W_TIM_GAIN_TRACK: o_rdata = {live_r.tim_ki_track, live_r.tim_kp_track};
-        W_GEAR: o_rdata[7:0] = live_r.gear_count;
-        W_COUPLE_RATIO: o_rdata = live_r.couple_ratio;
+        W_CHAN_RESET:     rdata.chan_reset.reset = chan_rst_r;
+        W_ACQ: begin
+          rdata.acq.threshold  = live_r.acq_threshold;
+          rdata.acq.confirm    = live_r.acq_confirm;
+          rdata.acq.cand_count = live_r.cand_count;
+        end
+        W_CAR_GAIN_ACQ: begin
+          rdata.gain.kp = live_r.car_kp_acq;
+          rdata.gain.ki = live_r.car_ki_acq;
+        end
+        W_CAR_GAIN_TRACK: begin
+          rdata.gain.kp = live_r.car_kp_track;
+          rdata.gain.ki = live_r.car_ki_track;
+        end
+        W_TIM_GAIN_ACQ: begin
+          rdata.gain.kp = live_r.tim_kp_acq;
+          rdata.gain.ki = live_r.tim_ki_acq;
+        end
+        W_TIM_GAIN_TRACK: begin
+          rdata.gain.kp = live_r.tim_kp_track;
+          rdata.gain.ki = live_r.tim_ki_track;
+        end
+        W_GEAR:           rdata.gear.count = live_r.gear_count;
+        W_COUPLE_RATIO:   rdata.word = live_r.couple_ratio;
         W_LOCK: begin
-          o_rdata[15:0]  = live_r.lock_threshold;
-          o_rdata[19:16] = live_r.lock_confirm;
-          o_rdata[31:24] = live_r.max_corrections;
+          rdata.lock.threshold       = live_r.lock_threshold;
+          rdata.lock.confirm         = live_r.lock_confirm;
+          rdata.lock.max_corrections = live_r.max_corrections;
         end
         W_LOSS: begin
-          o_rdata[15:0]  = live_r.fit_threshold;
-          o_rdata[19:16] = live_r.loss_count;
+          rdata.loss.fit_threshold = live_r.fit_threshold;
+          rdata.loss.count         = live_r.loss_count;
         end
-        W_COMMIT: o_rdata[SYM_W-1:0] = commit_symbol_r;
+        W_COMMIT:         rdata.commit.symbol = commit_symbol_r;
         W_COMMIT_STATUS: begin
-          o_rdata[0] = i_status.commit.pending;
-          o_rdata[1] = i_status.commit.applied;
-          o_rdata[2] = i_status.commit.late;
-          o_rdata[3] = i_status.commit.shadow_locked;
-          o_rdata[4] = i_status.commit.active_bank;
+          rdata.commit_status.pending       = i_status.commit.pending;
+          rdata.commit_status.applied       = i_status.commit.applied;
+          rdata.commit_status.late          = i_status.commit.late;
+          rdata.commit_status.shadow_locked = i_status.commit.shadow_locked;
+          rdata.commit_status.active_bank   = i_status.commit.active_bank;
         end
         W_STATE: begin
-          o_rdata[2:0]   = i_status.state;
-          o_rdata[7:4]   = i_status.epoch;
-          o_rdata[12:8]  = i_status.int_offset;
-          o_rdata[24:16] = i_status.sp_phase;
+          rdata.state.state      = i_status.state;
+          rdata.state.epoch      = i_status.epoch;
+          rdata.state.int_offset = i_status.int_offset;
+          rdata.state.sp_phase   = i_status.sp_phase;
         end
         W_ACQ_RESULT: begin
-          o_rdata[PREFIX_W-1:0] = i_status.acq.prefix;
-          o_rdata[16] = i_status.acq.mode;
+          rdata.acq_result.prefix = i_status.acq.prefix;
+          rdata.acq_result.mode   = i_status.acq.mode;
         end
-        W_ACQ_BOUNDARY: o_rdata[COUNT_W-1:0] = i_status.acq.boundary;
-        W_ACQ_CFO: o_rdata = {i_status.acq.metric, i_status.acq.cfo_angle};
-        W_NCO_FREQ: o_rdata = i_status.nco_freq;
-        W_RESAMPLER_STEP: o_rdata = i_status.resampler_step;
-        W_MER: o_rdata[15:0] = mer_r;
-        W_MER_THRESHOLD: o_rdata[15:0] = mer_threshold_r;
-        W_FIT_PHASE: o_rdata = i_status.fit_phase;
-        W_FIT_DELAY: o_rdata = i_status.fit_delay;
-        W_WINDOW_ALIGN: o_rdata = i_status.window_align;
-        W_INT_STATUS: o_rdata[NUM_EVENTS-1:0] = int_status_r;
-        W_INT_ENABLE: o_rdata[NUM_EVENTS-1:0] = int_enable_r;
+        W_ACQ_BOUNDARY:   rdata.acq_boundary.boundary = i_status.acq.boundary;
+        W_ACQ_CFO: begin
+          rdata.acq_cfo.angle  = i_status.acq.cfo_angle;
+          rdata.acq_cfo.metric = i_status.acq.metric;
+        end
+        W_NCO_FREQ:       rdata.word = i_status.nco_freq;
+        W_RESAMPLER_STEP: rdata.word = i_status.resampler_step;
+        W_MER:            rdata.mer.quarter_db = mer_r;
+        W_MER_THRESHOLD:  rdata.mer.quarter_db = mer_threshold_r;
+        W_FIT_PHASE:      rdata.word = i_status.fit_phase;
+        W_FIT_DELAY:      rdata.word = i_status.fit_delay;
+        W_WINDOW_ALIGN:   rdata.word = i_status.window_align;
+        W_INT_STATUS:     rdata.events.mask = int_status_r;
+        W_INT_ENABLE:     rdata.events.mask = int_enable_r;
         default: begin
         end
       endcase
     end
   end
 
+  assign o_rdata = rdata;
+
   // Word-aligned decode ignores the byte lanes
   logic unused_ok;
-  assign unused_ok = &{1'b0, i_addr[1:0]};
+  assign unused_ok = &{1'b0, i_addr[BYTE_SEL_W-1:0]};
 
 `ifndef SYNTHESIS
   a_one_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_wr && i_rd));
+
+  a_commit_or_cancel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(commit_r.commit && commit_r.cancel));
+
   a_mer_low_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int_set[EV_MER_LOW] |=> counter_r[EV_MER_LOW] == 32'd1);
+      int_set[EV_MER_LOW] |=> counter_r[EV_MER_LOW] == DATA_W'(1));
 `endif
 
 endmodule
