@@ -39,15 +39,18 @@ module jdb_regs
     output logic o_irq
 );
 
+  localparam int DATA_W = 32;
   localparam int PAGE_W = 2;
   localparam int OFFSET_W = 16;
+  localparam int BYTE_SEL_W = 2;
   localparam int CHAN_SEL_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
-  localparam logic [31:0] ID_VALUE = 32'h4A44_4231;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  // ID reads "JDB1" in ASCII
+  localparam logic [DATA_W-1:0] ID_VALUE = 32'h4A44_4231;
+  localparam logic [DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
 
   // Global page byte offsets
   localparam logic [OFFSET_W-1:0] G_ID = 16'h0000;
@@ -57,9 +60,10 @@ module jdb_regs
   localparam logic [OFFSET_W-1:0] G_IRQ_STATUS = 16'h0010;
   localparam logic [OFFSET_W-1:0] G_IRQ_ENABLE = 16'h0014;
 
-  // Table window inside a channel page
+  // Table window inside a channel page, with the channel registers below it
   localparam logic [OFFSET_W-1:0] TABLE_FIRST = 16'h0400;
   localparam logic [OFFSET_W-1:0] TABLE_END = 16'h4000;
+  localparam int CHAN_REG_ADDR_W = $clog2(TABLE_FIRST);
 
   typedef enum logic [1:0] {
     EXEC_IDLE = 2'd0,
@@ -71,7 +75,7 @@ module jdb_regs
   logic aw_full_r;
   logic [ADDR_W-1:0] aw_addr_r;
   logic w_full_r;
-  logic [31:0] w_data_r;
+  logic [DATA_W-1:0] w_data_r;
   logic [3:0] w_strb_r;
   logic ar_full_r;
   logic [ADDR_W-1:0] ar_addr_r;
@@ -79,7 +83,7 @@ module jdb_regs
   logic [1:0] bresp_r;
   logic rvalid_r;
   logic [1:0] rresp_r;
-  logic [31:0] rdata_r;
+  logic [DATA_W-1:0] rdata_r;
   exec_state_e exec_r;
   logic [CHAN_SEL_W-1:0] exec_chan_r;
 
@@ -104,21 +108,21 @@ module jdb_regs
   assign do_read = (exec_r == EXEC_IDLE) && ar_full_r && !rvalid_r && !do_write;
   assign exec_addr = do_write ? aw_addr_r : ar_addr_r;
   assign page = exec_addr[ADDR_W-1-:PAGE_W];
-  assign offset = {exec_addr[OFFSET_W-1:2], 2'b00};
+  assign offset = {exec_addr[OFFSET_W-1:BYTE_SEL_W], BYTE_SEL_W'(0)};
   assign is_global = (page == '0);
   assign is_chan = (page != '0) && (32'(page) <= NUM_CHANNELS);
   assign chan = CHAN_SEL_W'(page - 1'b1);
   assign is_table = is_chan && (offset >= TABLE_FIRST) && (offset < TABLE_END);
   assign is_local = is_chan && (offset < TABLE_FIRST);
-  assign strobes_ok = (w_strb_r == 4'hF);
+  assign strobes_ok = (w_strb_r == '1);
 
   // Global page
-  logic [31:0] scratch_r;
+  logic [DATA_W-1:0] scratch_r;
   logic [NUM_CHANNELS-1:0] irq_enable_r;
   logic [NUM_CHANNELS-1:0] irq_status;
   logic global_wr_ok;
   logic global_rd_ok;
-  logic [31:0] global_rdata;
+  logic [DATA_W-1:0] global_rdata;
 
   always_comb begin
     global_wr_ok = 1'b0;
@@ -127,7 +131,7 @@ module jdb_regs
     unique case (offset)
       G_ID: global_rdata = ID_VALUE;
       G_VERSION: global_rdata = VERSION_VALUE;
-      G_NUM_CHANNELS: global_rdata = 32'(NUM_CHANNELS);
+      G_NUM_CHANNELS: global_rdata = DATA_W'(NUM_CHANNELS);
       G_SCRATCH: begin
         global_rdata = scratch_r;
         global_wr_ok = 1'b1;
@@ -157,7 +161,7 @@ module jdb_regs
 
   // Channel pages
   logic [NUM_CHANNELS-1:0] chan_ok;
-  logic [NUM_CHANNELS-1:0][31:0] chan_rdata;
+  logic [NUM_CHANNELS-1:0][DATA_W-1:0] chan_rdata;
   logic [NUM_CHANNELS-1:0] chan_pending;
 
   for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_chan
@@ -169,7 +173,7 @@ module jdb_regs
         .i_rst_n      (i_rst_n),
         .i_wr         (do_write && strobes_ok && selected),
         .i_rd         (do_read && selected),
-        .i_addr       (offset[9:0]),
+        .i_addr       (offset[CHAN_REG_ADDR_W-1:0]),
         .i_wdata      (w_data_r),
         .o_ok         (chan_ok[ch]),
         .o_rdata      (chan_rdata[ch]),
@@ -184,7 +188,7 @@ module jdb_regs
 
   // Local access result
   logic local_ok;
-  logic [31:0] local_rdata;
+  logic [DATA_W-1:0] local_rdata;
 
   always_comb begin
     local_ok = 1'b0;
@@ -202,7 +206,7 @@ module jdb_regs
   tbus_req_t [NUM_CHANNELS-1:0] tbus_r;
   logic table_ack;
   logic table_err;
-  logic [31:0] table_rdata;
+  logic [DATA_W-1:0] table_rdata;
 
   assign table_ack   = i_tbus[exec_chan_r].ack;
   assign table_err   = i_tbus[exec_chan_r].err;
@@ -341,43 +345,46 @@ module jdb_regs
 
   // Protection bits and byte lanes carry no meaning here
   logic unused_ok;
-  assign unused_ok = &{1'b0, i_axil_awprot, i_axil_arprot, exec_addr[1:0]};
+  assign unused_ok = &{1'b0, i_axil_awprot, i_axil_arprot, exec_addr[BYTE_SEL_W-1:0]};
 
 `ifndef SYNTHESIS
   a_bvalid_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_axil_bvalid && !i_axil_bready |=> o_axil_bvalid && $stable(
-      o_axil_bresp
-  ));
+      o_axil_bvalid && !i_axil_bready |=> o_axil_bvalid && $stable(o_axil_bresp));
+
   a_rvalid_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_axil_rvalid && !i_axil_rready |=> o_axil_rvalid && $stable(
-      o_axil_rdata
-  ) && $stable(
-      o_axil_rresp
-  ));
+      o_axil_rvalid && !i_axil_rready |=> o_axil_rvalid && $stable({o_axil_rdata, o_axil_rresp}));
+
+  // Table bus: one request at a time, held until its ack, raised only while executing
   logic [NUM_CHANNELS-1:0] tbus_valid;
+  tbus_req_t tbus_sel;
+
+  assign tbus_sel = tbus_r[exec_chan_r];
+
   for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_tbus_valid
     assign tbus_valid[ch] = tbus_r[ch].valid;
 
     a_ack_for_request :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tbus[ch].ack |-> $past(
-        tbus_r[ch].valid
-    ));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_tbus[ch].ack |-> $past(tbus_valid[ch]));
   end
 
   a_one_table_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(tbus_valid));
-  tbus_req_t tbus_sel;
-  assign tbus_sel = tbus_r[exec_chan_r];
 
   a_tbus_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tbus_sel.valid && !table_ack |=> tbus_sel.valid && $stable(
-      tbus_sel
-  ));
+      tbus_sel.valid && !table_ack |=> tbus_sel.valid && $stable(tbus_sel));
 
-  // Writes taken on both channels and not yet answered
+  a_request_while_executing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (exec_r != EXEC_IDLE) == (|tbus_valid));
+
+  a_exec_channel_exists :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      exec_r != EXEC_IDLE |-> 32'(exec_chan_r) < NUM_CHANNELS);
+
+  // AW and W beats taken and not yet answered
   logic [1:0] aw_owed_r;
   logic [1:0] w_owed_r;
 
@@ -398,7 +405,7 @@ module jdb_regs
 
   a_response_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_axil_bvalid |-> aw_owed_r == 2'd1 && w_owed_r == 2'd1);
+      o_axil_bvalid |-> aw_owed_r == 2'd1 && w_owed_r == 2'd1);
 `endif
 
 endmodule
