@@ -1,9 +1,8 @@
-// Table banks of one channel: two copies of the scalars, CP list, exclusion bitmap and
-// estimator coefficients, the commit that swaps them, and per-bank counts of symbols in flight.
+// Table banks of one channel. We keep two copies of the scalars, CP list, exclusion bitmap
+// and estimator coefficients, count the symbols in flight on each, and swap them on a commit.
 // The window tags each symbol with o_next_bank, so a commit applies when a tagged symbol
 // starts, and the shadow stays locked until the old bank has drained. Tables and the active
-// bank are in the global reset scope, and the counts, commit and pattern phase in the
-// channel scope.
+// bank sit in the global reset scope, the counts, commit and pattern phase in the channel scope.
 module jdb_map
   import jdb_pkg::*;
 (
@@ -49,9 +48,18 @@ module jdb_map
   localparam int TB_WORD_W = TBUS_ADDR_W - BYTE_SEL_W;
   localparam int TB_PAGE_LSB = WORD_ADDR_W + BYTE_SEL_W;
   localparam int TB_PAGE_W = TBUS_ADDR_W - TB_PAGE_LSB;
+  localparam int TB_DATA_W = $bits(i_tbus.wdata);
   localparam int CP_ENTRY_W = $clog2(CP_MAX);
   localparam int COEF_W = 18;
   localparam int INFLIGHT_W = 5;
+  localparam int PILOT_GAIN_W = 16;
+
+  // Bank scalars after global reset
+  localparam logic [PREFIX_W-1:0] PREFIX_RESET = 11'd192;
+  localparam logic [8:0] SP_SPACING_RESET = 9'd128;
+  localparam logic [7:0] SP_SHIFT_RESET = 8'd1;
+  localparam logic [8:0] SP_PERIOD_RESET = 9'd128;
+  localparam logic [PILOT_GAIN_W-1:0] PILOT_GAIN_RESET = 16'h4000;
 
   // Table bus word addresses (byte offset / 4)
   localparam logic [TB_WORD_W-1:0] A_MODE = TB_WORD_W'('h100);
@@ -77,12 +85,72 @@ module jdb_map
   localparam logic [TB_PAGE_W-1:0] A_EXCL_PAGE = TB_PAGE_W'('h04);
   localparam logic [TB_PAGE_W-1:0] A_COEF_PAGE = TB_PAGE_W'('h08);
 
+  // Table words with more than one field, most significant first. Reserved fields are
+  // named by their top bit.
+  typedef struct packed {
+    logic [30:0] reserved_31;
+    fft_mode_e   mode;
+  } mode_word_t;
+
+  typedef struct packed {
+    logic [7:0] reserved_31;
+    logic [7:0] shift;
+    logic [6:0] reserved_15;
+    logic [8:0] spacing;
+  } sp_pattern_word_t;
+
+  typedef struct packed {
+    logic [6:0] reserved_31;
+    logic [8:0] period;
+    logic [6:0] reserved_15;
+    logic [8:0] offset;
+  } sp_phase_word_t;
+
+  typedef struct packed {
+    logic [7:0] reserved_31;
+    logic [7:0] width;
+    logic [15-IDX_W:0] reserved_15;
+    sc_index_t start;
+  } plc_word_t;
+
+  typedef struct packed {
+    logic [15:0] reserved_31;
+    logic [3:0]  noise_avg;
+    logic [3:0]  avg_track;
+    logic [3:0]  avg_acq;
+    logic [3:0]  half;
+  } est_word_t;
+
+  typedef struct packed {
+    logic [29:0] reserved_31;
+    logic init_busy;
+    logic expand_busy;
+  } table_status_word_t;
+
+  typedef struct packed {
+    logic [13:0] reserved_31;
+    logic excluded;
+    logic reference_bit;
+    logic [15-IDX_W:0] reserved_15;
+    sc_index_t index;
+  } cp_entry_word_t;
+
+  typedef union packed {
+    logic [TB_DATA_W-1:0] word;
+    mode_word_t mode;
+    sp_pattern_word_t sp_pattern;
+    sp_phase_word_t sp_phase;
+    plc_word_t plc;
+    est_word_t est;
+    table_status_word_t table_status;
+    cp_entry_word_t cp_entry;
+  } table_word_t;
+
   typedef enum logic [2:0] {
     TB_IDLE  = 3'd0,
     TB_RAM   = 3'd1,
     TB_RDATA = 3'd2,
-    TB_RHOLD = 3'd3,
-    TB_ACK   = 3'd4
+    TB_RHOLD = 3'd3
   } tbus_state_e;
 
   // Reset values of a bank
@@ -90,12 +158,12 @@ module jdb_map
     bank_cfg_t cfg;
     cfg = '0;
     cfg.mode = FFT_4K;
-    cfg.prefix = PREFIX_W'(192);
+    cfg.prefix = PREFIX_RESET;
     cfg.scale = '1;
-    cfg.sp_spacing = 9'd128;
-    cfg.sp_shift = 8'd1;
-    cfg.sp_period = 9'd128;
-    cfg.pilot_gain = 16'h4000;
+    cfg.sp_spacing = SP_SPACING_RESET;
+    cfg.sp_shift = SP_SHIFT_RESET;
+    cfg.sp_period = SP_PERIOD_RESET;
+    cfg.pilot_gain = PILOT_GAIN_RESET;
     return cfg;
   endfunction
 
@@ -237,6 +305,7 @@ module jdb_map
   logic [1:0][CP_MAX-1:0] cp_ref_r;
   logic [1:0][CP_MAX-1:0] cp_excl_r;
 
+  // Pointers past the list read as zero
   function automatic sc_index_t cp_read(input logic [CP_MAX-1:0][IDX_W-1:0] list,
                                         input logic [CP_PTR_W-1:0] ptr);
     return ptr[CP_PTR_W-1] ? '0 : list[ptr[CP_PTR_W-2:0]];
@@ -368,10 +437,10 @@ module jdb_map
   logic tb_write_r;
   logic tb_coef_r;
   logic [WORD_ADDR_W-1:0] tb_word_r;
-  logic [31:0] tb_wdata_r;
+  table_word_t tb_wdata_r;
   logic rsp_ack_r;
   logic rsp_err_r;
-  logic [31:0] rsp_rdata_r;
+  table_word_t rsp_rdata_r;
   logic [TB_WORD_W-1:0] tb_word;
   logic [TB_PAGE_W-1:0] tb_page;
   logic [CP_ENTRY_W-1:0] tb_cp_entry;
@@ -381,7 +450,9 @@ module jdb_map
   logic tb_is_coef;
   logic tb_accept;
   logic tb_ram_go;
-  logic [31:0] scalar_rdata;
+  table_word_t wdata;
+  table_word_t scalar_rdata;
+  table_word_t cp_rdata;
   bank_cfg_t shadow_cfg;
 
   assign tb_word = i_tbus.addr[TBUS_ADDR_W-1:BYTE_SEL_W];
@@ -391,6 +462,7 @@ module jdb_map
   assign tb_is_excl = (tb_page == A_EXCL_PAGE);
   assign tb_is_coef = (tb_page == A_COEF_PAGE);
   assign tb_accept = (tb_state_r == TB_IDLE) && i_tbus.valid && !rsp_ack_r && !init_r;
+  assign wdata = i_tbus.wdata;
   assign shadow_cfg = cfg_r[shadow];
 
   // Scalar read and decode
@@ -398,41 +470,52 @@ module jdb_map
     tb_is_scalar = 1'b1;
     scalar_rdata = '0;
     unique case (tb_word)
-      A_MODE: scalar_rdata[0] = shadow_cfg.mode;
-      A_PREFIX: scalar_rdata[PREFIX_W-1:0] = shadow_cfg.prefix;
-      A_ROLLOFF: scalar_rdata[PREFIX_W-1:0] = shadow_cfg.rolloff;
-      A_BACKOFF: scalar_rdata[PREFIX_W-1:0] = shadow_cfg.backoff;
-      A_SCALE: scalar_rdata[SCALE_W-1:0] = shadow_cfg.scale;
-      A_CP_COUNT: scalar_rdata[CP_PTR_W-1:0] = shadow_cfg.cp_count;
+      A_MODE:           scalar_rdata.mode.mode = shadow_cfg.mode;
+      A_PREFIX:         scalar_rdata.word[PREFIX_W-1:0] = shadow_cfg.prefix;
+      A_ROLLOFF:        scalar_rdata.word[PREFIX_W-1:0] = shadow_cfg.rolloff;
+      A_BACKOFF:        scalar_rdata.word[PREFIX_W-1:0] = shadow_cfg.backoff;
+      A_SCALE:          scalar_rdata.word[SCALE_W-1:0] = shadow_cfg.scale;
+      A_CP_COUNT:       scalar_rdata.word[CP_PTR_W-1:0] = shadow_cfg.cp_count;
       A_SP_PATTERN: begin
-        scalar_rdata[8:0]   = shadow_cfg.sp_spacing;
-        scalar_rdata[23:16] = shadow_cfg.sp_shift;
+        scalar_rdata.sp_pattern.spacing = shadow_cfg.sp_spacing;
+        scalar_rdata.sp_pattern.shift   = shadow_cfg.sp_shift;
       end
       A_SP_PHASE: begin
-        scalar_rdata[8:0]   = shadow_cfg.sp_offset;
-        scalar_rdata[24:16] = shadow_cfg.sp_period;
+        scalar_rdata.sp_phase.offset = shadow_cfg.sp_offset;
+        scalar_rdata.sp_phase.period = shadow_cfg.sp_period;
       end
-      A_PILOT_GAIN: scalar_rdata[15:0] = shadow_cfg.pilot_gain;
+      A_PILOT_GAIN:     scalar_rdata.word[PILOT_GAIN_W-1:0] = shadow_cfg.pilot_gain;
       A_PLC: begin
-        scalar_rdata[IDX_W-1:0] = shadow_cfg.plc_start;
-        scalar_rdata[23:16] = shadow_cfg.plc_width;
+        scalar_rdata.plc.start = shadow_cfg.plc_start;
+        scalar_rdata.plc.width = shadow_cfg.plc_width;
       end
-      A_CP_LFSR_POLY: scalar_rdata[15:0] = shadow_cfg.cp_lfsr.poly;
-      A_CP_LFSR_SEED: scalar_rdata[15:0] = shadow_cfg.cp_lfsr.seed;
-      A_CP_LFSR_LENGTH: scalar_rdata[4:0] = shadow_cfg.cp_lfsr.length;
-      A_SP_LFSR_POLY: scalar_rdata[15:0] = shadow_cfg.sp_lfsr.poly;
-      A_SP_LFSR_SEED: scalar_rdata[15:0] = shadow_cfg.sp_lfsr.seed;
-      A_SP_LFSR_LENGTH: scalar_rdata[4:0] = shadow_cfg.sp_lfsr.length;
+      A_CP_LFSR_POLY:   scalar_rdata.word[PILOT_LFSR_W-1:0] = shadow_cfg.cp_lfsr.poly;
+      A_CP_LFSR_SEED:   scalar_rdata.word[PILOT_LFSR_W-1:0] = shadow_cfg.cp_lfsr.seed;
+      A_CP_LFSR_LENGTH: scalar_rdata.word[PILOT_LFSR_LEN_W-1:0] = shadow_cfg.cp_lfsr.length;
+      A_SP_LFSR_POLY:   scalar_rdata.word[PILOT_LFSR_W-1:0] = shadow_cfg.sp_lfsr.poly;
+      A_SP_LFSR_SEED:   scalar_rdata.word[PILOT_LFSR_W-1:0] = shadow_cfg.sp_lfsr.seed;
+      A_SP_LFSR_LENGTH: scalar_rdata.word[PILOT_LFSR_LEN_W-1:0] = shadow_cfg.sp_lfsr.length;
       A_EST: begin
-        scalar_rdata[3:0]   = shadow_cfg.est_half;
-        scalar_rdata[7:4]   = shadow_cfg.est_avg_acq;
-        scalar_rdata[11:8]  = shadow_cfg.est_avg_track;
-        scalar_rdata[15:12] = shadow_cfg.est_noise_avg;
+        scalar_rdata.est.half      = shadow_cfg.est_half;
+        scalar_rdata.est.avg_acq   = shadow_cfg.est_avg_acq;
+        scalar_rdata.est.avg_track = shadow_cfg.est_avg_track;
+        scalar_rdata.est.noise_avg = shadow_cfg.est_noise_avg;
       end
-      A_EST_AGE_LIMIT: scalar_rdata[SYM_W-1:0] = shadow_cfg.est_age_limit;
-      A_TABLE_STATUS: scalar_rdata[1:0] = {init_r, expand_busy};
-      default: tb_is_scalar = 1'b0;
+      A_EST_AGE_LIMIT:  scalar_rdata.word[SYM_W-1:0] = shadow_cfg.est_age_limit;
+      A_TABLE_STATUS: begin
+        scalar_rdata.table_status.init_busy   = init_r;
+        scalar_rdata.table_status.expand_busy = expand_busy;
+      end
+      default:          tb_is_scalar = 1'b0;
     endcase
+  end
+
+  // CP list entry read
+  always_comb begin
+    cp_rdata = '0;
+    cp_rdata.cp_entry.index = cp_index_r[shadow][tb_cp_entry];
+    cp_rdata.cp_entry.reference_bit = cp_ref_r[shadow][tb_cp_entry];
+    cp_rdata.cp_entry.excluded = cp_excl_r[shadow][tb_cp_entry];
   end
 
   // Scalar and CP list writes, which restart the expansion where they can change it
@@ -452,38 +535,38 @@ module jdb_map
       cfg_r[1] <= bank_reset();
     end else if (scalar_wr) begin
       unique case (tb_word)
-        A_MODE: cfg_r[shadow].mode <= fft_mode_e'(i_tbus.wdata[0]);
-        A_PREFIX: cfg_r[shadow].prefix <= i_tbus.wdata[PREFIX_W-1:0];
-        A_ROLLOFF: cfg_r[shadow].rolloff <= i_tbus.wdata[PREFIX_W-1:0];
-        A_BACKOFF: cfg_r[shadow].backoff <= i_tbus.wdata[PREFIX_W-1:0];
-        A_SCALE: cfg_r[shadow].scale <= i_tbus.wdata[SCALE_W-1:0];
-        A_CP_COUNT: cfg_r[shadow].cp_count <= i_tbus.wdata[CP_PTR_W-1:0];
+        A_MODE: cfg_r[shadow].mode <= wdata.mode.mode;
+        A_PREFIX: cfg_r[shadow].prefix <= wdata.word[PREFIX_W-1:0];
+        A_ROLLOFF: cfg_r[shadow].rolloff <= wdata.word[PREFIX_W-1:0];
+        A_BACKOFF: cfg_r[shadow].backoff <= wdata.word[PREFIX_W-1:0];
+        A_SCALE: cfg_r[shadow].scale <= wdata.word[SCALE_W-1:0];
+        A_CP_COUNT: cfg_r[shadow].cp_count <= wdata.word[CP_PTR_W-1:0];
         A_SP_PATTERN: begin
-          cfg_r[shadow].sp_spacing <= i_tbus.wdata[8:0];
-          cfg_r[shadow].sp_shift   <= i_tbus.wdata[23:16];
+          cfg_r[shadow].sp_spacing <= wdata.sp_pattern.spacing;
+          cfg_r[shadow].sp_shift   <= wdata.sp_pattern.shift;
         end
         A_SP_PHASE: begin
-          cfg_r[shadow].sp_offset <= i_tbus.wdata[8:0];
-          cfg_r[shadow].sp_period <= i_tbus.wdata[24:16];
+          cfg_r[shadow].sp_offset <= wdata.sp_phase.offset;
+          cfg_r[shadow].sp_period <= wdata.sp_phase.period;
         end
-        A_PILOT_GAIN: cfg_r[shadow].pilot_gain <= i_tbus.wdata[15:0];
+        A_PILOT_GAIN: cfg_r[shadow].pilot_gain <= wdata.word[PILOT_GAIN_W-1:0];
         A_PLC: begin
-          cfg_r[shadow].plc_start <= i_tbus.wdata[IDX_W-1:0];
-          cfg_r[shadow].plc_width <= i_tbus.wdata[23:16];
+          cfg_r[shadow].plc_start <= wdata.plc.start;
+          cfg_r[shadow].plc_width <= wdata.plc.width;
         end
-        A_CP_LFSR_POLY: cfg_r[shadow].cp_lfsr.poly <= i_tbus.wdata[15:0];
-        A_CP_LFSR_SEED: cfg_r[shadow].cp_lfsr.seed <= i_tbus.wdata[15:0];
-        A_CP_LFSR_LENGTH: cfg_r[shadow].cp_lfsr.length <= i_tbus.wdata[4:0];
-        A_SP_LFSR_POLY: cfg_r[shadow].sp_lfsr.poly <= i_tbus.wdata[15:0];
-        A_SP_LFSR_SEED: cfg_r[shadow].sp_lfsr.seed <= i_tbus.wdata[15:0];
-        A_SP_LFSR_LENGTH: cfg_r[shadow].sp_lfsr.length <= i_tbus.wdata[4:0];
+        A_CP_LFSR_POLY: cfg_r[shadow].cp_lfsr.poly <= wdata.word[PILOT_LFSR_W-1:0];
+        A_CP_LFSR_SEED: cfg_r[shadow].cp_lfsr.seed <= wdata.word[PILOT_LFSR_W-1:0];
+        A_CP_LFSR_LENGTH: cfg_r[shadow].cp_lfsr.length <= wdata.word[PILOT_LFSR_LEN_W-1:0];
+        A_SP_LFSR_POLY: cfg_r[shadow].sp_lfsr.poly <= wdata.word[PILOT_LFSR_W-1:0];
+        A_SP_LFSR_SEED: cfg_r[shadow].sp_lfsr.seed <= wdata.word[PILOT_LFSR_W-1:0];
+        A_SP_LFSR_LENGTH: cfg_r[shadow].sp_lfsr.length <= wdata.word[PILOT_LFSR_LEN_W-1:0];
         A_EST: begin
-          cfg_r[shadow].est_half <= i_tbus.wdata[3:0];
-          cfg_r[shadow].est_avg_acq <= i_tbus.wdata[7:4];
-          cfg_r[shadow].est_avg_track <= i_tbus.wdata[11:8];
-          cfg_r[shadow].est_noise_avg <= i_tbus.wdata[15:12];
+          cfg_r[shadow].est_half <= wdata.est.half;
+          cfg_r[shadow].est_avg_acq <= wdata.est.avg_acq;
+          cfg_r[shadow].est_avg_track <= wdata.est.avg_track;
+          cfg_r[shadow].est_noise_avg <= wdata.est.noise_avg;
         end
-        A_EST_AGE_LIMIT: cfg_r[shadow].est_age_limit <= i_tbus.wdata[SYM_W-1:0];
+        A_EST_AGE_LIMIT: cfg_r[shadow].est_age_limit <= wdata.word[SYM_W-1:0];
         default: begin
         end
       endcase
@@ -499,7 +582,7 @@ module jdb_map
           cp_excl_r[b][i]  <= 1'b0;
         end else begin
           if (cp_wr && (shadow == 1'(b)) && (tb_cp_entry == CP_ENTRY_W'(i))) begin
-            cp_index_r[b][i] <= i_tbus.wdata[IDX_W-1:0];
+            cp_index_r[b][i] <= wdata.cp_entry.index;
           end
           if (expand_ref_wr && (shadow == 1'(b)) && (expand_ref_ptr == CP_PTR_W'(i))) begin
             cp_ref_r[b][i] <= expand_ref_bit;
@@ -551,9 +634,7 @@ module jdb_map
               rsp_ack_r <= 1'b1;
               if (!i_tbus.write) begin
                 if (tb_is_cp) begin
-                  rsp_rdata_r[IDX_W-1:0] <= cp_index_r[shadow][tb_cp_entry];
-                  rsp_rdata_r[16] <= cp_ref_r[shadow][tb_cp_entry];
-                  rsp_rdata_r[17] <= cp_excl_r[shadow][tb_cp_entry];
+                  rsp_rdata_r <= cp_rdata;
                 end else begin
                   rsp_rdata_r <= scalar_rdata;
                 end
@@ -572,8 +653,9 @@ module jdb_map
           end
         end
         TB_RDATA: begin
-          tb_state_r  <= TB_RHOLD;
-          rsp_rdata_r <= tb_coef_r ? 32'(signed'(coef_rdata[tb_bank_r])) : excl_rdata[tb_bank_r];
+          tb_state_r <= TB_RHOLD;
+          rsp_rdata_r <= tb_coef_r ? TB_DATA_W'(signed'(coef_rdata[tb_bank_r]))
+              : excl_rdata[tb_bank_r];
         end
         TB_RHOLD: begin
           tb_state_r <= TB_IDLE;
@@ -618,7 +700,7 @@ module jdb_map
           excl_en[b] = 1'b1;
           excl_we[b] = tb_write_r;
           excl_addr[b] = tb_word_r;
-          excl_wdata[b] = tb_wdata_r;
+          excl_wdata[b] = tb_wdata_r.word;
         end
 
         if (i_coef_rd_en && (i_coef_rd_bank == 1'(b))) begin
@@ -628,7 +710,7 @@ module jdb_map
           coef_en[b] = 1'b1;
           coef_we[b] = tb_write_r;
           coef_addr[b] = tb_word_r;
-          coef_wdata[b] = tb_wdata_r[COEF_W-1:0];
+          coef_wdata[b] = tb_wdata_r.word[COEF_W-1:0];
         end
       end
     end
@@ -676,35 +758,40 @@ module jdb_map
     o_coef_rd_data <= coef_rdata[coef_bank1_r];
   end
 
-  // Only the symbol number and bank of the tag, the word address and the coefficient bits
-  // of the write data are read here
+  // Only the symbol number and bank of the tag are read
   logic unused_ok;
-  assign unused_ok = &{
-      1'b0, i_sym_tag, i_tbus.addr[BYTE_SEL_W-1:0], tb_word[TB_WORD_W-1:WORD_ADDR_W],
-      tb_wdata_r[31:COEF_W]
-  };
+  assign unused_ok = &{1'b0, i_sym_tag, i_tbus.addr[BYTE_SEL_W-1:0]};
 
 `ifndef SYNTHESIS
+  // In-flight counts and commit
   a_count_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_chan_rst_n)
-    i_sym_done |-> inflight_r[i_sym_done_bank] != '0 || (i_sym_start && i_sym_tag.cfg_bank == i_sym_done_bank));
+      i_sym_done |-> (inflight_r[i_sym_done_bank] != '0)
+      || (i_sym_start && (i_sym_tag.cfg_bank == i_sym_done_bank)));
+
   a_count_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_chan_rst_n)
-    i_sym_start |-> inflight_r[i_sym_tag.cfg_bank] != '1);
+      i_sym_start |-> inflight_r[i_sym_tag.cfg_bank] != '1);
+
   a_tag_from_next_bank :
   assert property (@(posedge i_clk) disable iff (!i_chan_rst_n)
-    i_sym_start && i_sym_tag.cfg_bank == shadow |-> pending_r || cancel_late_r);
+      i_sym_start && (i_sym_tag.cfg_bank == shadow) |-> pending_r || cancel_late_r);
+
+  a_late_cancel_ends_commit :
+  assert property (@(posedge i_clk) disable iff (!i_chan_rst_n) cancel_late_r |-> !pending_r);
+
+  // Table bus and RAM ports
   a_shadow_write_unlocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tb_ram_go && tb_write_r |-> tb_bank_r == shadow);
+      tb_ram_go && tb_write_r |-> tb_bank_r == shadow);
+
   a_ack_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_ack_r |=> !rsp_ack_r);
+
   a_no_datapath_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    init_r |-> !i_coef_rd_en && !stream_word_rd);
-`endif
+      init_r |-> !i_coef_rd_en && !stream_word_rd);
 
-`ifndef SYNTHESIS
   // Table writes per bank, the sweep after global reset aside
   logic [1:0] check_write;
 
