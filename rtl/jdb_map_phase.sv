@@ -200,6 +200,9 @@ module jdb_map_phase
   a_ready_at_first_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_p2_first && known_at_start_r && !searching |-> calc_r == CALC_IDLE);
+
+  a_step_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_r < STEP_W'(RED_W));
 `endif
 
 endmodule

@@ -1,5 +1,5 @@
-// Pass-2 subcarrier class stream of the map. Each issued index comes back three cycles later
-// with its exclusion bit, its class and both pilot reference bits. Both LFSRs restart from
+// Pass-2 subcarrier classes of the map: each issued index comes back three cycles later with
+// its exclusion bit, its class and both pilot reference bits. Both LFSRs restart from
 // their seeds at the symbol start and step once per subcarrier, a pointer walks the ascending
 // CP list, and a counter modulo the spacing marks the scattered pilots. The counter takes its
 // start at the first beat, because the pilot residue is worked out during the pass-2 set-up.
@@ -216,19 +216,19 @@ module jdb_map_stream
 
 `ifndef SYNTHESIS
   a_ascending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) active1 && !$past(
-      i_p2_start
-  ) && $past(
-      active1
-  ) |-> beat1_r.index == $past(
-      beat1_r.index
-  ) + 1'b1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      active1 && !$past(i_p2_start) && $past(active1)
+      |-> beat1_r.index == $past(beat1_r.index) + 1'b1);
+
   a_first_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_p2_start
-  ) && active1 |-> beat1_r.index == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_p2_start) && active1 |-> beat1_r.index == '0);
+
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sp_on_r |-> sp_count_r < spacing_r);
+
+  a_cp_pointer_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cp_ptr_r <= cp_count_r);
 `endif
 
 endmodule
