@@ -257,26 +257,36 @@ module jdb_chan_ctrl
 
 `ifndef SYNTHESIS
   a_state_legal :
-  assert property (@(posedge i_clk) disable iff (!rst_n_r) state_r inside {CH_SEARCH, CH_COARSE,
-                                                                           CH_PILOT_LOCK, CH_FILL,
-                                                                           CH_TRACK});
+  assert property (@(posedge i_clk) disable iff (!rst_n_r)
+      state_r inside {CH_SEARCH, CH_COARSE, CH_PILOT_LOCK, CH_FILL, CH_TRACK});
+
   a_reset_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reset_cause |=> !rst_n_r);
+
   a_sweep_idle :
-  assert property (@(posedge i_clk) disable iff (!rst_n_r) o_sweep |-> !i_pass_busy && !i_sweep_busy);
+  assert property (@(posedge i_clk) disable iff (!rst_n_r)
+      o_sweep |-> !i_pass_busy && !i_sweep_busy);
+
   a_lock_from_pilot :
-  assert property (@(posedge i_clk) disable iff (!rst_n_r) o_lock_event |-> state_r == CH_PILOT_LOCK);
+  assert property (@(posedge i_clk) disable iff (!rst_n_r)
+      o_lock_event |-> state_r == CH_PILOT_LOCK);
+
+  a_lock_or_loss :
+  assert property (@(posedge i_clk) disable iff (!rst_n_r) !(o_lock_event && o_loss_event));
+
   a_loss_leaves :
   assert property (@(posedge i_clk) disable iff (!rst_n_r) o_loss_event |=> state_r == CH_SEARCH);
+
   a_settled_in_fill :
   assert property (@(posedge i_clk) disable iff (!rst_n_r) settled_count_r <= fill_count_r);
+
   a_track_after_period :
   assert property (@(posedge i_clk) disable iff (!rst_n_r)
       (state_r == CH_FILL) && (state_nxt == CH_TRACK) |-> fill_count_nxt >= done_period);
+
   a_epoch_on_leave :
-  assert property (@(posedge i_clk) disable iff (!rst_n_r) leave |=> o_epoch == $past(
-      o_epoch
-  ) + 1'b1);
+  assert property (@(posedge i_clk) disable iff (!rst_n_r)
+      leave |=> o_epoch == $past(o_epoch) + 1'b1);
 `endif
 
 endmodule
