@@ -27,7 +27,8 @@ module jdb_out
   localparam int SKID_DEPTH = 4;
   localparam int SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
   localparam int SPACE_MIN = P2_PIPE_MAX + 1;
-  localparam int TDATA_PAD_W = TDATA_W - ($bits(eq_beat_t) - SYM_W - 1);
+  // The symbol number goes out on tuser and the last flag on tlast
+  localparam int TDATA_PAD_W = TDATA_W - (BEAT_W - SYM_W - 1);
 
   logic fifo_rst_n;
   logic [PTR_W-1:0] wr_ptr_r;
@@ -142,21 +143,19 @@ module jdb_out
 `ifndef SYNTHESIS
   a_stream_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_axis_tvalid && !i_axis_tready |=> o_axis_tvalid && $stable(
-      o_axis_tdata
-  ) && $stable(
-      o_axis_tlast
-  ) && $stable(
-      o_axis_tuser
-  ));
+      o_axis_tvalid && !i_axis_tready
+      |=> o_axis_tvalid && $stable({o_axis_tdata, o_axis_tlast, o_axis_tuser}));
+
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!fifo_rst_n)
-    i_valid |-> count_r < FILL_W'(OUT_FIFO_DEPTH) || read_go);
+      i_valid |-> count_r < FILL_W'(OUT_FIFO_DEPTH) || read_go);
+
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!fifo_rst_n) count_r <= FILL_W'(OUT_FIFO_DEPTH));
+
   a_skid_room :
   assert property (@(posedge i_clk) disable iff (!fifo_rst_n) read_pending_r |-> skid_ready);
-`endif
 
-`ifndef SYNTHESIS
   // Beats pushed since the last channel reset and not yet in the stream register
   logic [FILL_W:0] owed_r;
 
@@ -176,7 +175,7 @@ module jdb_out
   // opens no symbol.
   logic cut_r;
   logic mid_symbol_r;
-  logic [15:0] mid_tuser_r;
+  sym_num_t mid_tuser_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -201,7 +200,7 @@ module jdb_out
 
   a_symbol_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_axis_tvalid && mid_symbol_r |-> o_axis_tuser == mid_tuser_r);
+      o_axis_tvalid && mid_symbol_r |-> o_axis_tuser == mid_tuser_r);
 `endif
 
 endmodule
