@@ -213,9 +213,8 @@ module jdb_rx_top
                    fft_first && !fft_discard |-> 32'(fft_tag.channel) < NUM_CHANNELS);
 
   a_outputs_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {o_axis_tvalid, o_sample_ready, o_axil_bvalid, o_axil_rvalid, o_irq}
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !$isunknown({o_axis_tvalid, o_sample_ready, o_axil_bvalid, o_axil_rvalid, o_irq}));
 `endif
 
 endmodule
