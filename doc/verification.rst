@@ -772,7 +772,7 @@ After route, ``syn/pnr_report.tcl`` extracts the wires with OpenRCX, counts the 
 
 Before the RAM-less layouts, ``jdb_reorder`` and ``jdb_fft_inbuf`` were run twice with their macros and passed global route with no overflow and no setup or hold violation on wire estimates (+308.3 and +848.9 ps setup at WC). Both times the router of ``jdb_reorder`` grew by 0.4 to 0.6 GB a minute in its first pass and was stopped at 9.9 and 10.2 GB, at 10% and 20% of the pass, with 0 violations so far. A rerun of the detailed route alone without the maze log grew the same way (3.76 GB at 10% and 9.73 GB at 20%), so the log is not the cause. Why the router's memory grows like this has not been found. The shell of ``jdb_resampler``, which has no macro, grew the same way (9.7 GB at 30% of its first pass, 1,157 violations), and was stopped.
 
-The runs of the present queue (``make pnr`` one layout at a time at ``PNR_CORES=2``, three to four side by side beside other work) are below, every run of each layout in order. The RTL of the units that the path search, the wrapping delay, the acquisition fixes and the reset of the arithmetic valid chains changed was laid out at cdbba2c. Every other layout ran on e179579, and its synthesized logic is the same in the final RTL, whose changes to those units are in assertions only. A run stopped by the memory guard, which ends the largest detailed route when the machine's available memory falls below 1.5 GB, is no attempt at the layout. The hold margin is that of the configuration at the time of the run.
+The runs of the present queue (``make pnr`` one layout at a time at ``PNR_CORES=2``, three to four side by side beside other work) are below, every run of each layout in order. The RTL of the units that the path search, the wrapping delay, the acquisition fixes and the reset of the arithmetic valid chains changed was laid out at cdbba2c. Every other layout ran on e179579, and its synthesized logic is the same in the final RTL, whose changes to those units are in assertions only. A run stopped by the memory guard, which ends the largest detailed route when the machine's available memory falls below 1.5 GB, is no attempt at the layout. The hold margin is that of the configuration at the time of the run. The last seven rows are of the release queue, which ran from the commit given with each row, three layouts side by side beside the whole-design synthesis, the unit netlists of ``make gate-units-dv`` and a CI run. Of the units those rows name, only ``jdb_loop`` changed its logic after 3129996, with the alignment fix of the design review's R45 and a reset on its scan index. The commits after a37ee4c change names, comments, register layouts as structs and assertions, and an equivalence check of each changed control and map module against its earlier source passed.
 
 .. list-table:: Layouts of this tree (``make pnr``, slack in ps)
    :header-rows: 1
@@ -1085,8 +1085,85 @@ The runs of the present queue (``make pnr`` one layout at a time at ``PNR_CORES=
      - +22.9
      - 9.1
      - pass
+   * - ``jdb_chan_ctrl``
+     - 1, 40 ps, 3129996
+     - 761
+     - 0
+     - 0
+     - +946.1
+     - +96.4
+     - +1,089.4
+     - +34.4
+     - 6.9
+     - pass
+   * - ``jdb_align_trust``
+     - 1, 40 ps, 885fcc7
+     - 5,435
+     - 0
+     - 0
+     - +273.4
+     - +94.8
+     - +972.2
+     - +34.1
+     - 42.8
+     - pass
+   * - ``jdb_regs``
+     - 2, 40 ps, 3129996
+     - -
+     - -
+     - 3,372 so far
+     - -
+     - -
+     - -
+     - -
+     - 97.6
+     - stopped by the memory guard in detailed route, no attempt
+   * - ``jdb_loop``
+     - 1, 40 ps, 3129996
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - 100.6
+     - stopped by the memory guard in detailed route, no attempt
+   * - ``jdb_align_term_fine``
+     - 1, 40 ps, a37ee4c
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - 35.6
+     - stopped by the memory guard in detailed route, no attempt
+   * - ``jdb_align_solve``
+     - 1, 40 ps, a37ee4c
+     - -
+     - -
+     - 4,256 so far
+     - -
+     - -
+     - -
+     - -
+     - 70.3
+     - stopped by the memory guard in detailed route, no attempt
+   * - ``jdb_align_term_nested``
+     - 1, 40 ps, 74c5665
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - 33.0
+     - stopped by the memory guard in detailed route, no attempt
 
-The first two runs of ``jdb_reorder_logic`` stopped in detailed placement, with the 859 hold buffers of its RAM ports at 45% utilization (the second run kept the first run's floorplan), and the first run of ``jdb_fft_inbuf_logic`` had no clock tree (shell clock pins, above). ``jdb_regs`` (87 minutes) and ``jdb_half_phase`` missed hold at BC with the 20 ps margin, and ``jdb_half_phase`` passed at 40 ps. ``jdb_acq_report`` and ``jdb_derotator`` were stopped by the memory guard at 5.3 GB each, in their first pass of detailed route. The routed netlists were checked from X as they finished (`Gate-level checks`_). Every layout of the plan not in the table has not been run on this tree (the README's layout table).
+The first two runs of ``jdb_reorder_logic`` stopped in detailed placement, with the 859 hold buffers of its RAM ports at 45% utilization (the second run kept the first run's floorplan), and the first run of ``jdb_fft_inbuf_logic`` had no clock tree (shell clock pins, above). ``jdb_regs`` (87 minutes) and ``jdb_half_phase`` missed hold at BC with the 20 ps margin, and ``jdb_half_phase`` passed at 40 ps. ``jdb_acq_report`` and ``jdb_derotator`` were stopped by the memory guard at 5.3 GB each, in their first pass of detailed route. In the release queue the memory guard stopped five detailed routes (``jdb_regs`` after 98 minutes, ``jdb_loop``, ``jdb_align_solve``, and both window engines), each time while the whole-design synthesis, the unit netlists or the hierarchical Verilator build of ``make gate-units-dv`` held 10 to 18 GB, so none of them counts as an attempt. The routed netlists were checked from X as they finished (`Gate-level checks`_). Every layout of the plan not in the table has not been run on this tree (the README's layout table).
 
 The earlier runs below were made on the RTL of commit 6e25364, before the window alignment, with a 49 ps input minimum, 2 µm halos and the die sized for the ports only. Only the second run of ``jdb_pilot_lock`` had the hold margin. ``jdb_loop``, ``jdb_chan_ctrl``, ``jdb_out`` and ``jdb_regs`` have changed since, and none of these results stands for the present constraints:
 
@@ -1224,12 +1301,12 @@ The earlier runs below were made on the RTL of commit 6e25364, before the window
      - 16.0
      - fails hold at BC
 
-The layouts of the plan that have not been run on this tree, in the order they are to run:
+The layouts of the plan that have not routed on this tree with the final RTL's logic, in the order they are to run:
 
-#. ``jdb_reorder`` and ``jdb_fft_inbuf`` again, once the growth of the router's memory is understood.
-#. ``jdb_regs``, whose RTL has changed since its earlier run, and ``jdb_eq``, which has never been reached.
-#. ``jdb_derotator``, ``jdb_pilot_lock`` and ``jdb_eq_derot``, which passed only in the earlier runs.
-#. ``jdb_loop`` and the parts of ``jdb_map``, ``jdb_resampler``, ``jdb_acq``, ``jdb_cp_track``, ``jdb_fft``, ``jdb_chest`` and ``jdb_align``.
+#. The parts of ``jdb_align`` other than ``jdb_align_trust``, the parts of ``jdb_chest`` other than ``jdb_chest_smooth``, ``jdb_eq_derot``, ``jdb_loop`` and ``jdb_eq``.
+#. ``jdb_pilot_lock``, ``jdb_fft_sched`` and ``jdb_window``, then the parts of ``jdb_cp_track``, ``jdb_acq`` (with ``jdb_acq_run`` again, whose RTL gained a reset) and ``jdb_map``.
+#. The twiddle multipliers, ``jdb_fft_stage_10`` to ``jdb_fft_stage_12``, ``jdb_fft_tagq`` and the shell of ``jdb_fft``, then ``jdb_derotator``, ``jdb_acq_report`` and ``jdb_regs``.
+#. ``jdb_reorder`` and ``jdb_fft_inbuf`` with their macros, once the growth of the router's memory is understood, and the shell of ``jdb_resampler`` at a lower utilization.
 #. ``jdb_halfband`` and ``jdb_chest_smooth``, which are over the size of a layout on this machine until their RTL is split, and the shell of ``jdb_channel``.
 
 Gate-level checks
@@ -1329,7 +1406,7 @@ Targets not met:
 
 * Timing error at the FFT input over a whole run with two instant 20 ppm clock steps: 0.0250 sample rms in ``clock_step_8k`` and 0.0246 in ``clock_step_8k_run`` against 0.02 (``make dv-long``). The windows of the few symbols before each correction lands carry it (peaks of 0.37 sample), and from the fifth symbol after each step the runs meet the target.
 * Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq``), 23 miss: 19 searches take more than 5 symbols (at most 6.81), 2 boundaries are 6 and 7 samples too late against the test's bounds, 1 angle error is 437 of 2^16, and 1 search finds nothing. With the transmitter's cyclic suffix, 7 of the 300 sweep cases of ``make test-frontend`` and 110 of the 3,000 of ``make sweep-acq`` miss (47 and 476 with the previous suffix correction): 78 searches take more than 5 symbols (at most 6.80), 31 boundaries are 5 to 21 samples late, 10 are early beyond their bound (9 by 1 to 7 samples, one with a wrong prefix) and 4 searches find nothing. The boundary errors lie between -94 and +21 samples, the early side mostly the lead (Acquisition page, suffix results).
-* Layout (`Layout`_). Of the 60 layouts of the plan and the six RAM-less ones, 16 have routed and passed on this tree with the final RTL's logic, and ``jdb_regs`` missed hold by 2.3 ps at BC with the 20 ps margin of its run. The units with ``fakeram7_2048x39`` macros have no routed result with their macros after two attempts at ``jdb_reorder`` (the detailed router passed 10 GB at a fifth of its first pass both times); their logic without the RAM wrappers routes (``jdb_reorder_logic``, ``jdb_fft_inbuf_logic``, ``jdb_fft_stage0_logic``, ``jdb_fft_stage_1_logic`` to ``jdb_fft_stage_3_logic``). The shell of ``jdb_resampler`` was stopped at 9.7 GB in its first detailed-route pass. The other layouts, among them every unit the path search and the loop changes touched, have not routed on this tree, and ``jdb_halfband`` (51,949 cells) and ``jdb_chest_smooth`` (about 94,800) are over the size of a layout here. The whole design has not been placed.
+* Layout (`Layout`_). Of the 60 layouts of the plan and the six RAM-less ones, 17 have routed and passed on this tree with the final RTL's logic (``jdb_acq_run`` passed before a reset was added to it), and ``jdb_regs`` missed hold by 2.3 ps at BC with the 20 ps margin of its run. Its run at 40 ps, ``jdb_loop`` and three parts of ``jdb_align`` were stopped by the memory guard while other long jobs shared the machine, which is no attempt. The units with ``fakeram7_2048x39`` macros have no routed result with their macros after two attempts at ``jdb_reorder`` (the detailed router passed 10 GB at a fifth of its first pass both times); their logic without the RAM wrappers routes (``jdb_reorder_logic``, ``jdb_fft_inbuf_logic``, ``jdb_fft_stage0_logic``, ``jdb_fft_stage_1_logic`` to ``jdb_fft_stage_3_logic``). The shell of ``jdb_resampler`` was stopped at 9.7 GB in its first detailed-route pass. The other layouts, among them every unit the path search and the loop changes touched except ``jdb_align_trust``, have not routed on this tree, and ``jdb_halfband`` (51,949 cells) and ``jdb_chest_smooth`` (about 94,800) are over the size of a layout here. The whole design has not been placed.
 * ``make synth`` has run for the small build only: on e179579 (725,011 cells, 70,662 flops, 58 macros, +269.5 ps) and on the final RTL (cdbba2c: 790,145 cells, 77,980 flops, 58 macros, +237.8 ps worst setup slack at WC without wires, 72 minutes of Yosys). The large build has not been synthesized on the final RTL, and only the netlist of e179579 has been through the gate-level checks.
 * The netlist of the whole small build of e179579 has passed the X check (``make gate-top-x``) but no top-level test (`Gate-level checks`_). Its flat Verilator build was still verilating after 21 and 22 minutes when it was ended, and ``make gate-units-dv`` has 18 of its 20 unit netlists, without ``jdb_chest`` and ``jdb_align``. The final RTL has not been synthesized whole.
 * A full CI run on two cores takes well over the 10-minute aim of the first CI steps and over the half hour set once coverage, proofs and mutants joined: 5,407 s on a loaded machine, and 2,572 s for the test step alone on two cores of their own (`CI time`_). It stays inside the 120-minute limit.

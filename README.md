@@ -83,7 +83,7 @@ Each figure names the target that measured it. Targets of the specification that
 | Equalized MER, `e2e_4k_cp192` (45 dB SNR, three echoes, tone 25 dB above data in an exclusion band, +10 ppm) | 44.12 dB against 44.21 dB for the ideal receiver | `make dv-test` |
 | Equalized MER, `e2e_4k_cp1024` (35 dB SNR) | 34.11 dB against 34.27 dB | `make dv-test` |
 | Equalized MER, `two_channel_load` (both channels 4K, 192 prefix, +10 ppm) | 44.13 and 44.12 dB against 44.26 and 44.25 dB, no sample refused | `make dv-test` |
-| Layouts routed with no unrouted net, no router violation and no negative slack at WC and BC, 2,441 ps, present constraints | 16 layouts with the final RTL's logic: `jdb_out`, `jdb_half_phase`, `jdb_acq_run`, `jdb_acq_refine`, `jdb_reorder_logic`, `jdb_fft_inbuf_logic`, `jdb_fft_stage0_logic` to `jdb_fft_stage_3_logic` and `jdb_fft_stage_4` to `jdb_fft_stage_9`; earlier on this tree `jdb_chan_ctrl`, `jdb_fft_sched` and `jdb_window`; `jdb_regs` missed hold by 2.3 ps at BC with the old 20 ps margin; the rest not routed (verification plan, Layout) | `make pnr` |
+| Layouts routed with no unrouted net, no router violation and no negative slack at WC and BC, 2,441 ps, present constraints | 17 layouts with the final RTL's logic: `jdb_chan_ctrl`, `jdb_out`, `jdb_half_phase`, `jdb_acq_refine`, `jdb_align_trust`, `jdb_reorder_logic`, `jdb_fft_inbuf_logic`, `jdb_fft_stage0_logic` to `jdb_fft_stage_3_logic` and `jdb_fft_stage_4` to `jdb_fft_stage_9`; `jdb_acq_run` before a reset was added, and earlier on this tree `jdb_fft_sched` and `jdb_window`; `jdb_regs` missed hold by 2.3 ps at BC with the old 20 ps margin; the rest not routed (verification plan, Layout) | `make pnr` |
 | Scheduler netlist (synthesized and routed) through its unit test | 9 passed, 0 failed | `make gate-sim` |
 | Unit netlists left with every control output known after reset from X | 12 of 12 synthesized and 9 of 9 routed on the RTL before the window alignment; 16 of 16 routed netlists of 11 layouts on e179579, `o_axis_tlast` checked as control | `make gate-x` |
 | Whole small-build netlist left with every control output known after reset from X (e179579, 725,011 cells) | 9 control outputs known over 33 cycles | `make gate-top-x` |
@@ -153,11 +153,11 @@ The small build has 55% of the large build's macro bits, not half, because the F
 
 | Unit | Cells | Layout | Result |
 |---|---|---|---|
-| `jdb_chan_ctrl` | 513 | whole | routed on this tree before the restart rule changed it, pass; queued |
+| `jdb_chan_ctrl` | 513 | whole | routed, pass |
 | `jdb_halfband` | 51,949 | whole, as it has no submodule and no size parameter | not run, over the size of a layout |
 | `jdb_resampler` | 49,313 | by parts: `jdb_half_phase` (7,779) and the shell (41,491) | `jdb_half_phase` routed, pass (second run); the shell stopped at 9.7 GB in its first detailed-route pass |
 | `jdb_derotator` | 15,038 | whole | run on the final RTL, stopped by the memory guard in detailed route |
-| `jdb_acq` | 70,449 | by parts: `jdb_acq_corr` (19,697), `jdb_acq_metric` (16,258), `jdb_acq_refine` (14,804), `jdb_acq_report` with its CORDIC and reciprocal (about 23,200), `jdb_acq_run` with `LAG` 4,096 and 8,192 (2,611 and 2,675), and the shell (1,010), part counts of the RTL before the suffix correction was rebuilt | `jdb_acq_run` and `jdb_acq_refine` routed, pass; `jdb_acq_report` stopped by the memory guard; the rest queued |
+| `jdb_acq` | 70,449 | by parts: `jdb_acq_corr` (19,697), `jdb_acq_metric` (16,258), `jdb_acq_refine` (14,804), `jdb_acq_report` with its CORDIC and reciprocal (about 23,200), `jdb_acq_run` with `LAG` 4,096 and 8,192 (2,611 and 2,675), and the shell (1,010), part counts of the RTL before the suffix correction was rebuilt | `jdb_acq_refine` routed, pass; `jdb_acq_run` routed and passed before a reset was added to it; `jdb_acq_report` stopped by the memory guard; the rest queued |
 | `jdb_window` | 1,360 | whole | routed on this tree before assertion-only changes, pass |
 | `jdb_fft_inbuf` | 3,502 | whole | without its RAM wrappers (`jdb_fft_inbuf_logic`) routed, pass; with its macros not routed, router memory (known issue) |
 | `jdb_fft_sched` | 686 | whole | routed on this tree before assertion-only changes, pass |
@@ -166,13 +166,13 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | `jdb_map` | 42,939 | by parts: `jdb_map_stream` (1,578), `jdb_map_phase` (1,582), `jdb_map_expand` (1,027) and the shell (40,733) | queued |
 | `jdb_cp_track` | 54,919 | by parts: `jdb_cmult` with `OUT_W` 32 and `SHIFT` 4 (10,956), `jdb_cordic_vec` (about 15,700), `jdb_track_solve` with its multiplier and reciprocal (about 15,300), and the shell (21,903) | queued |
 | `jdb_pilot_lock` | 19,722 | whole | passed in an earlier run on older RTL and constraints, queued |
-| `jdb_loop` | 33,584 | whole, with `APPLY_4K` 3, `APPLY_8K` 2, `ALIGN_4K` 4 and `ALIGN_8K` 2, its three submodules (`jdb_loop_align`, `jdb_loop_land`, `jdb_loop_pull`) inside | passed in an earlier run, RTL changed since, queued |
+| `jdb_loop` | 33,584 | whole, with `APPLY_4K` 3, `APPLY_8K` 2, `ALIGN_4K` 4 and `ALIGN_8K` 2, its three submodules (`jdb_loop_align`, `jdb_loop_land`, `jdb_loop_pull`) inside | passed in an earlier run, RTL changed since; stopped by the memory guard in detailed route on this tree; queued |
 | `jdb_eq_derot` | 20,296 | whole | passed in an earlier run on older RTL and constraints, queued |
 | `jdb_chest` | 143,719 | by parts: `jdb_chest_update` (22,859), `jdb_chest_coef` (13,637), `jdb_chest_smooth` (about 94,800 with its reciprocal) and the shell (about 21,400 with its FIFOs, reciprocal and logarithms) | not run, `jdb_chest_smooth` over the size of a layout |
-| `jdb_align` | 73,960 | by parts: `jdb_cordic_rot` with `WIDTH` 19 (about 18,100), `jdb_align_solve` with its reciprocal (about 16,200), `jdb_align_term` with `SQUARE` 0 and 1 (13,071 and 14,400), `jdb_align_trust` (4,642) and the shell (15,430) | queued |
+| `jdb_align` | 73,960 | by parts: `jdb_cordic_rot` with `WIDTH` 19 (about 18,100), `jdb_align_solve` with its reciprocal (about 16,200), `jdb_align_term` with `SQUARE` 0 and 1 (13,071 and 14,400), `jdb_align_trust` (4,642) and the shell (15,430) | `jdb_align_trust` routed, pass; `jdb_align_solve` and both window engines stopped by the memory guard in detailed route; the rest queued |
 | `jdb_eq` | 28,221 | whole | run on the final RTL, not finished |
 | `jdb_out` | 1,700 | whole | routed on this tree, pass |
-| `jdb_regs` | 9,947 | whole, with `jdb_regs_chan` | missed hold by 2.3 ps at BC with the 20 ps margin, queued at 40 ps |
+| `jdb_regs` | 9,947 | whole, with `jdb_regs_chan` | missed hold by 2.3 ps at BC with the 20 ps margin; at 40 ps stopped by the memory guard after 98 minutes; queued |
 | `jdb_channel` | 570 of its own | the shell of its units, with a buffer on each of the 7,416 net bits between two of them | queued |
 | `jdb_rx_top` | none of its own | only wiring, in no layout | - |
 
