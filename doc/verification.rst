@@ -577,15 +577,15 @@ The totals from ``make coverage``, after ``make test`` in a full CI run, are:
      - Total
      - Figure
    * - lines
-     - 4,639
-     - 4,688
-     - 99.0%
+     - 5,141
+     - 5,190
+     - 99.1%
    * - branches
-     - 2,018
-     - 2,069
-     - 97.5%
+     - 2,205
+     - 2,250
+     - 98.0%
 
-Three files are below 90% in one measure:
+Four files are below 90% in one measure:
 
 .. list-table::
    :header-rows: 1
@@ -599,6 +599,9 @@ Three files are below 90% in one measure:
    * - ``jdb_pilot_lock``
      - 94.8%
      - 87.5%
+   * - ``jdb_chest_update``
+     - 94.9%
+     - 84.1%
    * - ``jdb_rf_1r1w``
      - 100.0%
      - 85.7%
