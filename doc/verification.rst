@@ -708,6 +708,8 @@ The test step is the long pole, and within it ``make dv-test``: its two model bu
 
 The final tree (commit ``55f9236``, whose later commits change documents and the known-failures list only) was run again from a clean clone with an empty ``HOME``, pinned to cores 0 and 1 while every other process of the machine was moved to the other six cores, so the two cores were its own. Lint took 14 s, elab 27 s, the test step 2,572 s (874 passed, 0 failed, with ``acq_set_ci_8k`` reported as ``XPASS`` because it was still listed then) and coverage 8 s (98.5% of lines, 96.9% of branches). The mutants step had not finished when these figures were written. Run beside the other work on the remaining cores instead, ``make mutants`` of the same tree closed with 29 passed and 0 failed in about 16 minutes.
 
+The release tree (commit ``74c5665``, whose later commits change documents only) ran from a clean clone with an empty ``HOME`` on all eight cores of the same machine, beside three layouts, the whole-design synthesis and the unit netlists of ``make gate-units-dv`` (load average 9 to 19). It closed with 953 passed and 0 failed, exit code 0: lint 21 s, elab 37 s, the test step 1,850 s (921 passed), coverage 9 s and mutants 1,477 s (29 rows passed, rows 1 and 24 by their proofs, and row 28 waived), 3,394 s in all. It was not repeated pinned to two cores.
+
 Every time-out is set from these runs. A test or proof that runs out of its time fails, as a failure would. The run used the time-outs of the commit it cloned, 3,600 s for ``make dv-test`` and 600 s for one top-level test. ``clock_reversal_4k`` came within 20 s of the latter, so both were raised afterwards to the values below.
 
 .. list-table::
