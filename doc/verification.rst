@@ -1393,6 +1393,8 @@ The whole netlist of the small build of e179579 (``1_2_yosys.v`` of ``make synth
 
 ``make gate-units-dv`` at first failed to build on e179579, because it synthesized each unit with the layout plan's cut-outs, so the netlists of ``jdb_align``, ``jdb_chest`` and the other split units lacked their submodules and had the cut-out pins as ports. It now synthesizes every unit whole. The first pass over all 20 units took 37 minutes, and the 7 split units were then synthesized again whole (``jdb_fft`` alone in 17 minutes). ``jdb_chest`` and ``jdb_align`` were stopped after about 15 minutes of synthesis to leave the machine to the layouts, so the top-level test with all 20 netlists has not been run on e179579.
 
+On 3129996 (the RTL before the reading for release, with the same beat digest as the release tree, 448,320 beats and 07abf9a963297686) all 20 unit netlists were synthesized whole in about 2 hours, two at a time beside the layouts and the whole-design synthesis. The hierarchical Verilator build of ``make gate-units-dv`` then ran for 21 minutes and was stopped with 4 of its 20 blocks verilated: the top level took about 9 minutes and 7.6 GB, and every block, even the 761 cells of ``jdb_chan_ctrl``, took 2 to 4 minutes and about 5 GB, because each block's Verilator run reads every netlist of the file list. Two blocks at a time held 18 GB and made the memory guard stop two layouts, and the build and the gate-level run of ``e2e_4k_cp192`` would not have finished within the session, so the top-level test with all 20 netlists has still not run. Giving each block only its own netlist is the next step.
+
 Known issues
 ------------
 
@@ -1413,7 +1415,7 @@ Targets not met:
 * Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq``), 23 miss: 19 searches take more than 5 symbols (at most 6.81), 2 boundaries are 6 and 7 samples too late against the test's bounds, 1 angle error is 437 of 2^16, and 1 search finds nothing. With the transmitter's cyclic suffix, 7 of the 300 sweep cases of ``make test-frontend`` and 110 of the 3,000 of ``make sweep-acq`` miss (47 and 476 with the previous suffix correction): 78 searches take more than 5 symbols (at most 6.80), 31 boundaries are 5 to 21 samples late, 10 are early beyond their bound (9 by 1 to 7 samples, one with a wrong prefix) and 4 searches find nothing. The boundary errors lie between -94 and +21 samples, the early side mostly the lead (Acquisition page, suffix results).
 * Layout (`Layout`_). Of the 60 layouts of the plan and the six RAM-less ones, 17 have routed and passed on this tree with the final RTL's logic (``jdb_acq_run`` passed before a reset was added to it), and ``jdb_regs`` missed hold by 2.3 ps at BC with the 20 ps margin of its run. Its run at 40 ps, ``jdb_loop`` and three parts of ``jdb_align`` were stopped by the memory guard while other long jobs shared the machine, which is no attempt. The units with ``fakeram7_2048x39`` macros have no routed result with their macros after two attempts at ``jdb_reorder`` (the detailed router passed 10 GB at a fifth of its first pass both times); their logic without the RAM wrappers routes (``jdb_reorder_logic``, ``jdb_fft_inbuf_logic``, ``jdb_fft_stage0_logic``, ``jdb_fft_stage_1_logic`` to ``jdb_fft_stage_3_logic``). The shell of ``jdb_resampler`` was stopped at 9.7 GB in its first detailed-route pass. The other layouts, among them every unit the path search and the loop changes touched except ``jdb_align_trust``, have not routed on this tree, and ``jdb_halfband`` (51,949 cells) and ``jdb_chest_smooth`` (about 94,800) are over the size of a layout here. The whole design has not been placed.
 * ``make synth`` has run for the small build only: on e179579 (725,011 cells, 70,662 flops, 58 macros, +269.5 ps) and on the final RTL (cdbba2c: 790,145 cells, 77,980 flops, 58 macros, +237.8 ps worst setup slack at WC without wires, 72 minutes of Yosys). The large build has not been synthesized on the final RTL, and only the netlist of e179579 has been through the gate-level checks.
-* The netlist of the whole small build of e179579 has passed the X check (``make gate-top-x``) but no top-level test (`Gate-level checks`_). Its flat Verilator build was still verilating after 21 and 22 minutes when it was ended, and ``make gate-units-dv`` has 18 of its 20 unit netlists, without ``jdb_chest`` and ``jdb_align``. The final RTL has not been synthesized whole.
+* The netlist of the whole small build of e179579 has passed the X check (``make gate-top-x``) but no top-level test (`Gate-level checks`_). Its flat Verilator build was still verilating after 21 and 22 minutes when it was ended, and the hierarchical build of ``make gate-units-dv`` on 3129996, with all 20 unit netlists, was stopped after 4 of its 20 blocks, each of which read every netlist (`Gate-level checks`_).
 * A full CI run on two cores takes well over the 10-minute aim of the first CI steps and over the half hour set once coverage, proofs and mutants joined: 5,407 s on a loaded machine, and 2,572 s for the test step alone on two cores of their own (`CI time`_). It stays inside the 120-minute limit.
 * The branch and line figures count Verilator's points only. Expressions inside an arm (the terms of a condition) are not measured, and the arms of an ``if`` that end in ``return`` inside a function cannot be measured with Verilator 5.052 (`Coverage`_).
 
