@@ -85,6 +85,10 @@ GATE_X_CONTROL_jdb_fft_stage0 = o_block[15]
 GATE_X_CONTROL_jdb_fft_stage = o_block[15]
 GATE_X_CONTROL_jdb_fft_twiddle = o_block[15]
 
+# The expander's exclusion bit is the data of a write into the map's exclusion memory,
+# so like an AXI payload it must be known only while its write enable is asserted
+GATE_X_PAYLOAD_jdb_map_expand = o_excl_bit=o_excl_wr
+
 # The window engine has no flag of its own. An inactive estimate gives zero terms, so the
 # whole bus must be known with idle inputs.
 GATE_X_CONTROL_jdb_align_term = o_terms[131:0]
@@ -94,6 +98,7 @@ gate-x-%: gate-netlist-% | venv
 	@echo "gate-x: $* $(GATE_STAGE) netlist"
 	@$(PYTHON) dv/gate/gate_x_tb.py --module $*_netlist --control $(foreach bit,$(call gate_x_setting,CONTROL,$*),'$(bit)') \
 	  $(if $(call gate_x_setting,IDLE,$*),--idle-cycles $(call gate_x_setting,IDLE,$*)) \
+	  $(if $(call gate_x_setting,PAYLOAD,$*),--payload $(call gate_x_setting,PAYLOAD,$*)) \
 	  -- $(GATE_BUILD)/$(GATE_STAGE)/$*/netlist.v \
 	  > $(GATE_BUILD)/$(GATE_STAGE)/$*/tb_gate_x.v
 	@iverilog -g2012 -o $(GATE_BUILD)/$(GATE_STAGE)/$*/gate_x.vvp -s tb_gate_x \

@@ -44,6 +44,9 @@ def main():
     parser.add_argument("--check-cycles", type=int, default=32)
     parser.add_argument("--control", nargs="*", default=[],
                         help="control bits inside struct ports, as NAME[BIT] or NAME[HIGH:LOW]")
+    parser.add_argument("--payload", nargs="*", default=[],
+                        help="one-bit data outputs known only with their write or valid flag, "
+                             "as NAME=FLAG")
     parser.add_argument("netlist")
     args = parser.parse_args()
 
@@ -63,6 +66,11 @@ def main():
         match = PAYLOAD.match(name)
         if match and f"{match.group(1)}{match.group(2)}valid" in names:
             qualifier[name] = f"{match.group(1)}{match.group(2)}valid"
+    for spec in args.payload:
+        name, _, flag = spec.partition("=")
+        if name not in names or flag not in names or widths[flag] != 1:
+            sys.exit(f"{args.netlist}: payload {spec} does not name two outputs of {args.module}")
+        qualifier[name] = flag
     control = [(w, n, net[n]) for w, n in outputs if (w == 1 or CONTROL.search(n)) and n not in qualifier]
     payload = [(w, n) for w, n in outputs if n in qualifier]
     data = [(w, n) for w, n in outputs
