@@ -777,7 +777,7 @@ After route, ``syn/pnr_report.tcl`` extracts the wires with OpenRCX, counts the 
 
 Before the RAM-less layouts, ``jdb_reorder`` and ``jdb_fft_inbuf`` were run twice with their macros and passed global route with no overflow and no setup or hold violation on wire estimates (+308.3 and +848.9 ps setup at WC). Both times the router of ``jdb_reorder`` grew by 0.4 to 0.6 GB a minute in its first pass and was stopped at 9.9 and 10.2 GB, at 10% and 20% of the pass, with 0 violations so far. A rerun of the detailed route alone without the maze log grew the same way (3.76 GB at 10% and 9.73 GB at 20%), so the log is not the cause. Why the router's memory grows like this has not been found. The shell of ``jdb_resampler``, which has no macro, grew the same way (9.7 GB at 30% of its first pass, 1,157 violations), and was stopped.
 
-The runs of the present queue (``make pnr`` one layout at a time at ``PNR_CORES=2``, three to four side by side beside other work) are below, every run of each layout in order. The RTL of the units that the path search, the wrapping delay, the acquisition fixes and the reset of the arithmetic valid chains changed was laid out at cdbba2c. Every other layout ran on e179579, and its synthesized logic is the same in the final RTL, whose changes to those units are in assertions only. A run stopped by the memory guard, which ends the largest detailed route when the machine's available memory falls below 1.5 GB, is no attempt at the layout. The hold margin is that of the configuration at the time of the run. The last seven rows are of the release queue, which ran from the commit given with each row, three layouts side by side beside the whole-design synthesis, the unit netlists of ``make gate-units-dv`` and a CI run. Of the units those rows name, only ``jdb_loop`` changed its logic after 3129996, with the alignment fix of the design review's R45 and a reset on its scan index. The commits after a37ee4c change names, comments, register layouts as structs and assertions, and an equivalence check of each changed control and map module against its earlier source passed.
+The runs of the present queue (``make pnr`` one layout at a time at ``PNR_CORES=2``, three to four side by side beside other work) are below, every run of each layout in order. The RTL of the units that the path search, the wrapping delay, the acquisition fixes and the reset of the arithmetic valid chains changed was laid out at cdbba2c. Every other layout ran on e179579, and its synthesized logic is the same in the final RTL, whose changes to those units are in assertions only. A run stopped by the memory guard, which ends the largest detailed route when the machine's available memory falls below 1.5 GB, is no attempt at the layout. The hold margin is that of the configuration at the time of the run. The last twelve rows are of the release queue, which ran from the commit given with each row, three layouts side by side beside the whole-design synthesis, the unit netlists of ``make gate-units-dv`` and a CI run. Of the units those rows name, only ``jdb_loop`` changed its logic after 3129996, with the alignment fix of the design review's R45 and a reset on its scan index. The commits after a37ee4c change names, comments, register layouts as structs and assertions, and an equivalence check of each changed control and map module against its earlier source passed.
 
 .. list-table:: Layouts of this tree (``make pnr``, slack in ps)
    :header-rows: 1
@@ -1167,6 +1167,61 @@ The runs of the present queue (``make pnr`` one layout at a time at ``PNR_CORES=
      - -
      - 33.0
      - stopped by the memory guard in detailed route, no attempt
+   * - ``jdb_fft_sched``
+     - 1, 40 ps, fb9f367
+     - 1,627
+     - 0
+     - 0
+     - +784.0
+     - +99.6
+     - +1,010.4
+     - +29.8
+     - 11.3
+     - pass
+   * - ``jdb_map_expand``
+     - 1, 40 ps, fb9f367
+     - 1,513
+     - 0
+     - 0
+     - +49.6
+     - +78.1
+     - +659.5
+     - +30.7
+     - 12.6
+     - pass
+   * - ``jdb_window``
+     - 1, 40 ps, fb9f367
+     - 2,740
+     - 0
+     - 0
+     - +993.8
+     - +102.3
+     - +1,311.4
+     - +28.2
+     - 17.6
+     - pass
+   * - ``jdb_fft_tagq``
+     - 1, 40 ps, 0b1866b
+     - 1,781
+     - 0
+     - 0
+     - +993.2
+     - +104.1
+     - +1,114.6
+     - +29.2
+     - 12.7
+     - pass
+   * - ``jdb_map_stream``
+     - 1, 40 ps, 0b1866b
+     - 2,176
+     - 0
+     - 0
+     - +784.2
+     - +80.9
+     - +975.5
+     - +30.8
+     - 16.8
+     - pass
 
 The first two runs of ``jdb_reorder_logic`` stopped in detailed placement, with the 859 hold buffers of its RAM ports at 45% utilization (the second run kept the first run's floorplan), and the first run of ``jdb_fft_inbuf_logic`` had no clock tree (shell clock pins, above). ``jdb_regs`` (87 minutes) and ``jdb_half_phase`` missed hold at BC with the 20 ps margin, and ``jdb_half_phase`` passed at 40 ps. ``jdb_acq_report`` and ``jdb_derotator`` were stopped by the memory guard at 5.3 GB each, in their first pass of detailed route. In the release queue the memory guard stopped five detailed routes (``jdb_regs`` after 98 minutes, ``jdb_loop``, ``jdb_align_solve``, and both window engines), each time while the whole-design synthesis, the unit netlists or the hierarchical Verilator build of ``make gate-units-dv`` held 10 to 18 GB, so none of them counts as an attempt. The routed netlists were checked from X as they finished (`Gate-level checks`_). Every layout of the plan not in the table has not been run on this tree (the README's layout table).
 
@@ -1391,6 +1446,10 @@ The routed netlists of e179579 are those of the layouts that have reached detail
 
 The whole netlist of the small build of e179579 (``1_2_yosys.v`` of ``make synth``, 725,011 cells, 70,662 flops and 58 macros) leaves reset with every control output known, but it has not run in a top-level test. Two runs of ``make gate-top-dv`` on it held a steady 6.8 GB during verilation, well below what the shared machine could give it, and had written no C++ when they ended. The first was stopped by hand after 22 minutes to free the memory for ``make gate-top-x``, and the second was ended by a signal from outside the target after 21 minutes. An attempt before them was stopped by a memory guard after 76 s, when the machine's available memory fell to 1.1 GB beside the floorplan of ``make synth``. The same target on the 770276d netlist stopped after 19 and 30 minutes at 7.2 GB. For scale, the netlist of ``jdb_halfband`` alone (about 52,000 cells) verilates with the same flags in 143 s at 1.1 GB, and ``--flatten`` gives the same figures. So the flat build is limited by time here, not by memory, and we do not know how long its verilation and C++ compile would take. The RTL build of e179579 passes ``e2e_4k_cp192`` with 448,320 beats and digest 183bf8cd7f8639b1, which a finished gate build must match.
 
+The whole small-build netlist of 3129996 (792,450 cells) also leaves reset with every control output known: ``make gate-top-x`` checked its 9 control outputs over 33 cycles and passed, in 1,572 s of Icarus build and run.
+
+Of the routed netlists of the release queue, those of ``jdb_chan_ctrl``, ``jdb_align_trust``, ``jdb_fft_sched``, ``jdb_window`` and ``jdb_fft_tagq`` pass ``make gate-x GATE_STAGE=route``. ``jdb_map_expand`` failed at first on ``o_excl_bit``, a one-bit output that the check counted as control. It is the data of a write into the map's exclusion memory, so it is now checked only while ``o_excl_wr`` is asserted (``GATE_X_PAYLOAD_jdb_map_expand``), and the netlist then passes. ``jdb_map_stream`` fails on ``o_cp_bank`` and ``o_word_bank``, which stay unknown at every cycle after reset (Known issues).
+
 ``make gate-units-dv`` at first failed to build on e179579, because it synthesized each unit with the layout plan's cut-outs, so the netlists of ``jdb_align``, ``jdb_chest`` and the other split units lacked their submodules and had the cut-out pins as ports. It now synthesizes every unit whole. The first pass over all 20 units took 37 minutes, and the 7 split units were then synthesized again whole (``jdb_fft`` alone in 17 minutes). ``jdb_chest`` and ``jdb_align`` were stopped after about 15 minutes of synthesis to leave the machine to the layouts, so the top-level test with all 20 netlists has not been run on e179579.
 
 On 3129996 (the RTL before the reading for release, with the same beat digest as the release tree, 448,320 beats and 07abf9a963297686) all 20 unit netlists were synthesized whole in about 2 hours, two at a time beside the layouts and the whole-design synthesis. The hierarchical Verilator build of ``make gate-units-dv`` then ran for 21 minutes and was stopped with 4 of its 20 blocks verilated: the top level took about 9 minutes and 7.6 GB, and every block, even the 761 cells of ``jdb_chan_ctrl``, took 2 to 4 minutes and about 5 GB, because each block's Verilator run reads every netlist of the file list. Two blocks at a time held 18 GB and made the memory guard stop two layouts, and the build and the gate-level run of ``e2e_4k_cp192`` would not have finished within the session, so the top-level test with all 20 netlists has still not run. Giving each block only its own netlist is the next step.
@@ -1413,9 +1472,10 @@ Targets not met:
 
 * Timing error at the FFT input over a whole run with two instant 20 ppm clock steps: 0.0250 sample rms in ``clock_step_8k`` and 0.0246 in ``clock_step_8k_run`` against 0.02 (``make dv-long``). The windows of the few symbols before each correction lands carry it (peaks of 0.37 sample), and from the fifth symbol after each step the runs meet the target.
 * Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq``), 23 miss: 19 searches take more than 5 symbols (at most 6.81), 2 boundaries are 6 and 7 samples too late against the test's bounds, 1 angle error is 437 of 2^16, and 1 search finds nothing. With the transmitter's cyclic suffix, 7 of the 300 sweep cases of ``make test-frontend`` and 110 of the 3,000 of ``make sweep-acq`` miss (47 and 476 with the previous suffix correction): 78 searches take more than 5 symbols (at most 6.80), 31 boundaries are 5 to 21 samples late, 10 are early beyond their bound (9 by 1 to 7 samples, one with a wrong prefix) and 4 searches find nothing. The boundary errors lie between -94 and +21 samples, the early side mostly the lead (Acquisition page, suffix results).
-* Layout (`Layout`_). Of the 60 layouts of the plan and the six RAM-less ones, 17 have routed and passed on this tree with the final RTL's logic (``jdb_acq_run`` passed before a reset was added to it), and ``jdb_regs`` missed hold by 2.3 ps at BC with the 20 ps margin of its run. Its run at 40 ps, ``jdb_loop`` and three parts of ``jdb_align`` were stopped by the memory guard while other long jobs shared the machine, which is no attempt. The units with ``fakeram7_2048x39`` macros have no routed result with their macros after two attempts at ``jdb_reorder`` (the detailed router passed 10 GB at a fifth of its first pass both times); their logic without the RAM wrappers routes (``jdb_reorder_logic``, ``jdb_fft_inbuf_logic``, ``jdb_fft_stage0_logic``, ``jdb_fft_stage_1_logic`` to ``jdb_fft_stage_3_logic``). The shell of ``jdb_resampler`` was stopped at 9.7 GB in its first detailed-route pass. The other layouts, among them every unit the path search and the loop changes touched except ``jdb_align_trust``, have not routed on this tree, and ``jdb_halfband`` (51,949 cells) and ``jdb_chest_smooth`` (about 94,800) are over the size of a layout here. The whole design has not been placed.
+* Layout (`Layout`_). Of the 60 layouts of the plan and the six RAM-less ones, 22 have routed and passed on this tree with the final RTL's logic (``jdb_acq_run`` passed before a reset was added to it), and ``jdb_regs`` missed hold by 2.3 ps at BC with the 20 ps margin of its run. Its run at 40 ps, ``jdb_loop`` and three parts of ``jdb_align`` were stopped by the memory guard while other long jobs shared the machine, which is no attempt. The units with ``fakeram7_2048x39`` macros have no routed result with their macros after two attempts at ``jdb_reorder`` (the detailed router passed 10 GB at a fifth of its first pass both times); their logic without the RAM wrappers routes (``jdb_reorder_logic``, ``jdb_fft_inbuf_logic``, ``jdb_fft_stage0_logic``, ``jdb_fft_stage_1_logic`` to ``jdb_fft_stage_3_logic``). The shell of ``jdb_resampler`` was stopped at 9.7 GB in its first detailed-route pass. The other layouts, among them every unit the path search and the loop changes touched except ``jdb_align_trust``, have not routed on this tree, and the routed netlist of ``jdb_map_stream`` fails ``make gate-x`` (below), and ``jdb_halfband`` (51,949 cells) and ``jdb_chest_smooth`` (about 94,800) are over the size of a layout here. The whole design has not been placed.
 * ``make synth`` has run for the small build only: on e179579 (725,011 cells, 70,662 flops, 58 macros, +269.5 ps), on cdbba2c (790,145 cells, 77,980 flops, 58 macros, +237.8 ps worst setup slack at WC without wires, 72 minutes of Yosys) and on 3129996, before the reading of the RTL for release (792,450 cells, 77,980 flops, 58 macros, +273.0 ps, 157 minutes of Yosys on a heavily loaded machine). The large build of the last run was stopped in ABC after 2.5 hours at 8.6 GB to leave memory to the layouts, so the large build has not been synthesized on the final RTL, and the release tree itself, whose logic differs from 3129996 in ``jdb_loop``, ``jdb_chest_update``, ``jdb_acq_run`` and ``jdb_lock_sp``, has not been synthesized whole.
-* The netlist of the whole small build of e179579 has passed the X check (``make gate-top-x``) but no top-level test (`Gate-level checks`_). Its flat Verilator build was still verilating after 21 and 22 minutes when it was ended, and the hierarchical build of ``make gate-units-dv`` on 3129996, with all 20 unit netlists, was stopped after 4 of its 20 blocks, each of which read every netlist (`Gate-level checks`_).
+* The netlists of the whole small build of e179579 and of 3129996 have passed the X check (``make gate-top-x``) but no top-level test (`Gate-level checks`_). Its flat Verilator build was still verilating after 21 and 22 minutes when it was ended, and the hierarchical build of ``make gate-units-dv`` on 3129996, with all 20 unit netlists, was stopped after 4 of its 20 blocks, each of which read every netlist (`Gate-level checks`_).
+* The pass-2 bank register of ``jdb_map_stream`` (``bank_r``) is loaded at every pass-2 start and not reset, so ``o_cp_bank`` and ``o_word_bank`` stay unknown after reset until the first pass, and ``make gate-x GATE_STAGE=route`` fails on them in its routed netlist. Nothing reads the banks before that start, but the register steers the bank selects and should be reset like other control state.
 * A full CI run on two cores takes well over the 10-minute aim of the first CI steps and over the half hour set once coverage, proofs and mutants joined: 5,407 s on a loaded machine, and 2,572 s for the test step alone on two cores of their own (`CI time`_). It stays inside the 120-minute limit.
 * The branch and line figures count Verilator's points only. Expressions inside an arm (the terms of a condition) are not measured, and the arms of an ``if`` that end in ``return`` inside a function cannot be measured with Verilator 5.052 (`Coverage`_).
 
