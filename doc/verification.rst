@@ -777,7 +777,7 @@ After route, ``syn/pnr_report.tcl`` extracts the wires with OpenRCX, counts the 
 
 Before the RAM-less layouts, ``jdb_reorder`` and ``jdb_fft_inbuf`` were run twice with their macros and passed global route with no overflow and no setup or hold violation on wire estimates (+308.3 and +848.9 ps setup at WC). Both times the router of ``jdb_reorder`` grew by 0.4 to 0.6 GB a minute in its first pass and was stopped at 9.9 and 10.2 GB, at 10% and 20% of the pass, with 0 violations so far. A rerun of the detailed route alone without the maze log grew the same way (3.76 GB at 10% and 9.73 GB at 20%), so the log is not the cause. Why the router's memory grows like this has not been found. The shell of ``jdb_resampler``, which has no macro, grew the same way (9.7 GB at 30% of its first pass, 1,157 violations), and was stopped.
 
-The runs of the present queue (``make pnr`` one layout at a time at ``PNR_CORES=2``, three to four side by side beside other work) are below, every run of each layout in order. The RTL of the units that the path search, the wrapping delay, the acquisition fixes and the reset of the arithmetic valid chains changed was laid out at cdbba2c. Every other layout ran on e179579, and its synthesized logic is the same in the final RTL, whose changes to those units are in assertions only. A run stopped by the memory guard, which ends the largest detailed route when the machine's available memory falls below 1.5 GB, is no attempt at the layout. The hold margin is that of the configuration at the time of the run. The last twelve rows are of the release queue, which ran from the commit given with each row, three layouts side by side beside the whole-design synthesis, the unit netlists of ``make gate-units-dv`` and a CI run. Of the units those rows name, only ``jdb_loop`` changed its logic after 3129996, with the alignment fix of the design review's R45 and a reset on its scan index. The commits after a37ee4c change names, comments, register layouts as structs and assertions, and an equivalence check of each changed control and map module against its earlier source passed.
+The runs of the present queue (``make pnr`` one layout at a time at ``PNR_CORES=2``, three to four side by side beside other work) are below, every run of each layout in order. The RTL of the units that the path search, the wrapping delay, the acquisition fixes and the reset of the arithmetic valid chains changed was laid out at cdbba2c. Every other layout ran on e179579, and its synthesized logic is the same in the final RTL, whose changes to those units are in assertions only. A run stopped by the memory guard, which ends the largest detailed route when the machine's available memory falls below 1.5 GB, is no attempt at the layout. The hold margin is that of the configuration at the time of the run. The last thirteen rows are of the release queue, which ran from the commit given with each row, three layouts side by side beside the whole-design synthesis, the unit netlists of ``make gate-units-dv`` and a CI run. Of the units those rows name, only ``jdb_loop`` changed its logic after 3129996, with the alignment fix of the design review's R45 and a reset on its scan index. The commits after a37ee4c change names, comments, register layouts as structs and assertions, and an equivalence check of each changed control and map module against its earlier source passed.
 
 .. list-table:: Layouts of this tree (``make pnr``, slack in ps)
    :header-rows: 1
@@ -1222,6 +1222,17 @@ The runs of the present queue (``make pnr`` one layout at a time at ``PNR_CORES=
      - +30.8
      - 16.8
      - pass
+   * - ``jdb_map_phase``
+     - 1, 40 ps, 3c22969
+     - 1,974
+     - 0
+     - 0
+     - +758.7
+     - +104.3
+     - +1,194.2
+     - -38.4
+     - 16.1
+     - FAIL: negative hold BC slack
 
 The first two runs of ``jdb_reorder_logic`` stopped in detailed placement, with the 859 hold buffers of its RAM ports at 45% utilization (the second run kept the first run's floorplan), and the first run of ``jdb_fft_inbuf_logic`` had no clock tree (shell clock pins, above). ``jdb_regs`` (87 minutes) and ``jdb_half_phase`` missed hold at BC with the 20 ps margin, and ``jdb_half_phase`` passed at 40 ps. ``jdb_acq_report`` and ``jdb_derotator`` were stopped by the memory guard at 5.3 GB each, in their first pass of detailed route. In the release queue the memory guard stopped five detailed routes (``jdb_regs`` after 98 minutes, ``jdb_loop``, ``jdb_align_solve``, and both window engines), each time while the whole-design synthesis, the unit netlists or the hierarchical Verilator build of ``make gate-units-dv`` held 10 to 18 GB, so none of them counts as an attempt. The routed netlists were checked from X as they finished (`Gate-level checks`_). Every layout of the plan not in the table has not been run on this tree (the README's layout table).
 
@@ -1472,7 +1483,7 @@ Targets not met:
 
 * Timing error at the FFT input over a whole run with two instant 20 ppm clock steps: 0.0250 sample rms in ``clock_step_8k`` and 0.0246 in ``clock_step_8k_run`` against 0.02 (``make dv-long``). The windows of the few symbols before each correction lands carry it (peaks of 0.37 sample), and from the fifth symbol after each step the runs meet the target.
 * Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq``), 23 miss: 19 searches take more than 5 symbols (at most 6.81), 2 boundaries are 6 and 7 samples too late against the test's bounds, 1 angle error is 437 of 2^16, and 1 search finds nothing. With the transmitter's cyclic suffix, 7 of the 300 sweep cases of ``make test-frontend`` and 110 of the 3,000 of ``make sweep-acq`` miss (47 and 476 with the previous suffix correction): 78 searches take more than 5 symbols (at most 6.80), 31 boundaries are 5 to 21 samples late, 10 are early beyond their bound (9 by 1 to 7 samples, one with a wrong prefix) and 4 searches find nothing. The boundary errors lie between -94 and +21 samples, the early side mostly the lead (Acquisition page, suffix results).
-* Layout (`Layout`_). Of the 60 layouts of the plan and the six RAM-less ones, 22 have routed and passed on this tree with the final RTL's logic (``jdb_acq_run`` passed before a reset was added to it), and ``jdb_regs`` missed hold by 2.3 ps at BC with the 20 ps margin of its run. Its run at 40 ps, ``jdb_loop`` and three parts of ``jdb_align`` were stopped by the memory guard while other long jobs shared the machine, which is no attempt. The units with ``fakeram7_2048x39`` macros have no routed result with their macros after two attempts at ``jdb_reorder`` (the detailed router passed 10 GB at a fifth of its first pass both times); their logic without the RAM wrappers routes (``jdb_reorder_logic``, ``jdb_fft_inbuf_logic``, ``jdb_fft_stage0_logic``, ``jdb_fft_stage_1_logic`` to ``jdb_fft_stage_3_logic``). The shell of ``jdb_resampler`` was stopped at 9.7 GB in its first detailed-route pass. The other layouts, among them every unit the path search and the loop changes touched except ``jdb_align_trust``, have not routed on this tree, and the routed netlist of ``jdb_map_stream`` fails ``make gate-x`` (below), and ``jdb_halfband`` (51,949 cells) and ``jdb_chest_smooth`` (about 94,800) are over the size of a layout here. The whole design has not been placed.
+* Layout (`Layout`_). Of the 60 layouts of the plan and the six RAM-less ones, 22 have routed and passed on this tree with the final RTL's logic (``jdb_acq_run`` passed before a reset was added to it), ``jdb_map_phase`` missed hold at BC by 38.4 ps in its first run, and ``jdb_regs`` missed hold by 2.3 ps at BC with the 20 ps margin of its run. Its run at 40 ps, ``jdb_loop`` and three parts of ``jdb_align`` were stopped by the memory guard while other long jobs shared the machine, which is no attempt. The units with ``fakeram7_2048x39`` macros have no routed result with their macros after two attempts at ``jdb_reorder`` (the detailed router passed 10 GB at a fifth of its first pass both times); their logic without the RAM wrappers routes (``jdb_reorder_logic``, ``jdb_fft_inbuf_logic``, ``jdb_fft_stage0_logic``, ``jdb_fft_stage_1_logic`` to ``jdb_fft_stage_3_logic``). The shell of ``jdb_resampler`` was stopped at 9.7 GB in its first detailed-route pass. The other layouts, among them every unit the path search and the loop changes touched except ``jdb_align_trust``, have not routed on this tree, and the routed netlist of ``jdb_map_stream`` fails ``make gate-x`` (below), and ``jdb_halfband`` (51,949 cells) and ``jdb_chest_smooth`` (about 94,800) are over the size of a layout here. The whole design has not been placed.
 * ``make synth`` has run for the small build only: on e179579 (725,011 cells, 70,662 flops, 58 macros, +269.5 ps), on cdbba2c (790,145 cells, 77,980 flops, 58 macros, +237.8 ps worst setup slack at WC without wires, 72 minutes of Yosys) and on 3129996, before the reading of the RTL for release (792,450 cells, 77,980 flops, 58 macros, +273.0 ps, 157 minutes of Yosys on a heavily loaded machine). The large build of the last run was stopped in ABC after 2.5 hours at 8.6 GB to leave memory to the layouts, so the large build has not been synthesized on the final RTL, and the release tree itself, whose logic differs from 3129996 in ``jdb_loop``, ``jdb_chest_update``, ``jdb_acq_run`` and ``jdb_lock_sp``, has not been synthesized whole.
 * The netlists of the whole small build of e179579 and of 3129996 have passed the X check (``make gate-top-x``) but no top-level test (`Gate-level checks`_). Its flat Verilator build was still verilating after 21 and 22 minutes when it was ended, and the hierarchical build of ``make gate-units-dv`` on 3129996, with all 20 unit netlists, was stopped after 4 of its 20 blocks, each of which read every netlist (`Gate-level checks`_).
 * The reading of the RTL for release left a few registers without reset that hold a value for control logic but are written before any read under a flag that is reset: ``settle_r``, ``snap_idx_r`` and the segment pointers of ``jdb_acq_refine``, the cut marks of ``jdb_acq_run``, ``pend_chan_r`` and ``feed_chan_r`` of ``jdb_fft_sched``, the window's start, boundary and period, the bank registers of ``jdb_reorder``, ``last_word_r`` and ``restart_r`` of ``jdb_chest`` and the edge and epoch registers of ``jdb_align``. Resetting them would change logic without a fault seen. Port widths that follow the ``[31:0]`` and ``[8:0]`` fields of ``jdb_pkg`` are still literal in several ports.

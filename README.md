@@ -163,7 +163,7 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | `jdb_fft_sched` | 686 | whole | routed, pass |
 | `jdb_fft` | 90,163 | by parts: `jdb_fft_stage0`, `jdb_fft_stage` with `STAGE` 1 to 12 (1,144 to 1,308 each, with delay lines of 39 to 2,496), `jdb_fft_twiddle` with `LOG2_SIZE` 13, 12, 10, 8, 6 and 4 (9,819 to 15,023), `jdb_fft_tagq` (1,078), and the shell (414) | `jdb_fft_stage0` to `jdb_fft_stage_3` without their delay lines, and `jdb_fft_stage_4` to `jdb_fft_stage_9` and `jdb_fft_tagq` routed, pass; the rest queued |
 | `jdb_reorder` | 1,555 | whole | without its RAM wrapper (`jdb_reorder_logic`) routed, pass; with its macros not routed, router memory (known issue) |
-| `jdb_map` | 42,939 | by parts: `jdb_map_stream` (1,578), `jdb_map_phase` (1,582), `jdb_map_expand` (1,027) and the shell (40,733) | `jdb_map_stream` and `jdb_map_expand` routed, pass (the routed `jdb_map_stream` fails `make gate-x`, known issue); the rest queued |
+| `jdb_map` | 42,939 | by parts: `jdb_map_stream` (1,578), `jdb_map_phase` (1,582), `jdb_map_expand` (1,027) and the shell (40,733) | `jdb_map_stream` and `jdb_map_expand` routed, pass (the routed `jdb_map_stream` fails `make gate-x`, known issue); `jdb_map_phase` missed hold at BC by 38.4 ps in its first run; the rest queued |
 | `jdb_cp_track` | 54,919 | by parts: `jdb_cmult` with `OUT_W` 32 and `SHIFT` 4 (10,956), `jdb_cordic_vec` (about 15,700), `jdb_track_solve` with its multiplier and reciprocal (about 15,300), and the shell (21,903) | queued |
 | `jdb_pilot_lock` | 19,722 | whole | passed in an earlier run on older RTL and constraints, queued |
 | `jdb_loop` | 33,584 | whole, with `APPLY_4K` 3, `APPLY_8K` 2, `ALIGN_4K` 4 and `ALIGN_8K` 2, its three submodules (`jdb_loop_align`, `jdb_loop_land`, `jdb_loop_pull`) inside | passed in an earlier run, RTL changed since; stopped by the memory guard in detailed route on this tree; queued |
