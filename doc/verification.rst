@@ -1459,7 +1459,7 @@ The whole netlist of the small build of e179579 (``1_2_yosys.v`` of ``make synth
 
 The whole small-build netlist of 3129996 (792,450 cells) also leaves reset with every control output known: ``make gate-top-x`` checked its 9 control outputs over 33 cycles and passed, in 1,572 s of Icarus build and run.
 
-Of the routed netlists of the release queue, those of ``jdb_chan_ctrl``, ``jdb_align_trust``, ``jdb_fft_sched``, ``jdb_window`` and ``jdb_fft_tagq`` pass ``make gate-x GATE_STAGE=route``. ``jdb_map_expand`` failed at first on ``o_excl_bit``, a one-bit output that the check counted as control. It is the data of a write into the map's exclusion memory, so it is now checked only while ``o_excl_wr`` is asserted (``GATE_X_PAYLOAD_jdb_map_expand``), and the netlist then passes. ``jdb_map_stream`` fails on ``o_cp_bank`` and ``o_word_bank``, which stay unknown at every cycle after reset (Known issues).
+Of the routed netlists of the release queue, those of ``jdb_chan_ctrl``, ``jdb_align_trust``, ``jdb_fft_sched``, ``jdb_window``, ``jdb_fft_tagq`` and ``jdb_map_phase`` pass ``make gate-x GATE_STAGE=route``. ``jdb_map_expand`` failed at first on ``o_excl_bit``, a one-bit output that the check counted as control. It is the data of a write into the map's exclusion memory, so it is now checked only while ``o_excl_wr`` is asserted (``GATE_X_PAYLOAD_jdb_map_expand``), and the netlist then passes. ``jdb_map_stream`` fails on ``o_cp_bank`` and ``o_word_bank``, which stay unknown at every cycle after reset (Known issues).
 
 ``make gate-units-dv`` at first failed to build on e179579, because it synthesized each unit with the layout plan's cut-outs, so the netlists of ``jdb_align``, ``jdb_chest`` and the other split units lacked their submodules and had the cut-out pins as ports. It now synthesizes every unit whole. The first pass over all 20 units took 37 minutes, and the 7 split units were then synthesized again whole (``jdb_fft`` alone in 17 minutes). ``jdb_chest`` and ``jdb_align`` were stopped after about 15 minutes of synthesis to leave the machine to the layouts, so the top-level test with all 20 netlists has not been run on e179579.
 
