@@ -82,8 +82,15 @@ module jdb_map_stream
   assign o_cp_ptr = i_p2_start ? '0 : cp_ptr_r + 1'b1;
 
   always_ff @(posedge i_clk) begin
-    if (i_p2_start) begin
+    if (!i_rst_n) begin
+      bank_r <= 1'b0;
+    end else if (i_p2_start) begin
       bank_r <= i_p2_tag.cfg_bank;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_p2_start) begin
       cp_poly_r <= start_cfg.cp_lfsr.poly;
       cp_mask_r <= start_cp_mask;
       sp_poly_r <= start_cfg.sp_lfsr.poly;

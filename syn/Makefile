@@ -65,7 +65,8 @@ pnr-%:
 	  && halo=$$(python3 $(ROOT)/syn/pnr_summary.py halo --config-halo "$(MACRO_HALO)" \
 	       $(UNIT_REPORTS)/synth_stat.txt) \
 	  && echo "pnr: $* core utilization $$utilization%, macro halo $$halo um" \
-	  && $(UNIT_FLOW) CORE_UTILIZATION=$$utilization MACRO_PLACE_HALO="$$halo" route >> $$log 2>&1; \
+	  && $(UNIT_FLOW) CORE_UTILIZATION=$$utilization MACRO_PLACE_HALO="$$halo" \
+	       $(if $(PNR_HOLD_MARGIN_$*),HOLD_SLACK_MARGIN=$(PNR_HOLD_MARGIN_$*)) route >> $$log 2>&1; \
 	  status=$$?; \
 	  if [ $$status -ne 0 ] || [ $(UNIT_RESULTS)/5_route.odb -nt $(UNIT_REPORTS)/pnr_start ]; then \
 	    echo "seconds $$(( $$(date +%s) - start ))" > $(UNIT_REPORTS)/pnr_time.txt; \

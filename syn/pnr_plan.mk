@@ -18,6 +18,12 @@ PNR_SHELL_jdb_channel = jdb_chan_ctrl jdb_halfband jdb_resampler jdb_derotator j
   jdb_window jdb_fft_inbuf jdb_reorder jdb_map jdb_cp_track jdb_pilot_lock jdb_loop \
   jdb_eq_derot jdb_chest jdb_align jdb_eq jdb_out
 
+# The pattern phase's residue outputs leave straight from flops, and the routed wires took
+# about 54 ps of the hold buffers that the resizer placed on them against global-route estimates
+# (-38.4 ps at BC in the first run with the 40 ps of config.mk), so this layout repairs
+# hold with a larger margin.
+PNR_HOLD_MARGIN_jdb_map_phase = 100
+
 PNR_SHELL_jdb_map = jdb_map_stream jdb_map_phase jdb_map_expand
 PNR_PARTS_jdb_map = jdb_map_stream jdb_map_phase jdb_map_expand jdb_map
 
