@@ -1,244 +1,291 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the architecture description. They worked concrete cases through it and reported the faults they could show. A second reading of the same plan later added the cases R16 to R21, and the changes made for synthesis, isolation and timing closure were read the same way (R22 to R26). The window alignment after lock and the changes around lock and re-enable were worked through the same way, partly by the tests that first showed the cases (R27 to R33). R34 is a case that the acquisition's sweep with the cyclic suffix showed. R35 and R36 came from the long clock-step runs and the reliability analysis. The path search over the whole prefix and the changes that came with it (wrapping delay, restart after a large landing) were read the same way before they were built, by a reviewer who had no part in them (R37 to R44). R45 and R46 were found in a reading of the whole RTL before release, each with a unit test that fails without its fix. Each row gives the failing case, its severity, the fix now in the design, and the test or run that covers it. A covering test named here that is still on the known-issues list in the verification plan does not yet show the fix working.
+The architecture was reviewed before design work by reviewers who had only the requirements and the architecture description. They worked concrete cases through it and reported the faults they could show. A second reading of the same plan later added the cases R16 to R21, and the changes made for synthesis, isolation and timing closure were read the same way (R22 to R26). The window alignment after lock and the changes around lock and re-enable were worked through the same way, partly by the tests that first showed the cases (R27 to R33). R34 is a case that the acquisition's sweep with the cyclic suffix showed. R35 and R36 came from the long clock-step runs and the reliability analysis. The path search over the whole prefix and the changes that came with it (wrapping delay, restart after a large landing) were read the same way before they were built, by a reviewer who had no part in them (R37 to R44). R45 and R46 were found in a reading of the whole RTL before release, each with a unit test that fails without its fix. Each row gives the failing case, its severity, the fix now in the design, the test or run that covers it, and that test's result. The results of ``make test`` come from its CI run on commit 74c5665, whose logic is that of this tree except that ``jdb_map_stream`` now resets its pass-2 bank register. The long runs and ``make sweep-acq`` are those recorded in the verification plan and on the design pages, all made before the reading for release and some earlier still, so each such result says which RTL it ran on. A covering test named here that is still on the known-issues list in the verification plan does not yet show the fix working.
 
 .. list-table::
    :header-rows: 1
-   :widths: 5 40 8 30 17
+   :widths: 4 31 7 26 15 17
 
    * - Row
      - Failing case
      - Severity
      - Fix
      - Covered by
+     - Result
    * - R1
      - Spacing 128, shift 1. The window numbers symbols from its own count, so unless acquisition starts on a pattern boundary every expected scattered pilot is a data cell, and the estimator divides data by pilot references.
      - Serious
      - After lock, pass 2 sums energy per residue class modulo the spacing, takes the boosted class, confirms its shift on the next symbol and sets the map's pattern phase.
      - ``sp_phase_random`` (several seeds)
+     - passes (``make test``)
    * - R2
      - Carrier offset +0.49 subcarrier wraps to an integer offset of +1. Symbols already in flight still read +1 and each asks for another correction, so the offset oscillates.
      - Serious
      - The NCO generation travels in the frame tag. Pilot lock applies one correction per generation and reads older symbols with the correction subtracted.
      - ``int_offset_edge`` (±0.49 and ±0.5 subcarrier, correction counter read back)
+     - passes (``make test``)
    * - R3
      - A commit applies at symbol S while S-1 and S-2 are still in the FFT or a symbol bank. Firmware then rewrites the old bank, now the shadow, and S-2 leaves under a half-changed exclusion mask.
      - Serious
      - Per-bank in-flight counts. The commit stays pending and the shadow refuses writes until the old bank's count is zero.
      - ``commit_shadow_busy``
+     - passes (``make test``)
    * - R4
      - A commit inserts a continuous pilot low in the list, and the tracker compares every later pilot with another subcarrier's channel. A change of CP LFSR does the same.
      - Serious
      - Pilot references are read from the estimator store at the pilot's own subcarrier. List entries carry reference bits expanded by the map. Entries without a valid estimate get zero weight.
      - ``commit_cp_list_locked``
+     - passes (``make test``)
    * - R5
      - Loss of lock and relock within a pattern period, power-up with random RAM, a symbol-number wrap or a long output stall leave entries that look young but were measured against another reference.
      - Serious
      - A valid bit per entry. The store is swept on reset, loss of lock and mode change, and pass 2 invalidates aged entries as it passes.
      - ``relock_after_fade``, ``reset_under_traffic``, unit test ``test-chest``
+     - all three pass (``make test``)
    * - R6
      - A CW interferer 25 dB above data, four bins from a continuous pilot inside an exclusion band, wins the trial at +4.
      - Serious
      - Continuous pilots with any excluded subcarrier within ±8 are left out of every trial.
      - ``interferer_beside_cp``
+     - passes (``make test``)
    * - R7
      - An input underrun after cut-through start lets the FFT overtake the writer. The padded frame keeps a matching tag and pass 1 kicks both loops with a smeared spectrum.
      - Serious
      - Cut flag in the frame tag. The bank is freed without passes, the loops skip the symbol and the drop is counted.
      - ``input_gap_cut``
+     - passes (``make test``)
    * - R8
      - 8K, 1,024 prefix, clock offset stepping from +10 to -10 ppm. Drift changes by 0.184 sample per symbol and a fit against the state at lock passes its one-sample range.
      - Serious
      - Incremental detector against the prediction from the previous symbol, with unwrapped accumulators.
      - ``clock_step_8k`` (long run, ``make dv-long``)
+     - passes in ``make dv-long`` before the path search
    * - R9
      - 8K with echoes to 950 samples and one exclusion band. Held or mirrored edge values cost 1.8e-6 to 8.6e-6 of signal power against a total allowance of 3.86e-6.
      - Serious
      - One-sided coefficient sets chosen by distance from the edge, exact for delays up to the prefix, as banked tables.
      - ``e2e_4k_cp192`` (MER), ``mer_8k`` (long run, ``make dv-long``)
+     - ``e2e_4k_cp192`` passes (``make test``), ``mer_8k`` passes in ``make dv-long`` before the reading for release
    * - R10
      - Writing bin k at address k outputs the upper half of the band first.
      - Minor
      - Subcarrier k is FFT bin (k + N/2) mod N.
      - ``e2e_4k_cp192`` (order check against the model)
+     - passes (``make test``)
    * - R11
      - A commit pending across the search, or across a symbol-number wrap.
      - Minor
      - Modular comparison within half the range, a cancel bit, and a commit pending during search applies at the first windowed symbol with the late flag.
      - ``commit_rules``
+     - passes (``make test``)
    * - R12
      - Many channel resets within one FFT latency could bring a stale frame's epoch back.
      - Minor
      - A channel reset marks that channel's tag-FIFO entries for discard.
      - ``reset_burst_isolation``
+     - passes (``make test``)
    * - R13
      - The acquisition budget was optimistic. The worst case, 4K beside 8K with an integer offset of ±1, is about P + 15.4 symbols.
      - Minor
      - Corrected budget with bounded search and confirmation counts.
      - ``e2e_4k_cp192`` (acquisition time reported and checked)
+     - passes (``make test``)
    * - R14
      - A 2,000-symbol run at 8K with the 1,024 prefix is 37 million cycles, too long for every landing.
      - Minor
      - Short top-level tests in CI with small invented pilot periods, long runs under their own target.
      - Cycle counts printed by every top-level test
+     - no test (the counts appear in the log of every CI test)
    * - R15
      - Acquisition memory was understated.
      - Minor
      - Corrected to about 280 kbit per channel with 24-bit samples.
      - Memory table of the Design description
+     - no test
    * - R16
      - A 4K channel loses lock at symbol 500 while 501 and 502 are still in flight. The sweep ends before 502 reaches pass 2, which writes its pilots back as valid, and the channel relocks three samples away with stale entries in the store.
      - Serious
      - Loss of lock bumps the epoch, so every frame in flight is freed as stale without passes. The sweep waits until the running pass ends.
      - ``relock_after_fade``
+     - passes (``make test``)
    * - R17
      - W = 8 with subcarriers 1000 and 1006 excluded leaves a segment of five bins. The one-sided set for bin 1003 reads past bin 1005, into the excluded bin and the next segment.
      - Serious
      - Segments shorter than 2W + 1 bypass smoothing and use each bin's own time-averaged estimate. The minimum is given on the Channel estimator, equalizer and output page.
      - Unit test ``test-chest`` (five-bin segment), ``short_segment``
+     - both pass (``make test``)
    * - R18
      - The 2:1 rate change has no low-pass filter before it, so input at 108.8 MHz lands on the subcarrier at -96 MHz and white input noise doubles the in-band noise, about 3 dB of MER.
      - Serious
      - A half-band low-pass filter at 409.6 Msps ahead of the Farrow, passing ±96 MHz and stopping beyond ±108.8 MHz. Its residual folding has its own entry in the MER budget.
      - Unit test ``test-resampler`` (stopband check), ``e2e_4k_cp192`` (MER)
+     - both pass (``make test``)
    * - R19
      - A channel reset clears the in-flight counts while one of its frames is in the FFT. The frame is later discarded and counted down, so the count goes to -1 and the next commit never applies.
      - Serious
      - Frames discarded by a channel reset never count down. An assertion checks that a count never goes below zero.
      - ``commit_after_reset``
+     - passes (``make test``)
    * - R20
      - Firmware cancels a commit that has just applied while the old bank still has symbols in flight. The cancel ends the write refusal and the old bank is rewritten under pass 2 of symbol 99.
      - Serious
      - Cancel acts only before the commit applies. After that it is ignored, the status shows the commit applied, and the shadow stays locked until the old bank's count is zero.
      - ``cancel_after_apply``
+     - passes (``make test``)
    * - R21
      - A channel reset while the consumer holds TREADY low withdraws an offered beat, which the AXI4-Stream protocol forbids.
      - Serious
      - The final output register is outside the channel reset. It holds an offered beat until it is accepted and then presents nothing more. Only the global reset clears it.
      - ``reset_under_traffic`` (TREADY held low across the reset)
+     - passes (``make test``)
    * - R22
      - Channel 1 is reset while channel 0 is locked. Channel 0's frames now wait longer for the shared FFT, its pass-1 results come back a symbol later, and its loop corrections land on different symbols, so its output depends on the other channel.
      - Serious
      - Once locked, a correction computed from symbol s takes effect at the end of the window of symbol s + 3 (4K) or s + 2 (8K), counted in the channel's own samples, and each new update subtracts the corrections still in flight.
      - ``isolation_compare`` (channel 0 beats identical with channel 1 idle and disturbed)
+     - passes (``make test``)
    * - R23
      - Firmware cancels a pending commit in the cycle a window takes the shadow bank. The symbol carries the new bank, but the commit is withdrawn, so the shadow is unlocked and a table write reaches the bank the symbol uses.
      - Serious
      - A cancel in that cycle is too late. The commit applies at that window's symbol and the shadow stays locked.
      - Proof ``jdb_map_cancel`` (``make formal``)
+     - proof passes (``make test``)
    * - R24
      - Pilots measured just after lock, before the pulled-in resampler step lands, carry the clock-offset error into the time-averaged store, which takes several pattern periods to forget it.
      - Minor
      - Until the tracking gear, a pilot restarts every store entry written before the pulled step took effect.
      - ``reset_burst_isolation``, ``mer_budget``
+     - ``reset_burst_isolation`` passes (``make test``). ``mer_budget`` was within its allowance in ``make dv-long`` before the window alignment, with no later result
    * - R25
      - An interferer 20 dB above data inside an exclusion band saturates the FFT at the earlier schedules, and ingress in an exclusion band is often 20 to 30 dB above data.
      - Minor
      - Schedules halving seven stages carry a tone 25 dB above data with 5.1 dB (4K) and 1.9 dB (8K) of headroom.
      - ``e2e_4k_cp192`` (tone at 25 dB, no saturation counted)
+     - passes (``make test``)
    * - R26
      - A tone 25 dB above data sits in an exclusion band four subcarriers from a continuous pilot. The pilot carries leakage that rotates from symbol to symbol and enters the pass-1 fit with its full weight, so common phase and delay swing on every symbol.
      - Serious
      - A pass-1 read reports a pilot whose residual energy reaches an eighth of its power as invalid, so the fit gives it no weight.
      - ``interferer_beside_cp``
+     - passes (``make test``)
    * - R27
      - The acquisition places the boundary tens of samples off the backoff (about half the roll-off late under the transmitter's tapered cyclic suffix, less its lead), and the pass-1 fit measures delay only against the estimator store, whose frame the first store symbol fixes. Nothing after lock can see the error, so the windows stay off the backoff for the whole link.
      - Serious
      - The acquisition detects the suffix and moves its peak back. After lock a discriminator (``jdb_align``) measures where the strongest path of the channel estimate sits, and the loop moves the resampler by the difference in paced steps, so the window start in the channel's own count never moves.
      - ``timing_8k_2000``, ``window_probe_*`` (``make dv-long``), ``test-align``, ``loop_align_4k``, ``loop_align_8k``
+     - ``test-align``, ``loop_align_4k`` and ``loop_align_8k`` pass (``make test``). ``timing_8k_2000`` and ``window_probe_*`` pass in ``make dv-long`` before the reading for release
    * - R28
      - An alignment step lands on a window whose frame is then cut by an input gap. Its jump was attached to that symbol's pass-1 prediction, so the jump is lost and the next fit sees a delay change of several samples and fails the two-sample rule.
      - Serious
      - The loop records the jump of each step against the window start it lands on, so a cut frame loses none.
      - ``input_gap_cut``
+     - passes (``make test``)
    * - R29
      - TREADY held low for several symbols lets later windows pass before pass 1 of an earlier symbol runs, so the jump of that symbol could be lost before its prediction was formed.
      - Serious
      - The jump for a pass-1 symbol is taken from the kept steps by their target symbol, not from the newest one.
      - ``axis_backpressure``
+     - passes (``make test``)
    * - R30
      - A window error beyond the discriminator's pull-in (about ±95 samples in 8K, less in 4K with a backoff) makes it settle on a sidelobe with its ``ok`` flag set, so the alignment moves the windows further late into the next symbol.
      - Serious
      - The discriminator no longer sets ``ok`` on such a peak (R33). The acquisition's suffix correction keeps the first windows within a few samples in every case tested.
      - ``window_probe_*`` (within the pull-in only), ``far_8k`` and ``far_4k`` in ``test-align``
+     - ``far_8k`` and ``far_4k`` pass (``make test``), ``window_probe_*`` pass in ``make dv-long`` before the reading for release
    * - R31
      - ``ENABLE`` is cleared in TRACK and set again. Acquisition kept searching while disabled and moved the NCO, so the find at re-enable was measured on corrected samples and the new lock took a wrong resampler step.
      - Serious
      - A disabled channel holds its search idle and drops a find already on its way, so a re-enable starts from a clean search.
      - ``disable_and_relock``
+     - passes (``make test``)
    * - R32
      - A CP list entry below its predecessor is skipped by the type stream, but pass 1 still read it as a continuous pilot, a data cell, so every fit carried a wrong phase.
      - Serious
      - Every user of the CP list skips the same entries, by one rule in the specification.
      - ``cp_list_out_of_order``, ``test-tracking``
+     - both pass (``make test``)
    * - R33
      - The windows start beyond the discriminator's pull-in, next to an echo (the direct path 96 to 144 samples late, a -6 dB echo 120 samples behind it). The fine window settles on the echo with ``o_ok`` set, and the loop moves the windows onto it.
      - Serious
      - ``o_ok`` also requires the path under the fine window to hold at least half of the power of the estimates, which no sidelobe and no echo weaker than the direct path does. The windows then stay where the acquisition put them.
      - ``far_8k``, ``far_4k`` (``test-align``)
+     - both pass (``make test``)
    * - R34
      - The transmitter's tapered cyclic suffix at 35 dB with three echoes inside the prefix. The acquisition's suffix correction moved the newest-sample peak back by half the roll-off, but with a window of a quarter of the taper that peak comes earlier, so roll-offs above three quarters of the prefix came out up to 130 samples early. Below half the prefix its dip test failed against the echoes and the peak stayed up to 40 samples late, and a search whose peaks were corrected on one symbol and not on the next lost a symbol. 47 of the 300 sweep cases with the suffix missed in ``make test-frontend``.
      - Serious
      - The refine window spans the clean prefix and a quarter of the roll-off. A suffix is taken when the newest-sample peak trails the boundary-score peak by an eighth and the coherence peak (``|P|^2 - R Q``) by a sixteenth of the roll-off. The coherence peak (roll-off up to half the prefix) or the boundary-score peak is then moved back by half the overhang and a suffix lead, and without a suffix the later of the newest-sample and coherence peaks is taken. A stretched segment ends once its peaks show the suffix.
      - ``test-frontend`` (``acq_sfx_sweep_*``, ``acq_*_sfx``), ``make sweep-acq``
+     - known issue in both. ``test-frontend`` misses 6 of the 34 ``acq_*_sfx`` and 7 of the 300 ``acq_sfx_sweep_*`` cases (``make test``), and ``make sweep-acq`` missed 105 of 3,000 on 33c985f
    * - R35
      - An instant sample-clock step of 20 ppm at 8K with the 1,024 prefix. The tracking gear takes the new drift through its proportional and integral parts and a re-pull on the second fit after the step, so the windows drift by about 0.18 sample a symbol for four symbols before the correction lands (0.71 sample at worst).
      - Moderate
      - A fit whose drift exceeds 1/16 sample a symbol in the tracking gear moves the step at once and adds a phase step for the windows still to come before it lands, and the next fit adds the remainder. The specification gives what the receiver guarantees across such a step.
      - ``clock_step_8k``, ``clock_step_8k_coupled``, ``clock_step_8k_run`` (``make dv-long``)
+     - ``clock_step_8k`` passes, and ``clock_step_8k_coupled`` and ``clock_step_8k_run`` fail, known issue (the symbol after a step below the 20 dB floor, and in ``clock_step_8k_run`` the timing over the whole run), all in ``make dv-long`` before the path search
    * - R36
      - A channel's first residuals enter the estimator's noise average against the running mean of the estimates, so they carry up to twice the noise of one pilot estimate, and the reliability reads about 1 dB low until the average forgets them.
      - Minor
      - Each residual is scaled to the noise of one estimate before it is averaged, with the factor that the MER already used, and the average's step is rounded.
      - ``reliability_4k_45db``, ``reliability_4k_35db`` (``make dv-test``), ``reliability_8k_*`` (``make dv-long``)
+     - the 4K tests pass (``make test``), the 8K tests pass in ``make dv-long`` before the path search
    * - R37
      - The path search seeds the discriminator's d whenever its result is far from d and the discriminator has not converged. A start inside the pull-in with an echo that the search ranks close to the direct path, or a result left from before a relock, reseeds d while the fine window is still pulling in on the right path, and the two fight.
      - Serious
      - A seed needs a result from a search that started after the last seed, restart or new epoch, ε* at least 32 samples (one candidate spacing) from d, and either a settled fine window that fails the trust test or eight results in a row without a settled fine window (Tracking page, Seeding).
      - ``pullin_8k``, ``pullin_4k``, ``near_seed_4k``, ``wide_*``, ``gapless_*``, ``far_*`` (``test-align``, seeds per start counted), ``acq_set_far_4k``
+     - the ``test-align`` cases pass (``make test``). ``acq_set_far_4k`` is aligned but fails, known issue (first 8 symbols 1.4 dB short), in ``make dv-long`` before the reading for release
    * - R38
      - With the windows several hundred samples off, the pass-1 delay of the first fits exceeds the ±128 samples of its Q8.24 field, wraps, and the loop reads a wrong timing error.
      - Serious
      - The fitted delay, its change and the prediction are Q13.19 and wrap modulo 8,192 samples. The loop forms the timing error in 37 bits, where the landed alignment wraps the same way, and only then saturates it (Tracking page, Window alignment).
      - walk to ±700 samples in ``test-tracking``, ``tb_eq_derot`` (``test-common``), ``test-loop``
+     - all pass (``make test``)
    * - R39
      - A far start at a short prefix needs several L/16 steps, and the first of them lands only after the first-output cut-off of FILL. The output then starts with windows that are not yet on the backoff of the path.
      - Moderate
      - Not removed. A landing in FILL from beyond the margin restarts the estimator and its fill wait (R40), but the first-output limit still ends FILL, and the path search needs a full store, so the steps land in the last fill symbols or the first output symbols. The windows are on the backoff from one pattern period after the first output (Tracking page, Window alignment). The four far cases fail on the MER of their first pattern period and are on the known-issues list.
      - ``acq_set_far_8k``, ``acq_set_far_4k``, ``acq_set_ci_far_4k``, ``acq_set_far_8k_cluster`` (``make dv-long``, ``make dv-test``)
+     - all four fail, known issue (first 8 symbols 0.5 to 1.4 dB short), ``acq_set_ci_far_4k`` in ``make test`` and the others in ``make dv-long`` before the reading for release
    * - R40
      - The estimator restarted after every landed step of more than one sample, so a link whose windows needed a small correction inside the prefix lost a pattern period of output for nothing.
      - Moderate
      - A landing in FILL restarts the estimator only when the windows were further from the target than the backoff of the current bank (one sample at zero backoff) just before it.
      - ``loop_align_8k_inside``, ``loop_align_4k_inside``, ``loop_align_4k_beyond`` (``test-loop``), FILL wait cases of ``test-control``
+     - all pass (``make test``)
    * - R41
      - A narrow channel (24 MHz at the band centre) or a wide exclusion band: the search counted excluded subcarriers as missing, so no segment ever qualified and the search never gave a result.
      - Moderate
      - A run qualifies on its present points against its open (not excluded) ones, with at least 32 present points, and a result needs at least half of the open runs.
      - ``narrow_8k``, ``narrow_4k`` (``test-align``)
+     - both pass (``make test``)
    * - R42
      - After a channel reset or a relock, the search's last result stays valid and can seed d onto a path of the old link.
      - Moderate
      - The result, its scale and its found flag are cleared on restart, channel reset and the first beat of a new epoch, and a run in flight from the old epoch is dropped.
      - ``relock_8k``, ``relock_epoch_4k`` (``test-align``)
+     - both pass (``make test``)
    * - R43
      - A large window step also turns the symbols after it by c·S/N turn at a carrier offset of c subcarriers, which the loops do not predict, so the carrier loop takes it once as a phase error.
      - Minor
      - Not removed. Pass 2 takes the phase out of every symbol, and the effect on the frequency is written in the Tracking page (Window alignment).
      - ``acq_set_far_*`` (MER from one pattern period after the first output)
+     - within 0.3 dB of the ideal receiver from symbol 8 on, but each case fails on its first 8 symbols, known issue (``make dv-long`` before the reading for release)
    * - R44
      - Far paths at short prefixes take many symbols, because a step is at most L/16 (12 samples at the 192 prefix), so a path 200 samples off needs about 17 steps.
      - Minor
      - Not removed. The step limit comes from the landing time within the prefix gap (Tracking page, Window alignment).
      - ``acq_set_far_4k``, ``acq_set_ci_far_4k``
+     - both fail, known issue (windows aligned, first 8 symbols 1.4 dB short), ``acq_set_ci_far_4k`` in ``make test`` and ``acq_set_far_4k`` in ``make dv-long`` before the reading for release
    * - R45
      - A relock with the window symbols past 32,768. Symbol numbers run on through a relock, but the clear set the last alignment target to zero, so the first step after the relock was held back to target 1, which the windows do not reach until the 16-bit count wraps.
      - Serious
      - The last target bounds the next one only once a step has been issued since the clear.
      - ``loop_align_relock`` in ``test-loop``
+     - passes (``make test``)
    * - R46
      - Tracking shift a = 15. The steady-state noise E - floor(E/2^(a+1)) formed a + 1 in the four bits of a, so the shift wrapped to zero, the noise average decayed to zero and the reliability read as noiseless.
      - Serious
      - a + 1 is formed one bit wider.
      - second run of ``test-chest`` (a = 15, 48 symbols)
+     - passes (``make test``)
