@@ -9,23 +9,23 @@ module jdb_align
   import jdb_pkg::*;
   import jdb_align_pkg::*;
 (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    input  chan_state_e        i_state,
-    input  logic               i_p2_start,
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  chan_state_e               i_state,
+    input  logic                      i_p2_start,
     // Only the epoch, mode, symbol, beat flags, index and exclusion are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  frame_tag_t         i_p2_tag,
-    input  p2_beat_t           i_beat,
-    input  sc_info_t           i_info,
+    input  frame_tag_t                i_p2_tag,
+    input  p2_beat_t                  i_beat,
+    input  sc_info_t                  i_info,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  iq18_t              i_est,
-    input  logic               i_est_valid,
-    output logic               o_valid,
-    output sym_num_t           o_symbol,
-    output logic               o_ok,
-    output logic        [ 1:0] o_stage,
-    output logic signed [31:0] o_offset
+    input  iq18_t                     i_est,
+    input  logic                      i_est_valid,
+    output logic                      o_valid,
+    output sym_num_t                  o_symbol,
+    output logic                      o_ok,
+    output logic        [        1:0] o_stage,
+    output logic signed [DELAY_W-1:0] o_offset
 );
 
   // Beat timing through the rotator and the term engines

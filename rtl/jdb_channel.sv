@@ -113,7 +113,7 @@ module jdb_channel
   logic signed [17:0] coef_rd_data;
   sc_info_t p2_info;
   logic sp_phase_valid;
-  logic [8:0] sp_phase;
+  logic [SP_POS_W-1:0] sp_phase;
 
   // Symbol banks and passes
   logic p1_start;
@@ -139,7 +139,7 @@ module jdb_channel
   // Pilot fit, lock and loops
   fit_t fit;
   turn32_t pred_phase;
-  logic signed [31:0] pred_delay;
+  logic signed [DELAY_W-1:0] pred_delay;
   logic store_rd_en;
   sc_index_t store_rd_addr;
   iq18_t store_rd_est;
@@ -149,13 +149,13 @@ module jdb_channel
   logic signed [4:0] int_offset;
   logic pl_lock;
   logic pl_loss;
-  logic signed [31:0] nco_freq;
+  turn32_t nco_freq;
   logic nco_step;
   logic nco_adj_valid;
   turn32_t nco_adj;
-  logic [31:0] res_step;
+  logic [RES_WORD_W-1:0] res_step;
   logic res_adj_valid;
-  logic signed [31:0] res_adj;
+  logic signed [RES_WORD_W-1:0] res_adj;
   logic gear;
   logic restart_valid;
   sym_num_t restart_symbol;
@@ -166,8 +166,8 @@ module jdb_channel
   sym_num_t align_symbol;
   logic align_ok;
   logic [1:0] align_stage;
-  logic signed [31:0] align_offset;
-  logic signed [31:0] align_total;
+  logic signed [DELAY_W-1:0] align_offset;
+  logic signed [DELAY_W-1:0] align_total;
 
   // Pass 2 data path
   p2_beat_t rot2_beat;

@@ -32,7 +32,7 @@ module jdb_cp_track
     input iq18_t i_store_rd_est,
     input logic i_store_rd_valid,
     input turn32_t i_pred_phase,
-    input logic signed [31:0] i_pred_delay,
+    input logic signed [DELAY_W-1:0] i_pred_delay,
     output fit_t o_fit
 );
 
@@ -42,7 +42,6 @@ module jdb_cp_track
   localparam int Z_W = 32;
   localparam int Z_SHIFT = 4;
   localparam int PHASE_W = $bits(turn32_t);
-  localparam int DELAY_W = 32;
   localparam int DELAY_FRAC = 19;
   localparam int SLOPE_W = 31;
   localparam int SLOPE_FRAC = SLOPE_W - DELAY_W + DELAY_FRAC;

@@ -14,7 +14,7 @@ module jdb_derotator
     input logic i_rst_n,
     input logic i_valid,
     input iq16_t i_sample,
-    input logic signed [31:0] i_freq,
+    input turn32_t i_freq,
     input logic i_freq_step,
     input logic i_phase_adj_valid,
     input turn32_t i_phase_adj,

@@ -34,20 +34,20 @@ module jdb_loop
     input logic i_align_valid,
     input sym_num_t i_align_symbol,
     input logic i_align_ok,
-    input logic signed [31:0] i_align_offset,
-    output logic signed [31:0] o_nco_freq,
+    input logic signed [DELAY_W-1:0] i_align_offset,
+    output turn32_t o_nco_freq,
     output logic o_nco_step,
     output logic o_nco_adj_valid,
     output turn32_t o_nco_adj,
-    output logic [31:0] o_res_step,
+    output logic [RES_WORD_W-1:0] o_res_step,
     output logic o_res_adj_valid,
-    output logic signed [31:0] o_res_adj,
+    output logic signed [RES_WORD_W-1:0] o_res_adj,
     output turn32_t o_pred_phase,
-    output logic signed [31:0] o_pred_delay,
+    output logic signed [DELAY_W-1:0] o_pred_delay,
     output logic o_gear,
     output logic o_restart_valid,
     output sym_num_t o_restart_symbol,
-    output logic signed [31:0] o_align_total
+    output logic signed [DELAY_W-1:0] o_align_total
 );
 
   localparam int WORD_W = LOOP_WORD_W;

@@ -38,7 +38,7 @@ module jdb_map
     input p2_beat_t i_p2_issue,
     output sc_info_t o_p2_info,
     input logic i_sp_phase_valid,
-    input logic [8:0] i_sp_phase
+    input logic [SP_POS_W-1:0] i_sp_phase
 );
 
   localparam int WORDS = MAP_WORDS;
@@ -56,9 +56,9 @@ module jdb_map
 
   // Bank scalars after global reset
   localparam logic [PREFIX_W-1:0] PREFIX_RESET = 11'd192;
-  localparam logic [8:0] SP_SPACING_RESET = 9'd128;
+  localparam logic [SP_POS_W-1:0] SP_SPACING_RESET = SP_POS_W'(128);
   localparam logic [7:0] SP_SHIFT_RESET = 8'd1;
-  localparam logic [8:0] SP_PERIOD_RESET = 9'd128;
+  localparam logic [SP_POS_W-1:0] SP_PERIOD_RESET = SP_POS_W'(128);
   localparam logic [PILOT_GAIN_W-1:0] PILOT_GAIN_RESET = 16'h4000;
 
   // Table bus word addresses (byte offset / 4)
@@ -95,15 +95,15 @@ module jdb_map
   typedef struct packed {
     logic [7:0] reserved_31;
     logic [7:0] shift;
-    logic [6:0] reserved_15;
-    logic [8:0] spacing;
+    logic [15-SP_POS_W:0] reserved_15;
+    logic [SP_POS_W-1:0] spacing;
   } sp_pattern_word_t;
 
   typedef struct packed {
-    logic [6:0] reserved_31;
-    logic [8:0] period;
-    logic [6:0] reserved_15;
-    logic [8:0] offset;
+    logic [15-SP_POS_W:0] reserved_31;
+    logic [SP_POS_W-1:0]  period;
+    logic [15-SP_POS_W:0] reserved_15;
+    logic [SP_POS_W-1:0]  offset;
   } sp_phase_word_t;
 
   typedef struct packed {
@@ -356,7 +356,7 @@ module jdb_map
   logic stream_word_bank;
   logic [WORD_ADDR_W-1:0] stream_word_addr;
   logic sp_ok;
-  logic [8:0] sp_residue;
+  logic [SP_POS_W-1:0] sp_residue;
 
   jdb_map_stream u_stream (
       .i_clk       (i_clk),

@@ -15,12 +15,12 @@ module jdb_map_phase
     input frame_tag_t i_p2_tag,
     input logic i_p2_first,
     input logic i_sp_phase_valid,
-    input logic [8:0] i_sp_phase,
+    input logic [SP_POS_W-1:0] i_sp_phase,
     output logic o_sp_ok,
-    output logic [8:0] o_sp_residue
+    output logic [SP_POS_W-1:0] o_sp_residue
 );
 
-  localparam int PHASE_W = 9;
+  localparam int PHASE_W = SP_POS_W;
   localparam int RED_W = 17;
   localparam int WIDE_W = RED_W + PHASE_W;
   localparam int STEP_W = 5;

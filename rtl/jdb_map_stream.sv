@@ -14,7 +14,7 @@ module jdb_map_stream
     input p2_beat_t i_p2_issue,
     input bank_cfg_t [1:0] i_bank_cfg,
     input logic i_sp_ok,
-    input logic [8:0] i_sp_residue,
+    input logic [SP_POS_W-1:0] i_sp_residue,
     output logic o_cp_bank,
     output logic [CP_PTR_W-1:0] o_cp_ptr,
     input sc_index_t i_cp_index,
@@ -26,7 +26,7 @@ module jdb_map_stream
 );
 
   localparam int WORD_BITS = $clog2(MAP_WORD_W);
-  localparam int SPACING_W = 9;
+  localparam int SPACING_W = SP_POS_W;
 
   // Symbol set-up, latched at the start
   logic bank_r;

@@ -6,8 +6,7 @@
 module jdb_pilot_lock
   import jdb_pkg::*;
 #(
-    localparam int OFFSET_W = 5,
-    localparam int SP_POS_W = 9
+    localparam int OFFSET_W = 5
 ) (
     input logic i_clk,
     input logic i_rst_n,

@@ -34,6 +34,9 @@ package jdb_pkg;
   localparam int MAP_ADDR_W = $clog2(MAP_WORDS);
   localparam int TBUS_ADDR_W = 16;
 
+  // Register data word
+  localparam int REG_WORD_W = 32;
+
   // Sample and bin types
   typedef struct packed {
     logic signed [15:0] im;
@@ -52,6 +55,12 @@ package jdb_pkg;
   // Angles: a full turn is 2^32 (accumulators) or 2^16 (rotator inputs)
   typedef logic signed [31:0] turn32_t;
   typedef logic signed [15:0] turn16_t;
+
+  // Signed delay and alignment words
+  localparam int DELAY_W = 32;
+
+  // Resampler step and phase words (Q2.30)
+  localparam int RES_WORD_W = 32;
 
   typedef enum logic {
     FFT_4K = 1'b0,
@@ -96,6 +105,9 @@ package jdb_pkg;
     logic [PILOT_LFSR_W-1:0] seed;
     logic [PILOT_LFSR_LEN_W-1:0] length;
   } lfsr_cfg_t;
+
+  // Scattered-pilot spacing, offset, period and phase
+  localparam int SP_POS_W = 9;
 
   // Scalar part of one table bank
   typedef struct packed {

@@ -16,7 +16,7 @@ module jdb_regs
     input logic [2:0] i_axil_awprot,
     input logic i_axil_wvalid,
     output logic o_axil_wready,
-    input logic [31:0] i_axil_wdata,
+    input logic [REG_WORD_W-1:0] i_axil_wdata,
     input logic [3:0] i_axil_wstrb,
     output logic o_axil_bvalid,
     input logic i_axil_bready,
@@ -27,7 +27,7 @@ module jdb_regs
     input logic [2:0] i_axil_arprot,
     output logic o_axil_rvalid,
     input logic i_axil_rready,
-    output logic [31:0] o_axil_rdata,
+    output logic [REG_WORD_W-1:0] o_axil_rdata,
     output logic [1:0] o_axil_rresp,
     output tbus_req_t [NUM_CHANNELS-1:0] o_tbus,
     input tbus_rsp_t [NUM_CHANNELS-1:0] i_tbus,
@@ -39,7 +39,7 @@ module jdb_regs
     output logic o_irq
 );
 
-  localparam int DATA_W = 32;
+  localparam int DATA_W = REG_WORD_W;
   localparam int PAGE_W = 2;
   localparam int OFFSET_W = 16;
   localparam int BYTE_SEL_W = 2;

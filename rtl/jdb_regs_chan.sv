@@ -9,9 +9,9 @@ module jdb_regs_chan
     input logic i_wr,
     input logic i_rd,
     input logic [9:0] i_addr,
-    input logic [31:0] i_wdata,
+    input logic [REG_WORD_W-1:0] i_wdata,
     output logic o_ok,
-    output logic [31:0] o_rdata,
+    output logic [REG_WORD_W-1:0] o_rdata,
     output live_cfg_t o_live,
     output commit_req_t o_commit,
     output logic o_chan_rst,
@@ -20,7 +20,7 @@ module jdb_regs_chan
     output logic o_int_pending
 );
 
-  localparam int DATA_W = 32;
+  localparam int DATA_W = REG_WORD_W;
   localparam int BYTE_SEL_W = 2;
   localparam int WORD_W = $bits(i_addr) - BYTE_SEL_W;
   localparam int NUM_EVENTS = 12;
@@ -133,8 +133,8 @@ module jdb_regs_chan
   } commit_status_reg_t;
 
   typedef struct packed {
-    logic [6:0] reserved_31;
-    logic [8:0] sp_phase;
+    logic [15-SP_POS_W:0] reserved_31;
+    logic [SP_POS_W-1:0] sp_phase;
     logic [2:0] reserved_15;
     logic signed [4:0] int_offset;
     logic [EPOCH_W-1:0] epoch;

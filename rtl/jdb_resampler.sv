@@ -11,15 +11,15 @@ module jdb_resampler
 #(
     parameter int LAG_MAX = 3
 ) (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    input  logic               i_valid,
-    input  iq16_t              i_sample,
-    input  logic        [31:0] i_step,
-    input  logic               i_phase_adj_valid,
-    input  logic signed [31:0] i_phase_adj,
-    output logic               o_valid,
-    output iq16_t              o_sample
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_valid,
+    input  iq16_t                        i_sample,
+    input  logic        [RES_WORD_W-1:0] i_step,
+    input  logic                         i_phase_adj_valid,
+    input  logic signed [RES_WORD_W-1:0] i_phase_adj,
+    output logic                         o_valid,
+    output iq16_t                        o_sample
 );
 
   localparam int RAILS = 2;
@@ -34,7 +34,7 @@ module jdb_resampler
   localparam int GRID_LEN = 2 * (LAST_PAIR + 2 ** LAG_W - 1);
 
   // Position: 30 fraction bits, up to ADV_MAX samples advance per output
-  localparam int POS_W = 32;
+  localparam int POS_W = RES_WORD_W;
   localparam int FRAC_W = 30;
   localparam int SUM_W = POS_W + 2;
   localparam int ADV_W = 3;

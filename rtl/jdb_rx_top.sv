@@ -29,7 +29,7 @@ module jdb_rx_top
     input  logic [            2:0] i_axil_awprot,
     input  logic                   i_axil_wvalid,
     output logic                   o_axil_wready,
-    input  logic [           31:0] i_axil_wdata,
+    input  logic [ REG_WORD_W-1:0] i_axil_wdata,
     input  logic [            3:0] i_axil_wstrb,
     output logic                   o_axil_bvalid,
     input  logic                   i_axil_bready,
@@ -40,7 +40,7 @@ module jdb_rx_top
     input  logic [            2:0] i_axil_arprot,
     output logic                   o_axil_rvalid,
     input  logic                   i_axil_rready,
-    output logic [           31:0] o_axil_rdata,
+    output logic [ REG_WORD_W-1:0] o_axil_rdata,
     output logic [            1:0] o_axil_rresp,
 
     output logic o_irq
