@@ -15,7 +15,7 @@ module jdb_align_solve
     output logic                              o_valid,
     output window_t                           o_window,
     output logic                              o_ok,
-    output logic signed [               31:0] o_delta,
+    output logic signed [        DELAY_W-1:0] o_delta,
     output logic        [   POWER_MANT_W-1:0] o_power_m,
     output logic        [    POWER_EXP_W-1:0] o_power_e,
     output logic        [   POWER_MANT_W-1:0] o_s0_sq_m,

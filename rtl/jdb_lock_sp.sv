@@ -10,7 +10,7 @@ module jdb_lock_sp
 #(
     parameter int E_W = 24,
     parameter int CLASSES = 256,
-    localparam int POS_W = 9,
+    localparam int POS_W = SP_POS_W,
     localparam int SHIFT_W = POS_W - 1
 ) (
     input logic i_clk,

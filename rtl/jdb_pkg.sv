@@ -117,10 +117,10 @@ package jdb_pkg;
     logic [PREFIX_W-1:0] backoff;
     logic [SCALE_W-1:0] scale;
     logic [CP_PTR_W-1:0] cp_count;
-    logic [8:0] sp_spacing;
+    logic [SP_POS_W-1:0] sp_spacing;
     logic [7:0] sp_shift;
-    logic [8:0] sp_offset;
-    logic [8:0] sp_period;
+    logic [SP_POS_W-1:0] sp_offset;
+    logic [SP_POS_W-1:0] sp_period;
     logic [15:0] pilot_gain;
     logic [IDX_W-1:0] plc_start;
     logic [7:0] plc_width;
@@ -179,13 +179,13 @@ package jdb_pkg;
     logic valid;
     logic write;
     logic [TBUS_ADDR_W-1:0] addr;
-    logic [31:0] wdata;
+    logic [REG_WORD_W-1:0] wdata;
   } tbus_req_t;
 
   typedef struct packed {
     logic ack;
     logic err;
-    logic [31:0] rdata;
+    logic [REG_WORD_W-1:0] rdata;
   } tbus_rsp_t;
 
   // Per-symbol result of the continuous-pilot fit (pass 1). The phases are turns x 2^32,
@@ -195,9 +195,9 @@ package jdb_pkg;
     logic ok;
     sym_num_t symbol;
     turn32_t phase_delta;
-    logic signed [31:0] delay_delta;
+    logic signed [DELAY_W-1:0] delay_delta;
     turn32_t phase;
-    logic signed [31:0] delay;
+    logic signed [DELAY_W-1:0] delay;
     logic [15:0] quality;
   } fit_t;
 
@@ -263,13 +263,13 @@ package jdb_pkg;
     logic [EPOCH_W-1:0] epoch;
     acq_result_t acq;
     logic signed [4:0] int_offset;
-    logic [8:0] sp_phase;
-    logic signed [31:0] nco_freq;
-    logic [31:0] resampler_step;
+    logic [SP_POS_W-1:0] sp_phase;
+    turn32_t nco_freq;
+    logic [RES_WORD_W-1:0] resampler_step;
     logic [15:0] mer;
     turn32_t fit_phase;
-    logic signed [31:0] fit_delay;
-    logic signed [31:0] window_align;
+    logic signed [DELAY_W-1:0] fit_delay;
+    logic signed [DELAY_W-1:0] window_align;
     commit_status_t commit;
   } chan_status_t;
 
