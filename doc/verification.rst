@@ -1486,7 +1486,7 @@ Targets not met:
 * Layout (`Layout`_). Of the 60 layouts of the plan and the six RAM-less ones, 22 have routed and passed on this tree with the final RTL's logic (``jdb_acq_run`` passed before a reset was added to it), ``jdb_map_phase`` missed hold at BC by 38.4 ps in its first run, and ``jdb_regs`` missed hold by 2.3 ps at BC with the 20 ps margin of its run. Its run at 40 ps, ``jdb_loop`` and three parts of ``jdb_align`` were stopped by the memory guard while other long jobs shared the machine, which is no attempt. The units with ``fakeram7_2048x39`` macros have no routed result with their macros after two attempts at ``jdb_reorder`` (the detailed router passed 10 GB at a fifth of its first pass both times); their logic without the RAM wrappers routes (``jdb_reorder_logic``, ``jdb_fft_inbuf_logic``, ``jdb_fft_stage0_logic``, ``jdb_fft_stage_1_logic`` to ``jdb_fft_stage_3_logic``). The shell of ``jdb_resampler`` was stopped at 9.7 GB in its first detailed-route pass. The other layouts, among them every unit the path search and the loop changes touched except ``jdb_align_trust``, have not routed on this tree, and the routed netlist of ``jdb_map_stream`` fails ``make gate-x`` (below), and ``jdb_halfband`` (51,949 cells) and ``jdb_chest_smooth`` (about 94,800) are over the size of a layout here. The whole design has not been placed.
 * ``make synth`` has run for the small build only: on e179579 (725,011 cells, 70,662 flops, 58 macros, +269.5 ps), on cdbba2c (790,145 cells, 77,980 flops, 58 macros, +237.8 ps worst setup slack at WC without wires, 72 minutes of Yosys) and on 3129996, before the reading of the RTL for release (792,450 cells, 77,980 flops, 58 macros, +273.0 ps, 157 minutes of Yosys on a heavily loaded machine). The large build of the last run was stopped in ABC after 2.5 hours at 8.6 GB to leave memory to the layouts, so the large build has not been synthesized on the final RTL, and the release tree itself, whose logic differs from 3129996 in ``jdb_loop``, ``jdb_chest_update``, ``jdb_acq_run`` and ``jdb_lock_sp``, has not been synthesized whole.
 * The netlists of the whole small build of e179579 and of 3129996 have passed the X check (``make gate-top-x``) but no top-level test (`Gate-level checks`_). Its flat Verilator build was still verilating after 21 and 22 minutes when it was ended, and the hierarchical build of ``make gate-units-dv`` on 3129996, with all 20 unit netlists, was stopped after 4 of its 20 blocks, each of which read every netlist (`Gate-level checks`_).
-* The reading of the RTL for release left a few registers without reset that hold a value for control logic but are written before any read under a flag that is reset: ``settle_r``, ``snap_idx_r`` and the segment pointers of ``jdb_acq_refine``, the cut marks of ``jdb_acq_run``, ``pend_chan_r`` and ``feed_chan_r`` of ``jdb_fft_sched``, the window's start, boundary and period, the bank registers of ``jdb_reorder``, ``last_word_r`` and ``restart_r`` of ``jdb_chest`` and the edge and epoch registers of ``jdb_align``. Resetting them would change logic without a fault seen. Port widths that follow the ``[31:0]`` and ``[8:0]`` fields of ``jdb_pkg`` are still literal in several ports.
+* The reading of the RTL for release left a few registers without reset that hold a value for control logic but are written before any read under a flag that is reset: ``settle_r``, ``snap_idx_r`` and the segment pointers of ``jdb_acq_refine``, the cut marks of ``jdb_acq_run``, ``pend_chan_r`` and ``feed_chan_r`` of ``jdb_fft_sched``, the window's start, boundary and period, the bank registers of ``jdb_reorder``, ``last_word_r`` and ``restart_r`` of ``jdb_chest`` and the edge and epoch registers of ``jdb_align``. Resetting them would change logic without a fault seen.
 * The pass-2 bank register of ``jdb_map_stream`` (``bank_r``) is loaded at every pass-2 start and not reset, so ``o_cp_bank`` and ``o_word_bank`` stay unknown after reset until the first pass, and ``make gate-x GATE_STAGE=route`` fails on them in its routed netlist. Nothing reads the banks before that start, but the register steers the bank selects and should be reset like other control state.
 * A full CI run on two cores takes well over the 10-minute aim of the first CI steps and over the half hour set once coverage, proofs and mutants joined: 5,407 s on a loaded machine, and 2,572 s for the test step alone on two cores of their own (`CI time`_). It stays inside the 120-minute limit.
 * The branch and line figures count Verilator's points only. Expressions inside an arm (the terms of a condition) are not measured, and the arms of an ``if`` that end in ``return`` inside a function cannot be measured with Verilator 5.052 (`Coverage`_).
