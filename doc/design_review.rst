@@ -90,7 +90,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Minor
      - Corrected budget with bounded search and confirmation counts.
      - ``e2e_4k_cp192`` (acquisition time reported and checked)
-     - passes (``make test``)
+     - passes (``make test``) on one 4K channel. The worst case of the row, 4K beside 8K with an integer correction, is not run as one test
    * - R14
      - A 2,000-symbol run at 8K with the 1,024 prefix is 37 million cycles, too long for every landing.
      - Minor
