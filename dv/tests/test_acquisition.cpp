@@ -23,6 +23,7 @@ void first_valid(Env& env, const LinkSpec& spec) {
   const uint32_t found = read_counter(env, 0, JDB_EV_ACQ_FOUND);
   note(format("ACQ_FOUND count %u, MODE_MISMATCH count %u", found, mismatches));
   if (mismatches != 0) fail(format("MODE_MISMATCH count %u after a blind search", mismatches));
+  if (found == 0) fail("output after a blind search with no ACQ_FOUND counted");
 }
 
 Register acq_first_valid_8k_cp1024("acq_first_valid_8k_cp1024", 1, 1500000, [](Env& env) {

@@ -78,7 +78,7 @@ The CI set (`dv-test`):
 | `reliability_4k_45db`, `reliability_4k_35db` | small | 4K, 192 prefix, three echoes, no interferer: after 144 output symbols, the mean reliability over 24 symbols against the channel model's \|H\|² over the noise variance, within the specification's -0.9 to +0.6 dB, and no data cell at 0 |
 | `reset_global`, `reset_channel_port`, `reset_channel_register` | small | each reset alone in mid-traffic, with a sample, an AXI4-Lite access and a stream handshake in the first cycle after it ends |
 | `reset_values_4k`, `reset_values_8k` | small | end to end with thresholds and loop gains left at their reset values |
-| `acq_first_valid_8k_cp1024`, `acq_first_valid_4k_cp192` | small | blind search at reset values: first output beat within one pattern period plus 16 symbols, mode and prefix found, no mismatch |
+| `acq_first_valid_8k_cp1024`, `acq_first_valid_4k_cp192` | small | blind search at reset values: first output beat within one pattern period plus 16 symbols, mode and prefix found, `ACQ_FOUND` counted, no mismatch |
 | `cand_prefix_access` | small | every candidate prefix register written with random data and read back through its field mask |
 | `interrupt_rules` | small | `INT_STATUS` set for exactly the events counted since reset with nothing enabled, reads without side effects, `IRQ_STATUS` and `o_irq` behind their own enables, a write of 0 and a clear of another bit leave the interrupt, `o_irq` falls in the cycle after the clearing response is first offered, a recurring event sets its bit again |
 | `irq_rise` | small | `o_irq` low in the cycle of the `tlast` handshake that counts `SYMBOL_OUT` and in the next, high in the one after |
