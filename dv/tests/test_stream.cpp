@@ -36,6 +36,7 @@ Register axis_backpressure("axis_backpressure", 1, 4000000, [](Env& env) {
   const uint32_t losses = read_counter(env, 0, JDB_EV_LOSS_OF_LOCK);
   note(format("symbols %zu, gaps %lld, dropped %u, stability checks %lld", rig->reports.size(),
               static_cast<long long>(gaps), drops, static_cast<long long>(env.monitor[0].stable_checks)));
+  if (env.monitor[0].stable_checks == 0) fail("TREADY never held a beat, so the stall rule went unchecked");
   if (gaps == 0) fail("a 24-symbol stall dropped no symbol, so the stall never reached the window");
   if (gaps != drops) fail(format("%lld symbol numbers missing from the stream but %u drops counted", static_cast<long long>(gaps), drops));
   if (losses) fail(format("backpressure cost lock %u times", losses));
