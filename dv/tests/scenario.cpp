@@ -251,31 +251,32 @@ void check_clean_link(Env& env, ChannelRig& rig, const LinkSpec& spec, int symbo
 
   const int period = rig.tables.sp.period;
   run_symbols(env, rig, symbols, period + 16 + symbols + 8);
+  const int ch = rig.ch;
   check_acquisition(rig);
-  check_no_drops(env, 0);
+  check_no_drops(env, ch);
   check_mer(rig, period, 0.5);
 
   // Acquisition result and lock interrupt
-  const uint32_t result = env.read_ok(chan_addr(0, JDB_ACQ_RESULT));
+  const uint32_t result = env.read_ok(chan_addr(ch, JDB_ACQ_RESULT));
   const uint32_t found_prefix = jdb_get(result, JDB_ACQ_RESULT_PREFIX_SHIFT, JDB_ACQ_RESULT_PREFIX_MASK);
   const bool found_8k = (result & JDB_ACQ_RESULT_MODE) != 0;
   if (found_prefix != static_cast<uint32_t>(spec.prefix) || found_8k != (spec.fft_size == 8192)) {
     fail(format("ACQ_RESULT 0x%08x, expected %dK and prefix %d", result, spec.fft_size / 1024, spec.prefix));
   }
-  if (!(env.read_ok(JDB_IRQ_STATUS) & 1) || !env.dut().top.o_irq) fail("lock did not raise the interrupt");
-  env.write_ok(chan_addr(0, JDB_INT_STATUS), 1u << JDB_EV_LOCK);
+  if (!(env.read_ok(JDB_IRQ_STATUS) & (1u << ch)) || !env.dut().top.o_irq) fail("lock did not raise the interrupt");
+  env.write_ok(chan_addr(ch, JDB_INT_STATUS), 1u << JDB_EV_LOCK);
   env.step(2);
   if (env.dut().top.o_irq) fail("o_irq still high two cycles after INT_STATUS was cleared");
 
   // Symbols counted against symbols seen, with the output held still
-  env.monitor[0].policy.probability = 0.0;
+  env.monitor[ch].policy.probability = 0.0;
   env.step(64);
   rig.drain(env);
-  const uint32_t counted = read_counter(env, 0, JDB_EV_SYMBOL_OUT);
+  const uint32_t counted = read_counter(env, ch, JDB_EV_SYMBOL_OUT);
   if (counted != rig.reports.size()) fail(format("SYMBOL_OUT reads %u, %zu symbols seen", counted, rig.reports.size()));
-  env.monitor[0].policy.probability = 1.0;
-  const uint32_t locks = read_counter(env, 0, JDB_EV_LOCK);
-  const uint32_t mismatches = read_counter(env, 0, JDB_EV_MODE_MISMATCH);
+  env.monitor[ch].policy.probability = 1.0;
+  const uint32_t locks = read_counter(env, ch, JDB_EV_LOCK);
+  const uint32_t mismatches = read_counter(env, ch, JDB_EV_MODE_MISMATCH);
   if (locks != 1 || mismatches != 0) fail(format("LOCK count %u, MODE_MISMATCH count %u", locks, mismatches));
 
   // Reliability: mean error over the symbols after three periods
@@ -288,22 +289,29 @@ void check_clean_link(Env& env, ChannelRig& rig, const LinkSpec& spec, int symbo
   }
   const double mean = cells ? error / cells : 0.0;
   note(format("reliability: mean error %+.2f dB over %d data cells, %d cells at 0; MER register %.2f dB", mean, cells, zero,
-              (env.read_ok(chan_addr(0, JDB_MER)) & JDB_MER_MASK) / 4.0));
+              (env.read_ok(chan_addr(ch, JDB_MER)) & JDB_MER_MASK) / 4.0));
   if (cells == 0 || std::fabs(mean) > 3.0 || zero > cells / 100) {
     fail(format("reliability off the true SNR by %+.2f dB on average, %d of %d data cells at 0", mean, zero, cells + zero));
   }
 
-  uint32_t corrections = read_counter(env, 0, JDB_EV_INT_CORRECTION);
-  uint32_t cuts = read_counter(env, 0, JDB_EV_FRAME_CUT);
-  uint32_t window_drops = read_counter(env, 0, JDB_EV_WINDOW_DROP);
-  uint32_t losses = read_counter(env, 0, JDB_EV_LOSS_OF_LOCK);
-  uint32_t saturations = read_counter(env, 0, JDB_EV_FFT_SATURATION);
-  note(format("corrections=%u cuts=%u window_drops=%u losses=%u saturations=%u, input samples clipped %lld", corrections, cuts,
-              window_drops, losses, saturations, static_cast<long long>(rig.channel.clipped())));
-  if (cuts || window_drops || losses || saturations) {
-    fail(format("errors counted on a clean link: cuts %u, window drops %u, losses %u, FFT saturations %u", cuts, window_drops,
-                losses, saturations));
+  uint32_t corrections = read_counter(env, ch, JDB_EV_INT_CORRECTION);
+  uint32_t cuts = read_counter(env, ch, JDB_EV_FRAME_CUT);
+  uint32_t window_drops = read_counter(env, ch, JDB_EV_WINDOW_DROP);
+  uint32_t collisions = read_counter(env, ch, JDB_EV_BANK_COLLISION);
+  uint32_t losses = read_counter(env, ch, JDB_EV_LOSS_OF_LOCK);
+  uint32_t saturations = read_counter(env, ch, JDB_EV_FFT_SATURATION);
+  const int64_t gaps = symbol_gaps(rig, 0);
+  note(format("corrections=%u cuts=%u window_drops=%u collisions=%u losses=%u saturations=%u, symbols missing %lld, "
+              "input samples clipped %lld",
+              corrections, cuts, window_drops, collisions, losses, saturations, static_cast<long long>(gaps),
+              static_cast<long long>(rig.channel.clipped())));
+  if (cuts || window_drops || collisions || losses || saturations) {
+    fail(format("errors counted on a clean link: cuts %u, window drops %u, bank collisions %u, losses %u, FFT saturations %u",
+                cuts, window_drops, collisions, losses, saturations));
   }
+
+  // SYMBOL_OUT counts only symbols that came out, so a dropped one shows only as a gap
+  if (gaps) fail(format("%lld symbol numbers missing from the stream of a clean link", static_cast<long long>(gaps)));
 }
 
 }  // namespace jdb

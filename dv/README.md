@@ -51,7 +51,7 @@ The CI set (`dv-test`):
 |---|---|---|
 | `model_selfcheck` | small | the generator example of the specification, the smoothing sets against the channel model, the ideal receiver's MER at 45 dB, and that the checker catches a missing, swapped, mistyped or mis-framed beat |
 | `register_access` | small | reset values, address bits [1:0] ignored, partial strobes, unmapped and read-only addresses, reserved bits, coefficient sign extension, CP list reference and exclusion bits against the generator model |
-| `e2e_4k_cp192` | small | 4K, 192 prefix, three echoes, 45 dB, carrier offset 0.3, +10 ppm, an interferer in an exclusion band, PLC: every symbol against the model, MER within 0.5 dB of the ideal receiver, acquisition within one pattern period plus 16 symbols, found mode and prefix, lock interrupt, `SYMBOL_OUT` against the symbols seen, reliability against the true SNR (mean within 3 dB), no error counted |
+| `e2e_4k_cp192` | small | 4K, 192 prefix, three echoes, 45 dB, carrier offset 0.3, +10 ppm, an interferer in an exclusion band, PLC: every symbol against the model, MER within 0.5 dB of the ideal receiver, acquisition within one pattern period plus 16 symbols, found mode and prefix, lock interrupt, `SYMBOL_OUT` against the symbols seen, reliability against the true SNR (mean within 3 dB), no error counted and no symbol number missing |
 | `e2e_4k_cp1024` | small | the same with the 1,024 prefix at 35 dB |
 | `axis_backpressure` | small | random TREADY, stalls to two symbols and one of 24 symbols: stream rules, every symbol whole and in order, symbol numbers missing only as counted drops, lock kept |
 | `reset_under_traffic` | small | global reset mid-symbol with a read in flight, then reset values; port channel reset with a beat held; register channel reset; an access in the first cycle after each; epoch, counters and commit state; output clean after each |
