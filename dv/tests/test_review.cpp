@@ -128,7 +128,10 @@ Register commit_after_reset("commit_after_reset", 1, 3000000, [](Env& env) {
   pulse_channel_reset_port(env, 0, 20);
   rig->checker.restart();
 
+  // A second commit that the channel ignored would leave APPLIED set from the first, so
+  // each commit must also swap the banks
   for (int round = 0; round < 2; round++) {
+    const uint32_t bank = commit_status(env, 0) & JDB_COMMIT_STATUS_ACTIVE_BANK;
     program_shadow(env, 0, rig->tables);
     commit(env, 0, 0);
     const int64_t limit = env.cycle() + 40 * rig->symbol_cycles();
@@ -139,6 +142,9 @@ Register commit_after_reset("commit_after_reset", 1, 3000000, [](Env& env) {
       if (env.cycle() > limit) fail(format("commit %d after a channel reset never completed: COMMIT_STATUS 0x%x", round + 1, status));
       env.step(512);
       rig->drain(env);
+    }
+    if ((status & JDB_COMMIT_STATUS_ACTIVE_BANK) == bank) {
+      fail(format("commit %d after a channel reset left the active bank as it was: COMMIT_STATUS 0x%x", round + 1, status));
     }
   }
   run_symbols(env, *rig, 4, rig->tables.sp.period + 30);
