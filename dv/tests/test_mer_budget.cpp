@@ -364,8 +364,8 @@ double budget(Env& env, const BudgetVariant& variant) {
 constexpr double ALLOWANCE = 3.86e-6;
 
 // The link as in CI. JDB_BUDGET changes the settings for one run, for example
-// JDB_BUDGET="snr=150 pn=0 ppm=0 half=0 track=6 age=200 gear=40 trace=1 mer8k=1", and then
-// nothing is checked.
+// JDB_BUDGET="snr=150 pn=0 ppm=0 half=0 track=6 age=200 gear=40 trace=1 mer8k=1". Such a run
+// checks nothing, so it ends in FAIL rather than passing unchecked.
 Register mer_budget("mer_budget", 1, 4000000, [](Env& env) {
   BudgetVariant variant;
   const char* text = std::getenv("JDB_BUDGET");
@@ -399,7 +399,8 @@ Register mer_budget("mer_budget", 1, 4000000, [](Env& env) {
     }
   }
   const double settled = budget(env, variant);
-  if (!text && settled > ALLOWANCE) {
+  if (text) fail(format("JDB_BUDGET set, so not checked: error added over the last four pattern periods %.3g", settled));
+  if (settled > ALLOWANCE) {
     fail(format("error added over the last four pattern periods %.3g, allowance %.3g", settled, ALLOWANCE));
   }
 }, Set::Long);
