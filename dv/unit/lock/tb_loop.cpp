@@ -1159,10 +1159,15 @@ int main(int argc, char** argv) {
       {"loop_align_far_4k_gaps", [](const std::string& n) { return test_align(n, {false, 192, 47.29, 5.0, Input::kGaps, 14, 16, 1}); }},
       {"loop_align_relock", test_align_relock},
   };
-  int failed = 0;
+  int failed = 0, ran = 0;
   for (const Case& c : cases) {
     if (!only.empty() && only != c.name) continue;
     if (!c.run(c.name)) failed++;
+    ran++;
+  }
+  if (ran == 0) {
+    std::printf("FAIL test-loop: no case named %s\n", only.c_str());
+    return 1;
   }
   return failed ? 1 : 0;
 }
