@@ -1039,10 +1039,15 @@ int main(int argc, char** argv) {
       {"lock_loss_fit", [](const std::string& n) { return test_loss(n, false); }},
       {"lock_loss_energy", [](const std::string& n) { return test_loss(n, true); }},
   };
-  int failed = 0;
+  int failed = 0, ran = 0;
   for (const Case& c : cases) {
     if (!only.empty() && only != c.name) continue;
     if (!c.run(c.name)) failed++;
+    ran++;
+  }
+  if (ran == 0) {
+    std::printf("FAIL test-lock: no case named %s\n", only.c_str());
+    return 1;
   }
   return failed ? 1 : 0;
 }
