@@ -115,6 +115,7 @@ struct CompareRun {
   uint32_t drops = 0;
   uint32_t losses = 0;
   uint64_t digest = 0;
+  int64_t other_beats = 0;  // channel 1 beats taken, which show that it used the FFT
 };
 
 constexpr int COMPARE_MARKS = 8;
@@ -201,8 +202,9 @@ CompareRun compare_run(Env& env, bool disturb) {
               static_cast<unsigned long long>(run.digest), static_cast<long long>(run.gaps), run.drops, run.losses));
   if (disturb) {
     const ChannelState state = read_state(env, 1);
-    note(format("ch1 state %d epoch %d at the end, %u losses of lock", state.state, state.epoch,
-                read_counter(env, 1, JDB_EV_LOSS_OF_LOCK)));
+    run.other_beats = env.monitor[1].beats;
+    note(format("ch1 state %d epoch %d at the end, %u losses of lock, %lld beats", state.state, state.epoch,
+                read_counter(env, 1, JDB_EV_LOSS_OF_LOCK), static_cast<long long>(run.other_beats)));
   }
   check_mer(*steady, steady->tables.sp.period, 0.5);
   check_no_drops(env, 0);
@@ -227,6 +229,7 @@ Register isolation_compare("isolation_compare", 2, 12000000, [](Env& env) {
   }
 
   if (quiet.symbols < COMPARE_MARKS * MARK_SYMBOLS - 8) fail(format("only %zu symbols in the quiet run", quiet.symbols));
+  if (disturbed.other_beats == 0) fail("channel 1 gave no output in the disturbed run, so its load on the FFT is unproven");
   for (const CompareRun* run : {&quiet, &disturbed}) {
     if (run->gaps || run->drops || run->losses) {
       fail(format("channel 0 lost symbols: %lld missing, %u dropped, %u losses of lock", static_cast<long long>(run->gaps),

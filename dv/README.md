@@ -72,7 +72,7 @@ The CI set (`dv-test`):
 | `commit_cp_list_locked` | small | commits that add, remove and re-seed continuous pilots while locked: no loss of lock, no missing symbol, MER |
 | `commit_rules` | small | commit before lock is late; commits 10 and 40,000 symbols behind are late (modular compare); a cancelled commit changes nothing |
 | `commit_on_lock_symbol` | small | a map switch committed for the lock symbol, found from a first run of the same stimulus |
-| `isolation_compare` | large | the same channel 0 stimulus run with channel 1 idle, then with channel 1 loading the FFT, reset eight times, switched to 8K and back, starved, faded and register-reset: channel 0's beats identical |
+| `isolation_compare` | large | the same channel 0 stimulus run with channel 1 idle, then with channel 1 loading the FFT, reset eight times, switched to 8K and back, starved, faded and register-reset: channel 0's beats identical, and channel 1 output seen in the disturbed run |
 | `mer_threshold` | small | MER threshold above and below the running MER: `MER_LOW` count against the symbols seen, one interrupt after a clear |
 | `mer_register_45db`, `mer_register_35db` | small | the `MER` register against the testbench's MER of the same symbols, within the specification's tolerance |
 | `reliability_4k_45db`, `reliability_4k_35db` | small | 4K, 192 prefix, three echoes, no interferer: after 144 output symbols, the mean reliability over 24 symbols against the channel model's \|H\|² over the noise variance, within the specification's -0.9 to +0.6 dB, and no data cell at 0 |
