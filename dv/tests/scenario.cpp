@@ -212,6 +212,11 @@ int64_t symbol_gaps(const ChannelRig& rig, size_t first) {
   return gaps;
 }
 
+void check_no_gaps(const ChannelRig& rig, size_t first) {
+  const int64_t gaps = symbol_gaps(rig, first);
+  if (gaps) fail(format("%s: %lld symbol numbers missing from the stream", rig.label.c_str(), static_cast<long long>(gaps)));
+}
+
 uint32_t dropped_symbols(Env& env, int ch) {
   return read_counter(env, ch, JDB_EV_WINDOW_DROP) + read_counter(env, ch, JDB_EV_FRAME_CUT) +
          read_counter(env, ch, JDB_EV_BANK_COLLISION);

@@ -71,6 +71,8 @@ void schedule_change(ChannelRig& rig, int64_t from, const TableSet& tables);
 
 // Symbol numbers skipped between checked symbols, from report `first` on
 int64_t symbol_gaps(const ChannelRig& rig, size_t first);
+// Fails on any such gap, for a link on which no symbol may be dropped
+void check_no_gaps(const ChannelRig& rig, size_t first);
 
 // Sum of the counters that drop whole symbols
 uint32_t dropped_symbols(Env& env, int ch);

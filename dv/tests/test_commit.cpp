@@ -201,6 +201,7 @@ Register commit_on_lock_symbol("commit_on_lock_symbol", 1, 4000000, [](Env& env)
   if (status & JDB_COMMIT_STATUS_LATE) fail("commit for the lock symbol applied late, so the second run did not repeat the first");
   if (locks != 1 || read_counter(env, 0, JDB_EV_LOSS_OF_LOCK)) fail("lock disturbed by a map switch at the lock symbol");
   check_mer(*rig, period, 0.5);
+  check_no_gaps(*rig, 0);
 });
 
 }  // namespace

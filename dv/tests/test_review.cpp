@@ -26,6 +26,7 @@ Register sp_phase_random("sp_phase_random", 1, 4000000, [](Env& env) {
     run_symbols(env, *rig, 20, rig->tables.sp.period + 16 + 28);
     check_acquisition(*rig);
     check_mer(*rig, rig->tables.sp.period, 0.5);
+    check_no_gaps(*rig, 0);
     env.source[0].enabled = false;
   }
 });
@@ -52,6 +53,7 @@ Register int_offset_edge("int_offset_edge", 1, 4000000, [](Env& env) {
       if (locks != 1) fail(format("lock declared %u times", locks));
       check_acquisition(*rig);
       check_mer(*rig, rig->tables.sp.period, 0.5);
+      check_no_gaps(*rig, 0);
     } catch (const TestFailure& failure) {
       failures += (failures.empty() ? "" : "; ") + label + ": " + failure.what();
     }
@@ -85,6 +87,7 @@ Register interferer_beside_cp("interferer_beside_cp", 1, 2000000, [](Env& env) {
   if (state.int_offset != 0) fail(format("integer offset reads %d after lock", state.int_offset));
   check_acquisition(*rig);
   check_mer(*rig, tables.sp.period, 0.5);
+  check_no_gaps(*rig, 0);
 });
 
 // Input valid low for 2,400 cycles, sixteen times at phases 0.37 symbol apart.
@@ -190,6 +193,7 @@ Register short_segment("short_segment", 1, 2000000, [](Env& env) {
   tables.exclude_range(first + 6, first + 6);
   auto rig = locked_link(env, spec, 24, &tables);
   check_mer(*rig, tables.sp.period, 0.5);
+  check_no_gaps(*rig, 0);
 });
 
 // Fade long enough to lose lock with symbols in flight, then re-lock
@@ -229,6 +233,7 @@ Register rolloff_eq_prefix("rolloff_eq_prefix", 1, 2000000, [](Env& env) {
     fail(format("blind search found ACQ_RESULT 0x%x", result));
   }
   check_acquisition(*rig);
+  check_no_gaps(*rig, 0);
 });
 
 // Exclusion bands touching continuous pilots, one outside the band edge and one on it
@@ -242,6 +247,7 @@ Register band_edge_cp("band_edge_cp", 1, 2000000, [](Env& env) {
   note(format("pilot %d beside a band, pilot %d on a band edge", outside, inside));
   auto rig = locked_link(env, spec, 20, &tables);
   check_mer(*rig, tables.sp.period, 0.5);
+  check_no_gaps(*rig, 0);
 });
 
 }  // namespace

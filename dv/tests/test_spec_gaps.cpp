@@ -505,6 +505,7 @@ Register cp_list_out_of_order("cp_list_out_of_order", 1, 3000000, [](Env& env) {
   run_symbols(env, *rig, 40, period + 16 + 40 + 8);
   check_acquisition(*rig);
   check_mer(*rig, period, 0.5);
+  check_no_gaps(*rig, 0);
   check_no_drops(env, 0);
   if (read_counter(env, 0, JDB_EV_LOSS_OF_LOCK)) fail("lock lost");
 });
