@@ -84,6 +84,7 @@ struct Expected {
   int est_re, est_im;
   double est_exact_re, est_exact_im;
   int noise;
+  bool last = false;
 };
 
 int64_t noise_value(uint16_t noise) { return int64_t(noise & 0xfff) << (noise >> 12); }
@@ -322,10 +323,9 @@ class Bench {
       x.est_re = sext18(dut->o_est_re);
       x.est_im = sext18(dut->o_est_im);
       x.noise = dut->o_noise;
+      x.last = dut->o_last;
       if (dut->o_pad) fail("output beat marked pad");
-      bool first = dut->o_first, last = dut->o_last;
-      if (first != (x.index == 0)) fail("first flag wrong");
-      (void)last;
+      if (bool(dut->o_first) != (x.index == 0)) fail("first flag wrong");
       seen.push_back(x);
     } else if (dut->o_est_valid) {
       fail("estimate valid without a beat");
@@ -534,6 +534,10 @@ int main(int argc, char** argv) {
         std::snprintf(text, sizeof text, "symbol %d beat %zu: index, bin or class wrong", s, i);
         bench.fail(text);
         continue;
+      }
+      if (got.last != (i + 1 == size_t(n))) {
+        std::snprintf(text, sizeof text, "symbol %d beat %zu: last flag %d", s, i, int(got.last));
+        bench.fail(text);
       }
       if (got.est_valid != want.est_valid) {
         std::snprintf(text, sizeof text, "symbol %d bin %d: estimate valid %d, expected %d", s, want.index,
