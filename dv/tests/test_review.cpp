@@ -26,6 +26,7 @@ Register sp_phase_random("sp_phase_random", 1, 4000000, [](Env& env) {
     run_symbols(env, *rig, 20, rig->tables.sp.period + 16 + 28);
     check_acquisition(*rig);
     check_mer(*rig, rig->tables.sp.period, 0.5);
+    check_no_gaps(*rig, 0);
     env.source[0].enabled = false;
   }
 });
@@ -52,6 +53,7 @@ Register int_offset_edge("int_offset_edge", 1, 4000000, [](Env& env) {
       if (locks != 1) fail(format("lock declared %u times", locks));
       check_acquisition(*rig);
       check_mer(*rig, rig->tables.sp.period, 0.5);
+      check_no_gaps(*rig, 0);
     } catch (const TestFailure& failure) {
       failures += (failures.empty() ? "" : "; ") + label + ": " + failure.what();
     }
@@ -85,6 +87,7 @@ Register interferer_beside_cp("interferer_beside_cp", 1, 2000000, [](Env& env) {
   if (state.int_offset != 0) fail(format("integer offset reads %d after lock", state.int_offset));
   check_acquisition(*rig);
   check_mer(*rig, tables.sp.period, 0.5);
+  check_no_gaps(*rig, 0);
 });
 
 // Input valid low for 2,400 cycles, sixteen times at phases 0.37 symbol apart.
@@ -128,7 +131,10 @@ Register commit_after_reset("commit_after_reset", 1, 3000000, [](Env& env) {
   pulse_channel_reset_port(env, 0, 20);
   rig->checker.restart();
 
+  // A second commit that the channel ignored would leave APPLIED set from the first, so
+  // each commit must also swap the banks
   for (int round = 0; round < 2; round++) {
+    const uint32_t bank = commit_status(env, 0) & JDB_COMMIT_STATUS_ACTIVE_BANK;
     program_shadow(env, 0, rig->tables);
     commit(env, 0, 0);
     const int64_t limit = env.cycle() + 40 * rig->symbol_cycles();
@@ -139,6 +145,9 @@ Register commit_after_reset("commit_after_reset", 1, 3000000, [](Env& env) {
       if (env.cycle() > limit) fail(format("commit %d after a channel reset never completed: COMMIT_STATUS 0x%x", round + 1, status));
       env.step(512);
       rig->drain(env);
+    }
+    if ((status & JDB_COMMIT_STATUS_ACTIVE_BANK) == bank) {
+      fail(format("commit %d after a channel reset left the active bank as it was: COMMIT_STATUS 0x%x", round + 1, status));
     }
   }
   run_symbols(env, *rig, 4, rig->tables.sp.period + 30);
@@ -184,6 +193,7 @@ Register short_segment("short_segment", 1, 2000000, [](Env& env) {
   tables.exclude_range(first + 6, first + 6);
   auto rig = locked_link(env, spec, 24, &tables);
   check_mer(*rig, tables.sp.period, 0.5);
+  check_no_gaps(*rig, 0);
 });
 
 // Fade long enough to lose lock with symbols in flight, then re-lock
@@ -223,6 +233,7 @@ Register rolloff_eq_prefix("rolloff_eq_prefix", 1, 2000000, [](Env& env) {
     fail(format("blind search found ACQ_RESULT 0x%x", result));
   }
   check_acquisition(*rig);
+  check_no_gaps(*rig, 0);
 });
 
 // Exclusion bands touching continuous pilots, one outside the band edge and one on it
@@ -236,6 +247,7 @@ Register band_edge_cp("band_edge_cp", 1, 2000000, [](Env& env) {
   note(format("pilot %d beside a band, pilot %d on a band edge", outside, inside));
   auto rig = locked_link(env, spec, 20, &tables);
   check_mer(*rig, tables.sp.period, 0.5);
+  check_no_gaps(*rig, 0);
 });
 
 }  // namespace

@@ -51,7 +51,7 @@ The CI set (`dv-test`):
 |---|---|---|
 | `model_selfcheck` | small | the generator example of the specification, the smoothing sets against the channel model, the ideal receiver's MER at 45 dB, and that the checker catches a missing, swapped, mistyped or mis-framed beat |
 | `register_access` | small | reset values, address bits [1:0] ignored, partial strobes, unmapped and read-only addresses, reserved bits, coefficient sign extension, CP list reference and exclusion bits against the generator model |
-| `e2e_4k_cp192` | small | 4K, 192 prefix, three echoes, 45 dB, carrier offset 0.3, +10 ppm, an interferer in an exclusion band, PLC: every symbol against the model, MER within 0.5 dB of the ideal receiver, acquisition within one pattern period plus 16 symbols, found mode and prefix, lock interrupt, `SYMBOL_OUT` against the symbols seen, reliability against the true SNR (mean within 3 dB), no error counted |
+| `e2e_4k_cp192` | small | 4K, 192 prefix, three echoes, 45 dB, carrier offset 0.3, +10 ppm, an interferer in an exclusion band, PLC: every symbol against the model, MER within 0.5 dB of the ideal receiver, acquisition within one pattern period plus 16 symbols, found mode and prefix, lock interrupt, `SYMBOL_OUT` against the symbols seen, reliability against the true SNR (mean within 3 dB), no error counted and no symbol number missing |
 | `e2e_4k_cp1024` | small | the same with the 1,024 prefix at 35 dB |
 | `axis_backpressure` | small | random TREADY, stalls to two symbols and one of 24 symbols: stream rules, every symbol whole and in order, symbol numbers missing only as counted drops, lock kept |
 | `reset_under_traffic` | small | global reset mid-symbol with a read in flight, then reset values; port channel reset with a beat held; register channel reset; an access in the first cycle after each; epoch, counters and commit state; output clean after each |
@@ -72,13 +72,13 @@ The CI set (`dv-test`):
 | `commit_cp_list_locked` | small | commits that add, remove and re-seed continuous pilots while locked: no loss of lock, no missing symbol, MER |
 | `commit_rules` | small | commit before lock is late; commits 10 and 40,000 symbols behind are late (modular compare); a cancelled commit changes nothing |
 | `commit_on_lock_symbol` | small | a map switch committed for the lock symbol, found from a first run of the same stimulus |
-| `isolation_compare` | large | the same channel 0 stimulus run with channel 1 idle, then with channel 1 loading the FFT, reset eight times, switched to 8K and back, starved, faded and register-reset: channel 0's beats identical |
+| `isolation_compare` | large | the same channel 0 stimulus run with channel 1 idle, then with channel 1 loading the FFT, reset eight times, switched to 8K and back, starved, faded and register-reset: channel 0's beats identical, and channel 1 output seen in the disturbed run |
 | `mer_threshold` | small | MER threshold above and below the running MER: `MER_LOW` count against the symbols seen, one interrupt after a clear |
 | `mer_register_45db`, `mer_register_35db` | small | the `MER` register against the testbench's MER of the same symbols, within the specification's tolerance |
 | `reliability_4k_45db`, `reliability_4k_35db` | small | 4K, 192 prefix, three echoes, no interferer: after 144 output symbols, the mean reliability over 24 symbols against the channel model's \|H\|² over the noise variance, within the specification's -0.9 to +0.6 dB, and no data cell at 0 |
 | `reset_global`, `reset_channel_port`, `reset_channel_register` | small | each reset alone in mid-traffic, with a sample, an AXI4-Lite access and a stream handshake in the first cycle after it ends |
 | `reset_values_4k`, `reset_values_8k` | small | end to end with thresholds and loop gains left at their reset values |
-| `acq_first_valid_8k_cp1024`, `acq_first_valid_4k_cp192` | small | blind search at reset values: first output beat within one pattern period plus 16 symbols, mode and prefix found, no mismatch |
+| `acq_first_valid_8k_cp1024`, `acq_first_valid_4k_cp192` | small | blind search at reset values: first output beat within one pattern period plus 16 symbols, mode and prefix found, `ACQ_FOUND` counted, no mismatch |
 | `cand_prefix_access` | small | every candidate prefix register written with random data and read back through its field mask |
 | `interrupt_rules` | small | `INT_STATUS` set for exactly the events counted since reset with nothing enabled, reads without side effects, `IRQ_STATUS` and `o_irq` behind their own enables, a write of 0 and a clear of another bit leave the interrupt, `o_irq` falls in the cycle after the clearing response is first offered, a recurring event sets its bit again |
 | `irq_rise` | small | `o_irq` low in the cycle of the `tlast` handshake that counts `SYMBOL_OUT` and in the next, high in the one after |
@@ -110,7 +110,7 @@ The long set (`dv-long`):
 | `clock_step_8k_run` | small | the checks of `clock_step_8k`, and the timing at the FFT input over the whole run, transients included, below 0.02 sample rms |
 | `mer_8k` | small | 8K, echoes to 950 samples, four exclusion bands, 45 dB: MER within 0.5 dB of the ideal receiver |
 | `two_channel_load_long` | large | the load test over 400 symbols with both channels in 4K, then both in 8K at the 192 prefix: no sample refused, MER on both |
-| `mer_budget` | small | the `e2e_4k_cp192` stimulus with the error the receiver adds over the ideal receiver split into common gain, phase and slope, per-subcarrier static and fluctuating parts, cells near exclusions, and its course by pattern period: the last four periods within the 0.5 dB allowance (3.86e-6). `JDB_BUDGET` changes SNR, phase noise, clock and carrier offset, interferer, estimator and timing-gear settings for one run, which is then not checked |
+| `mer_budget` | small | the `e2e_4k_cp192` stimulus with the error the receiver adds over the ideal receiver split into common gain, phase and slope, per-subcarrier static and fluctuating parts, cells near exclusions, and its course by pattern period: the last four periods within the 0.5 dB allowance (3.86e-6). `JDB_BUDGET` changes SNR, phase noise, clock and carrier offset, interferer, estimator and timing-gear settings for one run, which is then not checked and ends in FAIL |
 | `reliability_8k_45db`, `reliability_8k_35db` | small | the reliability check of `reliability_4k_45db` on 8K links with the 1,024 prefix |
 | `mer_budget_floor` | small | the same link without noise, phase noise or clock offset: added error below 1.6e-6 |
 | `window_probe_*` | small | first window position at the FFT input over sizes, roll-offs and backoffs, with and without echoes, against the acquisition bounds |
