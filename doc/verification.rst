@@ -1506,4 +1506,11 @@ Weaknesses found by review or probes:
 * The half-band filter spreads each symbol edge by up to 29.5 samples either side, so a backoff below about 30 samples relies on the acquisition's boundary lead to keep the window clear of the next symbol.
 * The 240 ps clock tree latency on the port delays assumes that the clock tree of the whole design reaches every flop no earlier than the tree of ``jdb_reorder`` reaches its earliest flop at BC, and no later at WC than about 160 ps after that. That can only be checked once the whole design is laid out.
 * CTS reaches the clock pins of the ``fakeram7_2048x39`` macros about 200 ps after the flops of the same unit at BC, so those units carry many hold buffers on the macro inputs (2,572 buffers for 722 endpoints in ``jdb_reorder``).
+* A reading of the testbench before release fixed ten checks that could not fail or were never made (the acquisition event count, held beats under back-pressure, bank collisions and missing symbol numbers on clean links, the second commit's bank swap, a budget run that checked nothing, channel 1's output in ``isolation_compare``, unknown case names in two unit tests and the chest's last flag). It left these, each weaker than it looks:
+
+  * ``mer_threshold`` builds its expected ``MER_LOW`` counts from the design's own ``MER`` readings, which ``mer_register_*`` checks independently, and ``commit_on_lock_symbol`` takes the lock symbol from the design's own first run, so an off-by-one in the lock symbol's number would pass it.
+  * The MER check of ``mer_budget`` can fail only with no symbols, and its real check is the allowance. ``model_selfcheck`` has no fault case for a corrupted or misnumbered symbol.
+  * The symbols cut by resets in ``test_resets`` and ``axis_backpressure`` are counted and printed, not compared. ``test-chest`` computes the expected pass-1 valid and does not compare it, ``test-align`` checks a trial that ends on a path only after a seed in its equal-path cases, and the derotator's unit test leaves the outputs of its last 12 cycles unchecked.
+  * ``scripts/run_tests.py`` ignores the exit code of a unit-test target that printed a listed failure, so if such a target stopped early after that failure, its remaining cases would not be counted. ``scripts/run_dv.py`` matches a listed failure by test name only, so a listed test that fails for a new reason is still reported as ``XFAIL``.
+
 * The AXI4-Lite ready outputs are gated combinationally by ``i_rst_n``, so there is a path from that input port to the ``o_axil_*ready`` outputs. It meets timing with the port delays of the constraints (``make synth``).

@@ -121,6 +121,9 @@ def main():
     for problem in broken:
         print(f"FAIL dv-build: {problem}")
         failed += 1
+    if not jobs:
+        print(f"FAIL dv-{args.set}: no test selected")
+        failed += 1
 
     timeout = TEST_TIMEOUT_S[args.set]
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
