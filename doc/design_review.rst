@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the architecture description. They worked concrete cases through it and reported the faults they could show. A second reading of the same plan later added the cases R16 to R21, and the changes made for synthesis, isolation and timing closure were read the same way (R22 to R26). The window alignment after lock and the changes around lock and re-enable were worked through the same way, partly by the tests that first showed the cases (R27 to R33). R34 is a case that the acquisition's sweep with the cyclic suffix showed. R35 and R36 came from the long clock-step runs and the reliability analysis. The path search over the whole prefix and the changes that came with it (wrapping delay, restart after a large landing) were read the same way before they were built, by a reviewer who had no part in them (R37 to R44). R45 and R46 were found in a reading of the whole RTL before release, each with a unit test that fails without its fix. Each row gives the failing case, its severity, the fix now in the design, the test or run that covers it, and that test's result. The results of ``make test`` come from its CI run on commit 74c5665, whose logic is that of this tree except that ``jdb_map_stream`` now resets its pass-2 bank register. The long runs and ``make sweep-acq`` are those recorded in the verification plan and on the design pages, all made before the reading for release and some earlier still, so each such result says which RTL it ran on. A covering test named here that is still on the known-issues list in the verification plan does not yet show the fix working.
+The architecture was reviewed before design work by reviewers who had only the requirements and the architecture description. They worked concrete cases through it and reported the faults they could show. A second reading of the same plan later added the cases R16 to R21, and the changes made for synthesis, isolation and timing closure were read the same way (R22 to R26). The window alignment after lock and the changes around lock and re-enable were worked through the same way, partly by the tests that first showed the cases (R27 to R33). R34 is a case that the acquisition's sweep with the cyclic suffix showed. R35 and R36 came from the long clock-step runs and the reliability analysis. The path search over the whole prefix and the changes that came with it (wrapping delay, restart after a large landing) were read the same way before they were built, by a reviewer who had no part in them (R37 to R44). R45 and R46 were found in a reading of the whole RTL before release, each with a unit test that fails without its fix. R47 came from a new top-level test of the acquisition's worst case in R13. Each row gives the failing case, its severity, the fix now in the design, the test or run that covers it, and that test's result. The results of ``make test`` come from its CI run on commit 74c5665, whose logic is that of this tree except that ``jdb_map_stream`` now resets its pass-2 bank register. The long runs and ``make sweep-acq`` are those recorded in the verification plan and on the design pages, all made before the reading for release and some earlier still, so each such result says which RTL it ran on. A covering test named here that is still on the known-issues list in the verification plan does not yet show the fix working.
 
 .. list-table::
    :header-rows: 1
@@ -289,3 +289,9 @@ The architecture was reviewed before design work by reviewers who had only the r
      - a + 1 is formed one bit wider.
      - second run of ``test-chest`` (a = 15, 48 symbols)
      - passes (``make test``)
+   * - R47
+     - 4K at the 192 prefix beside 8K at the 1,024 prefix, about 92% of the FFT. With ``tready`` held high the 4K channel drops a window about every 15 symbols (``WINDOW_DROP``), which the specification allows only under back-pressure. The load runs had both channels in the same mode.
+     - Serious
+     - Under investigation.
+     - ``acq_worst_4k_p1_8k_m1``, ``acq_worst_4k_m1_8k_p1`` (long run, ``make dv-long``)
+     - both fail, known issue (4 drops each, also a first output 0.12 symbol late and the 4K MER of the first 8 symbols 0.67 to 0.81 dB short)
