@@ -777,7 +777,7 @@ After route, ``syn/pnr_report.tcl`` extracts the wires with OpenRCX, counts the 
 
 Before the RAM-less layouts, ``jdb_reorder`` and ``jdb_fft_inbuf`` were run twice with their macros and passed global route with no overflow and no setup or hold violation on wire estimates (+308.3 and +848.9 ps setup at WC). Both times the router of ``jdb_reorder`` grew by 0.4 to 0.6 GB a minute in its first pass and was stopped at 9.9 and 10.2 GB, at 10% and 20% of the pass, with 0 violations so far. A rerun of the detailed route alone without the maze log grew the same way (3.76 GB at 10% and 9.73 GB at 20%), so the log is not the cause. Why the router's memory grows like this has not been found. The shell of ``jdb_resampler``, which has no macro, grew the same way (9.7 GB at 30% of its first pass, 1,157 violations), and was stopped.
 
-The runs of the present queue (``make pnr`` one layout at a time at ``PNR_CORES=2``, three to four side by side beside other work) are below, every run of each layout in order. The RTL of the units that the path search, the wrapping delay, the acquisition fixes and the reset of the arithmetic valid chains changed was laid out at cdbba2c. Every other layout ran on e179579, and its synthesized logic is the same in the final RTL, whose changes to those units are in assertions only. A run stopped by the memory guard, which ends the largest detailed route when the machine's available memory falls below 1.5 GB, is no attempt at the layout. The hold margin is that of the configuration at the time of the run. The last thirteen rows are of the release queue, which ran from the commit given with each row, three layouts side by side beside the whole-design synthesis, the unit netlists of ``make gate-units-dv`` and a CI run. Of the units those rows name, only ``jdb_loop`` changed its logic after 3129996, with the alignment fix of the design review's R45 and a reset on its scan index. The commits after a37ee4c change names, comments, register layouts as structs and assertions, and an equivalence check of each changed control and map module against its earlier source passed.
+The runs of the present queue (``make pnr`` one layout at a time at ``PNR_CORES=2``, three to four side by side beside other work) are below, every run of each layout in order. The RTL of the units that the path search, the wrapping delay, the acquisition fixes and the reset of the arithmetic valid chains changed was laid out at cdbba2c. Every other layout ran on e179579, and its synthesized logic is the same in the final RTL, whose changes to those units are in assertions only. A run stopped by the memory guard, which ends the largest detailed route when the machine's available memory falls below 1.5 GB, is no attempt at the layout. The hold margin is that of the configuration at the time of the run. The last thirteen rows are of the release queue, which ran from the commit given with each row, three layouts side by side beside the whole-design synthesis, the unit netlists of ``make gate-units-dv`` and a CI run. Of the units those rows name, only ``jdb_loop`` changed its logic after 3129996, with the alignment fix of the design review's R45 and a reset on its scan index. The commits after a37ee4c change names, comments, register layouts as structs and assertions, and an equivalence check of each changed control and map module against its earlier source passed. The rows after those ran in a later part of the queue, three side by side from the commit given with each row, beside the whole-design synthesis of the final RTL, ``make dv-long`` and a CI run pinned to two cores. ``jdb_map_stream`` ran again after the reset of its bank register, and the second run of ``jdb_map_phase`` repaired hold with a 100 ps margin (``PNR_HOLD_MARGIN_jdb_map_phase`` in ``syn/pnr_plan.mk``), because in its first run the routed wires took about 54 ps of the hold buffers that the resizer had placed on its residue outputs against global-route estimates.
 
 .. list-table:: Layouts of this tree (``make pnr``, slack in ps)
    :header-rows: 1
@@ -1233,6 +1233,50 @@ The runs of the present queue (``make pnr`` one layout at a time at ``PNR_CORES=
      - -38.4
      - 16.1
      - FAIL: negative hold BC slack
+   * - ``jdb_acq_run``
+     - 2, 40 ps, c8990a4
+     - 2,597
+     - 0
+     - 0
+     - +478.2
+     - +98.2
+     - +1,057.7
+     - +30.6
+     - 36.0
+     - pass
+   * - ``jdb_acq_run_8k``
+     - 1, 40 ps, c8990a4
+     - 2,858
+     - 0
+     - 0
+     - +655.1
+     - +98.3
+     - +1,145.1
+     - +29.8
+     - 40.2
+     - pass
+   * - ``jdb_map_stream``
+     - 2, 40 ps, dd8fa0e
+     - 2,136
+     - 0
+     - 0
+     - +839.8
+     - +89.9
+     - +1,034.0
+     - +27.0
+     - 30.9
+     - pass
+   * - ``jdb_map_phase``
+     - 2, 100 ps, 98605c7
+     - 2,472
+     - 0
+     - 0
+     - +713.7
+     - +199.7
+     - +1,171.9
+     - +86.4
+     - 33.4
+     - pass
 
 The first two runs of ``jdb_reorder_logic`` stopped in detailed placement, with the 859 hold buffers of its RAM ports at 45% utilization (the second run kept the first run's floorplan), and the first run of ``jdb_fft_inbuf_logic`` had no clock tree (shell clock pins, above). ``jdb_regs`` (87 minutes) and ``jdb_half_phase`` missed hold at BC with the 20 ps margin, and ``jdb_half_phase`` passed at 40 ps. ``jdb_acq_report`` and ``jdb_derotator`` were stopped by the memory guard at 5.3 GB each, in their first pass of detailed route. In the release queue the memory guard stopped five detailed routes (``jdb_regs`` after 98 minutes, ``jdb_loop``, ``jdb_align_solve``, and both window engines), each time while the whole-design synthesis, the unit netlists or the hierarchical Verilator build of ``make gate-units-dv`` held 10 to 18 GB, so none of them counts as an attempt. The routed netlists were checked from X as they finished (`Gate-level checks`_). Every layout of the plan not in the table has not been run on this tree (the README's layout table).
 
@@ -1459,7 +1503,7 @@ The whole netlist of the small build of e179579 (``1_2_yosys.v`` of ``make synth
 
 The whole small-build netlist of 3129996 (792,450 cells) also leaves reset with every control output known: ``make gate-top-x`` checked its 9 control outputs over 33 cycles and passed, in 1,572 s of Icarus build and run.
 
-Of the routed netlists of the release queue, those of ``jdb_chan_ctrl``, ``jdb_align_trust``, ``jdb_fft_sched``, ``jdb_window``, ``jdb_fft_tagq`` and ``jdb_map_phase`` pass ``make gate-x GATE_STAGE=route``. ``jdb_map_expand`` failed at first on ``o_excl_bit``, a one-bit output that the check counted as control. It is the data of a write into the map's exclusion memory, so it is now checked only while ``o_excl_wr`` is asserted (``GATE_X_PAYLOAD_jdb_map_expand``), and the netlist then passes. ``jdb_map_stream`` fails on ``o_cp_bank`` and ``o_word_bank``, which stay unknown at every cycle after reset (Known issues).
+Of the routed netlists of the release queue, those of ``jdb_chan_ctrl``, ``jdb_align_trust``, ``jdb_fft_sched``, ``jdb_window``, ``jdb_fft_tagq`` and ``jdb_map_phase`` pass ``make gate-x GATE_STAGE=route``. ``jdb_map_expand`` failed at first on ``o_excl_bit``, a one-bit output that the check counted as control. It is the data of a write into the map's exclusion memory, so it is now checked only while ``o_excl_wr`` is asserted (``GATE_X_PAYLOAD_jdb_map_expand``), and the netlist then passes. The first routed netlist of ``jdb_map_stream`` failed on ``o_cp_bank`` and ``o_word_bank``, which stayed unknown at every cycle after reset, because its pass-2 bank register had no reset. With the reset added, its second routed netlist passes, as do those of ``jdb_acq_run``, ``jdb_acq_run_8k`` and the second run of ``jdb_map_phase``.
 
 ``make gate-units-dv`` at first failed to build on e179579, because it synthesized each unit with the layout plan's cut-outs, so the netlists of ``jdb_align``, ``jdb_chest`` and the other split units lacked their submodules and had the cut-out pins as ports. It now synthesizes every unit whole. The first pass over all 20 units took 37 minutes, and the 7 split units were then synthesized again whole (``jdb_fft`` alone in 17 minutes). ``jdb_chest`` and ``jdb_align`` were stopped after about 15 minutes of synthesis to leave the machine to the layouts, so the top-level test with all 20 netlists has not been run on e179579.
 
@@ -1488,7 +1532,6 @@ Targets not met:
 * ``make synth`` has run for the small build only: on e179579 (725,011 cells, 70,662 flops, 58 macros, +269.5 ps), on cdbba2c (790,145 cells, 77,980 flops, 58 macros, +237.8 ps worst setup slack at WC without wires, 72 minutes of Yosys) and on 3129996, before the reading of the RTL for release (792,450 cells, 77,980 flops, 58 macros, +273.0 ps, 157 minutes of Yosys on a heavily loaded machine). The large build of the last run was stopped in ABC after 2.5 hours at 8.6 GB to leave memory to the layouts, so the large build has not been synthesized on the final RTL, and the release tree itself, whose logic differs from 3129996 in ``jdb_loop``, ``jdb_chest_update``, ``jdb_acq_run`` and ``jdb_lock_sp``, has not been synthesized whole.
 * The netlists of the whole small build of e179579 and of 3129996 have passed the X check (``make gate-top-x``) but no top-level test (`Gate-level checks`_). Its flat Verilator build was still verilating after 21 and 22 minutes when it was ended, and the hierarchical build of ``make gate-units-dv`` on 3129996, with all 20 unit netlists, was stopped after 4 of its 20 blocks, each of which read every netlist (`Gate-level checks`_).
 * The reading of the RTL for release left a few registers without reset that hold a value for control logic but are written before any read under a flag that is reset: ``settle_r``, ``snap_idx_r`` and the segment pointers of ``jdb_acq_refine``, the cut marks of ``jdb_acq_run``, ``pend_chan_r`` and ``feed_chan_r`` of ``jdb_fft_sched``, the window's start, boundary and period, the bank registers of ``jdb_reorder``, ``last_word_r`` and ``restart_r`` of ``jdb_chest`` and the edge and epoch registers of ``jdb_align``. Resetting them would change logic without a fault seen.
-* The pass-2 bank register of ``jdb_map_stream`` (``bank_r``) is loaded at every pass-2 start and not reset, so ``o_cp_bank`` and ``o_word_bank`` stay unknown after reset until the first pass, and ``make gate-x GATE_STAGE=route`` fails on them in its routed netlist. Nothing reads the banks before that start, but the register steers the bank selects and should be reset like other control state.
 * A full CI run on two cores takes well over the 10-minute aim of the first CI steps and over the half hour set once coverage, proofs and mutants joined: 5,407 s on a loaded machine, and 2,572 s for the test step alone on two cores of their own (`CI time`_). It stays inside the 120-minute limit.
 * The branch and line figures count Verilator's points only. Expressions inside an arm (the terms of a condition) are not measured, and the arms of an ``if`` that end in ``return`` inside a function cannot be measured with Verilator 5.052 (`Coverage`_).
 
