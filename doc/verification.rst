@@ -710,6 +710,8 @@ The final tree (commit ``55f9236``, whose later commits change documents and the
 
 The release tree (commit ``74c5665``, whose later commits change documents only) ran from a clean clone with an empty ``HOME`` on all eight cores of the same machine, beside three layouts, the whole-design synthesis and the unit netlists of ``make gate-units-dv`` (load average 9 to 19). It closed with 953 passed and 0 failed, exit code 0: lint 21 s, elab 37 s, the test step 1,850 s (921 passed), coverage 9 s and mutants 1,477 s (29 rows passed, rows 1 and 24 by their proofs, and row 28 waived), 3,394 s in all. It was not repeated pinned to two cores.
 
+Commit 82b035c, whose RTL logic is that of the release tree (later commits rename widths, tighten testbench checks and add long tests), ran from a clean clone with an empty ``HOME`` pinned to cores 0 and 1 (``taskset -c 0,1``). The layouts, the whole-design synthesis and ``make dv-long`` were held to the other six cores, but helper builds and tests were not, so the two cores were shared (load average 13 to 20 over the machine). It closed with 953 passed and 0 failed, exit code 0: lint 26 s, elab 57 s, the test step 2,725 s (921 passed), coverage 17 s and mutants 2,013 s, 4,838 s (81 minutes) in all, inside the 120-minute limit with 39 minutes spare.
+
 Every time-out is set from these runs. A test or proof that runs out of its time fails, as a failure would. The run used the time-outs of the commit it cloned, 3,600 s for ``make dv-test`` and 600 s for one top-level test. ``clock_reversal_4k`` came within 20 s of the latter, so both were raised afterwards to the values below.
 
 .. list-table::
@@ -1532,7 +1534,7 @@ Targets not met:
 * ``make synth`` has run for the small build only: on e179579 (725,011 cells, 70,662 flops, 58 macros, +269.5 ps), on cdbba2c (790,145 cells, 77,980 flops, 58 macros, +237.8 ps worst setup slack at WC without wires, 72 minutes of Yosys) and on 3129996, before the reading of the RTL for release (792,450 cells, 77,980 flops, 58 macros, +273.0 ps, 157 minutes of Yosys on a heavily loaded machine). The large build of the last run was stopped in ABC after 2.5 hours at 8.6 GB to leave memory to the layouts, so the large build has not been synthesized on the final RTL, and the release tree itself, whose logic differs from 3129996 in ``jdb_loop``, ``jdb_chest_update``, ``jdb_acq_run`` and ``jdb_lock_sp``, has not been synthesized whole.
 * The netlists of the whole small build of e179579 and of 3129996 have passed the X check (``make gate-top-x``) but no top-level test (`Gate-level checks`_). Its flat Verilator build was still verilating after 21 and 22 minutes when it was ended, and the hierarchical build of ``make gate-units-dv`` on 3129996, with all 20 unit netlists, was stopped after 4 of its 20 blocks, each of which read every netlist (`Gate-level checks`_).
 * The reading of the RTL for release left a few registers without reset that hold a value for control logic but are written before any read under a flag that is reset: ``settle_r``, ``snap_idx_r`` and the segment pointers of ``jdb_acq_refine``, the cut marks of ``jdb_acq_run``, ``pend_chan_r`` and ``feed_chan_r`` of ``jdb_fft_sched``, the window's start, boundary and period, the bank registers of ``jdb_reorder``, ``last_word_r`` and ``restart_r`` of ``jdb_chest`` and the edge and epoch registers of ``jdb_align``. Resetting them would change logic without a fault seen.
-* A full CI run on two cores takes well over the 10-minute aim of the first CI steps and over the half hour set once coverage, proofs and mutants joined: 5,407 s on a loaded machine, and 2,572 s for the test step alone on two cores of their own (`CI time`_). It stays inside the 120-minute limit.
+* A full CI run on two cores takes well over the 10-minute aim of the first CI steps and over the half hour set once coverage, proofs and mutants joined: 4,838 s for 82b035c pinned to two shared cores, of which 2,725 s was the test step and 2,013 s the mutants (`CI time`_). It stays inside the 120-minute limit.
 * The branch and line figures count Verilator's points only. Expressions inside an arm (the terms of a condition) are not measured, and the arms of an ``if`` that end in ``return`` inside a function cannot be measured with Verilator 5.052 (`Coverage`_).
 
 Weaknesses found by review or probes:
