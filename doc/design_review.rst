@@ -292,6 +292,6 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - R47
      - 4K at the 192 prefix beside 8K at the 1,024 prefix, about 92% of the FFT. With ``tready`` held high the 4K channel drops a window about every 15 symbols (``WINDOW_DROP``), which the specification allows only under back-pressure. The load runs had both channels in the same mode.
      - Serious
-     - Under investigation.
+     - Not yet in the design. A 4K frame's bank leaves FILL 12,338 cycles after the frame's admission, 50 cycles after the decision three blocks later, so frame k+2 can be admitted no earlier than 16,384 cycles after frame k. That leaves 768 cycles per pair of 4K windows for the 8K channel's two-block frames, the 4K backlog grows, and the window's room check then drops. A model of admission, banks and room drops in most phase pairs of 4K/192 beside 8K/1,024 and of 4K/192 beside 8K/192. The proposed fix has two parts, both needed: a 4K bank in its last 64 beats of fill with no pass running or queued stops counting against a new admission, and the scheduler serves a channel passed over at the last decision first, then 4K before 8K. In the model neither part alone helps, and both together drop nothing in five mixes.
      - ``acq_worst_4k_p1_8k_m1``, ``acq_worst_4k_m1_8k_p1`` (long run, ``make dv-long``)
      - both fail, known issue (4 drops each, also a first output 0.12 symbol late and the 4K MER of the first 8 symbols 0.67 to 0.81 dB short)
