@@ -14,9 +14,9 @@ from pathlib import Path
 KNOWN_FILE = Path("dv/known_failures.txt")
 BUILDS = {"small": 1, "large": 2}
 # Time-out of one test. The slowest CI test, clock_reversal_4k, took 580 s pinned to two
-# cores on a loaded machine (Verification plan, CI time). The long set runs outside CI and
-# has not been timed on two cores.
-TEST_TIMEOUT_S = {"ci": 1200, "long": 3600}
+# cores on a loaded machine (Verification plan, CI time). The long set runs outside CI, and
+# timing_8k_2000 (37 million cycles) ran past an hour beside layouts on a loaded machine.
+TEST_TIMEOUT_S = {"ci": 1200, "long": 14400}
 # Listing the tests of a build takes well under a second
 LIST_TIMEOUT_S = 60
 VERDICT = re.compile(r"^(PASS|FAIL) (\S+)(?:: (.*))?$")
