@@ -281,8 +281,13 @@ The sweep draws each case from its seed alone: the FFT size, a prefix from the r
      - 21
      - 105
      - 3.09 to 6.81
+   * - ``make sweep-acq`` (seeds 1,001 to 4,000, as two runs of 1,500), commit 918c251, the final RTL
+     - 3,000 and 3,000
+     - 21
+     - 105
+     - 3.09 to 6.81
 
-With the prefix check, exactly six sweep cases change in ``make sweep-acq``, and all six pass where they missed: the five empty searches and seed 3,198 with the suffix. No other sweep case changes its result, its search time or its boundary. The later refusal on a changed suffix decision (commit 11304ba) was run through ``make sweep-acq SWEEP=300`` only (seeds 1,001 to 1,300), where all 600 sweep cases and all 153 replayed seeds give the same lines as at 33c985f. It can only refuse a snap, and all six snaps of the full sweep keep the suffix decision of the peak before, so the other sweep cases are not expected to change. ``make test-frontend`` gives the same lines at 33c985f and 11304ba.
+With the prefix check, exactly six sweep cases change in ``make sweep-acq``, and all six pass where they missed: the five empty searches and seed 3,198 with the suffix. No other sweep case changes its result, its search time or its boundary. The later refusal on a changed suffix decision (commit 11304ba) was run through ``make sweep-acq SWEEP=300`` only (seeds 1,001 to 1,300), where all 600 sweep cases and all 153 replayed seeds give the same lines as at 33c985f. It can only refuse a snap, and all six snaps of the full sweep keep the suffix decision of the peak before, so the other sweep cases are not expected to change. ``make test-frontend`` gives the same lines at 33c985f and 11304ba. On the final RTL (918c251, after the reading for release added a reset to the cut marks of ``jdb_acq_run``), the sweep's binary ran seeds 1,001 to 2,500 and 2,501 to 4,000 side by side, which gives the same cases as one run because each case depends on its seed alone. No search came back empty.
 
 ``make sweep-acq`` also runs the directed cases and the replayed seeds. The directed cases with the suffix come after the plain sweep and draw their data from the simulator's generator, so their stimulus changes whenever a sweep case before them runs for a different time. With the prefix check, 21 of the 34 changed: 14 still pass with other figures, 3 changed from missing to passing, 3 from passing to missing, and one still misses with other figures. Two of those misses reported the 256 prefix for a 192 prefix, which is what led to the refusal above. ``make test-frontend`` runs them before the sweep with the suffix, and there they do not change.
 
