@@ -1279,6 +1279,17 @@ The runs of the present queue (``make pnr`` one layout at a time at ``PNR_CORES=
      - +86.4
      - 33.4
      - pass
+   * - ``jdb_derotator``
+     - 1, 40 ps, c8990a4
+     - 17,236
+     - 0
+     - 0
+     - +321.7
+     - +94.0
+     - +1,004.4
+     - +16.4
+     - 142.7
+     - pass
 
 The first two runs of ``jdb_reorder_logic`` stopped in detailed placement, with the 859 hold buffers of its RAM ports at 45% utilization (the second run kept the first run's floorplan), and the first run of ``jdb_fft_inbuf_logic`` had no clock tree (shell clock pins, above). ``jdb_regs`` (87 minutes) and ``jdb_half_phase`` missed hold at BC with the 20 ps margin, and ``jdb_half_phase`` passed at 40 ps. ``jdb_acq_report`` and ``jdb_derotator`` were stopped by the memory guard at 5.3 GB each, in their first pass of detailed route. In the release queue the memory guard stopped five detailed routes (``jdb_regs`` after 98 minutes, ``jdb_loop``, ``jdb_align_solve``, and both window engines), each time while the whole-design synthesis, the unit netlists or the hierarchical Verilator build of ``make gate-units-dv`` held 10 to 18 GB, so none of them counts as an attempt. The routed netlists were checked from X as they finished (`Gate-level checks`_). Every layout of the plan not in the table has not been run on this tree (the README's layout table).
 
