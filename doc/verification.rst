@@ -1280,7 +1280,7 @@ The runs of the present queue (``make pnr`` one layout at a time at ``PNR_CORES=
      - 33.4
      - pass
    * - ``jdb_derotator``
-     - 1, 40 ps, c8990a4
+     - 2, 40 ps, c8990a4
      - 17,236
      - 0
      - 0
