@@ -1530,7 +1530,7 @@ Each line is a test that fails, a target that is not met, or a check that has no
 Failing tests:
 
 * ``first_symbols_after_correction``: MER 43.68 dB against 44.19 dB over the first 8 output symbols of a link that locks after one integer correction, 0.01 dB short of the 0.5 dB allowance. Fill waits until a pattern period of symbols has run with the pulled-in resampler step, but the correction delays the lock by three symbols, so the wait ends early to keep the first valid symbol within its limit (21.86 symbols against 24). Two scattered-pilot phases in the store then still come from windows at the nominal step when output starts. It read 43.53 dB with the pull on the second usable fit, 43.63 dB with the pull on the first, and 43.68 dB once the pull also placed the windows at once (Tracking page, Loops). The first fill symbol's fit finds an empty store, so no fit can pull earlier, and the rest would have to come from a longer fill or an earlier lock.
-* ``clock_step_8k_coupled`` and ``clock_step_8k_run`` (``make dv-long``) fail, and ``clock_step_8k`` passes. All three check the specification's rule for a clock step: only the symbol in which each step falls is exempt from the 20 dB floor, and from the fifth symbol after it the window at the FFT input must stay within 0.02 sample rms and, a pattern period later, the MER within 0.5 dB of the ideal receiver. ``clock_step_8k_run`` also checks the timing over the whole run against 0.02. On the current loop ``clock_step_8k_run`` meets the timing and MER parts: 0.0031, 0.0014 and 0.0029 sample rms before the steps and after each (peaks 0.0117, 0.0042 and 0.0089), and MER 34.19, 34.20 and 34.20 dB against 34.26, 34.26 and 34.24 dB. The window is back within 0.003 sample from the fourth symbol after each step, with a peak of 0.377 sample on the second. It fails the floor on tx symbol 571 at 19.96 dB, the symbol after the step symbol 570 (20.00 dB, exempt, like the first step's symbol 320 at 19.91 dB). Its window runs entirely at the old step, as does the next one (20.03 dB), and at 20 ppm in 8K such a window carries inter-carrier interference close to the floor before any correction can land. The timing over the whole run is 0.0246 sample rms (peak 0.377, mean -0.0006) against 0.02, from 0.1068 with the earlier re-pull. On the final RTL ``clock_step_8k`` passes: the step symbol 571 reads 19.96 dB (exempt), the two after it 20.19 and 20.08 dB, the stretches after the steps 0.0056 and 0.0054 sample rms with MER within 0.05 dB of the ideal receiver, and the timing over the whole run is 0.0250 sample rms (peak 0.372) against 0.02, which the test reports and does not check. ``clock_step_8k_coupled`` fails the floor on symbol 571 at 19.99 dB, the symbol after its step symbol. The same loop settles ``clock_reversal_4k`` to 0.0002 and 0.0007 sample rms about its place after the two steps, against 0.0071 and 0.0053 before (``make dv-test``).
+* ``clock_step_8k_coupled`` and ``clock_step_8k_run`` (``make dv-long``) fail, and ``clock_step_8k`` passes. All three check the specification's rule for a clock step: only the symbol in which each step falls is exempt from the 20 dB floor, and from the fifth symbol after it the window at the FFT input must stay within 0.02 sample rms and, a pattern period later, the MER within 0.5 dB of the ideal receiver. ``clock_step_8k_run`` also checks the timing over the whole run against 0.02. On the current loop ``clock_step_8k_run`` meets the timing and MER parts: 0.0031, 0.0014 and 0.0029 sample rms before the steps and after each (peaks 0.0117, 0.0042 and 0.0089), and MER 34.19, 34.20 and 34.20 dB against 34.26, 34.26 and 34.24 dB. The window is back within 0.003 sample from the fourth symbol after each step, with a peak of 0.377 sample on the second. It fails the floor on tx symbol 571 at 19.96 dB, the symbol after the step symbol 570 (20.00 dB, exempt, like the first step's symbol 320 at 19.91 dB). Its window runs entirely at the old step, as does the next one (20.03 dB), and at 20 ppm in 8K such a window carries inter-carrier interference close to the floor before any correction can land. The timing over the whole run is 0.0246 sample rms (peak 0.377, mean -0.0006) against 0.02, from 0.1068 with the earlier re-pull. On the final RTL ``clock_step_8k`` passes: the step symbol 571 reads 19.96 dB (exempt), the two after it 20.19 and 20.08 dB, the stretches after the steps 0.0056 and 0.0054 sample rms with MER within 0.05 dB of the ideal receiver, and the timing over the whole run is 0.0250 sample rms (peak 0.372) against 0.02, which the test reports and does not check. ``make dv-long`` on 918c251 gave the same verdicts, with 0.0245 (peak 0.369) in ``clock_step_8k``, 0.0246 (peak 0.378) in ``clock_step_8k_run`` and 0.0260 (peak 0.389) in ``clock_step_8k_coupled``, and the same symbols under the floor. ``clock_step_8k_coupled`` fails the floor on symbol 571 at 19.99 dB, the symbol after its step symbol. The same loop settles ``clock_reversal_4k`` to 0.0002 and 0.0007 sample rms about its place after the two steps, against 0.0071 and 0.0053 before (``make dv-test``).
 * ``acq_worst_4k_p1_8k_m1`` and ``acq_worst_4k_m1_8k_p1`` (``make dv-long``, large build), the worst case of design review R13: 4K at the 192 prefix beside 8K at the 1,024 prefix, at +1.3 and -1.3 subcarriers and the other way round, started together. Mode, prefix, the one integer correction of each channel and its sign are right. The 4K channel drops 4 windows in about 53 output symbols with ``tready`` held high, and it does so with small offsets too, while the same 4K link alone drops none. This is a throughput limit of the bank release and the admission order for 4K beside 8K, not of acquisition (design review R47, with the proposed fix). ``test-sched`` did not see it because its bank model frees a 4K bank 2,000 cycles after the frame's last FFT input, where the RTL holds it 8,240 cycles, and with the RTL's figure its load runs drop 10 of 161 4K windows. The 8K channel's first output comes after 24.12 symbols against 24 in the first test (its search took 7.6 symbols, 5.6 with the offset at -0.3), and the MER of the 4K channel's first 8 output symbols is 0.67 to 0.81 dB short of the ideal receiver, as in ``first_symbols_after_correction``.
 * 25 of the 43 replayed acquisition seeds (``acq_seed_*``) and 1 of the 300 CI sweep cases (``acq_sweep_*``) in ``test-frontend``, see below.
 * 6 of the 34 directed acquisition cases with a cyclic suffix (``acq_*_sfx``), 7 of the 300 sweep cases with a suffix (``acq_sfx_sweep_*``) and 105 of the 110 replayed suffix seeds of ``make sweep-acq`` (``acq_sfx_seed_*``) in ``test-frontend``. Most take a symbol too long or come out 1 to 17 samples beyond the late bound. In the cases traced, echoes had pulled one peak away from the next or hidden the suffix from the suffix test. Two of the directed cases passed with the previous design and miss now: ``acq_8k_l1024_r128_s3000_c1_sfx`` (20 samples late, because at 17 dB the boundary-score peak came only 10 samples before the newest-sample peak, short of the suffix test's 16) and ``acq_8k_l256_r128_s5000_c3_sfx`` (35 samples early against 34, from the scatter of the coherence peak at 17 dB). The directed cases draw their noise from one random stream shared in order, so a change in the search time of an earlier case changes the noise of every later one. A fix tried for these two passed both but moved seven other cases across their bounds that way, and was not kept (Acquisition page, suffix results).
@@ -1539,7 +1539,7 @@ Failing tests:
 
 Targets not met:
 
-* Timing error at the FFT input over a whole run with two instant 20 ppm clock steps: 0.0250 sample rms in ``clock_step_8k`` and 0.0246 in ``clock_step_8k_run`` against 0.02 (``make dv-long``). The windows of the few symbols before each correction lands carry it (peaks of 0.37 sample), and from the fifth symbol after each step the runs meet the target.
+* Timing error at the FFT input over a whole run with two instant 20 ppm clock steps: 0.0245 sample rms in ``clock_step_8k``, 0.0246 in ``clock_step_8k_run`` and 0.0260 in ``clock_step_8k_coupled`` against 0.02 (``make dv-long`` on 918c251) (``make dv-long``). The windows of the few symbols before each correction lands carry it (peaks of 0.37 sample), and from the fifth symbol after each step the runs meet the target.
 * Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq``), 22 miss: 19 searches take more than 5 symbols (at most 6.81), 2 boundaries are 6 and 7 samples too late against the test's bounds, and 1 angle error is 437 of 2^16. With the transmitter's cyclic suffix, 7 of the 300 sweep cases of ``make test-frontend`` and 105 of the 3,000 of ``make sweep-acq`` miss (47 and 476 with the previous suffix correction): 77 searches take more than 5 symbols (at most 6.80), 31 boundaries are 5 to 21 samples late and 9 are early beyond their bound by 1 to 7 samples. Five of them are both slow and late, and no search comes back empty. The boundary errors lie between -94 and +21 samples, the early side mostly the lead (Acquisition page, suffix results).
 * Layout (`Layout`_). Of the 60 layouts of the plan and the six RAM-less ones, 22 have routed and passed on this tree with the final RTL's logic (``jdb_acq_run`` passed before a reset was added to it), ``jdb_map_phase`` missed hold at BC by 38.4 ps in its first run, and ``jdb_regs`` missed hold by 2.3 ps at BC with the 20 ps margin of its run. Its run at 40 ps, ``jdb_loop`` and three parts of ``jdb_align`` were stopped by the memory guard while other long jobs shared the machine, which is no attempt. The units with ``fakeram7_2048x39`` macros have no routed result with their macros after two attempts at ``jdb_reorder`` (the detailed router passed 10 GB at a fifth of its first pass both times); their logic without the RAM wrappers routes (``jdb_reorder_logic``, ``jdb_fft_inbuf_logic``, ``jdb_fft_stage0_logic``, ``jdb_fft_stage_1_logic`` to ``jdb_fft_stage_3_logic``). The shell of ``jdb_resampler`` was stopped at 9.7 GB in its first detailed-route pass. The other layouts, among them every unit the path search and the loop changes touched except ``jdb_align_trust``, have not routed on this tree, and the routed netlist of ``jdb_map_stream`` fails ``make gate-x`` (below), and ``jdb_halfband`` (51,949 cells) and ``jdb_chest_smooth`` (about 94,800) are over the size of a layout here. The whole design has not been placed.
 * ``make synth`` has run for the small build only: on e179579 (725,011 cells, 70,662 flops, 58 macros, +269.5 ps), on cdbba2c (790,145 cells, 77,980 flops, 58 macros, +237.8 ps worst setup slack at WC without wires, 72 minutes of Yosys) and on 3129996, before the reading of the RTL for release (792,450 cells, 77,980 flops, 58 macros, +273.0 ps, 157 minutes of Yosys on a heavily loaded machine). The large build of the last run was stopped in ABC after 2.5 hours at 8.6 GB to leave memory to the layouts, so the large build has not been synthesized on the final RTL, and the release tree itself, whose logic differs from 3129996 in ``jdb_loop``, ``jdb_chest_update``, ``jdb_acq_run`` and ``jdb_lock_sp``, has not been synthesized whole.

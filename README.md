@@ -90,7 +90,7 @@ Each figure names the target that measured it. Targets of the specification that
 | `e2e_4k_cp192` with eight units as synthesized netlists, and with three as routed netlists, on the RTL before the window alignment | passes, beat digest equal to the RTL build of that commit | `make gate-dv` |
 | Channel 0 output with channel 1 idle and disturbed (`isolation_compare`) | beat for beat identical | `make dv-test` |
 | First valid symbol, blind search, pattern period 8 (limit 24 symbols) | 19.51 symbols (8K, 1,024 prefix), 21.87 symbols (4K, 192 prefix), at most 22.71 over the CI set | `make dv-test` |
-| Reliability mean against the true \|H\|² over noise variance, steady state (`reliability_4k_45db`, `reliability_4k_35db`; 8K cases in `make dv-long`) | -0.03 and +0.10 dB in 4K on this tree, -0.01 and +0.09 dB in 8K on the estimator change before the merge, against the specified -0.9 to +0.6 dB | `make dv-test`, `make dv-long` |
+| Reliability mean against the true \|H\|² over noise variance, steady state (`reliability_4k_45db`, `reliability_4k_35db`; 8K cases in `make dv-long`) | -0.03 and +0.10 dB in 4K on this tree, -0.01 and +0.09 dB in 8K (`make dv-long` on 918c251), against the specified -0.9 to +0.6 dB | `make dv-test`, `make dv-long` |
 | Top-level blind acquisition set, 24 seeded small cases (both sizes, every prefix, roll-off 0 to the prefix, suffix, three echoes, ±0.5 subcarrier, ±10 ppm, 35 and 45 dB) | 19 pass; 5 miss (first-period MER 0.57 to 0.75 dB short at four, window 0.0825 sample at one); the three CI cases and the three large cases beside a loaded channel pass | `make dv-long`, `make dv-test` |
 | Windows acquired beyond the discriminator's pull-in (`acq_set_far_8k`, `acq_set_far_8k_cluster`, `acq_set_far_4k`) | aligned onto the backoff of the direct path from +201.8, +142.7 and +72.0 samples, 0.0035 to 0.0108 sample rms from output symbol 8; the first 8 output symbols 0.5 to 1.4 dB short of the ideal receiver (known issue) | `make dv-long` |
 | Acquisition sweep, 300 seeded cases in CI and 3,000 outside, each without and with the cyclic suffix | 1 and 21 misses without the suffix, 7 and 105 with it, no empty search, search 3.94 to 6.81 symbols (`make sweep-acq` on 918c251, the final RTL) | `make test-frontend`, `make sweep-acq` |
