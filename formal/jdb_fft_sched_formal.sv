@@ -106,13 +106,31 @@ module jdb_fft_sched_formal
   logic blocked_r;
   logic any_eligible_r;
 
-  // Round robin and progress
+  // Pick order and progress
+  logic [1:0] passed_r;
+  logic [1:0] short_frame;
+  logic [1:0] preferred;
+  logic [1:0] preferred_r;
   logic granted_before_r;
   logic last_grant_r;
   logic [2:0] miss_r[2];
 
   assign frame_chan = fft_first ? admitted_chan_r : frame_chan_r;
   assign blocked = in_frame_r && blocks_left_r;
+
+  // Passed over first, then 4K before 8K
+  always_comb begin
+    for (int ch = 0; ch < 2; ch++) begin
+      short_frame[ch] = (i_head_tag[ch].mode == FFT_4K);
+    end
+    if ((eligible & passed_r) != '0) begin
+      preferred = eligible & passed_r;
+    end else if ((eligible & short_frame) != '0) begin
+      preferred = eligible & short_frame;
+    end else begin
+      preferred = eligible;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     eligible_r <= eligible;
@@ -121,6 +139,7 @@ module jdb_fft_sched_formal
     decided_r <= decide;
     blocked_r <= blocked;
     any_eligible_r <= |eligible;
+    preferred_r <= preferred;
   end
 
   always_ff @(posedge i_clk) begin
@@ -134,6 +153,7 @@ module jdb_fft_sched_formal
       frame_chan_r <= 1'b0;
       blocks_left_r <= 1'b0;
       frame_gone_r <= 1'b0;
+      passed_r <= '0;
       granted_before_r <= 1'b0;
       last_grant_r <= 1'b0;
       miss_r[0] <= '0;
@@ -146,6 +166,7 @@ module jdb_fft_sched_formal
         admitted_chan_r <= start_chan;
         admitted_tag_r <= head_tag_r[start_chan];
         admitted_gone_r <= 1'b0;
+        passed_r <= (passed_r | eligible_r) & ~rd_start;
         granted_before_r <= 1'b1;
         last_grant_r <= start_chan;
       end else if (fft_first) begin
@@ -190,7 +211,8 @@ module jdb_fft_sched_formal
       assert (!start || count_r == START_POS);
       assert (!rd_start[0] || eligible_r[0]);
       assert (!rd_start[1] || eligible_r[1]);
-      assert (!(start && granted_before_r && eligible_r[!last_grant_r]) || start_chan != last_grant_r);
+      assert (!start || preferred_r[start_chan]);
+      assert (!(start && granted_before_r && preferred_r[!last_grant_r]) || start_chan != last_grant_r);
       assert (!(count_r == START_POS && decided_r && !blocked_r && any_eligible_r) || start);
       assert (!(count_r == START_POS && decided_r && blocked_r) || !start);
       assert (miss_r[0] <= 3'(MISS_MAX));

@@ -166,11 +166,25 @@ module jdb_reorder_formal
     end
   end
 
+  // A 4K bank in its last beats of fill with nothing ahead of it, or at the queue head with
+  // the sequencer idle
+  logic leaving;
+
+  assign leaving = (u_dut.bank_state_r[u_dut.frame_bank_r] == BANK_FILL
+      && u_dut.bank_tag_r[u_dut.frame_bank_r].mode == FFT_4K
+      && u_dut.fill_left_r < 13'd64 && u_dut.pass_state_r == PASS_IDLE && !u_dut.pass_valid)
+      || (u_dut.pass_valid && u_dut.pass_state_r == PASS_IDLE
+      && u_dut.bank_tag_r[u_dut.pass_head].mode == FFT_4K);
+
   // Properties
   always_ff @(posedge i_clk) begin
     if (started_r && i_rst_n) begin
       // Reservations
-      assert (32'(u_dut.res_count_r) + 32'(fill_banks) + 32'(queued_banks) <= BANKS);
+      // One reservation more only while a 4K bank is about to start its pass, the other free
+      assert (32'(u_dut.res_count_r) + 32'(fill_banks) + 32'(queued_banks)
+          <= BANKS + 32'(leaving));
+      assert (32'(u_dut.res_count_r) + 32'(fill_banks) + 32'(queued_banks) <= BANKS
+          || free_banks == 2'd1);
       assert (!u_dut.res_pop || u_dut.bank_state_r[u_dut.res_bank] == BANK_FREE);
 
       // One state and one owner per bank

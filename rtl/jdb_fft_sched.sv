@@ -1,9 +1,10 @@
 // Frame admission for the shared FFT. The FFT takes a stream of 4,096-sample blocks and a
 // frame may start only at a block boundary, so a few cycles before each boundary we admit
-// one ready frame round-robin, unless an 8K frame still has its second block to send. The
-// admitted channel's read starts early enough that its first sample meets block position 0,
-// and its samples are forwarded as they come. A channel reset during the frame turns the
-// rest of it into zeros with the cut flag, so the FFT never waits for a channel.
+// one ready frame, unless an 8K frame still has its second block to send. A channel passed
+// over at an earlier admission goes first, then 4K before 8K, round robin within each class.
+// The admitted channel's read starts early enough that its first sample meets block position
+// 0, and a channel reset during the frame turns the rest of it into zeros with the cut flag,
+// so the FFT never waits for a channel.
 module jdb_fft_sched
   import jdb_pkg::*;
 #(
@@ -38,6 +39,9 @@ module jdb_fft_sched
   logic decide;
   logic boundary;
   logic [NUM_CHANNELS-1:0] eligible;
+  logic [NUM_CHANNELS-1:0] short_frame;
+  logic [NUM_CHANNELS-1:0] preferred;
+  logic [NUM_CHANNELS-1:0] passed_r;
   logic grant_any;
   chan_t grant_chan;
   chan_t last_chan_r;
@@ -59,9 +63,27 @@ module jdb_fft_sched
   assign decide   = (i_fft_in_count == DECIDE_POS);
   assign boundary = (i_fft_in_count == LAST_POS);
 
-  // Round-robin pick, starting after the last channel granted
+  // Pick classes
+  // A 4K frame goes ahead of an 8K one because its channel's bank is released just before
+  // the decision three blocks after its admission, and that decision is its only chance to
+  // keep up beside an 8K channel. A channel passed over goes first, so an 8K frame still
+  // waits for one 4K frame at most.
   assign eligible = i_chan_active & i_frame_ready & i_bank_avail;
 
+  always_comb begin
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      short_frame[ch] = (i_head_tag[ch].mode == FFT_4K);
+    end
+    if ((eligible & passed_r) != '0) begin
+      preferred = eligible & passed_r;
+    end else if ((eligible & short_frame) != '0) begin
+      preferred = eligible & short_frame;
+    end else begin
+      preferred = eligible;
+    end
+  end
+
+  // Round-robin pick within the class, starting after the last channel granted
   always_comb begin
     int candidate;
     grant_any  = 1'b0;
@@ -71,7 +93,7 @@ module jdb_fft_sched
       if (candidate >= NUM_CHANNELS) begin
         candidate = candidate - NUM_CHANNELS;
       end
-      if (!grant_any && eligible[candidate]) begin
+      if (!grant_any && preferred[candidate]) begin
         grant_any  = 1'b1;
         grant_chan = chan_t'(candidate);
       end
@@ -85,10 +107,12 @@ module jdb_fft_sched
       pend_r <= 1'b0;
       pend_drop_r <= 1'b0;
       last_chan_r <= '0;
+      passed_r <= '0;
     end else begin
       o_rd_start <= '0;
       if (decide && !(feed_r && second_block_r) && grant_any) begin
         o_rd_start[grant_chan] <= 1'b1;
+        passed_r <= (passed_r | eligible) & ~(NUM_CHANNELS'(1) << grant_chan);
         pend_r <= 1'b1;
         pend_drop_r <= 1'b0;
         last_chan_r <= grant_chan;
@@ -172,6 +196,12 @@ module jdb_fft_sched
   a_start_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |o_rd_start |-> |($past(
       eligible
+  ) & o_rd_start));
+
+  // A channel passed over goes first, then 4K before 8K
+  a_start_preferred :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |o_rd_start |-> |($past(
+      preferred
   ) & o_rd_start));
 
   a_first_at_block_start :

@@ -1,6 +1,7 @@
 // Symbol banks and pass sequencer of one channel. An admission to the shared FFT takes a
 // reservation, and the frame's first bin claims a bank that is free by then, because the
-// FFT latency leaves time for the running pass to end. Complete frames, written at the
+// FFT latency leaves time for the running pass to end, or for a 4K bank in its last beats of
+// fill to run its whole pass. Complete frames, written at the
 // subcarrier index of their bins, queue for pass 1 (continuous-pilot fit, random reads) and
 // then pass 2 (every subcarrier in ascending order plus pad beats, paced by the output
 // space). A bank is freed once the pass-2 pipeline behind us has drained.
@@ -49,6 +50,7 @@ module jdb_reorder
   localparam int BEAT_W = IDX_W + 1;
   localparam int DRAIN_W = $clog2(P2_PIPE_MAX + 1);
   localparam int SETUP_W = $clog2(P2_SETUP_CYCLES + 1);
+  localparam int RELEASE_LEAD = 64;
   localparam int BIN_W = $bits(iq18_t);
 
   typedef enum logic [2:0] {
@@ -70,6 +72,8 @@ module jdb_reorder
   bank_state_e [BANKS-1:0] bank_state_nxt;
   frame_tag_t [BANKS-1:0] bank_tag_r;
   logic [BANK_COUNT_W-1:0] waiting_banks;
+  logic [IDX_W-1:0] fill_left_r;
+  logic fill_lead;
 
   // Reservations and pass queue
   logic [BANK_COUNT_W-1:0] res_count_r;
@@ -155,12 +159,24 @@ module jdb_reorder
   // Reservations. A bank in its pass does not count against a new admission, because the
   // pass ends well inside the FFT latency unless the output holds it off, and a frame that
   // then finds no free bank is dropped as a collision.
+  // A 4K bank in its last RELEASE_LEAD beats of fill, with no pass running or queued, does not
+  // count either. Its pass starts within those beats and ends long before a frame admitted
+  // now reaches us, and without the lead the bank misses the scheduler's decision three
+  // blocks after its own admission by 50 cycles. An 8K pass is longer than the FFT latency,
+  // so an 8K bank gets no lead.
+  assign fill_lead = (bank_state_r[frame_bank_r] == BANK_FILL)
+      && (bank_tag_r[frame_bank_r].mode == FFT_4K) && (fill_left_r < IDX_W'(RELEASE_LEAD))
+      && (pass_state_r == PASS_IDLE) && !pass_valid;
+
   always_comb begin
     waiting_banks = '0;
     for (int b = 0; b < BANKS; b++) begin
       if ((bank_state_r[b] == BANK_FILL) || (bank_state_r[b] == BANK_QUEUED)) begin
         waiting_banks = waiting_banks + 1'b1;
       end
+    end
+    if (fill_lead) begin
+      waiting_banks = waiting_banks - 1'b1;
     end
   end
 
@@ -201,6 +217,17 @@ module jdb_reorder
       end
       wr_en_r <= take_beat;
       collision_r <= collision;
+    end
+  end
+
+  // Beats left in the frame after the current one
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_left_r <= '1;
+    end else if (res_pop) begin
+      fill_left_r <= (i_fft_tag.mode == FFT_8K) ? IDX_W'(N_MAX - 1) : IDX_W'(N_MIN - 1);
+    end else if (take_beat && (fill_left_r != '0)) begin
+      fill_left_r <= fill_left_r - 1'b1;
     end
   end
 
@@ -517,9 +544,22 @@ module jdb_reorder
     end
   end
 
+  // A 4K bank in its lead, or queued with the sequencer idle, is about to start its pass and
+  // may carry one reservation more, which the other bank, then free, takes
+  logic bank_leaving;
+  logic res_over;
+
+  assign bank_leaving = fill_lead
+      || (pass_valid && (pass_state_r == PASS_IDLE) && (bank_tag_r[pass_head].mode == FFT_4K));
+  assign res_over = int'(res_count_r) + int'(census_fill) + int'(census_queued) > BANKS;
+
   a_res_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(res_count_r) + int'(census_fill) + int'(census_queued) <= BANKS);
+      int'(res_count_r) + int'(census_fill) + int'(census_queued) <= BANKS + int'(bank_leaving));
+
+  a_res_over_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      res_over |-> (int'(census_fill) + int'(census_queued) == 1) && (census_pass == '0));
 
   a_one_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) census_fill <= BANK_COUNT_W'(1));

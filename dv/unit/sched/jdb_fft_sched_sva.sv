@@ -50,7 +50,11 @@ module jdb_fft_sched_sva
   logic frame_gone_r;
   logic blocked;
 
-  // Round robin and progress
+  // Pick order and progress
+  logic [NUM_CHANNELS-1:0] passed_r;
+  logic [NUM_CHANNELS-1:0] short_frame;
+  logic [NUM_CHANNELS-1:0] preferred;
+  logic [NUM_CHANNELS-1:0] preferred_r;
   logic granted_before_r;
   chan_t last_grant_r;
   logic [2:0] miss_r[NUM_CHANNELS];
@@ -71,9 +75,24 @@ module jdb_fft_sched_sva
     return (to - int'(from) - 1 + NUM_CHANNELS) % NUM_CHANNELS;
   endfunction
 
+  // Passed over first, then 4K before 8K
+  always_comb begin
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      short_frame[ch] = (i_head_tag[ch].mode == FFT_4K);
+    end
+    if ((eligible & passed_r) != '0) begin
+      preferred = eligible & passed_r;
+    end else if ((eligible & short_frame) != '0) begin
+      preferred = eligible & short_frame;
+    end else begin
+      preferred = eligible;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     eligible_r <= eligible;
     head_tag_r <= i_head_tag;
+    preferred_r <= preferred;
   end
 
   // Admission to frame start
@@ -120,9 +139,11 @@ module jdb_fft_sched_sva
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       granted_before_r <= 1'b0;
+      passed_r <= '0;
       for (int ch = 0; ch < NUM_CHANNELS; ch++) miss_r[ch] <= '0;
     end else begin
       if (|o_rd_start) begin
+        passed_r <= (passed_r | eligible_r) & ~o_rd_start;
         granted_before_r <= 1'b1;
         last_grant_r <= start_chan;
       end
@@ -146,16 +167,20 @@ module jdb_fft_sched_sva
     a_start_eligible :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_start[ch] |-> eligible_r[ch]);
 
+    a_pick_class :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_start[ch] |-> preferred_r[ch]);
+
+    // Round robin within the class
     a_round_robin :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rd_start[ch] && granted_before_r |->
-        rr_distance(last_grant_r, ch) <= rr_distance(last_grant_r, 0) || !eligible_r[0]);
+        rr_distance(last_grant_r, ch) <= rr_distance(last_grant_r, 0) || !preferred_r[0]);
 
     a_round_robin_other :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rd_start[ch] && granted_before_r |->
         rr_distance(last_grant_r, ch) <= rr_distance(last_grant_r, NUM_CHANNELS - 1)
-        || !eligible_r[NUM_CHANNELS-1]);
+        || !preferred_r[NUM_CHANNELS-1]);
 
     a_progress :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) miss_r[ch] <= 3'(MISS_MAX));

@@ -10,6 +10,10 @@ module tb_sched;
   localparam int SLOTS = 8;
   localparam int DECIDE_POS = FFT_BLOCK - INBUF_RD_LATENCY - 1;
   localparam int BANK_SKIP_DELAY = 12000;
+  // jdb_reorder holds a bank in fill until 8,240 cycles after the frame's last FFT input, and
+  // counts a 4K bank free for a new admission from RELEASE_LEAD beats before that
+  localparam int BANK_HOLD = 8240;
+  localparam int RELEASE_LEAD = 64;
   localparam longint NEVER = 64'h3fff_ffff_ffff_ffff;
 
   logic clk = 1'b0;
@@ -225,6 +229,8 @@ module tb_sched;
 
   // Arbitration model
   int last_grant;
+  logic [NUM_CHANNELS-1:0] passed;
+  logic [NUM_CHANNELS-1:0] decision_eligible;
   int expect_grant;
   bit grant_checked;
 
@@ -409,22 +415,30 @@ module tb_sched;
     end
   endfunction
 
-  // Round robin among active channels with a ready frame and a bank, none while an 8K frame
-  // still has its second block to send
+  // Among active channels with a ready frame and a bank, one passed over at an earlier
+  // admission first, then 4K before 8K, round robin within the class. None while an 8K frame
+  // still has its second block to send.
   function automatic void check_admission();
     logic [NUM_CHANNELS-1:0] eligible;
+    logic [NUM_CHANNELS-1:0] short_frame;
+    logic [NUM_CHANNELS-1:0] preferred;
     bit blocked;
     int grant;
 
     if (fft_in_count == (IDX_W - 1)'(DECIDE_POS)) begin
       eligible = chan_active & frame_ready & bank_avail;
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) short_frame[ch] = (head_tag[ch].mode == FFT_4K);
+      preferred = eligible & passed;
+      if (preferred == '0) preferred = eligible & short_frame;
+      if (preferred == '0) preferred = eligible;
+      decision_eligible = eligible;
       blocked = feeding_valid && (feeding.start_cycle + feeding.size - 1 >= cycle + 4);
       grant = -1;
       if (!blocked) begin
         for (int step = 1; step <= NUM_CHANNELS; step++) begin
           int candidate;
           candidate = ((last_grant < 0 ? 0 : last_grant) + step) % NUM_CHANNELS;
-          if (grant < 0 && eligible[candidate]) grant = candidate;
+          if (grant < 0 && preferred[candidate]) grant = candidate;
         end
         if (last_grant < 0 && eligible != 0) grant = -2;
         for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
@@ -457,6 +471,7 @@ module tb_sched;
     frame_t frame;
     longint wait_cycles;
     last_grant = ch;
+    passed = (passed | decision_eligible) & ~(NUM_CHANNELS'(1) << ch);
     if (banks_free[ch] <= 0) fail($sformatf("channel %0d admitted without a free bank", ch));
     banks_free[ch]--;
     if (pending[ch].size() == 0) begin
@@ -556,7 +571,13 @@ module tb_sched;
         if (!feeding.cut_seen) fail("paused frame came out uncut");
         else underrun_cuts++;
       end
-      bank_release[feeding.ch].push_back(cycle + bank_delay[feeding.ch]);
+      if (bank_delay[feeding.ch] >= 0) begin
+        bank_release[feeding.ch].push_back(cycle + bank_delay[feeding.ch]);
+      end else if (feeding.size == N_MIN) begin
+        bank_release[feeding.ch].push_back(cycle + BANK_HOLD - RELEASE_LEAD);
+      end else begin
+        bank_release[feeding.ch].push_back(cycle + BANK_HOLD);
+      end
       feeding_valid = 1'b0;
     end
   endfunction
@@ -622,7 +643,7 @@ module tb_sched;
       writer_on[ch] = 1'b0;
       drops_allowed[ch] = 1'b0;
       wait_checked[ch] = 1'b1;
-      bank_delay[ch] = 2000;
+      bank_delay[ch] = -1;
       ppm[ch] = 10.0;
       prefix[ch] = 192;
     end
@@ -634,6 +655,8 @@ module tb_sched;
     reset_hold = 40;
     feeding_valid = 1'b0;
     last_grant = -1;
+    passed = '0;
+    decision_eligible = '0;
     expect_grant = -1;
     grant_checked = 1'b1;
     uid_next = 0;
@@ -758,6 +781,21 @@ module tb_sched;
     run_scenario();
     finish_scenario(drops[0] + drops[1] == 0, "windows dropped");
 
+    // 4K at the 192 prefix beside 8K at the 1,024 prefix and at the 192 prefix, two alignments
+    // each, where the 4K channel keeps up only if its bank is released before the decision
+    // three blocks after its admission and its frame goes ahead of the 8K one
+    for (int run = 0; run < 4; run++) begin
+      clear_model();
+      scenario = $sformatf("sched_mixed_4k_8k_cp%0d_%0d", (run < 2) ? 1024 : 192, run % 2);
+      seed = 64'h5eed_0000_0048_1024 + 64'(run);
+      mode = '{FFT_4K, FFT_8K};
+      prefix = '{192, (run < 2) ? 1024 : 192};
+      ppm = '{0.0, 0.0};
+      frames_planned = '{160, (run < 2) ? 72 : 80};
+      run_scenario();
+      finish_scenario(drops[0] + drops[1] == 0, "windows dropped");
+    end
+
     // Writer pause after the frame was admitted
     clear_model();
     scenario = "sched_underrun";
@@ -787,7 +825,7 @@ module tb_sched;
     seed = 64'h5eed_0000_0000_0ba4;
     mode = '{FFT_4K, FFT_4K};
     frames_planned = '{40, 40};
-    bank_delay = '{2000, BANK_SKIP_DELAY};
+    bank_delay = '{-1, BANK_SKIP_DELAY};
     drops_allowed = '{0, 1};
     wait_checked = '{1, 0};
     run_scenario();
@@ -799,7 +837,7 @@ module tb_sched;
     seed = 64'h5eed_0000_0000_0ba5;
     mode = '{FFT_4K, FFT_4K};
     frames_planned = '{40, 40};
-    bank_delay = '{2000, 30000};
+    bank_delay = '{-1, 30000};
     drops_allowed = '{0, 1};
     wait_checked = '{1, 0};
     run_scenario();
