@@ -180,11 +180,9 @@ module jdb_reorder_formal
   always_ff @(posedge i_clk) begin
     if (started_r && i_rst_n) begin
       // Reservations
-      // One reservation more only while a 4K bank is about to start its pass, the other free
+      // One reservation more only while a 4K bank is about to start its pass
       assert (32'(u_dut.res_count_r) + 32'(fill_banks) + 32'(queued_banks)
           <= BANKS + 32'(leaving));
-      assert (32'(u_dut.res_count_r) + 32'(fill_banks) + 32'(queued_banks) <= BANKS
-          || free_banks == 2'd1);
       assert (!u_dut.res_pop || u_dut.bank_state_r[u_dut.res_bank] == BANK_FREE);
 
       // One state and one owner per bank

@@ -545,21 +545,15 @@ module jdb_reorder
   end
 
   // A 4K bank in its lead, or queued with the sequencer idle, is about to start its pass and
-  // may carry one reservation more, which the other bank, then free, takes
+  // may carry one reservation more
   logic bank_leaving;
-  logic res_over;
 
   assign bank_leaving = fill_lead
       || (pass_valid && (pass_state_r == PASS_IDLE) && (bank_tag_r[pass_head].mode == FFT_4K));
-  assign res_over = int'(res_count_r) + int'(census_fill) + int'(census_queued) > BANKS;
 
   a_res_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       int'(res_count_r) + int'(census_fill) + int'(census_queued) <= BANKS + int'(bank_leaving));
-
-  a_res_over_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      res_over |-> (int'(census_fill) + int'(census_queued) == 1) && (census_pass == '0));
 
   a_one_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) census_fill <= BANK_COUNT_W'(1));

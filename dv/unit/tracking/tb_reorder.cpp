@@ -2,6 +2,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <deque>
+#include <functional>
 #include <random>
 
 #include "Vjdb_reorder.h"
@@ -133,6 +134,26 @@ int main(int argc, char** argv) {
     top->i_fft_valid = 0;
   };
 
+  // A frame of either size, with a check after every beat
+  auto fill_frame = [&](int epoch, int symbol, int mode, const std::function<void(int)>& after) {
+    int size = mode ? 8192 : 4096;
+    for (int j = 0; j < size; j++) {
+      int bin = (j * 1237) & (size - 1);
+      top->i_fft_valid = 1;
+      top->i_fft_first = j == 0;
+      top->i_fft_last = j == size - 1;
+      top->i_fft_bin_num = bin;
+      top->i_fft_bin = bin_value(symbol, bin);
+      top->i_fft_tag = make_tag(0, epoch, symbol, mode, symbol & 1, false);
+      top->i_fft_discard = 0;
+      top->i_fft_sat = 0;
+      tick();
+      top->i_admit = 0;
+      after(j);
+    }
+    top->i_fft_valid = 0;
+  };
+
   top->i_fft_valid = 0;
   top->i_fft_first = 0;
   top->i_fft_last = 0;
@@ -183,6 +204,55 @@ int main(int argc, char** argv) {
   send_frame(0, 3, 16, false, false);
   for (int i = 0; i < 20; i++) tick();
   check(sym_done == 4 && !top->o_pass_busy, "stale epoch freed", cycle);
+
+  // Release lead. A 4K bank in its last 64 beats of fill counts free only while no pass runs
+  // or waits. Symbol 20 shows the lead, 21 fills while 20 is in its pass and gets none, and
+  // 22 takes one reservation more in its lead, for 24, which must not collide.
+  int p2_before = p2_done;
+  int collisions_before = collisions;
+  auto run_until_p2 = [&](int count) {
+    for (int i = 0; i < 30000 && p2_done < p2_before + count; i++) tick();
+    check(p2_done == p2_before + count, "pass 2 done", cycle);
+  };
+  auto lead_fill = [&](int symbol, bool lead_admit) {
+    fill_frame(4, symbol, 0, [&, lead_admit](int j) {
+      bool lead = j >= 4096 - 64 && !(lead_admit && j > 4096 - 50);
+      check(top->o_bank_avail == (j == 0 || lead), "4K bank free in its last 64 beats", cycle);
+      if (j == 0 || (lead_admit && j == 4096 - 50)) top->i_admit = 1;
+    });
+  };
+
+  top->i_admit = 1;
+  tick();
+  top->i_admit = 0;
+  lead_fill(20, false);
+  fill_frame(4, 21, 0, [&](int j) {
+    if (j == 1) {
+      check(top->o_bank_avail, "bank of symbol 20 in its pass", cycle);
+      top->i_admit = 1;
+    }
+    if (j > 1) check(!top->o_bank_avail, "no lead while a pass runs", cycle);
+  });
+  check(top->o_pass_busy, "pass of symbol 20 still running", cycle);
+  run_until_p2(2);
+  lead_fill(22, true);
+  check(!top->o_bank_avail, "both reservations held", cycle);
+  fill_frame(4, 23, 0, [](int) {});
+  run_until_p2(3);
+  fill_frame(4, 24, 0, [](int) {});
+  run_until_p2(5);
+  check(collisions == collisions_before, "no collision after a reservation in the lead", cycle);
+
+  // An 8K bank gets no lead. The frame's stale epoch frees it without passes.
+  top->i_admit = 1;
+  tick();
+  top->i_admit = 0;
+  fill_frame(3, 25, 1, [&](int j) {
+    if (j == 0) top->i_admit = 1;
+    if (j > 0) check(!top->o_bank_avail, "no lead for an 8K bank", cycle);
+  });
+  for (int i = 0; i < 20; i++) tick();
+  check(collisions == collisions_before && top->o_bank_avail, "8K bank freed", cycle);
 
   top->final();
   delete top;
