@@ -292,6 +292,6 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - R47
      - 4K at the 192 prefix beside 8K at the 1,024 prefix, about 92% of the FFT. With ``tready`` held high the 4K channel drops a window about every 15 symbols (``WINDOW_DROP``), which the specification allows only under back-pressure. The load runs had both channels in the same mode.
      - Serious
-     - Not yet in the design. A 4K frame's bank leaves FILL 12,338 cycles after the frame's admission, 50 cycles after the decision three blocks later, so frame k+2 can be admitted no earlier than 16,384 cycles after frame k. That leaves 768 cycles per pair of 4K windows for the 8K channel's two-block frames, the 4K backlog grows, and the window's room check then drops. A model of admission, banks and room drops in most phase pairs of 4K/192 beside 8K/1,024 and of 4K/192 beside 8K/192. The proposed fix has two parts, both needed: a 4K bank in its last 64 beats of fill with no pass running or queued stops counting against a new admission, and the scheduler serves a channel passed over at the last decision first, then 4K before 8K. In the model neither part alone helps, and both together drop nothing in five mixes.
-     - ``acq_worst_4k_p1_8k_m1``, ``acq_worst_4k_m1_8k_p1`` (long run, ``make dv-long``)
-     - both fail, known issue (4 drops each, also a first output 0.12 symbol late and the 4K MER of the first 8 symbols 0.67 to 0.81 dB short)
+     - A 4K bank in its last 64 beats of fill, with no pass of its channel running or queued, no longer counts against a new admission, so frame k+2 can be admitted 12,288 cycles after frame k. An 8K bank gets no such lead, because its pass of 8,528 cycles is longer than the time from an admission to the new frame's first bin (about 8,240 cycles). The scheduler takes a channel passed over at an earlier decision first, then a 4K frame before an 8K frame, round robin within each class, so an 8K frame waits for one 4K frame at most and the worst wait stays at 12,288 cycles. Neither part alone removes the drops of 4K beside 8K at the 1,024 prefix. The reservation bound ``a_res_bound`` now allows one reservation more exactly while a 4K bank is about to start its pass, and the scheduler's checker and proof state the new order.
+     - ``sched_mixed_4k_8k_cp1024_0`` and ``_1``, ``sched_mixed_4k_8k_cp192_0`` and ``_1`` (``make test-sched``, bank model with the hold of the RTL), the release lead in the bank test (``make test-tracking``), ``acq_worst_4k_p1_8k_m1``, ``acq_worst_4k_m1_8k_p1`` (long run, ``make dv-long``)
+     - the four load cases drop no window and wait at most 8,173 cycles, where the scheduler and banks without the fix drop 10, 10, 1 and 1 of 161 4K windows and wait up to 15,422 cycles. The bank test and the proofs of the scheduler and the banks pass. Both ``acq_worst_*`` tests count no ``WINDOW_DROP`` and no collision and output every symbol, and still fail, known issue, on the 8K first output 0.12 symbol late in the first and the 4K MER of the first 8 symbols 0.81 and 0.66 dB short (all run locally on this tree, not yet in a CI run)

@@ -1,10 +1,10 @@
 // Symbol banks and pass sequencer of one channel. An admission to the shared FFT takes a
 // reservation, and the frame's first bin claims a bank that is free by then, because the
 // FFT latency leaves time for the running pass to end, or for a 4K bank in its last beats of
-// fill to run its whole pass. Complete frames, written at the
-// subcarrier index of their bins, queue for pass 1 (continuous-pilot fit, random reads) and
-// then pass 2 (every subcarrier in ascending order plus pad beats, paced by the output
-// space). A bank is freed once the pass-2 pipeline behind us has drained.
+// fill to run its whole pass. Complete frames, written at the subcarrier index of their
+// bins, queue for pass 1 (continuous-pilot fit, random reads) and then pass 2 (every
+// subcarrier in ascending order plus pad beats, paced by the output space). A bank is freed
+// once the pass-2 pipeline behind us has drained.
 module jdb_reorder
   import jdb_pkg::*;
 #(
@@ -162,8 +162,8 @@ module jdb_reorder
   // A 4K bank in its last RELEASE_LEAD beats of fill, with no pass running or queued, does not
   // count either. Its pass starts within those beats and ends long before a frame admitted
   // now reaches us, and without the lead the bank misses the scheduler's decision three
-  // blocks after its own admission by 50 cycles. An 8K pass is longer than the FFT latency,
-  // so an 8K bank gets no lead.
+  // blocks after its own admission by 50 cycles. An 8K pass outlasts the time from an
+  // admission to that frame's first bin, so an 8K bank gets no lead.
   assign fill_lead = (bank_state_r[frame_bank_r] == BANK_FILL)
       && (bank_tag_r[frame_bank_r].mode == FFT_4K) && (fill_left_r < IDX_W'(RELEASE_LEAD))
       && (pass_state_r == PASS_IDLE) && !pass_valid;
