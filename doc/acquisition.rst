@@ -439,7 +439,7 @@ In the second case the new frame will overwrite the start of the head frame, whi
 FFT scheduler
 -------------
 
-The FFT advances every cycle and takes 4,096-sample blocks. A frame starts only at block position 0 and takes one block (4K) or two (8K). The scheduler decides at block position 4,092 and raises ``o_rd_start`` for the admitted channel at position 4,093, so the channel's sample 0 arrives at position 0. There is no admission while an 8K frame still has its second block to send. Otherwise the scheduler admits one channel round-robin, starting after the last channel granted, among those with ``i_chan_active``, ``i_frame_ready`` and ``i_bank_avail``. ``o_rd_start`` is also the admission that reserves the channel's symbol bank. Without an admission the block is a bubble (``o_fft_valid`` low, zero samples).
+The FFT advances every cycle and takes 4,096-sample blocks. A frame starts only at block position 0 and takes one block (4K) or two (8K). The scheduler decides at block position 4,092 and raises ``o_rd_start`` for the admitted channel at position 4,093, so the channel's sample 0 arrives at position 0. There is no admission while an 8K frame still has its second block to send. Otherwise the scheduler admits one channel among those with ``i_chan_active``, ``i_frame_ready`` and ``i_bank_avail``: a channel passed over at an earlier decision first, then a 4K frame before an 8K frame, then round robin after the last grant. ``o_rd_start`` is also the admission that reserves the channel's symbol bank. Without an admission the block is a bubble (``o_fft_valid`` low, zero samples).
 
 During a frame the channel's samples are forwarded as they arrive. ``o_fft_first`` marks sample 0, and ``o_fft_tag`` holds the head tag seen at admission. ``o_fft_cut`` is high in any cycle where the channel's ``o_rd_cut`` is high, and from the cycle in which the channel leaves ``i_chan_active`` (or its read data stops) to the end of the frame. In those cycles the sample is zero, so a frame always has its full length. The FFT never waits for a channel.
 

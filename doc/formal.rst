@@ -34,7 +34,7 @@ Symbol banks
 
 The reorder is proved at its own size (two banks, 4K and 8K frames). The bank RAM read ports are cut points with free data, so the proof holds for any bin values. The harness assumes that FFT frames do not overlap, that admissions come only with ``o_bank_avail``, and that pass 1 reads and ends only while it runs (from ``o_p1_start`` to ``i_p1_done``). Frames of the other channel, discarded frames, collisions and epoch changes all stay free.
 
-The properties count the banks by state. Reservations plus banks filling or queued never exceed two, so the 2-bit reservation count neither wraps nor goes below zero. At most one bank fills and at most one is in its pass. The frame being written, the write port and a new reservation each point at a bank in the right state (filling, filling and free). The pass queue holds exactly the queued banks with a queued bank at its head, the sequencer is idle exactly when no bank is in its pass, and a read never meets a write of the same bank.
+The properties count the banks by state. Reservations plus banks filling or queued never exceed two, or three while a 4K bank in the last 64 beats of its fill is released early to a new admission, so the 2-bit reservation count neither wraps nor goes below zero. At most one bank fills and at most one is in its pass. The frame being written, the write port and a new reservation each point at a bank in the right state (filling, filling and free). The pass queue holds exactly the queued banks with a queued bank at its head, the sequencer is idle exactly when no bank is in its pass, and a read never meets a write of the same bank.
 
 Table banks and commit
 ----------------------
@@ -75,7 +75,7 @@ Properties
      - at most one ``o_rd_start``, only at block position 4,093, only for a channel that was active, ready and had a bank at the decision
      - bound from ``dv/unit/sched/``
    * - ``jdb_fft_sched``
-     - round robin: when both channels are eligible the one not granted last is taken, and a decision with an eligible channel and no 8K second block always admits
+     - admission order: when both channels are eligible a channel passed over at an earlier decision is taken first, then a 4K frame before an 8K frame, then the one not granted last, and a decision with an eligible channel and no 8K second block always admits
      - bound from ``dv/unit/sched/``
    * - ``jdb_fft_sched``
      - no admission while an 8K frame has its second block to send
@@ -102,7 +102,7 @@ Properties
      - ``o_discard`` at the head exactly when its channel was discarded since its push
      - ``a_track_discard``
    * - ``jdb_reorder``
-     - reservations plus filling and queued banks never above two
+     - reservations plus filling and queued banks never above two, three while a 4K bank is released early at the end of its fill
      - ``a_res_bound``
    * - ``jdb_reorder``
      - every bank in one of the four states, at most one filling and at most one in its pass
