@@ -85,7 +85,7 @@ Each figure names the target that measured it. Targets of the specification that
 | Equalized MER, `two_channel_load` (both channels 4K, 192 prefix, +10 ppm) | 44.13 and 44.12 dB against 44.26 and 44.25 dB, no sample refused | `make dv-test` |
 | Layouts routed with no unrouted net, no router violation and no negative slack at WC and BC, 2,441 ps, present constraints | 24 layouts with the final RTL's logic: `jdb_chan_ctrl`, `jdb_window`, `jdb_fft_tagq`, `jdb_out`, `jdb_derotator`, `jdb_map_stream`, `jdb_map_phase`, `jdb_map_expand`, `jdb_half_phase`, `jdb_acq_refine`, both `jdb_acq_run` layouts, `jdb_align_trust`, `jdb_fft_inbuf_logic`, `jdb_fft_stage0_logic` to `jdb_fft_stage_3_logic` and `jdb_fft_stage_4` to `jdb_fft_stage_9`; `jdb_fft_sched` and `jdb_reorder_logic` passed before their last logic change; the rest not routed (verification plan, Layout) | `make pnr` |
 | Scheduler netlist (synthesized and routed) through its unit test | 9 passed, 0 failed | `make gate-sim` |
-| Unit netlists left with every control output known after reset from X | 12 of 12 synthesized and 9 of 9 routed on the RTL before the window alignment; 16 of 16 routed netlists of 11 layouts on e179579, `o_axis_tlast` checked as control; 12 of 12 routed netlists of the release queue, `jdb_map_stream` after its bank register gained a reset | `make gate-x` |
+| Unit netlists left with every control output known after reset from X | 12 of 12 synthesized and 9 of 9 routed on the RTL before the window alignment; 16 of 16 routed netlists of 11 layouts on e179579, `o_axis_tlast` checked as control; 12 of 13 routed netlists of the release queue (the first of `jdb_map_stream` failed before its bank register gained a reset, and its second passes) | `make gate-x` |
 | Whole small-build netlist left with every control output known after reset from X (e179579, 725,011 cells, and 3129996, 792,450 cells) | 9 control outputs known over 33 cycles in both | `make gate-top-x` |
 | `e2e_4k_cp192` with eight units as synthesized netlists, and with three as routed netlists, on the RTL before the window alignment | passes, beat digest equal to the RTL build of that commit | `make gate-dv` |
 | Channel 0 output with channel 1 idle and disturbed (`isolation_compare`) | beat for beat identical | `make dv-test` |
