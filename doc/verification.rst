@@ -65,7 +65,7 @@ Top-level tests
 
 The CI set and the long set are listed with what each checks in the testbench's README (``dv/README.md``). The CI set runs a few hundred symbols per test with small invented pilot periods, most on the small build and the two-channel tests on the large build. The long set (``make dv-long``) holds the 2,000-symbol timing run, the clock-step run, the 8K MER run and the acquisition set, and is not part of CI.
 
-``make dv-long`` ran on 918c251, whose RTL logic is the release reading's with the reset of the map's bank register, before the two worst-case acquisition tests were added and before the fix of R47. Of its 79 tests, 62 passed and 15 failed as listed in the known issues, with the same verdicts as before the reading. ``timing_8k_2000`` reached TRACK but gave no verdict within the runner's hour on the loaded machine, which counts as a failure of that run, so the runner now allows four hours for a long test and the test ran again alone. ``two_channel_load_long`` was stopped with the run when the fix of R47 was merged, and passed on the fixed RTL in 1,192 s, with both ``acq_worst_*`` tests. The long set has not been run whole on the fixed RTL. For one channel the fix changes only when a 4K bank is counted free, and the small build's ``e2e_4k_cp192`` gives the same beat digest with it.
+``make dv-long`` ran on 918c251, whose RTL logic is the release reading's with the reset of the map's bank register, before the two worst-case acquisition tests were added and before the fix of R47. Of its 79 tests, 62 passed and 15 failed as listed in the known issues, with the same verdicts as before the reading. ``timing_8k_2000`` reached TRACK but gave no verdict within the runner's hour on the loaded machine, which counts as a failure of that run, so the runner now allows four hours for a long test. Run again alone, it passed in 4,429 s with the figures given in the README (0.0051 sample rms at the FFT input, peak 0.0125). ``two_channel_load_long`` was stopped with the run when the fix of R47 was merged, and passed on the fixed RTL in 1,192 s, with both ``acq_worst_*`` tests. The long set has not been run whole on the fixed RTL. For one channel the fix changes only when a 4K bank is counted free, and the small build's ``e2e_4k_cp192`` gives the same beat digest with it.
 
 Timing probe at the FFT input
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

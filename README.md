@@ -96,8 +96,8 @@ Each figure names the target that measured it. Targets of the specification that
 | Acquisition sweep, 300 seeded cases in CI and 3,000 outside, each without and with the cyclic suffix | 1 and 21 misses without the suffix, 7 and 105 with it, no empty search, search 3.94 to 6.81 symbols (`make sweep-acq` on 918c251, the final RTL) | `make test-frontend`, `make sweep-acq` |
 | Equalized MER, `mer_8k` (8K, four exclusion bands, echoes to 950 samples) | 44.09 dB against 44.20 dB | `make dv-long` |
 | Equalized MER, `two_channel_load_long` (400 symbols, both channels 4K/192, then 8K/192, +10 ppm) | 44.13 and 44.13 dB (4K), 44.06 and 44.11 dB (8K) against 44.21 and 44.19 dB, no sample refused | `make dv-long` |
-| Timing error at the FFT input, `timing_8k_2000` (8K, 1,024 prefix, 35 dB, 1,992 symbols) | 0.0051 sample rms against 0.02 (mean +0.0028, spread about the mean 0.0043, peak 0.0125) | `make dv-long` |
-| Residual timing error seen at the output, `timing_8k_2000` | 0.0049 sample rms, worst common phase 0.0026 rad | `make dv-long` |
+| Timing error at the FFT input, `timing_8k_2000` (8K, 1,024 prefix, 35 dB, 1,992 symbols) | 0.0051 sample rms against 0.02 (mean +0.0028, spread about the mean 0.0043, peak 0.0125) | `make dv-long` on 918c251 |
+| Residual timing error seen at the output, `timing_8k_2000` | 0.0049 sample rms, worst common phase 0.0026 rad | `make dv-long` on 918c251 |
 | First window after lock, `window_probe_*` (16 cases of size, prefix, roll-off, backoff and echoes) | within 0.011 sample of the backoff (-0.098 with a 65-sample boundary lead), last window within 0.014 sample | `make dv-long` |
 
 The timing error at the FFT input is measured by a probe bound into each channel (Verification plan, Timing probe at the FFT input). The residual error at the output is the phase slope across subcarriers against the ideal receiver, so it shows the tracking error that reaches the constellation rather than the window position itself.
