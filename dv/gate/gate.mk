@@ -121,31 +121,57 @@ GATE_DV_NETLIST_RULE ?= gate-netlist-
 # Parameters of the shells are GATE_$(GATE_DV_PARAMS)PARAMS_<unit>
 GATE_DV_PARAMS ?=
 GATE_DV_VFLAGS ?=
+# Non-empty to verilate every netlist alone as a library (gate-lib-<unit>)
+GATE_DV_LIBS ?=
+# Prefix of the build and run commands, for example /usr/bin/time -v -a -o <file>
+GATE_DV_TIME ?=
 GATE_DV_DIR = $(GATE_DV_NETLISTS)/dv
+gate_lib_dir = $(GATE_DV_NETLISTS)/$(1)/lib
+gate_dv_sources = $(GATE_DV_DIR)/$(1)_shell.sv $(if $(GATE_DV_LIBS),$(call gate_lib_dir,$(1))/$(1)_netlist.sv \
+  $(abspath $(call gate_lib_dir,$(1))/lib$(1)_netlist.a),$(GATE_DV_NETLISTS)/$(1)/netlist.v)
 
-gate-dv: $(addprefix $(GATE_DV_NETLIST_RULE),$(GATE_DV_UNITS)) | venv
+gate-dv: $(addprefix $(GATE_DV_NETLIST_RULE),$(GATE_DV_UNITS)) \
+  $(if $(GATE_DV_LIBS),$(addprefix gate-lib-,$(GATE_DV_UNITS))) | venv
 	@mkdir -p $(GATE_DV_DIR)
 	@$(foreach unit,$(GATE_DV_UNITS),$(PYTHON) dv/gate/gate_shell.py --module $(unit) rtl/$(unit).sv \
 	  $(if $(GATE_$(GATE_DV_PARAMS)PARAMS_$(unit)),--params $(GATE_$(GATE_DV_PARAMS)PARAMS_$(unit))) \
 	  > $(GATE_DV_DIR)/$(unit)_shell.sv &&) true
 	@sed -e '/^-f/d' rtl/jdb_common.f rtl/jdb_rx.f \
 	  $(foreach unit,$(GATE_DV_UNITS),| grep -v -x 'rtl/$(unit).sv') > $(GATE_DV_DIR)/rtl.f
-	@echo "gate-dv: small build with $(GATE_DV_UNITS) as netlists from $(GATE_DV_NETLISTS)"
-	@$(DV_VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	@echo "gate-dv: small build with $(GATE_DV_UNITS) as $(if $(GATE_DV_LIBS),libraries of their )netlists from $(GATE_DV_NETLISTS)"
+	@$(if $(GATE_DV_LIBS),rm -f $(GATE_DV_DIR)/small/Vjdb_rx_top)
+	@start=$$(date +%s); \
+	  $(GATE_DV_TIME) $(DV_VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --timescale 1ns/1ps $(GATE_DV_VFLAGS) -f $(GATE_DV_DIR)/rtl.f \
-	  $(foreach unit,$(GATE_DV_UNITS),$(GATE_DV_DIR)/$(unit)_shell.sv $(GATE_DV_NETLISTS)/$(unit)/netlist.v) \
-	  $(GATE_CELLS) $(GATE_MACROS) $(DV_PROBE) --top-module jdb_rx_top -GNUM_CHANNELS=1 --Mdir $(GATE_DV_DIR)/small \
+	  $(foreach unit,$(GATE_DV_UNITS),$(call gate_dv_sources,$(unit))) $(if $(GATE_DV_LIBS),,$(GATE_CELLS) $(GATE_MACROS)) \
+	  $(DV_PROBE) --top-module jdb_rx_top -GNUM_CHANNELS=1 --Mdir $(GATE_DV_DIR)/small \
 	  -CFLAGS "$(DV_CFLAGS) -DJDB_DV_CHANNELS=1" $(abspath $(DV_SOURCES)) > $(GATE_DV_DIR)/build.log 2>&1 \
-	  || { tail -30 $(GATE_DV_DIR)/build.log; echo "FAIL gate-dv: build"; exit 1; }
-	@$(MAKE) --no-print-directory -f dv/tests.mk $(DV_BUILD)/small/Vjdb_rx_top
+	  || { tail -30 $(GATE_DV_DIR)/build.log; echo "FAIL gate-dv: build"; exit 1; }; \
+	  echo "NOTE gate build $$(( $$(date +%s) - start )) s"
+	@$(GATE_DV_TIME) $(MAKE) --no-print-directory -f dv/tests.mk $(DV_BUILD)/small/Vjdb_rx_top
 	@$(call gate_dv_compare,$(DV_BUILD)/small/Vjdb_rx_top,$(GATE_DV_DIR)/small/Vjdb_rx_top,$(GATE_DV_DIR))
+
+# One netlist with only the cell and macro models beside it, so that the memory of a build
+# is bounded by the largest unit. The library's wrapper module has the netlist's name, and
+# the top build reads it in place of the netlist. The model's link does not depend on the
+# libraries, so gate-dv removes the model and links it again every time.
+gate-lib-%: $(GATE_DV_NETLIST_RULE)%
+	@mkdir -p $(call gate_lib_dir,$*)
+	@echo "gate-lib: $*"
+	@start=$$(date +%s); \
+	  $(GATE_DV_TIME) $(DV_VERILATOR) --cc --build -j 2 --lib-create $*_netlist --top-module $*_netlist \
+	  --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+	  --timescale 1ns/1ps --output-split 20000 --output-split-cfuncs 2000 --Mdir $(call gate_lib_dir,$*) \
+	  $(GATE_DV_NETLISTS)/$*/netlist.v $(GATE_CELLS) $(GATE_MACROS) > $(call gate_lib_dir,$*)/build.log 2>&1 \
+	  || { tail -30 $(call gate_lib_dir,$*)/build.log; echo "FAIL gate-lib: $*"; exit 1; }; \
+	  echo "NOTE gate-lib $* $$(( $$(date +%s) - start )) s"
 
 # Runs one test on the RTL build ($(1)) and the gate build ($(2)), logs in $(3). The test must
 # pass on the gate build with the RTL build's beat digests.
 define gate_dv_compare
-$(1) --test $(GATE_DV_TEST) +verilator+rand+reset+2 > $(3)/rtl.log 2>&1; \
+$(GATE_DV_TIME) $(1) --test $(GATE_DV_TEST) +verilator+rand+reset+2 > $(3)/rtl.log 2>&1; \
   start=$$(date +%s); \
-  $(2) --test $(GATE_DV_TEST) +verilator+rand+reset+2 > $(3)/gate.log 2>&1; \
+  $(GATE_DV_TIME) $(2) --test $(GATE_DV_TEST) +verilator+rand+reset+2 > $(3)/gate.log 2>&1; \
   echo "NOTE gate run $$(( $$(date +%s) - start )) s"; \
   grep -E '^(PASS|FAIL|NOTE beat digest)' $(3)/gate.log; \
   grep '^NOTE beat digest' $(3)/rtl.log > $(3)/rtl.digest; \
@@ -160,22 +186,26 @@ $(1) --test $(GATE_DV_TEST) +verilator+rand+reset+2 > $(3)/rtl.log 2>&1; \
 endef
 
 # Every unit of the small build as its own netlist, each synthesized alone and whole with the
-# parameters of its instance there. The submodules that the layout plan cuts out of a large
-# unit stay in, because the shell takes the unit's RTL ports. The timing probe is left out so
-# that jdb_window can go too.
+# parameters of its instance there, and verilated alone as a library. The submodules that the
+# layout plan cuts out of a large unit stay in, because the shell takes the unit's RTL ports.
+# The timing probe is left out so that jdb_window can go too.
 GATE_UNITS = $(TIMED_UNITS)
 GATE_SMALL_PARAMS_jdb_fft_sched = NUM_CHANNELS 1
 GATE_SMALL_PARAMS_jdb_fft = NUM_CHANNELS 1
 GATE_SMALL_PARAMS_jdb_regs = NUM_CHANNELS 1
 GATE_SMALL_PARAMS_jdb_loop = APPLY_4K 3 APPLY_8K 2 ALIGN_4K 4 ALIGN_8K 2
 GATE_SMALL_WORK = $(CURDIR)/$(GATE_BUILD)/flow_small
+# Synthesized first, because they take the longest
+GATE_UNITS_LARGE = jdb_fft jdb_chest jdb_align jdb_acq jdb_halfband
 
 .PHONY: gate-units-dv gate-units-netlists
 
 # Run with -j2 to synthesize two units at a time
 gate-units-netlists:
-	@$(MAKE) --no-print-directory $(addprefix gate-small-netlist-,$(GATE_UNITS))
+	@$(MAKE) --no-print-directory $(addprefix gate-small-netlist-,$(filter $(GATE_UNITS_LARGE),$(GATE_UNITS)) \
+	  $(filter-out $(GATE_UNITS_LARGE),$(GATE_UNITS)))
 
+# The netlist is replaced only when it changed, so that its library is not verilated again
 gate-small-netlist-%:
 	@test -n "$(FLOW_HOME)" || { echo "FAIL gate: FLOW_HOME is not set"; exit 1; }
 	@echo "gate: synthesis of $* $(GATE_SMALL_PARAMS_$*)"
@@ -183,14 +213,18 @@ gate-small-netlist-%:
 	  PNR_PARAMS_$*="$(GATE_SMALL_PARAMS_$*)" PNR_SHELL_$*= > /dev/null || { echo "FAIL gate: synthesis of $* stopped"; exit 1; }
 	@mkdir -p $(GATE_BUILD)/small_units/$*
 	@sed -e 's/^module $*\b/module $*_netlist/' $(GATE_SMALL_WORK)/results/asap7/$*/base/1_2_yosys.v \
-	  > $(GATE_BUILD)/small_units/$*/netlist.v
-	@grep -q '^module $*_netlist' $(GATE_BUILD)/small_units/$*/netlist.v \
+	  > $(GATE_BUILD)/small_units/$*/netlist.v.new
+	@grep -q '^module $*_netlist' $(GATE_BUILD)/small_units/$*/netlist.v.new \
 	  || { echo "FAIL gate: module $* not found in its netlist"; exit 1; }
+	@cmp -s $(GATE_BUILD)/small_units/$*/netlist.v.new $(GATE_BUILD)/small_units/$*/netlist.v \
+	  && rm $(GATE_BUILD)/small_units/$*/netlist.v.new \
+	  || mv $(GATE_BUILD)/small_units/$*/netlist.v.new $(GATE_BUILD)/small_units/$*/netlist.v
 
+# Run without -j, because every library build already compiles two files at a time
 gate-units-dv:
 	@$(MAKE) --no-print-directory gate-dv GATE_DV_UNITS="$(GATE_UNITS)" DV_PROBE= \
 	  GATE_DV_NETLISTS=$(GATE_BUILD)/small_units GATE_DV_NETLIST_RULE=gate-small-netlist- \
-	  GATE_DV_PARAMS=SMALL_ GATE_DV_VFLAGS="--hierarchical dv/gate/gate_hier.vlt"
+	  GATE_DV_PARAMS=SMALL_ GATE_DV_LIBS=1
 
 # Netlist of the whole design from make synth, by default the small build
 GATE_CHANNELS ?= 1
