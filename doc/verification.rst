@@ -1452,7 +1452,7 @@ The netlist of the whole design from ``make synth`` has targets of its own. ``GA
 
 * ``make gate-top-x`` runs the X check of ``gate-x`` on the whole netlist. Its control outputs are ``o_sample_ready``, ``o_axis_tvalid``, ``o_axis_tlast``, the AXI4-Lite ready and valid flags and ``o_irq``.
 * ``make gate-top-dv`` builds the whole netlist in Verilator in place of the small top level and runs ``GATE_DV_TEST`` against the RTL build's beat digest, as ``gate-dv`` does. The timing probe is left out, because the flat netlist no longer has the signals it reads, and ``e2e_4k_cp192`` does not need it. The model is compiled at ``-O1`` to keep the compiler's memory down.
-* ``make gate-units-dv`` is the same test with all 20 units as their own netlists and only the glue of ``jdb_channel`` and ``jdb_rx_top`` in RTL. Each unit is synthesized alone and whole with the parameters of its instance in the small build (``GATE_SMALL_PARAMS_jdb_loop``, for example), so the submodules that the layout plan cuts out of the larger units stay in. Verilator builds each netlist as a hierarchical block (``dv/gate/gate_hier.vlt``), so that its memory is bounded by the largest unit rather than by the whole design.
+* ``make gate-units-dv`` is the same test with all 20 units as their own netlists and only the glue of ``jdb_channel`` and ``jdb_rx_top`` in RTL. Each unit is synthesized alone and whole with the parameters of its instance in the small build (``GATE_SMALL_PARAMS_jdb_loop``, for example), so the submodules that the layout plan cuts out of the larger units stay in. Verilator builds each netlist alone into a library of its own (``verilator --lib-create``, from the netlist and the cell and macro models only), and the top level links the 20 libraries through their wrappers, so that its memory is bounded by the largest unit rather than by the whole design.
 
 .. list-table::
    :header-rows: 1
@@ -1522,7 +1522,9 @@ Of the routed netlists of the release queue, those of ``jdb_chan_ctrl``, ``jdb_a
 
 ``make gate-units-dv`` at first failed to build on e179579, because it synthesized each unit with the layout plan's cut-outs, so the netlists of ``jdb_align``, ``jdb_chest`` and the other split units lacked their submodules and had the cut-out pins as ports. It now synthesizes every unit whole. The first pass over all 20 units took 37 minutes, and the 7 split units were then synthesized again whole (``jdb_fft`` alone in 17 minutes). ``jdb_chest`` and ``jdb_align`` were stopped after about 15 minutes of synthesis to leave the machine to the layouts, so the top-level test with all 20 netlists has not been run on e179579.
 
-On 3129996 (the RTL before the reading for release, with the same beat digest as the release tree, 448,320 beats and 07abf9a963297686) all 20 unit netlists were synthesized whole in about 2 hours, two at a time beside the layouts and the whole-design synthesis. The hierarchical Verilator build of ``make gate-units-dv`` then ran for 21 minutes and was stopped with 4 of its 20 blocks verilated: the top level took about 9 minutes and 7.6 GB, and every block, even the 761 cells of ``jdb_chan_ctrl``, took 2 to 4 minutes and about 5 GB, because each block's Verilator run reads every netlist of the file list. Two blocks at a time held 18 GB and made the memory guard stop two layouts, and the build and the gate-level run of ``e2e_4k_cp192`` would not have finished within the session, so the top-level test with all 20 netlists has still not run. Giving each block only its own netlist is the next step.
+On 3129996 (the RTL before the reading for release, with the same beat digest as the release tree, 448,320 beats and 07abf9a963297686) all 20 unit netlists were synthesized whole in about 2 hours, two at a time beside the layouts and the whole-design synthesis. The hierarchical Verilator build of ``make gate-units-dv`` then ran for 21 minutes and was stopped with 4 of its 20 blocks verilated: the top level took about 9 minutes and 7.6 GB, and every block, even the 761 cells of ``jdb_chan_ctrl``, took 2 to 4 minutes and about 5 GB, because each block's Verilator run reads every netlist of the file list. Two blocks at a time held 18 GB and made the memory guard stop two layouts, and the build and the gate-level run of ``e2e_4k_cp192`` would not have finished within the session, so the top-level test with all 20 netlists did not run then, because each block read every netlist.
+
+With one library per netlist, ``make gate-units-dv`` ran on 82b035c, whose RTL is the release reading's with the reset of the map's bank register, before the fix of R47 (which changes ``jdb_fft_sched`` and ``jdb_reorder``). The 20 unit netlists were synthesized whole in 93 minutes, at most two at a time beside the layouts, about 836,500 cells in all (``jdb_chest`` 152,273 and ``jdb_align`` 148,029 the largest). Their libraries were built one at a time in about 51 minutes, the largest in 10 minutes at 3.0 GB (``jdb_chest``), and the top level in 51 s at 0.31 GB. ``e2e_4k_cp192`` passes on the gate build with the RTL build's 448,320 beats, digest 07abf9a963297686 and 1,213,112 cycles, in 4,702 s against 70.5 s for the RTL build. Verilator reports 51 ``UNOPTFLAT`` warnings at the top, because it sees each library as one block from its inputs to its outputs. The ``SP_PHASE`` field of ``STATE`` reads differently in the two builds until cycle 91,972 (0x1c4 and 0x065), because the phase register of ``jdb_lock_sp`` has no reset and shows its power-up value until the first phase report (Known issues).
 
 Known issues
 ------------
@@ -1545,7 +1547,8 @@ Targets not met:
 * Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq``), 22 miss: 19 searches take more than 5 symbols (at most 6.81), 2 boundaries are 6 and 7 samples too late against the test's bounds, and 1 angle error is 437 of 2^16. With the transmitter's cyclic suffix, 7 of the 300 sweep cases of ``make test-frontend`` and 105 of the 3,000 of ``make sweep-acq`` miss (47 and 476 with the previous suffix correction): 77 searches take more than 5 symbols (at most 6.80), 31 boundaries are 5 to 21 samples late and 9 are early beyond their bound by 1 to 7 samples. Five of them are both slow and late, and no search comes back empty. The boundary errors lie between -94 and +21 samples, the early side mostly the lead (Acquisition page, suffix results).
 * Layout (`Layout`_). Of the 60 layouts of the plan and the six RAM-less ones, 24 have routed and passed with the final RTL's logic: ``jdb_chan_ctrl``, ``jdb_window``, ``jdb_fft_tagq``, ``jdb_out``, ``jdb_derotator``, the map's three parts, ``jdb_half_phase``, ``jdb_acq_refine``, both ``jdb_acq_run`` layouts, ``jdb_align_trust``, ``jdb_fft_inbuf_logic``, ``jdb_fft_stage0_logic`` to ``jdb_fft_stage_3_logic`` and ``jdb_fft_stage_4`` to ``jdb_fft_stage_9``. ``jdb_fft_sched`` and ``jdb_reorder_logic`` passed before the fix of R47 changed their logic and are queued again. ``jdb_regs`` missed hold by 2.3 ps at BC with the 20 ps margin of its run, and its run at 40 ps, ``jdb_loop`` and three parts of ``jdb_align`` were stopped by the memory guard while other long jobs shared the machine, which is no attempt. The units with ``fakeram7_2048x39`` macros have no routed result with their macros after two attempts at ``jdb_reorder`` (the detailed router passed 10 GB at a fifth of its first pass both times), and their logic without the RAM wrappers is laid out instead. The shell of ``jdb_resampler`` was stopped at 9.7 GB in its first detailed-route pass. ``jdb_halfband`` (51,949 cells) and ``jdb_chest_smooth`` (about 94,800) are over the size of a layout here. The other layouts have not routed with the final logic, and the whole design has not been placed.
 * ``make synth`` has run for the small build only: on e179579 (725,011 cells, 70,662 flops, 58 macros, +269.5 ps), on cdbba2c (790,145 cells, 77,980 flops, 58 macros, +237.8 ps worst setup slack at WC without wires, 72 minutes of Yosys) and on 3129996, before the reading of the RTL for release (792,450 cells, 77,980 flops, 58 macros, +273.0 ps, 157 minutes of Yosys on a heavily loaded machine). The large build of the last run was stopped in ABC after 2.5 hours at 8.6 GB to leave memory to the layouts, so the large build has not been synthesized on the final RTL, and the release tree itself, whose logic differs from 3129996 in ``jdb_loop``, ``jdb_chest_update``, ``jdb_acq_run`` and ``jdb_lock_sp``, has not been synthesized whole.
-* The netlists of the whole small build of e179579 and of 3129996 have passed the X check (``make gate-top-x``) but no top-level test (`Gate-level checks`_). Its flat Verilator build was still verilating after 21 and 22 minutes when it was ended, and the hierarchical build of ``make gate-units-dv`` on 3129996, with all 20 unit netlists, was stopped after 4 of its 20 blocks, each of which read every netlist (`Gate-level checks`_).
+* The netlists of the whole small build of e179579 and of 3129996 have passed the X check (``make gate-top-x``), but the whole flat netlist has run no top-level test. Its Verilator build was still verilating after 21 and 22 minutes when it was ended, so the top-level test ran on the small build with every unit as its own netlist instead (``make gate-units-dv``, 82b035c, passes with the RTL's beat digest). ``make gate-top-dv`` would also stop at its C++ compile, because ``dv/tests/timing_probe.cpp`` includes the DPI header that Verilator writes only for a model with DPI, and the flat netlist without the probe has none.
+* The phase register of ``jdb_lock_sp`` (``phase_r``) has no reset, and the ``SP_PHASE`` field of ``STATE`` shows its power-up value until the first phase report. Software should read the field only once the pattern phase is found. The gate-level run showed it (`Gate-level checks`_).
 * The reading of the RTL for release left a few registers without reset that hold a value for control logic but are written before any read under a flag that is reset: ``settle_r``, ``snap_idx_r`` and the segment pointers of ``jdb_acq_refine``, the cut marks of ``jdb_acq_run``, ``pend_chan_r`` and ``feed_chan_r`` of ``jdb_fft_sched``, the window's start, boundary and period, the bank registers of ``jdb_reorder``, ``last_word_r`` and ``restart_r`` of ``jdb_chest`` and the edge and epoch registers of ``jdb_align``. Resetting them would change logic without a fault seen.
 * A full CI run on two cores takes well over the 10-minute aim of the first CI steps and over the half hour set once coverage, proofs and mutants joined: 4,838 s for 82b035c pinned to two shared cores, of which 2,725 s was the test step and 2,013 s the mutants (`CI time`_). It stays inside the 120-minute limit.
 * The branch and line figures count Verilator's points only. Expressions inside an arm (the terms of a condition) are not measured, and the arms of an ``if`` that end in ``return`` inside a function cannot be measured with Verilator 5.052 (`Coverage`_).
