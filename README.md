@@ -121,7 +121,7 @@ Both builds are synthesized flat by `make synth` with `SYNTH_ARGS = -noabc`, and
 | Worst slack out of a RAM macro, into one, from a data input, to an output | +1,841, +569, +1,112, +1,044 ps | +1,840, +484, +1,061, +1,044 ps |
 | Yosys run time, both builds side by side on a shared 8-core machine | 36 min | 65 min |
 
-Both builds are of the RTL before the changes of this tree to the alignment discriminator (whose replay store adds four `fakeregfile_128x64` macros per channel), the loop, the estimator, the pass-1 fit and the acquisition, and the whole `make synth` took 66 minutes beside other work. On this tree, a small-build run on the RTL before those changes but with the reset TLAST gave 764,621 cells, 75,440 flops, the same 54 macros and +305.1 ps worst setup slack (114 minutes of Yosys on a heavily loaded machine). A small-build run of commit e179579, with the discriminator's replay store but before the path search, the wrapping delay, the acquisition fixes and the reset valid chains, gave 725,011 cells, 70,662 flops, 58 macros (37, 13 and 8 of the three kinds) and +269.5 ps worst setup slack, at the nested window's product in `jdb_align` (69 minutes of Yosys on a loaded machine). The small build of the final RTL (cdbba2c, whose later changes are names, comments and assertions) gave 790,145 cells, 77,980 flops, the same 58 macros, 105,517 µm² of standard cells and +237.8 ps worst setup slack, at the rotator output of `jdb_align` (72 minutes of Yosys on a loaded machine). A small-build run of 3129996, the tree before the reading of the RTL for release (whose logic changes are the fixes of design review rows R45 and R46 and resets on a few counters), gave 792,450 cells, 77,980 flops, the same 58 macros, 105,736 µm² of standard cells and +273.0 ps worst setup slack, again at the rotator output of `jdb_align` (157 minutes of Yosys on a heavily loaded machine). The large build of that run was stopped after 2.5 hours, still in ABC at 8.6 GB, to leave the memory to the layouts. So the large build has not been synthesized on the final RTL, and the table above is of the earlier RTL. `syn/timing_report.tcl` writes the ten worst endpoints, the worst path of each kind above and the reset fan-out to `timing_floorplan.txt` in the flow's report folder. No path fails, and no timing exception is set. The reset inputs drive a few pins each after synthesis (`i_rst_n` 3 in the large build), and their trees are left to placement.
+Both builds are of the RTL before the changes of this tree to the alignment discriminator (whose replay store adds four `fakeregfile_128x64` macros per channel), the loop, the estimator, the pass-1 fit and the acquisition, and the whole `make synth` took 66 minutes beside other work. On this tree, a small-build run on the RTL before those changes but with the reset TLAST gave 764,621 cells, 75,440 flops, the same 54 macros and +305.1 ps worst setup slack (114 minutes of Yosys on a heavily loaded machine). A small-build run of commit e179579, with the discriminator's replay store but before the path search, the wrapping delay, the acquisition fixes and the reset valid chains, gave 725,011 cells, 70,662 flops, 58 macros (37, 13 and 8 of the three kinds) and +269.5 ps worst setup slack, at the nested window's product in `jdb_align` (69 minutes of Yosys on a loaded machine). The small build of the final RTL (cdbba2c, whose later changes are names, comments and assertions) gave 790,145 cells, 77,980 flops, the same 58 macros, 105,517 µm² of standard cells and +237.8 ps worst setup slack, at the rotator output of `jdb_align` (72 minutes of Yosys on a loaded machine). A small-build run of 3129996, the tree before the reading of the RTL for release (whose logic changes are the fixes of design review rows R45 and R46 and resets on a few counters), gave 792,450 cells, 77,980 flops, the same 58 macros, 105,736 µm² of standard cells and +273.0 ps worst setup slack, again at the rotator output of `jdb_align` (157 minutes of Yosys on a heavily loaded machine). The large build of that run was stopped after 2.5 hours, still in ABC at 8.6 GB, to leave the memory to the layouts. A small-build run of 82b035c (the release reading's RTL with the reset of the map's bank register, before the fix of design review R47 in `jdb_fft_sched` and `jdb_reorder`) gave 791,325 cells, 77,981 flops, the same 58 macros and 105,633 µm² of standard cells after 203 minutes of Yosys at 4.0 GB on a loaded machine. Its floorplan timing had not finished when these figures were written. So neither build has been synthesized on the final RTL, and the table above is of the earlier RTL. `syn/timing_report.tcl` writes the ten worst endpoints, the worst path of each kind above and the reset fan-out to `timing_floorplan.txt` in the flow's report folder. No path fails, and no timing exception is set. The reset inputs drive a few pins each after synthesis (`i_rst_n` 3 in the large build), and their trees are left to placement.
 
 The small build has 55% of the large build's macro bits, not half, because the FFT and its delay lines are shared. Per unit, `make unit-timing` synthesizes each module alone with the RAM wrappers cut out, so its cells include neither macros nor the buffering of the whole design. Every row is of the final RTL of this tree:
 
