@@ -75,7 +75,7 @@ Each figure names the target that measured it. Targets of the specification that
 | Farrow peak error, any frequency across ±96 MHz and any fractional position | -68.9 dBc (target -60 dBc) | `make test-resampler` |
 | Farrow error power across ±96 MHz, worst fractional position | -74.3 dBc | `make test-resampler` |
 | Resampler output against ideal sampling, step 2.0 and ±10 ppm | -68.9 to -69.9 dBc | `make test-resampler` |
-| Scheduler admission wait, worst of the load runs | 12,024 cycles (bound 12,288) | `make test-sched` |
+| Scheduler admission wait, worst of the load runs (both channels 4K or 8K at the 192 prefix, and 4K beside 8K at the 192 and 1,024 prefixes) | 8,309 cycles (bound 12,288), no window dropped | `make test-sched` |
 | Proofs | 10 of 10 pass | `make formal` |
 | Line and branch coverage of the RTL, cover points | 99.1% of lines (5,141 of 5,190), 98.0% of branches (2,205 of 2,250), 20 of 20 cover points hit | `make coverage` |
 | Mutants | 30 rows: 27 killed (row 14 by `e2e_4k_cp192` on the small top-level model), rows 1 and 24 proved equivalent by eqy proofs that the run executes (`make prove-mutant-01`, `make prove-mutant-24`), row 28 waived as equivalent | `make mutants` |
