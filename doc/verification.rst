@@ -712,7 +712,7 @@ The final tree (commit ``55f9236``, whose later commits change documents and the
 
 The release tree (commit ``74c5665``, whose later commits change documents only) ran from a clean clone with an empty ``HOME`` on all eight cores of the same machine, beside three layouts, the whole-design synthesis and the unit netlists of ``make gate-units-dv`` (load average 9 to 19). It closed with 953 passed and 0 failed, exit code 0: lint 21 s, elab 37 s, the test step 1,850 s (921 passed), coverage 9 s and mutants 1,477 s (29 rows passed, rows 1 and 24 by their proofs, and row 28 waived), 3,394 s in all. It was not repeated pinned to two cores.
 
-Commit 82b035c, whose RTL logic is that of the release tree (later commits rename widths, tighten testbench checks and add long tests), ran from a clean clone with an empty ``HOME`` pinned to cores 0 and 1 (``taskset -c 0,1``). The layouts, the whole-design synthesis and ``make dv-long`` were held to the other six cores, but helper builds and tests were not, so the two cores were shared (load average 13 to 20 over the machine). It closed with 953 passed and 0 failed, exit code 0: lint 26 s, elab 57 s, the test step 2,725 s (921 passed), coverage 17 s and mutants 2,013 s, 4,838 s (81 minutes) in all, inside the 120-minute limit with 39 minutes spare.
+Commit 82b035c, whose RTL logic is that of the release tree (later commits rename widths, tighten testbench checks and add long tests), ran from a clean clone with an empty ``HOME`` pinned to cores 0 and 1 (``taskset -c 0,1``). The layouts, the whole-design synthesis and ``make dv-long`` were held to the other six cores, but other builds and tests were not, so the two cores were shared (load average 13 to 20 over the machine). It closed with 953 passed and 0 failed, exit code 0: lint 26 s, elab 57 s, the test step 2,725 s (921 passed), coverage 17 s and mutants 2,013 s, 4,838 s (81 minutes) in all, inside the 120-minute limit with 39 minutes spare.
 
 The tree with the fix of R47 (commit 37a63a2, whose later commits change documents and the gate-level scripts only) ran from a clean clone with an empty ``HOME`` on all eight cores, beside the whole-design synthesis, a gate-level simulation and, from its 21st minute, one to three layouts. It closed with 957 passed and 0 failed, exit code 0: lint 14 s, elab 17 s, the test step 2,127 s (925 passed, the four new scheduler cases among them), coverage 10 s (99.1% of lines, 98.0% of branches) and mutants 995 s (29 rows passed, rows 1 and 24 by their proofs, row 28 waived), 3,163 s in all. It was not repeated pinned to two cores.
 
