@@ -273,6 +273,8 @@ class Bench {
     int addr;
   };
   std::vector<P1Read> p1_reads;
+  int p1_answers = 0;
+  int p1_usable_answers = 0;
   std::vector<Expected> seen;
   std::vector<int> mer_seen;
   Model* model = nullptr;
@@ -332,15 +334,19 @@ class Bench {
     }
     if (dut->o_mer_valid) mer_seen.push_back(dut->o_mer);
     if (dut->o_bank_error) fail("coefficient read from another bank");
+    // Pass-1 answers, compared every cycle
+    int p1_addr = -1;
+    bool p1_usable = false;
     for (size_t i = 0; i < p1_reads.size();) {
       if (p1_reads[i].due == cycle) {
-        const Entry& e = model->store[p1_reads[i].addr];
-        const bool usable = e.valid && !p1_outlier(e);
-        if (!dut->o_p1_valid && usable) fail("pass-1 read: valid entry reads invalid");
-        if (dut->o_p1_valid && !usable) fail("pass-1 read: invalid or outlier entry reads valid");
+        p1_addr = p1_reads[i].addr;
+        const Entry& e = model->store[p1_addr];
+        p1_usable = e.valid && !p1_outlier(e);
+        ++p1_answers;
+        p1_usable_answers += p1_usable;
         if (e.valid && (sext18(dut->o_p1_re) != e.h_re || sext18(dut->o_p1_im) != e.h_im)) {
           char text[160];
-          std::snprintf(text, sizeof text, "pass-1 read of %d: %d,%d expected %d,%d", p1_reads[i].addr,
+          std::snprintf(text, sizeof text, "pass-1 read of %d: %d,%d expected %d,%d", p1_addr,
                         sext18(dut->o_p1_re), sext18(dut->o_p1_im), e.h_re, e.h_im);
           fail(text);
         }
@@ -349,10 +355,16 @@ class Bench {
         ++i;
       }
     }
-    if (!dut->o_p1_valid) return;
-    bool expected = false;
-    for (auto& r : p1_reads) expected |= (r.due == cycle);
-    (void)expected;
+    if (bool(dut->o_p1_valid) != p1_usable) {
+      char text[120];
+      if (p1_addr < 0) {
+        std::snprintf(text, sizeof text, "pass-1 valid: set with no read due");
+      } else {
+        std::snprintf(text, sizeof text, "pass-1 valid: read of %d gives %d, expected %d", p1_addr,
+                      int(dut->o_p1_valid), int(p1_usable));
+      }
+      fail(text);
+    }
   }
 };
 
@@ -439,6 +451,7 @@ int main(int argc, char** argv) {
   int bad_symbols = 0;
   int steady_updates = 0;
   for (int s = 0; s < symbols; ++s, ++symbol_number) {
+    const int before = bench.errors;
     SymbolCfg sym;
     sym.n = s >= symbols - 2 ? 8192 : 4096;
     sym.symbol = symbol_number;
@@ -517,7 +530,6 @@ int main(int argc, char** argv) {
     }
 
     // Compare the stream
-    int before = bench.errors;
     if (int(bench.seen.size()) != n) {
       char text[96];
       std::snprintf(text, sizeof text, "symbol %d: %zu beats out, %d expected", s, bench.seen.size(), n);
@@ -583,7 +595,6 @@ int main(int argc, char** argv) {
     std::printf("symbol %2d number %5u N %d W %d state %d: %d estimates, worst error %.2f LSB, MER %s\n", s,
                 sym.symbol, n, sym.half, sym.state, valid_count, worst,
                 bench.mer_seen.empty() ? "-" : std::to_string(bench.mer_seen[0] / 4.0).c_str());
-    if (bench.errors != before) ++bad_symbols;
 
     // The sweep asked for during the pass runs after it
     if (sweep_in_pass) {
@@ -608,12 +619,16 @@ int main(int argc, char** argv) {
     for (int i = 0; i < 8; ++i) bench.tick();
     if (!bench.p1_reads.empty()) bench.fail("pass-1 reads unanswered");
     bench.p1_reads.clear();
+    if (bench.errors != before) ++bad_symbols;
   }
 
   dut->final();
 
   // The noise scale past the running mean is only checked if some entry got there
   if (steady_updates == 0) bench.fail("no pilot update reached the steady state of the tracking average");
+  std::printf("pass-1 reads: %d answered, %d of them valid\n", bench.p1_answers, bench.p1_usable_answers);
+  if (bench.p1_usable_answers == 0 || bench.p1_usable_answers == bench.p1_answers)
+    bench.fail("pass-1 reads never saw both a valid and an invalid entry");
   if (overridden)
     std::printf("tracking shift %d: %d steady-state pilot updates\n", set.avg_track, steady_updates);
   if (bench.errors) {
