@@ -146,6 +146,7 @@ struct Checks {
   int seeds = 0;
   int seeds_min = 0;
   int equal_on_path = 0;
+  int equal_unseeded = 0;
   int seeds_max = 0;
   double sum_worst = 0;
   double moment_worst = 0;
@@ -879,14 +880,18 @@ bool Bench::run(const Case& c) {
       if (empty) continue;
       since++;
       if (c.equal) {
-        // Once seeded, d ends on one of the two paths
+        // Seeded or pulled in, d ends on one of the two paths
         if (s == c.symbols - 1) {
           const double other = eps - c.echo_delay;
           const double end_err = std::min(std::fabs(out_offset_ - eps), std::fabs(out_offset_ - other));
-          if (end_err <= kEqualEnd) chk.equal_on_path++;
-          if (trial_seeds > 0) {
-            chk.truth_worst = std::max(chk.truth_worst, end_err);
-            if (end_err > kEqualEnd) fail("equal paths end", int(trial), s, out_offset_, eps, kEqualEnd);
+          chk.truth_worst = std::max(chk.truth_worst, end_err);
+          if (end_err <= kEqualEnd) {
+            chk.equal_on_path++;
+            if (trial_seeds == 0) chk.equal_unseeded++;
+          } else {
+            const double nearer = std::fabs(out_offset_ - eps) <= std::fabs(out_offset_ - other) ? eps : other;
+            fail(trial_seeds > 0 ? "equal paths end after a seed" : "equal paths end without a seed", int(trial), s,
+                 out_offset_, nearer, kEqualEnd);
           }
         }
         continue;
@@ -919,8 +924,8 @@ bool Bench::run(const Case& c) {
   std::printf("  worst over bound: sums %.3f, moments %.3f, residuals %.3f, offset %.3f\n", chk.sum_worst,
               chk.moment_worst, chk.delta_worst, chk.offset_worst);
   if (c.equal) {
-    std::printf("  no o_ok allowed, %d of %zu trials end on a path, worst distance after a seed %.5f sample (limit %.3f)\n",
-                chk.equal_on_path, c.offsets.size(), chk.truth_worst, kEqualEnd);
+    std::printf("  no o_ok allowed, %d of %zu trials end on a path (%d without a seed), worst distance %.5f sample (limit %.3f)\n",
+                chk.equal_on_path, c.offsets.size(), chk.equal_unseeded, chk.truth_worst, kEqualEnd);
   } else {
     std::printf("  worst error from symbol %d on %.5f sample (limit %.3f), settled by symbol %d\n", c.settle,
                 chk.truth_worst, c.limit > 0 ? c.limit : c.echoes || c.echo_delay > 0 ? 0.005 : 0.002, chk.settle_worst);
