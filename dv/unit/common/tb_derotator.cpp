@@ -11,6 +11,7 @@ namespace {
 constexpr int kLatency = 12;
 constexpr int kGenW = 4;
 constexpr long kCycles = 60000;
+constexpr long kDrain = kLatency + 4;
 
 struct Expected {
   long cycle;
@@ -39,6 +40,9 @@ int main(int argc, char **argv) {
   long generation_errors = 0;
   long unexpected = 0;
   long missing = 0;
+  long offered = 0;
+  long compared = 0;
+  long flushed = 0;
 
   // Reference NCO, from the definition
   uint32_t phase = 0;
@@ -65,13 +69,16 @@ int main(int argc, char **argv) {
     tick();
   }
 
-  for (long cycle = 0; cycle < kCycles; ++cycle) {
+  // Idle tail drains the pipe
+  for (long cycle = 0; cycle < kCycles + kDrain; ++cycle) {
+    const bool feeding = cycle < kCycles;
+
     // Two resets mid-stream, the first with samples offered while in reset
     const bool in_reset = (cycle >= 20000 && cycle < 20003) || (cycle >= 41000 && cycle < 41001);
     dut->i_rst_n = !in_reset;
 
     // Frequency ramp, occasional steps and phase adjustments
-    const bool step = (rng() % 2000) == 0;
+    const bool step = feeding && (rng() % 2000) == 0;
     if (step) {
       freq = static_cast<int32_t>(rng());
     } else if (cycle % 16 == 0) {
@@ -80,9 +87,9 @@ int main(int argc, char **argv) {
         ramp = -ramp;
       }
     }
-    const bool adjust = (rng() % 300) == 0;
+    const bool adjust = feeding && (rng() % 300) == 0;
     const uint32_t adjustment = static_cast<uint32_t>(rng());
-    const bool valid = (cycle % 2 == 0) ? (rng() % 8 != 0) : (rng() % 5 == 0);
+    const bool valid = feeding && ((cycle % 2 == 0) ? (rng() % 8 != 0) : (rng() % 5 == 0));
     const int64_t full = 32768;
     int64_t re = tb::random_signed(rng, 16);
     int64_t im = tb::random_signed(rng, 16);
@@ -99,6 +106,7 @@ int main(int argc, char **argv) {
     dut->i_phase_adj = adjustment;
 
     if (in_reset) {
+      flushed += static_cast<long>(queue.size());
       queue.clear();
       phase = 0;
       generation = 0;
@@ -108,6 +116,7 @@ int main(int argc, char **argv) {
         queue.push_back({cycle + kLatency, saturate16(re * std::cos(theta) - im * std::sin(theta)),
                          saturate16(re * std::sin(theta) + im * std::cos(theta)),
                          std::hypot(double(re), double(im)), generation});
+        ++offered;
         phase += static_cast<uint32_t>(freq);
       }
       if (adjust) {
@@ -131,6 +140,7 @@ int main(int argc, char **argv) {
       }
       const Expected expected = queue.front();
       queue.pop_front();
+      ++compared;
       const double bound = expected.magnitude * angle_bound + 1.0;
       const double error_re = tb::sign_extend(dut->o_sample & 0xffff, 16) - expected.re;
       const double error_im = tb::sign_extend(dut->o_sample >> 16, 16) - expected.im;
@@ -144,11 +154,23 @@ int main(int argc, char **argv) {
     }
     while (!queue.empty() && queue.front().cycle <= now) {
       ++missing;
+      if (missing < 5) {
+        std::printf("  missing output at cycle %ld\n", queue.front().cycle);
+      }
       queue.pop_front();
     }
   }
 
+  // Anything still queued never came out
+  for (const Expected &expected : queue) {
+    ++missing;
+    if (missing < 5) {
+      std::printf("  missing output at cycle %ld\n", expected.cycle);
+    }
+  }
+
   std::printf("  bound per part: |v| x %.3g + 1 LSB\n", angle_bound);
+  std::printf("  samples offered %ld, compared %ld, flushed by resets %ld\n", offered, compared, flushed);
   std::printf("  generation mismatches %ld, unexpected outputs %ld, missing outputs %ld\n",
               generation_errors, unexpected, missing);
   absolute.report_worst();
