@@ -10,7 +10,7 @@ PNR_PLAN = jdb_reorder jdb_fft_inbuf jdb_chan_ctrl jdb_out jdb_regs jdb_eq \
   jdb_fft_sched jdb_window jdb_derotator jdb_pilot_lock jdb_eq_derot jdb_loop \
   $(PNR_PARTS_jdb_map) $(PNR_PARTS_jdb_resampler) $(PNR_PARTS_jdb_acq) \
   $(PNR_PARTS_jdb_cp_track) $(PNR_PARTS_jdb_fft) $(PNR_PARTS_jdb_chest) \
-  $(PNR_PARTS_jdb_align) jdb_halfband jdb_channel
+  $(PNR_PARTS_jdb_align) jdb_halfband jdb_channel $(PNR_DEEP_RAMS)
 
 PNR_PARAMS_jdb_loop = APPLY_4K 3 APPLY_8K 2 ALIGN_4K 4 ALIGN_8K 2
 
@@ -92,3 +92,17 @@ $(foreach stage,1 2 3,\
   $(eval PNR_MODULE_jdb_fft_stage_$(stage)_logic = jdb_fft_stage)\
   $(eval PNR_PARAMS_jdb_fft_stage_$(stage)_logic = STAGE $(stage))\
   $(eval PNR_SHELL_jdb_fft_stage_$(stage)_logic = jdb_fft_delay))
+
+# The RAM wrappers cut out of the layouts above, each configuration alone with its macros at
+# the real size, so that their bank decode, read hold and macro pins are timed once: the input
+# buffer (5,120 words of 64 bits, six macros), one symbol bank (8,192 words of 36 bits, four
+# macros) and the delay lines of the first four FFT stages (two 39-bit samples a word).
+PNR_DEEP_RAMS = jdb_ram_sp_inbuf jdb_ram_sp_bank jdb_fft_delay_0 jdb_fft_delay_1 \
+  jdb_fft_delay_2 jdb_fft_delay_3
+PNR_MODULE_jdb_ram_sp_inbuf = jdb_ram_sp
+PNR_PARAMS_jdb_ram_sp_inbuf = WIDTH 64 DEPTH 5120
+PNR_MODULE_jdb_ram_sp_bank = jdb_ram_sp
+PNR_PARAMS_jdb_ram_sp_bank = WIDTH 36 DEPTH 8192
+$(foreach stage,0 1 2 3,\
+  $(eval PNR_MODULE_jdb_fft_delay_$(stage) = jdb_fft_delay)\
+  $(eval PNR_PARAMS_jdb_fft_delay_$(stage) = WIDTH 39 DELAY $(shell echo $$((4096 >> $(stage))))))
