@@ -4,7 +4,6 @@
 #include <cmath>
 #include <map>
 
-#include "Vjdb_rx_top__Dpi.h"
 #include "failure.h"
 
 namespace jdb {
@@ -100,6 +99,10 @@ double acquired_window_error(const Env& env, const ChannelRig& rig) {
 }
 
 }  // namespace jdb
+
+// Declared here rather than through the model's DPI header, which Verilator writes only for a
+// model that has the probe bound in, so that a netlist build without it still compiles
+extern "C" void jdb_timing_probe_window(int channel, int symbol, long long position);
 
 void jdb_timing_probe_window(int channel, int symbol, long long position) {
   jdb::windows(channel).push_back(jdb::ProbeWindow{static_cast<uint16_t>(symbol), static_cast<int64_t>(position)});
