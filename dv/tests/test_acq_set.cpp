@@ -124,34 +124,34 @@ void check_case(Env& env, const ChannelRig& rig, const AcqDraw& draw, std::vecto
   const bool found_8k = (result & JDB_ACQ_RESULT_MODE) != 0;
   const uint32_t mismatches = read_counter(env, rig.ch, JDB_EV_MODE_MISMATCH);
   if (found_prefix != static_cast<uint32_t>(draw.prefix) || found_8k != (draw.fft_size == 8192)) {
-    misses.push_back(format("found %dK prefix %u", found_8k ? 8 : 4, found_prefix));
+    misses.push_back(format("found %dK prefix %u [acq_result]", found_8k ? 8 : 4, found_prefix));
   }
-  if (mismatches) misses.push_back(format("MODE_MISMATCH count %u", mismatches));
+  if (mismatches) misses.push_back(format("MODE_MISMATCH count %u [mode_mismatch]", mismatches));
 
   // First valid symbol
   const double first = acquisition_symbols(rig);
   const double limit = period + 16;
-  if (first < 0 || first > limit) misses.push_back(format("first output after %.2f symbols against %.0f", first, limit));
+  if (first < 0 || first > limit) misses.push_back(format("first output after %.2f symbols against %.0f [first_output]", first, limit));
 
   // MER of the first pattern period of output
   const std::vector<SymbolReport> opening(rig.reports.begin(), rig.reports.begin() + period);
   const MerSummary mer = summarize(opening, 0);
   if (!first_valid_only && (mer.symbols == 0 || mer.dut_db < mer.ideal_db - 0.5)) {
-    misses.push_back(format("MER %.2f dB against %.2f dB over the first %d symbols", mer.dut_db, mer.ideal_db, period));
+    misses.push_back(format("MER %.2f dB against %.2f dB over the first %d symbols [first_mer]", mer.dut_db, mer.ideal_db, period));
   }
 
   // MER from one pattern period after the first output on, for the directed cases
   const MerSummary later = summarize(rig.reports, period);
   const bool directed = draw.expect == Expect::Far || draw.expect == Expect::Untrusted;
   if (directed && (later.symbols == 0 || later.dut_db < later.ideal_db - 0.5)) {
-    misses.push_back(format("MER %.2f dB against %.2f dB from symbol %d on", later.dut_db, later.ideal_db, period));
+    misses.push_back(format("MER %.2f dB against %.2f dB from symbol %d on [later_mer]", later.dut_db, later.ideal_db, period));
   }
 
   // Window at the FFT input over the next pattern period
   const WindowTiming timing = window_timing(env, rig, period);
   const bool at_backoff = draw.expect == Expect::Set || draw.expect == Expect::Far;
   if (at_backoff && timing.rms >= 0.02) {
-    misses.push_back(format("window %.4f sample rms from the backoff (mean %+.4f)", timing.rms, timing.mean));
+    misses.push_back(format("window %.4f sample rms from the backoff (mean %+.4f) [window]", timing.rms, timing.mean));
   }
   const WindowTiming whole = window_timing(env, rig, 0);
   const uint32_t align_raw = env.read_ok(chan_addr(rig.ch, JDB_WINDOW_ALIGN));
@@ -162,15 +162,15 @@ void check_case(Env& env, const ChannelRig& rig, const AcqDraw& draw, std::vecto
   const double moved = acquired - timing.mean;
   const double allowance = drift_allowance(draw, first);
   if (draw.expect == Expect::Far) {
-    if (align_raw == 0) misses.push_back(format("WINDOW_ALIGN 0 with the acquired window %+.2f samples off", acquired));
+    if (align_raw == 0) misses.push_back(format("WINDOW_ALIGN 0 with the acquired window %+.2f samples off [window_align]", acquired));
     if (align_raw != 0 && std::fabs(align - moved) > allowance) {
-      misses.push_back(format("WINDOW_ALIGN %+.3f against a move of %+.3f samples (allowed %.2f)", align, moved, allowance));
+      misses.push_back(format("WINDOW_ALIGN %+.3f against a move of %+.3f samples (allowed %.2f) [window_align]", align, moved, allowance));
     }
   }
   if (draw.expect == Expect::Untrusted) {
-    if (align_raw != 0) misses.push_back(format("WINDOW_ALIGN %+.3f, expected 0", align));
+    if (align_raw != 0) misses.push_back(format("WINDOW_ALIGN %+.3f, expected 0 [window_align]", align));
     if (std::fabs(moved) > allowance) {
-      misses.push_back(format("windows moved %+.3f samples from where acquired (allowed %.2f)", moved, allowance));
+      misses.push_back(format("windows moved %+.3f samples from where acquired (allowed %.2f) [window_moved]", moved, allowance));
     }
   }
 
@@ -256,12 +256,12 @@ void beside_load(Env& env, const AcqDraw& draw, int load_fft_size) {
   const uint32_t losses = read_counter(env, 1, JDB_EV_LOSS_OF_LOCK);
   note(format("ch1 %zu symbols while ch0 acquired, %u dropped, %lld missing, %u losses of lock", busy->reports.size() - busy_before,
               drops, static_cast<long long>(gaps), losses));
-  if (drops || gaps || losses) misses.push_back(format("ch1 dropped %u, missing %lld, lost lock %u times", drops,
+  if (drops || gaps || losses) misses.push_back(format("ch1 dropped %u, missing %lld, lost lock %u times [load_stream]", drops,
                                                        static_cast<long long>(gaps), losses));
   const MerSummary busy_mer = summarize(busy->reports, busy->tables.sp.period);
   note(format("ch1 MER %.2f dB, ideal %.2f dB over %d symbols", busy_mer.dut_db, busy_mer.ideal_db, busy_mer.symbols));
   if (busy_mer.symbols == 0 || busy_mer.dut_db < busy_mer.ideal_db - 0.5) {
-    misses.push_back(format("ch1 MER %.2f dB against %.2f dB", busy_mer.dut_db, busy_mer.ideal_db));
+    misses.push_back(format("ch1 MER %.2f dB against %.2f dB [load_mer]", busy_mer.dut_db, busy_mer.ideal_db));
   }
 
   // The sources call into the rigs, which end here

@@ -29,12 +29,12 @@ LinkSpec link_8k(double cfo) {
   return spec;
 }
 
-// MER of output symbols [first, first + count) against the ideal receiver
-void check_mer_span(const ChannelRig& rig, size_t first, size_t count, const std::string& what,
+// MER of output symbols [first, first + count) against the ideal receiver, named check in a miss
+void check_mer_span(const ChannelRig& rig, size_t first, size_t count, const std::string& what, const char* check,
                     std::vector<std::string>& misses) {
   if (rig.reports.size() < first + count) {
-    misses.push_back(format("%s: %zu output symbols, %zu needed for the MER of the %s", rig.label.c_str(),
-                            rig.reports.size(), first + count, what.c_str()));
+    misses.push_back(format("%s: %zu output symbols, %zu needed for the MER of the %s [%s_%s]", rig.label.c_str(),
+                            rig.reports.size(), first + count, what.c_str(), rig.label.c_str(), check));
     return;
   }
   const std::vector<SymbolReport> span(rig.reports.begin() + first, rig.reports.begin() + first + count);
@@ -42,8 +42,8 @@ void check_mer_span(const ChannelRig& rig, size_t first, size_t count, const std
   note(format("%s MER %.2f dB, ideal %.2f dB over the %s (output symbols %zu to %zu)", rig.label.c_str(), mer.dut_db,
               mer.ideal_db, what.c_str(), first, first + count - 1));
   if (mer.symbols == 0 || mer.dut_db < mer.ideal_db - 0.5) {
-    misses.push_back(format("%s: MER %.2f dB against %.2f dB over the %s", rig.label.c_str(), mer.dut_db, mer.ideal_db,
-                            what.c_str()));
+    misses.push_back(format("%s: MER %.2f dB against %.2f dB over the %s [%s_%s]", rig.label.c_str(), mer.dut_db, mer.ideal_db,
+                            what.c_str(), rig.label.c_str(), check));
   }
 }
 
@@ -58,10 +58,10 @@ void check_channel(Env& env, const ChannelRig& rig, const LinkSpec& spec, std::v
   const bool found_8k = (result & JDB_ACQ_RESULT_MODE) != 0;
   const uint32_t mismatches = read_counter(env, ch, JDB_EV_MODE_MISMATCH);
   if (found_prefix != static_cast<uint32_t>(spec.prefix) || found_8k != (spec.fft_size == 8192)) {
-    misses.push_back(format("%s: ACQ_RESULT 0x%08x, expected %dK and prefix %d", label, result, spec.fft_size / 1024,
-                            spec.prefix));
+    misses.push_back(format("%s: ACQ_RESULT 0x%08x, expected %dK and prefix %d [%s_acq_result]", label, result,
+                            spec.fft_size / 1024, spec.prefix, label));
   }
-  if (mismatches != 0) misses.push_back(format("%s: MODE_MISMATCH count %u", label, mismatches));
+  if (mismatches != 0) misses.push_back(format("%s: MODE_MISMATCH count %u [%s_mode_mismatch]", label, mismatches, label));
 
   // The acquisition takes out the fraction of the offset, so the pilots sit at the nearest
   // whole subcarrier, which must be corrected once
@@ -74,19 +74,21 @@ void check_channel(Env& env, const ChannelRig& rig, const LinkSpec& spec, std::v
   note(format("%s: carrier %+.2f subcarriers, ACQ_CFO angle %d of 2^16, corrections %u, locks %u, integer offset %+d", label,
               spec.cfo, angle, corrections, locks, state.int_offset));
   if (corrections != 1 || state.int_offset != expected_offset) {
-    misses.push_back(format("%s: %u integer corrections summing to %+d, expected one of %+d", label, corrections,
-                            state.int_offset, expected_offset));
+    misses.push_back(format("%s: %u integer corrections summing to %+d, expected one of %+d [%s_correction]", label,
+                            corrections, state.int_offset, expected_offset, label));
   }
-  if (locks != 1) misses.push_back(format("%s: lock declared %u times", label, locks));
+  if (locks != 1) misses.push_back(format("%s: lock declared %u times [%s_lock]", label, locks, label));
 
   // First output beat
   const double first = acquisition_symbols(rig);
   const double limit = period + 16;
   note(format("%s first output after %.2f symbol periods (limit %.0f)", label, first, limit));
-  if (first < 0 || first > limit) misses.push_back(format("%s: first output after %.2f symbols against %.0f", label, first, limit));
+  if (first < 0 || first > limit) {
+    misses.push_back(format("%s: first output after %.2f symbols against %.0f [%s_first_output]", label, first, limit, label));
+  }
 
-  check_mer_span(rig, 0, period, "first pattern period", misses);
-  check_mer_span(rig, period, period, "second pattern period", misses);
+  check_mer_span(rig, 0, period, "first pattern period", "first_mer", misses);
+  check_mer_span(rig, period, period, "second pattern period", "second_mer", misses);
 
   // Nothing lost to the shared FFT's load
   const uint32_t drops = dropped_symbols(env, ch);
@@ -100,11 +102,12 @@ void check_channel(Env& env, const ChannelRig& rig, const LinkSpec& spec, std::v
   note(format("%s: %zu output symbols, %u dropped, gaps from symbol numbers %s", label, rig.reports.size(), drops,
               missing.empty() ? "none" : missing.c_str()));
   if (drops != 0 || !missing.empty()) {
-    misses.push_back(format("%s: %u symbols dropped and %lld symbol numbers missing from the output", label, drops,
-                            static_cast<long long>(symbol_gaps(rig, 0))));
+    misses.push_back(format("%s: %u symbols dropped and %lld symbol numbers missing from the output [%s_stream]", label,
+                            drops, static_cast<long long>(symbol_gaps(rig, 0)), label));
   }
   if (env.source[ch].dropped != 0) {
-    misses.push_back(format("%s: %lld input samples refused outside reset", label, static_cast<long long>(env.source[ch].dropped)));
+    misses.push_back(format("%s: %lld input samples refused outside reset [%s_input]", label,
+                            static_cast<long long>(env.source[ch].dropped), label));
   }
 }
 

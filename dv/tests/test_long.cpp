@@ -41,7 +41,7 @@ WindowTiming note_window_timing(const Env& env, const ChannelRig& rig, size_t sk
 
 void check_window_timing(const Env& env, const ChannelRig& rig, size_t skip) {
   const WindowTiming timing = note_window_timing(env, rig, skip);
-  if (timing.rms >= 0.02) fail(format("RMS timing error at the FFT input %.4f samples, limit 0.02", timing.rms));
+  if (timing.rms >= 0.02) fail(format("RMS timing error at the FFT input %.4f samples, limit 0.02 [run_timing]", timing.rms));
 }
 
 Register timing_8k_2000("timing_8k_2000", 1, 45000000, [](Env& env) {
@@ -113,11 +113,11 @@ std::vector<int64_t> run_clock_steps(Env& env, ChannelRig& rig) {
 
 // The rule over the run: lock, no symbol lost, the floor outside the step symbols, and the
 // timing and MER of the stretch before the first step and of the stretch after each step.
-// Every figure is noted before the first miss fails the test.
+// Every figure is noted first, and the failure line names every miss.
 void check_clock_steps(Env& env, const ChannelRig& rig, const std::vector<int64_t>& steps) {
   std::vector<std::string> misses;
-  if (read_counter(env, 0, JDB_EV_LOSS_OF_LOCK)) misses.push_back("lock lost over the clock step");
-  if (symbol_gaps(rig, 0)) misses.push_back("symbols missing over the clock step");
+  if (read_counter(env, 0, JDB_EV_LOSS_OF_LOCK)) misses.push_back("lock lost over the clock step [lock_lost]");
+  if (symbol_gaps(rig, 0)) misses.push_back("symbols missing over the clock step [symbols_missing]");
   if (rig.reports.empty()) fail("no output symbols");
 
   const std::vector<double> errors = window_errors(rig);
@@ -132,7 +132,7 @@ void check_clock_steps(Env& env, const ChannelRig& rig, const std::vector<int64_
       }
     }
     if (!step && mer < SYMBOL_FLOOR_DB) {
-      misses.push_back(format("symbol %lld at %.2f dB, below the %.0f dB floor and not a step symbol",
+      misses.push_back(format("symbol %lld at %.2f dB, below the %.0f dB floor and not a step symbol [symbol_floor]",
                               static_cast<long long>(report.tx_symbol), mer, SYMBOL_FLOOR_DB));
     }
   }
@@ -160,14 +160,16 @@ void check_clock_steps(Env& env, const ChannelRig& rig, const std::vector<int64_
     const MerSummary mer = summarize(stretch, 0);
     note(format("stretch %zu from tx symbol %lld: timing %.4f sample rms (peak %.4f) over %d symbols, MER %.2f dB against %.2f dB over %d",
                 s, static_cast<long long>(from[s]), rms, peak, timed, mer.dut_db, mer.ideal_db, mer.symbols));
-    if (rms >= 0.02) misses.push_back(format("stretch %zu: timing %.4f sample rms at the FFT input, limit 0.02", s, rms));
-    if (mer.dut_db < mer.ideal_db - 0.5) misses.push_back(format("stretch %zu: MER %.2f dB, ideal %.2f dB", s, mer.dut_db, mer.ideal_db));
+    if (rms >= 0.02) misses.push_back(format("stretch %zu: timing %.4f sample rms at the FFT input, limit 0.02 [stretch_timing]", s, rms));
+    if (mer.dut_db < mer.ideal_db - 0.5) misses.push_back(format("stretch %zu: MER %.2f dB, ideal %.2f dB [stretch_mer]", s, mer.dut_db, mer.ideal_db));
   }
 
   // The run as a whole carries the transients, so its figure is reported here and checked
   // only where a test asks for it
   note_window_timing(env, rig, rig.tables.sp.period);
-  if (!misses.empty()) fail(misses.front());
+  std::string text;
+  for (const auto& miss : misses) text += (text.empty() ? "" : "; ") + miss;
+  if (!misses.empty()) fail(text);
 }
 
 Register clock_step_8k("clock_step_8k", 1, 20000000, [](Env& env) {

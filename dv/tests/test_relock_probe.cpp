@@ -48,7 +48,7 @@ void check_first_symbols(Env& env, const LinkSpec& spec, const std::string& stim
   const std::vector<SymbolReport> early(rig->reports.begin(), rig->reports.begin() + FIRST_SYMBOLS);
   const MerSummary first = summarize(early, 0);
   note(format("first %zu symbols after lock: MER %.2f dB, ideal %.2f dB", FIRST_SYMBOLS, first.dut_db, first.ideal_db));
-  if (first.dut_db < first.ideal_db - 0.5) fail(format("MER %.2f dB over the first symbols, ideal %.2f dB", first.dut_db, first.ideal_db));
+  if (first.dut_db < first.ideal_db - 0.5) fail(format("MER %.2f dB over the first symbols, ideal %.2f dB [first_mer]", first.dut_db, first.ideal_db));
 }
 
 // The relock_after_fade link from its first lock. The other MER checks skip the first

@@ -171,6 +171,7 @@ module tb_acq;
     real found_time;
     string tags;
     string label;
+    string missed;
 
     sym_n = (mode == FFT_8K) ? N_MAX : N_MIN;
     sym_l = prefix;
@@ -260,14 +261,26 @@ module tb_acq;
           && (phase_err >= -400) && (phase_err <= 400)
           && (found_at <= longint'(BUDGET * period))
           && (mismatch == ((result.mode != cfg.mode) || (result.prefix != cfg.prefix)));
+
+      // Checks missed, named for the known-failures list
+      missed = "";
+      if (result.mode != mode) missed = {missed, " [mode]"};
+      if (result.prefix != 11'(prefix)) missed = {missed, " [prefix]"};
+      if (boundary_err < -early_limit) missed = {missed, " [boundary_early]"};
+      if (boundary_err > 4) missed = {missed, " [boundary_late]"};
+      if ((phase_err < -400) || (phase_err > 400)) missed = {missed, " [angle]"};
+      if (found_at > longint'(BUDGET * period)) missed = {missed, " [search_time]"};
+      if (mismatch != ((result.mode != cfg.mode) || (result.prefix != cfg.prefix))) begin
+        missed = {missed, " [mismatch]"};
+      end
       $display(
-          "%s %s mode=%0d L=%0d roll=%0d cfo=%0.3f blind=%0d start=%0d confirm=%0d noise=%0.0f echoes=%0d suffix=%0d: found after %0.2f symbols, mode=%0d L=%0d boundary err=%0d angle err=%0d (of %0d) metric=%0d mismatch=%0d",
+          "%s %s mode=%0d L=%0d roll=%0d cfo=%0.3f blind=%0d start=%0d confirm=%0d noise=%0.0f echoes=%0d suffix=%0d: found after %0.2f symbols, mode=%0d L=%0d boundary err=%0d angle err=%0d (of %0d) metric=%0d mismatch=%0d%s",
           ok ? "PASS" : "FAIL", label, mode, prefix, rolloff, offset, blind, start, confirm, noise_level,
           echoes, with_suffix, found_time, result.mode, result.prefix, boundary_err, phase_err, expect_angle,
-          result.metric, mismatch);
+          result.metric, mismatch, missed);
     end else begin
       $display(
-          "FAIL %s mode=%0d L=%0d roll=%0d cfo=%0.3f blind=%0d start=%0d confirm=%0d noise=%0.0f echoes=%0d suffix=%0d: nothing found in %0d samples",
+          "FAIL %s mode=%0d L=%0d roll=%0d cfo=%0.3f blind=%0d start=%0d confirm=%0d noise=%0.0f echoes=%0d suffix=%0d: nothing found in %0d samples [not_found]",
           label, mode, prefix, rolloff, offset, blind, start, confirm, noise_level, echoes,
           with_suffix, limit);
     end
