@@ -20,17 +20,43 @@ TEST_TIMEOUT_S = {"ci": 1200, "long": 14400}
 # Listing the tests of a build takes well under a second
 LIST_TIMEOUT_S = 60
 VERDICT = re.compile(r"^(PASS|FAIL) (\S+)(?:: (.*))?$")
+CHECK_NAME = re.compile(r"^[a-z][a-z0-9_]*$")
+# A failure line joins its misses with "; ", and each miss ends with the checks it names
+MISS_CHECKS = re.compile(r"(?:\s*\[[a-z][a-z0-9_]*\])+\s*$")
 
 
-def load_known():
+def load_known(path=KNOWN_FILE):
+    """Listed tests, each with the set of checks it may miss and the reason."""
     known = {}
-    if KNOWN_FILE.exists():
-        for line in KNOWN_FILE.read_text().splitlines():
-            line = line.strip()
-            if line and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
+    if not path.exists():
+        return known
+    for number, line in enumerate(path.read_text().splitlines(), start=1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split(" ", 2)
+        checks = fields[1].split(",") if len(fields) == 3 else []
+        if not checks or not all(CHECK_NAME.match(check) for check in checks):
+            raise ValueError(f"{path}:{number}: not a name, its checks and a reason")
+        known[fields[0]] = (set(checks), fields[2])
     return known
+
+
+def missed_checks(reason):
+    """The checks that a failure reason names, or an empty set if any miss in it names none."""
+    checks = set()
+    for miss in reason.split("; "):
+        tail = MISS_CHECKS.search(miss)
+        if not tail:
+            return set()
+        checks.update(re.findall(r"\[(\w+)\]", tail.group(0)))
+    return checks
+
+
+def is_listed_failure(known, name, reason):
+    """A failure is the listed one only if it names checks and every one is listed for the test."""
+    checks = missed_checks(reason)
+    return name in known and bool(checks) and checks <= known[name][0]
 
 
 def list_tests(binary):
@@ -65,20 +91,27 @@ def run_test(binary, name, timeout, log_dir, extra):
     except subprocess.TimeoutExpired as err:
         output = err.stdout.decode(errors="replace") if isinstance(err.stdout, bytes) else (err.stdout or "")
         output += f"\nFAIL {name}: no verdict within {timeout} s\n"
-        code = -1
+        code = None
     seconds = time.monotonic() - start
     (log_dir / f"{name}.log").write_text(output)
-    verdict, reason = "FAIL", f"exited with {code} and no verdict"
-    for line in output.splitlines():
-        match = VERDICT.match(line)
-        if match and match.group(2) == name:
-            verdict, reason = match.group(1), match.group(3) or ""
-    if verdict == "PASS" and code != 0:
+    verdicts = [match for match in map(VERDICT.match, output.splitlines()) if match and match.group(2) == name]
+    if code is None:
+        verdict, reason = "FAIL", f"no verdict within {timeout} s"
+    elif not verdicts:
+        verdict, reason = "FAIL", f"exited with {code} and no verdict"
+    else:
+        verdict, reason = verdicts[-1].group(1), verdicts[-1].group(3) or ""
+
+    # A model exits with 1 after a failed test. Another exit code or an assertion is added
+    # to the reason as a miss that names no check, so it can never pass as a listed failure.
+    if code is not None and verdict == "PASS" and code != 0:
         verdict, reason = "FAIL", f"exited with {code}"
-    if verdict == "FAIL" and "assertion failed" in reason:
+    elif code is not None and verdicts and verdict == "FAIL" and code != 1:
+        reason += f"; exited with {code}"
+    if verdict == "FAIL":
         for line in output.splitlines():
             if "Assertion failed in" in line:
-                reason += " [" + line.split("%Error: ", 1)[-1].strip() + "]"
+                reason += "; " + line.split("%Error: ", 1)[-1].strip()
                 break
     notes = [line[5:] for line in output.splitlines() if line.startswith("NOTE ")]
     return name, verdict, reason, notes, seconds
@@ -93,7 +126,12 @@ def main():
     parser.add_argument("--no-assert", action="store_true", help="debug aid: leave the RTL assertions off")
     args = parser.parse_args()
 
-    known = load_known()
+    try:
+        known = load_known()
+    except ValueError as err:
+        print(f"FAIL known-failures: {err}")
+        print("0 passed, 1 failed")
+        return 1
     build = Path(args.build)
     log_dir = build / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
@@ -139,8 +177,11 @@ def main():
                 else:
                     print(f"PASS {name} ({seconds:.0f} s)")
                 passed += 1
+            elif is_listed_failure(known, name, reason):
+                print(f"XFAIL {name}: {reason} (listed: {known[name][1]})")
             elif name in known:
-                print(f"XFAIL {name}: {reason} (listed: {known[name]})")
+                print(f"FAIL {name}: {reason} (listed for {', '.join(sorted(known[name][0]))} only)")
+                failed += 1
             else:
                 print(f"FAIL {name}: {reason}")
                 failed += 1

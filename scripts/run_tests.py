@@ -12,7 +12,8 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
-KNOWN_FILE = Path("dv/known_failures.txt")
+from run_dv import is_listed_failure, load_known
+
 # Time-out of each target, from its time pinned to two cores on a loaded machine
 # (Verification plan, CI time). The step must leave .ci/run inside its 120 minutes.
 TARGET_TIMEOUT_S = {
@@ -21,18 +22,35 @@ TARGET_TIMEOUT_S = {
 }
 # the slowest unit test, test-common, took 651 s and the ten proofs 141 s
 DEFAULT_TIMEOUT_S = 1800
-RESULT_LINE = re.compile(r"^(PASS|FAIL|XFAIL|XPASS)\s+([\w.\-]+)")
+RESULT_LINE = re.compile(r"^(PASS|FAIL|XFAIL|XPASS)\s+([\w.\-]+)(.*)$")
+
+# Closing lines of the targets that report their own cases: the pattern, how many times it
+# must appear, and the failures one line counts. Only these targets can pass with a listed
+# failure, because only there does a missing or short count show that a run stopped early.
+CLOSING = {
+    "dv-test": (re.compile(r"^\d+ passed, (\d+) failed$"), 1, lambda m: int(m[1])),
+    "test-frontend": (re.compile(r"^tb_acq: (?:PASS|FAIL \((\d+) cases?\))$"), 1, lambda m: int(m[1] or 0)),
+    "test-sched": (re.compile(r"^\d+ passed, (\d+) failed$"), 1, lambda m: int(m[1])),
+    # one line for each of the two seeds
+    "test-align": (re.compile(r"^(\d+) of (\d+) cases passed$"), 2, lambda m: int(m[2]) - int(m[1])),
+    "formal": (re.compile(r"^\d+ passed, \d+ known failures, (\d+) failed$"), 1, lambda m: int(m[1])),
+}
 
 
-def load_known():
-    known = {}
-    if KNOWN_FILE.exists():
-        for line in KNOWN_FILE.read_text().splitlines():
-            line = line.strip()
-            if line and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
-    return known
+def stopped_early(target, lines, code):
+    """Why the closing lines and exit code of a target do not show that it ran to its end, or None."""
+    printed = sum(1 for line in lines if re.match(r"FAIL\b", line))
+    if target not in CLOSING:
+        return "it has no closing count to show that the rest ran"
+    pattern, wanted, counted = CLOSING[target]
+    closing = [counted(match) for match in map(pattern.match, lines) if match]
+    if len(closing) != wanted:
+        return f"{len(closing)} of its {wanted} closing lines"
+    if sum(closing) != printed:
+        return f"its closing lines count {sum(closing)} failures and it printed {printed}"
+    if (code == 0) != (printed == 0):
+        return f"exited with {code} after {printed} failures"
+    return None
 
 
 def run_target(target, coverage_dir=None):
@@ -68,29 +86,42 @@ def main():
     args = parser.parse_args()
     targets = args.targets
 
-    known = load_known()
+    try:
+        known = load_known()
+    except ValueError as err:
+        print(f"FAIL known-failures: {err}")
+        print("0 passed, 1 failed")
+        return 1
     passed = failed = 0
     workers = max(1, min(len(targets), len(os.sched_getaffinity(0)), 4))
     with ThreadPoolExecutor(max_workers=workers) as pool:
         runs = list(pool.map(lambda target: run_target(target, args.coverage_dir), targets))
     for target, (output, code, seconds) in zip(targets, runs):
         sys.stdout.write(output)
-        results = [m.groups() for m in map(RESULT_LINE.match, output.splitlines()) if m]
-        named = [r for r in results if r[1] != target]
+        lines = output.splitlines()
+        results = [match.groups() for match in map(RESULT_LINE.match, lines) if match]
+        named = [result for result in results if result[1] != target]
 
         if named:
-            # a runner that reports its own tests: count those, and its exit code as well
-            for verdict, name in named:
+            # a target that reports its own cases: count those, then its closing lines
+            listed = unlisted = 0
+            for verdict, name, rest in named:
                 if verdict in ("PASS", "XPASS"):
                     passed += 1
-                elif verdict == "FAIL" and (name in known or target in known):
-                    reason = known.get(name) or known.get(target)
-                    print(f"XFAIL {name} in {target}: {reason}")
-                elif verdict == "XFAIL" and name in known:
-                    continue
+                elif verdict == "XFAIL" and target in ("dv-test", "formal"):
+                    # run_dv.py and make formal match the list themselves
+                    listed += 1
+                elif is_listed_failure(known, name, rest.lstrip(": ")):
+                    print(f"XFAIL {name} in {target}: {known[name][1]}")
+                    listed += 1
                 else:
-                    failed += 1
-            if code != 0 and not any(v == "FAIL" for v, _ in named) and target not in known:
+                    unlisted += 1
+            failed += unlisted
+            problem = stopped_early(target, lines, code) if listed else None
+            if problem:
+                print(f"FAIL {target}: listed failures, but {problem}")
+                failed += 1
+            elif code != 0 and not listed and not unlisted:
                 print(f"FAIL {target}: exited with {code}")
                 failed += 1
             continue
@@ -98,8 +129,6 @@ def main():
         if code == 0:
             print(f"PASS {target} ({seconds:.0f} s)")
             passed += 1
-        elif target in known:
-            print(f"XFAIL {target}: {known[target]}")
         else:
             print(f"FAIL {target}: exited with {code} ({seconds:.0f} s)")
             failed += 1
