@@ -86,7 +86,7 @@ coverage: | venv
 MUTANT_TESTS := $(UNIT_TESTS) dv-small-e2e_4k_cp192
 
 mutants: | venv
-	@COVERAGE=0 $(PYTHON) scripts/mutants.py run --jobs 4 $(MUTANT_TESTS)
+	@COVERAGE=0 $(PYTHON) scripts/mutants.py run $(MUTANT_TESTS)
 
 # eqy of one row's mutant against the product; row 1 has its own proof in dv/unit/frontend
 prove-mutant-%: | venv

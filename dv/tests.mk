@@ -4,8 +4,12 @@
 DV_BUILD ?= build/dv
 DV_VERILATOR ?= verilator
 DV_PYTHON ?= $(or $(PYTHON),python3)
-DV_JOBS ?= 2
-DV_BUILD_JOBS ?= $(shell nproc)
+# Tests at a time, 0 to let the runner fit them to the cores and free memory
+DV_JOBS ?= 0
+# Compile jobs of a model build: one a core that this process may use (nproc), and 512 MB
+# of free memory each, as one job of the small build peaked at 376 MB
+DV_BUILD_JOBS ?= $(shell awk -v cores=$$(nproc) '/^MemAvailable:/ {jobs = int($$2 / 524288); \
+  print (jobs < 1 ? 1 : jobs < cores ? jobs : cores)}' /proc/meminfo)
 # Directory holding rtl/, for a build against another copy of the sources
 DV_RTL_ROOT ?= .
 

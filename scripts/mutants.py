@@ -13,6 +13,8 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
+from run_dv import machine_jobs
+
 TABLE = Path("dv/mutants/table.csv")
 WAIVERS = Path("dv/mutants/waivers.txt")
 PROOFS = Path("dv/mutants/proofs.txt")
@@ -27,6 +29,9 @@ RUN_TIMEOUT_S = 1800
 TOP_RUN_TIMEOUT_S = 2700
 # make prove-mutant-01, the longest proof
 PROOF_TIMEOUT_S = 1800
+# Memory of one row with room, for its unit build and run. The one row on the small
+# top-level model compiles with the model's own job count (dv/tests.mk).
+RUN_MEMORY_MB = 1024
 
 # Fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -331,7 +336,9 @@ def run(args):
         print("0 passed, 1 failed")
         return 1
     killed = survived = 0
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+    jobs = args.jobs or machine_jobs(RUN_MEMORY_MB)
+    print(f"mutants: {len(rows)} rows, {jobs} at a time")
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
         tests = sorted({row["test"] for row in rows})
         baseline = dict(zip(tests, pool.map(baseline_marks, tests)))
         def timed(row):
@@ -437,7 +444,7 @@ def main():
     draw_cmd.add_argument("--count", type=int, default=30)
     draw_cmd.add_argument("--seed", default="jindabyne")
     run_cmd = sub.add_parser("run", help="run the rows whose test is listed")
-    run_cmd.add_argument("--jobs", type=int, default=4)
+    run_cmd.add_argument("--jobs", type=int, default=0, help="rows at a time, 0 to fit the cores and memory")
     run_cmd.add_argument("tests", nargs="+")
     prove_cmd = sub.add_parser("prove", help="eqy of one row's mutant against the product")
     prove_cmd.add_argument("id", type=int)

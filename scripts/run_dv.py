@@ -13,6 +13,8 @@ from pathlib import Path
 
 KNOWN_FILE = Path("dv/known_failures.txt")
 BUILDS = {"small": 1, "large": 2}
+# Memory of one top-level test with room. two_channel_load on the large build peaks at 51 MB.
+TEST_MEMORY_MB = 256
 # Time-out of one test. The slowest CI test, clock_reversal_4k, took 580 s pinned to two
 # cores on a loaded machine (Verification plan, CI time). The long set runs outside CI, and
 # timing_8k_2000 (37 million cycles) ran past an hour beside layouts on a loaded machine.
@@ -57,6 +59,14 @@ def is_listed_failure(known, name, reason):
     """A failure is the listed one only if it names checks and every one is listed for the test."""
     checks = missed_checks(reason)
     return name in known and bool(checks) and checks <= known[name][0]
+
+
+def machine_jobs(job_memory_mb):
+    """Jobs for the cores this process may use, each with job_memory_mb of the memory free now."""
+    cores = len(os.sched_getaffinity(0))
+    with open("/proc/meminfo") as meminfo:
+        free_kb = next(int(line.split()[1]) for line in meminfo if line.startswith("MemAvailable:"))
+    return max(1, min(cores, free_kb // 1024 // job_memory_mb))
 
 
 def list_tests(binary):
@@ -121,7 +131,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/dv")
     parser.add_argument("--set", choices=["ci", "long"], default="ci")
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=0, help="tests at a time, 0 to fit the cores and memory")
     parser.add_argument("--only", nargs="*", default=None, help="test names or shell patterns")
     parser.add_argument("--no-assert", action="store_true", help="debug aid: leave the RTL assertions off")
     args = parser.parse_args()
@@ -164,7 +174,9 @@ def main():
         failed += 1
 
     timeout = TEST_TIMEOUT_S[args.set]
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+    workers = max(1, min(len(jobs), args.jobs or machine_jobs(TEST_MEMORY_MB)))
+    print(f"dv-{args.set}: {len(jobs)} tests, {workers} at a time")
+    with ThreadPoolExecutor(max_workers=workers) as pool:
         extra = ["--no-assert"] if args.no_assert else []
         futures = [pool.submit(run_test, binary, name, timeout, log_dir, extra) for binary, name in jobs]
         for future in futures:

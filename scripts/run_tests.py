@@ -12,7 +12,7 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
-from run_dv import is_listed_failure, load_known
+from run_dv import is_listed_failure, load_known, machine_jobs
 
 # Time-out of each target, from its time pinned to two cores on a loaded machine
 # (Verification plan, CI time). The step must leave .ci/run inside its 120 minutes.
@@ -22,6 +22,9 @@ TARGET_TIMEOUT_S = {
 }
 # the slowest unit test, test-common, took 651 s and the ten proofs 141 s
 DEFAULT_TIMEOUT_S = 1800
+# Memory of one unit target with room. The top-level tests of dv-test share the machine
+# with these and size their own pool.
+TARGET_MEMORY_MB = 1024
 RESULT_LINE = re.compile(r"^(PASS|FAIL|XFAIL|XPASS)\s+([\w.\-]+)(.*)$")
 
 # Closing lines of the targets that report their own cases: the pattern, how many times it
@@ -93,7 +96,7 @@ def main():
         print("0 passed, 1 failed")
         return 1
     passed = failed = 0
-    workers = max(1, min(len(targets), len(os.sched_getaffinity(0)), 4))
+    workers = max(1, min(len(targets), machine_jobs(TARGET_MEMORY_MB)))
     with ThreadPoolExecutor(max_workers=workers) as pool:
         runs = list(pool.map(lambda target: run_target(target, args.coverage_dir), targets))
     for target, (output, code, seconds) in zip(targets, runs):
