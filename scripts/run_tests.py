@@ -106,8 +106,10 @@ def main():
         named = [result for result in results if result[1] != target]
 
         if named:
-            # a target that reports its own cases: count those, then its closing lines
-            listed = unlisted = 0
+            # a target that reports its own cases: count those, then its closing lines. A FAIL
+            # line under the target's own name, such as that of a run cut short, is a failure.
+            listed = 0
+            unlisted = sum(1 for verdict, name, _ in results if verdict == "FAIL" and name == target)
             for verdict, name, rest in named:
                 if verdict in ("PASS", "XPASS"):
                     passed += 1
