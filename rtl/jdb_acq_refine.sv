@@ -268,7 +268,13 @@ module jdb_acq_refine
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_active && seg_in && !seg_open_r) begin
+    if (!i_rst_n) begin
+      seg_start_r <= '0;
+      seg_end_r   <= '0;
+      seg_near_r  <= '0;
+      seg_far_r   <= '0;
+      seg_wide_r  <= '0;
+    end else if (i_active && seg_in && !seg_open_r) begin
       seg_end_r <= i_count + sample_count_t'(period_r) - 1'b1;
     end else if (eval_r == EVAL_NEXT) begin
       seg_start_r <= ref_count_r + seg_lead_r;
@@ -283,6 +289,9 @@ module jdb_acq_refine
     end else if (seg_stretch) begin
       seg_end_r <= seg_far_r;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (seg_in) begin
       best_r <= seg_best;
     end
@@ -406,25 +415,39 @@ module jdb_acq_refine
   end
 
   always_ff @(posedge i_clk) begin
-    if (snap_try) begin
-      snap_offset_r <= snap_spacing[PREFIX_W:0];
+    if (!i_rst_n) begin
+      snap_range_r <= 1'b0;
+      snap_idx_r   <= '0;
+    end else if (snap_try) begin
       snap_range_r <= (snap_spacing < sample_count_t'(1 << PREFIX_W));
-      snap_idx_r <= '0;
-      snap_err_r <= '1;
-      snap_best_r <= '0;
+      snap_idx_r   <= '0;
     end else if (eval_r == EVAL_SNAP) begin
       snap_idx_r <= snap_idx_r + 1'b1;
-      if (snap_live && (snap_error < snap_err_r)) begin
-        snap_err_r  <= snap_error;
-        snap_best_r <= snap_cand[PREFIX_W-1:0];
-      end
     end
-    if (snap_take) begin
-      old_shift_r <= i_suffix_shift;
-      old_window_r <= i_window;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_r <= '0;
+    end else if (snap_take) begin
       settle_r <= SETTLE_W'(SETTLE);
     end else if (settle_r != '0) begin
       settle_r <= settle_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (snap_try) begin
+      snap_offset_r <= snap_spacing[PREFIX_W:0];
+      snap_err_r <= '1;
+      snap_best_r <= '0;
+    end else if ((eval_r == EVAL_SNAP) && snap_live && (snap_error < snap_err_r)) begin
+      snap_err_r  <= snap_error;
+      snap_best_r <= snap_cand[PREFIX_W-1:0];
+    end
+    if (snap_take) begin
+      old_shift_r  <= i_suffix_shift;
+      old_window_r <= i_window;
     end
     shift_change_r <= old_shift_r - i_suffix_shift;
     window_move_r  <= (window_change >>> 1) + $signed({2'b00, plateau[PREFIX_W:1]});
@@ -451,27 +474,13 @@ module jdb_acq_refine
   // Segment peak and estimate
   always_ff @(posedge i_clk) begin
     if (seg_last) begin
-      peak_qual_r <= take[PEAK_BOUNDARY] || best_any_r;
       peak_r <= seg_best[PEAK_BOUNDARY];
       newest_r <= seg_best[PEAK_NEWEST];
       coh_r <= seg_best[PEAK_COH];
     end
-    // Suffix check
-    // Without a suffix all three scores peak at the end of the clean prefix. Noise in R Q
-    // pulls the coherence peak early into the taper, where Q dips, and echoes pull the
-    // newest-sample peak early, so we take the later of the two. Over a suffix the
-    // newest-sample score keeps rising for about half the roll-off, while the boundary score
-    // falls on both sides of the clean prefix. The newest-sample peak must then lead the
-    // boundary peak by an eighth and the coherence peak by a sixteenth of the roll-off. The
-    // second test keeps a boundary peak pulled early by noise from passing for a suffix.
     if (eval_r == EVAL_SPREAD) begin
       spread_r  <= newest_r.count - peak_r.count;
       coh_gap_r <= newest_r.count - coh_r.count;
-    end
-    if (eval_r == EVAL_DECIDE) begin
-      suffix_r <= !spread_r[COUNT_W-1] && (spread_r >= eighth_roll_r) && (eighth_roll_r != '0)
-          && !coh_gap_r[COUNT_W-1] && (coh_gap_r >= sixteenth_roll_r);
-      newest_later_r <= !coh_gap_r[COUNT_W-1];
     end
     if (eval_r == EVAL_SHIFT) begin
       if (suffix_r && i_suffix_coh) begin
@@ -493,9 +502,41 @@ module jdb_acq_refine
     if (eval_r == EVAL_MOVE) begin
       peak_r <= move_back(peak_r, -move_r);
     end
-    // A consistent peak moves the estimate halfway from the last one, one period on, so the
-    // jitter of single peaks averages out of the boundary
-    if (eval_r == EVAL_MOVE) begin
+  end
+
+  // Peak flags
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      peak_qual_r <= 1'b0;
+      suffix_r <= 1'b0;
+      newest_later_r <= 1'b0;
+    end else begin
+      if (seg_last) begin
+        peak_qual_r <= take[PEAK_BOUNDARY] || best_any_r;
+      end
+      // Suffix check
+      // Without a suffix all three scores peak at the end of the clean prefix. Noise in R Q
+      // pulls the coherence peak early into the taper, where Q dips, and echoes pull the
+      // newest-sample peak early, so we take the later of the two. Over a suffix the
+      // newest-sample score keeps rising for about half the roll-off, while the boundary score
+      // falls on both sides of the clean prefix. The newest-sample peak must then lead the
+      // boundary peak by an eighth and the coherence peak by a sixteenth of the roll-off. The
+      // second test keeps a boundary peak pulled early by noise from passing for a suffix.
+      if (eval_r == EVAL_DECIDE) begin
+        suffix_r <= !spread_r[COUNT_W-1] && (spread_r >= eighth_roll_r) && (eighth_roll_r != '0)
+            && !coh_gap_r[COUNT_W-1] && (coh_gap_r >= sixteenth_roll_r);
+        newest_later_r <= !coh_gap_r[COUNT_W-1];
+      end
+    end
+  end
+
+  // A consistent peak moves the estimate halfway from the last one, one period on, so the
+  // jitter of single peaks averages out of the boundary
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_count_r   <= '0;
+      suffix_prev_r <= 1'b0;
+    end else if (eval_r == EVAL_MOVE) begin
       ref_count_r <= ref_count_r + move_r;
     end else if ((eval_r == EVAL_CHECK) && !snap_try) begin
       if (consistent) begin

@@ -171,22 +171,37 @@ module jdb_acq_run
     if (i_valid && !i_qual && (gap_r == '0)) begin
       gap_start_r <= i_count;
     end
-    if (rise) begin
-      run_cut_r <= armed_cut_r;
-    end
     if (fall) begin
       mark_r <= rise_r + run_end;
       mark_prev_r <= mark_r;
       mark_older_r <= mark_prev_r;
       length_r <= run_end - rise_r;
       length_prev_r <= length_r;
-      mark_cut_r <= run_cut_r;
-      prev_cut_r <= mark_cut_r;
     end
     if (fall_r) begin
       spacing_r <= (mark_r - mark_prev_r) >> 1;
       spacing_long_r <= (mark_r - mark_older_r) >> 1;
-      spacing_alt_r <= have_older_r;
+    end
+  end
+
+  // Cut marks of the last runs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_cut_r <= 1'b0;
+      mark_cut_r <= 1'b0;
+      prev_cut_r <= 1'b0;
+      spacing_alt_r <= 1'b0;
+    end else begin
+      if (rise) begin
+        run_cut_r <= armed_cut_r;
+      end
+      if (fall) begin
+        mark_cut_r <= run_cut_r;
+        prev_cut_r <= mark_cut_r;
+      end
+      if (fall_r) begin
+        spacing_alt_r <= have_older_r;
+      end
     end
   end
 
@@ -230,15 +245,24 @@ module jdb_acq_run
   assign snap_spacing = (snap_reload ? spacing_long_r : spacing_r) - sample_count_t'(LAG);
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snap_range_r <= 1'b0;
+      snap_idx_r   <= '0;
+    end else if (spacing_valid_r || snap_reload) begin
+      snap_range_r <= (snap_spacing < sample_count_t'(1 << (SNAP_W - 1)));
+      snap_idx_r   <= '0;
+    end else if (snap_busy_r) begin
+      snap_idx_r <= snap_idx_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (spacing_valid_r || snap_reload) begin
       snap_offset_r <= SNAP_W'(snap_spacing);
-      snap_range_r <= (snap_spacing < sample_count_t'(1 << (SNAP_W - 1)));
-      snap_idx_r <= '0;
       snap_err_r <= '1;
       snap_err2_r <= '1;
       snap_best_r <= '0;
     end else if (snap_busy_r) begin
-      snap_idx_r <= snap_idx_r + 1'b1;
       if (snap_live && (snap_error < snap_err_r)) begin
         snap_err_r  <= snap_error;
         snap_err2_r <= snap_err_r;

@@ -103,7 +103,13 @@ module jdb_lock_sp
 
   // Pattern and residue of each beat
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
+    if (!i_rst_n) begin
+      symbol_r  <= '0;
+      spacing_r <= '0;
+      shift_r   <= '0;
+      offset_r  <= '0;
+      period_r  <= '0;
+    end else if (i_start) begin
       symbol_r  <= i_symbol;
       spacing_r <= i_spacing;
       shift_r   <= POS_W'(i_shift);
@@ -213,6 +219,13 @@ module jdb_lock_sp
   always_ff @(posedge i_clk) begin
     if (wr1_valid_r && (!have_best_r || (wr1_sum_r > best_r))) begin
       best_r <= wr1_sum_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      best_class_r <= '0;
+    end else if (wr1_valid_r && (!have_best_r || (wr1_sum_r > best_r))) begin
       best_class_r <= wr1_class_r;
     end
   end
@@ -264,7 +277,13 @@ module jdb_lock_sp
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == SP_COLLECT && end_r) begin
+    if (!i_rst_n) begin
+      prev_symbol_r <= '0;
+      expect_r <= '0;
+      found_symbol_r <= '0;
+      found_next_r <= '0;
+      target_r <= '0;
+    end else if (state_r == SP_COLLECT && end_r) begin
       prev_symbol_r <= symbol_r;
       expect_r <= expect_next;
       found_symbol_r <= symbol_r;
@@ -289,8 +308,11 @@ module jdb_lock_sp
     end
   end
 
+  // Reads as zero from reset until the first report
   always_ff @(posedge i_clk) begin
-    if (o_valid) begin
+    if (!i_rst_n) begin
+      phase_r <= '0;
+    end else if (o_valid) begin
       phase_r <= report_phase;
     end
   end

@@ -142,12 +142,19 @@ module jdb_window
   end
 
   always_ff @(posedge i_clk) begin
-    start_r <= start_nxt;
-    if (i_acq_found && (i_state == CH_SEARCH)) begin
-      boundary_r <= i_acq_result.boundary;
-      offset_r <= OFFSET_W'(i_acq_result.prefix) - OFFSET_W'(i_bank_cfg[i_next_bank].backoff);
-      period_r <= ((i_acq_result.mode == FFT_8K) ? PERIOD_W'(N_MAX) : PERIOD_W'(N_MIN))
-          + PERIOD_W'(i_acq_result.prefix);
+    if (!i_rst_n) begin
+      start_r <= '0;
+      boundary_r <= '0;
+      offset_r <= '0;
+      period_r <= '0;
+    end else begin
+      start_r <= start_nxt;
+      if (i_acq_found && (i_state == CH_SEARCH)) begin
+        boundary_r <= i_acq_result.boundary;
+        offset_r <= OFFSET_W'(i_acq_result.prefix) - OFFSET_W'(i_bank_cfg[i_next_bank].backoff);
+        period_r <= ((i_acq_result.mode == FFT_8K) ? PERIOD_W'(N_MAX) : PERIOD_W'(N_MIN))
+            + PERIOD_W'(i_acq_result.prefix);
+      end
     end
   end
 
@@ -211,7 +218,12 @@ module jdb_window
     if (i_valid) begin
       o_wr_sample <= i_sample;
     end
-    if (win_open) begin
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_r <= '0;
+    end else if (win_open) begin
       tag_r <= tag_nxt;
     end
   end
