@@ -293,11 +293,21 @@ module jdb_cp_track
   end
 
   always_ff @(posedge i_clk) begin
-    if ((state_r == CP_IDLE) && i_p1_start) begin
-      bank_r <= i_p1_tag.cfg_bank;
-      mode_r <= i_p1_tag.mode;
+    if (!i_rst_n) begin
+      bank_r   <= 1'b0;
+      mode_r   <= FFT_4K;
+      symbol_r <= '0;
+      count_r  <= '0;
+    end else if ((state_r == CP_IDLE) && i_p1_start) begin
+      bank_r   <= i_p1_tag.cfg_bank;
+      mode_r   <= i_p1_tag.mode;
       symbol_r <= i_p1_tag.symbol;
-      count_r <= i_bank_cfg[i_p1_tag.cfg_bank].cp_count;
+      count_r  <= i_bank_cfg[i_p1_tag.cfg_bank].cp_count;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((state_r == CP_IDLE) && i_p1_start) begin
       base_phase_r <= phase_r + i_pred_phase;
       base_delay_r <= delay_r + i_pred_delay;
       backoff_r <= i_p1_tag.backoff;
@@ -343,7 +353,9 @@ module jdb_cp_track
   end
 
   always_ff @(posedge i_clk) begin
-    if (list_entry) begin
+    if (!i_rst_n) begin
+      list_pos_r <= '0;
+    end else if (list_entry) begin
       list_pos_r <= entry_used ? {1'b0, i_cp_rd_index} : list_pos_r + 1'b1;
     end
   end
@@ -615,8 +627,15 @@ module jdb_cp_track
 
   // Update: a failed fit follows the prediction once tracking has started, else holds zero
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fit_ok_r <= 1'b0;
+    end else if ((state_r == CP_SOLVE) && solve_done) begin
+      fit_ok_r <= solve_ok;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if ((state_r == CP_SOLVE) && solve_done) begin
-      fit_ok_r  <= solve_ok;
       quality_r <= solve_quality;
       if (solve_ok) begin
         new_phase_r <= {pred_angle, {(PHASE_W - ANGLE_W) {1'b0}}} + solve_phase;

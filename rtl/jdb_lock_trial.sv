@@ -152,14 +152,20 @@ module jdb_lock_trial
   always_ff @(posedge i_clk) begin
     if (state_r == TRIAL_ACC) begin
       best_r <= trial_r[CENTER];
-      best_idx_r <= TRIAL_W'(CENTER);
-      sum_r <= '0;
+      sum_r  <= '0;
     end else if (state_r == TRIAL_SCAN) begin
       if (trial_r[scan_r] > best_r) begin
         best_r <= trial_r[scan_r];
-        best_idx_r <= scan_r;
       end
       sum_r <= sum_r + SUM_W'(trial_r[scan_r]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (state_r == TRIAL_ACC)) begin
+      best_idx_r <= TRIAL_W'(CENTER);
+    end else if ((state_r == TRIAL_SCAN) && (trial_r[scan_r] > best_r)) begin
+      best_idx_r <= scan_r;
     end
   end
 

@@ -409,11 +409,18 @@ module jdb_loop
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fit_symbol_r <= '0;
+    end else if (fit_take) begin
+      fit_symbol_r <= i_fit.symbol;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (fit_take) begin
       err_car_r <= i_fit.phase_delta;
       fit_delay_r <= i_fit.delay;
       err_drift_r <= -(i_fit.delay_delta <<< (FIT_FRAC - DELAY_FRAC));
-      fit_symbol_r <= i_fit.symbol;
       freq_before_r <= freq_r;
     end
     if (loop_state_r == LOOP_IDLE) begin

@@ -147,6 +147,9 @@ module jdb_loop_align
       align_last_target_r <= '0;
       window_seen_r <= 1'b0;
       window_done_r <= '0;
+      align_symbol_r <= '0;
+      align_target_r <= '0;
+      align_outside_r <= 1'b0;
     end else begin
       if (i_window_end) begin
         window_seen_r <= 1'b1;

@@ -125,7 +125,6 @@ module jdb_loop_pull
       if (i_update_end) begin
         if (pull_now_r) begin
           pulled_r <= 1'b1;
-          pull_symbol_r <= i_apply_symbol;
         end
         if (refine_now_r) begin
           refined_r <= 1'b1;
@@ -144,6 +143,16 @@ module jdb_loop_pull
           quiet_count_r <= quiet_count_r - 1'b1;
         end
       end
+    end
+  end
+
+  // The pulled symbol is kept when lock drops, because the loop forms its restart symbol
+  // from it in every cycle, not only while the step is pulled
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pull_symbol_r <= '0;
+    end else if (i_locked && i_update_end && pull_now_r) begin
+      pull_symbol_r <= i_apply_symbol;
     end
   end
 

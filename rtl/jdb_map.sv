@@ -270,7 +270,10 @@ module jdb_map
   // is the shadow while a commit waits in search, so that commit changes nothing when it
   // applies at the first window.
   always_ff @(posedge i_clk) begin
-    if (searching) begin
+    if (!i_chan_rst_n) begin
+      run_mode_r   <= FFT_4K;
+      run_prefix_r <= '0;
+    end else if (searching) begin
       run_mode_r   <= o_bank_cfg[o_next_bank].mode;
       run_prefix_r <= o_bank_cfg[o_next_bank].prefix;
     end else if (apply) begin
@@ -427,8 +430,13 @@ module jdb_map
       .o_busy      (expand_busy)
   );
 
+  // Resets to 1 because the shadow bank is 1 while the active bank register is in reset
   always_ff @(posedge i_clk) begin
-    expand_bank_r <= shadow;
+    if (!i_rst_n) begin
+      expand_bank_r <= 1'b1;
+    end else begin
+      expand_bank_r <= shadow;
+    end
   end
 
   // Table bus
@@ -610,6 +618,10 @@ module jdb_map
       rsp_ack_r   <= 1'b0;
       rsp_err_r   <= 1'b0;
       rsp_rdata_r <= '0;
+      tb_bank_r   <= 1'b0;
+      tb_write_r  <= 1'b0;
+      tb_coef_r   <= 1'b0;
+      tb_word_r   <= '0;
     end else begin
       rsp_ack_r <= 1'b0;
       unique case (tb_state_r)

@@ -74,9 +74,11 @@ module jdb_map_expand
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= EXPAND_IDLE;
-      ptr_r   <= '0;
-      pos_r   <= '0;
+      state_r  <= EXPAND_IDLE;
+      ptr_r    <= '0;
+      pos_r    <= '0;
+      target_r <= '0;
+      lfsr_r   <= '0;
     end else if (i_restart) begin
       state_r <= EXPAND_LOAD;
       ptr_r   <= '0;

@@ -113,10 +113,21 @@ module jdb_map_phase
   end
 
   always_ff @(posedge i_clk) begin
-    if (start) begin
+    if (!i_rst_n) begin
+      symbol_r <= '0;
+      bank_r   <= 1'b0;
+      index_r  <= '0;
+    end else if (start) begin
       symbol_r <= i_p2_tag.symbol;
       bank_r   <= i_p2_tag.cfg_bank;
-      value_r  <= WIDE_W'(base_index) + WIDE_W'(distance);
+    end else if (calc_r == CALC_PRODUCT) begin
+      index_r <= value_r[PHASE_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      value_r <= WIDE_W'(base_index) + WIDE_W'(distance);
     end else begin
       unique case (calc_r)
         CALC_INDEX, CALC_RESIDUE: begin
@@ -125,7 +136,6 @@ module jdb_map_phase
           end
         end
         CALC_PRODUCT: begin
-          index_r   <= value_r[PHASE_W-1:0];
           product_r <= RED_W'(cfg.sp_shift * value_r[PHASE_W-1:0]);
         end
         CALC_SUM: value_r <= WIDE_W'(product_r) + WIDE_W'(cfg.sp_offset);

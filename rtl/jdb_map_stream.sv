@@ -95,9 +95,18 @@ module jdb_map_stream
       cp_mask_r <= start_cp_mask;
       sp_poly_r <= start_cfg.sp_lfsr.poly;
       sp_mask_r <= start_sp_mask;
-      spacing_r <= start_cfg.sp_spacing;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spacing_r   <= '0;
+      plc_start_r <= '0;
+      plc_end_r   <= '0;
+    end else if (i_p2_start) begin
+      spacing_r   <= start_cfg.sp_spacing;
       plc_start_r <= start_cfg.plc_start;
-      plc_end_r <= (IDX_W + 1)'(start_cfg.plc_start) + (IDX_W + 1)'(start_cfg.plc_width);
+      plc_end_r   <= (IDX_W + 1)'(start_cfg.plc_start) + (IDX_W + 1)'(start_cfg.plc_width);
     end
   end
 
@@ -117,13 +126,17 @@ module jdb_map_stream
     if (i_p2_start) begin
       cp_state_r <= start_cfg.cp_lfsr.seed & start_cp_mask;
       sp_state_r <= start_cfg.sp_lfsr.seed & start_sp_mask;
-      cp_next_r  <= i_cp_index;
     end else if (active1) begin
       cp_state_r <= step(cp_state_r, cp_poly_r, cp_mask_r);
       sp_state_r <= step(sp_state_r, sp_poly_r, sp_mask_r);
-      if (cp_advance) begin
-        cp_next_r <= i_cp_index;
-      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cp_next_r <= '0;
+    end else if (i_p2_start || cp_advance) begin
+      cp_next_r <= i_cp_index;
     end
   end
 
@@ -139,7 +152,9 @@ module jdb_map_stream
   end
 
   always_ff @(posedge i_clk) begin
-    if (first_beat) begin
+    if (!i_rst_n) begin
+      sp_count_r <= '0;
+    end else if (first_beat) begin
       sp_count_r <= start_count;
     end else if (active1) begin
       sp_count_r <= sp_count_inc;

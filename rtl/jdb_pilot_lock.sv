@@ -141,7 +141,9 @@ module jdb_pilot_lock
 
   // Integer offset trials
   always_ff @(posedge i_clk) begin
-    if (i_p2_start) begin
+    if (!i_rst_n) begin
+      sym_gen_r <= '0;
+    end else if (i_p2_start) begin
       sym_gen_r <= i_p2_tag.nco_gen;
     end
   end
