@@ -491,7 +491,7 @@ The reset values lock the 4K and 8K links without any live setting written. A fi
    * - 0x110
      - ``STATE``
      - RO
-     - [2:0] ``STATE``, [7:4] ``EPOCH``, [12:8] ``INT_OFFSET`` (signed), [24:16] ``SP_PHASE``
+     - [2:0] ``STATE``, [7:4] ``EPOCH``, [12:8] ``INT_OFFSET`` (signed), [24:16] ``SP_PHASE`` (reset 0, then the pattern phase last found)
    * - 0x114
      - ``ACQ_RESULT``
      - RO
