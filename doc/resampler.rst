@@ -103,6 +103,29 @@ The Farrow's 16 free coefficients are then fitted on 300 frequencies across ±96
 
 A cubic in mu over one input sample cannot reach -60 dBc peak error at 96 MHz. Even the best cubic approximation of exp(j w mu) there is off by about 2 J4(w/2), or -56.5 dB, whatever the taps. On the half-spaced grid w is halved and this bound falls by about 24 dB, so the peak error is now set by the half-phase taps.
 
+Modules
+-------
+
+Both filters keep their datapath in a module of one rail, instantiated once for I and once for Q with the same parameters. The unit modules around them hold only the control that both rails share, so each part is small enough to be laid out on its own.
+
+.. list-table:: Module structure
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``jdb_halfband``
+     - fill count after reset, output valid, number format of the rails
+   * - ``jdb_halfband_rail``
+     - delay line, pre-adds, 30 multiplies, adder tree, rounding and saturation
+   * - ``jdb_resampler``
+     - position accumulator, issue control, mu delay, ``jdb_half_phase``, number format of the rails
+   * - ``jdb_half_phase``
+     - half sample of both rails, whole sample delayed to match
+   * - ``jdb_farrow_rail``
+     - grid line, window select, sub-filter products and sums, Horner, rounding and saturation
+
+The rails take ``GUARD`` and ``ACC_W`` from their unit module, where the coefficient check reads them, and the unit module delays ``o_valid`` and mu to match the rail pipeline.
+
 Measured figures
 ----------------
 

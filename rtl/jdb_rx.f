@@ -2,8 +2,10 @@
 rtl/jdb_sample_pkg.sv
 rtl/jdb_halfband_coef_pkg.sv
 rtl/jdb_farrow_coef_pkg.sv
+rtl/jdb_halfband_rail.sv
 rtl/jdb_halfband.sv
 rtl/jdb_half_phase.sv
+rtl/jdb_farrow_rail.sv
 rtl/jdb_resampler.sv
 rtl/jdb_derotator.sv
 rtl/jdb_acq_pkg.sv

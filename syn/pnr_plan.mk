@@ -10,7 +10,7 @@ PNR_PLAN = jdb_reorder jdb_fft_inbuf jdb_chan_ctrl jdb_out jdb_regs jdb_eq \
   jdb_fft_sched jdb_window jdb_derotator jdb_pilot_lock jdb_eq_derot jdb_loop \
   $(PNR_PARTS_jdb_map) $(PNR_PARTS_jdb_resampler) $(PNR_PARTS_jdb_acq) \
   $(PNR_PARTS_jdb_cp_track) $(PNR_PARTS_jdb_fft) $(PNR_PARTS_jdb_chest) \
-  $(PNR_PARTS_jdb_align) jdb_halfband jdb_channel
+  $(PNR_PARTS_jdb_align) $(PNR_PARTS_jdb_halfband) jdb_channel
 
 PNR_PARAMS_jdb_loop = APPLY_4K 3 APPLY_8K 2 ALIGN_4K 4 ALIGN_8K 2
 
@@ -27,8 +27,13 @@ PNR_HOLD_MARGIN_jdb_map_phase = 100
 PNR_SHELL_jdb_map = jdb_map_stream jdb_map_phase jdb_map_expand
 PNR_PARTS_jdb_map = jdb_map_stream jdb_map_phase jdb_map_expand jdb_map
 
-PNR_SHELL_jdb_resampler = jdb_half_phase
-PNR_PARTS_jdb_resampler = jdb_half_phase jdb_resampler
+# The I and Q rails of each front-end filter are two instances of one module with the same
+# parameters, so one layout serves both
+PNR_SHELL_jdb_halfband = jdb_halfband_rail
+PNR_PARTS_jdb_halfband = jdb_halfband_rail jdb_halfband
+
+PNR_SHELL_jdb_resampler = jdb_half_phase jdb_farrow_rail
+PNR_PARTS_jdb_resampler = jdb_half_phase jdb_farrow_rail jdb_resampler
 
 PNR_SHELL_jdb_acq = jdb_acq_corr jdb_acq_metric jdb_acq_run jdb_acq_refine jdb_acq_report
 PNR_PARTS_jdb_acq = jdb_acq_run jdb_acq_run_8k jdb_acq_report jdb_acq_refine jdb_acq_metric \

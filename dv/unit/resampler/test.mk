@@ -4,7 +4,8 @@
 RESAMPLER_DIR := dv/unit/resampler
 RESAMPLER_BUILD := $(BUILD)/resampler
 RESAMPLER_RTL := rtl/jdb_pkg.sv rtl/jdb_sample_pkg.sv rtl/jdb_halfband_coef_pkg.sv rtl/jdb_farrow_coef_pkg.sv \
-  rtl/jdb_halfband.sv rtl/jdb_half_phase.sv rtl/jdb_resampler.sv $(RESAMPLER_DIR)/jdb_resampler_tb.sv
+  rtl/jdb_halfband_rail.sv rtl/jdb_halfband.sv rtl/jdb_half_phase.sv rtl/jdb_farrow_rail.sv rtl/jdb_resampler.sv \
+  $(RESAMPLER_DIR)/jdb_resampler_tb.sv
 
 .PHONY: test-resampler
 
