@@ -53,7 +53,7 @@ Register model_selfcheck("model_selfcheck", 1, 1000, [](Env& env) {
   // Ideal receiver at the link's SNR
   LinkSpec spec;
   auto rig = make_rig("model", spec, seed_from_name(env.name()));
-  const int64_t samples = 2 * (rig->tables.fft_size + rig->tables.prefix) * 14;
+  const int64_t samples = 2 * (rig->tables.fft_size + rig->tables.prefix) * 20;
   for (int64_t i = 0; i < samples; i++) rig->channel.next();
   double error = 0, signal = 0;
   for (int s = 2; s < 10; s++) {
@@ -76,6 +76,12 @@ Register model_selfcheck("model_selfcheck", 1, 1000, [](Env& env) {
   }
   if (rig->checker.tx_offset() != -100) fail("checker aligned to the wrong sent symbol");
 
+  auto first_data_beat = [](const std::vector<uint64_t>& data, size_t from) {
+    size_t beat = from;
+    while (beat < data.size() && ((data[beat] >> 53) & 3) != static_cast<uint64_t>(CellType::Data)) beat++;
+    if (beat == data.size()) fail("no data beat to corrupt");
+    return beat;
+  };
   struct Fault {
     const char* name;
     std::function<void(std::vector<uint64_t>&, std::vector<bool>&, std::vector<uint16_t>&)> apply;
@@ -87,20 +93,36 @@ Register model_selfcheck("model_selfcheck", 1, 1000, [](Env& env) {
       {"early tlast", [](auto&, auto& l, auto&) { l[40] = true; }},
       {"tuser change", [](auto&, auto&, auto& u) { u[50]++; }},
       {"nonzero pad", [](auto& d, auto&, auto&) { d[60] |= uint64_t{1} << 60; }},
+      {"data beat with I and Q signs flipped", [&](auto& d, auto&, auto&) { d[first_data_beat(d, d.size() / 2)] ^= 0x80008000ull; }},
+      {"symbol numbered one ahead", [](auto&, auto&, auto& u) { for (auto& number : u) number++; }},
+      {"symbol numbered as the one before", [](auto&, auto&, auto& u) { for (auto& number : u) number--; }},
   };
+
+  // Each fault goes to its own checker, aligned on the symbol before, so that a rejection
+  // can only come from the fault. The same symbol without the fault must pass first.
   int symbol = 6;
   for (const auto& fault : faults) {
-    IdealSymbol ideal = rig->ideal.receive(symbol, rig->tables.backoff);
-    auto data = encode(*rig, symbol, ideal, static_cast<uint16_t>(symbol + 100), last, user);
+    auto offered = [&](bool faulty) {
+      OutputChecker checker("model", rig->tx, rig->ideal, rig->banks);
+      for (int s = symbol - 1; s <= symbol; s++) {
+        IdealSymbol ideal = rig->ideal.receive(s, rig->tables.backoff);
+        auto data = encode(*rig, s, ideal, static_cast<uint16_t>(s + 100), last, user);
+        if (s == symbol && faulty) fault.apply(data, last, user);
+        try {
+          checker.check(data, last, user, 0, false);
+        } catch (const TestFailure& failure) {
+          if (s != symbol) fail(format("checker refused the clean symbol before the %s", fault.name));
+          return std::string(failure.what());
+        }
+      }
+      return std::string();
+    };
+    const std::string clean = offered(false);
+    if (!clean.empty()) fail(format("checker refused symbol %d without the %s: %s", symbol, fault.name, clean.c_str()));
+    const std::string reason = offered(true);
+    if (reason.empty()) fail(format("checker missed a %s", fault.name));
+    note(format("%s caught: %s", fault.name, reason.c_str()));
     symbol++;
-    fault.apply(data, last, user);
-    bool caught = false;
-    try {
-      rig->checker.check(data, last, user, 0, false);
-    } catch (const TestFailure&) {
-      caught = true;
-    }
-    if (!caught) fail(format("checker missed a %s", fault.name));
   }
 });
 
