@@ -146,47 +146,29 @@ Register commit_rules("commit_rules", 1, 3000000, [](Env& env) {
 });
 
 Register commit_on_lock_symbol("commit_on_lock_symbol", 1, 4000000, [](Env& env) {
-  // First run finds where the output starts for this stimulus and how long fill lasts.
-  // Fill can outlast the pattern period while the pulled-in step lands, so its length is
-  // measured from the state register rather than assumed.
   reset_and_check_id(env);
-  auto probe = start_link(env, 0, "ch0", LinkSpec{}, seed_from_name(env.name()));
-  const int period = probe->tables.sp.period;
-  int64_t fill_cycle = -1;
-  int64_t track_cycle = -1;
-  const int64_t probe_limit = env.cycle() + (period + 40) * probe->symbol_cycles();
-  while (probe->reports.empty()) {
-    if (env.cycle() > probe_limit) fail("no output symbol on the first run");
-    env.step(128);
-    probe->drain(env);
-    const uint32_t state = env.read_ok(chan_addr(0, JDB_STATE)) & JDB_STATE_STATE_MASK;
-    if (state == 3 && fill_cycle < 0) fill_cycle = env.cycle();
-    if (state == 4 && track_cycle < 0) track_cycle = env.cycle();
-  }
-  if (fill_cycle < 0 || track_cycle < 0) fail("fill or tracking not seen on the first run");
-  const int64_t fill_symbols = std::llround(static_cast<double>(track_cycle - fill_cycle) / probe->symbol_cycles());
-  // Lock is declared as the lock symbol's pass 2 ends and tracking starts as the last fill
-  // symbol's pass 2 ends, so fill holds the symbols between the lock symbol and the first
-  // output symbol
-  const int64_t lock_symbol = probe->reports.front().symbol - fill_symbols - 1;
-  note(format("first output symbol %u, fill %lld symbols, lock symbol taken as %lld", probe->reports.front().symbol,
-              static_cast<long long>(fill_symbols), static_cast<long long>(lock_symbol)));
-
-  // Second run, same stimulus. The tables go in with the usual commit, which
-  // applies at the first windowed symbol; the new map is then written to the
-  // freed bank and committed for the lock symbol.
-  env.source[0].enabled = false;
-  reset_and_check_id(env);
-  env.monitor[0].symbols.clear();
   LinkSpec spec;
   auto rig = make_rig("ch0", spec, seed_from_name(env.name()));
-  bring_up(env, 0, rig->tables, link_live_settings(rig->tables.fft_size, rig->tables.prefix));
-  const int64_t limit = env.cycle() + 20 * rig->symbol_cycles();
+  const LiveSettings live = link_live_settings(rig->tables.fft_size, rig->tables.prefix);
+  const int period = rig->tables.sp.period;
+
+  // Windows are numbered from 0 after the reset, and every symbol of the first NCO generation
+  // counts towards lock from COARSE on, so with no integer correction the lock symbol is
+  // the LOCK_CONFIRM-th window
+  const int confirm = static_cast<int>(jdb_get(live.lock, JDB_LOCK_CONFIRM_SHIFT, JDB_LOCK_CONFIRM_MASK));
+  const int64_t lock_symbol = confirm - 1;
+
+  // The tables go in with the usual commit, which applies at the first windowed symbol.
+  // The new map is then written to the freed bank and committed for the lock symbol.
+  env.write_ok(chan_addr(0, JDB_INT_ENABLE), 1u << JDB_EV_LOCK);
+  env.write_ok(JDB_IRQ_ENABLE, 1);
+  bring_up(env, 0, rig->tables, live);
   rig->attach(env, 0);
+  const int64_t limit = env.cycle() + 20 * rig->symbol_cycles();
   while (true) {
     const uint32_t status = commit_status(env, 0);
     if ((status & JDB_COMMIT_STATUS_APPLIED) && !(status & JDB_COMMIT_STATUS_SHADOW_LOCKED)) break;
-    if (env.cycle() > limit) fail(format("first commit never applied on the second run: 0x%x", status));
+    if (env.cycle() > limit) fail(format("first commit never applied: 0x%x", status));
     env.step(64);
   }
   TableSet changed = rig->tables;
@@ -194,14 +176,49 @@ Register commit_on_lock_symbol("commit_on_lock_symbol", 1, 4000000, [](Env& env)
   program_shadow(env, 0, changed);
   rig->banks.apply_at(lock_symbol, changed);
   commit(env, 0, static_cast<uint16_t>(lock_symbol));
+
+  // o_irq rises two cycles after the LOCK event, which ends the lock symbol's pass 2
+  const int64_t lock_limit = env.cycle() + (period + 40) * rig->symbol_cycles();
+  while (!env.dut().top.o_irq) {
+    if (env.cycle() > lock_limit) fail("no lock interrupt");
+    env.step(1);
+  }
+  const int64_t lock_cycle = env.cycle() - 2;
   run_symbols(env, *rig, 12, period + 40);
+
   const uint32_t status = commit_status(env, 0);
   const uint32_t locks = read_counter(env, 0, JDB_EV_LOCK);
   if (!(status & JDB_COMMIT_STATUS_APPLIED)) fail(format("commit at the lock symbol never applied: 0x%x", status));
-  if (status & JDB_COMMIT_STATUS_LATE) fail("commit for the lock symbol applied late, so the second run did not repeat the first");
+  if (status & JDB_COMMIT_STATUS_LATE) fail(format("commit for symbol %lld applied late", static_cast<long long>(lock_symbol)));
   if (locks != 1 || read_counter(env, 0, JDB_EV_LOSS_OF_LOCK)) fail("lock disturbed by a map switch at the lock symbol");
+  if (read_counter(env, 0, JDB_EV_INT_CORRECTION)) fail("an integer correction moved the lock symbol");
+  check_no_drops(env, 0);
   check_mer(*rig, period, 0.5);
   check_no_gaps(*rig, 0);
+
+  // Which window ended its pass 2 at the LOCK event, from the sent symbols. The checker's
+  // pairing gives the sent symbol of every number, the channel model the cycle in which its
+  // window ends at the input, and the output symbols the delay from there to the last beat.
+  auto window_end = [&](int64_t number) {
+    const TxSymbol& sent = rig->tx.symbols().at(number + rig->checker.tx_offset());
+    const double end = sent.start + sent.prefix - rig->tables.backoff + sent.fft_size;
+    return rig->first_sample_cycle + rig->channel.rx_index_at(end);
+  };
+  std::vector<double> delays;
+  for (const auto& report : rig->reports) delays.push_back(report.end_cycle - window_end(report.symbol));
+  std::sort(delays.begin(), delays.end());
+  const double delay = delays[delays.size() / 2];
+  const double symbol_cycles = static_cast<double>(rig->symbol_cycles());
+  const double found = (lock_cycle - delay - window_end(0)) / symbol_cycles;
+  const int64_t declared = std::llround(found);
+  note(format("lock symbol %lld by the specification; LOCK event at cycle %lld, %.2f symbols after the end of window 0 "
+              "less the %.0f cycles from a window's end to its last output beat",
+              static_cast<long long>(lock_symbol), static_cast<long long>(lock_cycle), found, delay));
+  if (std::fabs(found - declared) > 0.25) fail(format("LOCK event %.2f symbols from the end of any window's pass 2", found - declared));
+  if (declared != lock_symbol) {
+    fail(format("lock declared by the pass 2 of symbol %lld, the lock symbol is %lld", static_cast<long long>(declared),
+                static_cast<long long>(lock_symbol)));
+  }
 });
 
 }  // namespace
