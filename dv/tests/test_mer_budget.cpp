@@ -52,8 +52,10 @@ struct Share {
   double value() const { return signal > 0 ? sum / signal : 0.0; }
 };
 
-// Returns the error added over the last four pattern periods
-double budget(Env& env, const BudgetVariant& variant) {
+// Returns the error added over the last four pattern periods. With a positive margin,
+// every output symbol from one pattern period on must also reach the ideal receiver's MER
+// on its own data cells less that margin.
+double budget(Env& env, const BudgetVariant& variant, double margin_db) {
   reset_and_check_id(env);
   LinkSpec spec = variant.mer_8k ? mer_8k_spec() : LinkSpec();
   spec.snr_db = variant.snr_db;
@@ -167,8 +169,33 @@ double budget(Env& env, const BudgetVariant& variant) {
   }
   if (static_cast<int>(rig->reports.size()) < variant.symbols) fail("link did not deliver its symbols");
 
+  // MER against the ideal receiver, symbol by symbol
   const size_t skip = tables.sp.period;
-  check_mer(*rig, skip, 99.0);
+  double largest_loss = -99.0;
+  size_t loss_symbol = skip;
+  int over = 0;
+  for (size_t r = skip; r < rig->reports.size(); r++) {
+    const SymbolReport& report = rig->reports[r];
+    if (report.error_power <= 0.0 || report.ideal_error <= 0.0 || report.ideal_signal <= 0.0) {
+      fail(format("output symbol %zu has no MER against the ideal receiver", r));
+    }
+    const double loss = db10(report.error_power / report.signal_power) - db10(report.ideal_error / report.ideal_signal);
+    if (loss > largest_loss) {
+      largest_loss = loss;
+      loss_symbol = r;
+    }
+    if (margin_db > 0.0 && loss > margin_db) over++;
+  }
+  note(format("MER short of the ideal receiver by up to %.2f dB in one symbol (output symbol %zu of %zu to %zu)",
+              largest_loss, loss_symbol, skip, rig->reports.size() - 1));
+  if (margin_db > 0.0) {
+    check_mer(*rig, skip, margin_db);
+    if (over) {
+      fail(format("%d of %zu output symbols more than %.1f dB short of the ideal receiver's MER, the worst by %.2f dB "
+                  "(symbol %u, output symbol %zu)", over, rig->reports.size() - skip, margin_db, largest_loss,
+                  rig->reports[loss_symbol].symbol, loss_symbol));
+    }
+  }
 
   // MER register against the data cells, symbol by symbol, from the first symbol that
   // mer_register checks
@@ -361,6 +388,7 @@ double budget(Env& env, const BudgetVariant& variant) {
 }
 
 // Allowance for the error the receiver adds at 45 dB SNR, 0.5 dB over a noise of 3.16e-5
+constexpr double MER_MARGIN_DB = 0.5;
 constexpr double ALLOWANCE = 3.86e-6;
 
 // The link as in CI. JDB_BUDGET changes the settings for one run, for example
@@ -398,7 +426,7 @@ Register mer_budget("mer_budget", 1, 4000000, [](Env& env) {
       else fail("JDB_BUDGET key unknown: " + key);
     }
   }
-  const double settled = budget(env, variant);
+  const double settled = budget(env, variant, text ? 0.0 : MER_MARGIN_DB);
   if (text) fail(format("JDB_BUDGET set, so not checked: error added over the last four pattern periods %.3g", settled));
   if (settled > ALLOWANCE) {
     fail(format("error added over the last four pattern periods %.3g, allowance %.3g", settled, ALLOWANCE));
@@ -413,7 +441,7 @@ Register mer_budget_floor("mer_budget_floor", 1, 4000000, [](Env& env) {
   variant.snr_db = 150.0;
   variant.phase_noise_step = 0.0;
   variant.ppm = 0.0;
-  const double settled = budget(env, variant);
+  const double settled = budget(env, variant, 0.0);
   const double limit = 1.6e-6;
   if (settled > limit) fail(format("error floor %.3g, limit %.3g", settled, limit));
 }, Set::Long);
