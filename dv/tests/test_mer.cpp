@@ -204,7 +204,13 @@ void mer_threshold(Env& env) {
   const int period = rig->tables.sp.period;
   run_symbols(env, *rig, period + 1, 2 * period + 24);
 
-  // Split between the quiet and the noisy symbols at the widest gap
+  // Clean symbols that follow bursts read up to about 2.5 dB low in MER, because their
+  // pilot residuals are taken against averages that still hold the bursts' noise. That is
+  // outside the steady state that the tolerance covers, so every threshold is kept at least
+  // 3 dB from both groups.
+  const double clearance = 3.0;
+
+  // The quiet and the noisy group, split at the widest gap
   std::vector<double> levels;
   for (int i = 0; i < 16; i++) levels.push_back(next_symbol(env, *rig).bench_db);
   std::sort(levels.begin(), levels.end());
@@ -215,11 +221,11 @@ void mer_threshold(Env& env) {
   const double gap = levels[widest + 1] - levels[widest];
   note(format("model MER of 16 symbols %.2f to %.2f dB, widest gap %.2f dB from %.2f dB", levels.front(), levels.back(), gap,
               levels[widest]));
-  if (gap <= 2.0 * MER_TOLERANCE_DB) fail(format("noise bursts left a gap of only %.2f dB in the model MER", gap));
+  if (gap < 2.0 * clearance) fail(format("noise bursts left a gap of only %.2f dB in the model MER", gap));
   const int run = 8;
 
   // Below every symbol: nothing counts
-  const PhaseCounts below = threshold_phase(env, *rig, quarter_db(levels.front() - 3.0), run);
+  const PhaseCounts below = threshold_phase(env, *rig, quarter_db(levels.front() - clearance), run);
   if (below.clear == 0) fail("no symbol clear of the low threshold");
 
   // Between the two groups: each symbol by its own MER
@@ -227,9 +233,9 @@ void mer_threshold(Env& env) {
   if (split.low == 0 || split.clear == 0) fail("the split threshold left no symbol on one side");
 
   // Above every symbol: each counts, the interrupt comes once, and again after a counter clear
-  const PhaseCounts above = threshold_phase(env, *rig, quarter_db(levels.back() + 3.0), run);
+  const PhaseCounts above = threshold_phase(env, *rig, quarter_db(levels.back() + clearance), run);
   if (above.low == 0) fail("no symbol clearly below the high threshold");
-  const PhaseCounts again = threshold_phase(env, *rig, quarter_db(levels.back() + 3.0), 1);
+  const PhaseCounts again = threshold_phase(env, *rig, quarter_db(levels.back() + clearance), 1);
   if (again.low != 1) fail("the symbol after the counter clear was not clearly below the threshold");
   check_no_drops(env, 0);
 }
