@@ -108,6 +108,7 @@ module jdb_fft_sched_formal
 
   // Pick order and progress
   logic [1:0] passed_r;
+  logic [1:0] active_r;
   logic [1:0] short_frame;
   logic [1:0] preferred;
   logic [1:0] preferred_r;
@@ -118,13 +119,15 @@ module jdb_fft_sched_formal
   assign frame_chan = fft_first ? admitted_chan_r : frame_chan_r;
   assign blocked = in_frame_r && blocks_left_r;
 
-  // Passed over first, then 4K before 8K
+  // Passed over first, then 4K before 8K. A channel reset loses its place, and since our
+  // passed_r follows the admissions one cycle late, a reset in the cycle before the decision
+  // is taken out here.
   always_comb begin
     for (int ch = 0; ch < 2; ch++) begin
       short_frame[ch] = (i_head_tag[ch].mode == FFT_4K);
     end
-    if ((eligible & passed_r) != '0) begin
-      preferred = eligible & passed_r;
+    if ((eligible & passed_r & active_r) != '0) begin
+      preferred = eligible & passed_r & active_r;
     end else if ((eligible & short_frame) != '0) begin
       preferred = eligible & short_frame;
     end else begin
@@ -134,6 +137,7 @@ module jdb_fft_sched_formal
 
   always_ff @(posedge i_clk) begin
     eligible_r <= eligible;
+    active_r <= i_chan_active;
     head_tag_r <= i_head_tag;
     valid_r <= fft_valid;
     decided_r <= decide;
@@ -160,13 +164,14 @@ module jdb_fft_sched_formal
       miss_r[1] <= '0;
     end else begin
       start_delay_r <= {start_delay_r[1:0], start};
+      passed_r <= passed_r & active_r;
 
       if (start) begin
         admitted_r <= 1'b1;
         admitted_chan_r <= start_chan;
         admitted_tag_r <= head_tag_r[start_chan];
         admitted_gone_r <= 1'b0;
-        passed_r <= (passed_r | eligible_r) & ~rd_start;
+        passed_r <= (passed_r | eligible_r) & active_r & ~rd_start;
         granted_before_r <= 1'b1;
         last_grant_r <= start_chan;
       end else if (fft_first) begin
@@ -194,11 +199,15 @@ module jdb_fft_sched_formal
         end
       end
 
+      // A channel reset gives up the passed-over place, so its count starts again
       if (count_r == START_POS) begin
         for (int ch = 0; ch < 2; ch++) begin
           if (eligible_r[ch] && !rd_start[ch]) miss_r[ch] <= miss_r[ch] + 1'b1;
           else miss_r[ch] <= '0;
         end
+      end
+      for (int ch = 0; ch < 2; ch++) begin
+        if (!i_chan_active[ch]) miss_r[ch] <= '0;
       end
     end
   end

@@ -101,6 +101,8 @@ module jdb_fft_sched
   end
 
   // Admit a frame ahead of the boundary
+  // A channel in reset gives up its passed-over place, so that it cannot come back ahead of
+  // a channel that kept running.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_rd_start <= '0;
@@ -110,9 +112,10 @@ module jdb_fft_sched
       passed_r <= '0;
     end else begin
       o_rd_start <= '0;
+      passed_r   <= passed_r & i_chan_active;
       if (decide && !(feed_r && second_block_r) && grant_any) begin
         o_rd_start[grant_chan] <= 1'b1;
-        passed_r <= (passed_r | eligible) & ~(NUM_CHANNELS'(1) << grant_chan);
+        passed_r <= (passed_r | eligible) & i_chan_active & ~(NUM_CHANNELS'(1) << grant_chan);
         pend_r <= 1'b1;
         pend_drop_r <= 1'b0;
         last_chan_r <= grant_chan;
@@ -125,7 +128,10 @@ module jdb_fft_sched
   end
 
   always_ff @(posedge i_clk) begin
-    if (decide && grant_any) begin
+    if (!i_rst_n) begin
+      pend_chan_r <= '0;
+      pend_tag_r  <= '0;
+    end else if (decide && grant_any) begin
       pend_chan_r <= grant_chan;
       pend_tag_r  <= i_head_tag[grant_chan];
     end
@@ -159,7 +165,10 @@ module jdb_fft_sched
   end
 
   always_ff @(posedge i_clk) begin
-    if (boundary && pend_r && !(feed_r && second_block_r)) begin
+    if (!i_rst_n) begin
+      feed_chan_r <= '0;
+      feed_tag_r  <= '0;
+    end else if (boundary && pend_r && !(feed_r && second_block_r)) begin
       feed_chan_r <= pend_chan_r;
       feed_tag_r  <= pend_tag_r;
     end
@@ -177,6 +186,9 @@ module jdb_fft_sched
   assign o_fft_sample = (feed_r && !feed_cut) ? i_rd_sample[feed_chan_r] : '0;
 
 `ifndef SYNTHESIS
+  a_one_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rd_start));
+
   a_block_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n

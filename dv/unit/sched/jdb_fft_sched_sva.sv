@@ -52,6 +52,7 @@ module jdb_fft_sched_sva
 
   // Pick order and progress
   logic [NUM_CHANNELS-1:0] passed_r;
+  logic [NUM_CHANNELS-1:0] active_r;
   logic [NUM_CHANNELS-1:0] short_frame;
   logic [NUM_CHANNELS-1:0] preferred;
   logic [NUM_CHANNELS-1:0] preferred_r;
@@ -75,13 +76,14 @@ module jdb_fft_sched_sva
     return (to - int'(from) - 1 + NUM_CHANNELS) % NUM_CHANNELS;
   endfunction
 
-  // Passed over first, then 4K before 8K
+  // Passed over first, then 4K before 8K. Our passed_r follows the admissions one cycle
+  // late, so a channel reset in the cycle before the decision is taken out here.
   always_comb begin
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       short_frame[ch] = (i_head_tag[ch].mode == FFT_4K);
     end
-    if ((eligible & passed_r) != '0) begin
-      preferred = eligible & passed_r;
+    if ((eligible & passed_r & active_r) != '0) begin
+      preferred = eligible & passed_r & active_r;
     end else if ((eligible & short_frame) != '0) begin
       preferred = eligible & short_frame;
     end else begin
@@ -91,6 +93,7 @@ module jdb_fft_sched_sva
 
   always_ff @(posedge i_clk) begin
     eligible_r <= eligible;
+    active_r <= i_chan_active;
     head_tag_r <= i_head_tag;
     preferred_r <= preferred;
   end
@@ -135,15 +138,17 @@ module jdb_fft_sched_sva
     end
   end
 
-  // Round robin and misses
+  // Round robin and misses. A channel reset loses its passed-over place and starts its count
+  // of misses again.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       granted_before_r <= 1'b0;
       passed_r <= '0;
       for (int ch = 0; ch < NUM_CHANNELS; ch++) miss_r[ch] <= '0;
     end else begin
+      passed_r <= passed_r & active_r;
       if (|o_rd_start) begin
-        passed_r <= (passed_r | eligible_r) & ~o_rd_start;
+        passed_r <= (passed_r | eligible_r) & active_r & ~o_rd_start;
         granted_before_r <= 1'b1;
         last_grant_r <= start_chan;
       end
@@ -152,6 +157,9 @@ module jdb_fft_sched_sva
           if (eligible_r[ch] && !o_rd_start[ch]) miss_r[ch] <= miss_r[ch] + 1'b1;
           else miss_r[ch] <= '0;
         end
+      end
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        if (!i_chan_active[ch]) miss_r[ch] <= '0;
       end
     end
   end

@@ -16,6 +16,12 @@ module tb_sched;
   localparam int RELEASE_LEAD = 64;
   localparam longint NEVER = 64'h3fff_ffff_ffff_ffff;
 
+  typedef enum {
+    RESET_MID_FRAME,
+    RESET_BEFORE_START,
+    RESET_PASSED_OVER
+  } reset_point_e;
+
   logic clk = 1'b0;
   logic rst_n;
   logic [NUM_CHANNELS-1:0] chan_rst_n;
@@ -114,7 +120,7 @@ module tb_sched;
   int underrun_pause;
   int reset_channel[$];
   int reset_frame[$];
-  bit reset_before_start[$];
+  reset_point_e reset_point[$];
   int reset_hold;
   longint watchdog;
 
@@ -227,9 +233,11 @@ module tb_sched;
   int banks_free[NUM_CHANNELS];
   longint bank_release[NUM_CHANNELS][$];
 
-  // Arbitration model
+  // Arbitration model. lost_place holds the passed-over places that channel resets took
+  // away, until the channel is next admitted, to count the decisions they change.
   int last_grant;
   logic [NUM_CHANNELS-1:0] passed;
+  logic [NUM_CHANNELS-1:0] lost_place;
   logic [NUM_CHANNELS-1:0] decision_eligible;
   int expect_grant;
   bit grant_checked;
@@ -245,6 +253,7 @@ module tb_sched;
   int skips;
   int resets_done;
   int underrun_cuts;
+  int lost_place_decisions;
   int total_passed;
   int total_failed;
 
@@ -264,6 +273,7 @@ module tb_sched;
     wr_first[ch]    = 1'b0;
     wr_last[ch]     = 1'b0;
     window_open[ch] = 1'b0;
+    lost_place[ch]  = lost_place[ch] | passed[ch];
     flushed[ch] += pending[ch].size();
     pending[ch].delete();
     foreach (admitted[i]) begin
@@ -417,28 +427,40 @@ module tb_sched;
 
   // Among active channels with a ready frame and a bank, one passed over at an earlier
   // admission first, then 4K before 8K, round robin within the class. None while an 8K frame
-  // still has its second block to send.
+  // still has its second block to send. A channel loses its passed-over place when it is reset.
+  function automatic int pick(input logic [NUM_CHANNELS-1:0] eligible,
+                              input logic [NUM_CHANNELS-1:0] short_frame,
+                              input logic [NUM_CHANNELS-1:0] first_class);
+    logic [NUM_CHANNELS-1:0] preferred;
+    int grant;
+    preferred = eligible & first_class;
+    if (preferred == '0) preferred = eligible & short_frame;
+    if (preferred == '0) preferred = eligible;
+    grant = -1;
+    for (int step = 1; step <= NUM_CHANNELS; step++) begin
+      int candidate;
+      candidate = ((last_grant < 0 ? 0 : last_grant) + step) % NUM_CHANNELS;
+      if (grant < 0 && preferred[candidate]) grant = candidate;
+    end
+    return grant;
+  endfunction
+
   function automatic void check_admission();
     logic [NUM_CHANNELS-1:0] eligible;
     logic [NUM_CHANNELS-1:0] short_frame;
-    logic [NUM_CHANNELS-1:0] preferred;
     bit blocked;
     int grant;
 
     if (fft_in_count == (IDX_W - 1)'(DECIDE_POS)) begin
       eligible = chan_active & frame_ready & bank_avail;
       for (int ch = 0; ch < NUM_CHANNELS; ch++) short_frame[ch] = (head_tag[ch].mode == FFT_4K);
-      preferred = eligible & passed;
-      if (preferred == '0) preferred = eligible & short_frame;
-      if (preferred == '0) preferred = eligible;
       decision_eligible = eligible;
       blocked = feeding_valid && (feeding.start_cycle + feeding.size - 1 >= cycle + 4);
       grant = -1;
       if (!blocked) begin
-        for (int step = 1; step <= NUM_CHANNELS; step++) begin
-          int candidate;
-          candidate = ((last_grant < 0 ? 0 : last_grant) + step) % NUM_CHANNELS;
-          if (grant < 0 && preferred[candidate]) grant = candidate;
+        grant = pick(eligible, short_frame, passed);
+        if (grant >= 0 && pick(eligible, short_frame, passed | lost_place) != grant) begin
+          lost_place_decisions++;
         end
         if (last_grant < 0 && eligible != 0) grant = -2;
         for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
@@ -465,6 +487,7 @@ module tb_sched;
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       if (rd_start[ch]) admit(ch);
     end
+    passed &= chan_active;
   endfunction
 
   function automatic void admit(input int ch);
@@ -472,6 +495,7 @@ module tb_sched;
     longint wait_cycles;
     last_grant = ch;
     passed = (passed | decision_eligible) & ~(NUM_CHANNELS'(1) << ch);
+    lost_place[ch] = 1'b0;
     if (banks_free[ch] <= 0) fail($sformatf("channel %0d admitted without a free bank", ch));
     banks_free[ch]--;
     if (pending[ch].size() == 0) begin
@@ -582,24 +606,31 @@ module tb_sched;
     end
   endfunction
 
-  // Channel resets in mid-frame, or between an admission and the frame's start
+  // Channel resets in mid-frame, between an admission and the frame's start, or just after
+  // another channel was admitted ahead of this one
   function automatic void trigger_resets();
     int ch;
+    bit now;
     if (reset_channel.size() == 0) return;
     ch = reset_channel[0];
-    if (reset_before_start[0]) begin
-      if (admitted.size() > 0 && admitted[0].ch == ch && admitted[0].symbol >= reset_frame[0]
-          && admitted[0].admit_cycle == cycle) begin
-        void'(reset_channel.pop_front());
-        void'(reset_frame.pop_front());
-        void'(reset_before_start.pop_front());
-        reset_request = ch;
+    case (reset_point[0])
+      RESET_BEFORE_START: begin
+        now = admitted.size() > 0 && admitted[0].ch == ch && admitted[0].symbol >= reset_frame[0]
+            && admitted[0].admit_cycle == cycle;
       end
-    end else if (feeding_valid && feeding.ch == ch && feeding.symbol >= reset_frame[0]
-                 && cycle - feeding.start_cycle == longint'(feeding.size / 3)) begin
+      RESET_PASSED_OVER: begin
+        now = passed[ch] && completed[ch] >= reset_frame[0] && admitted.size() > 0
+            && admitted[$].ch != ch && admitted[$].admit_cycle == cycle;
+      end
+      default: begin
+        now = feeding_valid && feeding.ch == ch && feeding.symbol >= reset_frame[0]
+            && cycle - feeding.start_cycle == longint'(feeding.size / 3);
+      end
+    endcase
+    if (now) begin
       void'(reset_channel.pop_front());
       void'(reset_frame.pop_front());
-      void'(reset_before_start.pop_front());
+      void'(reset_point.pop_front());
       reset_request = ch;
     end
   endfunction
@@ -650,12 +681,14 @@ module tb_sched;
     admitted.delete();
     reset_channel.delete();
     reset_frame.delete();
-    reset_before_start.delete();
+    reset_point.delete();
     reset_request = -1;
     reset_hold = 40;
     feeding_valid = 1'b0;
     last_grant = -1;
     passed = '0;
+    lost_place = '0;
+    lost_place_decisions = 0;
     decision_eligible = '0;
     expect_grant = -1;
     grant_checked = 1'b1;
@@ -815,9 +848,25 @@ module tb_sched;
     frames_planned = '{24, 40};
     reset_channel = '{0, 1, 1, 0};
     reset_frame = '{4, 6, 4, 3};
-    reset_before_start = '{0, 0, 1, 1};
+    reset_point = '{RESET_MID_FRAME, RESET_MID_FRAME, RESET_BEFORE_START, RESET_BEFORE_START};
     run_scenario();
     finish_scenario(resets_done == 4, "not every reset was reached");
+
+    // The 8K channel reset each time the 4K one was admitted ahead of it. Had it kept its
+    // passed-over place, it would go ahead of the 4K frame when next ready.
+    clear_model();
+    scenario = "sched_reset_passed_over";
+    seed = 64'h5eed_0000_0000_0a55;
+    mode = '{FFT_4K, FFT_8K};
+    ppm = '{10.0, -10.0};
+    frames_planned = '{120, 60};
+    reset_channel = '{1, 1, 1, 1};
+    reset_frame = '{4, 12, 20, 28};
+    reset_point = '{RESET_PASSED_OVER, RESET_PASSED_OVER, RESET_PASSED_OVER, RESET_PASSED_OVER};
+    run_scenario();
+    $display("NOTE %0s: %0d decisions changed by a lost place", scenario, lost_place_decisions);
+    finish_scenario(resets_done == 4 && lost_place_decisions > 0,
+                    "not every reset was reached, or no decision depended on a lost place");
 
     // Channel 1 short of banks now and then
     clear_model();
