@@ -308,17 +308,23 @@ module jdb_align
   end
 
   always_ff @(posedge i_clk) begin
-    if (ctx_r[WEIGHT_AT].valid && ctx_r[WEIGHT_AT].first) begin
-      replay_mode_r <= ctx_r[WEIGHT_AT].mode;
-    end
-    if (!replay_run_r) begin
+    if (!i_rst_n) begin
+      replay_mode_r <= FFT_4K;
       replay_window_r <= window_t'(STORED);
-      replay_f_r <= -freq_t'((1 << window_log(window_t'(STORED), ctx_r[WEIGHT_AT].mode)) - 1);
-    end else if (replay_f_r == replay_last) begin
-      replay_window_r <= window_t'(COARSE);
-      replay_f_r <= -freq_t'((1 << window_log(window_t'(COARSE), replay_mode_r)) - 1);
+      replay_f_r <= '0;
     end else begin
-      replay_f_r <= replay_f_r + 1'b1;
+      if (ctx_r[WEIGHT_AT].valid && ctx_r[WEIGHT_AT].first) begin
+        replay_mode_r <= ctx_r[WEIGHT_AT].mode;
+      end
+      if (!replay_run_r) begin
+        replay_window_r <= window_t'(STORED);
+        replay_f_r <= -freq_t'((1 << window_log(window_t'(STORED), ctx_r[WEIGHT_AT].mode)) - 1);
+      end else if (replay_f_r == replay_last) begin
+        replay_window_r <= window_t'(COARSE);
+        replay_f_r <= -freq_t'((1 << window_log(window_t'(COARSE), replay_mode_r)) - 1);
+      end else begin
+        replay_f_r <= replay_f_r + 1'b1;
+      end
     end
   end
 
@@ -448,11 +454,16 @@ module jdb_align
   end
 
   always_ff @(posedge i_clk) begin
-    if (ctx_in.valid && ctx_in.last) begin
-      symbol_r <= i_p2_tag.symbol;
-    end
-    if (ctx_r[ACC_AT-1].valid && ctx_r[ACC_AT-1].last) begin
-      solve_mode_r <= ctx_r[ACC_AT-1].mode;
+    if (!i_rst_n) begin
+      symbol_r <= '0;
+      solve_mode_r <= FFT_4K;
+    end else begin
+      if (ctx_in.valid && ctx_in.last) begin
+        symbol_r <= i_p2_tag.symbol;
+      end
+      if (ctx_r[ACC_AT-1].valid && ctx_r[ACC_AT-1].last) begin
+        solve_mode_r <= ctx_r[ACC_AT-1].mode;
+      end
     end
   end
 
@@ -499,7 +510,9 @@ module jdb_align
   end
 
   always_ff @(posedge i_clk) begin
-    if (ctx_in.valid && ctx_in.first) begin
+    if (!i_rst_n) begin
+      epoch_r <= '0;
+    end else if (ctx_in.valid && ctx_in.first) begin
       epoch_r <= i_p2_tag.epoch;
     end
   end
@@ -525,6 +538,16 @@ module jdb_align
   always_ff @(posedge i_clk) begin
     if (solve_valid) begin
       delta_r[solve_window] <= to_offset(solve_delta);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_ok_r <= '0;
+      fall_r <= '0;
+      rise_r <= '0;
+      settled_r <= '0;
+    end else if (solve_valid) begin
       window_ok_r[solve_window] <= solve_ok;
       fall_r[solve_window] <= !solve_ok || above(solve_delta, hold_limit(solve_window));
       rise_r[solve_window] <= solve_ok ? !above(
@@ -563,11 +586,21 @@ module jdb_align
   end
 
   always_ff @(posedge i_clk) begin
-    pick_r <= pick;
     pick_delta_r <= delta_r[pick];
-    pick_ok_r <= window_ok_r[pick];
-    converged_r <= pick == window_t'(FINE) && settled_r[FINE] && trust;
-    settled_fine_r <= pick == window_t'(FINE) && settled_r[FINE];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_r <= '0;
+      pick_ok_r <= 1'b0;
+      converged_r <= 1'b0;
+      settled_fine_r <= 1'b0;
+    end else begin
+      pick_r <= pick;
+      pick_ok_r <= window_ok_r[pick];
+      converged_r <= pick == window_t'(FINE) && settled_r[FINE] && trust;
+      settled_fine_r <= pick == window_t'(FINE) && settled_r[FINE];
+    end
   end
 
   // Distance of the search result from d. Both hold still for the whole symbol before its
@@ -576,7 +609,14 @@ module jdb_align
 
   always_ff @(posedge i_clk) begin
     seed_gap_r <= (OFFSET_W + 1)'(seed_offset) - (OFFSET_W + 1)'(offset_r);
-    seed_far_r <= seed_gap_r >= SEED_FAR || seed_gap_r <= -SEED_FAR;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seed_far_r <= 1'b0;
+    end else begin
+      seed_far_r <= seed_gap_r >= SEED_FAR || seed_gap_r <= -SEED_FAR;
+    end
   end
 
   // Seeding gates

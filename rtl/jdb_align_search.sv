@@ -412,7 +412,10 @@ module jdb_align_search
   end
 
   always_ff @(posedge i_clk) begin
-    if (run_done) begin
+    if (!i_rst_n) begin
+      replay_buffer_r <= 1'b0;
+      job_r <= '0;
+    end else if (run_done) begin
       replay_buffer_r <= write_buffer_r;
       job_r.qualified <= run_qualified;
       job_r.last <= point_last_run_r;
@@ -488,6 +491,14 @@ module jdb_align_search
         hold_r[l].re <= x_t'(acc_re_r[l] >>> X_SHIFT);
         hold_r[l].im <= x_t'(acc_im_r[l] >>> X_SHIFT);
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      burst_replay_r <= '0;
+      burst_job_r <= '0;
+    end else if (lane_r[4].valid && lane_r[4].last) begin
       burst_replay_r <= lane_r[4].replay;
       burst_job_r <= lane_r[4].job;
     end
@@ -579,7 +590,13 @@ module jdb_align_search
   end
 
   always_ff @(posedge i_clk) begin
-    if (power_pipe_r[3].valid) begin
+    if (!i_rst_n) begin
+      finish_runs_r <= '0;
+      finish_open_r <= '0;
+      finish_scaled_r <= 1'b0;
+      finish_parity_r <= 1'b0;
+      finish_generation_r <= 1'b0;
+    end else if (power_pipe_r[3].valid) begin
       finish_runs_r <= power_pipe_r[3].job.runs;
       finish_open_r <= power_pipe_r[3].job.open;
       finish_scaled_r <= power_pipe_r[3].job.scaled;
@@ -590,15 +607,24 @@ module jdb_align_search
 
   // A result needs a scale, at least half of the open runs qualified and a decisive peak
   always_ff @(posedge i_clk) begin
-    if (finish_r) begin
+    if (!i_rst_n) begin
+      done_found_r <= 1'b0;
+      done_parity_r <= 1'b0;
+      done_generation_r <= 1'b0;
+    end else if (finish_r) begin
       done_found_r <= finish_scaled_r
                       && finish_runs_r != '0
                       && {finish_runs_r, 1'b0} >= (RUNS_W + 1)'(finish_open_r)
                       && peak_r != '0
                       && (TOTAL_W'(peak_r) << SEARCH_DECISIVE_LOG) >= total_r;
-      done_eps_r <= candidate_step(peak_at_r) <<< SEARCH_SPACING_LOG;
       done_parity_r <= finish_parity_r;
       done_generation_r <= finish_generation_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (finish_r) begin
+      done_eps_r <= candidate_step(peak_at_r) <<< SEARCH_SPACING_LOG;
     end
   end
 

@@ -199,7 +199,12 @@ module jdb_chest
   assign start_cfg = i_bank_cfg[i_p2_tag.cfg_bank];
 
   always_ff @(posedge i_clk) begin
-    if (i_p2_start) begin
+    if (!i_rst_n) begin
+      restart_r <= 1'b0;
+      restart_symbol_r <= '0;
+      ctx_r <= '0;
+      last_word_r <= '0;
+    end else if (i_p2_start) begin
       restart_r <= i_restart;
       restart_symbol_r <= i_restart_symbol;
       ctx_r.update_ok <= 1'b0;

@@ -86,7 +86,14 @@ module jdb_eq_derot
     if (i_p2_start) begin
       slope_r  <= acc_t'({i_p2_tag.backoff, DELAY_FRAC'(0)}) - acc_t'(i_fit.delay);
       offset_r <= acc_t'(~i_fit.phase) + OFFSET_ROUND;
-      mode_r   <= i_p2_tag.mode;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mode_r <= FFT_4K;
+    end else if (i_p2_start) begin
+      mode_r <= i_p2_tag.mode;
     end
   end
 

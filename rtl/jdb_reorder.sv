@@ -231,27 +231,38 @@ module jdb_reorder
     end
   end
 
+  // Bank selects and tags
   always_ff @(posedge i_clk) begin
-    if (res_pop) begin
-      frame_bank_r <= res_bank;
+    if (!i_rst_n) begin
+      frame_bank_r <= 1'b0;
+      wr_bank_r <= 1'b0;
+      collision_bank_r <= 1'b0;
+      bank_tag_r <= '0;
+    end else begin
+      if (res_pop) begin
+        frame_bank_r <= res_bank;
+      end
+      if (take_beat) begin
+        wr_bank_r <= beat_bank;
+      end
+      if (collision) begin
+        collision_bank_r <= i_fft_tag.cfg_bank;
+      end
+      for (int b = 0; b < BANKS; b++) begin
+        if (res_pop && (res_bank == 1'(b))) begin
+          bank_tag_r[b] <= i_fft_tag;
+        end
+      end
     end
+  end
+
+  // Bank write data
+  always_ff @(posedge i_clk) begin
     if (take_beat) begin
-      wr_bank_r <= beat_bank;
       wr_addr_r <= bin_to_index(i_fft_bin_num, beat_mode);
       wr_data_r <= i_fft_bin;
       wr_last_r <= i_fft_last;
       wr_sat_r  <= i_fft_sat;
-    end
-    if (collision) begin
-      collision_bank_r <= i_fft_tag.cfg_bank;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int b = 0; b < BANKS; b++) begin
-      if (res_pop && (res_bank == 1'(b))) begin
-        bank_tag_r[b] <= i_fft_tag;
-      end
     end
   end
 
@@ -356,7 +367,10 @@ module jdb_reorder
   end
 
   always_ff @(posedge i_clk) begin
-    if (pass_pop) begin
+    if (!i_rst_n) begin
+      pass_bank_r <= 1'b0;
+      p1_tag_r <= '0;
+    end else if (pass_pop) begin
       pass_bank_r <= pass_head;
       p1_tag_r <= pass_tag;
     end
@@ -441,7 +455,14 @@ module jdb_reorder
   end
 
   always_ff @(posedge i_clk) begin
-    rd_bank_r <= pass_bank_r;
+    if (!i_rst_n) begin
+      rd_bank_r <= 1'b0;
+    end else begin
+      rd_bank_r <= pass_bank_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     rd_data_r <= ram_rdata[rd_bank_r];
     p1_rd_data_r <= rd_data_r;
   end
