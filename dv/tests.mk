@@ -30,6 +30,7 @@ DV_VFLAGS := --cc --exe --build -j $(DV_BUILD_JOBS) $(DV_OPT) $(DV_SPLIT) --asse
 # against an rtl/ that lacks the signals it reads; the long timing tests then fail.
 DV_PROBE ?= $(abspath dv/tb/jdb_timing_probe.sv)
 DV_VFLAGS += $(DV_PROBE)
+DV_VFLAGS += $(abspath dv/tb/jdb_sched_probe.sv)
 
 .PHONY: dv-build dv-test dv-long dv-clean dv-force
 
