@@ -30,11 +30,11 @@ DV_VFLAGS := --cc --exe --build -j $(DV_BUILD_JOBS) $(DV_OPT) $(DV_SPLIT) --asse
   --x-initial unique -Wno-fatal -Wno-lint -Wno-style -f rtl/jdb_rx.f --top-module jdb_rx_top \
   $(call cov_flags,jdb_rx_top)
 
-# Timing probe, bound into every channel of both builds. Set DV_PROBE empty to build
-# against an rtl/ that lacks the signals it reads; the long timing tests then fail.
-DV_PROBE ?= $(abspath dv/tb/jdb_timing_probe.sv)
+# Timing probe, bound into every channel of both builds, and the FFT scheduler's probe. Set
+# DV_PROBE empty to build against an rtl/ that lacks the signals they read; the long timing
+# tests and sched_reset_order then fail.
+DV_PROBE ?= $(abspath dv/tb/jdb_timing_probe.sv dv/tb/jdb_sched_probe.sv)
 DV_VFLAGS += $(DV_PROBE)
-DV_VFLAGS += $(abspath dv/tb/jdb_sched_probe.sv)
 
 .PHONY: dv-build dv-test dv-long dv-clean dv-force
 

@@ -2,7 +2,6 @@
 #include <string>
 #include <vector>
 
-#include "Vjdb_rx_top__Dpi.h"
 #include "failure.h"
 #include "registry.h"
 #include "scenario.h"
@@ -186,6 +185,13 @@ Register sched_reset_order("sched_reset_order", 2, 6000000, [](Env& env) {
 
 }  // namespace
 }  // namespace jdb
+
+// Declared here rather than through the model's DPI header, which a build without the probes lacks
+extern "C" {
+void jdb_sched_probe_decision(long long cycle, int eligible, int short_frames);
+void jdb_sched_probe_start(long long cycle, int channels);
+void jdb_sched_probe_reset(long long cycle, int channel);
+}
 
 void jdb_sched_probe_decision(long long cycle, int eligible, int short_frames) {
   jdb::model().decision(cycle, static_cast<uint32_t>(eligible), static_cast<uint32_t>(short_frames));
