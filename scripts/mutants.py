@@ -92,6 +92,7 @@ TOP_LEVEL_TEST = "dv-small-e2e_4k_cp192"
 # A kill is a failed check, an assertion or the cycle watchdog, never a build error or time-out
 KILL_MARK = re.compile(r"\bFAIL\b|Assertion failed|watchdog")
 NAMED_FAIL = re.compile(r"^\s*FAIL\s+([\w.\-]+)")
+CHECK_TAG = re.compile(r"\[([a-z][a-z0-9_]*)\]")
 CASE_SUMMARY = re.compile(r": FAIL \(\d+ cases?\)")
 SKIP_FILES = re.compile(r"_pkg\.sv$|jdb_rx_top\.sv$|jdb_channel\.sv$|jdb_ram_sp\.sv$|jdb_rf_1r1w\.sv$")
 
@@ -231,7 +232,12 @@ def failure_marks(output):
         if not KILL_MARK.search(line) or CASE_SUMMARY.search(line):
             continue
         named = NAMED_FAIL.match(line)
-        marks.add(f"FAIL {named.group(1)}" if named else re.sub(r"\d+", "#", line.strip()))
+        if named:
+            # a listed case that misses another check is a new failure
+            checks = ",".join(sorted(set(CHECK_TAG.findall(line))))
+            marks.add(f"FAIL {named.group(1)} {checks}")
+        else:
+            marks.add(re.sub(r"\d+", "#", line.strip()))
     return marks
 
 
