@@ -97,6 +97,7 @@ SymbolReport OutputChecker::check(const std::vector<uint64_t>& data, const std::
     if (found < 0) fail(where(0) + ": output matches no sent symbol");
     offset_ = found - unwrapped;
     aligned_ = true;
+    check_first_sent(found, symbol, where(0));
   }
   const int64_t tx_index = unwrapped + offset_;
   if (tx_index < 0 || tx_index >= tx_.symbols_generated()) fail(where(0) + ": symbol number maps to no sent symbol");
@@ -193,6 +194,92 @@ SymbolReport OutputChecker::check(const std::vector<uint64_t>& data, const std::
     }
   }
   checked_++;
+  return report;
+}
+
+void OutputChecker::check_first_sent(int64_t found, uint16_t symbol, const std::string& where) const {
+  if (offset_ >= first_sent_) return;
+  fail(where + format(": matches sent symbol %lld, which puts symbol 0 of the count at sent symbol %lld, but the reset "
+                      "ended in sent symbol %lld (an old symbol let out, or a count not started again)",
+                      static_cast<long long>(found), static_cast<long long>(found - symbol),
+                      static_cast<long long>(first_sent_)));
+}
+
+SymbolReport OutputChecker::check_cut(const std::vector<uint64_t>& data, const std::vector<bool>& last,
+                                      const std::vector<uint16_t>& user, int64_t end_cycle) {
+  SymbolReport report;
+  report.end_cycle = end_cycle;
+  report.beats = static_cast<int>(data.size());
+  if (data.empty()) fail(label_ + ": a cut symbol with no beat");
+  std::vector<OutCell> cells;
+  for (size_t i = 0; i < data.size(); i++) cells.push_back(decode_beat(data[i], last[i], user[i]));
+  const uint16_t symbol = cells.front().symbol;
+  report.symbol = symbol;
+  auto where = [&](int beat) {
+    return format("%s cut symbol %u beat %d (cycle %lld)", label_.c_str(), symbol, beat, static_cast<long long>(end_cycle));
+  };
+
+  // Framing
+  for (size_t i = 0; i < cells.size(); i++) {
+    if (cells[i].symbol != symbol) fail(where(static_cast<int>(i)) + format(": tuser %u inside the symbol", cells[i].symbol));
+    if (cells[i].zero != 0) fail(where(static_cast<int>(i)) + ": tdata[63:55] not zero");
+    if (cells[i].last) fail(where(static_cast<int>(i)) + ": tlast in a symbol the monitor closed as cut");
+  }
+  const int64_t unwrapped = unwrap(symbol);
+  if (any_ && checked_ > 0 && unwrapped <= last_unwrapped_) {
+    fail(where(0) + format(": symbol number went from %lld to %lld", static_cast<long long>(last_unwrapped_),
+                           static_cast<long long>(unwrapped)));
+  }
+  last_raw_ = symbol;
+  last_unwrapped_ = unwrapped;
+
+  // Alignment, as for a whole symbol
+  if (!aligned_) {
+    const int64_t found = identify(cells);
+    if (found < 0) fail(where(0) + ": output matches no sent symbol");
+    offset_ = found - unwrapped;
+    aligned_ = true;
+    check_first_sent(found, symbol, where(0));
+  }
+  const int64_t tx_index = unwrapped + offset_;
+  if (tx_index < 0 || tx_index >= tx_.symbols_generated()) fail(where(0) + ": symbol number maps to no sent symbol");
+  report.tx_symbol = tx_index;
+  const TxSymbol& sent = tx_.symbols()[tx_index];
+  const TableSet& bank = banks_.at(unwrapped);
+  const TableSet& sent_tables = tx_.tables(sent.table_id);
+
+  // Map: the first active subcarriers, once each, ascending, with their types
+  size_t beat = 0;
+  for (int k = 0; k < bank.fft_size && beat < cells.size(); k++) {
+    const CellType type = bank.cell(k, sent.pattern_index);
+    if (type == CellType::Excluded) continue;
+    const OutCell& cell = cells[beat];
+    if (cell.index != k) fail(where(static_cast<int>(beat)) + format(": subcarrier %d expected, %d seen", k, cell.index));
+    if (cell.type != static_cast<int>(type)) {
+      fail(where(static_cast<int>(beat)) + format(": subcarrier %d type %s expected, %s seen (pattern index %d)", k,
+                                                  cell_type_name(type), cell_type_name(static_cast<CellType>(cell.type)),
+                                                  sent.pattern_index));
+    }
+    beat++;
+  }
+  if (beat < cells.size()) fail(where(static_cast<int>(beat)) + format(": %zu beats, more than the symbol has", cells.size()));
+  if (static_cast<int>(cells.size()) == bank.active_count()) fail(where(static_cast<int>(beat) - 1) + ": whole symbol without tlast");
+
+  // Data cells against the sent ones, under the same floor as a whole symbol
+  for (const auto& cell : cells) {
+    if (cell.type != static_cast<int>(CellType::Data) || cell.index >= sent.fft_size) continue;
+    if (sent_tables.cell(cell.index, sent.pattern_index) != CellType::Data) continue;
+    const cplx x(sent.cells[cell.index]);
+    report.error_power += std::norm(cplx(cell.re, cell.im) / OUTPUT_UNIT - x);
+    report.signal_power += std::norm(x);
+  }
+  if (report.signal_power > 0 && report.error_power > 0) {
+    const double mer = db10(report.signal_power / report.error_power);
+    if (mer < min_symbol_mer_db) {
+      fail(where(0) + format(": MER %.1f dB over its %zu beats against sent symbol %lld, floor %.1f dB", mer, cells.size(),
+                             static_cast<long long>(tx_index), min_symbol_mer_db));
+    }
+  }
   return report;
 }
 

@@ -1,6 +1,7 @@
 // Transaction-level model of one channel's output stream
 #pragma once
 
+#include <climits>
 #include <cstdint>
 #include <functional>
 #include <map>
@@ -70,6 +71,11 @@ class OutputChecker {
   SymbolReport check(const std::vector<uint64_t>& data, const std::vector<bool>& last,
                      const std::vector<uint16_t>& user, int64_t end_cycle, bool with_ideal);
 
+  // Checks the beats that a reset let out of a symbol it cut, as the leading part of that
+  // symbol; throws TestFailure on the first mismatch
+  SymbolReport check_cut(const std::vector<uint64_t>& data, const std::vector<bool>& last,
+                         const std::vector<uint16_t>& user, int64_t end_cycle);
+
   // Forget the symbol-number alignment, as after a reset or loss of lock
   void resync() { aligned_ = false; }
   // Symbol numbers start again from 0, as after a global or channel reset
@@ -77,6 +83,14 @@ class OutputChecker {
     aligned_ = false;
     any_ = false;
     checked_ = 0;
+    first_sent_ = INT64_MIN;
+  }
+  // The same, for a reset that ended while sent symbol `first_sent` came in. Symbol 0 of the
+  // new count is windowed from samples taken after the reset, so every symbol n that follows
+  // must be sent symbol first_sent + n or later.
+  void restart(int64_t first_sent) {
+    restart();
+    first_sent_ = first_sent;
   }
   // Floor on each symbol's own MER, which tells a corrupted or misnumbered symbol
   double min_symbol_mer_db = 20.0;
@@ -90,6 +104,7 @@ class OutputChecker {
 
  private:
   int64_t identify(const std::vector<OutCell>& cells) const;
+  void check_first_sent(int64_t found, uint16_t symbol, const std::string& where) const;
 
   std::string label_;
   const Transmitter& tx_;
@@ -101,6 +116,7 @@ class OutputChecker {
   int64_t last_unwrapped_ = 0;
   uint16_t last_raw_ = 0;
   int checked_ = 0;
+  int64_t first_sent_ = INT64_MIN;
 };
 
 struct MerSummary {

@@ -111,4 +111,10 @@ void Transmitter::release_before(int64_t n) {
   }
 }
 
+int64_t Transmitter::symbol_at(double time) const {
+  auto after = std::upper_bound(symbols_.begin(), symbols_.end(), time,
+                                [](double t, const TxSymbol& symbol) { return t < symbol.start; });
+  return static_cast<int64_t>(after - symbols_.begin()) - 1;
+}
+
 }  // namespace jdb

@@ -35,6 +35,8 @@ class Transmitter {
 
   const std::vector<TxSymbol>& symbols() const { return symbols_; }
   int64_t symbols_generated() const { return static_cast<int64_t>(symbols_.size()); }
+  // The symbol being sent at `time`, counted from the start of its prefix (-1 before the first)
+  int64_t symbol_at(double time) const;
 
   // Without the cyclic suffix the falling taper carries independent noise at the body's
   // power, as the acquisition unit test sends it. Set before the first sample.

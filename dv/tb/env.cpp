@@ -50,7 +50,10 @@ void Env::assert_global_reset() {
   global_reset_ = true;
   for (bool& bit : reg_reset_) bit = false;
   for (auto& mon : monitor) {
-    if (!mon.partial.beats.empty()) mon.truncated_by_reset++;
+    if (!mon.partial.beats.empty()) {
+      mon.truncated_by_reset++;
+      mon.cut.push_back(std::move(mon.partial));
+    }
     mon.partial = OutSymbol();
     mon.reset_age = -1;
     mon.cut_pending = false;
@@ -178,6 +181,7 @@ void Env::observe() {
         mon.cut_pending = true;
       } else if (!mon.partial.beats.empty()) {
         mon.truncated_by_reset++;
+        mon.cut.push_back(std::move(mon.partial));
         mon.partial = OutSymbol();
       }
     }
@@ -209,6 +213,7 @@ void Env::observe() {
         mon.partial = OutSymbol();
       } else if (mon.cut_pending) {
         mon.truncated_by_reset++;
+        mon.cut.push_back(std::move(mon.partial));
         mon.partial = OutSymbol();
       }
       mon.cut_pending = false;

@@ -69,6 +69,7 @@ class StreamMonitor {
   bool previous_last = false;
   uint16_t previous_user = 0;
   int64_t truncated_by_reset = 0;
+  std::vector<OutSymbol> cut;  // the beats of every symbol a reset cut, in order
   int64_t reset_age = -1;  // edges since the channel reset was asserted, -1 out of reset
   bool cut_pending = false;  // the beat held across a reset still belongs to the cut symbol
   // FNV-1a over every accepted beat, to compare two runs beat by beat

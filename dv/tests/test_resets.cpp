@@ -1,10 +1,109 @@
-// Each reset scope alone in mid-traffic, with a sample, an AXI4-Lite access and a stream
-// handshake in the first cycle after the reset ends
+// Resets in mid-traffic: each scope alone with a sample, an AXI4-Lite access and a stream
+// handshake in the first cycle after it ends, and all three in one run
+#include <algorithm>
+
 #include "registry.h"
 #include "scenario.h"
 
 namespace jdb {
 namespace {
+
+std::string number_list(const std::vector<uint16_t>& numbers) {
+  if (numbers.empty()) return "none";
+  std::string text;
+  for (uint16_t n : numbers) text += (text.empty() ? "" : " ") + std::to_string(n);
+  return text;
+}
+
+// What a reset must cut, from the stream as it stood in the reset's first cycle
+struct CutPlan {
+  std::string reset;
+  std::vector<uint16_t> cut;    // symbols on the stream that never get their tlast
+  std::vector<uint16_t> whole;  // finished by a held tlast beat after the reset started
+  int64_t inside_from = 0;      // old symbols still inside the channel, none of which may come out
+  int64_t inside_to = -1;
+  int64_t sent = 0;             // sent symbol coming in as the reset started
+  size_t cuts_before = 0;
+};
+
+// Call for a global reset just before it is asserted, and for a channel reset just after
+// the step of its first cycle. A beat on offer and not taken in that cycle is held through a
+// channel reset and then taken, while the global reset clears it.
+CutPlan plan_cut(Env& env, ChannelRig& rig, const std::string& reset, bool global) {
+  rig.drain(env);
+  if (!rig.checker.aligned()) fail(reset + ": no symbol out before the reset");
+  const StreamMonitor& mon = env.monitor[rig.ch];
+  CutPlan plan;
+  plan.reset = reset;
+  plan.cuts_before = mon.cut.size();
+  plan.sent = rig.tx.symbol_at(rig.channel.position(rig.channel.produced() - 1));
+
+  int64_t next = rig.checker.last_symbol() + 1;
+  const bool held = !global && mon.previous_valid && !mon.previous_ready;
+  if (held) {
+    (mon.previous_last ? plan.whole : plan.cut).push_back(mon.previous_user);
+    next = rig.checker.unwrap(mon.previous_user) + 1;
+  } else if (!mon.partial.beats.empty()) {
+    plan.cut.push_back(mon.partial.beats.front().user);
+    next = rig.checker.unwrap(mon.partial.beats.front().user) + 1;
+  }
+  plan.inside_from = next;
+  plan.inside_to = plan.sent - rig.checker.tx_offset();
+  return plan;
+}
+
+// Call once the reset has ended and any held beat has been taken, before the new count of
+// symbols reaches the stream. Checks the cut symbols' beats against the model and starts the
+// checker's count again.
+void check_cut(Env& env, ChannelRig& rig, const CutPlan& plan) {
+  const StreamMonitor& mon = env.monitor[rig.ch];
+  if (mon.previous_valid && !mon.previous_ready) fail(plan.reset + ": the held beat was not taken before the check");
+
+  // Symbols that went on after the reset ended were not cut
+  std::vector<uint16_t> went_on;
+  for (const auto& symbol : mon.symbols) went_on.push_back(symbol.beats.front().user);
+  if (!mon.partial.beats.empty()) went_on.push_back(mon.partial.beats.front().user);
+  std::vector<uint16_t> cut, whole;
+  for (size_t i = plan.cuts_before; i < mon.cut.size(); i++) {
+    const uint16_t number = mon.cut[i].beats.front().user;
+    if (std::find(went_on.begin(), went_on.end(), number) == went_on.end()) cut.push_back(number);
+  }
+  for (const auto& symbol : mon.symbols) whole.push_back(symbol.beats.front().user);
+  std::string beats_out;
+  for (size_t i = plan.cuts_before; i < mon.cut.size(); i++) {
+    beats_out += format("%s%zu", beats_out.empty() ? "" : " ", mon.cut[i].beats.size());
+  }
+  note(format("%s in sent symbol %lld: cut expected %s, seen %s (beats out: %s); finished after it expected %s, seen %s; "
+              "symbols %lld to %lld were inside the channel",
+              plan.reset.c_str(), static_cast<long long>(plan.sent), number_list(plan.cut).c_str(), number_list(cut).c_str(),
+              beats_out.empty() ? "none" : beats_out.c_str(), number_list(plan.whole).c_str(), number_list(whole).c_str(),
+              static_cast<long long>(plan.inside_from), static_cast<long long>(plan.inside_to)));
+  if (cut != plan.cut || whole != plan.whole) {
+    fail(format("%s cut symbols %s and finished %s, expected to cut %s and finish %s (symbols going on after the reset "
+                "ended: %s)",
+                plan.reset.c_str(), number_list(cut).c_str(), number_list(whole).c_str(), number_list(plan.cut).c_str(),
+                number_list(plan.whole).c_str(), number_list(went_on).c_str()));
+  }
+  if (!mon.partial.beats.empty()) {
+    fail(format("%s: %zu beats of symbol %u came out after the reset ended", plan.reset.c_str(), mon.partial.beats.size(),
+                mon.partial.beats.front().user));
+  }
+
+  // The beats each cut symbol let out, and the symbol a held tlast beat finished
+  for (size_t i = plan.cuts_before; i < mon.cut.size(); i++) {
+    std::vector<uint64_t> data;
+    std::vector<bool> last;
+    std::vector<uint16_t> user;
+    for (const auto& beat : mon.cut[i].beats) {
+      data.push_back(beat.data);
+      last.push_back(beat.last);
+      user.push_back(beat.user);
+    }
+    rig.checker.check_cut(data, last, user, mon.cut[i].beats.back().cycle);
+  }
+  rig.drain(env);
+  rig.checker.restart(plan.sent);
+}
 
 std::unique_ptr<ChannelRig> link_up(Env& env) {
   reset_and_check_id(env);
@@ -15,14 +114,27 @@ std::unique_ptr<ChannelRig> link_up(Env& env) {
   return rig;
 }
 
-// Holds TREADY low once a beat is on offer, a random number of cycles into it
-uint64_t hold_beat(Env& env, ChannelRig& rig) {
-  env.monitor[0].policy.probability = 0.0;
+// Takes `taken` beats of the next symbol with TREADY high, then holds the beat after them
+// (the symbol's tlast beat when `taken` is negative)
+uint64_t hold_beat(Env& env, ChannelRig& rig, int taken) {
+  Dut& d = env.dut();
+  StreamMonitor& mon = env.monitor[0];
+  mon.policy.probability = 1.0;
+  env.run_until([&] { return !d.tvalid(0) && mon.partial.beats.empty(); }, 4 * rig.symbol_cycles(), "a gap between symbols");
+  env.run_until(
+      [&] {
+        if (!d.tvalid(0)) return false;
+        return taken < 0 ? d.tlast(0) : static_cast<int>(mon.partial.beats.size()) == taken;
+      },
+      4 * rig.symbol_cycles(), "the beat to hold");
+
+  // TREADY was already driven high for this cycle
+  d.set_tready(0, false);
+  d.top.eval();
+  mon.policy.probability = 0.0;
   env.step(env.rng().range(1, 40));
-  env.run_until([&] { return env.dut().tvalid(0); }, 4 * rig.symbol_cycles(), "a beat to hold");
-  env.step(1);
-  if (!env.dut().tvalid(0)) fail("the beat to hold went away with TREADY low");
-  return env.dut().tdata(0);
+  if (!d.tvalid(0)) fail("the beat to hold went away with TREADY low");
+  return d.tdata(0);
 }
 
 // What the first cycle after a reset showed
@@ -78,11 +190,20 @@ void check_held_beat(const FirstCycle& seen, uint64_t held) {
 }
 
 void recover(Env& env, ChannelRig& rig) {
-  rig.drain(env);
-  rig.checker.restart();
   run_symbols(env, rig, 4, rig.tables.sp.period + 24);
+  rig.drain(env);
   note(format("symbols cut by resets %lld", static_cast<long long>(env.monitor[0].truncated_by_reset)));
   check_no_drops(env, 0);
+}
+
+// Steps into a register channel reset and plans its cut in the reset's first cycle
+CutPlan start_register_reset(Env& env, ChannelRig& rig, const std::string& reset) {
+  auto set = env.start_write(chan_addr(rig.ch, JDB_CHAN_RESET), JDB_CHAN_RESET_RESET);
+  env.run_until([&] { return env.register_reset(rig.ch); }, 64, "the RESET write to reach the channel");
+  const CutPlan plan = plan_cut(env, rig, reset, false);
+  env.wait(set);
+  if (set->resp != JDB_RESP_OKAY) fail(format("RESET write answered %d", set->resp));
+  return plan;
 }
 
 // Configuration and counters that a channel reset keeps, and the state it clears
@@ -127,7 +248,7 @@ Register reset_global("reset_global", 1, 4000000, [](Env& env) {
   env.step(env.rng().range(0, static_cast<int>(rig->symbol_cycles())));
   env.start_write(chan_addr(0, JDB_MER_THRESHOLD), 0x77);
   env.step(1);
-  rig->drain(env);
+  const CutPlan plan = plan_cut(env, *rig, "global reset", true);
   env.global_reset(env.rng().range(2, 64));
 
   // Nothing to hand over on the stream, since the global reset empties the stream register
@@ -135,6 +256,7 @@ Register reset_global("reset_global", 1, 4000000, [](Env& env) {
   const FirstCycle seen = first_cycle(env, JDB_GLOBAL_BASE + JDB_ID, false, read);
   if (seen.beat_offered || seen.beats_taken) fail("a beat on offer in the first cycle after the global reset");
   if (read->rdata != JDB_ID_VALUE) fail(format("first-cycle ID read 0x%08x", read->rdata));
+  check_cut(env, *rig, plan);
   for (int ch = 0; ch < NUM_CHANNELS; ch++) wait_tables_idle(env, ch);
 
   // Reset values
@@ -150,7 +272,6 @@ Register reset_global("reset_global", 1, 4000000, [](Env& env) {
                 scratch, threshold, ctrl, locks, mer, state.state, state.epoch));
   }
 
-  rig->checker.restart();
   bring_up(env, 0, rig->tables, link_live_settings(rig->tables.fft_size, rig->tables.prefix));
   recover(env, *rig);
 });
@@ -159,14 +280,18 @@ Register reset_channel_port("reset_channel_port", 1, 4000000, [](Env& env) {
   auto rig = link_up(env);
   const Kept kept = before_channel_reset(env);
 
-  const uint64_t held = hold_beat(env, *rig);
+  const uint64_t held = hold_beat(env, *rig, env.rng().range(1, rig->tables.active_count() / 2));
+  const int64_t cycles = env.rng().range(1, 400);
   env.set_channel_reset_port(0, true);
-  env.step(env.rng().range(1, 400));
+  env.step(1);
+  const CutPlan plan = plan_cut(env, *rig, "port reset", false);
+  env.step(cycles - 1);
   env.set_channel_reset_port(0, false);
 
   std::shared_ptr<AxiLiteManager::Op> read;
   const FirstCycle seen = first_cycle(env, chan_addr(0, JDB_STATE), false, read);
   check_held_beat(seen, held);
+  check_cut(env, *rig, plan);
   after_channel_reset(env, kept, read->rdata);
   recover(env, *rig);
 });
@@ -175,9 +300,8 @@ Register reset_channel_register("reset_channel_register", 1, 4000000, [](Env& en
   auto rig = link_up(env);
   const Kept kept = before_channel_reset(env);
 
-  const uint64_t held = hold_beat(env, *rig);
-  env.write_ok(chan_addr(0, JDB_CHAN_RESET), JDB_CHAN_RESET_RESET);
-  if (!env.register_reset(0)) fail("the RESET write was not seen as a register reset");
+  const uint64_t held = hold_beat(env, *rig, -1);
+  const CutPlan plan = start_register_reset(env, *rig, "register reset");
   env.step(env.rng().range(1, 400));
 
   // The reset ends in the cycle in which the response to the clearing write is first offered
@@ -194,8 +318,87 @@ Register reset_channel_register("reset_channel_register", 1, 4000000, [](Env& en
                 static_cast<long long>(end)));
   }
   check_held_beat(seen, held);
+  check_cut(env, *rig, plan);
   after_channel_reset(env, kept, read->rdata);
   recover(env, *rig);
+});
+
+Register reset_under_traffic("reset_under_traffic", 1, 4000000, [](Env& env) {
+  reset_and_check_id(env);
+  LinkSpec spec;
+  auto rig = start_link(env, 0, "ch0", spec, seed_from_name(env.name()));
+  const int period = rig->tables.sp.period;
+  env.monitor[0].policy.probability = 0.8;
+  run_symbols(env, *rig, 4, period + 24);
+
+  // Global reset at a random point of a symbol, with a read in flight
+  env.write_ok(JDB_GLOBAL_BASE + JDB_SCRATCH, 0x5a5a1234);
+  env.step(env.rng().range(0, static_cast<int>(rig->symbol_cycles())));
+  env.start_read(chan_addr(0, JDB_STATE));
+  env.step(1);
+  const CutPlan global = plan_cut(env, *rig, "global reset", true);
+  reset_and_check_id(env);
+  check_cut(env, *rig, global);
+  const uint32_t scratch = env.read_ok(JDB_GLOBAL_BASE + JDB_SCRATCH);
+  const uint32_t ctrl = env.read_ok(chan_addr(0, JDB_CTRL));
+  const uint32_t locks = read_counter(env, 0, JDB_EV_LOCK);
+  ChannelState state = read_state(env, 0);
+  if (scratch != 0 || ctrl != JDB_CTRL_RESET_VALUE || locks != 0 || state.state != JDB_CH_SEARCH || state.epoch != 1) {
+    fail(format("after global reset: SCRATCH 0x%x, CTRL 0x%x, LOCK count %u, state %d, epoch %d", scratch, ctrl, locks,
+                state.state, state.epoch));
+  }
+  bring_up(env, 0, rig->tables, link_live_settings(rig->tables.fft_size, rig->tables.prefix));
+  run_symbols(env, *rig, 4, period + 24);
+
+  // Port reset mid-symbol while a beat is held by TREADY low, then taken inside the reset
+  env.run_until([&] { return env.dut().tvalid(0); }, 4 * rig->symbol_cycles(), "a beat to hold");
+  env.monitor[0].policy.probability = 0.0;
+  env.step(env.rng().range(1, 40));
+  const ChannelState before = read_state(env, 0);
+  const uint32_t locks_before = read_counter(env, 0, JDB_EV_LOCK);
+  env.run_until([&] { return env.dut().tvalid(0); }, 4 * rig->symbol_cycles(), "a beat to hold");
+  env.set_channel_reset_port(0, true);
+  env.step(1);
+  const CutPlan port = plan_cut(env, *rig, "port reset", false);
+  env.step(39);
+  env.monitor[0].policy.probability = 1.0;
+  env.step(20);
+  env.axil.random_delays = false;
+  env.set_channel_reset_port(0, false);
+  state = read_state(env, 0);
+  env.axil.random_delays = true;
+  check_cut(env, *rig, port);
+  if (state.state != JDB_CH_SEARCH || state.epoch != ((before.epoch + 1) & 0xf)) {
+    fail(format("after channel reset: state %d epoch %d, expected SEARCH and epoch %d", state.state, state.epoch,
+                (before.epoch + 1) & 0xf));
+  }
+  if (read_counter(env, 0, JDB_EV_LOCK) != locks_before) fail("a channel reset changed the LOCK counter");
+  env.monitor[0].policy.probability = 0.8;
+  run_symbols(env, *rig, 4, period + 24);
+
+  // Register reset mid-symbol under random TREADY, then an access right after it ends
+  env.step(env.rng().range(0, static_cast<int>(rig->symbol_cycles())));
+  rig->drain(env);
+  const int epoch = read_state(env, 0).epoch;
+  const CutPlan reg = start_register_reset(env, *rig, "register reset");
+  env.step(300);
+  env.write_ok(chan_addr(0, JDB_CHAN_RESET), 0);
+  env.axil.random_delays = false;
+  state = read_state(env, 0);
+  env.axil.random_delays = true;
+  check_cut(env, *rig, reg);
+  if (state.state != JDB_CH_SEARCH || state.epoch != ((epoch + 1) & 0xf)) {
+    fail(format("after register reset: state %d epoch %d, expected SEARCH and epoch %d", state.state, state.epoch, (epoch + 1) & 0xf));
+  }
+  const uint32_t status = commit_status(env, 0);
+  if (status & (JDB_COMMIT_STATUS_PENDING | JDB_COMMIT_STATUS_SHADOW_LOCKED)) {
+    fail(format("COMMIT_STATUS 0x%x after a channel reset", status));
+  }
+  run_symbols(env, *rig, 4, period + 24);
+  rig->drain(env);
+
+  note(format("symbols cut by resets %lld", static_cast<long long>(env.monitor[0].truncated_by_reset)));
+  check_no_drops(env, 0);
 });
 
 }  // namespace
