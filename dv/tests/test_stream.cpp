@@ -5,6 +5,61 @@
 namespace jdb {
 namespace {
 
+struct Drops {
+  uint32_t window = 0;
+  uint32_t collision = 0;
+  uint32_t cut = 0;
+  uint32_t total() const { return window + collision + cut; }
+};
+
+Drops read_drops(Env& env, int ch) {
+  Drops drops;
+  drops.window = read_counter(env, ch, JDB_EV_WINDOW_DROP);
+  drops.collision = read_counter(env, ch, JDB_EV_BANK_COLLISION);
+  drops.cut = read_counter(env, ch, JDB_EV_FRAME_CUT);
+  return drops;
+}
+
+std::string drop_text(const Drops& drops) {
+  return format("%u (WINDOW_DROP %u, BANK_COLLISION %u, FRAME_CUT %u)", drops.total(), drops.window, drops.collision,
+                drops.cut);
+}
+
+struct Run {
+  uint16_t from = 0;
+  uint16_t to = 0;
+  int64_t size() const { return static_cast<uint16_t>(to - from) + 1; }
+};
+
+// Runs of symbol numbers missing between checked symbols first to end - 1
+std::vector<Run> missing_runs(const ChannelRig& rig, size_t first, size_t end) {
+  std::vector<Run> runs;
+  for (size_t i = first + 1; i < end; i++) {
+    const uint16_t before = rig.reports[i - 1].symbol;
+    const uint16_t after = rig.reports[i].symbol;
+    if (static_cast<uint16_t>(after - before) > 1) {
+      runs.push_back(Run{static_cast<uint16_t>(before + 1), static_cast<uint16_t>(after - 1)});
+    }
+  }
+  return runs;
+}
+
+int64_t missing_count(const std::vector<Run>& runs) {
+  int64_t count = 0;
+  for (const auto& run : runs) count += run.size();
+  return count;
+}
+
+std::string run_text(const std::vector<Run>& runs) {
+  if (runs.empty()) return "none";
+  std::string text;
+  for (const auto& run : runs) {
+    if (!text.empty()) text += ", ";
+    text += run.from == run.to ? format("%u", run.from) : format("%u to %u", run.from, run.to);
+  }
+  return text;
+}
+
 Register axis_backpressure("axis_backpressure", 1, 4000000, [](Env& env) {
   reset_and_check_id(env);
   LinkSpec spec;
@@ -24,12 +79,59 @@ Register axis_backpressure("axis_backpressure", 1, 4000000, [](Env& env) {
   policy.stall_max = 20000;
   run_symbols(env, *rig, 24, 120);
 
-  // One stall of 24 symbols, so that whole symbols are dropped at the window
+  // TREADY high until every symbol dropped so far shows as a gap
   policy = ReadyPolicy();
+  run_symbols(env, *rig, 4, 16);
+  const size_t random_end = rig->reports.size();
+  const Drops at_stall = read_drops(env, 0);
+  const std::vector<Run> random_runs = missing_runs(*rig, 0, random_end);
+  note(format("random TREADY: symbols missing %s, drops counted %s", run_text(random_runs).c_str(), drop_text(at_stall).c_str()));
+  if (missing_count(random_runs) != at_stall.window + at_stall.collision || at_stall.cut) {
+    fail(format("random TREADY left symbols %s missing but counted drops %s", run_text(random_runs).c_str(),
+                drop_text(at_stall).c_str()));
+  }
+
+  // One stall of 24 symbols, so that whole symbols are dropped at the window
+  const uint16_t last_before = rig->reports.back().symbol;
   policy.stall_until = env.cycle() + 24 * rig->symbol_cycles();
   env.step(24 * rig->symbol_cycles());
+  const int64_t stall_end = rig->channel.produced() - 1;
   rig->drain(env);
   run_symbols(env, *rig, 16, 60);
+  const Drops after_stall = read_drops(env, 0);
+  const std::vector<Run> stall_runs = missing_runs(*rig, random_end - 1, rig->reports.size());
+  Drops stall;
+  stall.window = after_stall.window - at_stall.window;
+  stall.collision = after_stall.collision - at_stall.collision;
+  stall.cut = after_stall.cut - at_stall.cut;
+  const int64_t end_sent = rig->tx.symbol_at(rig->channel.position(stall_end));
+  note(format("24-symbol stall after symbol %u, ended in sent symbol %lld (symbol %lld): symbols missing %s, drops counted %s",
+              last_before, static_cast<long long>(end_sent), static_cast<long long>(end_sent - rig->checker.tx_offset()),
+              run_text(stall_runs).c_str(), drop_text(stall).c_str()));
+  if (stall_runs.empty()) fail("a 24-symbol stall dropped no symbol, so the stall never reached the window");
+
+  // The symbols already windowed when the stall began are kept
+  const uint16_t first_dropped = stall_runs.front().from;
+  if (first_dropped == static_cast<uint16_t>(last_before + 1)) {
+    fail(format("the stall dropped symbols from %u on, so none was kept in the banks through it", first_dropped));
+  }
+  if (missing_count(stall_runs) != stall.window + stall.collision || stall.cut) {
+    fail(format("the stall left symbols %s missing but counted drops %s", run_text(stall_runs).c_str(), drop_text(stall).c_str()));
+  }
+
+  // Once the banks are full, every later symbol is dropped until TREADY is back, so a symbol
+  // kept after the first drop was windowed after the stall ended
+  for (size_t i = random_end; i < rig->reports.size(); i++) {
+    const SymbolReport& report = rig->reports[i];
+    if (static_cast<int16_t>(report.symbol - first_dropped) < 0) continue;
+    const TxSymbol& sent = rig->tx.symbols()[report.tx_symbol];
+    const double body_end = rig->channel.rx_index_at(static_cast<double>(sent.start + sent.prefix + sent.fft_size));
+    if (body_end <= static_cast<double>(stall_end)) {
+      fail(format("symbol %u was kept after symbol %u was dropped, but its body ended at input sample %.0f, before the stall "
+                  "ended at sample %lld",
+                  report.symbol, first_dropped, body_end, static_cast<long long>(stall_end)));
+    }
+  }
 
   const int64_t gaps = symbol_gaps(*rig, 0);
   const uint32_t drops = dropped_symbols(env, 0);
@@ -37,7 +139,6 @@ Register axis_backpressure("axis_backpressure", 1, 4000000, [](Env& env) {
   note(format("symbols %zu, gaps %lld, dropped %u, stability checks %lld", rig->reports.size(),
               static_cast<long long>(gaps), drops, static_cast<long long>(env.monitor[0].stable_checks)));
   if (env.monitor[0].stable_checks == 0) fail("TREADY never held a beat, so the stall rule went unchecked");
-  if (gaps == 0) fail("a 24-symbol stall dropped no symbol, so the stall never reached the window");
   if (gaps != drops) fail(format("%lld symbol numbers missing from the stream but %u drops counted", static_cast<long long>(gaps), drops));
   if (losses) fail(format("backpressure cost lock %u times", losses));
   check_no_drops(env, 0);
