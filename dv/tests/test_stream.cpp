@@ -60,14 +60,16 @@ std::string run_text(const std::vector<Run>& runs) {
   return text;
 }
 
-Register axis_backpressure("axis_backpressure", 1, 4000000, [](Env& env) {
+// Both tests run the same link and stalls. The second adds the rule that once the banks are
+// full every later symbol is dropped until TREADY is back.
+void backpressure_run(Env& env, bool drop_order) {
   reset_and_check_id(env);
   LinkSpec spec;
   // The stalls outlast the default age limit, which would age every estimate out as
   // specified; aging itself is covered by the estimator's unit test
   TableSet tables = link_tables(spec);
   tables.est_age_limit = 64;
-  auto rig = start_link(env, 0, "ch0", spec, seed_from_name(env.name()), &tables);
+  auto rig = start_link(env, 0, "ch0", spec, seed_from_name("axis_backpressure"), &tables);
   const int period = rig->tables.sp.period;
   run_symbols(env, *rig, 4, period + 24);
 
@@ -119,20 +121,6 @@ Register axis_backpressure("axis_backpressure", 1, 4000000, [](Env& env) {
     fail(format("the stall left symbols %s missing but counted drops %s", run_text(stall_runs).c_str(), drop_text(stall).c_str()));
   }
 
-  // Once the banks are full, every later symbol is dropped until TREADY is back, so a symbol
-  // kept after the first drop was windowed after the stall ended
-  for (size_t i = random_end; i < rig->reports.size(); i++) {
-    const SymbolReport& report = rig->reports[i];
-    if (static_cast<int16_t>(report.symbol - first_dropped) < 0) continue;
-    const TxSymbol& sent = rig->tx.symbols()[report.tx_symbol];
-    const double body_end = rig->channel.rx_index_at(static_cast<double>(sent.start + sent.prefix + sent.fft_size));
-    if (body_end <= static_cast<double>(stall_end)) {
-      fail(format("symbol %u was kept after symbol %u was dropped, but its body ended at input sample %.0f, before the stall "
-                  "ended at sample %lld",
-                  report.symbol, first_dropped, body_end, static_cast<long long>(stall_end)));
-    }
-  }
-
   const int64_t gaps = symbol_gaps(*rig, 0);
   const uint32_t drops = dropped_symbols(env, 0);
   const uint32_t losses = read_counter(env, 0, JDB_EV_LOSS_OF_LOCK);
@@ -142,7 +130,25 @@ Register axis_backpressure("axis_backpressure", 1, 4000000, [](Env& env) {
   if (gaps != drops) fail(format("%lld symbol numbers missing from the stream but %u drops counted", static_cast<long long>(gaps), drops));
   if (losses) fail(format("backpressure cost lock %u times", losses));
   check_no_drops(env, 0);
-});
+  if (!drop_order) return;
+
+  // Once the banks are full, every later symbol is dropped until TREADY is back, so a symbol
+  // kept after the first drop was windowed after the stall ended
+  for (size_t i = random_end; i < rig->reports.size(); i++) {
+    const SymbolReport& report = rig->reports[i];
+    if (static_cast<int16_t>(report.symbol - first_dropped) < 0) continue;
+    const TxSymbol& sent = rig->tx.symbols()[report.tx_symbol];
+    const double body_end = rig->channel.rx_index_at(static_cast<double>(sent.start + sent.prefix + sent.fft_size));
+    if (body_end <= static_cast<double>(stall_end)) {
+      fail(format("symbol %u was kept after symbol %u was dropped, but its body ended at input sample %.0f, before the stall "
+                  "ended at sample %lld [drop_order]",
+                  report.symbol, first_dropped, body_end, static_cast<long long>(stall_end)));
+    }
+  }
+}
+
+Register axis_backpressure("axis_backpressure", 1, 4000000, [](Env& env) { backpressure_run(env, false); });
+Register axis_stall_drop_order("axis_stall_drop_order", 1, 4000000, [](Env& env) { backpressure_run(env, true); });
 
 }  // namespace
 }  // namespace jdb
