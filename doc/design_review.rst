@@ -295,3 +295,15 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A 4K bank in its last 64 beats of fill, with no pass of its channel running or queued, no longer counts against a new admission, so frame k+2 can be admitted 12,288 cycles after frame k. An 8K bank gets no such lead, because its pass of 8,528 cycles is longer than the time from an admission to the new frame's first bin (about 8,240 cycles). The scheduler takes a channel passed over at an earlier decision first, then a 4K frame before an 8K frame, round robin within each class, so an 8K frame waits for one 4K frame at most and the worst wait stays at 12,288 cycles. Neither part alone removes the drops of 4K beside 8K at the 1,024 prefix. The reservation bound ``a_res_bound`` now allows one reservation more exactly while a 4K bank is about to start its pass, and the scheduler's checker and proof state the new order.
      - ``sched_mixed_4k_8k_cp1024_0`` and ``_1``, ``sched_mixed_4k_8k_cp192_0`` and ``_1`` (``make test-sched``, bank model with the hold of the RTL), the release lead in the bank test (``make test-tracking``), ``acq_worst_4k_p1_8k_m1``, ``acq_worst_4k_m1_8k_p1`` (long run, ``make dv-long``)
      - the four load cases drop no window and wait at most 8,173 cycles, where the scheduler and banks without the fix drop 10, 10, 1 and 1 of 161 4K windows and wait up to 15,422 cycles. The bank test and the proofs of the scheduler and the banks pass. Both ``acq_worst_*`` tests count no ``WINDOW_DROP`` and no collision and output every symbol, and still fail, known issue, on the 8K first output 0.12 symbol late in the first and the 4K MER of the first 8 symbols 0.81 and 0.66 dB short (all run locally on this tree, not yet in a CI run)
+   * - R48
+     - A channel is reset while it waits behind the other channel's frame. Its passed-over flag survived the reset, so its first frame after the reset went ahead of the other channel's 4K frame at the next contested decision.
+     - Minor
+     - A channel's passed-over flag is cleared in every cycle in which the channel is not active (in reset). The check that at most one read starts at a time is back at the end of the scheduler.
+     - ``sched_reset_passed_over`` (``make test-sched``), the scheduler's proof, ``sched_reset_order`` (large build, every admission against the testbench's own copy of the rule)
+     - all pass (``make test``). On the scheduler without the fix the unit case misses at three admissions, the proof fails at step 11 and ``sched_reset_order`` admits channel 1 where channel 0 was due.
+   * - R49
+     - Control registers written before any read under a reset flag relied on that flag, not on a reset of their own. ``SP_PHASE`` of ``STATE`` showed the power-up value of the pattern-phase register until the first phase report, and a later change that read one of these registers earlier would have read random state.
+     - Minor
+     - Every register that steers control has a synchronous reset: the pattern-phase search, the acquisition's refine and run state, the window schedule, the map's bank and index registers, the fit and loop symbol registers, the scheduler's pending and feeding channel, the banks' bank and tag registers, the estimator's restart state and the alignment's edge, epoch and search state. ``SP_PHASE`` reads 0 from reset until the phase is found.
+     - ``e2e_4k_cp192``, ``reset_under_traffic``, ``isolation_compare`` (beat digests equal to those before the change), ``register_access`` (``STATE`` after reset)
+     - pass (``make test``)
