@@ -340,7 +340,7 @@ Every valid estimate of a symbol is turned back by the current estimate d and su
    \delta = \frac{N/F}{2\pi} \cdot
    \frac{\mathrm{Im}\{\overline{A} B\}\, S_0^2}{|A|^2 \,(S_0 S_2 - S_1^2)}
 
-Im{conj(A) B} is proportional to the slope of the power of the windowed impulse response at d, so d + δ moves towards the nearest peak. For a single path at d + δ the result is exact to first order. S_1 and S_2 come from the same weights as A and B, so missing subcarriers do not bias it, and an echo only enters through the window's sidelobes. Only subcarriers that are not excluded and have a valid estimate count. Pad beats never do.
+Im{conj(A) B} is proportional to the slope of the power of the windowed impulse response at d, so d + δ moves towards the nearest peak. For a single path at d + δ the result is exact to first order. S_1 and S_2 come from the same weights as A and B, so missing subcarriers do not bias it, and an echo outside the main lobe only enters through the window's sidelobes (`Echoes next to the direct path`_ covers one inside it). Only subcarriers that are not excluded and have a valid estimate count. Pad beats never do.
 
 .. list-table:: Windows
    :header-rows: 1
@@ -472,6 +472,58 @@ The outcomes are then these:
 * An echo as strong as the direct path: neither holds 9/16 of the power, so ``o_ok`` never rises, the loop never moves the windows, and they stay where the acquisition put them (``WINDOW_ALIGN`` stays 0). d is seeded at most once, onto the path that the search ranks first, or the windows bring it onto one of the two paths by themselves. It then stays there, because a settled fine window is only reseeded by a result at least 32 samples away, and the search keeps ranking the same path first, which with equal powers is the one nearer its candidate. d can also stay between the two paths, when the fine window settles on the noise there and ε* lies within 32 samples of d. In ``equal_8k`` and ``equal_4k`` every start of seeds 1 and 2 ended on one of the two paths with ``o_ok`` low.
 * An echo stronger than the direct path and holding 9/16 of the power: the windows are aligned to the echo.
 * A narrow channel (24 MHz at the centre of the band): the search finds the path from the open runs, and the windows end on it. The fine window then spans only the channel, so its noise is several times that of a full band, and the unit test allows 0.01 sample.
+
+Echoes next to the direct path
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The fine window spans the whole band, so its main lobe is a little over one sample wide on each side of the path. An echo closer than about two samples falls inside it, and the window settles on the peak of the two paths together instead of on the direct path. The windows then sit that much off the backoff, late or early depending on the echo's phase. For one echo at -12 dB the largest offset over its phase is:
+
+.. list-table:: Fine window offset from one echo at -12 dB
+   :header-rows: 1
+
+   * - Echo delay (samples)
+     - Largest offset (samples)
+   * - 1
+     - 0.126
+   * - 2
+     - 0.018
+   * - 3
+     - 0.004
+   * - 4
+     - 0.003
+
+The figures come from the discriminator's formula in double precision on the 4K and 8K link bands, which give the same offsets because both bands cover the same share of the sample rate. With all three link levels (-12, -18 and -24 dB) in phase at three samples the offset is 0.007 sample.
+
+We keep the discriminator as it is. No window over the band can tell such an echo from the direct path, and placing the windows on the direct path itself would need a model of the channel inside the main lobe. The cost is small, because the windows stay within a fraction of a sample of the backoff. With the roll-off filling the prefix and no backoff, a late window takes in the start of the next symbol's taper, where the taper carries almost no power.
+
+Seed 17 of the top-level acquisition set showed this (8K, 192 prefix, roll-off 192, backoff 0, echoes at 1, 3 and 3 samples). The windows settled 0.0825 sample late, steady from the first output, with the MER within 0.14 dB of the ideal receiver. The fine window had converged, and the loop had landed exactly the offset it reported (one step of 3.031 samples, then a remainder inside the dead band). On the same stimulus we found:
+
+.. list-table:: Seed 17, window at the FFT input over output symbols 8 to 15
+   :header-rows: 1
+
+   * - Channel
+     - Window mean (samples)
+     - Fine window model (samples)
+   * - as drawn
+     - +0.0825
+     - +0.0745
+   * - as drawn, roll-off 0
+     - +0.0756
+     - +0.0745
+   * - 1-sample echo only
+     - +0.0679
+     - +0.0723
+   * - 1-sample echo turned by half a turn
+     - -0.0609
+     - -0.0546
+   * - 1-sample echo turned by a quarter turn
+     - -0.1062
+     - -0.0930
+   * - no echoes
+     - -0.0054
+     - 0
+
+The window follows the 1-sample echo's phase as the model predicts, and the taper and the probe play no part. In a run outside the suite with every echo drawn nearer than three samples moved to three, seed 17 settled 0.0029 sample early, and seed 16 (4K, roll-off equal to the 768 prefix, echoes at 1, 1 and 2 samples) moved from 0.0172 to 0.0043 sample late. The acquisition set keeps its draws, so seed 17 stays on the known-issues list with this cause.
 
 Verification
 ^^^^^^^^^^^^
