@@ -2,7 +2,7 @@ Verification plan
 
 The block is verified at three levels. Units with arithmetic or rules of their own have a testbench each, checked against Python (NumPy and SciPy) or a C++ model written from their own description. The FIFO, the FFT scheduler, the FFT tag queue, the symbol banks, the map's commit and the output register have SymbiYosys proofs. The whole block runs in a C++ Verilator testbench in which a transmitter and channel model make the stimulus and one transaction-level model of the interface specification predicts every output symbol. Expected values never come from the design. Every test runs with assertions on and from random initial state (``+verilator+rand+reset+2``), and every top-level test has a cycle watchdog.
 
-``make test`` runs the unit tests, the proofs and the top-level CI set, and closes with ``N passed, N failed``. A test listed under `Known issues`_ is reported as ``XFAIL`` and does not fail the run, and a listed test that passes is reported as ``XPASS``.
+``make test`` runs the unit tests, the proofs and the top-level CI set, and closes with ``N passed, N failed``. Each line of the known-failures list (``dv/known_failures.txt``) gives a test, the checks it misses and the reason, for example ``first_symbols_after_correction first_mer MER 43.68 dB ...``. A test ends each miss in its failure line with the name of its check in brackets (``[first_mer]``) and joins several misses with a semicolon. A listed test is reported as ``XFAIL`` and does not fail the run only if every miss names a check listed for it and the model exited as after a failed test. Any other check, a miss without a name, a crash, an assertion or a time-out is a ``FAIL``, and a listed test that passes is reported as ``XPASS`` and counts as passed. A unit target with listed cases passes only if it printed all of its closing count lines, they count exactly the failures it printed, and its exit code agrees with them. Each of these rules was shown to fail once by hand: a list naming another check, a model that crashed, asserted or timed out, a log cut short after a listed case, and a count line that disagreed with the failures printed.
 
 Unit tests
 ----------
@@ -500,6 +500,42 @@ The ten searches that took longest in the acquisition unit test's sweeps (Acquis
 The top-level search time is read from the channel's state, sampled every 2,048 cycles, so it is good to a tenth of a symbol. All ten pass. Every one found the drawn mode and prefix, including seed 3,198, which reported the 192 prefix in the sweep. With the same draw but other data and noise, none of the searches took the extra symbol that made it slow in the sweep, so these cases show the fill and output path from a slow start rather than the slow search itself.
 
 The transmitter's plain mode and the channel's given echo gains leave every other link as it was. ``e2e_4k_cp192`` and ``acq_set_ci_8k`` give the same beat digests with the testbench before and after these cases were added (183bf8cd7f8639b1 and 448,320 beats, 193174fc782e2b1f and 119,552 beats), and ``acq_set_ci_4k``, ``acq_set_ci_8k`` and ``acq_set_ci_load`` pass with the figures of the final RTL table above.
+
+Checks tightened after review
+-----------------------------
+
+A review of the testbench found checks that could not fail on the fault they named. Each was rewritten and then shown to fail once on a deliberate fault, applied to a scratch copy of the RTL or to the testbench's input and never left in the product, before it passed on the product:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Now checks
+     - Deliberate fault and what the test printed
+   * - ``test-chest``
+     - the pass-1 valid in every cycle against the model, set exactly in the cycle a read is due and only for a valid entry that is not an outlier (1,024 and 3,072 reads in its two runs, 676 and 2,595 valid)
+     - the valid raised by pass-2 reads as well: ``pass-1 valid: set with no read due`` in 14 of 16 symbols, where the old test passed
+   * - ``test-align``
+     - every trial of the equal-path cases ends within 0.05 sample of one of the two paths, with or without a seed first (16 trials over two seeds, 5 without a seed, worst 0.0017 sample)
+     - both paths of two unseeded trials placed 0.25 sample later than the case states: ``equal paths end without a seed``, where the old test passed
+   * - derotator (``test-common``)
+     - the input goes idle for 16 cycles at the end, so every offered sample is compared (32,248 of 32,260, the other 12 flushed by its two resets)
+     - the last 12 inputs corrupted: 12 samples over the bound, where the old test passed
+   * - ``mer_threshold``
+     - noise at 38 dB on a random half of the symbols, and the ``MER_LOW`` count after every symbol against the testbench's own MER of that symbol's data cells, within the specification's 1.0 dB, at thresholds below, between and above the two groups
+     - expectations taken one symbol late: ``symbol 50 missing from MER_LOW``; the model's MER 4 dB high: ``symbol 41 counted in MER_LOW``
+   * - ``commit_on_lock_symbol``
+     - the lock symbol from the specification (the ``LOCK_CONFIRM``-th window on a link with no integer correction), and the LOCK event timed to that window's pass 2 from the sent symbols
+     - the design programmed with ``LOCK_CONFIRM`` 3 while the test expects 2: ``lock declared by the pass 2 of symbol 2, the lock symbol is 1``
+   * - ``mer_budget``
+     - every output symbol from one pattern period on within 0.5 dB of the ideal receiver on its own data cells, as well as the run (worst symbol 0.26 dB short)
+     - noise at 48 dB on one sent symbol: that symbol 1.79 dB short, where the run as a whole stayed within its allowance
+   * - ``model_selfcheck``
+     - also a data beat with flipped sign bits, and a symbol numbered one ahead or the same as the one before, each against its own checker after the same symbol without the fault has passed
+     - the checker's 20 dB floor switched off: ``checker missed a corrupted data beat``; pairing by content without the order check: ``checker missed a symbol numbered one ahead``
+   * - ``sched_reset_order`` (new)
+     - every admission of the shared FFT against the testbench's own copy of the rule, read by a probe bound into the scheduler, with channel 1 reset each time it is passed over (206 decisions, 2 of them decided by the place the reset took away)
+     - the scheduler before the fix of R48: ``channel mask 2 admitted, 1 expected``
 
 Cover points
 ------------
@@ -1550,8 +1586,6 @@ Targets not met:
 * Layout (`Layout`_). Of the 60 layouts of the plan and the six RAM-less ones, 24 have routed and passed with the final RTL's logic: ``jdb_chan_ctrl``, ``jdb_window``, ``jdb_fft_tagq``, ``jdb_out``, ``jdb_derotator``, the map's three parts, ``jdb_half_phase``, ``jdb_acq_refine``, both ``jdb_acq_run`` layouts, ``jdb_align_trust``, ``jdb_fft_inbuf_logic``, ``jdb_fft_stage0_logic`` to ``jdb_fft_stage_3_logic`` and ``jdb_fft_stage_4`` to ``jdb_fft_stage_9``. ``jdb_fft_sched`` and ``jdb_reorder_logic`` passed before the fix of R47 changed their logic and are queued again. ``jdb_regs`` missed hold by 2.3 ps at BC with the 20 ps margin of its run, and its run at 40 ps, ``jdb_loop`` and three parts of ``jdb_align`` were stopped by the memory guard while other long jobs shared the machine, which is no attempt. The units with ``fakeram7_2048x39`` macros have no routed result with their macros after two attempts at ``jdb_reorder`` (the detailed router passed 10 GB at a fifth of its first pass both times), and their logic without the RAM wrappers is laid out instead. The shell of ``jdb_resampler`` was stopped at 9.7 GB in its first detailed-route pass. ``jdb_halfband`` (51,949 cells) and ``jdb_chest_smooth`` (about 94,800) are over the size of a layout here. The other layouts have not routed with the final logic, and the whole design has not been placed.
 * ``make synth`` has run for the small build only: on e179579 (725,011 cells, 70,662 flops, 58 macros, +269.5 ps), on cdbba2c (790,145 cells, 77,980 flops, 58 macros, +237.8 ps worst setup slack at WC without wires, 72 minutes of Yosys) and on 3129996, before the reading of the RTL for release (792,450 cells, 77,980 flops, 58 macros, +273.0 ps, 157 minutes of Yosys on a heavily loaded machine). The large build of the last run was stopped in ABC after 2.5 hours at 8.6 GB to leave memory to the layouts, so the large build has not been synthesized on the final RTL, A small-build run of 82b035c, the release reading's RTL with the reset of the map's bank register, gave 791,325 cells, 77,981 flops and the same 58 macros after 203 minutes of Yosys, and its floorplan timing had not finished when this was written. The tree with the fix of R47 (``jdb_fft_sched`` and ``jdb_reorder``) has not been synthesized whole, and the large build has not run on the final RTL.
 * The netlists of the whole small build of e179579 and of 3129996 have passed the X check (``make gate-top-x``), but the whole flat netlist has run no top-level test. Its Verilator build was still verilating after 21 and 22 minutes when it was ended, so the top-level test ran on the small build with every unit as its own netlist instead (``make gate-units-dv``, 82b035c, passes with the RTL's beat digest). ``make gate-top-dv`` would also stop at its C++ compile, because ``dv/tests/timing_probe.cpp`` includes the DPI header that Verilator writes only for a model with DPI, and the flat netlist without the probe has none.
-* The phase register of ``jdb_lock_sp`` (``phase_r``) has no reset, and the ``SP_PHASE`` field of ``STATE`` shows its power-up value until the first phase report. Software should read the field only once the pattern phase is found. The gate-level run showed it (`Gate-level checks`_).
-* The reading of the RTL for release left a few registers without reset that hold a value for control logic but are written before any read under a flag that is reset: ``settle_r``, ``snap_idx_r`` and the segment pointers of ``jdb_acq_refine``, the cut marks of ``jdb_acq_run``, ``pend_chan_r`` and ``feed_chan_r`` of ``jdb_fft_sched``, the window's start, boundary and period, the bank registers of ``jdb_reorder``, ``last_word_r`` and ``restart_r`` of ``jdb_chest`` and the edge and epoch registers of ``jdb_align``. Resetting them would change logic without a fault seen.
 * A full CI run on two cores takes well over the 10-minute aim of the first CI steps and over the half hour set once coverage, proofs and mutants joined: 4,838 s for 82b035c pinned to two shared cores, of which 2,725 s was the test step and 2,013 s the mutants (`CI time`_). It stays inside the 120-minute limit.
 * The branch and line figures count Verilator's points only. Expressions inside an arm (the terms of a condition) are not measured, and the arms of an ``if`` that end in ``return`` inside a function cannot be measured with Verilator 5.052 (`Coverage`_).
 
@@ -1566,16 +1600,14 @@ Weaknesses found by review or probes:
 * The end-to-end tests check the reliability from the third pattern period on, within 3 dB of the true SNR. That is the testbench's own limit, because it runs before the steady state for which the specification gives the accuracy, while the noise averages still hold few residuals and read high (Channel estimator, equalizer and output page, Reliability accuracy). The specified accuracy is checked by the ``reliability_*`` tests only, on links with three echoes and white noise, and the 8K ones run in the long set.
 * The timing pull-in margin is smallest at 4K and -10 ppm (0.41 ppm of 0.5 ppm in ``test-loop``, after the refinement by the second fit), so an unlucky noise draw could exceed it. The first fit alone read 0.68 ppm there.
 * ``test-loop`` applies the loop's outputs three symbols late while the loop is built with ``APPLY_4K`` and ``APPLY_8K`` at zero, so the loop neither subtracts what is in flight nor waits in its quiet fits. Since the pull-in also places the windows, ``loop_align_4k`` settles to 0.0166 sample rms against its 0.02 (0.0015 before). The likely cause is that the proportional part corrects again what the pull's phase step already took out, which has not been checked further.
-* The scheduler's passed-over flag of a channel (``passed_r`` of ``jdb_fft_sched``) is cleared only when that channel is admitted, not when it is reset, so a channel reset while it waits keeps its place ahead of the other channel when it next has a frame. This changes only the order of admissions and stays within the wait bound, but the isolation tests do not look at it.
 * The isolation of the channels holds only once a channel is locked. Before lock, integer corrections and the return to search take effect when pass 2 decides them, so acquisition time can depend on the other channel's load.
 * The half-band filter spreads each symbol edge by up to 29.5 samples either side, so a backoff below about 30 samples relies on the acquisition's boundary lead to keep the window clear of the next symbol.
 * The 240 ps clock tree latency on the port delays assumes that the clock tree of the whole design reaches every flop no earlier than the tree of ``jdb_reorder`` reaches its earliest flop at BC, and no later at WC than about 160 ps after that. That can only be checked once the whole design is laid out.
 * CTS reaches the clock pins of the ``fakeram7_2048x39`` macros about 200 ps after the flops of the same unit at BC, so those units carry many hold buffers on the macro inputs (2,572 buffers for 722 endpoints in ``jdb_reorder``).
-* A reading of the testbench before release fixed ten checks that could not fail or were never made (the acquisition event count, held beats under back-pressure, bank collisions and missing symbol numbers on clean links, the second commit's bank swap, a budget run that checked nothing, channel 1's output in ``isolation_compare``, unknown case names in two unit tests and the chest's last flag). It left these, each weaker than it looks:
+* A reading of the testbench before release fixed ten checks that could not fail or were never made (the acquisition event count, held beats under back-pressure, bank collisions and missing symbol numbers on clean links, the second commit's bank swap, a budget run that checked nothing, channel 1's output in ``isolation_compare``, unknown case names in two unit tests and the chest's last flag), and a later review of the testbench fixed seven more (`Checks tightened after review`_). These are still weaker than they look:
 
-  * ``mer_threshold`` builds its expected ``MER_LOW`` counts from the design's own ``MER`` readings, which ``mer_register_*`` checks independently, and ``commit_on_lock_symbol`` takes the lock symbol from the design's own first run, so an off-by-one in the lock symbol's number would pass it.
-  * The MER check of ``mer_budget`` can fail only with no symbols, and its real check is the allowance. ``model_selfcheck`` has no fault case for a corrupted or misnumbered symbol.
-  * The symbols cut by resets in ``test_resets`` and ``axis_backpressure`` are counted and printed, not compared. ``test-chest`` computes the expected pass-1 valid and does not compare it, ``test-align`` checks a trial that ends on a path only after a seed in its equal-path cases, and the derotator's unit test leaves the outputs of its last 12 cycles unchecked.
-  * ``scripts/run_tests.py`` ignores the exit code of a unit-test target that printed a listed failure, so if such a target stopped early after that failure, its remaining cases would not be counted. ``scripts/run_dv.py`` matches a listed failure by test name only, so a listed test that fails for a new reason is still reported as ``XFAIL``.
+  * The output checker rejects a wrong data beat only through the 20 dB floor of its symbol, so a single beat that is wrong by less than about 15 dB over a cell's power (an I/Q swap, or a neighbouring cell's value) passes it and shows only in the average MER of the link tests. The figure is worked out from the 14.0 dB that a beat with flipped sign bits gave, not run.
+  * ``commit_on_lock_symbol`` takes the lock symbol from the specification for a link with no integer correction only. On a link that needs one, the lock symbol would count from the first window after the correction, which no test checks.
+  * ``formal/formal.mk`` matches a listed proof by name only. No proof is listed today.
 
 * The AXI4-Lite ready outputs are gated combinationally by ``i_rst_n``, so there is a path from that input port to the ``o_axil_*ready`` outputs. It meets timing with the port delays of the constraints (``make synth``).
