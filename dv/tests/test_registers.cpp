@@ -29,6 +29,56 @@ void expect_write(Env& env, uint32_t addr, uint32_t data, int resp, const std::s
   if (seen != resp) faults.push_back(format("%s at 0x%05x: write answered %d, expected %d", what.c_str(), addr, seen, resp));
 }
 
+// STATE out of any reset: SEARCH, INT_OFFSET 0, SP_PHASE 0 and reserved bits 0
+uint32_t state_after_reset(int epoch) { return static_cast<uint32_t>(epoch & 0xf) << JDB_STATE_EPOCH_SHIFT; }
+
+std::string describe_state(uint32_t value) {
+  return format("0x%08x (state %u, epoch %u, INT_OFFSET %u, SP_PHASE %u)", value, jdb_get(value, JDB_STATE_STATE_SHIFT, JDB_STATE_STATE_MASK),
+                jdb_get(value, JDB_STATE_EPOCH_SHIFT, JDB_STATE_EPOCH_MASK),
+                jdb_get(value, JDB_STATE_INT_OFFSET_SHIFT, JDB_STATE_INT_OFFSET_MASK),
+                jdb_get(value, JDB_STATE_SP_PHASE_SHIFT, JDB_STATE_SP_PHASE_MASK));
+}
+
+// Reads STATE at once, so that straight after a release it is the first access out of reset
+std::string check_state_after_reset(Env& env, int ch, int epoch, const std::string& when, const char* check) {
+  env.axil.random_delays = false;
+  const uint32_t value = env.read_ok(chan_addr(ch, JDB_STATE));
+  env.axil.random_delays = true;
+  if (value == state_after_reset(epoch)) return "";
+  return format("channel %d STATE %s %s, expected 0x%08x [%s]", ch, describe_state(value).c_str(), when.c_str(),
+                state_after_reset(epoch), check);
+}
+
+// STATE of every channel after the global reset, then after a register and a port reset of
+// each channel in turn, while the other channels keep theirs
+void check_state_resets(Env& env) {
+  std::vector<int> epochs(NUM_CHANNELS, 1);
+  auto expect = [&](int ch, const std::string& when, const char* check) {
+    const std::string fault = check_state_after_reset(env, ch, epochs[ch], when, check);
+    if (!fault.empty()) faults.push_back(fault);
+  };
+  for (int ch = 0; ch < NUM_CHANNELS; ch++) expect(ch, "after the global reset", "state_global_reset");
+
+  for (int ch = 0; ch < NUM_CHANNELS; ch++) {
+    env.write_ok(chan_addr(ch, JDB_CTRL), JDB_CTRL_ENABLE | JDB_CTRL_BLIND);
+
+    env.write_ok(chan_addr(ch, JDB_CHAN_RESET), JDB_CHAN_RESET_RESET);
+    env.step(20);
+    env.write_ok(chan_addr(ch, JDB_CHAN_RESET), 0);
+    epochs[ch]++;
+    expect(ch, "after a register channel reset", "state_channel_reset");
+
+    pulse_channel_reset_port(env, ch, 20);
+    epochs[ch]++;
+    expect(ch, "after a port channel reset", "state_channel_reset");
+
+    env.write_ok(chan_addr(ch, JDB_CTRL), JDB_CTRL_RESET_VALUE);
+    for (int other = 0; other < NUM_CHANNELS; other++) {
+      if (other != ch) expect(other, format("after resets of channel %d", ch), "state_other_channel");
+    }
+  }
+}
+
 Register register_access("register_access", 1, 400000, [](Env& env) {
   faults.clear();
   reset_and_check_id(env);
@@ -132,9 +182,23 @@ Register register_access("register_access", 1, 400000, [](Env& env) {
   expect_read(env, chan_addr(0, JDB_CP_LIST(3)), static_cast<uint32_t>(k) | (refs[k] ? JDB_CP_LIST_REF : 0u) | JDB_CP_LIST_EXCLUDED, ok,
               "CP_LIST3 after its subcarrier was excluded");
 
+  check_state_resets(env);
+
   if (!faults.empty()) {
     std::string text = format("%zu register faults", faults.size());
     for (size_t i = 0; i < faults.size() && i < 6; i++) text += "; " + faults[i];
+    fail(text);
+  }
+});
+
+// The STATE checks of register_access on both channels of the large build
+Register state_reset_values("state_reset_values", 2, 100000, [](Env& env) {
+  faults.clear();
+  reset_and_check_id(env);
+  check_state_resets(env);
+  if (!faults.empty()) {
+    std::string text;
+    for (const auto& fault : faults) text += (text.empty() ? "" : "; ") + fault;
     fail(text);
   }
 });
@@ -181,6 +245,121 @@ Register reset_values_8k("reset_values_8k", 1, 6000000, [](Env& env) {
   spec.rolloff = 128;
   spec.backoff = 64;
   reset_value_link(env, spec, 80);
+});
+
+// Runs until `count` more symbols are checked, reading STATE every 1,024 cycles. The phase
+// search runs only in FILL, so SP_PHASE must read 0 until the epoch first reads FILL or TRACK.
+void run_watching_phase(Env& env, ChannelRig& rig, int count, const std::string& when, std::vector<std::string>& misses) {
+  const size_t target = rig.reports.size() + count;
+  const int64_t end = env.cycle() + (rig.tables.sp.period + 24 + count) * rig.symbol_cycles();
+  bool filled = false;
+  bool missed = false;
+  while (rig.reports.size() < target) {
+    if (env.cycle() >= end) {
+      dump_status(env, rig.ch);
+      fail(format("%s: %zu of %d symbols checked [relock]", when.c_str(), rig.reports.size() + count - target, count));
+    }
+    env.step(1024);
+    rig.drain(env);
+    const uint32_t value = env.read_ok(chan_addr(rig.ch, JDB_STATE));
+    const uint32_t state = jdb_get(value, JDB_STATE_STATE_SHIFT, JDB_STATE_STATE_MASK);
+    if (state == JDB_CH_FILL || state == JDB_CH_TRACK) filled = true;
+    if (!filled && !missed && jdb_get(value, JDB_STATE_SP_PHASE_SHIFT, JDB_STATE_SP_PHASE_MASK) != 0) {
+      misses.push_back(format("STATE %s at cycle %lld %s, before FILL [sp_phase_reset]", describe_state(value).c_str(),
+                              static_cast<long long>(env.cycle()), when.c_str()));
+      missed = true;
+    }
+  }
+}
+
+// The phase found in an epoch, and how far the transmitter's pattern index of the epoch's
+// first output symbol is ahead of it
+struct FoundPhase {
+  int phase = 0;
+  int first_index = 0;
+  int lead = 0;
+  uint16_t first_symbol = 0;
+};
+
+FoundPhase found_phase(Env& env, ChannelRig& rig, size_t first_report, const std::string& when, std::vector<std::string>& misses) {
+  const ChannelState state = read_state(env, rig.ch);
+  const int period = rig.tables.sp.period;
+  const int first_index = rig.tx.symbols()[rig.reports[first_report].tx_symbol].pattern_index;
+  FoundPhase found;
+  found.phase = state.sp_phase;
+  found.first_index = first_index;
+  found.lead = ((first_index - state.sp_phase) % period + period) % period;
+  found.first_symbol = rig.reports[first_report].symbol;
+  note(format("%s: SP_PHASE %d, pattern index %d at the first output symbol %u, epoch %d", when.c_str(), state.sp_phase,
+              first_index, found.first_symbol, state.epoch));
+  if (state.state != static_cast<int>(JDB_CH_TRACK) || state.sp_phase >= period) {
+    misses.push_back(format("state %d and SP_PHASE %d %s, expected TRACK and a phase below %d [sp_phase_found]", state.state,
+                            state.sp_phase, when.c_str(), period));
+  }
+  return found;
+}
+
+// A tracking channel reset by register, then by port, then the global reset: STATE at each
+// release, SP_PHASE 0 until the next FILL, and the phase found again after each re-lock
+Register state_after_resets("state_after_resets", 1, 2500000, [](Env& env) {
+  std::vector<std::string> misses;
+  reset_and_check_id(env);
+  std::string fault = check_state_after_reset(env, 0, 1, "after the first global reset", "state_global_reset");
+  if (!fault.empty()) misses.push_back(fault);
+
+  LinkSpec spec;
+  auto rig = start_link(env, 0, "ch0", spec, seed_from_name(env.name()));
+  run_watching_phase(env, *rig, 8, "after the first global reset", misses);
+  const FoundPhase first = found_phase(env, *rig, 0, "first lock", misses);
+
+  // Register reset, then port reset, each at a random point of a symbol
+  for (int pass = 0; pass < 2; pass++) {
+    const bool by_port = pass == 1;
+    const char* how = by_port ? "port" : "register";
+    env.step(env.rng().range(0, static_cast<int>(rig->symbol_cycles())));
+    const int epoch = read_state(env, 0).epoch;
+    if (by_port) {
+      pulse_channel_reset_port(env, 0, 40);
+    } else {
+      env.write_ok(chan_addr(0, JDB_CHAN_RESET), JDB_CHAN_RESET_RESET);
+      env.step(40);
+      env.write_ok(chan_addr(0, JDB_CHAN_RESET), 0);
+    }
+    fault = check_state_after_reset(env, 0, epoch + 1, format("after a %s channel reset while tracking", how), "state_channel_reset");
+    if (!fault.empty()) misses.push_back(fault);
+
+    rig->drain(env);
+    rig->checker.restart();
+    const size_t first_report = rig->reports.size();
+    run_watching_phase(env, *rig, 8, format("after the %s channel reset", how), misses);
+    const FoundPhase again = found_phase(env, *rig, first_report, format("re-lock after the %s channel reset", how), misses);
+
+    // Symbol numbers start from 0 in every epoch. An epoch that outputs from the same number
+    // as the first lock has acquired and filled the same way, which finds the phase on the same
+    // symbol number, so SP_PHASE keeps its lead to the transmitter's pattern. The specification
+    // does not name that symbol, so the first lock's value is only checked for its range.
+    if (again.first_symbol != first.first_symbol) {
+      note(format("first output symbol %u after the %s channel reset against %u at the first lock: phase not compared", again.first_symbol,
+                  how, first.first_symbol));
+    } else if (again.lead != first.lead) {
+      const int period = rig->tables.sp.period;
+      misses.push_back(format("SP_PHASE %d after the %s channel reset, expected %d from the transmitter's pattern [sp_phase_found]",
+                              again.phase, how, ((again.first_index - first.lead) % period + period) % period));
+    }
+  }
+
+  // Global reset while tracking
+  env.source[0].enabled = false;
+  rig->drain(env);
+  reset_and_check_id(env);
+  fault = check_state_after_reset(env, 0, 1, "after a global reset while tracking", "state_global_reset");
+  if (!fault.empty()) misses.push_back(fault);
+
+  if (!misses.empty()) {
+    std::string text;
+    for (const auto& miss : misses) text += (text.empty() ? "" : "; ") + miss;
+    fail(text);
+  }
 });
 
 }  // namespace

@@ -50,7 +50,8 @@ The CI set (`dv-test`):
 | Test | Build | Checks |
 |---|---|---|
 | `model_selfcheck` | small | the generator example of the specification, the smoothing sets against the channel model, the ideal receiver's MER at 45 dB, and that the checker catches a missing, swapped, mistyped or mis-framed beat |
-| `register_access` | small | reset values, address bits [1:0] ignored, partial strobes, unmapped and read-only addresses, reserved bits, coefficient sign extension, CP list reference and exclusion bits against the generator model |
+| `register_access` | small | reset values, `STATE` after the global reset and in the first cycle after a register and a port channel reset (SEARCH, epoch 1 and then one up per reset, `INT_OFFSET` 0, `SP_PHASE` 0, reserved bits 0), address bits [1:0] ignored, partial strobes, unmapped and read-only addresses, reserved bits, coefficient sign extension, CP list reference and exclusion bits against the generator model |
+| `state_reset_values` | large | the `STATE` checks of `register_access` on both channels, and the other channel's `STATE` unchanged by each reset |
 | `e2e_4k_cp192` | small | 4K, 192 prefix, three echoes, 45 dB, carrier offset 0.3, +10 ppm, an interferer in an exclusion band, PLC: every symbol against the model, MER within 0.5 dB of the ideal receiver, acquisition within one pattern period plus 16 symbols, found mode and prefix, lock interrupt, `SYMBOL_OUT` against the symbols seen, reliability against the true SNR (mean within 3 dB), no error counted and no symbol number missing |
 | `e2e_4k_cp1024` | small | the same with the 1,024 prefix at 35 dB |
 | `axis_backpressure` | small | random TREADY, stalls to two symbols and one of 24 symbols: stream rules, every symbol whole and in order, symbol numbers missing only as counted drops, lock kept |
@@ -77,6 +78,7 @@ The CI set (`dv-test`):
 | `mer_register_45db`, `mer_register_35db` | small | the `MER` register against the testbench's MER of the same symbols, within the specification's tolerance |
 | `reliability_4k_45db`, `reliability_4k_35db` | small | 4K, 192 prefix, three echoes, no interferer: after 144 output symbols, the mean reliability over 24 symbols against the channel model's \|H\|² over the noise variance, within the specification's -0.9 to +0.6 dB, and no data cell at 0 |
 | `reset_global`, `reset_channel_port`, `reset_channel_register` | small | each reset alone in mid-traffic, with a sample, an AXI4-Lite access and a stream handshake in the first cycle after it ends |
+| `state_after_resets` | small | a tracking channel reset by register, then by port, then by the global reset: `STATE` as after reset in the first cycle after each channel reset and after the global one, `SP_PHASE` 0 in every read until the channel reaches FILL again, then below `SP_PERIOD`, and after a re-lock that outputs from the same symbol number as the first lock, at the same lead to the transmitter's pattern index as at the first lock |
 | `reset_values_4k`, `reset_values_8k` | small | end to end with thresholds and loop gains left at their reset values |
 | `acq_first_valid_8k_cp1024`, `acq_first_valid_4k_cp192` | small | blind search at reset values: first output beat within one pattern period plus 16 symbols, mode and prefix found, `ACQ_FOUND` counted, no mismatch |
 | `cand_prefix_access` | small | every candidate prefix register written with random data and read back through its field mask |
