@@ -12,7 +12,7 @@ make dv-long                    # long runs
 python3 scripts/run_dv.py --only e2e_4k_cp192   # one test, after dv-build
 ```
 
-Both builds go to `build/dv/small` and `build/dv/large` (`NUM_CHANNELS` 1 and 2) with `--assert` and random initial state, and every test runs with `+verilator+rand+reset+2`. Each test prints its measurements as `NOTE` lines, then `PASS name` or `FAIL name: reason`. Logs are kept in `build/dv/logs`. The runner closes with `N passed, N failed`. A test listed in `known_failures.txt` that fails prints `XFAIL` and does not fail the run, and one that passes prints `XPASS`. One test alone can be run as `build/dv/small/Vjdb_rx_top --test NAME +verilator+rand+reset+2`.
+Both builds go to `build/dv/small` and `build/dv/large` (`NUM_CHANNELS` 1 and 2) with `--assert` and random initial state, and every test runs with `+verilator+rand+reset+2`. Each test prints its measurements as `NOTE` lines, then `PASS name` or `FAIL name: reason`. Logs are kept in `build/dv/logs`. The runner closes with `N passed, N failed`. Each miss in a failure line ends with the name of its check in brackets. A line of `known_failures.txt` gives a test, the checks it is known to miss and the reason. A listed test that misses only those checks prints `XFAIL` and does not fail the run, one that misses any other check, crashes or times out prints `FAIL`, and one that passes prints `XPASS`. The runner runs one test a core, fewer when free memory is short. One test alone can be run as `build/dv/small/Vjdb_rx_top --test NAME +verilator+rand+reset+2`.
 
 Every test has a fixed seed taken from its name and a cycle watchdog. A test that cannot run (a missing case file, a build that fails, a timeout) fails. Assertions are on from the end of the power-on reset, because the state they read is random until then, and stay on through every later reset. A failed assertion ends the test with the assertion's message in its reason. For debugging past a known assertion, `--no-assert` (on a test binary or on `scripts/run_dv.py`) keeps them off. The make targets never pass it.
 
@@ -49,13 +49,14 @@ The CI set (`dv-test`):
 
 | Test | Build | Checks |
 |---|---|---|
-| `model_selfcheck` | small | the generator example of the specification, the smoothing sets against the channel model, the ideal receiver's MER at 45 dB, and that the checker catches a missing, swapped, mistyped or mis-framed beat |
+| `model_selfcheck` | small | the generator example of the specification, the smoothing sets against the channel model, the ideal receiver's MER at 45 dB, and that the checker catches a missing, swapped, mistyped or mis-framed beat, a data beat with flipped sign bits, and a symbol numbered one ahead or the same as the one before |
 | `register_access` | small | reset values, `STATE` after the global reset and in the first cycle after a register and a port channel reset (SEARCH, epoch 1 and then one up per reset, `INT_OFFSET` 0, `SP_PHASE` 0, reserved bits 0), address bits [1:0] ignored, partial strobes, unmapped and read-only addresses, reserved bits, coefficient sign extension, CP list reference and exclusion bits against the generator model |
 | `state_reset_values` | large | the `STATE` checks of `register_access` on both channels, and the other channel's `STATE` unchanged by each reset |
 | `e2e_4k_cp192` | small | 4K, 192 prefix, three echoes, 45 dB, carrier offset 0.3, +10 ppm, an interferer in an exclusion band, PLC: every symbol against the model, MER within 0.5 dB of the ideal receiver, acquisition within one pattern period plus 16 symbols, found mode and prefix, lock interrupt, `SYMBOL_OUT` against the symbols seen, reliability against the true SNR (mean within 3 dB), no error counted and no symbol number missing |
 | `e2e_4k_cp1024` | small | the same with the 1,024 prefix at 35 dB |
-| `axis_backpressure` | small | random TREADY, stalls to two symbols and one of 24 symbols: stream rules, every symbol whole and in order, symbol numbers missing only as counted drops, lock kept |
-| `reset_under_traffic` | small | global reset mid-symbol with a read in flight, then reset values; port channel reset with a beat held; register channel reset; an access in the first cycle after each; epoch, counters and commit state; output clean after each |
+| `axis_backpressure` | small | random TREADY, stalls to two symbols and one of 24 symbols: stream rules, every symbol whole and in order, symbol numbers missing only as counted drops, named after the random stalls and after the long one and matched to `WINDOW_DROP` and `BANK_COLLISION`, symbols in the banks kept through the stall, lock kept |
+| `axis_stall_drop_order` | small | the same link and stalls, and once a symbol is dropped no later symbol windowed before the stall ended is kept |
+| `reset_under_traffic` | small | global reset mid-symbol with a read in flight, then reset values; port channel reset with a beat held; register channel reset; an access in the first cycle after each; epoch, counters and commit state; output clean after each, the symbol each reset cuts named and its beats checked as the start of that symbol, and no symbol sent before the reset output after it |
 | `two_channel_isolation` | large | channel 1 reset, reprogrammed, starved and faded while channel 0 streams with no missing symbol, no error and full MER |
 | `reset_burst_isolation` | large | eight channel 1 resets within one FFT latency: epoch count, channel 0 unchanged, channel 1 recovers |
 | `two_channel_load` | large | both channels in 4K at the 192 prefix and +10 ppm: no sample refused, no symbol dropped, MER on both |
@@ -72,12 +73,13 @@ The CI set (`dv-test`):
 | `commit_shadow_busy` | small | commit with the output held: shadow writes refused while pending and while the old bank drains, then accepted, each symbol on its own map |
 | `commit_cp_list_locked` | small | commits that add, remove and re-seed continuous pilots while locked: no loss of lock, no missing symbol, MER |
 | `commit_rules` | small | commit before lock is late; commits 10 and 40,000 symbols behind are late (modular compare); a cancelled commit changes nothing |
-| `commit_on_lock_symbol` | small | a map switch committed for the lock symbol, found from a first run of the same stimulus |
+| `commit_on_lock_symbol` | small | a map switch committed for the lock symbol, taken from the specification as the `LOCK_CONFIRM`-th window, and the LOCK event timed to that window's pass 2 from the sent symbols |
 | `isolation_compare` | large | the same channel 0 stimulus run with channel 1 idle, then with channel 1 loading the FFT, reset eight times, switched to 8K and back, starved, faded and register-reset: channel 0's beats identical, and channel 1 output seen in the disturbed run |
-| `mer_threshold` | small | MER threshold above and below the running MER: `MER_LOW` count against the symbols seen, one interrupt after a clear |
+| `sched_reset_order` | large | channel 0 in 4K beside channel 1 in 8K, channel 1 reset at the port each time it is passed over: every FFT admission against the testbench's rule (passed-over first, then 4K before 8K, round robin, a reset channel losing its place), at least one decision depending on the lost place, channel 0 with no missing or dropped symbol and no loss of lock |
+| `mer_threshold` | small | noise bursts on half the symbols, thresholds below, between and above the two MER groups: `MER_LOW` after every symbol against the testbench's MER of the symbol within 1.0 dB, one interrupt, re-armed by a counter clear |
 | `mer_register_45db`, `mer_register_35db` | small | the `MER` register against the testbench's MER of the same symbols, within the specification's tolerance |
 | `reliability_4k_45db`, `reliability_4k_35db` | small | 4K, 192 prefix, three echoes, no interferer: after 144 output symbols, the mean reliability over 24 symbols against the channel model's \|H\|² over the noise variance, within the specification's -0.9 to +0.6 dB, and no data cell at 0 |
-| `reset_global`, `reset_channel_port`, `reset_channel_register` | small | each reset alone in mid-traffic, with a sample, an AXI4-Lite access and a stream handshake in the first cycle after it ends |
+| `reset_global`, `reset_channel_port`, `reset_channel_register` | small | each reset alone in mid-traffic, with a sample, an AXI4-Lite access and a stream handshake in the first cycle after it ends; the port reset holds a beat in mid-symbol and the register reset a `tlast` beat; the symbols cut against those the specification cuts, and every symbol after the reset against the model |
 | `state_after_resets` | small | a tracking channel reset by register, then by port, then by the global reset: `STATE` as after reset in the first cycle after each channel reset and after the global one, `SP_PHASE` 0 in every read until the channel reaches FILL again, then below `SP_PERIOD`, and after a re-lock that outputs from the same symbol number as the first lock, at the same lead to the transmitter's pattern index as at the first lock |
 | `reset_values_4k`, `reset_values_8k` | small | end to end with thresholds and loop gains left at their reset values |
 | `acq_first_valid_8k_cp1024`, `acq_first_valid_4k_cp192` | small | blind search at reset values: first output beat within one pattern period plus 16 symbols, mode and prefix found, `ACQ_FOUND` counted, no mismatch |
@@ -112,7 +114,7 @@ The long set (`dv-long`):
 | `clock_step_8k_run` | small | the checks of `clock_step_8k`, and the timing at the FFT input over the whole run, transients included, below 0.02 sample rms |
 | `mer_8k` | small | 8K, echoes to 950 samples, four exclusion bands, 45 dB: MER within 0.5 dB of the ideal receiver |
 | `two_channel_load_long` | large | the load test over 400 symbols with both channels in 4K, then both in 8K at the 192 prefix: no sample refused, MER on both |
-| `mer_budget` | small | the `e2e_4k_cp192` stimulus with the error the receiver adds over the ideal receiver split into common gain, phase and slope, per-subcarrier static and fluctuating parts, cells near exclusions, and its course by pattern period: the last four periods within the 0.5 dB allowance (3.86e-6). `JDB_BUDGET` changes SNR, phase noise, clock and carrier offset, interferer, estimator and timing-gear settings for one run, which is then not checked and ends in FAIL |
+| `mer_budget` | small | the `e2e_4k_cp192` stimulus with the error the receiver adds over the ideal receiver split into common gain, phase and slope, per-subcarrier static and fluctuating parts, cells near exclusions, and its course by pattern period: every output symbol from one pattern period on within 0.5 dB of the ideal receiver, and the last four periods within the allowance (3.86e-6). `JDB_BUDGET` changes SNR, phase noise, clock and carrier offset, interferer, estimator and timing-gear settings for one run, which is then not checked and ends in FAIL |
 | `reliability_8k_45db`, `reliability_8k_35db` | small | the reliability check of `reliability_4k_45db` on 8K links with the 1,024 prefix |
 | `mer_budget_floor` | small | the same link without noise, phase noise or clock offset: added error below 1.6e-6 |
 | `window_probe_*` | small | first window position at the FFT input over sizes, roll-offs and backoffs, with and without echoes, against the acquisition bounds |
