@@ -533,6 +533,18 @@ A review of the testbench found checks that could not fail on the fault they nam
    * - ``model_selfcheck``
      - also a data beat with flipped sign bits, and a symbol numbered one ahead or the same as the one before, each against its own checker after the same symbol without the fault has passed
      - the checker's 20 dB floor switched off: ``checker missed a corrupted data beat``; pairing by content without the order check: ``checker missed a symbol numbered one ahead``
+   * - reset tests (``reset_global``, ``reset_channel_port``, ``reset_channel_register``, ``reset_under_traffic``)
+     - in the first cycle of each reset, the symbol the stream must cut and the one a held ``tlast`` beat must finish, against the symbols the monitor closed; the beats a cut symbol let out against the model as the start of that symbol; after the reset every symbol n from sent symbol R + n or later, R being the symbol sent when the reset started; the port reset holds a beat in mid-symbol and the register reset a ``tlast`` beat
+     - the port reset hidden from the core: ``expected to cut 19``; an index or sign bit flipped in a cut beat or a later symbol: that beat or symbol named; an old symbol sent again after the reset, or a count not restarted: ``symbol 18 ... matches sent symbol 23 ... but the reset ended in sent symbol 26``
+   * - ``axis_backpressure``
+     - the symbols missing after the random stalls and after the 24-symbol stall named and matched to ``WINDOW_DROP`` and ``BANK_COLLISION`` with ``FRAME_CUT`` at zero, and the symbols windowed before the stall began kept
+     - one or two symbols hidden: ``random TREADY left symbols 21, 30, 38 missing but counted drops 2``, ``the stall dropped symbols from 49 on, so none was kept``
+   * - ``axis_stall_drop_order`` (new)
+     - the same link and stalls, and once a symbol is dropped no later symbol windowed before the stall ended is kept
+     - fails on the product (Known issues), so it has not been seen passing
+   * - ``register_access``, ``state_reset_values`` (new, large), ``state_after_resets`` (new)
+     - the whole ``STATE`` word of every channel against its reset value after the global reset and in the first cycle after a register and a port channel reset, the other channel's word unchanged; ``SP_PHASE`` 0 from each reset of a tracking link until FILL, below ``SP_PERIOD`` once tracking, and after a relock that outputs from the same symbol number at the same offset from the transmitter's pattern index
+     - the reset of the pattern-phase register removed: the power-up value 452 (343 on channel 1) and the old found phase after every reset, in all three tests. The offset after a relock has not been shown failing on a fault.
    * - ``sched_reset_order`` (new)
      - every admission of the shared FFT against the testbench's own copy of the rule, read by a probe bound into the scheduler, with channel 1 reset each time it is passed over (206 decisions, 2 of them decided by the place the reset took away)
      - the scheduler before the fix of R48: ``channel mask 2 admitted, 1 expected``
