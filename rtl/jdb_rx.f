@@ -47,6 +47,8 @@ rtl/jdb_eq_log2.sv
 rtl/jdb_chest_pkg.sv
 rtl/jdb_chest_update.sv
 rtl/jdb_chest_coef.sv
+rtl/jdb_chest_smooth_taps.sv
+rtl/jdb_chest_smooth_lane.sv
 rtl/jdb_chest_smooth.sv
 rtl/jdb_chest.sv
 rtl/jdb_align_pkg.sv

@@ -2,7 +2,8 @@
 CHEST_BUILD := build/estimator/chest
 CHEST_RTL := rtl/jdb_pkg.sv rtl/jdb_recip_seed_pkg.sv rtl/jdb_ram_sp.sv rtl/jdb_fifo.sv \
   rtl/jdb_recip.sv rtl/jdb_eq_log2_pkg.sv rtl/jdb_eq_log2.sv rtl/jdb_chest_pkg.sv \
-  rtl/jdb_chest_update.sv rtl/jdb_chest_coef.sv rtl/jdb_chest_smooth.sv rtl/jdb_chest.sv \
+  rtl/jdb_chest_update.sv rtl/jdb_chest_coef.sv rtl/jdb_chest_smooth_taps.sv \
+  rtl/jdb_chest_smooth_lane.sv rtl/jdb_chest_smooth.sv rtl/jdb_chest.sv \
   dv/unit/chest/tb_chest.sv
 
 # The second run holds the tracking shift at its largest value for long enough that
