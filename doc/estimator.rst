@@ -301,6 +301,44 @@ A bin has no estimate when its own subcarrier is excluded or when sum(w_i) is be
 (in particular when every tap is a hole). The output is saturated to +-131,071 and stays
 within 1.5 LSB plus 2^-15 of its magnitude of the exact quotient.
 
+Smoothing modules
+~~~~~~~~~~~~~~~~~
+
+The smoothing is split into parts that each fit a layout. ``jdb_chest_smooth`` keeps the
+validity and estimate windows, the set choice, the weights and their sum, the reciprocal of
+that sum and the delay of the centre bin. The weights, delayed to meet the estimates of the
+same bin, go to two lanes (``jdb_chest_smooth_lane``), one for the real and one for the
+imaginary part. A lane multiplies each tap's weight by its part of the estimate, adds up the
+17 products, holds the sum until the reciprocal arrives, and then scales and rounds it.
+Taps 0 to 7 and 8 to 15 each form a group (``jdb_chest_smooth_taps``) with its products and
+first three adder levels, and the lane itself keeps the product of tap 16 and the last two
+levels. The pipeline is the same as before the split, cycle for cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Cells of its own
+   * - ``jdb_chest_smooth``
+     - 1
+     - 8,756, and 4,554 in its reciprocal
+   * - ``jdb_chest_smooth_lane``
+     - 2
+     - 5,928
+   * - ``jdb_chest_smooth_taps``
+     - 4
+     - 18,646
+
+The counts are from ``syn/unit_hier.sh jdb_chest_smooth``. With the boundaries kept they add
+up to 99,750 cells, against 98,844 before the split (94,271 in the module and 4,573 in its
+reciprocal), because nothing is optimized across a boundary.
+
+The registers that steer the smoothing (beat tokens, the set choice and its outputs, the tap
+masks, the flags of the weight sum and of the estimate, and the present flag of the centre
+bin) have a synchronous reset. The lanes and groups hold only data, which the shell's tokens
+qualify, so they have no reset.
+
 Coefficient table
 -----------------
 

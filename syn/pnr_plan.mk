@@ -54,9 +54,14 @@ $(foreach size,4 6 8 10 12 13,\
   $(eval PNR_MODULE_jdb_fft_twiddle_$(size) = jdb_fft_twiddle)\
   $(eval PNR_PARAMS_jdb_fft_twiddle_$(size) = LOG2_SIZE $(size)))
 
-# jdb_chest_smooth keeps about 95,000 cells of its own, over the size of a layout
+# The smoothing is a shell of its own: its two lanes (re and im) are cut out of it, and the
+# two eight-tap groups of each lane out of the lane. Both lanes share one layout, and the
+# four groups another, because their instances have the same parameters.
 PNR_SHELL_jdb_chest = jdb_chest_update jdb_chest_coef jdb_chest_smooth
-PNR_PARTS_jdb_chest = jdb_chest_update jdb_chest_coef jdb_chest jdb_chest_smooth
+PNR_SHELL_jdb_chest_smooth = jdb_chest_smooth_lane
+PNR_SHELL_jdb_chest_smooth_lane = jdb_chest_smooth_taps
+PNR_PARTS_jdb_chest = jdb_chest_update jdb_chest_coef jdb_chest_smooth_taps \
+  jdb_chest_smooth_lane jdb_chest_smooth jdb_chest
 
 # The discriminator's rotator, solve, two window engines (the fine one plain, the nested one
 # squared), trust test and path search, each alone
