@@ -85,6 +85,13 @@ GATE_X_CONTROL_jdb_fft_stage0 = o_block[15]
 GATE_X_CONTROL_jdb_fft_stage = o_block[15]
 GATE_X_CONTROL_jdb_fft_twiddle = o_block[15]
 
+# The smoothing's tap groups and lanes have no flag of their own. With idle inputs their sums
+# flush within the pipeline, so the whole bus must be known after it.
+GATE_X_CONTROL_jdb_chest_smooth_taps = o_sum[38:0]
+GATE_X_IDLE_jdb_chest_smooth_taps = 4
+GATE_X_CONTROL_jdb_chest_smooth_lane = o_est[17:0]
+GATE_X_IDLE_jdb_chest_smooth_lane = 11
+
 # The expander's exclusion bit is the data of a write into the map's exclusion memory,
 # so like an AXI payload it must be known only while its write enable is asserted
 GATE_X_PAYLOAD_jdb_map_expand = o_excl_bit=o_excl_wr
