@@ -127,8 +127,8 @@ The small build has 55% of the large build's macro bits, not half, because the F
 
 | Unit | Cells | Flops | Area (µm²) | Slack (ps) |
 |---|---|---|---|---|
-| `jdb_halfband` | 51,949 | 7,426 | 7,890 | +1,357 |
-| `jdb_resampler` | 49,313 | 4,036 | 6,753 | +1,190 |
+| `jdb_halfband` | 51,949 | by parts: `jdb_halfband_rail` (26,226, one layout for the I and Q instances) and the shell (52) | queued |
+| `jdb_resampler` | 49,313 | by parts: `jdb_half_phase` (7,684), `jdb_farrow_rail` (20,404, one layout for both rails) and the shell (1,253) | `jdb_half_phase` routed, pass (second run, logic unchanged since); the rest queued |
 | `jdb_derotator` | 15,038 | 870 | 1,915 | +948 |
 | `jdb_acq` | 70,449 | 6,278 | 9,241 | +1,026 |
 | `jdb_window` | 1,360 | 220 | 194 | +1,772 |
@@ -141,7 +141,7 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | `jdb_pilot_lock` | 19,722 | 2,134 | 2,673 | +1,248 |
 | `jdb_loop` | 33,584 | 3,668 | 4,452 | +1,176 |
 | `jdb_eq_derot` | 20,296 | 1,461 | 2,692 | +988 |
-| `jdb_chest` | 143,719 | 14,443 | 19,988 | +948 |
+| `jdb_chest` | 143,719 | by parts: `jdb_chest_update` (22,859), `jdb_chest_coef` (13,637), the smoothing as `jdb_chest_smooth_taps` (18,646, one layout for its four instances), `jdb_chest_smooth_lane` (5,928, one layout for both lanes) and its shell (8,756, and 4,554 in its reciprocal), and the shell (about 21,400 with its FIFOs, reciprocal and logarithms); the flat count is of the RTL before the smoothing was split | queued |
 | `jdb_align` | 73,960 | 4,519 | 9,462 | +703 |
 | `jdb_eq` | 28,221 | 2,229 | 3,710 | +1,189 |
 | `jdb_out` | 1,700 | 394 | 263 | +1,865 |
@@ -150,7 +150,7 @@ The small build has 55% of the large build's macro bits, not half, because the F
 
 ### Place and route
 
-`make pnr` places and routes the design one layout at a time through the stock OpenROAD flow scripts, from the one configuration `syn/config.mk` and the one constraint file `syn/constraint.sdc`, and stops after detailed route. It times every routed layout at the WC and BC corners after OpenRCX extraction and fails on any unrouted net, router violation, negative slack or unreadable report. The layout plan in `syn/pnr_plan.mk` puts every cell of the design in one of 59 layouts, and `PNR_UNITS` can pick a few of them. A unit below about 40,000 cells in `make unit-timing` is laid out whole. A larger one is laid out by parts: each listed submodule alone, with the parameters of its instance, and the unit's own logic as a shell in which those submodules are cut out to ports (`syn/unit_hier.sh` gives the cells of each module with the hierarchy kept). `make gate` runs the gate-level checks on unit netlists. The per-layout figures, the settings in which the layout differs from a plain run of the flow, the queue of layouts not yet run and the earlier runs are in the verification plan (Layout, Gate-level checks).
+`make pnr` places and routes the design one layout at a time through the stock OpenROAD flow scripts, from the one configuration `syn/config.mk` and the one constraint file `syn/constraint.sdc`, and stops after detailed route. It times every routed layout at the WC and BC corners after OpenRCX extraction and fails on any unrouted net, router violation, negative slack or unreadable report. The layout plan in `syn/pnr_plan.mk` puts every cell of the design in one of 73 layouts (the deep RAM wrappers of the input buffer, the symbol banks and the first four FFT stages each alone with its macros among them), and `PNR_UNITS` can pick a few of them. A unit below about 40,000 cells in `make unit-timing` is laid out whole. A larger one is laid out by parts: each listed submodule alone, with the parameters of its instance, and the unit's own logic as a shell in which those submodules are cut out to ports (`syn/unit_hier.sh` gives the cells of each module with the hierarchy kept). `make gate` runs the gate-level checks on unit netlists. The per-layout figures, the settings in which the layout differs from a plain run of the flow, the queue of layouts not yet run and the earlier runs are in the verification plan (Layout, Gate-level checks).
 
 | Unit | Cells | Layout | Result |
 |---|---|---|---|
