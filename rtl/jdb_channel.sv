@@ -83,6 +83,7 @@ module jdb_channel
   logic acq_found;
   acq_result_t acq_result;
   logic acq_mismatch;
+  logic acq_match;
   logic sym_start;
   frame_tag_t sym_tag;
   sym_num_t next_symbol;
@@ -253,6 +254,11 @@ module jdb_channel
   assign acq_found = acq_hit && i_live.enable;
   assign acq_mismatch = acq_miss && i_live.enable;
 
+  // Only a matching find reaches the window and loop. A mismatched one leaves the channel in
+  // SEARCH, where the loop would keep its carrier offset and the next find would measure
+  // only the residual on the derotated samples.
+  assign acq_match = acq_found && !acq_mismatch;
+
   jdb_acq u_acq (
       .i_clk     (i_clk),
       .i_rst_n   (rst_n),
@@ -276,7 +282,7 @@ module jdb_channel
       .i_nco_gen    (nco_gen),
       .i_state      (state),
       .i_epoch      (epoch),
-      .i_acq_found  (acq_found),
+      .i_acq_found  (acq_match),
       .i_acq_result (acq_result),
       .i_next_bank  (next_bank),
       .i_bank_cfg   (bank_cfg),
@@ -454,7 +460,7 @@ module jdb_channel
       .i_live          (i_live),
       .i_bank_cfg      (bank_cfg),
       .i_next_bank     (next_bank),
-      .i_acq_found     (acq_found),
+      .i_acq_found     (acq_match),
       .i_acq_result    (acq_result),
       .i_int_corr_valid(int_corr_valid),
       .i_int_corr      (int_corr),
