@@ -53,6 +53,11 @@ module jdb_map_phase
   assign start = !searching && (i_sp_phase_valid || (i_p2_start && known_r));
   assign base_symbol = i_sp_phase_valid ? i_p2_tag.symbol : anchor_symbol_r;
   assign base_index = i_sp_phase_valid ? i_sp_phase : anchor_index_r;
+
+  // The distance is unsigned because pass 2 runs in symbol order and SEARCH forgets the
+  // anchor. An output stall in TRACK drops every window and can put the next symbol up to
+  // 65,535 numbers past the anchor. A longer stall wraps the number and leaves j off by
+  // 65,536 mod the period, which is nothing for a power-of-two period.
   assign distance = i_p2_tag.symbol - base_symbol;
 
   // Serial reduction
@@ -82,8 +87,7 @@ module jdb_map_phase
     end else if (searching) begin
       calc_r <= CALC_IDLE;
     end else if (start) begin
-      // A symbol behind its anchor is left without pilots
-      calc_r <= distance[SYM_W-1] ? CALC_IDLE : CALC_INDEX;
+      calc_r <= CALC_INDEX;
       step_r <= STEP_W'(RED_W - 1);
     end else begin
       unique case (calc_r)

@@ -575,6 +575,18 @@ static void test_drops(std::mt19937& rng) {
         start(m);
         pass(m, pattern_index(m));
     }
+
+    // Output stalls that drop 32,768 to 65,535 windows, so the distance from the anchor has
+    // its top bit set, each followed by the next symbol
+    int64_t symbol = longs[6];
+    for (int64_t gap : {32768, 65535, 40000, 49152}) {
+        symbol += gap;
+        start(symbol);
+        pass(symbol, pattern_index(symbol));
+        symbol++;
+        start(symbol);
+        pass(symbol, pattern_index(symbol));
+    }
     CHECK(flight.empty(), "%zu symbols left in flight", flight.size());
 }
 
