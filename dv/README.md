@@ -90,6 +90,7 @@ The CI set (`dv-test`):
 | `counter_clear` | small | a partial-strobe write to a counter refused and the count kept, a full-strobe write of any value clears only its own counter, `SYMBOL_OUT` then counts the symbols seen from zero |
 | `disable_and_relock` | small | `ENABLE` cleared while tracking: SEARCH with the epoch one up and no event, and while disabled no beat, no count, no find, `NCO_FREQ` 0 and `RESAMPLER_STEP` 0x80000000, no symbol left open; then enabled again: one more lock, the same epoch, every symbol checked |
 | `prefix_change_relock` | small | a commit from the 192 to the 256 prefix while tracking: applied on time, `LOSS_OF_LOCK` and one epoch step, no old-bank symbol at or after the switch, re-acquisition of the new prefix, every symbol checked, MER within 0.5 dB of the ideal receiver from one pattern period after the first new output |
+| `mismatch_then_lock`, `mismatch_twice_then_lock` | small | blind search with the bank at 4K and the 192 prefix while 4K with the 256 prefix arrives at a carrier offset of 0.3: one or two `MODE_MISMATCH` interrupts with the channel still in SEARCH, then the pending commit cancelled and the 256 prefix committed in SEARCH (applied late, `LATE_COMMIT` 1). At the matching find `ACQ_CFO` and `NCO_FREQ` within 400 of 2^16 subcarrier of the true offset, first output within one pattern period plus 16 symbols of the commit, mode and prefix found, one lock with its interrupt, every symbol against the model, MER within 0.5 dB of the ideal receiver from one pattern period after the first output, no further mismatch and no error counted |
 | `channel_reset_keeps` | small | a port and a register reset overlapping both ways step the epoch once each, `PENDING`, `APPLIED` and `LATE` cleared, `ACTIVE_BANK`, `MER` and `INT_STATUS` kept, no loss of lock counted |
 | `commit_in_reset` | small | a commit written while the channel is held by the port and then by the register is ignored: never pending, `ACTIVE_BANK` kept, the link back on its own tables |
 | `epoch_wrap` | small | 17 register channel resets of a running channel: the epoch one up each time and from 15 to 0, then lock and every symbol checked |
