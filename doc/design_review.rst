@@ -307,3 +307,15 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Every register that steers control has a synchronous reset: the pattern-phase search, the acquisition's refine and run state, the window schedule, the map's bank and index registers, the fit and loop symbol registers, the scheduler's pending and feeding channel, the banks' bank and tag registers, the estimator's restart state and the alignment's edge, epoch and search state. ``SP_PHASE`` reads 0 from reset until the phase is found.
      - ``e2e_4k_cp192``, ``reset_under_traffic``, ``isolation_compare`` (beat digests equal to those before the change), ``register_access`` (``STATE`` after reset)
      - pass (``make test``)
+   * - R50
+     - ``BLIND`` = 1, the bank at 4K with the 192 prefix and the link at 4K with the 256 prefix and 0.3 subcarrier of carrier offset. The mismatched find set the carrier NCO to its offset while the channel stayed in SEARCH, so the next find, measured on derotated samples, saw only the residual. After firmware committed the 256 prefix, the matching find set the NCO to that residual and the channel locked with the whole offset uncorrected.
+     - Serious
+     - Only a find that matches the bank reaches the window and the loops. Channel control and the ``ACQ_FOUND`` and ``MODE_MISMATCH`` events still see every find.
+     - ``mismatch_then_lock``, ``mismatch_twice_then_lock``
+     - both pass (``make test``). Before the fix ``mismatch_then_lock`` locked with ``ACQ_CFO`` at -55 against 19,661 and its MER 38.64 dB against 44.26 dB, while ``mismatch_twice_then_lock`` passed because the second find had set the NCO back to zero.
+   * - R51
+     - An output stall in TRACK of 32,768 to 65,535 symbols. The map read the distance from its pattern anchor to the next symbol as negative, stopped its pattern calculation and left every later symbol without scattered pilots while the channel stayed in TRACK.
+     - Serious
+     - The distance is taken as unsigned, because pass 2 runs in symbol order and a return to SEARCH forgets the anchor. A stall of 65,536 symbols or more still wraps the 16-bit symbol number, which is exact only for a period that is a power of two (known issue).
+     - long-stall case of ``test-control`` (gaps of 32,768, 65,535, 40,000 and 49,152 windows)
+     - passes (``make test``). The map before the fix left the scattered pilots out from the first symbol after the gap of 32,768.
