@@ -504,7 +504,7 @@ The transmitter's plain mode and the channel's given echo gains leave every othe
 Checks tightened after review
 -----------------------------
 
-A review of the testbench found checks that could not fail on the fault they named. Each was rewritten and then shown to fail once on a deliberate fault, applied to a scratch copy of the RTL or to the testbench's input and never left in the product, before it passed on the product:
+A review of the testbench found checks that could not fail on the fault they named, and a reading of the RTL found two faults (design review R50 and R51). Each check was rewritten or added and then shown to fail once on a deliberate fault or on the RTL before its fix, applied to a scratch copy of the RTL or to the testbench's input and never left in the product, before it passed on the product:
 
 .. list-table::
    :header-rows: 1
@@ -545,6 +545,12 @@ A review of the testbench found checks that could not fail on the fault they nam
    * - ``register_access``, ``state_reset_values`` (new, large), ``state_after_resets`` (new)
      - the whole ``STATE`` word of every channel against its reset value after the global reset and in the first cycle after a register and a port channel reset, the other channel's word unchanged; ``SP_PHASE`` 0 from each reset of a tracking link until FILL, below ``SP_PERIOD`` once tracking, and after a relock that outputs from the same symbol number at the same offset from the transmitter's pattern index
      - the reset of the pattern-phase register removed: the power-up value 452 (343 on channel 1) and the old found phase after every reset, in all three tests. The offset after a relock has not been shown failing on a fault.
+   * - ``mismatch_then_lock``, ``mismatch_twice_then_lock`` (new)
+     - a blind search with the bank at 4K and the 192 prefix while the link sends 4K with the 256 prefix at 0.3 subcarrier of carrier offset; firmware takes one or two ``MODE_MISMATCH`` interrupts in SEARCH, cancels the pending commit and commits the 256 prefix; at the matching find ``ACQ_CFO`` and ``NCO_FREQ`` within 400 of 2^16 subcarrier of the true offset, the first output within one pattern period plus 16 symbols of the commit (no earlier find can match the bank), lock, every symbol against the model and the MER within 0.5 dB of the ideal receiver
+     - the RTL before the fix of R50: ``mismatch_then_lock`` read ``ACQ_CFO`` -55 against 19,661 and MER 38.64 dB against 44.26 dB, and the twice variant passed, as a fault that depends on the parity of the finds should
+   * - ``test-control`` (long stall)
+     - a symbol after gaps of 32,768, 65,535, 40,000 and 49,152 windows, with the pattern index from the testbench's own unwrapped model
+     - the map before the fix of R51: the scattered-pilot bit missing from symbol 41,768 on
    * - ``sched_reset_order`` (new)
      - every admission of the shared FFT against the testbench's own copy of the rule, read by a probe bound into the scheduler, with channel 1 reset each time it is passed over (206 decisions, 2 of them decided by the place the reset took away)
      - the scheduler before the fix of R48: ``channel mask 2 admitted, 1 expected``
@@ -1623,4 +1629,6 @@ Weaknesses found by review or probes:
   * ``commit_on_lock_symbol`` takes the lock symbol from the specification for a link with no integer correction only. On a link that needs one, the lock symbol would count from the first window after the correction, which no test checks.
   * ``formal/formal.mk`` matches a listed proof by name only. No proof is listed today.
 
+* A stall of ``tready`` of 65,536 symbols or more wraps the 16-bit symbol number between the map's pattern anchor and the next symbol, so the scattered-pilot phase after it is right only for a period that is a power of two (R51).
+* A reading of the RTL for release found these, not yet changed: the output select of the RAM wrappers' macro branch (``read_r`` and the bank register) has no reset, so ``o_rdata`` is unknown in the first clock after power-up; the loop's pacing of resampler steps (``PACE_CYCLES`` of ``jdb_loop_land``) and the parents of the half-band and Farrow rails restate latencies that the rails define, with no assertion on the alignment; the integer-offset width is written as 5 bits in three modules, not derived from ``INT_SEARCH``; the 8K pad index of pass 1 relies on a wrap of 8,199 to 7 that the symbol banks make the same way; the loop's NCO adjustment outputs are tied to zero and their inputs in the derotator are dead; and several widths, states and latencies are written as numbers rather than names.
 * The AXI4-Lite ready outputs are gated combinationally by ``i_rst_n``, so there is a path from that input port to the ``o_axil_*ready`` outputs. It meets timing with the port delays of the constraints (``make synth``).
