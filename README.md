@@ -127,8 +127,8 @@ The small build has 55% of the large build's macro bits, not half, because the F
 
 | Unit | Cells | Flops | Area (µm²) | Slack (ps) |
 |---|---|---|---|---|
-| `jdb_halfband` | 51,949 | by parts: `jdb_halfband_rail` (26,226, one layout for the I and Q instances) and the shell (52) | queued |
-| `jdb_resampler` | 49,313 | by parts: `jdb_half_phase` (7,684), `jdb_farrow_rail` (20,404, one layout for both rails) and the shell (1,253) | `jdb_half_phase` routed, pass (second run, logic unchanged since); the rest queued |
+| `jdb_halfband` | 51,949 | 7,426 | 7,890 | +1,357 |
+| `jdb_resampler` | 49,313 | 4,036 | 6,753 | +1,190 |
 | `jdb_derotator` | 15,038 | 870 | 1,915 | +948 |
 | `jdb_acq` | 70,449 | 6,278 | 9,241 | +1,026 |
 | `jdb_window` | 1,360 | 220 | 194 | +1,772 |
@@ -141,7 +141,7 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | `jdb_pilot_lock` | 19,722 | 2,134 | 2,673 | +1,248 |
 | `jdb_loop` | 33,584 | 3,668 | 4,452 | +1,176 |
 | `jdb_eq_derot` | 20,296 | 1,461 | 2,692 | +988 |
-| `jdb_chest` | 143,719 | by parts: `jdb_chest_update` (22,859), `jdb_chest_coef` (13,637), the smoothing as `jdb_chest_smooth_taps` (18,646, one layout for its four instances), `jdb_chest_smooth_lane` (5,928, one layout for both lanes) and its shell (8,756, and 4,554 in its reciprocal), and the shell (about 21,400 with its FIFOs, reciprocal and logarithms); the flat count is of the RTL before the smoothing was split | queued |
+| `jdb_chest` | 143,719 | 14,443 | 19,988 | +948 |
 | `jdb_align` | 73,960 | 4,519 | 9,462 | +703 |
 | `jdb_eq` | 28,221 | 2,229 | 3,710 | +1,189 |
 | `jdb_out` | 1,700 | 394 | 263 | +1,865 |
@@ -155,8 +155,8 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | Unit | Cells | Layout | Result |
 |---|---|---|---|
 | `jdb_chan_ctrl` | 513 | whole | routed, pass |
-| `jdb_halfband` | 51,949 | whole, as it has no submodule and no size parameter | not run, over the size of a layout |
-| `jdb_resampler` | 49,313 | by parts: `jdb_half_phase` (7,779) and the shell (41,491) | `jdb_half_phase` routed, pass (second run); the shell stopped at 9.7 GB in its first detailed-route pass |
+| `jdb_halfband` | 51,949 | by parts: `jdb_halfband_rail` (26,226, one layout for the I and Q instances) and the shell (52) | queued |
+| `jdb_resampler` | 49,313 | by parts: `jdb_half_phase` (7,684), `jdb_farrow_rail` (20,404, one layout for both rails) and the shell (1,253) | `jdb_half_phase` routed, pass (second run, logic unchanged since); the rest queued |
 | `jdb_derotator` | 15,038 | whole | routed, pass |
 | `jdb_acq` | 70,449 | by parts: `jdb_acq_corr` (19,697), `jdb_acq_metric` (16,258), `jdb_acq_refine` (14,804), `jdb_acq_report` with its CORDIC and reciprocal (about 23,200), `jdb_acq_run` with `LAG` 4,096 and 8,192 (2,611 and 2,675), and the shell (1,010), part counts of the RTL before the suffix correction was rebuilt | `jdb_acq_refine` and both `jdb_acq_run` layouts routed, pass; `jdb_acq_report` stopped by the memory guard in an earlier run; the rest queued |
 | `jdb_window` | 1,360 | whole | routed, pass |
@@ -169,7 +169,7 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | `jdb_pilot_lock` | 19,722 | whole | passed in an earlier run on older RTL and constraints, queued |
 | `jdb_loop` | 33,584 | whole, with `APPLY_4K` 3, `APPLY_8K` 2, `ALIGN_4K` 4 and `ALIGN_8K` 2, its three submodules (`jdb_loop_align`, `jdb_loop_land`, `jdb_loop_pull`) inside | passed in an earlier run, RTL changed since; stopped by the memory guard in detailed route on this tree; queued |
 | `jdb_eq_derot` | 20,296 | whole | passed in an earlier run on older RTL and constraints, queued |
-| `jdb_chest` | 143,719 | by parts: `jdb_chest_update` (22,859), `jdb_chest_coef` (13,637), `jdb_chest_smooth` (about 94,800 with its reciprocal) and the shell (about 21,400 with its FIFOs, reciprocal and logarithms) | not run, `jdb_chest_smooth` over the size of a layout |
+| `jdb_chest` | 143,719 | by parts: `jdb_chest_update` (22,859), `jdb_chest_coef` (13,637), the smoothing as `jdb_chest_smooth_taps` (18,646, one layout for its four instances), `jdb_chest_smooth_lane` (5,928, one layout for both lanes) and its shell (8,756, and 4,554 in its reciprocal), and the shell (about 21,400 with its FIFOs, reciprocal and logarithms); the flat count is of the RTL before the smoothing was split | queued |
 | `jdb_align` | 73,960 | by parts: `jdb_cordic_rot` with `WIDTH` 19 (about 18,100), `jdb_align_solve` with its reciprocal (about 16,200), `jdb_align_term` with `SQUARE` 0 and 1 (13,071 and 14,400), `jdb_align_trust` (4,642) and the shell (15,430) | `jdb_align_trust` routed, pass; `jdb_align_solve` and both window engines stopped by the memory guard in detailed route; the rest queued |
 | `jdb_eq` | 28,221 | whole | run on the final RTL, not finished |
 | `jdb_out` | 1,700 | whole | routed on this tree, pass |
