@@ -816,7 +816,7 @@ Layout
 
 ``make pnr`` places and routes the design one layout at a time through the stock OpenROAD flow scripts on ASAP7, from synthesis to detailed route. Every layout uses the one configuration ``syn/config.mk``, which takes the module as ``JDB_TOP`` and the layout's name as ``JDB_LAYOUT``, and the one constraint file ``syn/constraint.sdc``. Every unit is clocked by ``i_clk``, so the constraints apply unchanged: a 2,441 ps clock and, on every other port, a budget of 610 ps (maximum) and 49 ps (minimum, outputs) from the neighbouring unit's flop, with the neighbours' clock tree latency of 240 ps added on both sides (inputs: 850 ps maximum and 240 ps minimum; outputs: 370 ps maximum and -191 ps minimum). The flow runs with ``NUM_CORES=2``, and each layout has its own folder under ``build/pnr``. The table of the last run is also written to ``build/pnr/pnr_summary.txt``.
 
-The layout plan (``syn/pnr_plan.mk``, listed per unit in the README) puts every cell of the design in exactly one layout. A unit below about 40,000 cells in ``make unit-timing`` is laid out whole. A larger unit is laid out by parts: each submodule named in its ``PNR_SHELL_<unit>`` alone, and the unit's own logic as a shell, in which those submodules are black boxes whose pins become ports (``syn/pnr_shell.tcl``). For example, ``jdb_acq`` is laid out as ``jdb_acq_corr``, ``jdb_acq_metric``, ``jdb_acq_refine``, ``jdb_acq_report``, two layouts of ``jdb_acq_run`` (``LAG`` of 4,096 and 8,192, as its two instances) and a shell of 1,010 cells. A layout takes the parameters of its instance (``PNR_PARAMS_<layout>``), and a module with two differently parameterized instances gets a second layout name (``PNR_MODULE_<layout>``). ``jdb_halfband`` has neither submodules nor a size parameter, so it stays whole at 51,949 cells. ``jdb_rx_top`` has no cells of its own. The shell of ``jdb_channel`` holds its own logic (about 570 cells) and a buffer on each of the 7,416 net bits that run between two of its units, as does any shell for the nets between its cut-out submodules. The cells of each module with the hierarchy kept come from ``syn/unit_hier.sh``. No optimization crosses a module boundary there, so a unit's parts add up to more than its flat count (80,240 against 59,647 for ``jdb_acq``).
+The layout plan (``syn/pnr_plan.mk``, listed per unit in the README) puts every cell of the design in exactly one layout. A unit below about 40,000 cells in ``make unit-timing`` is laid out whole. A larger unit is laid out by parts: each submodule named in its ``PNR_SHELL_<unit>`` alone, and the unit's own logic as a shell, in which those submodules are black boxes whose pins become ports (``syn/pnr_shell.tcl``). For example, ``jdb_acq`` is laid out as ``jdb_acq_corr``, ``jdb_acq_metric``, ``jdb_acq_refine``, ``jdb_acq_report``, two layouts of ``jdb_acq_run`` (``LAG`` of 4,096 and 8,192, as its two instances) and a shell of 1,010 cells. A layout takes the parameters of its instance (``PNR_PARAMS_<layout>``), and a module with two differently parameterized instances gets a second layout name (``PNR_MODULE_<layout>``). The half-band filter and the Farrow resampler keep their datapath in a module of one rail, instantiated for I and for Q with the same parameters, so ``jdb_halfband`` is laid out as ``jdb_halfband_rail`` (26,226 cells, one layout for both rails) and a shell of 52 cells, and ``jdb_resampler`` as ``jdb_half_phase`` (7,684), ``jdb_farrow_rail`` (20,404) and a shell of 1,253 cells. The estimator's smoothing is laid out as ``jdb_chest_smooth_taps`` (18,646 cells, eight taps, one layout for its four instances), ``jdb_chest_smooth_lane`` (5,928, one layout for both lanes) and its shell (8,756 and 4,554 in its reciprocal). Each split was checked against the module before it, cycle for cycle in Verilator on random input with random resets (34 million cycles for the two filters, four seeds of 2 million for the smoothing), with no mismatch, and by eqy, which proved all 463 and 524 partitions of the half-band filter and the resampler and 884 of the 889 of the smoothing. The five others are four registers that the proof script matched without a one-to-one partner (the sign bits beside tap 16 and the lanes' copies of the mantissa register) and the unchanged reciprocal, whose proof was stopped after 12 minutes. The unit tests and the beat digest of ``e2e_4k_cp192`` are unchanged. The deep RAM wrappers cut out of the RAM-less layouts are laid out alone with their macros (``PNR_DEEP_RAMS``): the input buffer's (six macros), one symbol bank's (four) and the delay lines of the first four FFT stages. ``jdb_rx_top`` has no cells of its own. The shell of ``jdb_channel`` holds its own logic (about 570 cells) and a buffer on each of the 7,416 net bits that run between two of its units, as does any shell for the nets between its cut-out submodules. The cells of each module with the hierarchy kept come from ``syn/unit_hier.sh``. No optimization crosses a module boundary there, so a unit's parts add up to more than its flat count (80,240 against 59,647 for ``jdb_acq``).
 
 Seven settings differ from a plain run of the flow:
 
