@@ -1348,6 +1348,52 @@ The runs of the present queue (``make pnr`` one layout at a time at ``PNR_CORES=
      - +16.4
      - 142.7
      - pass
+   * - ``jdb_acq_report``
+     - 2, 40 ps, faf35dd
+     - 22,271
+     - 0
+     - 0
+     - +573.0
+     - +92.2
+     - +1,147.5
+     - +9.4
+     - 110.0
+     - pass
+   * - ``jdb_cordic_vec``
+     - 1, 40 ps, faf35dd
+     - 13,659
+     - 0
+     - 0
+     - +603.8
+     - +104.9
+     - +1,390.5
+     - +22.6
+     - 77.6
+     - pass
+   * - ``jdb_cmult_track``
+     - 1, 40 ps, 8a95ffe
+     - 11,472
+     - 0
+     - 0
+     - +187.3
+     - +104.0
+     - +924.9
+     - +22.8
+     - 44.5
+     - pass
+   * - ``jdb_reorder_logic``
+     - 4, 40 ps, 54a19b4
+     - 4,498
+     - 0
+     - 0
+     - +889.8
+     - +87.1
+     - +1,064.0
+     - +21.1
+     - 28.9
+     - pass
+
+The last four rows ran in this tree's queue, two layouts side by side at ``PNR_CORES=3`` beside the helpers' builds and two CI runs, each from the commit given. ``jdb_acq_report`` and ``jdb_cordic_vec`` are unchanged in the final RTL, ``jdb_cmult_track`` too, and ``jdb_reorder_logic`` ran on the final RTL with the resets of design review R49. Each routed netlist passes ``make gate-x GATE_STAGE=route``.
 
 The first two runs of ``jdb_reorder_logic`` stopped in detailed placement, with the 859 hold buffers of its RAM ports at 45% utilization (the second run kept the first run's floorplan), and the first run of ``jdb_fft_inbuf_logic`` had no clock tree (shell clock pins, above). ``jdb_regs`` (87 minutes) and ``jdb_half_phase`` missed hold at BC with the 20 ps margin, and ``jdb_half_phase`` passed at 40 ps. ``jdb_acq_report`` and ``jdb_derotator`` were stopped by the memory guard at 5.3 GB each, in their first pass of detailed route. In the release queue the memory guard stopped five detailed routes (``jdb_regs`` after 98 minutes, ``jdb_loop``, ``jdb_align_solve``, and both window engines), each time while the whole-design synthesis, the unit netlists or the hierarchical Verilator build of ``make gate-units-dv`` held 10 to 18 GB, so none of them counts as an attempt. The routed netlists were checked from X as they finished (`Gate-level checks`_). Every layout of the plan not in the table has not been run on this tree (the README's layout table).
 

@@ -77,13 +77,13 @@ Each figure names the target that measured it. Targets of the specification that
 | Resampler output against ideal sampling, step 2.0 and ±10 ppm | -68.9 to -69.9 dBc | `make test-resampler` |
 | Scheduler admission wait, worst of the load runs (both channels 4K or 8K at the 192 prefix, and 4K beside 8K at the 192 and 1,024 prefixes) | 8,309 cycles (bound 12,288), no window dropped | `make test-sched` |
 | Proofs | 10 of 10 pass | `make formal` |
-| Line and branch coverage of the RTL, cover points | 99.1% of lines (5,141 of 5,190), 98.0% of branches (2,205 of 2,250), 20 of 20 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL, cover points | 99.1% of lines (5,389 of 5,438), 98.1% of branches (2,317 of 2,361), 20 of 20 cover points hit | `make coverage` |
 | Mutants | 30 rows: 27 killed (row 14 by `e2e_4k_cp192` on the small top-level model), rows 1 and 24 proved equivalent by eqy proofs that the run executes (`make prove-mutant-01`, `make prove-mutant-24`), row 28 waived as equivalent | `make mutants` |
 | Worst unit slack at 2,441 ps, slow corner, no wires | +931 ps (`jdb_map`) | `make unit-timing` |
 | Equalized MER, `e2e_4k_cp192` (45 dB SNR, three echoes, tone 25 dB above data in an exclusion band, +10 ppm) | 44.12 dB against 44.21 dB for the ideal receiver | `make dv-test` |
 | Equalized MER, `e2e_4k_cp1024` (35 dB SNR) | 34.11 dB against 34.27 dB | `make dv-test` |
 | Equalized MER, `two_channel_load` (both channels 4K, 192 prefix, +10 ppm) | 44.13 and 44.12 dB against 44.26 and 44.25 dB, no sample refused | `make dv-test` |
-| Layouts routed with no unrouted net, no router violation and no negative slack at WC and BC, 2,441 ps, present constraints | 24 layouts with the final RTL's logic: `jdb_chan_ctrl`, `jdb_window`, `jdb_fft_tagq`, `jdb_out`, `jdb_derotator`, `jdb_map_stream`, `jdb_map_phase`, `jdb_map_expand`, `jdb_half_phase`, `jdb_acq_refine`, both `jdb_acq_run` layouts, `jdb_align_trust`, `jdb_fft_inbuf_logic`, `jdb_fft_stage0_logic` to `jdb_fft_stage_3_logic` and `jdb_fft_stage_4` to `jdb_fft_stage_9`; `jdb_fft_sched` and `jdb_reorder_logic` passed before their last logic change; the rest not routed (verification plan, Layout) | `make pnr` |
+| Layouts routed with no unrouted net, no router violation and no negative slack at WC and BC, 2,441 ps, present constraints | 21 of the 73 layouts of the plan and the six RAM-less ones with the final RTL's logic: `jdb_chan_ctrl`, `jdb_fft_tagq`, `jdb_out`, `jdb_derotator`, `jdb_half_phase`, `jdb_align_trust`, `jdb_fft_inbuf_logic`, `jdb_fft_stage0_logic` to `jdb_fft_stage_3_logic`, `jdb_fft_stage_4` to `jdb_fft_stage_9`, and of this tree `jdb_acq_report`, `jdb_cordic_vec`, `jdb_cmult_track` and `jdb_reorder_logic`; the layouts of the units whose RTL the resets, the splits and the fixes of design review R48 to R51 changed are queued again (verification plan, Layout) | `make pnr` |
 | Scheduler netlist (synthesized and routed) through its unit test | 9 passed, 0 failed | `make gate-sim` |
 | Unit netlists left with every control output known after reset from X | 12 of 12 synthesized and 9 of 9 routed on the RTL before the window alignment; 16 of 16 routed netlists of 11 layouts on e179579, `o_axis_tlast` checked as control; 12 of 13 routed netlists of the release queue (the first of `jdb_map_stream` failed before its bank register gained a reset, and its second passes) | `make gate-x` |
 | Whole small-build netlist left with every control output known after reset from X (e179579, 725,011 cells, and 3129996, 792,450 cells) | 9 control outputs known over 33 cycles in both | `make gate-top-x` |
@@ -92,7 +92,7 @@ Each figure names the target that measured it. Targets of the specification that
 | Channel 0 output with channel 1 idle and disturbed (`isolation_compare`) | beat for beat identical | `make dv-test` |
 | First valid symbol, blind search, pattern period 8 (limit 24 symbols) | 19.51 symbols (8K, 1,024 prefix), 21.87 symbols (4K, 192 prefix), at most 22.71 over the CI set | `make dv-test` |
 | Reliability mean against the true \|H\|² over noise variance, steady state (`reliability_4k_45db`, `reliability_4k_35db`; 8K cases in `make dv-long`) | -0.03 and +0.10 dB in 4K on this tree, -0.01 and +0.09 dB in 8K (`make dv-long` on 918c251), against the specified -0.9 to +0.6 dB | `make dv-test`, `make dv-long` |
-| Top-level blind acquisition set, 24 seeded small cases (both sizes, every prefix, roll-off 0 to the prefix, suffix, three echoes, ±0.5 subcarrier, ±10 ppm, 35 and 45 dB) | 19 pass; 5 miss (first-period MER 0.57 to 0.75 dB short at four, window 0.0825 sample at one); the three CI cases and the three large cases beside a loaded channel pass | `make dv-long`, `make dv-test` |
+| Top-level blind acquisition set, 24 seeded small cases (both sizes, every prefix, roll-off 0 to the prefix, suffix, three echoes, ±0.5 subcarrier, ±10 ppm, 35 and 45 dB) | 19 pass; 5 miss (first-period MER 0.57 to 0.75 dB short at four, window 0.0825 sample at one, whose echo one sample behind the direct path pulls the fine window); the three CI cases and the three large cases beside a loaded channel pass | `make dv-long`, `make dv-test` |
 | Windows acquired beyond the discriminator's pull-in (`acq_set_far_8k`, `acq_set_far_8k_cluster`, `acq_set_far_4k`) | aligned onto the backoff of the direct path from +201.8, +142.7 and +72.0 samples, 0.0035 to 0.0108 sample rms from output symbol 8; the first 8 output symbols 0.5 to 1.4 dB short of the ideal receiver (known issue) | `make dv-long` |
 | Acquisition sweep, 300 seeded cases in CI and 3,000 outside, each without and with the cyclic suffix | 1 and 21 misses without the suffix, 7 and 105 with it, no empty search, search 3.94 to 6.81 symbols (`make sweep-acq` on 918c251, the final RTL) | `make test-frontend`, `make sweep-acq` |
 | Equalized MER, `mer_8k` (8K, four exclusion bands, echoes to 950 samples) | 44.09 dB against 44.20 dB | `make dv-long` |
