@@ -1382,7 +1382,7 @@ The runs of the present queue (``make pnr`` one layout at a time at ``PNR_CORES=
      - 44.5
      - pass
    * - ``jdb_reorder_logic``
-     - 4, 40 ps, 54a19b4
+     - 5, 40 ps, 54a19b4
      - 4,498
      - 0
      - 0
