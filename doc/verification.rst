@@ -1392,8 +1392,21 @@ The runs of the present queue (``make pnr`` one layout at a time at ``PNR_CORES=
      - +21.1
      - 28.9
      - pass
+   * - ``jdb_fft_delay_2``
+     - 1, 40 ps, 8a95ffe
+     - 1,226
+     - 2
+     - 0
+     - +1,554.7
+     - +69.4
+     - +1,604.8
+     - +9.8
+     - 46.9
+     - pass
 
-The last four rows ran in this tree's queue, two layouts side by side at ``PNR_CORES=3`` beside the helpers' builds and two CI runs, each from the commit given. ``jdb_acq_report`` and ``jdb_cordic_vec`` are unchanged in the final RTL, ``jdb_cmult_track`` too, and ``jdb_reorder_logic`` ran on the final RTL with the resets of design review R49. Each routed netlist passes ``make gate-x GATE_STAGE=route``.
+The last five rows ran in this tree's queue, two layouts side by side at ``PNR_CORES=3`` beside other builds and two CI runs, each from the commit given. The RTL of ``jdb_acq_report``, ``jdb_cordic_vec``, ``jdb_cmult_track`` and ``jdb_fft_delay`` is unchanged in the final tree, and ``jdb_reorder_logic`` ran on the final RTL with the resets of design review R49. The routed netlists of the first four pass ``make gate-x GATE_STAGE=route``. ``jdb_fft_delay_2`` has no control output, so the X check does not apply to it and stops with "no control output".
+
+``jdb_fft_delay_2`` is the first layout of a ``fakeram7_2048x39`` wrapper with its macros, the delay line of FFT stage 2 (two macros, 512 words of two samples). Its detailed router peaked at 3.6 GB and took 35 minutes over its passes, with no growth of the kind seen in ``jdb_reorder`` with its eight macros (0.4 to 0.6 GB a minute), so the growth does not come from the macros as such. The experiment on its cause (thread count, utilization, hold buffers and pin layers, one at a time on ``jdb_reorder``) has not been run.
 
 The first two runs of ``jdb_reorder_logic`` stopped in detailed placement, with the 859 hold buffers of its RAM ports at 45% utilization (the second run kept the first run's floorplan), and the first run of ``jdb_fft_inbuf_logic`` had no clock tree (shell clock pins, above). ``jdb_regs`` (87 minutes) and ``jdb_half_phase`` missed hold at BC with the 20 ps margin, and ``jdb_half_phase`` passed at 40 ps. ``jdb_acq_report`` and ``jdb_derotator`` were stopped by the memory guard at 5.3 GB each, in their first pass of detailed route. In the release queue the memory guard stopped five detailed routes (``jdb_regs`` after 98 minutes, ``jdb_loop``, ``jdb_align_solve``, and both window engines), each time while the whole-design synthesis, the unit netlists or the hierarchical Verilator build of ``make gate-units-dv`` held 10 to 18 GB, so none of them counts as an attempt. The routed netlists were checked from X as they finished (`Gate-level checks`_). Every layout of the plan not in the table has not been run on this tree (the README's layout table).
 
