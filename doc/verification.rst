@@ -504,7 +504,7 @@ The transmitter's plain mode and the channel's given echo gains leave every othe
 Checks tightened after review
 -----------------------------
 
-A review of the testbench found checks that could not fail on the fault they named. Each was rewritten and then shown to fail once on a deliberate fault, applied to a scratch copy of the RTL or to the testbench's input and never left in the product, before it passed on the product:
+A review of the testbench found checks that could not fail on the fault they named, and a reading of the RTL found two faults (design review R50 and R51). Each check was rewritten or added and then shown to fail once on a deliberate fault or on the RTL before its fix, applied to a scratch copy of the RTL or to the testbench's input and never left in the product, before it passed on the product:
 
 .. list-table::
    :header-rows: 1
@@ -545,6 +545,12 @@ A review of the testbench found checks that could not fail on the fault they nam
    * - ``register_access``, ``state_reset_values`` (new, large), ``state_after_resets`` (new)
      - the whole ``STATE`` word of every channel against its reset value after the global reset and in the first cycle after a register and a port channel reset, the other channel's word unchanged; ``SP_PHASE`` 0 from each reset of a tracking link until FILL, below ``SP_PERIOD`` once tracking, and after a relock that outputs from the same symbol number at the same offset from the transmitter's pattern index
      - the reset of the pattern-phase register removed: the power-up value 452 (343 on channel 1) and the old found phase after every reset, in all three tests. The offset after a relock has not been shown failing on a fault.
+   * - ``mismatch_then_lock``, ``mismatch_twice_then_lock`` (new)
+     - a blind search with the bank at 4K and the 192 prefix while the link sends 4K with the 256 prefix at 0.3 subcarrier of carrier offset; firmware takes one or two ``MODE_MISMATCH`` interrupts in SEARCH, cancels the pending commit and commits the 256 prefix; at the matching find ``ACQ_CFO`` and ``NCO_FREQ`` within 400 of 2^16 subcarrier of the true offset, the first output within one pattern period plus 16 symbols of the commit (no earlier find can match the bank), lock, every symbol against the model and the MER within 0.5 dB of the ideal receiver
+     - the RTL before the fix of R50: ``mismatch_then_lock`` read ``ACQ_CFO`` -55 against 19,661 and MER 38.64 dB against 44.26 dB, and the twice variant passed, as a fault that depends on the parity of the finds should
+   * - ``test-control`` (long stall)
+     - a symbol after gaps of 32,768, 65,535, 40,000 and 49,152 windows, with the pattern index from the testbench's own unwrapped model
+     - the map before the fix of R51: the scattered-pilot bit missing from symbol 41,768 on
    * - ``sched_reset_order`` (new)
      - every admission of the shared FFT against the testbench's own copy of the rule, read by a probe bound into the scheduler, with channel 1 reset each time it is passed over (206 decisions, 2 of them decided by the place the reset took away)
      - the scheduler before the fix of R48: ``channel mask 2 admitted, 1 expected``
@@ -810,7 +816,7 @@ Layout
 
 ``make pnr`` places and routes the design one layout at a time through the stock OpenROAD flow scripts on ASAP7, from synthesis to detailed route. Every layout uses the one configuration ``syn/config.mk``, which takes the module as ``JDB_TOP`` and the layout's name as ``JDB_LAYOUT``, and the one constraint file ``syn/constraint.sdc``. Every unit is clocked by ``i_clk``, so the constraints apply unchanged: a 2,441 ps clock and, on every other port, a budget of 610 ps (maximum) and 49 ps (minimum, outputs) from the neighbouring unit's flop, with the neighbours' clock tree latency of 240 ps added on both sides (inputs: 850 ps maximum and 240 ps minimum; outputs: 370 ps maximum and -191 ps minimum). The flow runs with ``NUM_CORES=2``, and each layout has its own folder under ``build/pnr``. The table of the last run is also written to ``build/pnr/pnr_summary.txt``.
 
-The layout plan (``syn/pnr_plan.mk``, listed per unit in the README) puts every cell of the design in exactly one layout. A unit below about 40,000 cells in ``make unit-timing`` is laid out whole. A larger unit is laid out by parts: each submodule named in its ``PNR_SHELL_<unit>`` alone, and the unit's own logic as a shell, in which those submodules are black boxes whose pins become ports (``syn/pnr_shell.tcl``). For example, ``jdb_acq`` is laid out as ``jdb_acq_corr``, ``jdb_acq_metric``, ``jdb_acq_refine``, ``jdb_acq_report``, two layouts of ``jdb_acq_run`` (``LAG`` of 4,096 and 8,192, as its two instances) and a shell of 1,010 cells. A layout takes the parameters of its instance (``PNR_PARAMS_<layout>``), and a module with two differently parameterized instances gets a second layout name (``PNR_MODULE_<layout>``). ``jdb_halfband`` has neither submodules nor a size parameter, so it stays whole at 51,949 cells. ``jdb_rx_top`` has no cells of its own. The shell of ``jdb_channel`` holds its own logic (about 570 cells) and a buffer on each of the 7,416 net bits that run between two of its units, as does any shell for the nets between its cut-out submodules. The cells of each module with the hierarchy kept come from ``syn/unit_hier.sh``. No optimization crosses a module boundary there, so a unit's parts add up to more than its flat count (80,240 against 59,647 for ``jdb_acq``).
+The layout plan (``syn/pnr_plan.mk``, listed per unit in the README) puts every cell of the design in exactly one layout. A unit below about 40,000 cells in ``make unit-timing`` is laid out whole. A larger unit is laid out by parts: each submodule named in its ``PNR_SHELL_<unit>`` alone, and the unit's own logic as a shell, in which those submodules are black boxes whose pins become ports (``syn/pnr_shell.tcl``). For example, ``jdb_acq`` is laid out as ``jdb_acq_corr``, ``jdb_acq_metric``, ``jdb_acq_refine``, ``jdb_acq_report``, two layouts of ``jdb_acq_run`` (``LAG`` of 4,096 and 8,192, as its two instances) and a shell of 1,010 cells. A layout takes the parameters of its instance (``PNR_PARAMS_<layout>``), and a module with two differently parameterized instances gets a second layout name (``PNR_MODULE_<layout>``). The half-band filter and the Farrow resampler keep their datapath in a module of one rail, instantiated for I and for Q with the same parameters, so ``jdb_halfband`` is laid out as ``jdb_halfband_rail`` (26,226 cells, one layout for both rails) and a shell of 52 cells, and ``jdb_resampler`` as ``jdb_half_phase`` (7,684), ``jdb_farrow_rail`` (20,404) and a shell of 1,253 cells. The estimator's smoothing is laid out as ``jdb_chest_smooth_taps`` (18,646 cells, eight taps, one layout for its four instances), ``jdb_chest_smooth_lane`` (5,928, one layout for both lanes) and its shell (8,756 and 4,554 in its reciprocal). Each split was checked against the module before it, cycle for cycle in Verilator on random input with random resets (34 million cycles for the two filters, four seeds of 2 million for the smoothing), with no mismatch, and by eqy, which proved all 463 and 524 partitions of the half-band filter and the resampler and 884 of the 889 of the smoothing. The five others are four registers that the proof script matched without a one-to-one partner (the sign bits beside tap 16 and the lanes' copies of the mantissa register) and the unchanged reciprocal, whose proof was stopped after 12 minutes. The unit tests and the beat digest of ``e2e_4k_cp192`` are unchanged. The deep RAM wrappers cut out of the RAM-less layouts are laid out alone with their macros (``PNR_DEEP_RAMS``): the input buffer's (six macros), one symbol bank's (four) and the delay lines of the first four FFT stages. ``jdb_rx_top`` has no cells of its own. The shell of ``jdb_channel`` holds its own logic (about 570 cells) and a buffer on each of the 7,416 net bits that run between two of its units, as does any shell for the nets between its cut-out submodules. The cells of each module with the hierarchy kept come from ``syn/unit_hier.sh``. No optimization crosses a module boundary there, so a unit's parts add up to more than its flat count (80,240 against 59,647 for ``jdb_acq``).
 
 Seven settings differ from a plain run of the flow:
 
@@ -1342,6 +1348,65 @@ The runs of the present queue (``make pnr`` one layout at a time at ``PNR_CORES=
      - +16.4
      - 142.7
      - pass
+   * - ``jdb_acq_report``
+     - 2, 40 ps, faf35dd
+     - 22,271
+     - 0
+     - 0
+     - +573.0
+     - +92.2
+     - +1,147.5
+     - +9.4
+     - 110.0
+     - pass
+   * - ``jdb_cordic_vec``
+     - 1, 40 ps, faf35dd
+     - 13,659
+     - 0
+     - 0
+     - +603.8
+     - +104.9
+     - +1,390.5
+     - +22.6
+     - 77.6
+     - pass
+   * - ``jdb_cmult_track``
+     - 1, 40 ps, 8a95ffe
+     - 11,472
+     - 0
+     - 0
+     - +187.3
+     - +104.0
+     - +924.9
+     - +22.8
+     - 44.5
+     - pass
+   * - ``jdb_reorder_logic``
+     - 5, 40 ps, 54a19b4
+     - 4,498
+     - 0
+     - 0
+     - +889.8
+     - +87.1
+     - +1,064.0
+     - +21.1
+     - 28.9
+     - pass
+   * - ``jdb_fft_delay_2``
+     - 1, 40 ps, 8a95ffe
+     - 1,226
+     - 2
+     - 0
+     - +1,554.7
+     - +69.4
+     - +1,604.8
+     - +9.8
+     - 46.9
+     - pass
+
+The last five rows ran in this tree's queue, two layouts side by side at ``PNR_CORES=3`` beside other builds and two CI runs, each from the commit given. The RTL of ``jdb_acq_report``, ``jdb_cordic_vec``, ``jdb_cmult_track`` and ``jdb_fft_delay`` is unchanged in the final tree, and ``jdb_reorder_logic`` ran on the final RTL with the resets of design review R49. The routed netlists of the first four pass ``make gate-x GATE_STAGE=route``. ``jdb_fft_delay_2`` has no control output, so the X check does not apply to it and stops with "no control output".
+
+``jdb_fft_delay_2`` is the first layout of a ``fakeram7_2048x39`` wrapper with its macros, the delay line of FFT stage 2 (two macros, 512 words of two samples). Its detailed router peaked at 3.6 GB and took 35 minutes over its passes, with no growth of the kind seen in ``jdb_reorder`` with its eight macros (0.4 to 0.6 GB a minute), so the growth does not come from the macros as such. The experiment on its cause (thread count, utilization, hold buffers and pin layers, one at a time on ``jdb_reorder``) has not been run.
 
 The first two runs of ``jdb_reorder_logic`` stopped in detailed placement, with the 859 hold buffers of its RAM ports at 45% utilization (the second run kept the first run's floorplan), and the first run of ``jdb_fft_inbuf_logic`` had no clock tree (shell clock pins, above). ``jdb_regs`` (87 minutes) and ``jdb_half_phase`` missed hold at BC with the 20 ps margin, and ``jdb_half_phase`` passed at 40 ps. ``jdb_acq_report`` and ``jdb_derotator`` were stopped by the memory guard at 5.3 GB each, in their first pass of detailed route. In the release queue the memory guard stopped five detailed routes (``jdb_regs`` after 98 minutes, ``jdb_loop``, ``jdb_align_solve``, and both window engines), each time while the whole-design synthesis, the unit netlists or the hierarchical Verilator build of ``make gate-units-dv`` held 10 to 18 GB, so none of them counts as an attempt. The routed netlists were checked from X as they finished (`Gate-level checks`_). Every layout of the plan not in the table has not been run on this tree (the README's layout table).
 
@@ -1481,13 +1546,11 @@ The earlier runs below were made on the RTL of commit 6e25364, before the window
      - 16.0
      - fails hold at BC
 
-The layouts of the plan that have not routed on this tree with the final RTL's logic, in the order they are to run:
+The layouts of the plan that have not routed with the final RTL's logic, in the order they are to run:
 
-#. The parts of ``jdb_align`` other than ``jdb_align_trust``, the parts of ``jdb_chest`` other than ``jdb_chest_smooth``, ``jdb_eq_derot``, ``jdb_loop`` and ``jdb_eq``.
-#. ``jdb_pilot_lock``, ``jdb_fft_sched`` and ``jdb_window``, then the parts of ``jdb_cp_track``, ``jdb_acq`` (with ``jdb_acq_run`` again, whose RTL gained a reset) and ``jdb_map``.
-#. The twiddle multipliers, ``jdb_fft_stage_10`` to ``jdb_fft_stage_12``, ``jdb_fft_tagq`` and the shell of ``jdb_fft``, then ``jdb_derotator``, ``jdb_acq_report`` and ``jdb_regs``.
-#. ``jdb_reorder`` and ``jdb_fft_inbuf`` with their macros, once the growth of the router's memory is understood, and the shell of ``jdb_resampler`` at a lower utilization.
-#. ``jdb_halfband`` and ``jdb_chest_smooth``, which are over the size of a layout on this machine until their RTL is split, and the shell of ``jdb_channel``.
+#. The layouts whose RTL this tree changed: ``jdb_fft_sched``, ``jdb_window``, both ``jdb_acq_run`` layouts, ``jdb_acq_refine``, the map's three parts and its shell, ``jdb_pilot_lock``, the shell of ``jdb_cp_track``, ``jdb_loop``, ``jdb_eq_derot``, the shells of ``jdb_align`` and ``jdb_chest``, ``jdb_align_search``, and the new parts of the split filters and smoothing (``jdb_halfband_rail``, ``jdb_farrow_rail``, the two filter shells, ``jdb_chest_smooth_taps``, ``jdb_chest_smooth_lane`` and the smoothing's shell).
+#. The twiddle multipliers, ``jdb_fft_stage_10`` to ``jdb_fft_stage_12`` and the shell of ``jdb_fft``, ``jdb_acq_corr``, ``jdb_acq_metric`` and the shell of ``jdb_acq``, ``jdb_track_solve``, the other parts of ``jdb_align``, ``jdb_chest_update``, ``jdb_chest_coef``, ``jdb_eq`` and ``jdb_regs``.
+#. The other five RAM wrapper layouts, then ``jdb_reorder`` and ``jdb_fft_inbuf`` with their macros once the growth of the router's memory is understood, and the shell of ``jdb_channel``.
 
 Gate-level checks
 -----------------
@@ -1596,7 +1659,7 @@ Targets not met:
 
 * Timing error at the FFT input over a whole run with two instant 20 ppm clock steps: 0.0245 sample rms in ``clock_step_8k``, 0.0246 in ``clock_step_8k_run`` and 0.0260 in ``clock_step_8k_coupled`` against 0.02 (``make dv-long`` on 918c251) (``make dv-long``). The windows of the few symbols before each correction lands carry it (peaks of 0.37 sample), and from the fifth symbol after each step the runs meet the target.
 * Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq``), 22 miss: 19 searches take more than 5 symbols (at most 6.81), 2 boundaries are 6 and 7 samples too late against the test's bounds, and 1 angle error is 437 of 2^16. With the transmitter's cyclic suffix, 7 of the 300 sweep cases of ``make test-frontend`` and 105 of the 3,000 of ``make sweep-acq`` miss (47 and 476 with the previous suffix correction): 77 searches take more than 5 symbols (at most 6.80), 31 boundaries are 5 to 21 samples late and 9 are early beyond their bound by 1 to 7 samples. Five of them are both slow and late, and no search comes back empty. The boundary errors lie between -94 and +21 samples, the early side mostly the lead (Acquisition page, suffix results).
-* Layout (`Layout`_). Of the 60 layouts of the plan and the six RAM-less ones, 24 have routed and passed with the final RTL's logic: ``jdb_chan_ctrl``, ``jdb_window``, ``jdb_fft_tagq``, ``jdb_out``, ``jdb_derotator``, the map's three parts, ``jdb_half_phase``, ``jdb_acq_refine``, both ``jdb_acq_run`` layouts, ``jdb_align_trust``, ``jdb_fft_inbuf_logic``, ``jdb_fft_stage0_logic`` to ``jdb_fft_stage_3_logic`` and ``jdb_fft_stage_4`` to ``jdb_fft_stage_9``. ``jdb_fft_sched`` and ``jdb_reorder_logic`` passed before the fix of R47 changed their logic and are queued again. ``jdb_regs`` missed hold by 2.3 ps at BC with the 20 ps margin of its run, and its run at 40 ps, ``jdb_loop`` and three parts of ``jdb_align`` were stopped by the memory guard while other long jobs shared the machine, which is no attempt. The units with ``fakeram7_2048x39`` macros have no routed result with their macros after two attempts at ``jdb_reorder`` (the detailed router passed 10 GB at a fifth of its first pass both times), and their logic without the RAM wrappers is laid out instead. The shell of ``jdb_resampler`` was stopped at 9.7 GB in its first detailed-route pass. ``jdb_halfband`` (51,949 cells) and ``jdb_chest_smooth`` (about 94,800) are over the size of a layout here. The other layouts have not routed with the final logic, and the whole design has not been placed.
+* Layout (`Layout`_). Of the 73 layouts of the plan and the six RAM-less ones, 22 have routed and passed with the final RTL's logic: ``jdb_chan_ctrl``, ``jdb_fft_tagq``, ``jdb_out``, ``jdb_derotator``, ``jdb_half_phase``, ``jdb_align_trust``, ``jdb_fft_inbuf_logic``, ``jdb_fft_stage0_logic`` to ``jdb_fft_stage_3_logic``, ``jdb_fft_stage_4`` to ``jdb_fft_stage_9``, ``jdb_acq_report``, ``jdb_cordic_vec``, ``jdb_cmult_track``, ``jdb_reorder_logic`` and ``jdb_fft_delay_2``. The layouts that passed before this tree's resets, splits and fixes changed their units' RTL are queued again. ``jdb_regs`` missed hold by 2.3 ps at BC with the 20 ps margin of its run, and its run at 40 ps, ``jdb_loop`` and three parts of ``jdb_align`` were stopped by the memory guard while other long jobs shared the machine, which is no attempt. The units with ``fakeram7_2048x39`` macros have no routed result with their macros after two attempts at ``jdb_reorder`` (the detailed router passed 10 GB at a fifth of its first pass both times). Their logic without the RAM wrappers is laid out instead, and of the RAM wrappers alone with their macros only the delay line of FFT stage 2 has routed. The shell of ``jdb_resampler``, which was stopped at 9.7 GB, and ``jdb_halfband`` and ``jdb_chest_smooth``, which were over the size of a layout, are now split into parts below 27,000 cells that have not run yet. The other layouts have not routed with the final logic, and the whole design has not been placed.
 * ``make synth`` has run for the small build only: on e179579 (725,011 cells, 70,662 flops, 58 macros, +269.5 ps), on cdbba2c (790,145 cells, 77,980 flops, 58 macros, +237.8 ps worst setup slack at WC without wires, 72 minutes of Yosys) and on 3129996, before the reading of the RTL for release (792,450 cells, 77,980 flops, 58 macros, +273.0 ps, 157 minutes of Yosys on a heavily loaded machine). The large build of the last run was stopped in ABC after 2.5 hours at 8.6 GB to leave memory to the layouts, so the large build has not been synthesized on the final RTL, A small-build run of 82b035c, the release reading's RTL with the reset of the map's bank register, gave 791,325 cells, 77,981 flops and the same 58 macros after 203 minutes of Yosys, and its floorplan timing had not finished when this was written. The tree with the fix of R47 (``jdb_fft_sched`` and ``jdb_reorder``) has not been synthesized whole, and the large build has not run on the final RTL.
 * The netlists of the whole small build of e179579 and of 3129996 have passed the X check (``make gate-top-x``), but the whole flat netlist has run no top-level test. Its Verilator build was still verilating after 21 and 22 minutes when it was ended, so the top-level test ran on the small build with every unit as its own netlist instead (``make gate-units-dv``, 82b035c, passes with the RTL's beat digest). ``make gate-top-dv`` would also stop at its C++ compile, because ``dv/tests/timing_probe.cpp`` includes the DPI header that Verilator writes only for a model with DPI, and the flat netlist without the probe has none.
 * A full CI run on two cores takes well over the 10-minute aim of the first CI steps and over the half hour set once coverage, proofs and mutants joined: 4,838 s for 82b035c pinned to two shared cores, of which 2,725 s was the test step and 2,013 s the mutants (`CI time`_). It stays inside the 120-minute limit.
@@ -1623,4 +1686,6 @@ Weaknesses found by review or probes:
   * ``commit_on_lock_symbol`` takes the lock symbol from the specification for a link with no integer correction only. On a link that needs one, the lock symbol would count from the first window after the correction, which no test checks.
   * ``formal/formal.mk`` matches a listed proof by name only. No proof is listed today.
 
+* A stall of ``tready`` of 65,536 symbols or more wraps the 16-bit symbol number between the map's pattern anchor and the next symbol, so the scattered-pilot phase after it is right only for a period that is a power of two (R51).
+* A reading of the RTL for release found these, not yet changed: the output select of the RAM wrappers' macro branch (``read_r`` and the bank register) has no reset, so ``o_rdata`` is unknown in the first clock after power-up; the loop's pacing of resampler steps (``PACE_CYCLES`` of ``jdb_loop_land``) and the parents of the half-band and Farrow rails restate latencies that the rails define, with no assertion on the alignment; the integer-offset width is written as 5 bits in three modules, not derived from ``INT_SEARCH``; the 8K pad index of pass 1 relies on a wrap of 8,199 to 7 that the symbol banks make the same way; the loop's NCO adjustment outputs are tied to zero and their inputs in the derotator are dead; and several widths, states and latencies are written as numbers rather than names.
 * The AXI4-Lite ready outputs are gated combinationally by ``i_rst_n``, so there is a path from that input port to the ``o_axil_*ready`` outputs. It meets timing with the port delays of the constraints (``make synth``).

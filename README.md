@@ -77,13 +77,13 @@ Each figure names the target that measured it. Targets of the specification that
 | Resampler output against ideal sampling, step 2.0 and ±10 ppm | -68.9 to -69.9 dBc | `make test-resampler` |
 | Scheduler admission wait, worst of the load runs (both channels 4K or 8K at the 192 prefix, and 4K beside 8K at the 192 and 1,024 prefixes) | 8,309 cycles (bound 12,288), no window dropped | `make test-sched` |
 | Proofs | 10 of 10 pass | `make formal` |
-| Line and branch coverage of the RTL, cover points | 99.1% of lines (5,141 of 5,190), 98.0% of branches (2,205 of 2,250), 20 of 20 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL, cover points | 99.1% of lines (5,389 of 5,438), 98.1% of branches (2,317 of 2,361), 20 of 20 cover points hit | `make coverage` |
 | Mutants | 30 rows: 27 killed (row 14 by `e2e_4k_cp192` on the small top-level model), rows 1 and 24 proved equivalent by eqy proofs that the run executes (`make prove-mutant-01`, `make prove-mutant-24`), row 28 waived as equivalent | `make mutants` |
 | Worst unit slack at 2,441 ps, slow corner, no wires | +931 ps (`jdb_map`) | `make unit-timing` |
 | Equalized MER, `e2e_4k_cp192` (45 dB SNR, three echoes, tone 25 dB above data in an exclusion band, +10 ppm) | 44.12 dB against 44.21 dB for the ideal receiver | `make dv-test` |
 | Equalized MER, `e2e_4k_cp1024` (35 dB SNR) | 34.11 dB against 34.27 dB | `make dv-test` |
 | Equalized MER, `two_channel_load` (both channels 4K, 192 prefix, +10 ppm) | 44.13 and 44.12 dB against 44.26 and 44.25 dB, no sample refused | `make dv-test` |
-| Layouts routed with no unrouted net, no router violation and no negative slack at WC and BC, 2,441 ps, present constraints | 24 layouts with the final RTL's logic: `jdb_chan_ctrl`, `jdb_window`, `jdb_fft_tagq`, `jdb_out`, `jdb_derotator`, `jdb_map_stream`, `jdb_map_phase`, `jdb_map_expand`, `jdb_half_phase`, `jdb_acq_refine`, both `jdb_acq_run` layouts, `jdb_align_trust`, `jdb_fft_inbuf_logic`, `jdb_fft_stage0_logic` to `jdb_fft_stage_3_logic` and `jdb_fft_stage_4` to `jdb_fft_stage_9`; `jdb_fft_sched` and `jdb_reorder_logic` passed before their last logic change; the rest not routed (verification plan, Layout) | `make pnr` |
+| Layouts routed with no unrouted net, no router violation and no negative slack at WC and BC, 2,441 ps, present constraints | 22 of the 73 layouts of the plan and the six RAM-less ones with the final RTL's logic: `jdb_chan_ctrl`, `jdb_fft_tagq`, `jdb_out`, `jdb_derotator`, `jdb_half_phase`, `jdb_align_trust`, `jdb_fft_inbuf_logic`, `jdb_fft_stage0_logic` to `jdb_fft_stage_3_logic`, `jdb_fft_stage_4` to `jdb_fft_stage_9`, and of this tree `jdb_acq_report`, `jdb_cordic_vec`, `jdb_cmult_track`, `jdb_reorder_logic` and the delay line of FFT stage 2 alone with its two macros (`jdb_fft_delay_2`); the layouts of the units whose RTL the resets, the splits and the fixes of design review R48 to R51 changed are queued again (verification plan, Layout) | `make pnr` |
 | Scheduler netlist (synthesized and routed) through its unit test | 9 passed, 0 failed | `make gate-sim` |
 | Unit netlists left with every control output known after reset from X | 12 of 12 synthesized and 9 of 9 routed on the RTL before the window alignment; 16 of 16 routed netlists of 11 layouts on e179579, `o_axis_tlast` checked as control; 12 of 13 routed netlists of the release queue (the first of `jdb_map_stream` failed before its bank register gained a reset, and its second passes) | `make gate-x` |
 | Whole small-build netlist left with every control output known after reset from X (e179579, 725,011 cells, and 3129996, 792,450 cells) | 9 control outputs known over 33 cycles in both | `make gate-top-x` |
@@ -92,7 +92,7 @@ Each figure names the target that measured it. Targets of the specification that
 | Channel 0 output with channel 1 idle and disturbed (`isolation_compare`) | beat for beat identical | `make dv-test` |
 | First valid symbol, blind search, pattern period 8 (limit 24 symbols) | 19.51 symbols (8K, 1,024 prefix), 21.87 symbols (4K, 192 prefix), at most 22.71 over the CI set | `make dv-test` |
 | Reliability mean against the true \|H\|² over noise variance, steady state (`reliability_4k_45db`, `reliability_4k_35db`; 8K cases in `make dv-long`) | -0.03 and +0.10 dB in 4K on this tree, -0.01 and +0.09 dB in 8K (`make dv-long` on 918c251), against the specified -0.9 to +0.6 dB | `make dv-test`, `make dv-long` |
-| Top-level blind acquisition set, 24 seeded small cases (both sizes, every prefix, roll-off 0 to the prefix, suffix, three echoes, ±0.5 subcarrier, ±10 ppm, 35 and 45 dB) | 19 pass; 5 miss (first-period MER 0.57 to 0.75 dB short at four, window 0.0825 sample at one); the three CI cases and the three large cases beside a loaded channel pass | `make dv-long`, `make dv-test` |
+| Top-level blind acquisition set, 24 seeded small cases (both sizes, every prefix, roll-off 0 to the prefix, suffix, three echoes, ±0.5 subcarrier, ±10 ppm, 35 and 45 dB) | 19 pass; 5 miss (first-period MER 0.57 to 0.75 dB short at four, window 0.0825 sample at one, whose echo one sample behind the direct path pulls the fine window); the three CI cases and the three large cases beside a loaded channel pass | `make dv-long`, `make dv-test` |
 | Windows acquired beyond the discriminator's pull-in (`acq_set_far_8k`, `acq_set_far_8k_cluster`, `acq_set_far_4k`) | aligned onto the backoff of the direct path from +201.8, +142.7 and +72.0 samples, 0.0035 to 0.0108 sample rms from output symbol 8; the first 8 output symbols 0.5 to 1.4 dB short of the ideal receiver (known issue) | `make dv-long` |
 | Acquisition sweep, 300 seeded cases in CI and 3,000 outside, each without and with the cyclic suffix | 1 and 21 misses without the suffix, 7 and 105 with it, no empty search, search 3.94 to 6.81 symbols (`make sweep-acq` on 918c251, the final RTL) | `make test-frontend`, `make sweep-acq` |
 | Equalized MER, `mer_8k` (8K, four exclusion bands, echoes to 950 samples) | 44.09 dB against 44.20 dB | `make dv-long` |
@@ -127,8 +127,8 @@ The small build has 55% of the large build's macro bits, not half, because the F
 
 | Unit | Cells | Flops | Area (µm²) | Slack (ps) |
 |---|---|---|---|---|
-| `jdb_halfband` | 51,949 | by parts: `jdb_halfband_rail` (26,226, one layout for the I and Q instances) and the shell (52) | queued |
-| `jdb_resampler` | 49,313 | by parts: `jdb_half_phase` (7,684), `jdb_farrow_rail` (20,404, one layout for both rails) and the shell (1,253) | `jdb_half_phase` routed, pass (second run, logic unchanged since); the rest queued |
+| `jdb_halfband` | 51,949 | 7,426 | 7,890 | +1,357 |
+| `jdb_resampler` | 49,313 | 4,036 | 6,753 | +1,190 |
 | `jdb_derotator` | 15,038 | 870 | 1,915 | +948 |
 | `jdb_acq` | 70,449 | 6,278 | 9,241 | +1,026 |
 | `jdb_window` | 1,360 | 220 | 194 | +1,772 |
@@ -141,7 +141,7 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | `jdb_pilot_lock` | 19,722 | 2,134 | 2,673 | +1,248 |
 | `jdb_loop` | 33,584 | 3,668 | 4,452 | +1,176 |
 | `jdb_eq_derot` | 20,296 | 1,461 | 2,692 | +988 |
-| `jdb_chest` | 143,719 | by parts: `jdb_chest_update` (22,859), `jdb_chest_coef` (13,637), the smoothing as `jdb_chest_smooth_taps` (18,646, one layout for its four instances), `jdb_chest_smooth_lane` (5,928, one layout for both lanes) and its shell (8,756, and 4,554 in its reciprocal), and the shell (about 21,400 with its FIFOs, reciprocal and logarithms); the flat count is of the RTL before the smoothing was split | queued |
+| `jdb_chest` | 143,719 | 14,443 | 19,988 | +948 |
 | `jdb_align` | 73,960 | 4,519 | 9,462 | +703 |
 | `jdb_eq` | 28,221 | 2,229 | 3,710 | +1,189 |
 | `jdb_out` | 1,700 | 394 | 263 | +1,865 |
@@ -155,21 +155,21 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | Unit | Cells | Layout | Result |
 |---|---|---|---|
 | `jdb_chan_ctrl` | 513 | whole | routed, pass |
-| `jdb_halfband` | 51,949 | whole, as it has no submodule and no size parameter | not run, over the size of a layout |
-| `jdb_resampler` | 49,313 | by parts: `jdb_half_phase` (7,779) and the shell (41,491) | `jdb_half_phase` routed, pass (second run); the shell stopped at 9.7 GB in its first detailed-route pass |
+| `jdb_halfband` | 51,949 | by parts: `jdb_halfband_rail` (26,226, one layout for the I and Q instances) and the shell (52) | queued |
+| `jdb_resampler` | 49,313 | by parts: `jdb_half_phase` (7,684), `jdb_farrow_rail` (20,404, one layout for both rails) and the shell (1,253) | `jdb_half_phase` routed, pass (second run, logic unchanged since); the rest queued |
 | `jdb_derotator` | 15,038 | whole | routed, pass |
-| `jdb_acq` | 70,449 | by parts: `jdb_acq_corr` (19,697), `jdb_acq_metric` (16,258), `jdb_acq_refine` (14,804), `jdb_acq_report` with its CORDIC and reciprocal (about 23,200), `jdb_acq_run` with `LAG` 4,096 and 8,192 (2,611 and 2,675), and the shell (1,010), part counts of the RTL before the suffix correction was rebuilt | `jdb_acq_refine` and both `jdb_acq_run` layouts routed, pass; `jdb_acq_report` stopped by the memory guard in an earlier run; the rest queued |
-| `jdb_window` | 1,360 | whole | routed, pass |
-| `jdb_fft_inbuf` | 3,502 | whole | without its RAM wrappers (`jdb_fft_inbuf_logic`) routed, pass; with its macros not routed, router memory (known issue) |
-| `jdb_fft_sched` | 686 | whole | routed and passed before the admission order of design review R47; queued again |
-| `jdb_fft` | 90,163 | by parts: `jdb_fft_stage0`, `jdb_fft_stage` with `STAGE` 1 to 12 (1,144 to 1,308 each, with delay lines of 39 to 2,496), `jdb_fft_twiddle` with `LOG2_SIZE` 13, 12, 10, 8, 6 and 4 (9,819 to 15,023), `jdb_fft_tagq` (1,078), and the shell (414) | `jdb_fft_stage0` to `jdb_fft_stage_3` without their delay lines, and `jdb_fft_stage_4` to `jdb_fft_stage_9` and `jdb_fft_tagq` routed, pass; the rest queued |
-| `jdb_reorder` | 1,555 | whole | without its RAM wrapper (`jdb_reorder_logic`) routed and passed before the bank release of design review R47, queued again; with its macros not routed, router memory (known issue) |
-| `jdb_map` | 42,939 | by parts: `jdb_map_stream` (1,578), `jdb_map_phase` (1,582), `jdb_map_expand` (1,027) and the shell (40,733) | `jdb_map_stream`, `jdb_map_phase` (second run, 100 ps hold margin) and `jdb_map_expand` routed, pass; the shell queued |
-| `jdb_cp_track` | 54,919 | by parts: `jdb_cmult` with `OUT_W` 32 and `SHIFT` 4 (10,956), `jdb_cordic_vec` (about 15,700), `jdb_track_solve` with its multiplier and reciprocal (about 15,300), and the shell (21,903) | queued |
+| `jdb_acq` | 70,449 | by parts: `jdb_acq_corr` (19,697), `jdb_acq_metric` (16,258), `jdb_acq_refine` (14,804), `jdb_acq_report` with its CORDIC and reciprocal (about 23,200), `jdb_acq_run` with `LAG` 4,096 and 8,192 (2,611 and 2,675), and the shell (1,010), part counts of the RTL before the suffix correction was rebuilt | `jdb_acq_report` routed, pass; the refine and both `jdb_acq_run` layouts passed before their resets and are queued again; the rest queued |
+| `jdb_window` | 1,360 | whole | routed and passed before its schedule registers gained a reset, queued again |
+| `jdb_fft_inbuf` | 3,502 | whole | without its RAM wrappers (`jdb_fft_inbuf_logic`) routed, pass; its RAM wrapper alone with its macros (`jdb_ram_sp_inbuf`) queued; with its macros not routed, router memory (known issue) |
+| `jdb_fft_sched` | 686 | whole | routed and passed before design review R47 and R48 changed its admissions, queued again |
+| `jdb_fft` | 90,163 | by parts: `jdb_fft_stage0`, `jdb_fft_stage` with `STAGE` 1 to 12 (1,144 to 1,308 each, with delay lines of 39 to 2,496), `jdb_fft_twiddle` with `LOG2_SIZE` 13, 12, 10, 8, 6 and 4 (9,819 to 15,023), `jdb_fft_tagq` (1,078), and the shell (414) | `jdb_fft_stage0` to `jdb_fft_stage_3` without their delay lines, `jdb_fft_stage_4` to `jdb_fft_stage_9`, `jdb_fft_tagq` and the delay line of stage 2 alone with its macros (`jdb_fft_delay_2`) routed, pass; the rest queued |
+| `jdb_reorder` | 1,555 | whole | without its RAM wrapper (`jdb_reorder_logic`) routed on the final RTL, pass; the bank's RAM wrapper alone with its macros (`jdb_ram_sp_bank`) queued; the whole unit with its macros not routed, router memory (known issue) |
+| `jdb_map` | 42,939 | by parts: `jdb_map_stream` (1,578), `jdb_map_phase` (1,582), `jdb_map_expand` (1,027) and the shell (40,733) | `jdb_map_stream`, `jdb_map_phase` and `jdb_map_expand` routed and passed before their resets and the fix of design review R51, queued again with the shell |
+| `jdb_cp_track` | 54,919 | by parts: `jdb_cmult` with `OUT_W` 32 and `SHIFT` 4 (10,956), `jdb_cordic_vec` (about 15,700), `jdb_track_solve` with its multiplier and reciprocal (about 15,300), and the shell (21,903) | `jdb_cordic_vec` and `jdb_cmult` routed, pass; the rest queued |
 | `jdb_pilot_lock` | 19,722 | whole | passed in an earlier run on older RTL and constraints, queued |
 | `jdb_loop` | 33,584 | whole, with `APPLY_4K` 3, `APPLY_8K` 2, `ALIGN_4K` 4 and `ALIGN_8K` 2, its three submodules (`jdb_loop_align`, `jdb_loop_land`, `jdb_loop_pull`) inside | passed in an earlier run, RTL changed since; stopped by the memory guard in detailed route on this tree; queued |
 | `jdb_eq_derot` | 20,296 | whole | passed in an earlier run on older RTL and constraints, queued |
-| `jdb_chest` | 143,719 | by parts: `jdb_chest_update` (22,859), `jdb_chest_coef` (13,637), `jdb_chest_smooth` (about 94,800 with its reciprocal) and the shell (about 21,400 with its FIFOs, reciprocal and logarithms) | not run, `jdb_chest_smooth` over the size of a layout |
+| `jdb_chest` | 143,719 | by parts: `jdb_chest_update` (22,859), `jdb_chest_coef` (13,637), the smoothing as `jdb_chest_smooth_taps` (18,646, one layout for its four instances), `jdb_chest_smooth_lane` (5,928, one layout for both lanes) and its shell (8,756, and 4,554 in its reciprocal), and the shell (about 21,400 with its FIFOs, reciprocal and logarithms); the flat count is of the RTL before the smoothing was split | queued |
 | `jdb_align` | 73,960 | by parts: `jdb_cordic_rot` with `WIDTH` 19 (about 18,100), `jdb_align_solve` with its reciprocal (about 16,200), `jdb_align_term` with `SQUARE` 0 and 1 (13,071 and 14,400), `jdb_align_trust` (4,642) and the shell (15,430) | `jdb_align_trust` routed, pass; `jdb_align_solve` and both window engines stopped by the memory guard in detailed route; the rest queued |
 | `jdb_eq` | 28,221 | whole | run on the final RTL, not finished |
 | `jdb_out` | 1,700 | whole | routed on this tree, pass |
