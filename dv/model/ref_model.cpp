@@ -63,6 +63,30 @@ int64_t OutputChecker::identify(const std::vector<OutCell>& cells) const {
   return best_score > 0.5 ? best : -1;
 }
 
+// Symbol order and the pairing of an output symbol with its sent symbol, for whole and cut symbols
+int64_t OutputChecker::place(const std::vector<OutCell>& cells, const std::string& where, SymbolReport& report) {
+  const uint16_t symbol = cells.front().symbol;
+  const int64_t unwrapped = unwrap(symbol);
+  if (any_ && checked_ > 0 && unwrapped <= last_unwrapped_) {
+    fail(where + format(": symbol number went from %lld to %lld", static_cast<long long>(last_unwrapped_),
+                        static_cast<long long>(unwrapped)));
+  }
+  last_raw_ = symbol;
+  last_unwrapped_ = unwrapped;
+
+  if (!aligned_) {
+    const int64_t found = identify(cells);
+    if (found < 0) fail(where + ": output matches no sent symbol");
+    offset_ = found - unwrapped;
+    aligned_ = true;
+    check_first_sent(found, symbol, where);
+  }
+  const int64_t tx_index = unwrapped + offset_;
+  if (tx_index < 0 || tx_index >= tx_.symbols_generated()) fail(where + ": symbol number maps to no sent symbol");
+  report.tx_symbol = tx_index;
+  return unwrapped;
+}
+
 SymbolReport OutputChecker::check(const std::vector<uint64_t>& data, const std::vector<bool>& last,
                                   const std::vector<uint16_t>& user, int64_t end_cycle, bool with_ideal) {
   SymbolReport report;
@@ -83,25 +107,8 @@ SymbolReport OutputChecker::check(const std::vector<uint64_t>& data, const std::
     if (cells[i].zero != 0) fail(where(static_cast<int>(i)) + ": tdata[63:55] not zero");
     if (cells[i].last != (i + 1 == cells.size())) fail(where(static_cast<int>(i)) + ": tlast misplaced");
   }
-  const int64_t unwrapped = unwrap(symbol);
-  if (any_ && checked_ > 0 && unwrapped <= last_unwrapped_) {
-    fail(where(0) + format(": symbol number went from %lld to %lld", static_cast<long long>(last_unwrapped_),
-                           static_cast<long long>(unwrapped)));
-  }
-  last_raw_ = symbol;
-  last_unwrapped_ = unwrapped;
-
-  // Alignment to the sent symbols
-  if (!aligned_) {
-    int64_t found = identify(cells);
-    if (found < 0) fail(where(0) + ": output matches no sent symbol");
-    offset_ = found - unwrapped;
-    aligned_ = true;
-    check_first_sent(found, symbol, where(0));
-  }
-  const int64_t tx_index = unwrapped + offset_;
-  if (tx_index < 0 || tx_index >= tx_.symbols_generated()) fail(where(0) + ": symbol number maps to no sent symbol");
-  report.tx_symbol = tx_index;
+  const int64_t unwrapped = place(cells, where(0), report);
+  const int64_t tx_index = report.tx_symbol;
   const TxSymbol& sent = tx_.symbols()[tx_index];
   const TableSet& bank = banks_.at(unwrapped);
   const TableSet& sent_tables = tx_.tables(sent.table_id);
@@ -225,25 +232,8 @@ SymbolReport OutputChecker::check_cut(const std::vector<uint64_t>& data, const s
     if (cells[i].zero != 0) fail(where(static_cast<int>(i)) + ": tdata[63:55] not zero");
     if (cells[i].last) fail(where(static_cast<int>(i)) + ": tlast in a symbol the monitor closed as cut");
   }
-  const int64_t unwrapped = unwrap(symbol);
-  if (any_ && checked_ > 0 && unwrapped <= last_unwrapped_) {
-    fail(where(0) + format(": symbol number went from %lld to %lld", static_cast<long long>(last_unwrapped_),
-                           static_cast<long long>(unwrapped)));
-  }
-  last_raw_ = symbol;
-  last_unwrapped_ = unwrapped;
-
-  // Alignment, as for a whole symbol
-  if (!aligned_) {
-    const int64_t found = identify(cells);
-    if (found < 0) fail(where(0) + ": output matches no sent symbol");
-    offset_ = found - unwrapped;
-    aligned_ = true;
-    check_first_sent(found, symbol, where(0));
-  }
-  const int64_t tx_index = unwrapped + offset_;
-  if (tx_index < 0 || tx_index >= tx_.symbols_generated()) fail(where(0) + ": symbol number maps to no sent symbol");
-  report.tx_symbol = tx_index;
+  const int64_t unwrapped = place(cells, where(0), report);
+  const int64_t tx_index = report.tx_symbol;
   const TxSymbol& sent = tx_.symbols()[tx_index];
   const TableSet& bank = banks_.at(unwrapped);
   const TableSet& sent_tables = tx_.tables(sent.table_id);

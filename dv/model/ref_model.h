@@ -104,6 +104,7 @@ class OutputChecker {
 
  private:
   int64_t identify(const std::vector<OutCell>& cells) const;
+  int64_t place(const std::vector<OutCell>& cells, const std::string& where, SymbolReport& report);
   void check_first_sent(int64_t found, uint16_t symbol, const std::string& where) const;
 
   std::string label_;
