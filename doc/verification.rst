@@ -1696,7 +1696,7 @@ With one library per netlist, ``make gate-units-dv`` ran on 82b035c, whose RTL i
 Known issues
 ------------
 
-Each line is a test that fails, a target that is not met, or a check that has not been built, with its reason. Tests on this list stay in the suite and are reported as ``XFAIL`` (``dv/known_failures.txt``).
+Each line is a test that fails, a target that is not met, or a check that has not been built, with its reason. Tests on this list stay in the suite and are reported as ``XFAIL`` while they miss only the checks listed for them (``dv/known_failures.txt``).
 
 Failing tests:
 
