@@ -719,9 +719,9 @@ Runs of ``.ci/run`` on a clean clone with an empty ``HOME`` after that change, o
    * - 54a19b4
      - 2 (``taskset -c 0,1``, shared with the run above and the layouts)
      - the 8-core run above and two layouts
-     - 15, 41, 2,943, 9, not finished when this was written
-     - -
-     - test step 931 passed, 0 failed
+     - 15, 41, 2,943, 9, 1,990
+     - 5,020 s
+     - 963 passed, 0 failed
 
 The top-level models build in a few minutes because only the code where the simulation spends its time is optimized. ``dv/tests.mk`` passes ``-O2`` as Verilator's ``OPT_FAST``, which covers the eval code and the testbench's own sources, and leaves the slow-path files (start-up, constructors and the coverage set-up) at ``OPT_SLOW``, which is no optimization. Before, ``-O2`` went in ``-CFLAGS`` and so reached every file, and the one function that registers the large model's coverage points (15,756 lines in a single 3.4 MB file) took about 20 minutes to compile alone. ``--output-split`` and ``--output-split-cfuncs`` now cut that function and the other large ones into pieces, and the build uses every core (``nproc``). The unit test builds pass their level the same way.
 
@@ -1771,7 +1771,7 @@ Targets not met:
 * Layout (`Layout`_). Of the 73 layouts of the plan and the six RAM-less ones, 28 have routed and passed with the final RTL's logic: ``jdb_chan_ctrl``, ``jdb_fft_tagq``, ``jdb_out``, ``jdb_derotator``, ``jdb_half_phase``, ``jdb_align_trust``, ``jdb_fft_inbuf_logic``, ``jdb_fft_stage0_logic`` to ``jdb_fft_stage_3_logic``, ``jdb_fft_stage_4`` to ``jdb_fft_stage_9``, ``jdb_acq_report``, ``jdb_cordic_vec``, ``jdb_cmult_track``, ``jdb_reorder_logic``, ``jdb_fft_delay_2``, ``jdb_fft_sched``, both ``jdb_acq_run`` layouts, ``jdb_window``, ``jdb_map_stream`` and ``jdb_map_expand``. The shell of ``jdb_halfband`` missed hold at BC by 66.9 ps in its first attempt. The layouts that passed before this tree's resets, splits and fixes changed their units' RTL are queued again. ``jdb_regs`` missed hold by 2.3 ps at BC with the 20 ps margin of its run, and its run at 40 ps, ``jdb_loop`` and three parts of ``jdb_align`` were stopped by the memory guard while other long jobs shared the machine, which is no attempt. The units with ``fakeram7_2048x39`` macros have no routed result with their macros after two attempts at ``jdb_reorder`` (the detailed router passed 10 GB at a fifth of its first pass both times). Their logic without the RAM wrappers is laid out instead, and of the RAM wrappers alone with their macros only the delay line of FFT stage 2 has routed. The shell of ``jdb_resampler``, which was stopped at 9.7 GB, and ``jdb_halfband`` and ``jdb_chest_smooth``, which were over the size of a layout, are now split into parts below 27,000 cells that have not run yet. The other layouts have not routed with the final logic, and the whole design has not been placed.
 * ``make synth`` has run for the small build only: on e179579 (725,011 cells, 70,662 flops, 58 macros, +269.5 ps), on cdbba2c (790,145 cells, 77,980 flops, 58 macros, +237.8 ps worst setup slack at WC without wires, 72 minutes of Yosys) and on 3129996, before the reading of the RTL for release (792,450 cells, 77,980 flops, 58 macros, +273.0 ps, 157 minutes of Yosys on a heavily loaded machine). The large build of the last run was stopped in ABC after 2.5 hours at 8.6 GB to leave memory to the layouts, so the large build has not been synthesized on the final RTL, A small-build run of 82b035c, the release reading's RTL with the reset of the map's bank register, gave 791,325 cells, 77,981 flops and the same 58 macros after 203 minutes of Yosys, and its floorplan timing had not finished when this was written. The tree with the fix of R47 (``jdb_fft_sched`` and ``jdb_reorder``) has not been synthesized whole, and the large build has not run on the final RTL.
 * The netlists of the whole small build of e179579 and of 3129996 have passed the X check (``make gate-top-x``), but the whole flat netlist has run no top-level test. Its Verilator build was still verilating after 21 and 22 minutes when it was ended, so the top-level test ran on the small build with every unit as its own netlist instead (``make gate-units-dv``, 82b035c, passes with the RTL's beat digest). ``make gate-top-dv`` would also stop at its C++ compile, because ``dv/tests/timing_probe.cpp`` includes the DPI header that Verilator writes only for a model with DPI, and the flat netlist without the probe has none.
-* A full CI run on two cores takes well over the 10-minute aim of the first CI steps and over the half hour set once coverage, proofs and mutants joined: 4,838 s for 82b035c pinned to two shared cores, of which 2,725 s was the test step and 2,013 s the mutants (`CI time`_). It stays inside the 120-minute limit.
+* A full CI run takes more than the half hour that CI aims at once coverage, proofs and mutants joined: 2,586 s on 8 cores and 5,020 s pinned to two cores shared with the 8-core run and two layouts, for 54a19b4 (`CI time`_). Both stay inside the 120-minute limit, the two-core run with 36 minutes spare.
 * The branch and line figures count Verilator's points only. Expressions inside an arm (the terms of a condition) are not measured, and the arms of an ``if`` that end in ``return`` inside a function cannot be measured with Verilator 5.052 (`Coverage`_).
 
 Weaknesses found by review or probes:
