@@ -1,6 +1,7 @@
 // Seeded blind-acquisition cases at the top level
 #include <algorithm>
 #include <cmath>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -189,6 +190,92 @@ void report(const AcqDraw& draw, const std::vector<std::string>& misses) {
   fail(format("%dK prefix %d roll-off %d: %s", draw.fft_size / 1024, draw.prefix, draw.rolloff, text.c_str()));
 }
 
+// Search time and the course of WINDOW_ALIGN, read with STATE every 2,048 cycles
+struct AlignTrace {
+  double search_end = -1.0;  // symbol periods from the first input sample
+  double align = 0.0;
+  double last_change = -1.0;
+  int changes = 0;
+};
+
+double periods_since_start(const Env& env, const ChannelRig& rig) {
+  if (rig.first_sample_cycle < 0) return 0.0;
+  return static_cast<double>(env.cycle() - rig.first_sample_cycle) / rig.symbol_cycles();
+}
+
+void trace_channel(Env& env, ChannelRig& rig, AlignTrace& trace) {
+  if (env.cycle() < rig.next_trace) return;
+  rig.next_trace = env.cycle() + 2048;
+  const uint32_t value = env.read_ok(chan_addr(rig.ch, JDB_STATE));
+  const double when = periods_since_start(env, rig);
+  if (value != rig.last_state) {
+    rig.last_state = value;
+    note(format("%s cycle %lld symbol period %.1f: STATE 0x%08x (state %u, epoch %u)", rig.label.c_str(),
+                static_cast<long long>(env.cycle()), when, value, value & JDB_STATE_STATE_MASK,
+                (value & JDB_STATE_EPOCH_MASK) >> JDB_STATE_EPOCH_SHIFT));
+  }
+  if (trace.search_end < 0 && (value & JDB_STATE_STATE_MASK) != JDB_CH_SEARCH) trace.search_end = when;
+
+  // This read draws no random delay, so every other access sees the same delays as without it
+  const bool delays = env.axil.random_delays;
+  env.axil.random_delays = false;
+  const double align = window_align_samples(env.read_ok(chan_addr(rig.ch, JDB_WINDOW_ALIGN)));
+  env.axil.random_delays = delays;
+  if (align != trace.align) {
+    note(format("%s symbol period %.2f: WINDOW_ALIGN %+.3f (state %u)", rig.label.c_str(), when, align,
+                value & JDB_STATE_STATE_MASK));
+    trace.align = align;
+    trace.last_change = when;
+    trace.changes++;
+  }
+}
+
+// The run of the set's cases, with the trace above
+void run_traced(Env& env, ChannelRig& rig, int count, int64_t limit_symbols, AlignTrace& trace) {
+  const size_t target = rig.reports.size() + count;
+  const int64_t end = env.cycle() + limit_symbols * rig.symbol_cycles();
+  const int64_t stall_limit = (rig.tables.sp.period + 40) * rig.symbol_cycles();
+  int64_t last_progress = env.cycle();
+  size_t seen = rig.reports.size();
+  while (rig.reports.size() < target) {
+    if (env.cycle() >= end || env.cycle() - last_progress > stall_limit) {
+      dump_status(env, rig.ch);
+      ChannelState state = read_state(env, rig.ch);
+      fail(format("%s: %zu of %d symbols checked after %.0f symbol periods (state %d, epoch %d, offset %d)",
+                  rig.label.c_str(), rig.reports.size() + count - target, count,
+                  static_cast<double>(env.cycle() - (end - limit_symbols * rig.symbol_cycles())) / rig.symbol_cycles(),
+                  state.state, state.epoch, state.int_offset));
+    }
+    env.step(256);
+    rig.drain(env);
+    trace_channel(env, rig, trace);
+    if (rig.reports.size() != seen) {
+      seen = rig.reports.size();
+      last_progress = env.cycle();
+    }
+  }
+}
+
+// Where the first output windows started, and when the search and the alignment ended
+void note_trace(const Env& env, const ChannelRig& rig, const AlignTrace& trace) {
+  const double first = acquisition_symbols(rig);
+  note(format("search ended by symbol period %.2f | WINDOW_ALIGN changed %d times, last to %+.3f at symbol period %.2f, "
+              "%+.2f symbols from the first output at %.2f",
+              trace.search_end, trace.changes, trace.align, trace.last_change,
+              trace.changes ? trace.last_change - first : 0.0, first));
+  if (rig.reports.empty()) return;
+
+  std::map<uint16_t, ProbeWindow> latest;
+  for (const auto& window : probe_windows(rig.ch)) latest[window.symbol] = window;
+  std::string errors;
+  const size_t count = std::min<size_t>(rig.reports.size(), rig.tables.sp.period);
+  for (size_t i = 0; i < count; i++) {
+    auto found = latest.find(rig.reports[i].symbol);
+    errors += found == latest.end() ? std::string(" none") : format(" %+.2f", probe_window_error(env, rig, found->second));
+  }
+  note(format("windows of the first %zu output symbols from the backoff (samples):%s", count, errors.c_str()));
+}
+
 void one_channel(Env& env, const AcqDraw& draw) {
   note(describe(draw));
   if (!draw.echo_gains.empty()) note(format("direct path %.1f %% of the received power", 100.0 * direct_share(draw)));
@@ -203,10 +290,12 @@ void one_channel(Env& env, const AcqDraw& draw) {
   const int period = rig->tables.sp.period;
 
   // A run that stops early still shows where the acquisition put the windows
+  AlignTrace trace;
   try {
-    run_symbols(env, *rig, symbols_needed(period), 3 * period + 16 + 40);
+    run_traced(env, *rig, symbols_needed(period), 3 * period + 16 + 40, trace);
   } catch (const TestFailure&) {
     try {
+      note_trace(env, *rig, trace);
       note(format("acquired window %+.2f samples, WINDOW_ALIGN %+.3f", acquired_window_error(env, *rig),
                   window_align_samples(env.read_ok(chan_addr(0, JDB_WINDOW_ALIGN)))));
     } catch (const TestFailure& also) {
@@ -215,6 +304,7 @@ void one_channel(Env& env, const AcqDraw& draw) {
     throw;
   }
   check_no_drops(env, 0);
+  note_trace(env, *rig, trace);
 
   std::vector<std::string> misses;
   check_case(env, *rig, draw, misses);
@@ -358,6 +448,15 @@ constexpr int SET_LOAD_SEEDS = 3;
 const std::vector<int> directed_seeds = {1, 2, 6, 9, 11, 13, 14, 16, 17, 18, 22, 24};
 const std::vector<int> directed_load_seeds = {};
 
+// Forty more seeds of the set, drawn once from /dev/urandom and never used for tuning
+const std::vector<uint64_t> new_seeds = {
+    4181099462u, 3349604926u, 250979976u, 2161892453u, 3439896727u, 858891417u, 3898078089u, 3000625709u,
+    1036153936u, 2483282116u, 3679633675u, 59609031u, 1271968237u, 4025704610u, 933044546u, 4142828493u,
+    2416924244u, 306460014u, 768897035u, 3580564728u, 1394881730u, 3481508462u, 3759145913u, 3316396647u,
+    2517930737u, 253583000u, 4005323050u, 449235499u, 85424612u, 1655511877u, 3976282497u, 895926775u,
+    3263748740u, 1613906111u, 2439652270u, 2614439991u, 2403551796u, 2117560721u, 252550081u, 3443414798u,
+};
+
 struct SetRegistration {
   SetRegistration() {
     for (int seed = 1; seed <= SET_SEEDS; seed++) {
@@ -368,6 +467,11 @@ struct SetRegistration {
     for (int seed : directed_seeds) {
       const AcqDraw draw = draw_case(seed);
       Register(format("acq_set_seed_%d", seed).c_str(), 1, one_channel_watchdog(draw),
+               [draw](Env& env) { one_channel(env, draw); }, Set::Long);
+    }
+    for (uint64_t seed : new_seeds) {
+      const AcqDraw draw = draw_case(seed);
+      Register(format("acq_set_new_%llu", static_cast<unsigned long long>(seed)).c_str(), 1, one_channel_watchdog(draw),
                [draw](Env& env) { one_channel(env, draw); }, Set::Long);
     }
     for (int seed = 1; seed <= SET_LOAD_SEEDS; seed++) {
