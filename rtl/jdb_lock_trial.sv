@@ -128,7 +128,8 @@ module jdb_lock_trial
             state_r <= TRIAL_DONE;
           end
         end
-        default:   state_r <= TRIAL_ACC;
+        TRIAL_DONE: state_r <= TRIAL_ACC;
+        default: state_r <= TRIAL_ACC;
       endcase
       if (i_start) begin
         state_r <= TRIAL_ACC;
