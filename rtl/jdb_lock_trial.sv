@@ -8,7 +8,7 @@ module jdb_lock_trial
 #(
     parameter int E_W = 24,
     localparam int THR_W = 16,
-    localparam int OFFSET_W = 5
+    localparam int OFFSET_W = $clog2(INT_SEARCH + 1) + 1
 ) (
     input logic i_clk,
     input logic i_rst_n,

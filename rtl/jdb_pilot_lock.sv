@@ -6,7 +6,7 @@
 module jdb_pilot_lock
   import jdb_pkg::*;
 #(
-    localparam int OFFSET_W = 5
+    localparam int OFFSET_W = $clog2(INT_SEARCH + 1) + 1
 ) (
     input logic i_clk,
     input logic i_rst_n,

@@ -544,6 +544,11 @@ module jdb_regs_chan
   logic unused_ok;
   assign unused_ok = &{1'b0, i_addr[BYTE_SEL_W-1:0]};
 
+  // The register map fixes the STATE field, and INT_SEARCH sets the status width
+  if ($bits(i_status.int_offset) != $bits(rdata.state.int_offset)) begin : g_bad_offset_field
+    $error("jdb_regs_chan: the integer offset does not match its STATE field");
+  end
+
 `ifndef SYNTHESIS
   a_one_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_wr && i_rd));
