@@ -35,6 +35,12 @@ module jdb_pilot_lock
   localparam int CONFIRM_W = 4;
   localparam int CORR_COUNT_W = 8;
 
+  // The banks number the pad beats on from N and keep IDX_W bits of the count, so the
+  // last 8K pad reads EST_HALF_MAX - 1
+  localparam int INDEX_SPAN = 2 ** IDX_W;
+  localparam sc_index_t LAST_PAD_4K = sc_index_t'((N_MIN + EST_HALF_MAX - 1) % INDEX_SPAN);
+  localparam sc_index_t LAST_PAD_8K = sc_index_t'((N_MAX + EST_HALF_MAX - 1) % INDEX_SPAN);
+
   typedef logic signed [OFFSET_W-1:0] offset_t;
 
   // Energy pipeline
@@ -104,10 +110,9 @@ module jdb_pilot_lock
   logic [SP_POS_W-1:0] sp_period;
 
   // Bin energy
-  assign end_index = (i_p2_tag.mode == FFT_8K) ? sc_index_t'(N_MAX + EST_HALF_MAX - 1)
-      : sc_index_t'(N_MIN + EST_HALF_MAX - 1);
+  assign end_index = (i_p2_tag.mode == FFT_8K) ? LAST_PAD_8K : LAST_PAD_4K;
   assign beat_real = i_p2_beat.valid && !i_p2_beat.pad;
-  assign beat_end = i_p2_beat.valid && i_p2_beat.pad && (i_p2_beat.index == end_index);
+  assign beat_end  = i_p2_beat.valid && i_p2_beat.pad && (i_p2_beat.index == end_index);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -332,6 +337,28 @@ module jdb_pilot_lock
 
   a_stream_after_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p2_start |-> !i_p2_beat.valid);
+
+  // Pads numbered as the banks number them, and the end on the last of them
+  logic [$clog2(EST_HALF_MAX + 1)-1:0] pads_seen_r;
+  sc_index_t pad_expected;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_p2_start) begin
+      pads_seen_r <= '0;
+    end else if (i_p2_beat.valid && i_p2_beat.pad) begin
+      pads_seen_r <= pads_seen_r + 1'b1;
+    end
+  end
+
+  assign pad_expected = IDX_W'(((i_p2_tag.mode == FFT_8K) ? N_MAX : N_MIN) + int'(pads_seen_r));
+
+  a_pad_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_p2_beat.valid && i_p2_beat.pad |-> i_p2_beat.index == pad_expected);
+
+  a_end_on_last_pad :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_p2_beat.valid && i_p2_beat.pad |-> beat_end == (int'(pads_seen_r) == EST_HALF_MAX - 1));
 `endif
 
 endmodule
