@@ -1,7 +1,7 @@
 // Half-band low-pass prefilter at the input rate, ahead of the 2:1 resampler. Each rail is
 // its own 119-tap filter (jdb_halfband_rail) whose line shifts only on a valid input, so gaps
-// in i_valid are never taken for samples. Here we count the line full after reset and
-// delay the valid to match the rail pipeline.
+// in i_valid are never taken for samples. Here we count the line full after reset, and the
+// rails carry the output valid through their own stages.
 module jdb_halfband
   import jdb_pkg::*;
   import jdb_halfband_coef_pkg::*;
@@ -21,13 +21,10 @@ module jdb_halfband
   localparam int GUARD = 8;
   localparam int ACC_W = 26;
 
-  // Line, pre-add, multiply, adder tree levels and scale of a rail
-  localparam int LATENCY = $clog2(HB_PAIRS + 2) + 4;
-
   logic [FILL_W-1:0] fill_r;
   logic [FILL_W-1:0] fill_nxt;
   logic line_full;
-  logic [LATENCY-1:0] valid_r;
+  logic valid_im;
 
   // Outputs start once the line holds HB_TAPS real samples
   assign line_full = (fill_r == FILL_W'(HB_TAPS - 1));
@@ -41,15 +38,11 @@ module jdb_halfband
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fill_r  <= '0;
-      valid_r <= '0;
+      fill_r <= '0;
     end else begin
-      fill_r  <= fill_nxt;
-      valid_r <= {valid_r[LATENCY-2:0], i_valid & line_full};
+      fill_r <= fill_nxt;
     end
   end
-
-  assign o_valid = valid_r[LATENCY-1];
 
   // Rails
   jdb_halfband_rail #(
@@ -59,7 +52,9 @@ module jdb_halfband
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_valid (i_valid),
+      .i_emit  (line_full),
       .i_sample(i_sample.re),
+      .o_valid (o_valid),
       .o_sample(o_sample.re)
   );
 
@@ -70,7 +65,9 @@ module jdb_halfband
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_valid (i_valid),
+      .i_emit  (line_full),
       .i_sample(i_sample.im),
+      .o_valid (valid_im),
       .o_sample(o_sample.im)
   );
 
@@ -84,6 +81,9 @@ module jdb_halfband
 
   a_fill_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r <= FILL_W'(HB_TAPS - 1));
+
+  a_rails_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_im == o_valid);
 `endif
 
 endmodule

@@ -10,12 +10,11 @@ module jdb_halfband_rail
     parameter int ACC_W = 26
 ) (
     input  logic                       i_clk,
-    // Only the assertions read the reset
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                       i_rst_n,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                       i_valid,
+    input  logic                       i_emit,
     input  logic signed [SAMPLE_W-1:0] i_sample,
+    output logic                       o_valid,
     output logic signed [SAMPLE_W-1:0] o_sample
 );
 
@@ -25,6 +24,7 @@ module jdb_halfband_rail
   localparam int PROD_SHIFT = HB_COEF_FRAC - GUARD;
   localparam int PROD_W = PROD_FULL_W - PROD_SHIFT;
   localparam int TERMS = 2 ** $clog2(HB_PAIRS + 2);
+  localparam int TREE_LEVELS = $clog2(TERMS);
 
   // Round to nearest. The extra HB_PAIRS / 2 returns the mean lost by flooring
   // each product to GUARD fraction bits, which would otherwise leave a DC offset.
@@ -45,6 +45,13 @@ module jdb_halfband_rail
   acc_t [2*TERMS-1:1] node;
   acc_t [TERMS-1:1] node_r;
   sample_t out_r;
+
+  // Output valid, one flag per stage
+  logic line_valid_r;
+  logic pair_valid_r;
+  logic prod_valid_r;
+  logic [TREE_LEVELS-1:0] tree_valid_r;
+  logic out_valid_r;
 
   // Delay line, newest at tap 0
   always_ff @(posedge i_clk) begin
@@ -101,6 +108,25 @@ module jdb_halfband_rail
   end
 
   assign o_sample = out_r;
+
+  // A sample taken with i_emit leaves the scale stage with o_valid
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_valid_r <= 1'b0;
+      pair_valid_r <= 1'b0;
+      prod_valid_r <= 1'b0;
+      tree_valid_r <= '0;
+      out_valid_r  <= 1'b0;
+    end else begin
+      line_valid_r <= i_valid && i_emit;
+      pair_valid_r <= line_valid_r;
+      prod_valid_r <= pair_valid_r;
+      tree_valid_r <= {tree_valid_r[TREE_LEVELS-2:0], prod_valid_r};
+      out_valid_r  <= tree_valid_r[TREE_LEVELS-1];
+    end
+  end
+
+  assign o_valid = out_valid_r;
 
 `ifndef SYNTHESIS
   // An unknown shift enable would smear X along the whole line
