@@ -318,11 +318,9 @@ module jdb_cp_track
   assign pred_angle = base_phase_r[PHASE_W-1-:ANGLE_W];
   assign pred_slope = base_delay_r[DELAY_W-1-:SLOPE_W];
 
-  // The store holds bins with the backoff ramp removed by pass 2, so the raw bins here
-  // still carry it against the store. We take it out of the prediction, not out of the
-  // fit, because the loops must only see the timing error. The slope wraps modulo 8,192
-  // samples like the delay. A wrap moves the product below by whole turns only, because
-  // x times 2^14 is even in both modes.
+  // Pass 2 stores the bins without the backoff ramp, so we take the ramp out of the
+  // prediction and the loops see only the timing error. The slope wraps like the delay,
+  // which moves the product below by whole turns only because x times 2^14 is even.
   always_ff @(posedge i_clk) begin
     ramp_slope_r <= pred_slope - SLOPE_W'({backoff_r, SLOPE_FRAC'(0)});
   end
@@ -422,8 +420,8 @@ module jdb_cp_track
   end
 
   jdb_cmult #(
-      .A_W  (18),
-      .B_W  (18),
+      .A_W  ($bits(b_bin_r.re)),
+      .B_W  ($bits(b_est_r.re)),
       .OUT_W(Z_W),
       .SHIFT(Z_SHIFT)
   ) u_cmult (

@@ -5,7 +5,9 @@
 // bank sit in the global reset scope, the counts, commit and pattern phase in the channel scope.
 module jdb_map
   import jdb_pkg::*;
-(
+#(
+    localparam int COEF_W = 18
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_chan_rst_n,
@@ -32,7 +34,7 @@ module jdb_map
     input logic i_coef_rd_en,
     input logic i_coef_rd_bank,
     input logic [MAP_ADDR_W-1:0] i_coef_rd_addr,
-    output logic signed [17:0] o_coef_rd_data,
+    output logic signed [COEF_W-1:0] o_coef_rd_data,
     input logic i_p2_start,
     input frame_tag_t i_p2_tag,
     input p2_beat_t i_p2_issue,
@@ -50,12 +52,11 @@ module jdb_map
   localparam int TB_PAGE_W = TBUS_ADDR_W - TB_PAGE_LSB;
   localparam int TB_DATA_W = $bits(i_tbus.wdata);
   localparam int CP_ENTRY_W = $clog2(CP_MAX);
-  localparam int COEF_W = 18;
   localparam int INFLIGHT_W = 5;
   localparam int PILOT_GAIN_W = 16;
 
   // Bank scalars after global reset
-  localparam logic [PREFIX_W-1:0] PREFIX_RESET = 11'd192;
+  localparam logic [PREFIX_W-1:0] PREFIX_RESET = PREFIX_W'(192);
   localparam logic [SP_POS_W-1:0] SP_SPACING_RESET = SP_POS_W'(128);
   localparam logic [7:0] SP_SHIFT_RESET = 8'd1;
   localparam logic [SP_POS_W-1:0] SP_PERIOD_RESET = SP_POS_W'(128);

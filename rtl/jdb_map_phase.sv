@@ -55,9 +55,8 @@ module jdb_map_phase
   assign base_index = i_sp_phase_valid ? i_sp_phase : anchor_index_r;
 
   // The distance is unsigned because pass 2 runs in symbol order and SEARCH forgets the
-  // anchor. An output stall in TRACK drops every window and can put the next symbol up to
-  // 65,535 numbers past the anchor. A longer stall wraps the number and leaves j off by
-  // 65,536 mod the period, which is nothing for a power-of-two period.
+  // anchor. A stall of 65,536 symbols or more wraps it and leaves j off by 65,536 mod the
+  // period, which is nothing for a power-of-two period.
   assign distance = i_p2_tag.symbol - base_symbol;
 
   // Serial reduction

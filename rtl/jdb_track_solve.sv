@@ -259,9 +259,8 @@ module jdb_track_solve #(
     end
   end
 
-  // Normalize on the weight sum, which bounds every other sum. One shifter serves the
-  // first operand and the quality's Q, the other the second operand. The sums are shifted
-  // here as each operand is chosen, so they must be held from i_start to o_done.
+  // Normalize on the weight sum, which bounds every other sum. The sums are shifted here
+  // as each operand is chosen, so they must be held from i_start to o_done.
   assign norm_shift = LEAD_W'(SUM_W - 2) - lead_r;
 
   always_ff @(posedge i_clk) begin
