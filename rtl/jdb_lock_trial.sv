@@ -8,7 +8,7 @@ module jdb_lock_trial
 #(
     parameter int E_W = 24,
     localparam int THR_W = 16,
-    localparam int OFFSET_W = 5
+    localparam int OFFSET_W = $clog2(INT_SEARCH + 1) + 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -128,7 +128,8 @@ module jdb_lock_trial
             state_r <= TRIAL_DONE;
           end
         end
-        default:   state_r <= TRIAL_ACC;
+        TRIAL_DONE: state_r <= TRIAL_ACC;
+        default: state_r <= TRIAL_ACC;
       endcase
       if (i_start) begin
         state_r <= TRIAL_ACC;
