@@ -1,7 +1,7 @@
 Half-band filter and resampler
 ==============================
 
-Each channel's front end starts with a half-band low-pass filter at the 409.6 Msps input rate (``jdb_halfband``) and a resampler (``jdb_resampler``) that takes the filtered stream down to the 204.8 Msps OFDM rate. The resampler first adds the half-sample phase of every filtered sample (``jdb_half_phase``), so that an 8-tap cubic Farrow interpolator works on a grid of half the input spacing. The timing loop steers the resampler through its step and one-shot phase adjustments, and from lock on all sample-clock drift is taken out here.
+Each channel's front end starts with a half-band low-pass filter at the 409.6 Msps input rate (``jdb_halfband``) and a resampler (``jdb_resampler``) that takes the filtered stream down to the 204.8 Msps OFDM rate. The resampler first adds the half-sample phase of every filtered sample (``jdb_half_phase``), so that an 8-tap cubic Farrow interpolator works on a grid of half the input spacing. The timing loop steers the resampler through its step, one-shot phase adjustments and whole-sample skips, and from lock on all sample-clock drift and every window alignment is taken out here.
 
 Half-band filter
 ----------------
@@ -44,6 +44,13 @@ Positions follow from the step and the adjustments:
 
 S is ``i_step`` in that cycle. A is the sum of every ``i_phase_adj`` presented with ``i_phase_adj_valid`` since the previous update, not counting one presented in the update cycle itself, which goes to the next update. A positive adjustment samples later. The step and adjustments stay in input samples, so the loops see the same interface as with a Farrow on the input grid.
 
+A skip K (``i_skip``, signed whole input samples, presented with ``i_skip_valid``) moves the position by whole inputs without passing through the accumulator:
+
+* K > 0 adds K to P(k) of every output k that issues after the cycle of the skip.
+* K < 0 adds a further -1 to each of the next \|K\| updates after the cycle of the skip.
+
+A forward skip therefore only delays the next output until its pairs have arrived. A backward skip makes the next \|K\| outputs advance by one input instead of two. The window alignment uses both for the whole samples of its steps (Tracking page, Window alignment).
+
 Pair m (whole and half sample of input m) is complete 6 cycles after input m + 4 arrives with ``i_valid``, because the half sample needs four inputs on either side. Every window lies within pairs floor(P(k)) + 1 to floor(P(k)) + 5. Output k issues in the cycle after pair floor(P(k)) + 5 is complete, or in the cycle after output k - 1 issued if that is later. It appears on ``o_valid`` exactly 12 cycles after it issues. This is the definition that the testbench's model and the timing probe use.
 
 Through the half-band filter, resampler input m is centred on valid channel input m + 59, so output k corresponds to channel input position P(k) + 62. After reset the first output therefore samples channel input 62. With no input gaps it appears 155 cycles after the first input, and every output appears 93 minus the fraction of P cycles after the channel input at its position (65 inputs to the end of both filters, 9 cycles in the half-band filter, 6 in the half-phase stage, one issue cycle and 12 in the Farrow).
@@ -53,7 +60,9 @@ Operation
 
 A signed count holds the number of pairs received past pair floor(P) + 5 of the pending output. It starts at -6 after reset, rises with each complete pair and drops by the integer advance floor(P(k + 1)) - floor(P(k)) when an output issues. An output issues whenever the count is zero or more. The accumulator always works one output ahead, so the 34-bit add of P, S and A feeds only registers and the issue decision is a sign bit.
 
-At a step of 2.0 the advance is 2 and outputs issue every other cycle of unbroken input. An advance of 1, when a slow clock wraps mu or after an adjustment, can put two outputs in consecutive cycles. An advance of 0 only follows an adjustment, and then two outputs need the same newest input and also issue in consecutive cycles. The grid line behind the window holds three spare pairs (``LAG_MAX``) so that such an output still finds its window after the next pair has shifted in. An assertion checks that the count never exceeds ``LAG_MAX``.
+A forward skip of K takes K off the count in its own cycle, so the count has 14 bits and holds a skip of up to 4,095 pairs. A backward skip loads a run counter with \|K\| and sets the pending adjustment to -1. Each update while the counter is not zero starts the next adjustment at -1 instead of 0 and counts down, so the 34-bit add of P, S and A keeps its three operands.
+
+At a step of 2.0 the advance is 2 and outputs issue every other cycle of unbroken input. In the run of a backward skip the advance is 1, and outputs issue in every cycle that brings a pair, so the count of spare pairs stays where it was. An advance of 1, when a slow clock wraps mu or after an adjustment, can put two outputs in consecutive cycles. An advance of 0 only follows an adjustment, and then two outputs need the same newest input and also issue in consecutive cycles. The grid line behind the window holds three spare pairs (``LAG_MAX``) so that such an output still finds its window after the next pair has shifted in. An assertion checks that the count never exceeds ``LAG_MAX``.
 
 .. list-table:: Operating range
    :header-rows: 1
@@ -64,6 +73,8 @@ At a step of 2.0 the advance is 2 and outputs issue every other cycle of unbroke
      - 0 to 4 samples, checked by an assertion
    * - Spare pairs in use
      - at most ``LAG_MAX`` = 3, checked by an assertion (one adjustment uses at most one)
+   * - Skip
+     - -4,095 to 4,095 input samples and not zero, never in the run of a backward skip or in the cycle of an adjustment, checked by an assertion
 
 The nominal step is 2.0 (``32'h8000_0000``) and ±10 ppm with loop corrections stays far inside these limits. Adjustments of ±2 samples are accepted at a step of 2.0.
 
@@ -118,7 +129,7 @@ Both filters keep their datapath in a module of one rail, instantiated once for 
    * - ``jdb_halfband_rail``
      - delay line, pre-adds, 30 multiplies, adder tree, rounding and saturation
    * - ``jdb_resampler``
-     - position accumulator, issue control, mu delay, ``jdb_half_phase``, number format of the rails
+     - position accumulator, issue control, skips, mu delay, ``jdb_half_phase``, number format of the rails
    * - ``jdb_half_phase``
      - half sample of both rails, whole sample delayed to match
    * - ``jdb_farrow_rail``
@@ -178,6 +189,14 @@ The passband ripple is smooth across many subcarriers, so the one-tap equalizer 
      - 2.0 (1 + 300 ppm)
      - -1.6, +0.999
      - -68.9 dBc
+   * - Skips
+     - 2.0 (1 + 10 ppm)
+     - -1.75, +0.4 and skips of +1, -1, +37, -45, +600, -300, -7, +1, -2 inputs
+     - -68.5 dBc
+   * - Skips, slow clock
+     - 2.0 (1 - 10 ppm)
+     - +1.75 and skips of -500, +4,095, -4, -3,000 inputs
+     - -68.3 dBc
 
 In every segment the testbench also checks the following:
 
@@ -185,4 +204,4 @@ In every segment the testbench also checks the following:
 * The resampler output matches a double-precision Farrow of the committed tables to within 2 LSB. The Farrow runs on the same half-band output with half samples computed in the RTL's integer arithmetic.
 * Every output issues exactly in the cycle that the position definition gives, and no complete window is left without an output.
 
-A fifth segment drives a full-scale square wave with a -2.0 sample adjustment, so that both filters saturate and the zero-advance case occurs repeatedly.
+One more segment drives a full-scale square wave with a -2.0 sample adjustment, so that both filters saturate and the zero-advance case occurs repeatedly.

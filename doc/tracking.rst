@@ -266,7 +266,7 @@ When a correction lands
 
 The fit of a symbol arrives at a time that depends on the shared FFT, because the frame may wait for the other channel's frames before admission. If a correction went to the front end as soon as it was computed, it would land on a different sample, and sometimes a different symbol, whenever the other channel's load changed. We therefore tie every correction to the channel's own symbol count. The update of the fit of symbol s is placed in a four-entry queue with the target s + D, where D is 3 in 4K mode and 2 in 8K mode (parameters ``APPLY_4K`` and ``APPLY_8K`` of ``jdb_loop``). At ``i_window_end`` (the last sample of a window written to the input buffer) for a symbol number that has reached the target, the new frequency, the new step and the phase step all take effect together. They therefore land in the gap before the next window and never split a symbol between two timings. The window symbol number comes from ``i_window_symbol``.
 
-D is set by the longest path from a window end to its fit. A 4K frame is reported ready N/2 - 64 samples, or 3,968 cycles, before its window ends, and waits at most 12,288 cycles for admission (the scheduler bound). Its last bin leaves the FFT 8,237 + 4,095 cycles after its first sample went in, and pass 1 then takes a few hundred cycles. The fit therefore arrives at most about 20,900 cycles after the window end. An 8K frame is ready 8,064 cycles before its window end and reads for twice as long, which comes to the same figure. That is less than three 4K symbols at the 192 prefix (25,728 cycles) and less than two 8K symbols (33,536 cycles). A fit can only come later when the output holds pass 1 back. Its correction then lands at the first window end after it is ready, which still depends only on the channel's own input and output.
+D is set by the longest path from a window end to its fit. A 4K frame is reported ready N/2 - 64 samples, or 3,968 cycles, before its window ends, and waits at most 12,288 cycles for admission (the scheduler bound). Its last bin leaves the FFT 8,237 + 4,095 cycles after its first sample went in, and pass 1 then takes a few hundred cycles. The fit therefore arrives at most about 20,900 cycles after the window end. An 8K frame is ready 8,064 cycles before its window end and reads for twice as long, which comes to the same figure. That is less than three 4K symbols at the 192 prefix (25,728 cycles) and less than two 8K symbols (33,536 cycles). A late alignment step that lands in the gap of one of those symbols shortens it by at most 2(L/2 - 32) cycles, 128 at the 192 prefix (Window alignment below), which both bounds still clear. A fit can only come later when the output holds pass 1 back. Its correction then lands at the first window end after it is ready, which still depends only on the channel's own input and output.
 
 Before lock nothing is queued. The acquisition frequency and integer corrections reach the NCO in the cycle of ``o_nco_step``, because the generation count must mark the first sample at the new frequency.
 
@@ -277,7 +277,7 @@ The queue, the kept updates and the kept alignment steps (below) are packed arra
 Window alignment
 ~~~~~~~~~~~~~~~~
 
-The fit measures delay only against the estimator store, whose frame is fixed by the first store symbol, so the loops hold the windows wherever the acquisition put them. The alignment discriminator (``jdb_align``) measures once per symbol where the strongest path sits in the store frame, as an offset ε in OFDM samples (signed Q12.20, positive when the windows are late, saturated to ±2,047). The loop moves the resampler until the windows sit on the programmed backoff of that path. The window start in the channel's own sample count never moves, and the resampler absorbs the shift as it absorbs the drift. Inside the loop, ``jdb_loop_align`` issues the steps and keeps them for the fits and the prediction, and ``jdb_loop_land`` paces each step into the resampler when it lands.
+The fit measures delay only against the estimator store, whose frame is fixed by the first store symbol, so the loops hold the windows wherever the acquisition put them. The alignment discriminator (``jdb_align``) measures once per symbol where the strongest path sits in the store frame, as an offset ε in OFDM samples (signed Q12.20, positive when the windows are late, saturated to ±2,047). The loop moves the resampler until the windows sit on the programmed backoff of that path. The window start in the channel's own sample count never moves, and the resampler absorbs the shift as it absorbs the drift. Inside the loop, ``jdb_loop_align`` issues the steps and keeps them for the fits and the prediction, and ``jdb_loop_land`` hands each step to the resampler when it lands.
 
 Because pass 2 keeps the store frame fixed, ε does not shrink as the windows move. It is a target, and the loop keeps the total A it has issued since lock. A measurement with ``o_ok`` set, in FILL or TRACK, issues a step from the remainder r = ε - A. Steps are taken from FILL on, so that the windows are in place before the output symbols that the MER and timing checks count:
 
@@ -290,22 +290,26 @@ Because pass 2 keeps the store frame fixed, ε does not shrink as the windows mo
      - none
    * - 2^-8 to 1 sample
      - r/4, which averages the measurement noise over a few symbols
-   * - 1 sample to L/16
+   * - below -1 sample (windows early)
+     - r, down to -2,047 samples
+   * - 1 sample to L/2 - 32 (windows late)
      - r
-   * - above L/16
-     - ±L/16 (12 samples at the 192 prefix, 64 at the 1,024 prefix)
+   * - above L/2 - 32
+     - L/2 - 32 (64 samples at the 192 prefix, 480 at the 1,024 prefix)
 
-L is the prefix found by the acquisition. Steps, remainders and totals are Q12.20, like ε, so a target of up to about 1,100 samples is held exactly. For example, windows that are 30.5 samples late at the 192 prefix get 12 samples on the first measurement, 12 and then 6.5 on the next two, and then quarters of what is left. At the 1,024 prefix the same windows get all 30.5 samples at once.
+L is the prefix found by the acquisition. Steps, remainders and totals are Q12.20, like ε, so a target of up to about 1,100 samples is held exactly. Every step lands in the gap after one window, so a move that fits one gap is issued whole, and a late move of S samples takes ⌈S/(L/2 - 32)⌉ gaps. For example, windows that are 100.5 samples late at the 192 prefix get 64 samples on the first measurement, 36.5 on the next, and then quarters of what is left. At the 1,024 prefix the same windows get all 100.5 samples at once, and early windows always do.
 
 A step is tied to a window end like every other correction. The measurement of symbol s names the window end of symbol s + D_A, with D_A = 4 in 4K and 2 in 8K (parameters ``ALIGN_4K`` and ``ALIGN_8K``). The measurement comes after pass 2, which starts once the fit is in (at most about 20,900 cycles after the window end, see above) and takes 128 setup cycles, N + 8 beats and the estimator and discriminator pipelines. With the discriminator's 94 cycles that comes to about 25,300 cycles in 4K, too close to three 4K symbols at the 192 prefix (25,728 cycles), so we wait four (34,304). In 8K it comes to about 29,400 cycles, less than two 8K symbols (33,536). A step whose window end has already passed, because the output held a pass back, is moved to the next window end, and targets always increase, so at most one step lands on a window end.
 
-At its window end the step goes to the resampler after the loop's own phase step, in pieces of at most 0.875 sample (1.75 input samples, so that the step plus the adjustment stays within the resampler's 0 to 4 input samples). Each adjustment waits 12 cycles and then three resampler outputs after the previous one. Every accumulator update therefore takes at most one adjustment, and the spare pair that an adjustment may use is free again before the next one. The largest step follows from this pacing. With an unbroken input the resampler gives one output every other cycle, and sometimes two in a row just after an adjustment, so each adjustment after the first waits about 10 output samples. A step S is cut into ⌈S/0.875⌉ pieces behind the loop's own phase step, so its last piece goes out about
+At its window end the step goes to the resampler after the loop's own phase step, in two parts. The move in input samples is minus twice the step. Its nearest whole number K goes to the resampler as a skip, and the rest, at most half an input sample, as one phase adjustment. The resampler takes a skip outside its fractional position (Resampler page). For K > 0 (windows early) it drops K input pairs. No output issues until K more pairs have arrived, so the skip costs input cycles but no output samples. For K < 0 (windows late) the signal must be delayed against the window schedule. The input cannot be held back, so the delayed samples come from the gap itself. The next \|K\| outputs each advance by one input sample instead of two, which delays the signal by half an output sample per output, and they issue one per cycle at the input rate. Each adjustment and skip waits 12 cycles and then three resampler outputs after the previous one, and a backward skip also waits for its \|K\| outputs. No accumulator update therefore takes two of them, and the step plus the adjustment stays within the resampler's 0 to 4 input samples.
+
+With an unbroken input the sequence ends
 
 .. math::
 
-   T(S) = 10 \left\lceil \frac{S}{0.875} \right\rceil \approx 11.4\,S
+   T(S) \approx \begin{cases} 2S + 16 & \text{for a late step } S > 0 \\ 19 & \text{for an early step} \end{cases}
 
-output samples after the window end, within the gap of L samples before the next window. With S = L/16 this is about 0.71 L, which leaves a little over a quarter of the gap spare (about 55 samples at L = 192 and 290 at L = 1,024) for the rounding up of the piece count and the output bursts. A step of L/8 would not fit. Input gaps stretch the landing in cycles but not in output samples, because a 12-cycle wait then spans fewer outputs, so the unbroken input is the worst case. An assertion (``a_align_before_window``) checks that the sequence has ended when the next window opens. In ``make test-loop`` the largest steps ended 52 output samples before the window at the 192 prefix and 284 at the 1,024 prefix, and 114 and 614 with input gaps.
+output samples after the window end, within the gap of L samples before the next window. A late step of L/2 - 32 therefore leaves 48 samples of the gap spare for the output bursts. A larger late step would need output samples that the gap does not have. An output that holds its position instead of advancing one input would give twice the delay per output, but the Farrow line would then need one spare pair for every sample of delay, up to 1,024 per rail. An early step lands in one gap whatever its size, so it is limited only by the 13-bit skip, and we clamp it at 2,047 samples (a skip of 4,094) because the remainder can reach 2,048. The window schedule could also take the whole part of a late step by opening the next window earlier, which allows nearly L samples, but that shortens the symbol by two cycles per sample moved. The input-buffer room rule has only 224 cycles of margin at the worst load (Acquisition page, both channels in 8K at the 192 prefix, 12,544 cycles against 12,320). The backward skip shortens its symbol by at most 2(L/2 - 32) cycles, 128 at the 192 prefix, or about 130 with the loop's phase step and the fractional piece, and the window start in the channel's own count still never moves. An early step lengthens its symbol by K cycles, which only adds slack. Input gaps stretch the landing in cycles but not in output samples, because a 12-cycle wait then spans fewer outputs, so the unbroken input is the worst case. An assertion (``a_align_before_window``) checks that the sequence has ended when the next window opens. In ``make test-loop`` the late steps ended at least 48 output samples before the window with an unbroken input and 54 with input gaps, at both prefixes, and the early steps at least 173 before it at the 192 prefix and 1,005 at the 1,024 prefix.
 
 A step that lands at the window end of symbol T moves the delay of symbol T + 1 and every later symbol by -step. Three things take it into account:
 
@@ -315,11 +319,11 @@ A step that lands at the window end of symbol T moves the delay of symbol T + 1 
 
 The fitted delay wraps modulo 8,192 samples (Pass 1 fit) and A(m) does not. e_t is therefore formed in 37 bits (Q13.24), where -``delay``·2^5 - A(m)·2^4 wraps exactly as the fitted delay does, and only then saturated to the loop word. The difference is always small, so e_t is right wherever the fitted delay has wrapped. For example, after a total A(m) of +1,100 samples, windows that have drifted 0.01 sample late read a fitted delay of -1,100.01 samples, and e_t is +0.01 sample. The prediction stays in Q13.19, and a jump enters it shifted right by one bit, so the prediction wraps with the fitted delay. The drift and the jump of one pass both wrap at 128 samples in Q8.24, which leaves their difference exact while the drift itself stays under 64 samples.
 
-A step that lands in FILL from windows outside the intersymbol-interference-free part of the prefix also restarts the estimator. Entries learned from such windows carry intersymbol interference, which the averaging would keep for many pattern periods. We take the windows to be outside when they sat further from the target than the margin M just before the landing, where M is the window backoff of the current table bank (``backoff``), or one sample when the backoff is zero. Steps land in order, so that distance is the remainder r the step was issued from, and the rule is \|r\| > M. A step issued whole is its own remainder, so a correction of up to the backoff never restarts, and a larger one does. With a backoff of 32 samples, windows 14 samples late are moved without a restart. With a backoff of 8 samples they restart from the symbol after the landing. Of a far correction in steps of L/16, every step from beyond the margin restarts, and the last ones, inside it, do not. Early windows get the same margin. They would stay clear of interference for the prefix less the backoff and the channel's spread, but the spread is not known here, so the rule errs towards a restart. The loop therefore gives the estimator and channel control one restart symbol (``o_restart_symbol``, valid once the pull-in has been taken), which is the later of the first symbol after the pull-in's landing and the first symbol whose window follows the last such alignment landing. Up to the tracking gear, a pilot treats its entry as not fresh when it was last written before that symbol (Channel estimator page, Restart after lock), and channel control counts its FILL wait of one pattern period from it, with the same first-output limit. In TRACK a large step is not expected. If one lands, the output goes on and the store refreshes by its normal averaging.
+A step that lands in FILL from windows outside the intersymbol-interference-free part of the prefix also restarts the estimator. Entries learned from such windows carry intersymbol interference, which the averaging would keep for many pattern periods. We take the windows to be outside when they sat further from the target than the margin M just before the landing, where M is the window backoff of the current table bank (``backoff``), or one sample when the backoff is zero. Steps land in order, so that distance is the remainder r the step was issued from, and the rule is \|r\| > M. A step issued whole is its own remainder, so a correction of up to the backoff never restarts, and a larger one does. With a backoff of 32 samples, windows 14 samples late are moved without a restart. With a backoff of 8 samples they restart from the symbol after the landing. Of a correction that takes more than one gap, every step from beyond the margin restarts. Early windows get the same margin. They would stay clear of interference for the prefix less the backoff and the channel's spread, but the spread is not known here, so the rule errs towards a restart. The loop therefore gives the estimator and channel control one restart symbol (``o_restart_symbol``, valid once the pull-in has been taken), which is the later of the first symbol after the pull-in's landing and the first symbol whose window follows the last such alignment landing. Up to the tracking gear, a pilot treats its entry as not fresh when it was last written before that symbol (Channel estimator page, Restart after lock), and channel control counts its FILL wait of one pattern period from it, with the same first-output limit. In TRACK a large step is not expected. If one lands, the output goes on and the store refreshes by its normal averaging.
 
 Windows that the acquisition leaves beyond the discriminator's pull-in reach the backoff too late for the first pattern period of output. The path search needs a full store, which FILL takes a pattern period to write. The seed, the fine window's pull-in, the trust test and the landing delay D_A then add about ten symbols, and the restart asks for another pattern period of fill. The first-output limit of one pattern period plus 16 symbols ends FILL before that. In ``acq_set_far_4k`` (4K, 512 prefix, windows 72 samples late) FILL starts at symbol 10.7 and the output at 23.9, while the windows still sit 72 samples late, and the steps land in the first output symbols. In ``acq_set_far_8k`` (201.8 samples late) the steps land during the last symbols of FILL. From one pattern period after the first output on, both are within 0.3 dB of the ideal receiver. Meeting the limit here would need a search that works from the sparse store of the first fill symbols, and we have not built one (design review R39).
 
-The loops do not predict the common phase of a step. The windows move against the signal, and the NCO does not, so a step of S samples also turns the symbols that follow by c·S/N turn for a carrier offset of c subcarriers (0.0625 turn for 8 subcarriers and a 64-sample step at 8K). Pass 2 removes it from the bins with every symbol's phase, but the carrier loop takes it as the phase error of the symbol after the landing and moves the frequency by (K_p + K_i)/2^24 of it, which the following fits then walk back.
+The windows move against the signal, and the NCO does not, so a step of S samples would also turn the symbols that follow by c·S/N turn for a carrier offset of c subcarriers. A step landed in one gap can be large enough for that to reach half a turn (480 samples at 4K turn the symbols by 0.94 turn at c = 8), where the pilots of pass 1 straddle the wrap and the fit fails for as long as the turn stays. ``jdb_loop_land`` therefore moves the NCO phase with every skip by F·K/2 (``o_nco_adj``, F the NCO frequency in use and K the skip), a shift-and-add of one bit of K a cycle that ends 14 cycles after the skip. What is left is the turn of the fractional piece and of the loop's own phase step, below c·1.2/N turn. ``make test-loop`` checks every NCO phase step against F·K/2 at a carrier of 5.19 subcarriers.
 
 Everything returns to zero on channel reset, on leaving FILL and TRACK, and on an acquisition result. The loop reports the total that has landed as ``o_align_total`` (OFDM samples, signed Q12.20, positive when the windows have moved earlier), and firmware reads it as ``WINDOW_ALIGN``.
 

@@ -157,6 +157,8 @@ module jdb_channel
   logic [RES_WORD_W-1:0] res_step;
   logic res_adj_valid;
   logic signed [RES_WORD_W-1:0] res_adj;
+  logic res_skip_valid;
+  jdb_loop_pkg::skip_t res_skip;
   logic gear;
   logic restart_valid;
   sym_num_t restart_symbol;
@@ -224,7 +226,9 @@ module jdb_channel
       .o_sample(hb_sample)
   );
 
-  jdb_resampler u_resampler (
+  jdb_resampler #(
+      .SKIP_W(jdb_loop_pkg::SKIP_W)
+  ) u_resampler (
       .i_clk            (i_clk),
       .i_rst_n          (rst_n),
       .i_valid          (hb_valid),
@@ -232,6 +236,8 @@ module jdb_channel
       .i_step           (res_step),
       .i_phase_adj_valid(res_adj_valid),
       .i_phase_adj      (res_adj),
+      .i_skip_valid     (res_skip_valid),
+      .i_skip           (res_skip),
       .o_valid          (res_valid),
       .o_sample         (res_sample)
   );
@@ -482,6 +488,8 @@ module jdb_channel
       .o_res_step      (res_step),
       .o_res_adj_valid (res_adj_valid),
       .o_res_adj       (res_adj),
+      .o_res_skip_valid(res_skip_valid),
+      .o_res_skip      (res_skip),
       .o_pred_phase    (pred_phase),
       .o_pred_delay    (pred_delay),
       .o_gear          (gear),

@@ -42,6 +42,8 @@ module jdb_loop
     output logic [RES_WORD_W-1:0] o_res_step,
     output logic o_res_adj_valid,
     output logic signed [RES_WORD_W-1:0] o_res_adj,
+    output logic o_res_skip_valid,
+    output skip_t o_res_skip,
     output turn32_t o_pred_phase,
     output logic signed [DELAY_W-1:0] o_pred_delay,
     output logic o_gear,
@@ -680,7 +682,7 @@ module jdb_loop
     endcase
   end
 
-  // One adjustment of at most PIECE_MAX, the limit of the alignment pieces
+  // One adjustment of at most PIECE_MAX, the limit of a single resampler adjustment
   assign catch_adj = clamp_piece(catch_r) <<< ADJ_TO_ERR_SHIFT;
 
   // Correction queue. An update is queued as its last step completes and leaves at the
@@ -783,17 +785,22 @@ module jdb_loop
   );
 
   jdb_loop_land u_land (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_clear       (align_clear),
-      .i_land        (align_land),
-      .i_land_amount (align_land_amount),
-      .i_loop_adj    (queue_pop),
-      .i_adj_valid   (res_adj_valid_r),
-      .i_res_valid   (i_res_valid),
-      .i_window_start(i_window_start),
-      .o_piece_valid (piece_valid),
-      .o_piece       (piece)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (align_clear),
+      .i_land         (align_land),
+      .i_land_amount  (align_land_amount),
+      .i_loop_adj     (queue_pop),
+      .i_adj_valid    (res_adj_valid_r),
+      .i_res_valid    (i_res_valid),
+      .i_window_start (i_window_start),
+      .i_nco_freq     (o_nco_freq),
+      .o_piece_valid  (piece_valid),
+      .o_piece        (piece),
+      .o_skip_valid   (o_res_skip_valid),
+      .o_skip         (o_res_skip),
+      .o_nco_adj_valid(o_nco_adj_valid),
+      .o_nco_adj      (o_nco_adj)
   );
 
   // Mean of the first two pulls
@@ -907,11 +914,6 @@ module jdb_loop
 
   assign o_restart_valid = restart_valid_r;
   assign o_restart_symbol = restart_symbol_r;
-
-  // The carrier loop works on frequency only, because pass 2 removes every symbol's
-  // common phase
-  assign o_nco_adj_valid = 1'b0;
-  assign o_nco_adj = '0;
 
   // Bank fields other than the backoff stay unread, because the mode and prefix come from
   // the acquisition result

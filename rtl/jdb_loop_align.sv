@@ -48,9 +48,13 @@ module jdb_loop_align
   localparam loop_word_t ALIGN_FULL = 32'sh0010_0000;
   localparam int ALIGN_SHIFT = 2;
 
-  // The largest step is L/16 samples, so that its pieces land well inside the gap of L
-  // samples before the next window (Tracking, Window alignment)
-  localparam int MAX_SHIFT = ALIGN_FRAC - 4;
+  // A late step delays the signal by running the resampler one input per output in the gap
+  // after the window end, which takes two outputs per sample moved, so it is at most
+  // L/2 - 32 samples and its outputs and the pacing end well before the next window. An
+  // early step skips inputs and costs no outputs, so it is issued whole up to the skip word.
+  localparam int LATE_SHIFT = ALIGN_FRAC - 1;
+  localparam loop_word_t LATE_SPARE = 32'sh0200_0000;
+  localparam loop_word_t EARLY_MAX = 32'sh7FF0_0000;
 
   typedef struct packed {
     logic valid;
@@ -61,7 +65,7 @@ module jdb_loop_align
   } align_t;
 
   // Measurement and issue
-  loop_word_t align_max_r;
+  loop_word_t late_max_r;
   loop_word_t margin_r;
   logic align_outside_r;
   logic align_take;
@@ -117,8 +121,9 @@ module jdb_loop_align
   sym_num_t jump_symbol_r;
 
   // A measurement asks for the part of its offset that has not been issued yet. Offsets
-  // above one sample are issued whole up to L/16 per symbol, smaller ones a quarter at
-  // a time to average the measurement noise. No step is written while the loop reads them.
+  // above one sample are issued whole up to the step limit of their direction, smaller ones
+  // a quarter at a time to average the measurement noise. No step is written while the loop
+  // reads them.
   assign align_take  = i_align_valid && i_align_ok;
   assign align_write = align_step_valid_r && !i_window_end && !i_busy;
 
@@ -133,7 +138,7 @@ module jdb_loop_align
 
   // The margin is the backoff, or one sample if that is larger
   always_ff @(posedge i_clk) begin
-    align_max_r <= loop_word_t'(i_prefix) <<< MAX_SHIFT;
+    late_max_r <= (loop_word_t'(i_prefix) <<< LATE_SHIFT) - LATE_SPARE;
     margin_r <= (i_backoff == '0) ? ALIGN_FULL : loop_word_t'(i_backoff) <<< ALIGN_FRAC;
   end
 
@@ -176,10 +181,10 @@ module jdb_loop_align
       if (align_diff_r) begin
         align_step_valid_r <= (align_remain_r > ALIGN_DEAD) || (align_remain_r < -ALIGN_DEAD);
         align_outside_r <= (align_remain_r > margin_r) || (align_remain_r < -margin_r);
-        if (align_remain_r > align_max_r) begin
-          align_step_r <= align_max_r;
-        end else if (align_remain_r < -align_max_r) begin
-          align_step_r <= -align_max_r;
+        if (align_remain_r > late_max_r) begin
+          align_step_r <= late_max_r;
+        end else if (align_remain_r < -EARLY_MAX) begin
+          align_step_r <= -EARLY_MAX;
         end else if ((align_remain_r > ALIGN_FULL) || (align_remain_r < -ALIGN_FULL)) begin
           align_step_r <= align_remain_r;
         end else begin
@@ -314,7 +319,7 @@ module jdb_loop_align
   end
 
   assign o_land = align_land;
-  assign o_land_amount = to_fit(align_head_amount);
+  assign o_land_amount = align_head_amount;
   assign o_landed = align_landed_r;
   assign o_p1_jump = p1_jump_r;
   assign o_pred_delay = p1_pred;
@@ -323,10 +328,10 @@ module jdb_loop_align
   assign o_jump_symbol = jump_symbol_r;
 
 `ifndef SYNTHESIS
-  // A landed step reaches the resampler whole in the fit's format
+  // A landed step is within the limit of its direction
   a_land_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      align_land |-> (align_head_amount <= align_max_r) && (align_head_amount >= -align_max_r));
+      align_land |-> (align_head_amount <= late_max_r) && (align_head_amount >= -EARLY_MAX));
 
   // A step that has not landed is never overwritten
   a_align_room :

@@ -29,6 +29,10 @@ package jdb_loop_pkg;
   // step plus adjustment inside 0 to 4 input samples at any clock offset we track
   localparam loop_word_t PIECE_MAX = 32'sh00E0_0000;
 
+  // Whole input samples of a resampler skip, enough for an alignment step of 2,047 samples
+  localparam int SKIP_W = 13;
+  typedef logic signed [SKIP_W-1:0] skip_t;
+
   // Symbols from a fit to the window end its correction lands on, at most 3
   localparam int LEAD_W = 2;
 

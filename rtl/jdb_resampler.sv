@@ -3,13 +3,16 @@
 // phase adjustment to P. The input first gains a half-sample phase, and the Farrow works on
 // the grid of whole and half inputs, so its cubic spans half an input sample. Here we issue
 // an output once the pairs under its window are held, and the two rails (jdb_farrow_rail)
-// keep a few spare pairs in their lines for outputs that need no new input.
+// keep a few spare pairs in their lines for outputs that need no new input. A whole-sample
+// skip moves the position by whole inputs outside the accumulator: forward by waiting for
+// more pairs, back by advancing one pair per output instead of two for a run of outputs.
 module jdb_resampler
   import jdb_pkg::*;
   import jdb_farrow_coef_pkg::*;
   import jdb_sample_pkg::*;
 #(
-    parameter int LAG_MAX = 3
+    parameter int LAG_MAX = 3,
+    parameter int SKIP_W  = 13
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
@@ -18,6 +21,8 @@ module jdb_resampler
     input  logic        [RES_WORD_W-1:0] i_step,
     input  logic                         i_phase_adj_valid,
     input  logic signed [RES_WORD_W-1:0] i_phase_adj,
+    input  logic                         i_skip_valid,
+    input  logic signed [    SKIP_W-1:0] i_skip,
     output logic                         o_valid,
     output iq16_t                        o_sample
 );
@@ -36,8 +41,11 @@ module jdb_resampler
   localparam int SUM_W = POS_W + 2;
   localparam int ADV_W = 3;
   localparam int ADV_MAX = 4;
-  localparam int LAG_COUNT_W = 6;
   localparam logic signed [SUM_W-1:0] ADV_LIMIT = SUM_W'(ADV_MAX + 1) <<< FRAC_W;
+
+  // The pairs count also holds a forward skip of up to 2^(SKIP_W-1) pairs
+  localparam int LAG_COUNT_W = SKIP_W + 1;
+  localparam logic signed [POS_W-1:0] ONE_BACK = -(POS_W'(1) <<< FRAC_W);
 
   // Datapath format of both rails: GUARD fraction bits below the sample LSB throughout
   localparam int MU_W = 16;
@@ -60,6 +68,9 @@ module jdb_resampler
   logic signed [POS_W-1:0] adjust_r;
   logic signed [POS_W-1:0] adjust_nxt;
   logic prime_r;
+  logic [SKIP_W-1:0] back_left_r;
+  logic skip_forward;
+  logic skip_back;
   logic issue;
   logic update;
   logic [LAG_W-1:0] lag;
@@ -96,18 +107,43 @@ module jdb_resampler
   // Position of the output after the pending one, relative to the pending one's window
   assign position_sum = SUM_W'(frac_next_r) + SUM_W'(i_step) + SUM_W'(adjust_r);
 
+  // A forward skip takes its pairs off the count at once
+  assign skip_forward = i_skip_valid && !i_skip[SKIP_W-1];
+  assign skip_back = i_skip_valid && i_skip[SKIP_W-1];
+
   always_comb begin
     count_nxt = count_r + LAG_COUNT_W'(pair_valid);
     if (issue) begin
       count_nxt = count_nxt - LAG_COUNT_W'(advance_r);
     end
+    if (skip_forward) begin
+      count_nxt = count_nxt - LAG_COUNT_W'(i_skip);
+    end
   end
 
-  // Adjustments add up until the next accumulator update takes them
+  // Adjustments add up until the next accumulator update takes them. A backward skip of K
+  // makes each of the next K updates take a further -1.0, which restarts the sum after
+  // every update of the run.
   always_comb begin
     adjust_nxt = update ? '0 : adjust_r;
+    if (update && (back_left_r != '0)) begin
+      adjust_nxt = ONE_BACK;
+    end
+    if (skip_back) begin
+      adjust_nxt = adjust_nxt + ONE_BACK;
+    end
     if (i_phase_adj_valid) begin
       adjust_nxt = adjust_nxt + i_phase_adj;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      back_left_r <= '0;
+    end else if (skip_back) begin
+      back_left_r <= -i_skip - 1'b1;
+    end else if (update && (back_left_r != '0)) begin
+      back_left_r <= back_left_r - 1'b1;
     end
   end
 
@@ -193,7 +229,16 @@ module jdb_resampler
 
   a_count_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      count_r >= LAG_COUNT_W'(-(LAST_PAIR + 1) - ADV_MAX));
+      count_r >= LAG_COUNT_W'(-(LAST_PAIR + 1) - ADV_MAX - (2 ** (SKIP_W - 1) - 1)));
+
+  // A skip waits for the run of the last one, and comes apart from any adjustment
+  a_skip_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_skip_valid |-> (back_left_r == '0) && !i_phase_adj_valid && (i_skip != '0));
+
+  a_skip_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_skip_valid |-> i_skip != {1'b1, {(SKIP_W - 1) {1'b0}}});
 `endif
 
 endmodule

@@ -3,6 +3,7 @@
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
+#include <cstring>
 #include <deque>
 #include <functional>
 #include <map>
@@ -193,17 +194,24 @@ class Bench {
     if (dut_->o_res_adj_valid) {
       adj_pulses_++;
       last_adj_ = int32_t(dut_->o_res_adj);
-      pulses_.push_back({cycles_, last_adj_});
+      pulses_.push_back({cycles_, last_adj_, false});
     }
+    if (dut_->o_res_skip_valid) {
+      const int64_t skip = int64_t(int32_t(uint32_t(dut_->o_res_skip) << 19) >> 19);
+      pulses_.push_back({cycles_, skip, true});
+    }
+    if (dut_->o_nco_adj_valid) nco_pulses_.push_back({cycles_, int32_t(dut_->o_nco_adj), false});
     if (dut_->i_res_valid) outputs_.push_back(cycles_);
     dut_->i_clk = 0;
     dut_->eval();
     cycles_++;
   }
 
+  // A resampler adjustment (Q2.30 input samples) or a skip (whole input samples)
   struct Pulse {
     long cycle;
     int64_t value;
+    bool skip;
   };
 
   void idle(int cycles) {
@@ -309,6 +317,7 @@ class Bench {
   Vtb_loop& dut() { return *dut_; }
   long cycles() const { return cycles_; }
   std::vector<Pulse>& pulses() { return pulses_; }
+  std::vector<Pulse>& nco_pulses() { return nco_pulses_; }
   std::vector<long>& outputs() { return outputs_; }
   long nco_steps() const { return nco_steps_; }
   long adj_pulses() const { return adj_pulses_; }
@@ -332,6 +341,7 @@ class Bench {
   long adj_pulses_ = 0;
   int64_t last_adj_ = 0;
   std::vector<Pulse> pulses_;
+  std::vector<Pulse> nco_pulses_;
   std::vector<long> outputs_;
 };
 
@@ -622,13 +632,14 @@ bool test_gear(const std::string& name) {
 }
 
 // Window alignment as the tracking document gives it: what a measurement issues, which
-// window end it lands on, and the pieces the resampler receives. Offsets, steps and totals
-// are Q12.20 samples, and the largest step is L/16.
+// window end it lands on, and the skip and piece the resampler receives. Offsets, steps and
+// totals are Q12.20 samples. A late step is at most L/2 - 32 samples, and an early one is
+// issued whole up to 2,047 samples.
 struct AlignModel {
   static constexpr int64_t kDead = int64_t(1) << 12;
   static constexpr int64_t kFull = int64_t(1) << 20;
-  static constexpr int64_t kPiece = 0xE00000;
-  int64_t max_step = 0;
+  static constexpr int64_t kEarlyMax = int64_t(2047) << 20;
+  int64_t late_max = 0;
   int delay_symbols = 0;
   int64_t issued = 0;
   int last_target = -1;
@@ -636,14 +647,23 @@ struct AlignModel {
   std::map<int, int64_t> by_target;
   std::map<int, int64_t> remain_by_target;
 
+  static int64_t late_limit(int prefix) { return (int64_t(prefix) << 19) - (int64_t(32) << 20); }
+
+  // Window ends with a step of a sample or more that a move of offset samples takes
+  static int gaps(int prefix, double offset) {
+    const int64_t word = std::llround(offset * 1048576.0);
+    if (word <= 0) return 1;
+    return int((word + late_limit(prefix) - 1) / late_limit(prefix));
+  }
+
   void measure(int symbol, int64_t offset, int last_window_end) {
     const int64_t remain = offset - issued;
     if (std::llabs(remain) <= kDead) return;
     int64_t step = remain;
-    if (remain > max_step) {
-      step = max_step;
-    } else if (remain < -max_step) {
-      step = -max_step;
+    if (remain > late_max) {
+      step = late_max;
+    } else if (remain < -kEarlyMax) {
+      step = -kEarlyMax;
     } else if (std::llabs(remain) <= kFull) {
       step = floor_shift(remain, 2);
     }
@@ -677,24 +697,139 @@ struct AlignModel {
     return it != remain_by_target.end() && std::llabs(it->second) > margin;
   }
 
-  // Resampler pieces in input samples Q2.30, positive later, so a late window moves back
-  std::vector<int64_t> pieces(int target) const {
-    std::vector<int64_t> out;
-    int64_t remain = -amount(target) * 16;
-    while (remain != 0) {
-      const int64_t piece = std::max(-kPiece, std::min(kPiece, remain));
-      out.push_back(piece * 128);
-      remain -= piece;
-    }
+  // What the resampler receives, positive later, so a late window moves back: minus twice
+  // the step in input samples, as a skip of whole inputs rounded to nearest and then a
+  // piece of the rest in Q2.30
+  std::vector<Bench::Pulse> pulses(int target) const {
+    std::vector<Bench::Pulse> out;
+    const int64_t inputs = -2 * amount(target);
+    const int64_t skip = floor_shift(inputs + (int64_t(1) << 19), 20);
+    const int64_t rest = inputs - skip * (int64_t(1) << 20);
+    if (skip != 0) out.push_back({0, skip, true});
+    if (rest != 0) out.push_back({0, rest * 1024, false});
     return out;
   }
 };
 
-// Resampler outputs in the gap between windows: one every other cycle, the same with a
-// second output in the cycle after every adjustment (an advance of 0 or 1, the most the
-// resampler gives), or input gaps with one output in six cycles on average and one stall
-// of 2,400 cycles
-enum class Input { kPlain, kDoubles, kGaps };
+// Issue timing of the resampler as its page defines it, run on the loop's adjustments and
+// skips in the gap between windows. Pairs arrive with the input, an output issues while the
+// pairs count is not negative and appears 12 cycles later, every issue adds the step and the
+// pending adjustment to the position, a skip of K > 0 takes K pairs off the count, and a skip
+// of -K makes the next K updates take a further -1.0.
+struct ResamplerRate {
+  static constexpr int64_t kOne = int64_t(1) << 30;
+  static constexpr int kLatency = 12;
+  static constexpr int kLagMax = 3;
+  int64_t count = 0;
+  int64_t frac = 0;
+  int64_t advance = 2;
+  int64_t adjust = 0;
+  int64_t back_left = 0;
+  bool back_pending = false;
+  long run_end = -1;
+  std::deque<long> pipe;
+  std::string error;
+
+  // Steady state at a window end: outputs in flight at the output rate of the input pattern
+  void restart(long cycle, int spacing) {
+    count = -1;
+    frac = 0;
+    advance = 2;
+    adjust = 0;
+    back_left = 0;
+    back_pending = false;
+    run_end = -1;
+    pipe.clear();
+    for (long at = cycle + 1; at <= cycle + kLatency; at += spacing) pipe.push_back(at);
+  }
+
+  // One cycle with the loop's outputs of that cycle; true when an output appears
+  bool cycle_step(long cycle, bool pair, uint32_t step, const Vtb_loop& d) {
+    const bool issue = count >= 0;
+    int64_t count_next = count + (pair ? 1 : 0) - (issue ? advance : 0);
+    int64_t adjust_next = issue ? 0 : adjust;
+    bool back_next = issue ? false : back_pending;
+    if (issue && back_left > 0) {
+      adjust_next = -kOne;
+      back_next = true;
+      back_left--;
+    }
+    if (d.o_res_skip_valid) {
+      const int64_t skip = int64_t(int32_t(uint32_t(d.o_res_skip) << 19) >> 19);
+      if (back_left > 0 || back_pending || d.o_res_adj_valid) error = "skip during a run or beside an adjustment";
+      if (skip > 0) count_next -= skip;
+      if (skip < 0) {
+        adjust_next -= kOne;
+        back_next = true;
+        back_left = -skip - 1;
+      }
+    }
+    if (d.o_res_adj_valid) adjust_next += int32_t(d.o_res_adj);
+    if (issue) {
+      pipe.push_back(cycle + kLatency);
+      if (back_pending) run_end = cycle + kLatency;
+      const int64_t sum = frac + int64_t(step) + adjust;
+      if (sum < 0 || sum >= 5 * kOne) error = "step plus adjustment outside 0 to 4 samples";
+      advance = sum >> 30;
+      frac = sum & (kOne - 1);
+    }
+    count = count_next;
+    adjust = adjust_next;
+    back_pending = back_next;
+    if (count > kLagMax) error = "more spare pairs than the line holds";
+    if (!pipe.empty() && pipe.front() == cycle) {
+      pipe.pop_front();
+      return true;
+    }
+    return false;
+  }
+};
+
+// Resampler input in the gap between windows: unbroken, or one valid input in three with
+// one stall of 2,400 cycles
+enum class Input { kPlain, kGaps };
+
+// The gap of one prefix after a window end: the loop's adjustments and skips drive the
+// resampler model until prefix outputs have appeared, and the window then opens. Returns
+// the outputs that appeared after the last adjustment, skip or run of the gap.
+long run_gap(Bench& bench, ResamplerRate& res, int prefix, Input input, std::string& error) {
+  constexpr int kStall = 2400;
+  Vtb_loop& d = bench.dut();
+  std::uniform_int_distribution<int> third(0, 2);
+  res.restart(bench.cycles(), input == Input::kGaps ? 6 : 2);
+  const size_t first = bench.pulses().size();
+  std::vector<long> seen;
+  bool stalled = input != Input::kGaps;
+  int outputs = 0;
+  while (outputs < prefix) {
+    bool pair = true;
+    if (input == Input::kGaps) {
+      if (!stalled && outputs == prefix / 3) {
+        for (int i = 0; i < kStall; i++) {
+          d.i_res_valid = res.cycle_step(bench.cycles(), false, uint32_t(bench.step()), d);
+          if (d.i_res_valid) {
+            outputs++;
+            seen.push_back(bench.cycles());
+          }
+          bench.tick();
+        }
+        stalled = true;
+      }
+      pair = third(bench.rng()) == 0;
+    }
+    d.i_res_valid = res.cycle_step(bench.cycles(), pair, uint32_t(bench.step()), d);
+    if (d.i_res_valid) {
+      outputs++;
+      seen.push_back(bench.cycles());
+    }
+    bench.tick();
+  }
+  d.i_res_valid = 0;
+  if (!res.error.empty()) error = res.error;
+  long end = res.run_end;
+  if (bench.pulses().size() > first) end = std::max(end, bench.pulses().back().cycle);
+  return std::count_if(seen.begin(), seen.end(), [&](long cycle) { return cycle > end; });
+}
 
 struct AlignCase {
   bool mode_8k;
@@ -717,7 +852,6 @@ bool test_align(const std::string& name, const AlignCase& c) {
   constexpr int kSymbols = 70;
   constexpr int kLateFrom = 30;
   constexpr int kLateTo = 36;
-  constexpr int kStall = 2400;
   const bool mode_8k = c.mode_8k;
   const int prefix = c.prefix;
   const int skip_from = mode_8k ? 3 : 5;
@@ -735,10 +869,9 @@ bool test_align(const std::string& name, const AlignCase& c) {
   std::normal_distribution<double> noise(0.0, 1.0);
   std::uniform_real_distribution<double> jitter(-0.01, 0.01);
   std::uniform_int_distribution<int> percent(0, 99);
-  std::uniform_int_distribution<int> sixth(0, 5);
   AlignModel align;
   align.delay_symbols = mode_8k ? 2 : 4;
-  align.max_step = int64_t(prefix) << 16;
+  align.late_max = AlignModel::late_limit(prefix);
   align.margin = c.backoff > 0 ? int64_t(c.backoff) << 20 : AlignModel::kFull;
   LoopModel loop;
   char why[240];
@@ -747,8 +880,10 @@ bool test_align(const std::string& name, const AlignCase& c) {
   d.i_backoff = c.backoff;
   bench.set_state(kSearch);
   bench.idle(4);
-  bench.acq_found(mode_8k, 0);
+  // A carrier of 5.1875 subcarriers, so that every skip moves the NCO phase
+  bench.acq_found(mode_8k, 0x3000);
   bench.set_state(kPilotLock);
+  bench.int_corr(5);
   bench.idle(40);
   bench.set_state(kFill);
 
@@ -763,7 +898,11 @@ bool test_align(const std::string& name, const AlignCase& c) {
   LoopModel::Out prop_want{};
   double late_sq = 0.0;
   int late_count = 0;
-  int pieces_seen = 0;
+  int landings = 0;
+  int nco_steps = 0;
+  int last_landing = -1;
+  double after_landing = 0.0;
+  ResamplerRate res;
   int restart = 1;
   int restarts = 0;
   long min_margin = prefix;
@@ -775,39 +914,19 @@ bool test_align(const std::string& name, const AlignCase& c) {
     // Window end of symbol m-1, then the gap of one prefix before window m opens
     if (m > 0) {
       const size_t first = bench.pulses().size();
+      const size_t nco_first = bench.nco_pulses().size();
       d.i_window_end = 1;
       d.i_window_symbol = m - 1;
       bench.tick();
       d.i_window_end = 0;
-      int outputs = 0;
-      bool toggle = true;
-      bool stalled = c.input != Input::kGaps;
-      while (outputs < prefix || (c.input != Input::kGaps && !toggle)) {
-        bool valid = false;
-        if (c.input == Input::kGaps) {
-          if (!stalled && outputs == prefix / 3) {
-            bench.idle(kStall);
-            stalled = true;
-          }
-          valid = sixth(bench.rng()) == 0;
-        } else {
-          valid = toggle;
-          toggle = !toggle;
-          if (c.input == Input::kDoubles && !bench.pulses().empty() &&
-              bench.pulses().back().cycle == bench.cycles() - 1) {
-            valid = true;
-          }
-        }
-        d.i_res_valid = valid;
-        bench.tick();
-        d.i_res_valid = 0;
-        if (valid) outputs++;
+      std::string gap_error;
+      const long margin = run_gap(bench, res, prefix, c.input, gap_error);
+      if (!gap_error.empty()) {
+        std::snprintf(why, sizeof why, "window end %d: resampler model: %s", m - 1, gap_error.c_str());
+        return report(name, false, why);
       }
       const size_t last = bench.pulses().size();
       if (last > first) {
-        const long end = bench.pulses()[last - 1].cycle;
-        const long margin = std::count_if(bench.outputs().begin(), bench.outputs().end(),
-                                          [&](long cycle) { return cycle > end; });
         min_margin = std::min(min_margin, margin);
         most_adjustments = std::max(most_adjustments, last - first);
       }
@@ -816,36 +935,66 @@ bool test_align(const std::string& name, const AlignCase& c) {
       bench.tick();
       d.i_window_start = 0;
 
-      std::vector<int64_t> want;
-      if (prop_pending) want.push_back(prop_want.adj);
-      const std::vector<int64_t> pieces = align.pieces(m - 1);
-      want.insert(want.end(), pieces.begin(), pieces.end());
-      pieces_seen += int(pieces.size());
+      std::vector<Bench::Pulse> want;
+      if (prop_pending) want.push_back({0, prop_want.adj, false});
+      const std::vector<Bench::Pulse> landing = align.pulses(m - 1);
+      want.insert(want.end(), landing.begin(), landing.end());
       if (last - first != want.size()) {
-        std::snprintf(why, sizeof why, "window end %d: %zu adjustments, model %zu", m - 1,
+        std::snprintf(why, sizeof why, "window end %d: %zu adjustments and skips, model %zu", m - 1,
                       last - first, want.size());
         return report(name, false, why);
       }
+      double moved = 0.0;
       for (size_t i = 0; i < want.size(); i++) {
         const Bench::Pulse& pulse = bench.pulses()[first + i];
         const bool is_prop = prop_pending && i == 0;
-        if (std::llabs(pulse.value - want[i]) > (is_prop ? 1 : 0)) {
-          std::snprintf(why, sizeof why, "window end %d: adjustment %zu is %lld, model %lld", m - 1,
-                        i, (long long)pulse.value, (long long)want[i]);
+        if (pulse.skip != want[i].skip || std::llabs(pulse.value - want[i].value) > (is_prop ? 1 : 0)) {
+          std::snprintf(why, sizeof why, "window end %d: %s %zu is %lld, model %s %lld", m - 1,
+                        pulse.skip ? "skip" : "adjustment", i, (long long)pulse.value,
+                        want[i].skip ? "skip" : "adjustment", (long long)want[i].value);
           return report(name, false, why);
         }
-        // Three resampler outputs issued after the previous adjustment must have appeared
+        // Three resampler outputs issued after the previous adjustment or skip must have
+        // appeared, and after a backward skip its run as well
         if (i > 0) {
-          const long from = bench.pulses()[first + i - 1].cycle + 13;
+          const Bench::Pulse& before = bench.pulses()[first + i - 1];
+          const long from = before.cycle + 13;
+          const long need = 3 + (before.skip && before.value < 0 ? -before.value : 0);
           const long outputs_between = std::count_if(bench.outputs().begin(), bench.outputs().end(),
                                                      [&](long cycle) { return cycle >= from && cycle < pulse.cycle; });
-          if (outputs_between < 3) {
-            std::snprintf(why, sizeof why, "window end %d: adjustment %zu after %ld outputs", m - 1,
-                          i, outputs_between);
+          if (outputs_between < need) {
+            std::snprintf(why, sizeof why, "window end %d: %zu after %ld outputs, %ld needed", m - 1,
+                          i, outputs_between, need);
             return report(name, false, why);
           }
         }
-        tau -= double(pulse.value) / kTwo31;
+        const double shift = pulse.skip ? double(pulse.value) / 2.0 : double(pulse.value) / kTwo31;
+        tau -= shift;
+        if (!is_prop) moved += shift;
+      }
+      if (std::fabs(moved) >= 1.0) {
+        landings++;
+        last_landing = m - 1;
+      }
+
+      // Every skip moves the NCO phase by F K / 2 turns within its gap, so the symbols after
+      // it keep their common phase
+      std::vector<int64_t> want_nco;
+      for (size_t i = first; i < last; i++) {
+        if (bench.pulses()[i].skip) want_nco.push_back(wrap32(floor_shift(bench.freq() * bench.pulses()[i].value, 1)));
+      }
+      if (bench.nco_pulses().size() - nco_first != want_nco.size()) {
+        std::snprintf(why, sizeof why, "window end %d: %zu NCO phase steps, model %zu", m - 1,
+                      bench.nco_pulses().size() - nco_first, want_nco.size());
+        return report(name, false, why);
+      }
+      for (size_t i = 0; i < want_nco.size(); i++) {
+        if (bench.nco_pulses()[nco_first + i].value != want_nco[i]) {
+          std::snprintf(why, sizeof why, "window end %d: NCO phase step %lld, model %lld", m - 1,
+                        (long long)bench.nco_pulses()[nco_first + i].value, (long long)want_nco[i]);
+          return report(name, false, why);
+        }
+        nco_steps++;
       }
       bench.outputs().clear();
       if (prop_pending) {
@@ -879,6 +1028,7 @@ bool test_align(const std::string& name, const AlignCase& c) {
     // Window m at the step in effect, measured from the window before it
     if (m == 0) tau_ref = tau;
     tau -= (double(bench.step()) - ideal) / kTwo31 * length;
+    if (m > 0 && last_landing == m - 1) after_landing = c.offset - (tau - tau_ref);
 
     // A cut frame: the window was there, but the symbol gets no pass and no measurement
     if (m >= skip_from && m < skip_to) {
@@ -957,11 +1107,17 @@ bool test_align(const std::string& name, const AlignCase& c) {
   }
 
   const double late_rms = std::sqrt(late_sq / late_count);
-  std::printf("  %s: applied %.4f samples for an offset of %.4f, %d pieces, window error %.4f rms over the last %d, "
-              "%d restarts, at most %zu adjustments in a gap, ending %ld outputs before the window at the least\n",
-              name.c_str(), int32_t(d.o_align_total) / 1048576.0, c.offset, pieces_seen, late_rms, late_count,
-              restarts, most_adjustments, min_margin);
-  if (pieces_seen < 10) return report(name, false, "alignment hardly split");
+  const int want_landings = AlignModel::gaps(prefix, c.offset);
+  std::printf("  %s: applied %.4f samples for an offset of %.4f in %d gaps (%d stated), %.4f off after the last, "
+              "window error %.4f rms over the last %d, %d restarts, at most %zu adjustments and skips in a gap, "
+              "ending %ld outputs before the window at the least\n",
+              name.c_str(), int32_t(d.o_align_total) / 1048576.0, c.offset, landings, want_landings,
+              after_landing, late_rms, late_count, restarts, most_adjustments, min_margin);
+  if (landings != want_landings) return report(name, false, "move not landed in the stated number of gaps");
+  if (nco_steps == 0 || bench.freq() == 0) return report(name, false, "no NCO phase step checked");
+  // Parts of a sample go as quarter steps, so after the last whole-sample landing the window
+  // is within one sample of the target
+  if (std::fabs(after_landing) > 1.0) return report(name, false, "windows not in place after the last landing");
   if (c.want_restarts == 0 && restarts != 0) return report(name, false, "a landing inside the margin restarted");
   if (c.want_restarts == 1 && restarts == 0) return report(name, false, "no restart for a landing beyond the margin");
   if (late_rms > 0.02) return report(name, false, "windows did not settle on the offset");
@@ -1005,10 +1161,11 @@ bool align_relock_run(const std::string& name, const RelockCase& c) {
   auto fresh = [&]() {
     AlignModel model;
     model.delay_symbols = delay_symbols;
-    model.max_step = int64_t(c.prefix) << 16;
+    model.late_max = AlignModel::late_limit(c.prefix);
     return model;
   };
   AlignModel align = fresh();
+  ResamplerRate res;
   int first_after = -1;
   char why[240];
 
@@ -1046,11 +1203,19 @@ bool align_relock_run(const std::string& name, const RelockCase& c) {
       d.i_window_symbol = (m - 1) & 0xFFFF;
       bench.tick();
       d.i_window_end = 0;
-      for (int i = 0; i < (quiet ? 2 : 2 * c.prefix); i++) {
-        d.i_res_valid = i & 1 ? 0 : 1;
+      if (quiet) {
+        d.i_res_valid = 1;
         bench.tick();
+        d.i_res_valid = 0;
+        bench.tick();
+      } else {
+        std::string gap_error;
+        run_gap(bench, res, c.prefix, Input::kPlain, gap_error);
+        if (!gap_error.empty()) {
+          std::snprintf(why, sizeof why, "window end %d: resampler model: %s", m - 1, gap_error.c_str());
+          return report(name, false, why);
+        }
       }
-      d.i_res_valid = 0;
       d.i_window_start = 1;
       d.i_window_symbol = m & 0xFFFF;
       bench.tick();
@@ -1065,17 +1230,19 @@ bool align_relock_run(const std::string& name, const RelockCase& c) {
         return report(name, false, why);
       }
 
-      const std::vector<int64_t> want = locked ? align.pieces(m - 1) : std::vector<int64_t>();
+      const std::vector<Bench::Pulse> want = locked ? align.pulses(m - 1) : std::vector<Bench::Pulse>();
       const size_t count = bench.pulses().size() - first;
       if (count != want.size()) {
-        std::snprintf(why, sizeof why, "window end %d: %zu adjustments, model %zu", m - 1, count,
+        std::snprintf(why, sizeof why, "window end %d: %zu adjustments and skips, model %zu", m - 1, count,
                       want.size());
         return report(name, false, why);
       }
       for (size_t i = 0; i < want.size(); i++) {
-        if (bench.pulses()[first + i].value != want[i]) {
-          std::snprintf(why, sizeof why, "window end %d: adjustment %zu is %lld, model %lld", m - 1, i,
-                        (long long)bench.pulses()[first + i].value, (long long)want[i]);
+        const Bench::Pulse& pulse = bench.pulses()[first + i];
+        if (pulse.skip != want[i].skip || pulse.value != want[i].value) {
+          std::snprintf(why, sizeof why, "window end %d: %s %zu is %lld, model %s %lld", m - 1,
+                        pulse.skip ? "skip" : "adjustment", i, (long long)pulse.value,
+                        want[i].skip ? "skip" : "adjustment", (long long)want[i].value);
           return report(name, false, why);
         }
       }
@@ -1136,7 +1303,7 @@ int main(int argc, char** argv) {
     const char* name;
     std::function<bool(const std::string&)> run;
   };
-  const std::vector<Case> cases = {
+  std::vector<Case> cases = {
       {"loop_steps", test_steps},
       {"loop_gear", test_gear},
       {"loop_track_p10", [](const std::string& n) { return test_track(n, false, 10.0, 0.3, false); }},
@@ -1153,12 +1320,39 @@ int main(int argc, char** argv) {
       {"loop_align_4k", [](const std::string& n) { return test_align(n, {false, 192, -6.3, -5.0, Input::kPlain, 6, 0, 1}); }},
       {"loop_align_4k_inside", [](const std::string& n) { return test_align(n, {false, 192, -6.3, -5.0, Input::kPlain, 6, 8, 0}); }},
       {"loop_align_4k_beyond", [](const std::string& n) { return test_align(n, {false, 192, -6.3, -5.0, Input::kPlain, 6, 4, 1}); }},
-      {"loop_align_far_8k", [](const std::string& n) { return test_align(n, {true, 1024, 1100.37, 5.0, Input::kDoubles, 12, 128, 1}); }},
+      {"loop_align_far_8k", [](const std::string& n) { return test_align(n, {true, 1024, 1100.37, 5.0, Input::kPlain, 12, 128, 1}); }},
       {"loop_align_far_8k_gaps", [](const std::string& n) { return test_align(n, {true, 1024, -1023.61, -5.0, Input::kGaps, 12, 0, 1}); }},
-      {"loop_align_far_4k", [](const std::string& n) { return test_align(n, {false, 192, -48.71, -2.0, Input::kDoubles, 14, 0, 1}); }},
+      {"loop_align_far_4k", [](const std::string& n) { return test_align(n, {false, 192, -48.71, -2.0, Input::kPlain, 14, 0, 1}); }},
       {"loop_align_far_4k_gaps", [](const std::string& n) { return test_align(n, {false, 192, 47.29, 5.0, Input::kGaps, 14, 16, 1}); }},
+      {"loop_align_early_limit", [](const std::string& n) { return test_align(n, {true, 1024, -2047.9, 2.0, Input::kPlain, 12, 64, 1}); }},
       {"loop_align_relock", test_align_relock},
   };
+
+  // Moves of half a prefix and of the prefix less the backoff, late and early, in both sizes
+  // at the shortest and longest prefixes, with unbroken input and with input gaps. The reading
+  // jitter gives the landings a piece after the skip. The clock offset is 2 ppm, because at
+  // 4K with the 192 prefix and 5 ppm the bench's own tracking noise is already 0.017 to 0.02
+  // sample rms without any move (loop_align_4k).
+  struct Move {
+    bool mode_8k;
+    int prefix;
+    int backoff;
+  };
+  const Move moves[] = {{false, 192, 16}, {false, 1024, 64}, {true, 192, 64}, {true, 1024, 8}};
+  for (const Move& mv : moves) {
+    for (int kind = 0; kind < 4; kind++) {
+      for (const Input input : {Input::kPlain, Input::kGaps}) {
+        const bool late = kind % 2 == 0;
+        const double size = kind < 2 ? mv.prefix / 2.0 : double(mv.prefix - mv.backoff);
+        const double offset = late ? size : -size;
+        const std::string label = std::string("loop_move_") + (mv.mode_8k ? "8k_" : "4k_") +
+                                  std::to_string(mv.prefix) + (late ? "_late" : "_early") +
+                                  (kind < 2 ? "_half" : "_far") + (input == Input::kGaps ? "_gaps" : "");
+        const AlignCase align_case{mv.mode_8k, mv.prefix, offset, late ? 2.0 : -2.0, input, 12, mv.backoff, 1};
+        cases.push_back({strdup(label.c_str()), [align_case](const std::string& n) { return test_align(n, align_case); }});
+      }
+    }
+  }
   int failed = 0, ran = 0;
   for (const Case& c : cases) {
     if (!only.empty() && only != c.name) continue;

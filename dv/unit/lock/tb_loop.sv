@@ -45,9 +45,12 @@ module tb_loop
     output logic [31:0] o_nco_freq,
     output logic o_nco_step,
     output logic o_nco_adj_valid,
+    output logic [31:0] o_nco_adj,
     output logic [31:0] o_res_step,
     output logic o_res_adj_valid,
     output logic [31:0] o_res_adj,
+    output logic o_res_skip_valid,
+    output logic [12:0] o_res_skip,
     output logic [31:0] o_pred_phase,
     output logic [31:0] o_pred_delay,
     output logic o_gear,
@@ -60,9 +63,6 @@ module tb_loop
   bank_cfg_t [1:0] bank_cfg;
   acq_result_t acq;
   fit_t fit;
-  /* verilator lint_off UNUSEDSIGNAL */
-  turn32_t nco_adj;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     live = '0;
@@ -123,10 +123,12 @@ module tb_loop
       .o_nco_freq      (o_nco_freq),
       .o_nco_step      (o_nco_step),
       .o_nco_adj_valid (o_nco_adj_valid),
-      .o_nco_adj       (nco_adj),
+      .o_nco_adj       (o_nco_adj),
       .o_res_step      (o_res_step),
       .o_res_adj_valid (o_res_adj_valid),
       .o_res_adj       (o_res_adj),
+      .o_res_skip_valid(o_res_skip_valid),
+      .o_res_skip      (o_res_skip),
       .o_pred_phase    (o_pred_phase),
       .o_pred_delay    (o_pred_delay),
       .o_gear          (o_gear),

@@ -9,6 +9,8 @@ module jdb_resampler_tb
     input  logic        [31:0] i_step,
     input  logic               i_phase_adj_valid,
     input  logic signed [31:0] i_phase_adj,
+    input  logic               i_skip_valid,
+    input  logic signed [12:0] i_skip,
     output logic               o_hb_valid,
     output iq16_t              o_hb_sample,
     output logic               o_valid,
@@ -32,6 +34,8 @@ module jdb_resampler_tb
       .i_step           (i_step),
       .i_phase_adj_valid(i_phase_adj_valid),
       .i_phase_adj      (i_phase_adj),
+      .i_skip_valid     (i_skip_valid),
+      .i_skip           (i_skip),
       .o_valid          (o_valid),
       .o_sample         (o_sample)
   );

@@ -26,8 +26,9 @@ DRAIN = 60
 RESET_CYCLES = 5
 
 # Segments of one run, each entered through a reset under traffic. Steps are in input
-# samples per output and adjustments are (cycle, samples), both from the segment start.
-# The square wave overdrives both filters to check saturation.
+# samples per output, adjustments are (cycle, samples) and whole-sample skips are (cycle,
+# inputs), all from the segment start. The square wave overdrives both filters to check
+# saturation.
 SEGMENTS = [
     {"name": "step 2.0", "kind": "tones", "steps": [(0, 2.0)],
      "adjust": [(5000, 0.3721), (9000, -0.8125)]},
@@ -39,6 +40,13 @@ SEGMENTS = [
      "adjust": [(3000, -1.6), (8000, 0.999)]},
     {"name": "overdrive", "kind": "square", "steps": [(0, 2.0 * (1 - 1e-3))],
      "adjust": [(2000, -2.0)]},
+    {"name": "skips", "kind": "tones", "steps": [(0, 2.0 * (1 + 10e-6))],
+     "adjust": [(3600, -1.75), (10400, 0.4)],
+     "skip": [(1500, 1), (2500, -1), (3000, 37), (4200, -45), (5000, 600), (7000, -300),
+              (9800, -7), (11000, 1), (12000, -2)]},
+    {"name": "skips slow", "kind": "tones", "steps": [(0, 2.0 * (1 - 10e-6))],
+     "adjust": [(7700, 1.75)],
+     "skip": [(1000, -500), (2500, 4095), (7600, -4), (8500, -3000)]},
 ]
 SEGMENT_CYCLES = 14000
 
@@ -64,7 +72,7 @@ def build(seed):
     cycle = 0
     for segment in SEGMENTS:
         for _ in range(RESET_CYCLES):
-            rows.append((0, int(rng.integers(2)), int(rng.integers(-32768, 32768)), 0, 2 * Q30, 0, 0))
+            rows.append((0, int(rng.integers(2)), int(rng.integers(-32768, 32768)), 0, 2 * Q30, 0, 0, 0, 0))
             cycle += 1
         start = cycle
         total = SEGMENT_CYCLES
@@ -95,12 +103,15 @@ def build(seed):
         for at, step in segment["steps"]:
             step_code[at:] = int(round(step * Q30))
         adjust = {at: max(-(2**31), int(round(value * Q30))) for at, value in segment["adjust"]}
+        skip = dict(segment.get("skip", []))
         for offset in range(total):
             rows.append((1, int(valid[offset]), int(samples[offset].real), int(samples[offset].imag),
-                         int(step_code[offset]), int(offset in adjust), adjust.get(offset, 0)))
+                         int(step_code[offset]), int(offset in adjust), adjust.get(offset, 0),
+                         int(offset in skip), skip.get(offset, 0)))
         meta.append({"name": segment["name"], "kind": segment["kind"], "start": start,
                      "end": start + total, "freq": freq, "amp": amp, "steps": step_code,
-                     "adjust": adjust, "inputs": inputs, "in_cycles": start + np.flatnonzero(valid)})
+                     "adjust": adjust, "skip": skip, "inputs": inputs,
+                     "in_cycles": start + np.flatnonzero(valid)})
         cycle += total
     return rows, meta
 
@@ -116,19 +127,33 @@ def positions(segment, update_cycles):
 
     P(0) = 0. The first cycle out of reset sets P(1), and the issue of output k sets
     P(k + 2), each adding i_step of that cycle and the adjustments presented since the
-    previous update and before this one.
+    previous update and before this one. A skip of K > 0 inputs presented in cycle t moves
+    every output issued after t by K. A skip of -K adds -1.0 to each of the next K updates
+    after t.
     """
     start = segment["start"]
     pending_cycles = sorted(segment["adjust"])
+    back = sorted((start + at, -count) for at, count in segment["skip"].items() if count < 0)
     taken = 0
+    back_left = 0
     pos = [0]
     for update in [start] + list(update_cycles):
         pending = 0
         while taken < len(pending_cycles) and start + pending_cycles[taken] < update:
             pending += segment["adjust"][pending_cycles[taken]]
             taken += 1
+        if back_left == 0 and back and back[0][0] < update:
+            back_left = back.pop(0)[1]
+        if back_left > 0:
+            pending -= Q30
+            back_left -= 1
         pos.append(pos[-1] + int(segment["steps"][update - start]) + pending)
-    return np.array(pos, dtype=np.int64)
+    pos = np.array(pos, dtype=np.int64)
+    issued = np.array(list(update_cycles) + [np.iinfo(np.int64).max] * (len(pos) - len(update_cycles)))
+    for at, count in segment["skip"].items():
+        if count > 0:
+            pos[issued > start + at] += count * Q30
+    return pos
 
 
 def half_rail(codes, frac, guard, samples):

@@ -24,12 +24,12 @@ int main(int argc, char** argv) {
   top->i_clk = 0;
   top->eval();
 
-  int rst_n, valid, re, im, adj_valid;
+  int rst_n, valid, re, im, adj_valid, skip_valid, skip;
   unsigned step;
   int adj;
   long cycles = 0;
-  while (std::fscanf(in, "%d %d %d %d %u %d %d", &rst_n, &valid, &re, &im, &step, &adj_valid,
-                     &adj) == 7) {
+  while (std::fscanf(in, "%d %d %d %d %u %d %d %d %d", &rst_n, &valid, &re, &im, &step, &adj_valid,
+                     &adj, &skip_valid, &skip) == 9) {
     // Inputs for this cycle, then observe the outputs of this cycle before the edge
     top->i_rst_n = rst_n;
     top->i_valid = valid;
@@ -37,6 +37,8 @@ int main(int argc, char** argv) {
     top->i_step = step;
     top->i_phase_adj_valid = adj_valid;
     top->i_phase_adj = static_cast<uint32_t>(adj);
+    top->i_skip_valid = skip_valid;
+    top->i_skip = static_cast<uint32_t>(skip) & 0x1fff;
     top->eval();
     const auto as_signed = [](uint32_t word, int shift) {
       return static_cast<int>(static_cast<int16_t>((word >> shift) & 0xffff));
