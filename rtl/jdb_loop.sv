@@ -758,6 +758,7 @@ module jdb_loop
       .i_mode         (mode_r),
       .i_prefix       (prefix_r),
       .i_backoff      (i_bank_cfg[i_next_bank].backoff),
+      .i_rolloff      (i_bank_cfg[i_next_bank].rolloff),
       .i_fill         (i_state == CH_FILL),
       .i_busy         (align_busy),
       .i_window_end   (i_window_end),
@@ -915,8 +916,8 @@ module jdb_loop
   assign o_restart_valid = restart_valid_r;
   assign o_restart_symbol = restart_symbol_r;
 
-  // Bank fields other than the backoff stay unread, because the mode and prefix come from
-  // the acquisition result
+  // Bank fields other than the backoff and roll-off stay unread, because the mode and
+  // prefix come from the acquisition result
   logic unused_ok;
   assign unused_ok = &{1'b0, i_bank_cfg, i_next_bank, i_live, i_acq_result, i_fit};
 

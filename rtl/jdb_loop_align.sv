@@ -17,6 +17,7 @@ module jdb_loop_align
     input fft_mode_e i_mode,
     input logic [PREFIX_W-1:0] i_prefix,
     input logic [PREFIX_W-1:0] i_backoff,
+    input logic [PREFIX_W-1:0] i_rolloff,
     input logic i_fill,
     input logic i_busy,
     input logic i_window_end,
@@ -67,6 +68,7 @@ module jdb_loop_align
   // Measurement and issue
   loop_word_t late_max_r;
   loop_word_t margin_r;
+  loop_word_t early_margin_r;
   logic align_outside_r;
   logic align_take;
   logic align_req_r;
@@ -136,10 +138,14 @@ module jdb_loop_align
     end
   end
 
-  // The margin is the backoff, or one sample if that is larger
+  // Late windows are clean up to the backoff. Early ones are clean only into the last
+  // sixteenth of the roll-off taper, because the echoes may fill the prefix less the
+  // roll-off and the backoff. Both margins are at least one sample, the quarter steps.
   always_ff @(posedge i_clk) begin
     late_max_r <= (loop_word_t'(i_prefix) <<< LATE_SHIFT) - LATE_SPARE;
     margin_r <= (i_backoff == '0) ? ALIGN_FULL : loop_word_t'(i_backoff) <<< ALIGN_FRAC;
+    early_margin_r <= (i_rolloff < PREFIX_W'(16)) ? ALIGN_FULL
+        : loop_word_t'(i_rolloff) <<< (ALIGN_FRAC - 4);
   end
 
   always_ff @(posedge i_clk) begin
@@ -180,7 +186,7 @@ module jdb_loop_align
       // Step and target
       if (align_diff_r) begin
         align_step_valid_r <= (align_remain_r > ALIGN_DEAD) || (align_remain_r < -ALIGN_DEAD);
-        align_outside_r <= (align_remain_r > margin_r) || (align_remain_r < -margin_r);
+        align_outside_r <= (align_remain_r > margin_r) || (align_remain_r < -early_margin_r);
         if (align_remain_r > late_max_r) begin
           align_step_r <= late_max_r;
         end else if (align_remain_r < -EARLY_MAX) begin
@@ -262,9 +268,9 @@ module jdb_loop_align
   end
 
   // The remainder a step was issued from is how far the windows sat from the target just
-  // before it lands, because every earlier step has landed by then. Beyond the margin the
-  // windows took in intersymbol interference, and the store entries written from them
-  // must go, so a landing in FILL restarts the estimator from the next symbol.
+  // before it lands, because every earlier step has landed by then. Beyond a margin the
+  // windows may have taken in intersymbol interference, and the store entries written from
+  // them must go, so such a landing in FILL restarts the estimator from the next symbol.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       jump_valid_r  <= 1'b0;

@@ -644,6 +644,7 @@ struct AlignModel {
   int64_t issued = 0;
   int last_target = -1;
   int64_t margin = kFull;
+  int64_t early_margin = kFull;
   std::map<int, int64_t> by_target;
   std::map<int, int64_t> remain_by_target;
 
@@ -689,12 +690,13 @@ struct AlignModel {
     return it == by_target.end() ? 0 : it->second;
   }
 
-  // A step landing from windows further than the margin (the backoff, at least one
-  // sample) from the target restarts the estimator in FILL. Every earlier step has landed
-  // by then, so that distance is the remainder the step was issued from.
+  // A step landing from windows later than the backoff or earlier than a sixteenth of the
+  // roll-off (each at least one sample) from the target restarts the estimator in FILL.
+  // Every earlier step has landed by then, so that distance is the remainder the step was
+  // issued from.
   bool restarts(int target) const {
     const auto it = remain_by_target.find(target);
-    return it != remain_by_target.end() && std::llabs(it->second) > margin;
+    return it != remain_by_target.end() && (it->second > margin || it->second < -early_margin);
   }
 
   // What the resampler receives, positive later, so a late window moves back: minus twice
@@ -841,6 +843,7 @@ struct AlignCase {
   int backoff;
   // Restarts from alignment landings: -1 any number, 0 none, 1 at least one
   int want_restarts;
+  int rolloff = 0;
 };
 
 // Alignment in closed loop: windows late by a fixed offset in the store frame, a clock
@@ -873,11 +876,13 @@ bool test_align(const std::string& name, const AlignCase& c) {
   align.delay_symbols = mode_8k ? 2 : 4;
   align.late_max = AlignModel::late_limit(prefix);
   align.margin = c.backoff > 0 ? int64_t(c.backoff) << 20 : AlignModel::kFull;
+  align.early_margin = c.rolloff >= 16 ? int64_t(c.rolloff) << 16 : AlignModel::kFull;
   LoopModel loop;
   char why[240];
 
   d.i_window_end = 0;
   d.i_backoff = c.backoff;
+  d.i_rolloff = c.rolloff;
   bench.set_state(kSearch);
   bench.idle(4);
   // A carrier of 5.1875 subcarriers, so that every skip moves the NCO phase
@@ -1171,6 +1176,7 @@ bool align_relock_run(const std::string& name, const RelockCase& c) {
 
   d.i_window_end = 0;
   d.i_backoff = 0;
+  d.i_rolloff = 0;
   bench.set_state(kSearch);
   bench.idle(4);
   bench.acq_found(c.mode_8k, 0);
@@ -1318,8 +1324,10 @@ int main(int argc, char** argv) {
       {"loop_align_8k", [](const std::string& n) { return test_align(n, {true, 1024, 14.22, 5.0, Input::kPlain, 6, 0, 1}); }},
       {"loop_align_8k_inside", [](const std::string& n) { return test_align(n, {true, 1024, 14.22, 5.0, Input::kPlain, 6, 32, 0}); }},
       {"loop_align_4k", [](const std::string& n) { return test_align(n, {false, 192, -6.3, -5.0, Input::kPlain, 6, 0, 1}); }},
-      {"loop_align_4k_inside", [](const std::string& n) { return test_align(n, {false, 192, -6.3, -5.0, Input::kPlain, 6, 8, 0}); }},
-      {"loop_align_4k_beyond", [](const std::string& n) { return test_align(n, {false, 192, -6.3, -5.0, Input::kPlain, 6, 4, 1}); }},
+      {"loop_align_4k_inside", [](const std::string& n) { return test_align(n, {false, 192, -6.3, -5.0, Input::kPlain, 6, 8, 0, 128}); }},
+      {"loop_align_4k_beyond", [](const std::string& n) { return test_align(n, {false, 192, -6.3, -5.0, Input::kPlain, 6, 4, 1, 64}); }},
+      {"loop_align_4k_early_kept", [](const std::string& n) { return test_align(n, {false, 192, -6.3, -5.0, Input::kPlain, 6, 0, 0, 112}); }},
+      {"loop_align_8k_late_beyond", [](const std::string& n) { return test_align(n, {true, 1024, 14.22, 5.0, Input::kPlain, 6, 8, 1, 1024}); }},
       {"loop_align_far_8k", [](const std::string& n) { return test_align(n, {true, 1024, 1100.37, 5.0, Input::kPlain, 12, 128, 1}); }},
       {"loop_align_far_8k_gaps", [](const std::string& n) { return test_align(n, {true, 1024, -1023.61, -5.0, Input::kGaps, 12, 0, 1}); }},
       {"loop_align_far_4k", [](const std::string& n) { return test_align(n, {false, 192, -48.71, -2.0, Input::kPlain, 14, 0, 1}); }},

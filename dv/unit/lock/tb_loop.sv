@@ -22,6 +22,7 @@ module tb_loop
     input logic [15:0] i_acq_cfo_angle,
     input logic [10:0] i_acq_prefix,
     input logic [10:0] i_backoff,
+    input logic [10:0] i_rolloff,
     input logic i_int_corr_valid,
     input logic [4:0] i_int_corr,
     input logic i_fit_valid,
@@ -80,6 +81,7 @@ module tb_loop
     live.fit_threshold = i_fit_threshold;
     bank_cfg = '0;
     bank_cfg[0].backoff = i_backoff;
+    bank_cfg[0].rolloff = i_rolloff;
     acq = '0;
     acq.mode = fft_mode_e'(i_acq_mode);
     acq.cfo_angle = i_acq_cfo_angle;
