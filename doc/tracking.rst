@@ -321,7 +321,7 @@ The fitted delay wraps modulo 8,192 samples (Pass 1 fit) and A(m) does not. e_t 
 
 A step that lands in FILL from windows outside the intersymbol-interference-free part of the prefix also restarts the estimator. Entries learned from such windows carry intersymbol interference, which the averaging would keep for many pattern periods. We take late windows to be outside when they sat later than the window backoff B of the current table bank (``backoff``) just before the landing, and early windows when they sat earlier than R/16, where R is the roll-off of the same bank (``rolloff``). Each margin is at least one sample. Early windows are clean only into the last sixteenth of the roll-off taper, because the echoes may fill the prefix less the roll-off and the backoff. Steps land in order, so the distance is the remainder r the step was issued from, and the rule is r > max(B, 1) or r < -max(R/16, 1). A step issued whole is its own remainder, so a late correction of up to the backoff never restarts, and a larger one does. With a backoff of 32 samples, windows 14 samples late are moved without a restart. With a backoff of 8 samples they restart from the symbol after the landing. Of a late correction that takes more than one gap, every step from beyond the margin restarts. The loop therefore gives the estimator and channel control one restart symbol (``o_restart_symbol``, valid once the pull-in has been taken), which is the later of the first symbol after the pull-in's landing and the first symbol whose window follows the last such alignment landing. Up to the tracking gear, a pilot treats its entry as not fresh when it was last written before that symbol (Channel estimator page, Restart after lock), and channel control counts its FILL wait of one pattern period from it, with the same first-output limit. In TRACK a large step is not expected. If one lands, the output goes on and the store refreshes by its normal averaging.
 
-Windows that the acquisition leaves beyond the discriminator's pull-in reach the backoff too late for the first pattern period of output. The path search needs a full store, which FILL takes a pattern period to write. The seed, the fine window's pull-in, the trust test and the landing delay D_A then add about ten symbols, and the restart asks for another pattern period of fill. The first-output limit of one pattern period plus 16 symbols ends FILL before that. In ``acq_set_far_4k`` (4K, 512 prefix, windows 72 samples late) FILL starts at symbol 10.7 and the output at 23.9, while the windows still sit 72 samples late, and the steps land in the first output symbols. In ``acq_set_far_8k`` (201.8 samples late) the steps land during the last symbols of FILL. From one pattern period after the first output on, both are within 0.3 dB of the ideal receiver. Meeting the limit here would need a search that works from the sparse store of the first fill symbols, and we have not built one (design review R39).
+Windows that the acquisition leaves beyond the discriminator's pull-in reach the backoff too late for the first pattern period of output. The path search needs a full store, which FILL takes a pattern period to write. The seed, the fine window's pull-in, the trust test and the landing delay D_A then add about ten symbols, and the restart asks for another pattern period of fill. The first-output limit of one pattern period plus 16 symbols ends FILL before that. In ``acq_set_far_4k`` (4K, 512 prefix, windows 72 samples late) FILL starts at symbol 10.7 and the output at 23.9, while the windows still sit 72 samples late, and the move lands in one gap in the first output symbols. In ``acq_set_far_8k`` (201.8 samples late) it lands in one gap during the last symbols of FILL, where L/16 steps took four. From one pattern period after the first output on, both are within 0.3 dB of the ideal receiver (``make dv-long``). Meeting the limit here would need a search that works from the sparse store of the first fill symbols, and we have not built one (design review R39).
 
 The windows move against the signal, and the NCO does not, so a step of S samples would also turn the symbols that follow by c·S/N turn for a carrier offset of c subcarriers. A step landed in one gap can be large enough for that to reach half a turn (480 samples at 4K turn the symbols by 0.94 turn at c = 8), where the pilots of pass 1 straddle the wrap and the fit fails for as long as the turn stays. ``jdb_loop_land`` therefore moves the NCO phase with every skip by F·K/2 (``o_nco_adj``, F the NCO frequency in use and K the skip), a shift-and-add of one bit of K a cycle that ends 14 cycles after the skip. What is left is the turn of the fractional piece and of the loop's own phase step, below c·1.2/N turn. ``make test-loop`` checks every NCO phase step against F·K/2 at a carrier of 5.19 subcarriers.
 
