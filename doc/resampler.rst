@@ -125,9 +125,9 @@ Both filters keep their datapath in a module of one rail, instantiated once for 
    * - Module
      - Contents
    * - ``jdb_halfband``
-     - fill count after reset, output valid, number format of the rails
+     - fill count after reset, number format of the rails
    * - ``jdb_halfband_rail``
-     - delay line, pre-adds, 30 multiplies, adder tree, rounding and saturation
+     - delay line, pre-adds, 30 multiplies, adder tree, rounding and saturation, output valid beside each stage
    * - ``jdb_resampler``
      - position accumulator, issue control, skips, mu delay, ``jdb_half_phase``, number format of the rails
    * - ``jdb_half_phase``
@@ -135,7 +135,7 @@ Both filters keep their datapath in a module of one rail, instantiated once for 
    * - ``jdb_farrow_rail``
      - grid line, window select, sub-filter products and sums, Horner, rounding and saturation
 
-The rails take ``GUARD`` and ``ACC_W`` from their unit module, where the coefficient check reads them, and the unit module delays ``o_valid`` and mu to match the rail pipeline.
+The rails take ``GUARD`` and ``ACC_W`` from their unit module, where the coefficient check reads them. Each half-band rail carries the output valid beside its own stages, while ``jdb_resampler`` delays ``o_valid`` and mu to match the Farrow rails.
 
 Measured figures
 ----------------

@@ -29,7 +29,7 @@ Every symbol of a channel lands in one of the channel's two symbol banks and the
    * - ``jdb_loop_align``
      - window alignment steps, the kept steps with their targets and totals, and the pass-1 jump
    * - ``jdb_loop_land``
-     - landing sequence of an alignment step, paced pieces to the resampler
+     - landing sequence of an alignment step: skip, fractional piece and NCO phase step
    * - ``jdb_align``
      - fine-timing discriminator on the estimate stream
    * - ``jdb_align_solve``
@@ -218,7 +218,7 @@ The carrier loop is a proportional-integral loop on the per-symbol phase change 
    F \leftarrow F + \frac{K_{i} e_c}{2^{24}}, \qquad P = \frac{K_{p} e_c}{2^{24}}, \qquad
    \mathtt{o\_nco\_freq} = F + P
 
-On ``i_acq_found`` the frequency is set to ``cfo_angle``·2^16/N and on ``i_int_corr_valid`` the loop adds d·2^32/N. Both pulse ``o_nco_step``. The NCO phase adjustment is not used, because pass 2 removes every symbol's common phase.
+On ``i_acq_found`` the frequency is set to ``cfo_angle``·2^16/N and on ``i_int_corr_valid`` the loop adds d·2^32/N. Both pulse ``o_nco_step``. The NCO phase adjustment is used only by the window alignment, which moves the NCO phase with every resampler skip (`Window alignment`_).
 
 The timing loop works on the timing error e_t = -``delay``, positive when the symbol arrives late. The loop keeps its timing words in OFDM samples Q8.24, so e_t is the fitted delay shifted left by 5 bits and saturated to ±128 samples (the alignment below also enters here). The proportional part is a one-shot phase step of the resampler and the integral part moves its step:
 
