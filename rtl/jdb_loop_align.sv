@@ -67,6 +67,8 @@ module jdb_loop_align
 
   // Measurement and issue
   loop_word_t late_max_r;
+  loop_word_t margin;
+  loop_word_t taper_margin;
   loop_word_t margin_r;
   loop_word_t early_margin_r;
   logic align_outside_r;
@@ -138,14 +140,16 @@ module jdb_loop_align
     end
   end
 
-  // Late windows are clean up to the backoff. Early ones are clean only into the last
-  // sixteenth of the roll-off taper, because the echoes may fill the prefix less the
-  // roll-off and the backoff. Both margins are at least one sample, the quarter steps.
+  // Late windows are clean up to the backoff, or one sample if that is larger. Early ones
+  // keep the same margin, or the last sixteenth of the roll-off taper if that is larger,
+  // which stays clean even when the echoes fill the prefix less roll-off and backoff.
+  assign margin = (i_backoff == '0) ? ALIGN_FULL : loop_word_t'(i_backoff) <<< ALIGN_FRAC;
+  assign taper_margin = loop_word_t'(i_rolloff) <<< (ALIGN_FRAC - 4);
+
   always_ff @(posedge i_clk) begin
     late_max_r <= (loop_word_t'(i_prefix) <<< LATE_SHIFT) - LATE_SPARE;
-    margin_r <= (i_backoff == '0) ? ALIGN_FULL : loop_word_t'(i_backoff) <<< ALIGN_FRAC;
-    early_margin_r <= (i_rolloff < PREFIX_W'(16)) ? ALIGN_FULL
-        : loop_word_t'(i_rolloff) <<< (ALIGN_FRAC - 4);
+    margin_r <= margin;
+    early_margin_r <= (taper_margin > margin) ? taper_margin : margin;
   end
 
   always_ff @(posedge i_clk) begin

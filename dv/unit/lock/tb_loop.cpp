@@ -876,7 +876,7 @@ bool test_align(const std::string& name, const AlignCase& c) {
   align.delay_symbols = mode_8k ? 2 : 4;
   align.late_max = AlignModel::late_limit(prefix);
   align.margin = c.backoff > 0 ? int64_t(c.backoff) << 20 : AlignModel::kFull;
-  align.early_margin = c.rolloff >= 16 ? int64_t(c.rolloff) << 16 : AlignModel::kFull;
+  align.early_margin = std::max(align.margin, int64_t(c.rolloff) << 16);
   LoopModel loop;
   char why[240];
 
@@ -1324,7 +1324,7 @@ int main(int argc, char** argv) {
       {"loop_align_8k", [](const std::string& n) { return test_align(n, {true, 1024, 14.22, 5.0, Input::kPlain, 6, 0, 1}); }},
       {"loop_align_8k_inside", [](const std::string& n) { return test_align(n, {true, 1024, 14.22, 5.0, Input::kPlain, 6, 32, 0}); }},
       {"loop_align_4k", [](const std::string& n) { return test_align(n, {false, 192, -6.3, -5.0, Input::kPlain, 6, 0, 1}); }},
-      {"loop_align_4k_inside", [](const std::string& n) { return test_align(n, {false, 192, -6.3, -5.0, Input::kPlain, 6, 8, 0, 128}); }},
+      {"loop_align_4k_inside", [](const std::string& n) { return test_align(n, {false, 192, -6.3, -5.0, Input::kPlain, 6, 8, 0}); }},
       {"loop_align_4k_beyond", [](const std::string& n) { return test_align(n, {false, 192, -6.3, -5.0, Input::kPlain, 6, 4, 1, 64}); }},
       {"loop_align_4k_early_kept", [](const std::string& n) { return test_align(n, {false, 192, -6.3, -5.0, Input::kPlain, 6, 0, 0, 112}); }},
       {"loop_align_8k_late_beyond", [](const std::string& n) { return test_align(n, {true, 1024, 14.22, 5.0, Input::kPlain, 6, 8, 1, 1024}); }},
