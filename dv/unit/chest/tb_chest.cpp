@@ -66,6 +66,8 @@ struct SymbolCfg {
   int state = CH_TRACK;
   int gear = 1;
   int half = 8;
+  bool restart = false;
+  uint16_t restart_symbol = 0;
 };
 
 struct Settings {
@@ -140,6 +142,8 @@ class Model {
       uint16_t age = uint16_t(sym.symbol - e.symbol);
       bool fresh = e.valid && age < 0x8000 && age <= set.age_limit;
       bool update = learn && (in.is_cp || in.is_sp) && !in.excluded;
+      // A pilot restarts an entry last written before the restart symbol
+      if (update && sym.restart && uint16_t(e.symbol - sym.restart_symbol) >= 0x8000) fresh = false;
       if (!update) {
         if (!fresh) {
           e.valid = false;
@@ -273,6 +277,7 @@ class Bench {
     int addr;
   };
   std::vector<P1Read> p1_reads;
+  std::vector<std::complex<int>> p1_seen = std::vector<std::complex<int>>(N_MAX);
   int p1_answers = 0;
   int p1_usable_answers = 0;
   std::vector<Expected> seen;
@@ -342,6 +347,7 @@ class Bench {
         p1_addr = p1_reads[i].addr;
         const Entry& e = model->store[p1_addr];
         p1_usable = e.valid && !p1_outlier(e);
+        p1_seen[p1_addr] = {sext18(dut->o_p1_re), sext18(dut->o_p1_im)};
         ++p1_answers;
         p1_usable_answers += p1_usable;
         if (e.valid && (sext18(dut->o_p1_re) != e.h_re || sext18(dut->o_p1_im) != e.h_im)) {
@@ -377,6 +383,8 @@ void apply_settings(Vtb_chest* dut, const Settings& s, const SymbolCfg& sym) {
   dut->i_age_limit = s.age_limit;
   dut->i_state = sym.state;
   dut->i_gear = sym.gear;
+  dut->i_restart = sym.restart;
+  dut->i_restart_symbol = sym.restart_symbol;
 }
 
 // Optional +name=value override of a run setting
@@ -385,6 +393,306 @@ int plusarg(VerilatedContext* context, const char* name, int fallback) {
   const std::string match = context->commandArgsPlusMatch(prefix.c_str());
   if (match.empty()) return fallback;
   return std::atoi(match.c_str() + 1 + prefix.size());
+}
+
+
+// Pass 2 of one symbol: the start, 130 idle cycles, the beats with random gaps and the pads,
+// and 60 cycles for the pipeline to drain
+void drive_pass(Bench& bench, const Settings& set, const SymbolCfg& sym, const std::vector<Info>& info,
+                const std::vector<std::complex<int>>& bins, double busy, bool sweep_mid, std::mt19937& rng) {
+  Vtb_chest* dut = bench.dut.get();
+  const int n = sym.n;
+  auto chance = [&](double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < p; };
+  apply_settings(dut, set, sym);
+  bench.seen.clear();
+  bench.mer_seen.clear();
+  dut->i_p2_start = 1;
+  dut->i_p2_symbol = sym.symbol;
+  dut->i_p2_bank = sym.bank;
+  dut->i_p2_mode = n == 8192;
+  bench.tick();
+  for (int i = 0; i < 130; ++i) {
+    apply_settings(dut, set, sym);
+    bench.tick();
+  }
+  for (int k = 0; k < n + HALF_MAX; ++k) {
+    while (!chance(busy)) {
+      apply_settings(dut, set, sym);
+      bench.tick();
+    }
+    apply_settings(dut, set, sym);
+    dut->i_valid = 1;
+    dut->i_pad = k >= n;
+    dut->i_first = k == 0;
+    dut->i_last = k == n - 1;
+    dut->i_index = k < n ? k : 0;
+    dut->i_bin_re = k < n ? uint32_t(bins[k].real()) & 0x3ffff : 0;
+    dut->i_bin_im = k < n ? uint32_t(bins[k].imag()) & 0x3ffff : 0;
+    dut->i_info = k < n ? info[k].bits() : 0;
+    if (sweep_mid && k == n / 2) dut->i_sweep = 1;
+    bench.tick();
+  }
+  for (int i = 0; i < 60; ++i) {
+    apply_settings(dut, set, sym);
+    bench.tick();
+  }
+}
+
+// The stream of one symbol against the model: beats, flags and noise exactly, the smoothed
+// estimate and the MER within their bounds. Returns the number of valid estimates.
+int compare_pass(Bench& bench, const Model& model, const Settings& set, const std::vector<Expected>& expect, int s,
+                 double* worst) {
+  const int n = int(expect.size());
+  if (int(bench.seen.size()) != n) {
+    char text[96];
+    std::snprintf(text, sizeof text, "symbol %d: %zu beats out, %d expected", s, bench.seen.size(), n);
+    bench.fail(text);
+  }
+  int valid_count = 0;
+  for (size_t i = 0; i < bench.seen.size() && i < expect.size(); ++i) {
+    const Expected& got = bench.seen[i];
+    const Expected& want = expect[i];
+    char text[200];
+    if (got.index != want.index || got.bin_re != want.bin_re || got.bin_im != want.bin_im ||
+        got.info != want.info) {
+      std::snprintf(text, sizeof text, "symbol %d beat %zu: index, bin or class wrong", s, i);
+      bench.fail(text);
+      continue;
+    }
+    if (got.last != (i + 1 == size_t(n))) {
+      std::snprintf(text, sizeof text, "symbol %d beat %zu: last flag %d", s, i, int(got.last));
+      bench.fail(text);
+    }
+    if (got.est_valid != want.est_valid) {
+      std::snprintf(text, sizeof text, "symbol %d bin %d: estimate valid %d, expected %d", s, want.index,
+                    got.est_valid, want.est_valid);
+      bench.fail(text);
+      continue;
+    }
+    if (got.noise != want.noise) {
+      std::snprintf(text, sizeof text, "symbol %d bin %d: noise %04x, expected %04x", s, want.index,
+                    got.noise, want.noise);
+      bench.fail(text);
+    }
+    if (!want.est_valid) continue;
+    ++valid_count;
+    // Bound: half an LSB of final rounding, one LSB for the floored pre-shift and the
+    // recip's relative error of 2^-16
+    double bound_re = 1.5 + std::abs(want.est_exact_re) * std::ldexp(1.0, -15);
+    double bound_im = 1.5 + std::abs(want.est_exact_im) * std::ldexp(1.0, -15);
+    double err_re = std::abs(got.est_re - want.est_exact_re);
+    double err_im = std::abs(got.est_im - want.est_exact_im);
+    *worst = std::max(*worst, std::max(err_re, err_im));
+    if (err_re > bound_re || err_im > bound_im) {
+      std::snprintf(text, sizeof text, "symbol %d bin %d: estimate %d,%d expected %.2f,%.2f", s, want.index,
+                    got.est_re, got.est_im, want.est_exact_re, want.est_exact_im);
+      bench.fail(text);
+    }
+  }
+
+  // MER, within one quarter-decibel step of the exact ratio
+  if (model.mer_terms == 0) {
+    if (!bench.mer_seen.empty()) bench.fail("MER reported without residuals");
+  } else if (bench.mer_seen.size() != 1) {
+    bench.fail("MER not reported once");
+  } else {
+    const double g = set.gain / 32768.0;
+    double exact = 40.0 * std::log10(g * g * model.mer_terms / model.mer_ratio);
+    if (std::abs(bench.mer_seen[0] - std::max(exact, 0.0)) > 1.0) {
+      char text[96];
+      std::snprintf(text, sizeof text, "symbol %d: MER %d quarter dB, expected %.2f", s, bench.mer_seen[0], exact);
+      bench.fail(text);
+    }
+  }
+  return valid_count;
+}
+
+
+// Window moves in FILL. Each leg forms its bins from a three-path channel seen through
+// windows at an offset u (samples, positive late) and derotates them by the fitted delay,
+// u less the first symbol's offset plus fit noise, as pass 2 does. The store frame is then
+// that of the leg's first symbol whatever the windows do. At the landing symbol the
+// offset jumps. In the kept legs the restart symbol stays at the pulled step's. In the
+// interference leg the windows before the landing take in intersymbol interference, and
+// the restart symbol moves to the landing symbol, as the loop's rule gives it.
+struct MoveLeg {
+  const char* name;
+  double before;
+  double after;
+  bool interference;
+};
+
+int run_moves(Bench& bench, Model& model, const Settings& set, std::mt19937& rng) {
+  constexpr int kPeriod = 4;
+  constexpr int kPull = 2;
+  constexpr int kLanding = 6;
+  constexpr int kFill = 12;
+  constexpr int kSymbols = 20;
+  constexpr double kFitNoise = 0.002;
+  constexpr double kNoise = 40.0;
+  constexpr double kInterference = 0.003;
+  // Entries within -40 dB of the channel power, rms over the band, against about -45 dB
+  // from the noise and fit noise of one pilot
+  const double kBound = 0.01;
+  const double amplitude = 1.5;
+  const int n = 4096;
+  Vtb_chest* dut = bench.dut.get();
+  std::normal_distribution<double> gauss(0.0, 1.0);
+  auto chance = [&](double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < p; };
+  auto channel = [](int k, int n) {
+    const double f = double(k - n / 2) / n;
+    return 9000.0 * (std::complex<double>(1.0) + std::polar(0.25, -2 * M_PI * f * 14 + 0.7) +
+                     std::polar(0.125, -2 * M_PI * f * 43 + 2.0));
+  };
+  const MoveLeg legs[] = {
+      {"integer move, store kept", -20.0, -8.0, false},
+      {"fractional move, store kept", -3.0, -8.37, false},
+      {"move after interference, store restarted", 40.0, 0.0, true},
+  };
+  const int errors_before = bench.errors;
+  uint16_t number = 300;
+
+  for (const MoveLeg& leg : legs) {
+    const int leg_errors = bench.errors;
+    // Each leg starts from an empty store
+    dut->i_sweep = 1;
+    bench.tick();
+    while (dut->o_sweep_busy) bench.tick();
+    model.sweep();
+    const uint16_t first = number;
+    const uint16_t landing = uint16_t(first + kLanding);
+    double worst_kept = 0.0;
+    double before_landing = 0.0;
+
+    for (int s = 0; s < kSymbols; ++s, ++number) {
+      SymbolCfg sym;
+      sym.n = n;
+      sym.symbol = number;
+      sym.bank = 0;
+      sym.state = s < kFill ? CH_FILL : CH_TRACK;
+      sym.gear = s < kFill ? 0 : 1;
+      sym.restart = sym.gear == 0;
+      // Before the pull every pilot restarts its entry, as in the channel
+      if (s < kPull) {
+        sym.restart_symbol = uint16_t(number + 1);
+      } else if (leg.interference && s >= kLanding - 2) {
+        sym.restart_symbol = landing;
+      } else {
+        sym.restart_symbol = uint16_t(first + kPull);
+      }
+      const double offset = s < kLanding ? leg.before : leg.after;
+      const double fitted = offset - leg.before + kFitNoise * gauss(rng);
+      const bool interfered = leg.interference && s < kLanding;
+
+      std::vector<Info> info(n);
+      for (int k = 0; k < n; ++k) {
+        Info& in = info[k];
+        in.excluded = k < 44 || k >= n - 44 || (k >= 1200 && k < 1264);
+        in.is_sp = (k % kPeriod) == (s % kPeriod);
+        in.is_cp = (k % 61) == 0;
+        in.cp_ref = ((k * 7919) >> 3) & 1;
+        in.sp_ref = chance(0.5);
+      }
+      std::vector<std::complex<int>> bins(n);
+      for (int k = 0; k < n; ++k) {
+        const double f = double(k - n / 2) / n;
+        std::complex<double> x;
+        if (info[k].is_cp || info[k].is_sp) {
+          x = amplitude * ((info[k].is_cp ? info[k].cp_ref : info[k].sp_ref) ? -1.0 : 1.0);
+        } else {
+          x = {chance(0.5) ? 0.7 : -0.7, chance(0.5) ? 0.7 : -0.7};
+        }
+        std::complex<double> y = channel(k, n) * x * std::polar(1.0, 2 * M_PI * f * offset);
+        if (interfered) y += std::abs(y) * std::sqrt(kInterference / 2) * std::complex<double>(gauss(rng), gauss(rng));
+        y += kNoise * std::complex<double>(gauss(rng), gauss(rng));
+        y *= std::polar(1.0, -2 * M_PI * f * fitted);
+        if (info[k].excluded) y = 0.0;
+        bins[k] = {int(std::lround(y.real())), int(std::lround(y.imag()))};
+      }
+
+      const std::vector<Expected> expect = model.pass(sym, set, info, bins);
+      drive_pass(bench, set, sym, info, bins, 0.8, false, rng);
+      double worst = 0.0;
+      compare_pass(bench, model, set, expect, s, &worst);
+
+      // Restarted entries read zero noise after their first pilot, continued ones do not
+      int restarted = 0;
+      int continued = 0;
+      for (const Expected& got : bench.seen) {
+        const Info& in = info[got.index];
+        if (in.excluded || !(in.is_sp || in.is_cp)) continue;
+        if (got.noise == 0) {
+          ++restarted;
+        } else {
+          ++continued;
+        }
+      }
+      char text[200];
+      const bool first_refresh = s >= kLanding && s < kLanding + kPeriod;
+      if (!leg.interference && s >= kLanding && restarted != 0) {
+        std::snprintf(text, sizeof text, "%s, symbol %d: %d pilots restarted their entries after the move", leg.name, s,
+                      restarted);
+        bench.fail(text);
+      }
+      if (leg.interference && first_refresh) {
+        // Every scattered pilot meets an entry from before the landing, and so does every
+        // continuous pilot in the landing symbol
+        for (const Expected& got : bench.seen) {
+          const Info& in = info[got.index];
+          const bool stale = in.is_cp ? s == kLanding : in.is_sp;
+          if (in.excluded || !stale || got.noise == 0) continue;
+          std::snprintf(text, sizeof text, "%s, symbol %d bin %d: entry from the windows with interference kept",
+                        leg.name, s, got.index);
+          bench.fail(text);
+          break;
+        }
+      }
+
+      // Every entry through pass 1, against the channel in the store frame
+      for (int k = 44; k < n - 44; ++k) {
+        dut->i_p1_rd_en = 1;
+        dut->i_p1_rd_addr = k;
+        bench.p1_reads.push_back({bench.cycle + 3, k});
+        bench.tick();
+      }
+      for (int i = 0; i < 8; ++i) bench.tick();
+      if (!bench.p1_reads.empty()) bench.fail("pass-1 reads unanswered");
+      bench.p1_reads.clear();
+      double error = 0.0;
+      double power = 0.0;
+      int entries = 0;
+      for (int k = 44; k < n - 44; ++k) {
+        if (!model.store[k].valid) continue;
+        const double f = double(k - n / 2) / n;
+        const std::complex<double> truth =
+            channel(k, n) * amplitude * (set.gain / 32768.0) * std::polar(1.0, 2 * M_PI * f * leg.before);
+        const std::complex<double> entry(bench.p1_seen[k].real(), bench.p1_seen[k].imag());
+        error += std::norm(entry - truth);
+        power += std::norm(truth);
+        ++entries;
+      }
+      const double ratio = entries ? std::sqrt(error / power) : 1.0;
+      if (s == kLanding - 1) before_landing = ratio;
+      const bool settled = leg.interference ? s >= kLanding + kPeriod - 1 : s >= kLanding;
+      if (settled) worst_kept = std::max(worst_kept, ratio);
+      if (settled && ratio > kBound) {
+        std::snprintf(text, sizeof text, "%s, symbol %d: entries %.1f dB from the channel in the store frame, limit %.1f dB",
+                      leg.name, s, 20 * std::log10(ratio), 20 * std::log10(kBound));
+        bench.fail(text);
+      }
+      std::printf("%s, symbol %2d: offset %+7.2f, restart symbol %u, %4d pilots continued, %4d restarted, "
+                  "entries %6.1f dB from the channel\n", leg.name, s, offset, sym.restart_symbol, continued, restarted,
+                  20 * std::log10(ratio));
+    }
+
+    // The interference must have been visible, or the leg proves nothing
+    if (leg.interference && before_landing <= kBound) {
+      bench.fail("interference leg: the entries before the landing were already within the limit");
+    }
+    std::printf("%s: worst %.1f dB after the move, %d errors\n", leg.name, 20 * std::log10(worst_kept),
+                bench.errors - leg_errors);
+  }
+  return bench.errors - errors_before;
 }
 
 }  // namespace
@@ -400,6 +708,7 @@ int main(int argc, char** argv) {
   Settings set;
   set.avg_track = plusarg(bench.context.get(), "avg_track", set.avg_track);
   const int symbols = plusarg(bench.context.get(), "symbols", 16);
+  const bool moves = plusarg(bench.context.get(), "moves", 0) != 0;
   const bool overridden = set.avg_track != Settings().avg_track || symbols != 16;
   if (set.avg_track < 0 || set.avg_track > 15 || symbols < 6) {
     std::printf("bad settings: tracking shift %d, %d symbols\n", set.avg_track, symbols);
@@ -438,6 +747,17 @@ int main(int argc, char** argv) {
       dut->i_coef_wdata = uint32_t(t[a]) & 0x3ffff;
       bench.tick();
     }
+  }
+
+  if (moves) {
+    const int errors = run_moves(bench, model, set, rng);
+    dut->final();
+    if (errors) {
+      std::printf("FAIL chest moves: %d errors\n", errors);
+      return 1;
+    }
+    std::printf("PASS chest moves: %llu cycles\n", (unsigned long long)bench.cycle);
+    return 0;
   }
 
   // A smooth two-path channel, scaled so pilots sit near a quarter of full scale
@@ -493,105 +813,11 @@ int main(int argc, char** argv) {
     steady_updates += model.steady_terms;
 
     // Pass 2
-    apply_settings(dut, set, sym);
-    bench.seen.clear();
-    bench.mer_seen.clear();
-    dut->i_p2_start = 1;
-    dut->i_p2_symbol = sym.symbol;
-    dut->i_p2_bank = sym.bank;
-    dut->i_p2_mode = n == 8192;
-    bench.tick();
-    for (int i = 0; i < 130; ++i) {
-      apply_settings(dut, set, sym);
-      bench.tick();
-    }
     const bool sweep_in_pass = (s == symbols - 5);
     const double busy = (s % 3 == 0) ? 1.0 : 0.6;
-    for (int k = 0; k < n + HALF_MAX; ++k) {
-      while (!chance(busy)) {
-        apply_settings(dut, set, sym);
-        bench.tick();
-      }
-      apply_settings(dut, set, sym);
-      dut->i_valid = 1;
-      dut->i_pad = k >= n;
-      dut->i_first = k == 0;
-      dut->i_last = k == n - 1;
-      dut->i_index = k < n ? k : 0;
-      dut->i_bin_re = k < n ? uint32_t(bins[k].real()) & 0x3ffff : 0;
-      dut->i_bin_im = k < n ? uint32_t(bins[k].imag()) & 0x3ffff : 0;
-      dut->i_info = k < n ? info[k].bits() : 0;
-      if (sweep_in_pass && k == n / 2) dut->i_sweep = 1;
-      bench.tick();
-    }
-    for (int i = 0; i < 60; ++i) {
-      apply_settings(dut, set, sym);
-      bench.tick();
-    }
-
-    // Compare the stream
-    if (int(bench.seen.size()) != n) {
-      char text[96];
-      std::snprintf(text, sizeof text, "symbol %d: %zu beats out, %d expected", s, bench.seen.size(), n);
-      bench.fail(text);
-    }
-    int valid_count = 0;
+    drive_pass(bench, set, sym, info, bins, busy, sweep_in_pass, rng);
     double worst = 0.0;
-    for (size_t i = 0; i < bench.seen.size() && i < expect.size(); ++i) {
-      const Expected& got = bench.seen[i];
-      const Expected& want = expect[i];
-      char text[200];
-      if (got.index != want.index || got.bin_re != want.bin_re || got.bin_im != want.bin_im ||
-          got.info != want.info) {
-        std::snprintf(text, sizeof text, "symbol %d beat %zu: index, bin or class wrong", s, i);
-        bench.fail(text);
-        continue;
-      }
-      if (got.last != (i + 1 == size_t(n))) {
-        std::snprintf(text, sizeof text, "symbol %d beat %zu: last flag %d", s, i, int(got.last));
-        bench.fail(text);
-      }
-      if (got.est_valid != want.est_valid) {
-        std::snprintf(text, sizeof text, "symbol %d bin %d: estimate valid %d, expected %d", s, want.index,
-                      got.est_valid, want.est_valid);
-        bench.fail(text);
-        continue;
-      }
-      if (got.noise != want.noise) {
-        std::snprintf(text, sizeof text, "symbol %d bin %d: noise %04x, expected %04x", s, want.index,
-                      got.noise, want.noise);
-        bench.fail(text);
-      }
-      if (!want.est_valid) continue;
-      ++valid_count;
-      // Bound: half an LSB of final rounding, one LSB for the floored pre-shift and the
-      // recip's relative error of 2^-16
-      double bound_re = 1.5 + std::abs(want.est_exact_re) * std::ldexp(1.0, -15);
-      double bound_im = 1.5 + std::abs(want.est_exact_im) * std::ldexp(1.0, -15);
-      double err_re = std::abs(got.est_re - want.est_exact_re);
-      double err_im = std::abs(got.est_im - want.est_exact_im);
-      worst = std::max(worst, std::max(err_re, err_im));
-      if (err_re > bound_re || err_im > bound_im) {
-        std::snprintf(text, sizeof text, "symbol %d bin %d: estimate %d,%d expected %.2f,%.2f", s, want.index,
-                      got.est_re, got.est_im, want.est_exact_re, want.est_exact_im);
-        bench.fail(text);
-      }
-    }
-
-    // MER, within one quarter-decibel step of the exact ratio
-    if (model.mer_terms == 0) {
-      if (!bench.mer_seen.empty()) bench.fail("MER reported without residuals");
-    } else if (bench.mer_seen.size() != 1) {
-      bench.fail("MER not reported once");
-    } else {
-      const double g = set.gain / 32768.0;
-      double exact = 40.0 * std::log10(g * g * model.mer_terms / model.mer_ratio);
-      if (std::abs(bench.mer_seen[0] - std::max(exact, 0.0)) > 1.0) {
-        char text[96];
-        std::snprintf(text, sizeof text, "symbol %d: MER %d quarter dB, expected %.2f", s, bench.mer_seen[0], exact);
-        bench.fail(text);
-      }
-    }
+    const int valid_count = compare_pass(bench, model, set, expect, s, &worst);
     std::printf("symbol %2d number %5u N %d W %d state %d: %d estimates, worst error %.2f LSB, MER %s\n", s,
                 sym.symbol, n, sym.half, sym.state, valid_count, worst,
                 bench.mer_seen.empty() ? "-" : std::to_string(bench.mer_seen[0] / 4.0).c_str());

@@ -7,11 +7,13 @@ CHEST_RTL := rtl/jdb_pkg.sv rtl/jdb_recip_seed_pkg.sv rtl/jdb_ram_sp.sv rtl/jdb_
   dv/unit/chest/tb_chest.sv
 
 # The second run holds the tracking shift at its largest value for long enough that
-# every pilot phase passes its running mean and is checked in the steady state.
+# every pilot phase passes its running mean and is checked in the steady state. The third
+# moves the windows in FILL and checks the store kept or restarted.
 .PHONY: test-chest
 test-chest: $(CHEST_BUILD)/Vtb_chest
 	$(CHEST_BUILD)/Vtb_chest +verilator+rand+reset+2
 	$(CHEST_BUILD)/Vtb_chest +verilator+rand+reset+2 +avg_track=15 +symbols=48
+	$(CHEST_BUILD)/Vtb_chest +verilator+rand+reset+2 +moves=1
 
 $(CHEST_BUILD)/Vtb_chest: $(COV_DEPS)
 $(CHEST_BUILD)/Vtb_chest: $(CHEST_RTL) dv/unit/chest/tb_chest.cpp dv/unit/chest/test.mk

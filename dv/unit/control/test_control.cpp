@@ -738,6 +738,9 @@ static void run_fill_wait(std::mt19937& rng, const FillCase& c) {
 }
 
 static void test_fill_wait(std::mt19937& rng) {
+    // A restart symbol from before the fill, as when every alignment step keeps the store
+    // and only the pulled step counts: TRACK one period after the phase
+    run_fill_wait(rng, {96, 0, 0, false});
     run_fill_wait(rng, {102, 0, 0, false});
     run_fill_wait(rng, {102, 104, 105, false});
     run_fill_wait(rng, {102, 109, 110, false});
