@@ -695,6 +695,216 @@ int run_moves(Bench& bench, Model& model, const Settings& set, std::mt19937& rng
   return bench.errors - errors_before;
 }
 
+
+// In-place radix-2 transform, forward with sign -1, unnormalized
+void fft(std::vector<std::complex<double>>& a, int sign) {
+  const size_t n = a.size();
+  for (size_t i = 1, j = 0; i < n; ++i) {
+    size_t bit = n >> 1;
+    for (; j & bit; bit >>= 1) j ^= bit;
+    j ^= bit;
+    if (i < j) std::swap(a[i], a[j]);
+  }
+  for (size_t len = 2; len <= n; len <<= 1) {
+    const std::complex<double> step = std::polar(1.0, sign * 2 * M_PI / double(len));
+    for (size_t i = 0; i < n; i += len) {
+      std::complex<double> w = 1.0;
+      for (size_t j = 0; j < len / 2; ++j) {
+        const std::complex<double> u = a[i + j];
+        const std::complex<double> v = a[i + j + len / 2] * w;
+        a[i + j] = u + v;
+        a[i + j + len / 2] = u - v;
+        w *= step;
+      }
+    }
+  }
+}
+
+// Interference that an early window takes in from an echo of 7/9 of the direct path's power
+// at the end of the room, e samples into a roll-off taper of R (Channel estimator page)
+double taper_limit(int e, int roll, int n) {
+  double sum = 0.0;
+  for (int j = 0; j < e; ++j) {
+    const double w = (1.0 - std::cos(M_PI * (j + 0.5) / roll)) / 2;
+    sum += w * w;
+  }
+  return 7.0 / 9.0 * 2.0 * sum / n;
+}
+
+// Early windows in the time domain. The symbols are built as the transmitter builds them,
+// with the prefix, a rising taper over the roll-off and the cyclic suffix falling over the
+// next symbol's prefix, and one echo of 7/9 of the direct path's power sits at the end of
+// the room that the backoff leaves (L - R - B). The windows are cut e samples early from that
+// stream, transformed in double precision and derotated into the first symbol's frame, and
+// then move onto the backoff with the store kept. There is no noise, so what the entries
+// written from the early windows hold beyond the channel is the interference.
+struct TaperLeg {
+  const char* name;
+  int early;
+  bool within;
+};
+
+int run_taper(Bench& bench, Model& model, const Settings& set, std::mt19937& rng) {
+  constexpr int n = 4096;
+  constexpr int kPrefix = 1024;
+  constexpr int kRoll = 687;
+  constexpr int kBackoff = 8;
+  constexpr int kRoom = kPrefix - kRoll - kBackoff;
+  constexpr int kPeriod = 4;
+  constexpr int kLanding = 6;
+  constexpr int kSymbols = 10;
+  constexpr int kLength = n + kPrefix;
+  constexpr double kScale = 9000.0;
+  const double amplitude = 1.5;
+  const std::complex<double> echo = std::polar(std::sqrt(7.0 / 9.0), 1.0);
+  Vtb_chest* dut = bench.dut.get();
+  auto chance = [&](double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < p; };
+  const TaperLeg legs[] = {
+      {"windows R/16 early, store kept", kRoll / 16, true},
+      {"windows 3R/16 early", 3 * kRoll / 16, false},
+  };
+  const double limit = taper_limit(kRoll / 16, kRoll, n);
+  const int errors_before = bench.errors;
+  uint16_t number = 400;
+
+  for (const TaperLeg& leg : legs) {
+    dut->i_sweep = 1;
+    bench.tick();
+    while (dut->o_sweep_busy) bench.tick();
+    model.sweep();
+    const uint16_t first = number;
+
+    // Cells of every symbol, one more in front for the first window's interference
+    std::vector<std::vector<Info>> infos(kSymbols + 1, std::vector<Info>(n));
+    std::vector<std::vector<std::complex<double>>> cells(kSymbols + 1, std::vector<std::complex<double>>(n));
+    for (int m = 0; m <= kSymbols; ++m) {
+      for (int k = 0; k < n; ++k) {
+        Info& in = infos[m][k];
+        in.excluded = k < 44 || k >= n - 44 || (k >= 1200 && k < 1264);
+        in.is_sp = (k % kPeriod) == ((m + kPeriod - 1) % kPeriod);
+        in.is_cp = (k % 61) == 0;
+        in.cp_ref = ((k * 7919) >> 3) & 1;
+        in.sp_ref = chance(0.5);
+        std::complex<double>& x = cells[m][k];
+        if (in.excluded) {
+          x = 0.0;
+        } else if (in.is_cp || in.is_sp) {
+          x = amplitude * ((in.is_cp ? in.cp_ref : in.sp_ref) ? -1.0 : 1.0);
+        } else {
+          x = {chance(0.5) ? 0.7 : -0.7, chance(0.5) ? 0.7 : -0.7};
+        }
+      }
+    }
+
+    // Transmitted stream and the two paths
+    const int total = (kSymbols + 1) * kLength + kRoll + kRoom + 1;
+    std::vector<std::complex<double>> tx(total), rx(total);
+    for (int m = 0; m <= kSymbols; ++m) {
+      std::vector<std::complex<double>> body(n);
+      for (int k = 0; k < n; ++k) body[(k - n / 2 + n) % n] = cells[m][k] * kScale / double(n);
+      fft(body, 1);
+      for (int i = 0; i < kLength + kRoll; ++i) {
+        double weight = 1.0;
+        if (i < kRoll) {
+          weight = 0.5 * (1.0 - std::cos(M_PI * (i + 0.5) / kRoll));
+        } else if (i >= kLength) {
+          weight = 0.5 * (1.0 + std::cos(M_PI * (i - kLength + 0.5) / kRoll));
+        }
+        tx[m * kLength + i] += weight * body[((i - kPrefix) % n + n) % n];
+      }
+    }
+    for (int t = 0; t < total; ++t) rx[t] = tx[t] + (t >= kRoom ? echo * tx[t - kRoom] : 0.0);
+
+    double measured_before = 0.0;
+    double bins_before = 0.0;
+    for (int s = 0; s < kSymbols; ++s, ++number) {
+      SymbolCfg sym;
+      sym.n = n;
+      sym.symbol = number;
+      sym.state = CH_FILL;
+      sym.gear = 0;
+      sym.restart = true;
+      sym.restart_symbol = first;
+      const int offset = s < kLanding ? -leg.early : 0;
+      const int start = (s + 1) * kLength + kPrefix - kBackoff + offset;
+      std::vector<std::complex<double>> window(rx.begin() + start, rx.begin() + start + n);
+      fft(window, -1);
+
+      // Bins in the first symbol's frame, and the interference in them against the direct path
+      const std::vector<Info>& info = infos[s + 1];
+      std::vector<std::complex<int>> bins(n);
+      double interference = 0.0;
+      double direct = 0.0;
+      for (int k = 0; k < n; ++k) {
+        const double f = double(k - n / 2) / n;
+        const std::complex<double> y = window[(k - n / 2 + n) % n];
+        const std::complex<double> path = 1.0 + echo * std::polar(1.0, -2 * M_PI * f * kRoom);
+        const std::complex<double> clean =
+            kScale * cells[s + 1][k] * path * std::polar(1.0, 2 * M_PI * f * (offset - kBackoff));
+        if (!info[k].excluded) {
+          interference += std::norm(y - clean);
+          direct += std::norm(kScale * cells[s + 1][k]);
+        }
+        const std::complex<double> turned = y * std::polar(1.0, -2 * M_PI * f * (offset + leg.early));
+        bins[k] = info[k].excluded ? std::complex<int>()
+                                   : std::complex<int>(int(std::lround(turned.real())), int(std::lround(turned.imag())));
+      }
+
+      const std::vector<Expected> expect = model.pass(sym, set, info, bins);
+      drive_pass(bench, set, sym, info, bins, 0.8, false, rng);
+      double worst = 0.0;
+      compare_pass(bench, model, set, expect, s, &worst);
+
+      // Every entry through pass 1, against the channel in the store frame
+      for (int k = 44; k < n - 44; ++k) {
+        dut->i_p1_rd_en = 1;
+        dut->i_p1_rd_addr = k;
+        bench.p1_reads.push_back({bench.cycle + 3, k});
+        bench.tick();
+      }
+      for (int i = 0; i < 8; ++i) bench.tick();
+      if (!bench.p1_reads.empty()) bench.fail("pass-1 reads unanswered");
+      bench.p1_reads.clear();
+      double error = 0.0;
+      double power = 0.0;
+      for (int k = 44; k < n - 44; ++k) {
+        if (!model.store[k].valid) continue;
+        const double f = double(k - n / 2) / n;
+        const std::complex<double> path = 1.0 + echo * std::polar(1.0, -2 * M_PI * f * kRoom);
+        const double gain = kScale * amplitude * set.gain / 32768.0;
+        const std::complex<double> truth = gain * path * std::polar(1.0, 2 * M_PI * f * (-leg.early - kBackoff));
+        const std::complex<double> entry(bench.p1_seen[k].real(), bench.p1_seen[k].imag());
+        error += std::norm(entry - truth);
+        power += gain * gain;
+      }
+      const double ratio = error / power;
+      if (s == kLanding - 1) {
+        measured_before = ratio;
+        bins_before = interference / direct;
+      }
+      std::printf("%s, symbol %d: offset %+d, interference %6.1f dB in the bins, entries %6.1f dB from the channel\n",
+                  leg.name, s, offset, 10 * std::log10(interference / direct), 10 * std::log10(ratio));
+    }
+
+    // The store written from the early windows holds at most the taper's limit
+    char text[200];
+    const double bound = taper_limit(leg.early, kRoll, n);
+    std::printf("%s: e = %d, limit I(e) %.1f dB, bins %.1f dB, entries %.1f dB before the landing\n", leg.name,
+                leg.early, 10 * std::log10(bound), 10 * std::log10(bins_before), 10 * std::log10(measured_before));
+    if (leg.within && !(measured_before < 2.0 * limit)) {
+      std::snprintf(text, sizeof text, "%s: entries %.1f dB from the channel, over I(R/16) %.1f dB + 3 dB", leg.name,
+                    10 * std::log10(measured_before), 10 * std::log10(limit));
+      bench.fail(text);
+    }
+    if (!leg.within && !(measured_before > limit)) {
+      std::snprintf(text, sizeof text, "%s: entries %.1f dB from the channel, not above I(R/16) %.1f dB", leg.name,
+                    10 * std::log10(measured_before), 10 * std::log10(limit));
+      bench.fail(text);
+    }
+  }
+  return bench.errors - errors_before;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -750,7 +960,7 @@ int main(int argc, char** argv) {
   }
 
   if (moves) {
-    const int errors = run_moves(bench, model, set, rng);
+    const int errors = run_moves(bench, model, set, rng) + run_taper(bench, model, set, rng);
     dut->final();
     if (errors) {
       std::printf("FAIL chest moves: %d errors\n", errors);
