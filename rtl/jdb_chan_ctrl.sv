@@ -3,8 +3,8 @@
 // register bit, so the sample input opens in the second cycle after the last reset cycle.
 // The state machine walks SEARCH, COARSE, PILOT_LOCK, FILL and TRACK, and any return to
 // SEARCH bumps the epoch and asks for a sweep. FILL lasts a pattern period past the
-// scattered-pilot phase, and longer if the pulled-in resampler step or a large window
-// alignment step landed late.
+// scattered-pilot phase, and longer if the pulled-in resampler step or an alignment step
+// that restarts the estimator landed late.
 module jdb_chan_ctrl
   import jdb_pkg::*;
 (
@@ -37,7 +37,8 @@ module jdb_chan_ctrl
   localparam int FILL_W = 10;
 
   // FILL waits for a full pattern period of symbols from the restart symbol, the first
-  // after both the pulled step and the last large alignment step, but ends once the
+  // after both the pulled step and the last alignment step that restarted the estimator
+  // (one from windows that may carry intersymbol interference), but ends once the
   // next symbol lies this far past one period after the epoch's first symbol. With the
   // search inside its 5-symbol budget and about 2.2 symbols from a window to its first
   // output beat, the first output then stays within one period plus 16 symbols of the start.
