@@ -128,20 +128,131 @@ and the MER of the checked symbols rose from 29.12 dB to 29.26 dB against the id
 receiver's 29.66 dB (``make dv-test``).
 
 Restart after lock. The windows before the loop's pulled-in resampler step takes effect
-run at the nominal rate, so at +10 ppm they carry about 0.04 sample of drift per 4K
-symbol and inter-carrier interference of about -29 dB at the band edges. Averaged into
-the store at 2^-3, that error would take many pattern periods to fade. Until the
-tracking gear (``i_restart``), a pilot therefore treats its entry as not fresh when the
-entry was last written before ``i_restart_symbol``, which is the first symbol whose
-window ran with the pulled step (or the current symbol + 1 before the pull is known).
-A window alignment step of more than one sample that lands before TRACK moves it on to
-the first symbol whose window follows that landing, if that is later, because entries
-learned from windows far from the path carry intersymbol interference (Tracking, Window
-alignment). A large step in TRACK restarts nothing, and the averaging refreshes the store.
-Non-pilot bins are not affected. With this rule the second pattern period of
-``mer_budget`` adds 3.0e-6 of error over the ideal receiver, inside the 3.86e-6
-allowance, where it added 4.8e-6 without it (``make dv-long``, the second figure taken
-before the window lead and with the earlier 15 dB interferer and FFT schedules).
+run at the nominal rate. Their drift of about 0.04 sample per 4K symbol at +10 ppm is in
+the store frame, because pass 2 turns every symbol by its own fitted delay, but the clock
+offset also spreads each subcarrier into its neighbours within the window. For a clock
+offset e (a fraction) that inter-carrier interference is (pi f e)^2 / 3 of the received
+power at f subcarriers from the band centre, at +10 ppm -28.6 dB at the 4K band edge and
+-22.6 dB at the 8K band edge. It comes from the data next to the pilot, so it changes from
+symbol to symbol and no correction of a stored entry can take it out. It stays below
+-60 dB at the 4K band edge only under 0.3 ppm. Until the tracking gear (``i_restart``), a
+pilot therefore treats its entry as not fresh when the entry was last written before
+``i_restart_symbol``, which is the first symbol whose window ran with the pulled step (or
+the current symbol + 1 before the pull is known). Non-pilot bins are not affected. With
+this rule the second pattern period of ``mer_budget`` adds 3.0e-6 of error over the
+ideal receiver, inside the 3.86e-6 allowance, where it added 4.8e-6 without it (``make
+dv-long``, the second figure taken before the window lead and with the earlier 15 dB
+interferer and FFT schedules).
+
+A window alignment step needs no such restart for the move itself. Pass 1 carries the
+jump of a landed step into the fitted delay, so pass 2 turns the bins after the landing
+into the frame of the entries written before it (Tracking, Window alignment). This holds
+for a whole and a fractional step alike, because moving the window inside the clean part
+of the prefix only turns each subcarrier by a phase that is linear in frequency, and the
+derotation by the fitted delay is that phase. A kept entry therefore needs no correction.
+What a step may leave behind is intersymbol interference from the windows before it, so
+the loop moves the restart symbol on to the first symbol whose window follows a landing in
+FILL only when those windows may have taken some in. A large step in TRACK restarts
+nothing, and the averaging refreshes the store.
+
+Each symbol is a prefix of L samples and the body, and its roll-off R tapers its start
+into the end of the previous symbol. With the strongest path at delay 0 and the echoes up
+to D samples behind it, a window that starts s samples into the symbol is clean when
+R + D <= s <= L. The windows aim at s = L - B for the backoff B. Steps land in order, so
+the windows before a step sat at the remainder r it was issued from (positive when late),
+at s = L - B + r. Late windows are therefore clean exactly while r <= B. Early windows are
+clean while -r <= L - B - R - D, and D is not known. The configuration only promises a
+clean window at the backoff, which allows echoes up to L - R - B (the acquisition set
+draws them there). The path search cannot tighten that, because its candidates lie 32
+samples apart and the sidelobes of its runs (-13 dB next to a path, about -23 dB four
+lobes out) hide the -18 and -24 dB echoes of the link tables. So for the worst channel
+allowed, an early window reads into the end of the taper, where the weights are
+w_j = (1 - cos(pi (j + 1/2) / R)) / 2 for the j-th sample from its clean end. The trust
+test of the alignment holds every other path to 7/9 of the power of the strongest. With
+all of it at D = L - R - B, a window e samples early takes in an error of
+
+   I(e) = (7/9) (2/N) sum_{j<e} w_j^2
+
+of the received power. We allow -60 dB, which lies below the receiver's own noise (about
+-61 dB at 45 dB, from the 0.1 dB loss of ``e2e_4k_cp192``). The table gives the largest e
+from this sum in double precision. The taper legs of ``make test-chest`` (Verification,
+below) measure it on windows cut from a transmitted stream and find it within 0.4 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Roll-off R
+     - Largest e in 4K
+     - Largest e in 8K
+     - R/16
+     - I(R/16) in 4K
+   * - 64
+     - 8.0
+     - 9.25
+     - 4
+     - -75.7 dB
+   * - 192
+     - 19.5
+     - 22.5
+     - 12
+     - -70.8 dB
+   * - 512
+     - 43.0
+     - 49.5
+     - 32
+     - -66.5 dB
+   * - 687
+     - 54.5
+     - 62.5
+     - 42.9
+     - -65.2 dB
+   * - 1,024
+     - 75.0
+     - 86.25
+     - 64
+     - -63.5 dB
+
+So the last sixteenth of the taper is clean whatever the echoes do. The sixteenth is one
+shift, stays below -63.5 dB for every roll-off up to N/4 and gives away at most half of
+the exact limit. Without roll-off there is no such room at all (one sample through such
+an echo costs -34 dB in 4K).
+
+The backoff B gives early windows room of their own only if the echoes leave it. Where
+the backoff is set to half of what the last echo leaves of the clean prefix, as in the
+cases that the Verification plan takes from the acquisition unit test's sweep, windows up
+to B early are clean. The acquisition
+set instead draws echoes up to L - R - B, and there a window B early can take in up to
+I(B) (-31.6 dB with R = 64 and B = 32). The receiver cannot tell the two apart, and the
+interface specification does not say which one the backoff promises. We therefore keep
+the early margin of the rule before (B), which no passing test may lose, and add the
+taper where it is larger. A step restarts the store when
+
+   r > max(B, 1)  or  r < -max(B, R/16, 1)
+
+in samples. The taper part keeps the store where the windows sat inside a long roll-off,
+for example seed 13 of the acquisition set (1,024 prefix, roll-off 687, backoff 8,
+windows 35 samples early), which the rule before restarted. We also built the strict form,
+r < -max(R/16, 1), which keeps nothing that the worst echo the configuration allows could
+have touched. It restarted the default 4K link (roll-off 64, backoff 32, windows 13 to 14
+samples early), the 8K link of the ``acq_worst_*`` cases and seed 22 (roll-off 567,
+backoff 62, windows 55 samples early), all of whose echoes end well inside the room, and
+it cost ``acq_worst_4k_p1_8k_m1`` and ``acq_worst_4k_m1_8k_p1`` the MER limit of their 8K
+channels (33.70 and 33.77 dB against 34.28 dB, from 33.78 and 33.84 dB) and seed 22
+0.12 dB (``make dv-long``). Choosing between the two needs the specification to say what
+the backoff promises about the delay spread.
+
+The floor of one sample stays on both sides, because remainders under one sample are
+taken as quarter steps, and a restart for each would restart the store on every one of
+them. The rule assumes no path ahead of the strongest, as the alignment does. The early
+bound holds whether or not the transmitter sends a cyclic suffix, because the previous
+symbol's tail (its suffix, or whatever else the transmitter puts there) is weighted by
+the falling taper either way. The late side has the same room only with a suffix.
+Without one, a late window loses its own samples from the first one past the clean end,
+and the receiver cannot rely on telling the two apart (the acquisition's suffix test has
+no bound on its errors), so the late margin stays B. Without roll-off and with a backoff
+below the early offset, every early step of more than one sample restarts the store, also
+where the echoes end well inside the room (``acq_set_ci_8k``, roll-off 0, backoff 26,
+30 samples early with 96 samples to spare).
 
 A restarted entry is only refreshed when its pilot comes round again. On the 4K link
 with the 192 prefix the pull is taken on the fit of the third fill symbol and reaches
@@ -167,15 +278,24 @@ against 44.22 dB after the first lock (``first_symbols_after_lock``) and 43.84 d
 ``e2e_4k_cp192``, ``e2e_4k_cp1024``, ``reset_values_4k``, ``reset_values_8k`` and the two
 ``acq_first_valid`` cases comes at most 23.07 symbols after the start, against 24.
 
-The restart after a large alignment step has a price when the windows were still inside
-the prefix. Without it, on the same RTL, the first 8 output symbols read 43.94 and 43.88
-dB in the two cases above, ``first_symbols_after_correction`` 43.68 dB against 43.65 dB
-with it, and the acquisition set's seeds 13 and 14 (4K, 1,024 prefix, windows 35 and 62
-samples early) 43.60 and 33.64 dB against 43.48 and 33.51 dB, while ``reset_values_8k``
-starts output at 22.18 symbols instead of 23.07. Those windows were early, so they held
-no intersymbol interference, and the restart only threw away averaged pilots. All these
-figures come from a build in which the discriminator's Q8.24 offset was shifted to Q12.20
-at its instance.
+A restart after an alignment step has the same price when it lands late in FILL. The
+taper part of the rule removes it where the windows sat inside a long roll-off. With it
+the first 8 output symbols of the acquisition set's seed 13 read 43.60 dB against 43.48 dB
+with the rule before, and seed 16 (768 prefix, roll-off 768, backoff 0, windows 5 samples
+early) 43.47 dB against 43.43 dB, at the same first output (``make dv-long``, on a build
+of this rule in the loop). Both stay short of their limits (43.72 and 43.50 dB), because
+their first output windows still wait for the alignment. Every link whose roll-off is
+below 16 times its backoff runs exactly as with the rule before.
+
+The pulled step cannot be handled in the same way. The stale phases of a lock that took
+longer (``first_symbols_after_correction`` and the 4K channels of ``acq_worst_*``) are
+entries whose pilot has not come round since the pull, one pilot each from a window at the
+nominal rate. At +10 ppm such a pilot carries about -35 dB of inter-carrier interference
+near the 4K band edge against its 6 dB boost, and two phases of eight at that level,
+smoothed over 17 taps, come by a rough estimate to about -52 dB of error in the estimate, the size of
+the 0.5 dB these cases lose at 44 dB. Keeping the store would not refresh those phases any
+sooner, and it would leave the same interference at 1/m in the phases that have come round.
+Only an earlier pull or an earlier lock removes it.
 
 Noise and MER
 -------------
@@ -636,6 +756,53 @@ the sweep after reset from random RAM contents, a sweep requested during a pass,
 pass-1 reads and the MER. Values are compared exactly except the smoothed estimate and
 the MER, which are held to the bounds above. A second run of 48 symbols sets the tracking
 shift a to 15, its largest value, and carries every pilot past its running mean into the
-steady state, where the noise term E - floor(E/2^(a+1)) needs a shift of 16. ``make test-eq`` checks the equalizer's
+steady state, where the noise term E - floor(E/2^(a+1)) needs a shift of 16.
+
+A third run (``+moves=1``) drives the restart inputs and moves the windows in FILL, with
+the model following the restart rule. Its bins come from a three-path channel seen through
+windows at an offset from the first symbol's and turned back by that symbol's fitted delay
+with 0.002 sample of fit noise, as pass 2 turns them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Leg
+     - Move
+     - Restart symbol
+     - Checks
+   * - integer
+     - 20 samples early to 8 early
+     - the pulled step's
+     - no pilot after the move finds its entry restarted, every entry within -40 dB of the
+       channel in the store frame (worst -42.6 dB)
+   * - fractional
+     - 3 samples early to 8.37 early
+     - the pulled step's
+     - the same (worst -46.1 dB)
+   * - interference
+     - 40 samples late, -25 dB of interference, to the target
+     - the landing symbol
+     - every pilot of the first pattern period after the landing restarts its entry, and the
+       store is within -40 dB once they have all come round (worst -45.3 dB)
+   * - taper, R/16
+     - 42 samples early to the target, 1,024 prefix, roll-off 687, backoff 8
+     - the first symbol's
+     - entries from the early windows below I(42) + 3 dB (measured -69.0 dB against
+       -65.7 dB, and -65.9 dB in the bins)
+   * - taper, 3R/16
+     - 128 samples early to the target
+     - the first symbol's
+     - entries from the early windows above I(42) (measured -45.8 dB, I(128) = -41.6 dB)
+
+The taper legs build their symbols in the time domain as the transmitter does, with one
+echo of 7/9 of the direct path's power at the end of the room and no noise, so the
+interference they measure is the one the rule bounds. A copy of the testbench that turned
+the bins back without the move saw the kept store at -8.8 to +1.1 dB from the channel, one
+that moved the restart symbol in the kept legs saw every refreshed pilot restart its entry,
+and one that kept the store after windows 3R/16 early saw -44.9 dB against the limit of
+-62.7 dB. A copy of ``jdb_chest_update`` that ignored the restart failed the comparison
+with the model from the first symbol.
+
+``make test-eq`` checks the equalizer's
 value and reliability against double precision (within one LSB and one step) and the
 ``last`` flag with the top subcarriers excluded.

@@ -315,7 +315,7 @@ A step that lands at the window end of symbol T moves the delay of symbol T + 1 
 
 The fitted delay wraps modulo 8,192 samples (Pass 1 fit) and A(m) does not. e_t is therefore formed in 37 bits (Q13.24), where -``delay``·2^5 - A(m)·2^4 wraps exactly as the fitted delay does, and only then saturated to the loop word. The difference is always small, so e_t is right wherever the fitted delay has wrapped. For example, after a total A(m) of +1,100 samples, windows that have drifted 0.01 sample late read a fitted delay of -1,100.01 samples, and e_t is +0.01 sample. The prediction stays in Q13.19, and a jump enters it shifted right by one bit, so the prediction wraps with the fitted delay. The drift and the jump of one pass both wrap at 128 samples in Q8.24, which leaves their difference exact while the drift itself stays under 64 samples.
 
-A step that lands in FILL from windows outside the intersymbol-interference-free part of the prefix also restarts the estimator. Entries learned from such windows carry intersymbol interference, which the averaging would keep for many pattern periods. We take the windows to be outside when they sat further from the target than the margin M just before the landing, where M is the window backoff of the current table bank (``backoff``), or one sample when the backoff is zero. Steps land in order, so that distance is the remainder r the step was issued from, and the rule is \|r\| > M. A step issued whole is its own remainder, so a correction of up to the backoff never restarts, and a larger one does. With a backoff of 32 samples, windows 14 samples late are moved without a restart. With a backoff of 8 samples they restart from the symbol after the landing. Of a far correction in steps of L/16, every step from beyond the margin restarts, and the last ones, inside it, do not. Early windows get the same margin. They would stay clear of interference for the prefix less the backoff and the channel's spread, but the spread is not known here, so the rule errs towards a restart. The loop therefore gives the estimator and channel control one restart symbol (``o_restart_symbol``, valid once the pull-in has been taken), which is the later of the first symbol after the pull-in's landing and the first symbol whose window follows the last such alignment landing. Up to the tracking gear, a pilot treats its entry as not fresh when it was last written before that symbol (Channel estimator page, Restart after lock), and channel control counts its FILL wait of one pattern period from it, with the same first-output limit. In TRACK a large step is not expected. If one lands, the output goes on and the store refreshes by its normal averaging.
+The estimator store needs no correction for a step, because pass 1 carries the jump into the fitted delay and pass 2 turns the bins after the landing into the frame of the entries written before it. A step that lands in FILL restarts the estimator only when the windows before it may have taken in intersymbol interference, which the averaging would keep for many pattern periods. Steps land in order, so the windows sat at the remainder r the step was issued from (positive when late). They count as outside when r > M or r < -max(M, R/16), with M the window backoff of the current table bank (``backoff``), at least one sample, and R its roll-off (``rolloff``). Late windows reach into the next symbol as soon as they pass the backoff. Early windows stay clear of the previous symbol while they keep the prefix less the roll-off and the delay spread. The spread is not known, but the last sixteenth of the roll-off taper is clean for any spread the configuration allows (Channel estimator page, Restart after lock, derives it and discusses the early margin of the backoff). For example, with a backoff of 32 samples, windows 14 samples late are moved without a restart, and with a backoff of 8 they restart. With the 1,024 prefix, a roll-off of 687 and a backoff of 8, windows 35 samples early keep the store, and without roll-off they restart. Of a far correction in whole steps, every step from beyond the margin restarts, and the last ones, inside it, do not. The loop therefore gives the estimator and channel control one restart symbol (``o_restart_symbol``, valid once the pull-in has been taken), which is the later of the first symbol after the pull-in's landing and the first symbol whose window follows the last landing from outside. Up to the tracking gear, a pilot treats its entry as not fresh when it was last written before that symbol (Channel estimator page, Restart after lock), and channel control counts its FILL wait of one pattern period from it, with the same first-output limit. A step that keeps the store leaves the restart symbol where it was, so it costs no fill symbol. In TRACK a large step is not expected. If one lands, the output goes on and the store refreshes by its normal averaging.
 
 Windows that the acquisition leaves beyond the discriminator's pull-in reach the backoff too late for the first pattern period of output. The path search needs a full store, which FILL takes a pattern period to write. The seed, the fine window's pull-in, the trust test and the landing delay D_A then add about ten symbols, and the restart asks for another pattern period of fill. The first-output limit of one pattern period plus 16 symbols ends FILL before that. In ``acq_set_far_4k`` (4K, 512 prefix, windows 72 samples late) FILL starts at symbol 10.7 and the output at 23.9, while the windows still sit 72 samples late, and the steps land in the first output symbols. In ``acq_set_far_8k`` (201.8 samples late) the steps land during the last symbols of FILL. From one pattern period after the first output on, both are within 0.3 dB of the ideal receiver. Meeting the limit here would need a search that works from the sparse store of the first fill symbols, and we have not built one (design review R39).
 
