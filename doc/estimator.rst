@@ -238,7 +238,10 @@ samples early), the 8K link of the ``acq_worst_*`` cases and seed 22 (roll-off 5
 backoff 62, windows 55 samples early), all of whose echoes end well inside the room, and
 it cost ``acq_worst_4k_p1_8k_m1`` and ``acq_worst_4k_m1_8k_p1`` the MER limit of their 8K
 channels (33.70 and 33.77 dB against 34.28 dB, from 33.78 and 33.84 dB) and seed 22
-0.12 dB (``make dv-long``). Choosing between the two needs the specification to say what
+0.12 dB (``make dv-long``), and it moved the first output of ``reset_values_8k`` from
+22.18 to 23.07 symbols (``make dv-test``). With the rule above, every test of the CI
+reset set, ``e2e_4k_cp192`` and ``first_symbols_after_lock`` give the beats of the rule
+before, digest for digest. Choosing between the two needs the specification to say what
 the backoff promises about the delay spread.
 
 The floor of one sample stays on both sides, because remainders under one sample are
