@@ -500,7 +500,7 @@ module jdb_channel
 
   // Until the pulled-in resampler step reaches the windows, the symbols carry the clock
   // offset's drift and its inter-carrier interference at the band edges, and windows
-  // before a large alignment step carry intersymbol interference. Up to the tracking
+  // before a large alignment step may carry intersymbol interference. Up to the tracking
   // gear, a pilot therefore restarts any store entry last written before the first symbol
   // after both, so nothing of those symbols stays in the average.
   assign est_restart_symbol = restart_valid ? restart_symbol : p2_tag.symbol + 1'b1;
