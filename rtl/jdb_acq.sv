@@ -83,6 +83,7 @@ module jdb_acq
   logic [LAGS-1:0] m_full;
   logic [LAGS-1:0] m_live;
   logic [LAGS-1:0] m_qual;
+  logic [LAGS-1:0] m_firm;
   logic m_strong;
   logic signed [SQ_W:0] m_score;
   logic signed [SQ_W:0] m_newest_score;
@@ -201,6 +202,7 @@ module jdb_acq
       .o_full        (m_full),
       .o_live        (m_live),
       .o_qual        (m_qual),
+      .o_firm        (m_firm),
       .o_strong      (m_strong),
       .o_score       (m_score),
       .o_newest_score(m_newest_score),
@@ -228,6 +230,7 @@ module jdb_acq
         .i_active     (blind_active),
         .i_valid      (m_valid),
         .i_qual       (m_qual[g]),
+        .i_firm       (m_firm[g]),
         .i_full       (m_full[g]),
         .i_live       (m_live[g]),
         .i_count      (m_count),

@@ -1,7 +1,8 @@
 // Qualifying test and refine scores on the correlator sums. We scale the sums down by their
 // window scale to 16 bits and square them, and a lag qualifies where its window is live and
-// |P'|^2 clears (threshold R')^2. The selected lag also gets three refine scores against the
-// energies R' of the newest and Q' of the delayed samples (|P'|^2 - max(R', Q')^2,
+// |P'|^2 clears (threshold R')^2. Each lag also gets a firm flag for |P'|^2 >= 3/8 R'^2, which
+// the blind pass asks of every run it times. The selected lag gets three refine scores against
+// the energies R' of the newest and Q' of the delayed samples (|P'|^2 - max(R', Q')^2,
 // |P'|^2 - R'^2 and |P'|^2 - R' Q') and a strong flag for |P'|^2 >= R'^2 / 2.
 module jdb_acq_metric
   import jdb_pkg::*;
@@ -32,6 +33,7 @@ module jdb_acq_metric
     output logic [LAGS-1:0] o_full,
     output logic [LAGS-1:0] o_live,
     output logic [LAGS-1:0] o_qual,
+    output logic [LAGS-1:0] o_firm,
     output logic o_strong,
     output logic signed [SQ_W:0] o_score,
     output logic signed [SQ_W:0] o_newest_score,
@@ -80,6 +82,7 @@ module jdb_acq_metric
   logic [RED_W-1:0] q_level_r;
   logic [LAGS-1:0][SQ_W-1:0] q_psq3_r;
   logic [SQ_W-1:0] q_tsq_r;
+  logic [SQ_W-1:0] q_firm_sq;
   logic [SQ_W-1:0] q_psq_sel;
 
   always_ff @(posedge i_clk) begin
@@ -149,6 +152,7 @@ module jdb_acq_metric
     if (q_valid_r[2]) begin
       for (int g = 0; g < LAGS; g++) begin
         o_qual[g] <= q_live_r[2][g] && (q_psq3_r[g] >= q_tsq_r);
+        o_firm[g] <= q_live_r[2][g] && (q_psq3_r[g] >= q_firm_sq);
       end
       o_score <= (SQ_W + 1)'(q_psq_sel) - (SQ_W + 1)'(q_msq_r[1]);
       o_newest_score <= (SQ_W + 1)'(q_psq_sel) - (SQ_W + 1)'(q_rsq_r[2]);
@@ -177,6 +181,7 @@ module jdb_acq_metric
   end
 
   assign q_psq_sel = (i_lag == FFT_8K) ? q_psq3_r[1] : q_psq3_r[0];
+  assign q_firm_sq = (q_rsq_r[2] >> 2) + (q_rsq_r[2] >> 3);
 
   assign o_valid = q_valid_r[DEPTH-1];
   assign o_count = q_count_r[DEPTH-1];

@@ -72,7 +72,8 @@ module jdb_acq_refine
     EVAL_NEXT    = 4'd7,
     EVAL_SNAP    = 4'd8,
     EVAL_SETTLE  = 4'd9,
-    EVAL_MOVE    = 4'd10
+    EVAL_MOVE    = 4'd10,
+    EVAL_TURN    = 4'd11
   } eval_state_e;
 
   // Segments
@@ -132,6 +133,14 @@ module jdb_acq_refine
   logic [HITS_W-1:0] hits_r;
   logic [HITS_W-1:0] confirm_need;
   logic consistent;
+
+  // The same peak under the other suffix decision
+  acq_peak_t other_r;
+  sample_count_t other_offset_r;
+  sample_count_t other_deviation_r;
+  sample_count_t suffix_gap_r;
+  logic first_check_r;
+  logic turn_try;
 
   // Prefix snap of the peak spacing
   logic snap_try;
@@ -317,6 +326,18 @@ module jdb_acq_refine
   assign o_accept = (eval_r == EVAL_CHECK) && peak_qual_r
       && ((hits_r + 1'b1) >= confirm_need) && (consistent || (hits_r == '0));
 
+  // Suffix decision turned
+  // With echoes deep in the prefix the newest-sample peak can trail the boundary-score peak
+  // by about the suffix test's bar, so the test goes either way from segment to segment and
+  // the taken peak jumps by the suffix shift. Two such peaks can agree under one decision and
+  // still miss each other by more than the tolerance. When the decision differs from the peak
+  // before, we compare both peaks in their suffix form, which is the earlier one: a peak
+  // without a suffix is moved to its suffix form, and after a peak without a suffix the
+  // estimate is moved back by that peak's gap between the two forms (suffix_gap_r).
+  assign turn_try = (eval_r == EVAL_CHECK) && first_check_r && peak_qual_r && (hits_r != '0)
+      && !consistent && (suffix_r != suffix_prev_r)
+      && (other_deviation_r + early_tol_r <= span_r);
+
   // Prefix snap after a blind hit
   // Two runs timed 20 samples off can snap the blind spacing to the neighbouring candidate,
   // 64 samples away, and every refine peak then misses its place by that much. The spacing
@@ -326,7 +347,7 @@ module jdb_acq_refine
   // because at 17 dB a failed suffix test hands over the newest-sample peak up to half a
   // roll-off late, which with the 192 prefix can pass for a step to 256.
   assign snap_try = (eval_r == EVAL_CHECK) && peak_qual_r && (hits_r != '0) && !consistent
-      && i_blind_found && !snap_tried_r;
+      && !turn_try && i_blind_found && !snap_tried_r;
   assign snap_cand = (PREFIX_W + 1)'(i_cand_prefix[snap_idx_r[CAND_IDX_W-1:0]]);
   assign snap_spacing = peak_offset_r - sample_count_t'(period_r) + sample_count_t'(i_prefix);
   assign snap_error = (snap_offset_r >= snap_cand) ? snap_offset_r - snap_cand
@@ -368,7 +389,9 @@ module jdb_acq_refine
           eval_r <= EVAL_CHECK;
         end
         EVAL_CHECK: begin
-          if (snap_try) begin
+          if (turn_try) begin
+            eval_r <= EVAL_TURN;
+          end else if (snap_try) begin
             eval_r <= EVAL_SNAP;
           end else begin
             eval_r <= EVAL_NEXT;
@@ -392,6 +415,9 @@ module jdb_acq_refine
           end
         end
         EVAL_MOVE: begin
+          eval_r <= EVAL_CHECK;
+        end
+        EVAL_TURN: begin
           eval_r <= EVAL_CHECK;
         end
         default: begin
@@ -492,15 +518,38 @@ module jdb_acq_refine
       end else begin
         peak_r <= coh_r;
       end
+      if (!suffix_r && i_suffix_coh) begin
+        other_r <= move_back(coh_r, i_suffix_shift);
+      end else if (!suffix_r) begin
+        other_r <= move_back(peak_r, i_suffix_shift);
+      end else if (newest_later_r) begin
+        other_r <= newest_r;
+      end else begin
+        other_r <= coh_r;
+      end
     end
     if (eval_r == EVAL_OFFSET) begin
       peak_offset_r <= peak_r.count - ref_count_r;
+      if (suffix_r) begin
+        other_offset_r <= peak_r.count - ref_count_r + suffix_gap_r;
+      end else begin
+        other_offset_r <= other_r.count - ref_count_r;
+      end
     end
     if ((eval_r == EVAL_DEVIATE) || (eval_r == EVAL_MOVE)) begin
       deviation_r <= peak_offset_r - sample_count_t'(period_r);
     end
+    if (eval_r == EVAL_DEVIATE) begin
+      other_deviation_r <= other_offset_r - sample_count_t'(period_r);
+    end
     if (eval_r == EVAL_MOVE) begin
       peak_r <= move_back(peak_r, -move_r);
+    end
+    if (eval_r == EVAL_TURN) begin
+      deviation_r <= other_deviation_r;
+      if (!suffix_r) begin
+        peak_r <= other_r;
+      end
     end
   end
 
@@ -510,6 +559,7 @@ module jdb_acq_refine
       peak_qual_r <= 1'b0;
       suffix_r <= 1'b0;
       newest_later_r <= 1'b0;
+      first_check_r <= 1'b0;
     end else begin
       if (seg_last) begin
         peak_qual_r <= take[PEAK_BOUNDARY] || best_any_r;
@@ -527,6 +577,10 @@ module jdb_acq_refine
             && !coh_gap_r[COUNT_W-1] && (coh_gap_r >= sixteenth_roll_r);
         newest_later_r <= !coh_gap_r[COUNT_W-1];
       end
+      if (eval_r == EVAL_TURN) begin
+        suffix_r <= 1'b1;
+      end
+      first_check_r <= (eval_r == EVAL_DEVIATE);
     end
   end
 
@@ -538,7 +592,9 @@ module jdb_acq_refine
       suffix_prev_r <= 1'b0;
     end else if (eval_r == EVAL_MOVE) begin
       ref_count_r <= ref_count_r + move_r;
-    end else if ((eval_r == EVAL_CHECK) && !snap_try) begin
+    end else if ((eval_r == EVAL_TURN) && suffix_r) begin
+      ref_count_r <= ref_count_r - suffix_gap_r;
+    end else if ((eval_r == EVAL_CHECK) && !snap_try && !turn_try) begin
       if (consistent) begin
         ref_count_r <= peak_r.count - sample_count_t'($signed(deviation_r) >>> 1);
       end else begin
@@ -563,7 +619,13 @@ module jdb_acq_refine
   end
 
   always_ff @(posedge i_clk) begin
-    if ((eval_r == EVAL_CHECK) && !snap_try) begin
+    if ((eval_r == EVAL_CHECK) && !snap_try && !turn_try) begin
+      suffix_gap_r <= peak_r.count - other_r.count;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((eval_r == EVAL_CHECK) && !snap_try && !turn_try) begin
       acc_p_re_r <= (consistent ? acc_p_re_r : '0) + ACC_W'(peak_r.p_re);
       acc_p_im_r <= (consistent ? acc_p_im_r : '0) + ACC_W'(peak_r.p_im);
       acc_energy_r <= (consistent ? acc_energy_r : '0) + ACC_W'(peak_r.energy);
@@ -580,7 +642,9 @@ module jdb_acq_refine
   // The roll-off is used from an eighth up, and the scores of the segment peaks are not
   // read after the running maxima
   logic unused_ok;
-  assign unused_ok = &{1'b0, i_rolloff[2:0], peak_r.score, newest_r.score, coh_r.score, plateau[0]};
+  assign unused_ok = &{
+    1'b0, i_rolloff[2:0], peak_r.score, newest_r.score, coh_r.score, other_r.score, plateau[0]
+  };
 
 `ifndef SYNTHESIS
   a_decide_once :
@@ -605,6 +669,10 @@ module jdb_acq_refine
 
   a_resnap_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_resnap |-> snap_tried_r);
+
+  a_turn_consistent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (eval_r == EVAL_TURN) && i_active |=> consistent && suffix_r);
 `endif
 
 endmodule

@@ -2,7 +2,8 @@
 // A run starts with RISE_LEN qualifying samples after a live, non-qualifying one and ends
 // after FALL_LEN non-qualifying ones. Its mark is the sum of its first and last counts, twice
 // its middle. The spacing of two marks less the lag is snapped to the nearest candidate
-// prefix, one candidate per cycle, and o_hit pulses when the snap is close and unambiguous.
+// prefix, one candidate per cycle, and o_hit pulses when the snap is close and unambiguous
+// and both runs held a firm sample.
 module jdb_acq_run
   import jdb_pkg::*;
 #(
@@ -18,6 +19,7 @@ module jdb_acq_run
     input logic i_active,
     input logic i_valid,
     input logic i_qual,
+    input logic i_firm,
     input logic i_full,
     input logic i_live,
     input sample_count_t i_count,
@@ -40,6 +42,10 @@ module jdb_acq_run
   logic run_cut_r;
   logic mark_cut_r;
   logic prev_cut_r;
+  logic firm_r;
+  logic mark_firm_r;
+  logic prev_firm_r;
+  logic older_firm_r;
   logic cut_reject;
   logic in_run_r;
   logic rise;
@@ -71,6 +77,7 @@ module jdb_acq_run
   logic snap_retry_r;
   logic snap_done_r;
   logic snap_range_r;
+  logic snap_firm_r;
   logic [SNAP_W-1:0] snap_offset_r;
   logic [CAND_IDX_W:0] snap_idx_r;
   logic [SNAP_W-1:0] snap_err_r;
@@ -163,6 +170,33 @@ module jdb_acq_run
   assign cut_reject = fall_r && have_prev_r && prev_cut_r
       && ((length_prev_r + sample_count_t'(CUT_TOL) + (length_r >> 4)) < length_r);
 
+  // Firm runs
+  // In 8K the scattered pilots repeat every N/8 samples up to a phase, so lag 4,096 sees
+  // |P|/R of about 0.3 over much of every symbol. With the threshold at 0.25 that gives
+  // runs of a few hundred samples whose spacing can snap to a 4K prefix, and the false hit
+  // then costs a failed refine segment and a new blind pass. A pilot run peaks near 0.55,
+  // a prefix run near 1 and at 0.69 for a roll-off equal to the 192 prefix at 17 dB. So a
+  // run is only paired when one of its samples reached |P|/R of 0.61 (i_firm).
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_active) begin
+      firm_r <= 1'b0;
+      mark_firm_r <= 1'b0;
+      prev_firm_r <= 1'b0;
+      older_firm_r <= 1'b0;
+    end else if (i_valid) begin
+      if (!i_qual && !in_run_r) begin
+        firm_r <= 1'b0;
+      end else if (i_qual && i_firm) begin
+        firm_r <= 1'b1;
+      end
+      if (fall) begin
+        mark_firm_r  <= firm_r;
+        prev_firm_r  <= mark_firm_r;
+        older_firm_r <= prev_firm_r;
+      end
+    end
+  end
+
   // Spacings to the last two runs, so one false run between two true ones costs nothing
   always_ff @(posedge i_clk) begin
     if (rise) begin
@@ -239,7 +273,7 @@ module jdb_acq_run
   // A spacing about as close to a second candidate is not taken, because one of the two
   // runs was then timed badly.
   assign snap_tol = SNAP_W'(SNAP_TOL) + SNAP_W'(snap_best_r >> 4);
-  assign snap_pass_ok = snap_range_r && (snap_err_r <= snap_tol)
+  assign snap_pass_ok = snap_range_r && snap_firm_r && (snap_err_r <= snap_tol)
       && ((snap_err_r + SNAP_W'(SNAP_MARGIN)) <= snap_err2_r);
   assign snap_reload = snap_end && snap_retry_r && !snap_pass_ok;
   assign snap_spacing = (snap_reload ? spacing_long_r : spacing_r) - sample_count_t'(LAG);
@@ -247,9 +281,11 @@ module jdb_acq_run
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       snap_range_r <= 1'b0;
+      snap_firm_r  <= 1'b0;
       snap_idx_r   <= '0;
     end else if (spacing_valid_r || snap_reload) begin
       snap_range_r <= (snap_spacing < sample_count_t'(1 << (SNAP_W - 1)));
+      snap_firm_r  <= mark_firm_r && (snap_reload ? older_firm_r : prev_firm_r);
       snap_idx_r   <= '0;
     end else if (snap_busy_r) begin
       snap_idx_r <= snap_idx_r + 1'b1;
