@@ -3,7 +3,7 @@
 // after FALL_LEN non-qualifying ones. Its mark is the sum of its first and last counts, twice
 // its middle. The spacing of two marks less the lag is snapped to the nearest candidate
 // prefix, one candidate per cycle, and o_hit pulses when the snap is close and unambiguous
-// and both runs held a firm sample.
+// and one of the two runs held a firm sample.
 module jdb_acq_run
   import jdb_pkg::*;
 #(
@@ -174,9 +174,10 @@ module jdb_acq_run
   // In 8K the scattered pilots repeat every N/8 samples up to a phase, so lag 4,096 sees
   // |P|/R of about 0.3 over much of every symbol. With the threshold at 0.25 that gives
   // runs of a few hundred samples whose spacing can snap to a 4K prefix, and the false hit
-  // then costs a failed refine segment and a new blind pass. A pilot run peaks near 0.55,
-  // a prefix run near 1 and at 0.69 for a roll-off equal to the 192 prefix at 17 dB. So a
-  // run is only paired when one of its samples reached |P|/R of 0.61 (i_firm).
+  // then costs a failed refine segment and a new blind pass. A pilot run peaks below 0.6 and
+  // a prefix run near 1, so a pair is only snapped when one of its runs reached |P|/R of
+  // 0.61 (i_firm). One is enough, because under a long taper the peak can dip in the middle
+  // and leave a short fragment of a true run that never gets there.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_active) begin
       firm_r <= 1'b0;
@@ -285,7 +286,7 @@ module jdb_acq_run
       snap_idx_r   <= '0;
     end else if (spacing_valid_r || snap_reload) begin
       snap_range_r <= (snap_spacing < sample_count_t'(1 << (SNAP_W - 1)));
-      snap_firm_r  <= mark_firm_r && (snap_reload ? older_firm_r : prev_firm_r);
+      snap_firm_r  <= mark_firm_r || (snap_reload ? older_firm_r : prev_firm_r);
       snap_idx_r   <= '0;
     end else if (snap_busy_r) begin
       snap_idx_r <= snap_idx_r + 1'b1;

@@ -9,6 +9,8 @@ module tb_acq;
   localparam int BUDGET = 5;
   localparam int ECHOES = 3;
   localparam int HISTORY = 1024;
+  localparam int COMB_PERIOD = N_MAX / 8;
+  localparam real COMB_SHARE = 0.36;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -51,6 +53,9 @@ module tb_acq;
   real hist_re[HISTORY];
   real hist_im[HISTORY];
   logic suffix = 1'b0;
+  logic comb = 1'b0;
+  real comb_re[COMB_PERIOD];
+  real comb_im[COMB_PERIOD];
   real tail_re[HISTORY];
   real tail_im[HISTORY];
   longint unsigned sent;
@@ -103,6 +108,19 @@ module tb_acq;
     for (int i = 0; i < sym_n; i++) begin
       body_re[i] = LEVEL * gauss() / 1.414;
       body_im[i] = LEVEL * gauss() / 1.414;
+    end
+    // Scattered pilots every eighth subcarrier of an 8K body repeat every N/8 samples
+    if (comb && sym_n == N_MAX) begin
+      for (int i = 0; i < COMB_PERIOD; i++) begin
+        comb_re[i] = LEVEL * gauss() / 1.414;
+        comb_im[i] = LEVEL * gauss() / 1.414;
+      end
+      for (int i = 0; i < sym_n; i++) begin
+        body_re[i] = $sqrt(1.0 - COMB_SHARE) * body_re[i]
+            + $sqrt(COMB_SHARE) * comb_re[i % COMB_PERIOD];
+        body_im[i] = $sqrt(1.0 - COMB_SHARE) * body_im[i]
+            + $sqrt(COMB_SHARE) * comb_im[i % COMB_PERIOD];
+      end
     end
     sym_pos = 0;
   endtask
@@ -242,6 +260,7 @@ module tb_acq;
     // prints padded to the longer one
     tags = blind ? "" : "_prog";
     if (with_suffix) tags = {tags, "_sfx"};
+    if (comb) tags = {tags, "_comb"};
     label = (name != "") ? name : $sformatf("acq_%0dk_l%0d_r%0d_s%0d_c%0d%s",
         (mode == FFT_8K) ? 8 : 4, prefix, rolloff, start, confirm, tags);
     cases++;
@@ -365,6 +384,7 @@ module tb_acq;
   initial begin
     int sweep_count;
     int sweep_seed;
+    logic comb_ok = 1'b0;
 
     state  = CH_SEARCH;
     sample = '0;
@@ -446,6 +466,21 @@ module tb_acq;
     foreach (missed_suffix_seeds[k]) begin
       sweep_case(missed_suffix_seeds[k], "acq_sfx_seed", 1'b1);
     end
+
+    // 8K with the pilot comb of the top-level tables, which lag 4,096 sees as runs of |P|/R
+    // near 0.3. These come last, so that no case above changes, and each reseeds the
+    // simulator's generator, so that its stimulus does not depend on the cases before it.
+    comb = 1'b1;
+    for (int start = 0; start < 9216; start += 768) begin
+      void'($urandom(32'(start) + 32'd1));
+      run_case(FFT_8K, 1024, 128, -0.30, 1'b1, start, 16384, 3, NOISE_35DB, 1'b0, "", 1'b1,
+               comb_ok);
+    end
+    for (int start = 0; start < 8448; start += 704) begin
+      void'($urandom(32'(start) + 32'd2));
+      run_case(FFT_8K, 256, 64, 0.20, 1'b1, start, 16384, 3, NOISE_35DB, 1'b0, "", 1'b1, comb_ok);
+    end
+    comb = 1'b0;
 
     $display("tb_acq: %0d cases, worst search %0.3f symbols, sweep %0d cases from seed %0d, %0d missed",
              cases, worst_time, sweep_cases, sweep_seed, sweep_misses);
