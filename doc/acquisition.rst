@@ -184,6 +184,85 @@ Most searches that take more than five symbols lose that time in the blind pass,
 
 The metric cannot tell when to stop either. The |P|/R of a single refine peak read 0.86 to 1.00 with a neighbouring prefix in the six traced cases of the prefix check, and 0.95 to 1.00 with the right prefix in the twelve slow cases above, and seed 3,198 reported the wrong prefix with a metric of 60,466 of 2^16.
 
+At the top level two more losses show, both in 8K. We traced them with a copy of the RTL that prints every run, snap, segment peak and check, built as the top-level model. In ``acq_set_far_8k_cluster`` (1,024 prefix, roll-off 256, echoes at 671, 691 and 711 samples) the search took 9.60 symbols:
+
+* Lag 4,096 gave a run of 566 samples and one of 88, whose spacing snapped to 768 (73 off, against 80). The refine pass for 4K found no sample over 0.71 in its first segment and failed, and the blind pass started over after 1.66 symbols. In 8K the scattered pilots repeat every N/8 samples up to a phase, so lag 4,096 sees |P|/R of about 0.3 over much of every symbol, and at the threshold of 0.25 that breaks into runs of 80 to 960 samples. Two of the ten slow seeds below (``acq_set_slow_sfx_seed_1848`` and ``acq_set_slow_sfx_seed_1169``) lost a symbol to such a false 4K hit as well.
+* The refine pass then took six peaks. The echoes leave the newest-sample peak 28 to 79 samples after the boundary-score peak, about the suffix test's bar of 32, so the test went either way from segment to segment and the taken peak jumped by the suffix shift of 65 samples. The deviations from the estimate were -81, +74, -75, +115 and -27. Taken in one form, the first two peaks already agreed within 12 samples.
+
+Two rules end the search as soon as these are decided. In the blind pass, a spacing is snapped only when one of its two runs reached |P|/R of 0.61 (``|P'|^2 >= 3/8 R'^2``, a firm flag that ``jdb_acq_metric`` gives for each lag). A double-precision model of an 8K stream with the pilot comb of the link tables, 40 symbols with and without the echo cluster, puts the peak of every lag-4,096 run between 0.26 and 0.56, while prefix runs peak near 1. The lowest true run is a roll-off equal to the 192 prefix at 17 dB, where the 128-sample window over the taper reaches 0.71 without noise. One firm run is enough. Requiring both lost ``acq_sfx_seed_1554`` (6.09 symbols instead of 3.09), whose second run is a 76-sample fragment of a peak that dipped under a taper of 968 samples. Its pair with the first run snaps to 256, and the prefix check corrects that at the second refine peak.
+
+The second rule is in the refine pass. When the suffix decision of a peak differs from that of the peak before, both are compared in their suffix form, which is the earlier one. A peak without a suffix is moved to its suffix form (the coherence or boundary-score peak less the suffix shift). After a peak without a suffix, a peak with one is compared against the estimate moved back by the earlier peak's gap between its two forms. If that comparison is consistent, the peak counts and is taken in the suffix form. Otherwise it is handled as before, so the prefix check still sees the peak's own decision, and a peak that the prefix check has moved is never compared this way. The suffix form was chosen over the form of the peak before by replaying the traced peaks of ``make test-frontend`` with each rule. The form of the peak before would have turned 15 misses into passes and left 10 others 11 to 77 samples late, while the suffix form turned 25 misses into passes and lost none.
+
+Both rules are checked by ``make test-frontend``. Its last 24 directed cases are 8K (the 1,024 prefix with a roll-off of 128 and the 256 prefix with a roll-off of 64, with the suffix, at 35 dB, 12 start phases each) whose bodies carry a component that repeats every N/8 samples at 36 % of the power, as the scattered pilots do (names ending in ``_comb``). Each reseeds the simulator's generator, so that its stimulus does not depend on the cases before it. All 24 pass, within 4.92 symbols. With the firm flag forced on in a scratch copy of ``jdb_acq_run``, three of them miss at 6.25 to 6.76 symbols, each a false 4K hit that costs 2.0 symbols.
+
+In ``make test-frontend`` the 883 cases of before give the same lines, except 52 cases with the suffix. Of the 300 sweep cases with the suffix and the 110 replayed suffix seeds, 24 misses now pass and none is lost. They draw from their own generator, so this is the effect of the rules. Of the 34 directed cases with the suffix, 4 misses now pass, 21 pass with other figures and 3 that passed now miss (two roll-offs equal to the 192 prefix, 13 and 15 samples early against 10, and the 8K 1,024 prefix at 5.01 symbols). These draw from the simulator's generator after the sweep. The seventh of them (``acq_4k_l192_r64_s0_c3_sfx``) now ends a symbol sooner, so every later one sees other data. A copy of the testbench that reseeds the generator before each of the 34 cases, run on the design before and after, gives the same lines for 30 of them, and the other 4 change from missing to passing. ``make sweep-acq SWEEP=300`` (seeds 1,001 to 1,300) changes 36 lines: 30 misses pass and 6 directed suffix cases pass with other figures. The search times of both runs still range from 2.00 to 6.81 symbols, the longest a plain case that neither rule touches.
+
+The top-level tests were run before the change and on commit 11d9be3. The traced times are exact, from the copy of the RTL with the trace, and the others are read from the channel's ``STATE`` every 2,048 cycles. The two 8K seeds that lost a symbol to a false 4K hit gain about a symbol, and ``acq_set_far_8k_cluster`` gains five. The others do not change, because their searches lost no time to either cause. The first output of the cluster case now comes within the limit of 24, though the MER of its first 8 output symbols is still 0.6 dB short. In ``acq_worst_4k_p1_8k_m1`` the 8K channel's boundary comes 3.0 symbols sooner (``ACQ_BOUNDARY`` 41,956 against 69,613) and its first output moves from 24.12 to 21.23 symbols. The MER of its first 8 output symbols is now 33.65 dB against the ideal receiver's 34.26 dB, where it was 33.78 against 34.28 before, so that test now also misses its ``ch1_first_mer`` check.
+
+.. list-table:: Search time and first output at the top level, in symbols (``make dv-long``)
+   :header-rows: 1
+
+   * - Test
+     - Search before, traced (STATE)
+     - Search after (STATE)
+     - First output before
+     - First output after
+   * - ``acq_set_far_8k_cluster``
+     - 9.60 (9.7)
+     - 4.7
+     - 26.18
+     - 21.07
+   * - ``acq_set_slow_sfx_seed_1848``
+     - 5.80 (5.9)
+     - 4.9
+     - 21.29
+     - 20.40
+   * - ``acq_set_slow_sfx_seed_1169``
+     - 5.45 (5.5)
+     - 4.6
+     - 21.07
+     - 21.07
+   * - ``acq_set_slow_seed_2302``
+     - 4.81 (4.8)
+     - 4.8
+     - 21.91
+     - 21.91
+   * - ``acq_set_slow_seed_1537``
+     - 4.69 (4.8)
+     - 4.8
+     - 21.29
+     - 21.29
+   * - ``acq_set_slow_sfx_seed_3554``
+     - 4.66 (4.7)
+     - 4.7
+     - 21.68
+     - 21.68
+   * - ``acq_set_slow_sfx_seed_2041``
+     - 4.63 (4.7)
+     - 4.7
+     - 21.80
+     - 21.80
+   * - ``acq_set_slow_seed_445``
+     - 4.62 (4.8)
+     - 4.8
+     - 20.32
+     - 20.32
+   * - ``acq_set_slow_sfx_seed_3516``
+     - 4.57 (4.6)
+     - 4.6
+     - 21.07
+     - 21.07
+   * - ``acq_set_slow_sfx_seed_3198``
+     - 4.39 (4.5)
+     - 4.5
+     - 20.08
+     - 20.08
+   * - ``acq_set_slow_sfx_seed_1693``
+     - 4.38 (4.4)
+     - 4.4
+     - 20.96
+     - 20.96
+
 We studied ending the search at the first refine peak instead of the second when the blind spacing was decisive, that is within X samples of its candidate and at least 16 samples nearer to it than to any other. A copy of the unit testbench recorded the first refine peak of seeds 1,001 to 2,000 of the sweep, with and without the suffix, and placed the boundary, angle and search time as an early end would have. The results against the design as it is:
 
 .. list-table:: Early end at the first refine peak, seeds 1,001 to 2,000
