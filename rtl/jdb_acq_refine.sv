@@ -420,6 +420,9 @@ module jdb_acq_refine
         EVAL_TURN: begin
           eval_r <= EVAL_CHECK;
         end
+        EVAL_NEXT: begin
+          eval_r <= EVAL_IDLE;
+        end
         default: begin
           eval_r <= EVAL_IDLE;
         end
