@@ -146,8 +146,8 @@ module jdb_channel
   iq18_t store_rd_est;
   logic store_rd_valid;
   logic int_corr_valid;
-  logic signed [4:0] int_corr;
-  logic signed [4:0] int_offset;
+  logic signed [INT_OFFSET_W-1:0] int_corr;
+  logic signed [INT_OFFSET_W-1:0] int_offset;
   logic pl_lock;
   logic pl_loss;
   turn32_t nco_freq;

@@ -23,7 +23,7 @@ module jdb_loop
     input logic i_acq_found,
     input acq_result_t i_acq_result,
     input logic i_int_corr_valid,
-    input logic signed [4:0] i_int_corr,
+    input logic signed [INT_OFFSET_W-1:0] i_int_corr,
     input fit_t i_fit,
     input logic i_window_end,
     input sym_num_t i_window_symbol,

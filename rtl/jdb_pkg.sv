@@ -17,6 +17,7 @@ package jdb_pkg;
   localparam int EST_HALF_MAX = 8;
   localparam int EST_TAPS_MAX = 2 * EST_HALF_MAX + 1;
   localparam int INT_SEARCH = 8;
+  localparam int INT_OFFSET_W = $clog2(INT_SEARCH + 1) + 1;
 
   // Latencies and sizes shared between units
   localparam int INBUF_RD_LATENCY = 3;
@@ -262,7 +263,7 @@ package jdb_pkg;
     chan_state_e state;
     logic [EPOCH_W-1:0] epoch;
     acq_result_t acq;
-    logic signed [4:0] int_offset;
+    logic signed [INT_OFFSET_W-1:0] int_offset;
     logic [SP_POS_W-1:0] sp_phase;
     turn32_t nco_freq;
     logic [RES_WORD_W-1:0] resampler_step;
