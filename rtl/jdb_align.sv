@@ -3,8 +3,9 @@
 // windowed impulse response at d and its slope. After the last beat each window yields the
 // residual delay of the strongest path it sees, the finest window in range moves d, and o_ok
 // also needs that path to hold 9/16 of the estimate's power. A coarse path search over the
-// whole prefix reseeds d when the fine window settles on a path that is not trusted, or when
-// it has not settled for eight symbols.
+// whole prefix reseeds d when the fine window settles on a path that is not trusted, when the
+// result lies beyond the coarse window's pull-in before the fine window has settled, or when
+// the fine window has not settled for four symbols.
 module jdb_align
   import jdb_pkg::*;
   import jdb_align_pkg::*;
@@ -69,13 +70,19 @@ module jdb_align
   localparam logic signed [OFFSET_W:0] OFFSET_MAX =
       (OFFSET_W + 1)'(OFFSET_WHOLE_MAX) <<< OFFSET_FRAC;
 
-  // A search result at least SEED_FAR samples (one candidate spacing) from d may reseed it,
-  // once the fine window has settled on a path that fails the trust test, or after SEED_WAIT
-  // results without a settled fine window. A search must also have started after the last
-  // seed or restart, which is the case from the second symbol start.
+  // A search result at least SEED_FAR samples (one candidate spacing) from d may reseed it
+  // after SEED_WAIT results without a settled fine window. A result beyond the coarse window's pull-in, at
+  // least SEED_EARLY_4K (48) or SEED_EARLY_8K (112) samples from d, seeds as soon as it is
+  // offered while the fine window has not settled. A search must also have started after the last seed or
+  // restart, which is the case from the second symbol start.
   localparam logic signed [OFFSET_W:0] SEED_FAR =
       (OFFSET_W + 1)'(1 << SEARCH_SPACING_LOG) <<< OFFSET_FRAC;
-  localparam int SEED_WAIT = 8;
+  localparam logic signed [OFFSET_W:0] SEED_EARLY_4K = SEED_FAR * 3 / 2;
+  localparam logic signed [OFFSET_W:0] SEED_EARLY_8K = SEED_FAR * 7 / 2;
+  // A fine window that settled on a path and failed the trust test is reseeded by a result more
+  // than the 16 samples from d that a path can lie from its nearest candidate
+  localparam logic signed [OFFSET_W:0] SEED_NEAR = SEED_FAR * 5 / 8;
+  localparam int SEED_WAIT = 4;
   localparam int QUIET_W = $clog2(SEED_WAIT);
   localparam int SEED_STARTS = 2;
   localparam int STARTS_W = $clog2(SEED_STARTS + 1);
@@ -83,6 +90,7 @@ module jdb_align
   typedef struct packed {
     logic valid;
     logic active;
+    logic open;
     logic first;
     logic last;
     freq_t f;
@@ -156,6 +164,8 @@ module jdb_align
   logic [SQUARE_W:0] est_power_r;
   logic [ENERGY_W-1:0] energy_r;
   logic [EST_COUNT_W-1:0] count_r;
+  logic [EST_COUNT_W-1:0] open_count_r;
+  logic dense_r;
   logic [POWER_MANT_W-1:0] fine_power_m;
   logic [POWER_EXP_W-1:0] fine_power_e;
   logic [POWER_MANT_W-1:0] fine_s0_sq_m;
@@ -201,6 +211,8 @@ module jdb_align
   offset_t seed_offset;
   logic signed [OFFSET_W:0] seed_gap_r;
   logic seed_far_r;
+  logic seed_early_r;
+  logic seed_near_r;
   logic [STARTS_W-1:0] searches_r;
   logic [QUIET_W-1:0] quiet_r;
   logic seed;
@@ -211,6 +223,7 @@ module jdb_align
   always_comb begin
     ctx_in.valid  = i_beat.valid && !i_beat.pad;
     ctx_in.active = i_beat.valid && !i_beat.pad && !i_info.excluded && i_est_valid;
+    ctx_in.open   = i_beat.valid && !i_beat.pad && !i_info.excluded;
     ctx_in.first  = i_beat.first;
     ctx_in.last   = i_beat.last;
     ctx_in.mode   = i_p2_tag.mode;
@@ -415,10 +428,12 @@ module jdb_align
     if (ctx_r[ACC_AT-1].valid) begin
       if (ctx_r[ACC_AT-1].first) begin
         energy_r <= ENERGY_W'(est_power_r);
-        count_r  <= EST_COUNT_W'(ctx_r[ACC_AT-1].active);
+        count_r <= EST_COUNT_W'(ctx_r[ACC_AT-1].active);
+        open_count_r <= EST_COUNT_W'(ctx_r[ACC_AT-1].open);
       end else begin
         energy_r <= energy_r + ENERGY_W'(est_power_r);
-        count_r  <= count_r + EST_COUNT_W'(ctx_r[ACC_AT-1].active);
+        count_r <= count_r + EST_COUNT_W'(ctx_r[ACC_AT-1].active);
+        open_count_r <= open_count_r + EST_COUNT_W'(ctx_r[ACC_AT-1].open);
       end
     end
   end
@@ -593,11 +608,13 @@ module jdb_align
     if (!i_rst_n) begin
       pick_r <= '0;
       pick_ok_r <= 1'b0;
+      dense_r <= 1'b0;
       converged_r <= 1'b0;
       settled_fine_r <= 1'b0;
     end else begin
       pick_r <= pick;
       pick_ok_r <= window_ok_r[pick];
+      dense_r <= {1'b0, count_r, 1'b0} >= (EST_COUNT_W + 2)'(open_count_r);
       converged_r <= pick == window_t'(FINE) && settled_r[FINE] && trust;
       settled_fine_r <= pick == window_t'(FINE) && settled_r[FINE];
     end
@@ -613,9 +630,17 @@ module jdb_align
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      seed_far_r <= 1'b0;
+      seed_far_r   <= 1'b0;
+      seed_early_r <= 1'b0;
+      seed_near_r  <= 1'b0;
     end else begin
-      seed_far_r <= seed_gap_r >= SEED_FAR || seed_gap_r <= -SEED_FAR;
+      seed_far_r  <= seed_gap_r >= SEED_FAR || seed_gap_r <= -SEED_FAR;
+      seed_near_r <= seed_gap_r >= SEED_NEAR || seed_gap_r <= -SEED_NEAR;
+      if (solve_mode_r == FFT_8K) begin
+        seed_early_r <= seed_gap_r >= SEED_EARLY_8K || seed_gap_r <= -SEED_EARLY_8K;
+      end else begin
+        seed_early_r <= seed_gap_r >= SEED_EARLY_4K || seed_gap_r <= -SEED_EARLY_4K;
+      end
     end
   end
 
@@ -646,8 +671,9 @@ module jdb_align
   // Update or seed
   assign update = pick_ok_r ? pick_delta_r : '0;
   assign offset_sum = (OFFSET_W + 1)'(offset_r) + (OFFSET_W + 1)'(update);
-  assign seed = search_found && seed_far_r && searches_r == STARTS_W'(SEED_STARTS)
-                && (settled_fine_r ? !converged_r : quiet_r == QUIET_W'(SEED_WAIT - 1));
+  assign seed = search_found && searches_r == STARTS_W'(SEED_STARTS)
+                && (settled_fine_r ? !converged_r && seed_near_r
+                    : seed_far_r && (quiet_r == QUIET_W'(SEED_WAIT - 1) || seed_early_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !running) begin
@@ -680,7 +706,11 @@ module jdb_align
           o_stage <= stage_code(stage_r);
         end
         o_symbol <= symbol_r;
-        o_ok <= converged_r;
+        o_ok <= converged_r && dense_r;
+      end else if (new_epoch) begin
+        // A relock can leave the fine window settled on a sidelobe of the new path, within
+        // a candidate spacing of the search result, so the windows start again from coarse
+        stage_r <= '0;
       end
     end
   end

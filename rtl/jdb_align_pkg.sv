@@ -58,6 +58,12 @@ package jdb_align_pkg;
   // points outside the exclusions missing, and it is open with at least 32 such points
   localparam int SEARCH_PRESENT_MIN = 32;
   localparam int SEARCH_MISSING_LOG = 3;
+  // A run of a sparse store, one scattered-pilot phase in eight or more, is added with at least
+  // 8 points that hold an estimate. A symbol without enough full runs then only looks for its
+  // peak among the first N/256 candidates, within +-N/16 samples, because the images of a path
+  // repeat every N/8 samples.
+  localparam int SEARCH_SPARSE_MIN = 8;
+  localparam int SEARCH_NEAR_LOG = 8;
   localparam int SEARCH_LANES = 8;
   localparam int SEARCH_LANE_W = $clog2(SEARCH_LANES);
   localparam int SEARCH_REPLAYS = 8;

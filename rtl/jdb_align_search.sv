@@ -2,9 +2,11 @@
 // a run of 64 points (one estimate each in 4K, the sum of two in 8K) is correlated against 64
 // candidate delays 32 samples apart, and the power of each run is added per candidate. A run
 // is replayed eight times through eight lanes while the next one arrives, and the strongest
-// candidate is kept as the last run's powers are written. The outputs give the previous
-// symbol's result, and a restart or a new epoch drops every result and the scale, so the
-// first symbol after either gives none.
+// candidate is kept as the last run's powers are written. A store that holds only some
+// scattered-pilot phases still gives a result, but its peak is only taken within +-N/16
+// samples, because its images repeat every N/8. The outputs give the previous symbol's
+// result, and a restart or a new epoch drops every result and the scale, so the first symbol
+// after either gives none.
 module jdb_align_search
   import jdb_pkg::*;
   import jdb_align_pkg::*;
@@ -39,6 +41,8 @@ module jdb_align_search
   localparam int RUNS_W = $clog2(RUNS_MAX + 1);
   localparam int P_W = POWER_W + $clog2(RUNS_MAX);
   localparam int TOTAL_W = P_W + SEARCH_CAND_W;
+  localparam int NEAR_4K = N_MIN >> SEARCH_NEAR_LOG;
+  localparam int NEAR_8K = N_MAX >> SEARCH_NEAR_LOG;
   localparam int SHIFT_W = 4;
   // Points are scaled so that the largest part the previous symbol could give sits one bit
   // below the top
@@ -68,7 +72,8 @@ module jdb_align_search
     x_t re;
   } cx_t;
 
-  // A replayed run and what its powers do to the sums
+  // A replayed run and what its powers do to the sums. The counts include the run, so those
+  // of the last run give the symbol's.
   typedef struct packed {
     logic qualified;
     logic last;
@@ -76,7 +81,9 @@ module jdb_align_search
     logic scaled;
     logic parity;
     logic generation;
+    fft_mode_e mode;
     logic [RUNS_W-1:0] runs;
+    logic [RUNS_W-1:0] sparse;
     logic [RUNS_W-1:0] open;
   } job_t;
 
@@ -114,11 +121,13 @@ module jdb_align_search
   logic even_active_r;
   logic even_open_r;
   logic point_counted;
+  logic point_any;
   logic point_open;
   sum_t point_sum_re;
   sum_t point_sum_im;
   logic point_we_r;
   logic point_counted_r;
+  logic point_any_r;
   logic point_open_r;
   logic point_end_r;
   logic point_last_run_r;
@@ -135,14 +144,18 @@ module jdb_align_search
   logic parity_r;
   logic fresh_r;
   logic [RUNS_W-1:0] runs_r;
+  logic [RUNS_W-1:0] sparse_runs_r;
   logic [RUNS_W-1:0] open_runs_r;
   logic [SEARCH_POINT_W:0] present_r;
   logic [SEARCH_POINT_W:0] present;
+  logic [SEARCH_POINT_W:0] held_r;
+  logic [SEARCH_POINT_W:0] held;
   logic [SEARCH_POINT_W:0] missing_r;
   logic [SEARCH_POINT_W:0] missing;
   logic [SEARCH_POINT_W+SEARCH_MISSING_LOG:0] missing_share;
   logic run_done;
   logic run_qualified;
+  logic run_sparse;
   logic run_open;
   logic write_buffer_r;
   logic generation_r;
@@ -190,10 +203,10 @@ module jdb_align_search
   // Peak and result
   logic [P_W-1:0] peak_r;
   logic [SEARCH_CAND_W-1:0] peak_at_r;
+  logic peak_near;
   logic [TOTAL_W-1:0] total_r;
   logic finish_r;
-  logic [RUNS_W-1:0] finish_runs_r;
-  logic [RUNS_W-1:0] finish_open_r;
+  logic finish_enough_r;
   logic finish_scaled_r;
   logic finish_parity_r;
   logic finish_generation_r;
@@ -243,7 +256,9 @@ module jdb_align_search
     end
   end
 
-  // Points: an 8K point is the sum of an even and an odd estimate, and counts only when both do
+  // Points: an 8K point is the sum of the counted ones of an even and an odd estimate. It
+  // counts for a full run only when both do, and holds an estimate for a sparse run when
+  // either does, since one scattered-pilot phase puts at most one estimate in a pair.
   always_ff @(posedge i_clk) begin
     if (in_valid_r && !in_closes) begin
       even_r <= in_est_r;
@@ -265,11 +280,15 @@ module jdb_align_search
   always_comb begin
     if (in_mode_r == FFT_8K) begin
       point_counted = in_active_r && even_active_r;
+      point_any = in_active_r || even_active_r;
       point_open = in_open_r && even_open_r;
-      point_sum_re = sum_t'(even_r.re) + sum_t'(in_est_r.re);
-      point_sum_im = sum_t'(even_r.im) + sum_t'(in_est_r.im);
+      point_sum_re = (even_active_r ? sum_t'(even_r.re) : '0)
+                     + (in_active_r ? sum_t'(in_est_r.re) : '0);
+      point_sum_im = (even_active_r ? sum_t'(even_r.im) : '0)
+                     + (in_active_r ? sum_t'(in_est_r.im) : '0);
     end else begin
       point_counted = in_active_r;
+      point_any = in_active_r;
       point_open = in_open_r;
       point_sum_re = sum_t'(in_est_r.re);
       point_sum_im = sum_t'(in_est_r.im);
@@ -286,12 +305,13 @@ module jdb_align_search
 
   always_ff @(posedge i_clk) begin
     point_counted_r <= point_counted;
+    point_any_r <= point_any;
     point_open_r <= point_open;
     point_end_r <= in_point == '1;
     point_last_run_r <= in_last_run;
     point_addr_r <= in_point;
-    point_re_r <= point_counted ? point_sum_re : '0;
-    point_im_r <= point_counted ? point_sum_im : '0;
+    point_re_r <= point_any ? point_sum_re : '0;
+    point_im_r <= point_any ? point_sum_im : '0;
   end
 
   assign point_scaled.re = scale(point_re_r, shift_r);
@@ -324,6 +344,7 @@ module jdb_align_search
   // missing ones count against a run, so a narrow channel or a wide exclusion band still
   // qualifies its runs once the store has filled.
   assign present = ((point_addr_r == '0) ? '0 : present_r) + (SEARCH_POINT_W + 1)'(point_counted_r);
+  assign held = ((point_addr_r == '0) ? '0 : held_r) + (SEARCH_POINT_W + 1)'(point_any_r);
   assign missing = ((point_addr_r == '0) ? '0 : missing_r)
                    + (SEARCH_POINT_W + 1)'(point_open_r && !point_counted_r);
   assign missing_share = {missing, SEARCH_MISSING_LOG'(0)}
@@ -331,14 +352,17 @@ module jdb_align_search
   assign run_done = point_we_r && point_end_r;
   assign run_qualified = present >= (SEARCH_POINT_W + 1)'(SEARCH_PRESENT_MIN)
                          && missing_share <= (SEARCH_POINT_W + SEARCH_MISSING_LOG + 1)'(present);
+  assign run_sparse = held >= (SEARCH_POINT_W + 1)'(SEARCH_SPARSE_MIN);
   assign run_open = present + missing >= (SEARCH_POINT_W + 1)'(SEARCH_PRESENT_MIN);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
       present_r <= '0;
+      held_r <= '0;
       missing_r <= '0;
     end else if (point_we_r) begin
       present_r <= present;
+      held_r <= held;
       missing_r <= missing;
     end
   end
@@ -348,6 +372,7 @@ module jdb_align_search
       parity_r <= 1'b0;
       fresh_r <= 1'b0;
       runs_r <= '0;
+      sparse_runs_r <= '0;
       open_runs_r <= '0;
       write_buffer_r <= 1'b0;
     end else begin
@@ -355,13 +380,17 @@ module jdb_align_search
         parity_r <= !parity_r;
         fresh_r <= 1'b1;
         runs_r <= '0;
+        sparse_runs_r <= '0;
         open_runs_r <= '0;
       end
       if (run_done) begin
         write_buffer_r <= !write_buffer_r;
         if (run_qualified) begin
+          runs_r <= runs_r + 1'b1;
+        end
+        if (run_sparse) begin
           fresh_r <= 1'b0;
-          runs_r  <= runs_r + 1'b1;
+          sparse_runs_r <= sparse_runs_r + 1'b1;
         end
         if (run_open) begin
           open_runs_r <= open_runs_r + 1'b1;
@@ -417,13 +446,15 @@ module jdb_align_search
       job_r <= '0;
     end else if (run_done) begin
       replay_buffer_r <= write_buffer_r;
-      job_r.qualified <= run_qualified;
+      job_r.qualified <= run_sparse;
       job_r.last <= point_last_run_r;
       job_r.fresh <= fresh_r;
       job_r.scaled <= scaled_r;
       job_r.parity <= parity_r;
       job_r.generation <= generation_r;
+      job_r.mode <= in_mode_r;
       job_r.runs <= runs_r + RUNS_W'(run_qualified);
+      job_r.sparse <= sparse_runs_r + RUNS_W'(run_sparse);
       job_r.open <= open_runs_r + RUNS_W'(run_open);
     end
   end
@@ -542,7 +573,7 @@ module jdb_align_search
     new_r <= base_r + (power_pipe_r[2].job.qualified ? P_W'(power_r) : '0);
   end
 
-  // A run that does not qualify leaves the sums alone, except that the last run of a symbol
+  // A run without enough points leaves the sums alone, except that the last run of a symbol
   // always writes them back, because the peak is found as they are written
   assign power_we = power_pipe_r[3].valid
                     && (power_pipe_r[3].job.qualified || power_pipe_r[3].job.last);
@@ -561,7 +592,12 @@ module jdb_align_search
   );
 
   // Peak and total of the last run's sums. Candidates arrive nearest to zero first, so a
-  // later equal power does not take the peak.
+  // later equal power does not take the peak, and a sparse symbol stops taking candidates at
+  // N/256. The total always covers all 64.
+  assign peak_near = power_pipe_r[3].job.mode == FFT_8K
+                     ? power_pipe_r[3].candidate < SEARCH_CAND_W'(NEAR_8K)
+                     : power_pipe_r[3].candidate < SEARCH_CAND_W'(NEAR_4K);
+
   always_ff @(posedge i_clk) begin
     if (power_pipe_r[3].valid && power_pipe_r[3].job.last) begin
       if (power_pipe_r[3].candidate == '0) begin
@@ -569,7 +605,7 @@ module jdb_align_search
         peak_at_r <= '0;
         total_r <= TOTAL_W'(new_r);
       end else begin
-        if (new_r > peak_r) begin
+        if (new_r > peak_r && (wide(power_pipe_r[3].job) || peak_near)) begin
           peak_r <= new_r;
           peak_at_r <= power_pipe_r[3].candidate;
         end
@@ -591,21 +627,19 @@ module jdb_align_search
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      finish_runs_r <= '0;
-      finish_open_r <= '0;
+      finish_enough_r <= 1'b0;
       finish_scaled_r <= 1'b0;
       finish_parity_r <= 1'b0;
       finish_generation_r <= 1'b0;
     end else if (power_pipe_r[3].valid) begin
-      finish_runs_r <= power_pipe_r[3].job.runs;
-      finish_open_r <= power_pipe_r[3].job.open;
+      finish_enough_r <= wide(power_pipe_r[3].job) || sparse(power_pipe_r[3].job);
       finish_scaled_r <= power_pipe_r[3].job.scaled;
       finish_parity_r <= power_pipe_r[3].job.parity;
       finish_generation_r <= power_pipe_r[3].job.generation;
     end
   end
 
-  // A result needs a scale, at least half of the open runs qualified and a decisive peak
+  // A result needs a scale, at least half of the open runs full or sparse, and a decisive peak
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       done_found_r <= 1'b0;
@@ -613,8 +647,7 @@ module jdb_align_search
       done_generation_r <= 1'b0;
     end else if (finish_r) begin
       done_found_r <= finish_scaled_r
-                      && finish_runs_r != '0
-                      && {finish_runs_r, 1'b0} >= (RUNS_W + 1)'(finish_open_r)
+                      && finish_enough_r
                       && peak_r != '0
                       && (TOTAL_W'(peak_r) << SEARCH_DECISIVE_LOG) >= total_r;
       done_parity_r <= finish_parity_r;
@@ -654,6 +687,15 @@ module jdb_align_search
 
   assign o_found = slot_found_r[!parity_r];
   assign o_eps   = slot_eps_r[!parity_r];
+
+  // At least one and at least half of the open runs full, for the whole span
+  function automatic logic wide(input job_t job);
+    return job.runs != '0 && {job.runs, 1'b0} >= (RUNS_W + 1)'(job.open);
+  endfunction
+
+  function automatic logic sparse(input job_t job);
+    return job.sparse != '0 && {job.sparse, 1'b0} >= (RUNS_W + 1)'(job.open);
+  endfunction
 
   function automatic point_t scale(input sum_t value, input logic [SHIFT_W-1:0] shift);
     sum_t shifted;
@@ -711,6 +753,22 @@ module jdb_align_search
   a_clear_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
                    i_clear |-> i_valid && i_first);
+
+  // A symbol without enough full runs takes its peak within +-N/16 samples
+  logic finish_wide_r;
+  fft_mode_e finish_mode_r;
+
+  always_ff @(posedge i_clk) begin
+    if (power_pipe_r[3].valid) begin
+      finish_wide_r <= wide(power_pipe_r[3].job);
+      finish_mode_r <= power_pipe_r[3].job.mode;
+    end
+  end
+
+  a_sparse_near :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
+                   finish_r && !finish_wide_r |-> peak_at_r < ((finish_mode_r == FFT_8K)
+                   ? SEARCH_CAND_W'(NEAR_8K) : SEARCH_CAND_W'(NEAR_4K)));
 `endif
 
 endmodule

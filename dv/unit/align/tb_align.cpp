@@ -7,7 +7,9 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <fstream>
 #include <random>
+#include <sstream>
 #include <string>
 #include <vector>
 
@@ -31,11 +33,25 @@ constexpr int kSettled = 6;
 // A seed to a search result at least 32 samples from d needs a fine window
 // that settled on a path and failed the trust test, or kSeedWait results in a row without a
 // settled fine window since the start or the last seed. From a start beyond the pull-in d is
-// therefore seeded by the eighth result, and then pulls in as from a near start.
+// therefore seeded by the fourth result, and then pulls in as from a near start. A result at
+// least kSeedEarly from d seeds at once while the fine window has not settled.
 constexpr double kSeedFar8k = 32.0;
 constexpr double kSeedFar4k = 32.0;
-constexpr int kSeedWait = 8;
-constexpr int kSettledFar = kSeedWait + kSettled;
+constexpr int kSeedWait = 4;
+// A result beyond the coarse window's pull-in seeds as soon as it is offered while the fine
+// window has not settled
+constexpr double kSeedEarly8k = 112.0;
+constexpr double kSeedEarly4k = 48.0;
+// A fine window that settled on a path and failed the trust test is reseeded by a result this
+// far from d, more than the 16 samples a path can lie from its nearest candidate
+constexpr double kSeedNear = 20.0;
+constexpr int kSettledFar = 14;
+// Early fill: symbol 1 is the first with a scale and scattered pilots, and its search is offered
+// in the update of symbol 2. A seed comes by kEarlySeed, and o_ok is set on the path from
+// kEarlySettled on.
+constexpr int kEarlySeed = 3;
+constexpr int kEarlySettled = 9;
+constexpr int kEarlySymbols = 10;
 
 // Window half-widths N >> shift and the stage rules, in samples
 const int kWindowShift[kWindows] = {7, 5, 3, 1};
@@ -64,6 +80,9 @@ constexpr int kRunSpacing = 512;
 constexpr int kRunPoints = 64;
 constexpr int kRunPresent = 32;
 constexpr int kRunMissingShare = 8;
+// A run of a sparse store is added with this many points holding an estimate, and a symbol
+// without enough full runs takes its peak among the first N/256 candidates (+-N/16 samples)
+constexpr int kRunSparse = 8;
 constexpr int kCandidates = 64;
 constexpr int kCandidateSpacing = 32;
 constexpr double kDecisive = 2.0;
@@ -72,7 +91,8 @@ constexpr double kDecisive = 2.0;
 constexpr double kSearchMargin = 0.05;
 // Either seeding answer is taken this close to kSeedFar
 constexpr double kSeedMargin = 0.01;
-// A seed after a relock this close to the old path came from a stale result
+// A seed after a relock this close to the old path, and nearer it than the new one, came from a
+// stale result
 constexpr double kStaleSeed = 48.0;
 
 struct Echo {
@@ -118,7 +138,37 @@ struct Case {
   std::vector<double> relock_offsets;
   // Accuracy required once settled, 0 for 0.002 sample without echoes and 0.005 with them
   double limit = 0;
+  // Early fill: symbol 0 holds the continuous pilots of the link tables only, symbol 1 adds
+  // trial_phases[trial] consecutive scattered-pilot phases from a random one, and every later
+  // symbol one more
+  bool early = false;
+  std::vector<int> trial_phases;
+  // Channel of each trial in place of the case's echoes, and its SNR
+  std::vector<std::vector<Echo>> trial_echoes;
+  std::vector<double> trial_snr;
+  // Symbol period 2 (N + L) cycles from one first beat to the next, 0 for back to back
+  int prefix = 0;
+  // The last symbol whose update may seed, -1 for any
+  int seed_symbol = -1;
+  // The store keeps the phases of symbol 1 in every later symbol, and o_ok must never be set
+  bool held_store = false;
 };
+
+// Continuous pilots of the link tables
+std::vector<int> link_cps(bool is_8k) {
+  std::ifstream in(is_8k ? "dv/tests/cases/link_8k.tables" : "dv/tests/cases/link_4k.tables");
+  std::vector<int> cps;
+  std::string line;
+  while (std::getline(in, line)) {
+    std::istringstream fields(line);
+    std::string key;
+    fields >> key;
+    if (key != "cp") continue;
+    int k;
+    while (fields >> k) cps.push_back(k);
+  }
+  return cps;
+}
 
 struct Symbol {
   std::vector<int> re;
@@ -143,6 +193,8 @@ struct Checks {
   int search_exact = 0;
   int search_near = 0;
   int search_sparse = 0;
+  int search_sparse_found = 0;
+  int search_narrow = 0;
   int seeds = 0;
   int seeds_min = 0;
   int equal_on_path = 0;
@@ -225,6 +277,9 @@ struct SearchModel {
   double ratio = 0;
   bool found = false;
   bool borderline = false;
+  // Whole span, or the first N/256 candidates of a sparse store
+  bool wide = false;
+  int span = kCandidates;
 };
 
 // A symbol only has a scale for its points when an earlier one since the restart had a counted
@@ -234,43 +289,50 @@ SearchModel model_search(const Symbol& sym, bool is_8k, bool scaled) {
   const int span = is_8k ? 2 : 1;
   SearchModel m;
   m.power.assign(kCandidates, 0.0);
+  int sparse_runs = 0;
   for (int start = 0; start < n; start += kRunSpacing) {
     std::vector<cplx> x(kRunPoints);
-    int counted = 0, missing = 0;
+    int counted = 0, missing = 0, held = 0;
     for (int i = 0; i < kRunPoints; i++) {
-      bool all = true, open = true;
+      bool all = true, any = false, open = true;
       cplx sum = 0;
       for (int e = 0; e < span; e++) {
         const int k = start + span * i + e;
         all = all && sym.active[k];
+        any = any || sym.active[k];
         open = open && !sym.excluded[k];
-        sum += cplx(sym.re[k], sym.im[k]);
+        if (sym.active[k]) sum += cplx(sym.re[k], sym.im[k]);
       }
+      x[i] = sum;
+      if (any) held++;
       if (all) {
-        x[i] = sum;
         counted++;
       } else if (open) {
         missing++;
       }
     }
     if (counted + missing >= kRunPresent) m.open_runs++;
-    if (counted < kRunPresent || missing * kRunMissingShare > counted + missing) continue;
-    m.runs++;
+    if (counted >= kRunPresent && missing * kRunMissingShare <= counted + missing) m.runs++;
+    if (held < kRunSparse) continue;
+    sparse_runs++;
     for (int c = 0; c < kCandidates; c++) {
       cplx acc = 0;
       for (int i = 0; i < kRunPoints; i++) acc += x[i] * std::polar(1.0, -kTwoPi * i * candidate_step(c) / 128.0);
       m.power[c] += std::norm(acc);
     }
   }
+  m.wide = m.runs >= 1 && 2 * m.runs >= m.open_runs;
+  const bool sparse = sparse_runs >= 1 && 2 * sparse_runs >= m.open_runs;
+  m.span = m.wide ? kCandidates : n / 256;
   double total = 0;
   for (int c = 0; c < kCandidates; c++) {
     total += m.power[c];
-    if (m.power[c] > m.power[m.best]) m.best = c;
+    if (c < m.span && m.power[c] > m.power[m.best]) m.best = c;
   }
-  for (int c = 0; c < kCandidates; c++) {
+  for (int c = 0; c < m.span; c++) {
     if (c != m.best && (m.second < 0 || m.power[c] > m.power[m.second])) m.second = c;
   }
-  const bool enough = scaled && m.runs >= 1 && 2 * m.runs >= m.open_runs;
+  const bool enough = scaled && (m.wide || sparse);
   m.ratio = total > 0 ? m.power[m.best] * kCandidates / (kDecisive * total) : 0;
   m.found = enough && m.ratio >= 1.0;
   m.borderline = enough && std::fabs(m.ratio - 1.0) < kSearchMargin;
@@ -438,7 +500,8 @@ class Bench {
   }
 
   Symbol make_symbol(const Case& c, double eps, const std::vector<Echo>& echoes,
-                     const std::vector<double>& echo_phase, double phase, int phases);
+                     const std::vector<double>& echo_phase, double phase, int phases, int first_phase,
+                     const std::vector<bool>& cp, double snr_db);
   int64_t drive(const Case& c, const Symbol& sym, int state, int restart_beat);
 };
 
@@ -472,7 +535,8 @@ std::vector<bool> link_exclusions(const Case& c) {
 }
 
 Symbol Bench::make_symbol(const Case& c, double eps, const std::vector<Echo>& echoes,
-                          const std::vector<double>& echo_phase, double phase, int phases) {
+                          const std::vector<double>& echo_phase, double phase, int phases, int first_phase,
+                          const std::vector<bool>& cp, double snr_db) {
   const int n = c.is_8k ? 8192 : 4096;
   Symbol s;
   s.excluded = link_exclusions(c);
@@ -480,7 +544,7 @@ Symbol Bench::make_symbol(const Case& c, double eps, const std::vector<Echo>& ec
   s.im.assign(n, 0);
   s.active.assign(n, false);
   s.est_valid.assign(n, false);
-  const double sigma = c.amplitude * std::pow(10.0, -c.snr_db / 20.0) / std::sqrt(2.0);
+  const double sigma = c.amplitude * std::pow(10.0, -snr_db / 20.0) / std::sqrt(2.0);
   for (int k = 0; k < n; k++) {
     const int f = k - n / 2;
     cplx h = std::polar(1.0, kTwoPi * f * eps / n);
@@ -489,7 +553,8 @@ Symbol Bench::make_symbol(const Case& c, double eps, const std::vector<Echo>& ec
                       echo_phase[i] + kTwoPi * f * (eps - echoes[i].delay) / n);
     }
     h *= std::polar(c.amplitude, phase);
-    s.est_valid[k] = k % 8 < phases && uniform() >= c.missing;
+    const bool pilot = (k - first_phase + 8) % 8 < phases || (!cp.empty() && cp[k]);
+    s.est_valid[k] = pilot && uniform() >= c.missing;
     if (s.excluded[k] || !s.est_valid[k]) {
       s.re[k] = static_cast<int>(sext(junk(), 18));
       s.im[k] = static_cast<int>(sext(junk(), 18));
@@ -582,6 +647,17 @@ bool Bench::run(const Case& c) {
   }
   if (c.echo_delay > 0) echoes = {Echo{c.echo_delay, c.echo_db}};
 
+  // Continuous pilots of the early cases, which must be found
+  std::vector<bool> cp;
+  if (c.early) {
+    cp.assign(n, false);
+    const std::vector<int> cps = link_cps(c.is_8k);
+    for (int k : cps) {
+      if (k >= 0 && k < n) cp[k] = true;
+    }
+    if (cps.size() < 32) fail("continuous pilots of the link tables", 0, 0, double(cps.size()), 32, 0);
+  }
+
   // Search results of the symbols in flight, matched in order against the unit's
   struct Pending {
     int symbol;
@@ -591,6 +667,8 @@ bool Bench::run(const Case& c) {
     bool partial;
     // The symbol before a new epoch, whose result may be dropped as it finishes
     bool either;
+    // The first symbol of an early case with scattered pilots, which must give a result
+    bool first_early = false;
   };
   std::deque<Pending> pending;
   struct Seed {
@@ -614,6 +692,9 @@ bool Bench::run(const Case& c) {
       }
       if (p.either && !ev.found) continue;
       if (p.sparse) chk.search_sparse++;
+      if (p.first_early && !ev.found) fail("no result from the first symbol with scattered pilots", trial, p.symbol, 0, 1, m.ratio);
+      if (p.sparse && ev.found) chk.search_sparse_found++;
+      if (ev.found && !m.wide) chk.search_narrow++;
       if (ev.found != m.found && !m.borderline) fail("search found", trial, p.symbol, ev.found, m.found, m.ratio);
       if (ev.found) {
         chk.search_found++;
@@ -636,6 +717,10 @@ bool Bench::run(const Case& c) {
     double eps = c.offsets[trial];
     const double eps_before = eps;
     const bool relock = c.restart_symbol >= 0 && !c.relock_offsets.empty();
+    if (!c.trial_echoes.empty()) echoes = c.trial_echoes[trial];
+    const double snr_db = c.trial_snr.empty() ? c.snr_db : c.trial_snr[trial];
+    const int first_phase = c.filling || c.early ? int(junk() % 8) : 0;
+    int first_seed = -1;
     std::vector<double> echo_phase;
     for (size_t i = 0; i < echoes.size(); i++) echo_phase.push_back(kTwoPi * uniform());
     const double phase = kTwoPi * uniform();
@@ -667,7 +752,7 @@ bool Bench::run(const Case& c) {
       }
     };
     auto segment_end = [&](int s) {
-      if (since <= c.settle || c.equal) return;
+      if (since <= c.settle || c.equal || c.held_store) return;
       if (settled_at < 0 || settled_at > c.settle) {
         fail("settling", int(trial), s, settled_at, c.settle, 0);
       } else {
@@ -683,6 +768,7 @@ bool Bench::run(const Case& c) {
         // if it finishes after the first beat of the new epoch
         for (Pending& p : pending) p.either = true;
         epoch_ = (epoch_ + 1) & 15;
+        model.stage = 0;
         had_active = false;
         offer_from = s;
         gate = s - 1;
@@ -696,21 +782,24 @@ bool Bench::run(const Case& c) {
       }
       // Early fill symbols can find the store empty or partly filled
       const bool empty = s < c.empty_symbols;
-      const int phases = empty ? 0 : c.filling ? std::min(8, s - c.empty_symbols + 1) : 8;
-      const Symbol sym = make_symbol(c, eps, echoes, echo_phase, phase, phases);
+      int phases = empty ? 0 : c.filling ? std::min(8, s - c.empty_symbols + 1) : 8;
+      if (c.early) phases = s == 0 ? 0 : std::min(8, c.trial_phases[trial] + (c.held_store ? 0 : s - 1));
+      const Symbol sym = make_symbol(c, eps, echoes, echo_phase, phase, phases, first_phase, cp, snr_db);
       const int state = (s < 2) ? kStateFill : kStateTrack;
       seen_valid_ = false;
       seen_apply_ = false;
       feeds_ = 0;
       results_ = 0;
-      pending.push_back(Pending{s, model_search(sym, c.is_8k, had_active), phases == 1, false, false});
+      pending.push_back(Pending{s, model_search(sym, c.is_8k, had_active), phases == 1, false, false, c.early && s == 1});
       const bool any_active = std::find(sym.active.begin(), sym.active.end(), true) != sym.active.end();
       had_active = had_active || any_active;
       const int restart_beat = c.restart_beat >= 0 ? c.restart_beat : n / 2;
+      const int64_t start = cycle_;
       const int64_t last = drive(c, sym, restart ? kStateFill : state, restart ? restart_beat : -1);
-      // The next symbol may follow right after the result
+      // The next symbol may follow right after the result, or one symbol period after the start
       for (int i = 0; i < kLatency + 10 && !seen_valid_; i++) wait(1);
       if (!c.gapless) wait(static_cast<int>(junk() % 100));
+      if (c.prefix > 0 && cycle_ < start + 2 * (n + c.prefix)) wait(int(start + 2 * (n + c.prefix) - cycle_));
       symbol_number_++;
 
       if (restart) {
@@ -802,13 +891,28 @@ bool Bench::run(const Case& c) {
       if (win[pick].ok) model.offset = std::min(kOffsetMax, std::max(-kOffsetMax, model.offset + win[pick].delta));
       const bool converged = pick == kFine && rtl_[kFine].ok && std::fabs(rtl_[kFine].delta) <= kConverged;
       const double share = power_share(sym, win[kFine]);
-      bool ok = converged && share >= kTrustShare;
+      // o_ok also needs at least half of the open subcarriers to hold an estimate, so that an
+      // image of a sparse store never passes the trust test
+      int held = 0, open = 0;
+      for (int k = 0; k < n; k++) {
+        held += sym.active[k];
+        open += !sym.excluded[k];
+      }
+      const bool dense = 2 * held >= open;
+      bool trusted = converged && share >= kTrustShare;
+      // Within the margin the unit's answer is taken, which o_ok only shows on a dense store
+      bool trust_unknown = false;
       if (converged && std::fabs(share - kTrustShare) < kTrustMargin) {
-        ok = out_ok_;
+        if (dense) {
+          trusted = out_ok_;
+        } else {
+          trust_unknown = true;
+        }
         chk.borderline++;
-      } else if (converged && !ok) {
+      } else if (converged && !trusted) {
         chk.caught++;
       }
+      const bool ok = trusted && dense;
       if (win[pick].ok) model.stage = pick;
 
       // The search result of the symbol before, unless a restart or a new epoch came between
@@ -821,11 +925,19 @@ bool Bench::run(const Case& c) {
       // Seed when the result lies beyond kSeedFar of d, and the fine window settled on a path
       // that failed the trust test or has not settled for kSeedWait results
       const double seed_far = c.is_8k ? kSeedFar8k : kSeedFar4k;
+      const double seed_early = c.is_8k ? kSeedEarly8k : kSeedEarly4k;
       const double miss = std::fabs(eps_star - d_before);
-      bool seeded = offered && s - 1 > gate && (converged ? !ok : quiet >= kSeedWait - 1) && miss >= seed_far;
-      if (offered && std::fabs(miss - seed_far) < kSeedMargin) seeded = rtl_seed_;
+      bool seeded = offered && s - 1 > gate &&
+                    (converged ? !trusted && miss >= kSeedNear : (quiet >= kSeedWait - 1 || miss >= seed_early) && miss >= seed_far);
+      if (offered && std::fabs(miss - (converged ? kSeedNear : seed_far)) < kSeedMargin) seeded = rtl_seed_;
+      if (offered && converged && trust_unknown) seeded = rtl_seed_;
+      if (offered && s - 1 > gate && !converged && miss >= seed_far + kSeedMargin &&
+          std::fabs(miss - seed_early) < kSeedMargin) {
+        seeded = rtl_seed_;
+      }
       if (rtl_seed_ != seeded) fail("seed", int(trial), s, rtl_seed_, seeded, miss);
       if (seeded) {
+        if (first_seed < 0) first_seed = s;
         model.offset = eps_star;
         model.stage = 0;
         step_bound = 0;
@@ -834,7 +946,10 @@ bool Bench::run(const Case& c) {
         all_seeds++;
         gate = s;
         quiet = 0;
-        if (relocked && std::fabs(eps_star - eps_before) < kStaleSeed) {
+        // A new path can lie near the old one, so a seed counts as stale only when it is also
+        // nearer the old path than the new
+        if (relocked && std::fabs(eps_star - eps_before) < kStaleSeed &&
+            std::fabs(eps_star - eps_before) < std::fabs(eps_star - eps)) {
           fail("seed to the path before the relock", int(trial), s, eps_star, eps, kStaleSeed);
         }
       } else {
@@ -846,6 +961,7 @@ bool Bench::run(const Case& c) {
       if (out_stage_ != stage) fail("o_stage", int(trial), s, out_stage_, stage, 0);
       if (out_ok_ != ok) fail("o_ok", int(trial), s, out_ok_, ok, 0);
       if (c.equal && out_ok_) fail("o_ok with equal paths", int(trial), s, out_offset_, eps, 0);
+      if (c.held_store && out_ok_) fail("o_ok on a sparse store", int(trial), s, out_offset_, eps, 0);
       if (out_ok_ && std::fabs(out_offset_ - eps) > kWrongPeak) fail("o_ok on a wrong peak", int(trial), s, out_offset_, eps, kWrongPeak);
       const double offset_err = std::fabs(out_offset_ - model.offset);
       const double offset_bound = step_bound + 1e-6;
@@ -869,7 +985,7 @@ bool Bench::run(const Case& c) {
                     rtl_[2].delta, rtl_[3].delta, int(offered), eps_star, quiet, int(seeded));
       }
       // Accuracy against the true direct-path delay
-      const double limit = c.limit > 0 ? c.limit : c.echoes || c.echo_delay > 0 ? 0.005 : 0.002;
+      const double limit = c.limit > 0 ? c.limit : c.echoes || c.echo_delay > 0 || !c.trial_echoes.empty() ? 0.005 : 0.002;
       const double truth_err = std::fabs(out_offset_ - eps);
       if (truth_err <= limit && out_ok_) {
         if (settled_at < 0) settled_at = since + 1;
@@ -896,20 +1012,25 @@ bool Bench::run(const Case& c) {
         }
         continue;
       }
-      if (since >= c.settle) {
+      if (since >= c.settle && !c.held_store) {
         chk.truth_worst = std::max(chk.truth_worst, truth_err);
         if (truth_err > limit || !out_ok_) fail("accuracy", int(trial), s, out_offset_, eps, limit);
       }
     }
     segment_end(c.symbols);
     seeds_end(c.symbols);
+    if (c.seed_symbol >= 0 && first_seed > c.seed_symbol) {
+      fail("seed symbol", int(trial), first_seed, first_seed, c.seed_symbol, 0);
+    }
     // One line per trial: start, the path after a relock, the last symbol's error and o_ok
     double end_err = out_offset_ - eps;
     if (c.equal && std::fabs(out_offset_ - (eps - c.echo_delay)) < std::fabs(end_err)) end_err = out_offset_ - (eps - c.echo_delay);
     std::printf("  trial %d: path %.3f", int(trial), c.offsets[trial]);
     if (relock) std::printf(", after the relock %.3f", eps);
-    std::printf(", last d %.4f, error %+.5f%s, seeds %d, o_ok %d\n", out_offset_, end_err,
+    std::printf(", last d %.4f, error %+.5f%s, seeds %d, o_ok %d", out_offset_, end_err,
                 c.equal ? " (nearer path)" : "", all_seeds, int(out_ok_));
+    if (c.early) std::printf(", %d phases, first seed in symbol %d, settled from symbol %d", c.trial_phases[trial], first_seed, settled_at);
+    std::printf("\n");
     chk.seeds_min = trial == 0 ? all_seeds : std::min(chk.seeds_min, all_seeds);
     chk.seeds_max = std::max(chk.seeds_max, all_seeds);
     // The last symbol's search
@@ -918,7 +1039,9 @@ bool Bench::run(const Case& c) {
     if (!pending.empty()) fail("search result missing", int(trial), c.symbols, 0, 1, 0);
   }
   if (latency_bad) fail("latency", 0, 0, latency_seen, kLatency, 0);
-  if (c.filling && chk.search_sparse == 0) fail("no sparse store searched", 0, 0, 0, 1, 0);
+  if ((c.filling || c.early) && chk.search_sparse == 0) fail("no sparse store searched", 0, 0, 0, 1, 0);
+  if (c.filling && chk.search_narrow == 0) fail("no result from a partly filled store", 0, 0, 0, 1, 0);
+  if (c.early && chk.search_sparse_found == 0) fail("no result from one scattered-pilot phase", 0, 0, 0, 1, 0);
 
   std::printf("  %d symbols, latency %d cycles\n", chk.symbols, latency_seen);
   std::printf("  worst over bound: sums %.3f, moments %.3f, residuals %.3f, offset %.3f\n", chk.sum_worst,
@@ -928,12 +1051,14 @@ bool Bench::run(const Case& c) {
                 chk.equal_on_path, c.offsets.size(), chk.equal_unseeded, chk.truth_worst, kEqualEnd);
   } else {
     std::printf("  worst error from symbol %d on %.5f sample (limit %.3f), settled by symbol %d\n", c.settle,
-                chk.truth_worst, c.limit > 0 ? c.limit : c.echoes || c.echo_delay > 0 ? 0.005 : 0.002, chk.settle_worst);
+                chk.truth_worst, c.limit > 0 ? c.limit : c.echoes || c.echo_delay > 0 || !c.trial_echoes.empty() ? 0.005 : 0.002, chk.settle_worst);
   }
   std::printf("  converged fine windows turned down by the trust test %d, within its margin %d\n", chk.caught,
               chk.borderline);
-  std::printf("  search: %d symbols checked, %d found, %d on the model's best, %d on a near tie, %d sparse stores\n",
-              chk.search_checked, chk.search_found, chk.search_exact, chk.search_near, chk.search_sparse);
+  std::printf("  search: %d symbols checked, %d found, %d on the model's best, %d on a near tie, %d within +-N/16, %d stores of "
+              "one phase (%d found)\n",
+              chk.search_checked, chk.search_found, chk.search_exact, chk.search_near, chk.search_narrow, chk.search_sparse,
+              chk.search_sparse_found);
   std::printf("  seeds: %d, %d to %d a trial", chk.seeds, chk.seeds_min, chk.seeds_max);
   if (c.seeds == 0) std::printf(" (none allowed)");
   if (c.seeds > 0) std::printf(" (at most %d from each start)", c.seeds);
@@ -1144,11 +1269,76 @@ int main(int argc, char** argv) {
     cases.push_back(c);
   }
 
+  // Early fill at the far starts of the acquisition set (4K: 72 samples, 512 prefix; 8K: 202
+  // samples, 1,024 prefix), both signs, from a store of 1, 2, 4 or 8 scattered-pilot phases in
+  // the first symbol with a scale, with the link echoes and with the acquisition set's directed
+  // channels. The symbol period is set by the prefix.
+  for (bool is_8k : {true, false}) {
+    for (int prefix : {192, 1024}) {
+      Case c = make(is_8k ? (prefix == 192 ? "early_8k_192" : "early_8k_1024") : (prefix == 192 ? "early_4k_192" : "early_4k_1024"),
+                    is_8k, {});
+      c.early = true;
+      c.prefix = prefix;
+      c.symbols = kEarlySymbols;
+      c.settle = kEarlySettled;
+      c.seeds = 1;
+      c.seed_symbol = kEarlySeed;
+      const int room = is_8k ? 1024 - 128 - 64 : 192 - 64 - 32;
+      std::vector<Echo> link;
+      const double fractions[3] = {0.15, 0.45, 0.9};
+      const double levels[3] = {-12.0, -18.0, -24.0};
+      for (int i = 0; i < 3; i++) link.push_back(Echo{int(room * fractions[i]), levels[i]});
+      struct Channel {
+        double start;
+        std::vector<Echo> echoes;
+        double snr_db;
+      };
+      std::vector<Channel> channels;
+      if (is_8k) {
+        channels = {{202, link, 35}, {202, {{600, -3.0}}, 45}, {143, {{671, -7.8}, {691, -7.8}, {711, -7.8}}, 35}};
+      } else {
+        channels = {{72, link, 35}, {72, {{248, -7.8}, {268, -7.8}, {288, -7.8}}, 35}};
+      }
+      for (int phases : {1, 2, 4, 8}) {
+        for (const Channel& ch : channels) {
+          for (double sign : {1.0, -1.0}) {
+            const double frac = std::uniform_real_distribution<double>(-0.5, 0.5)(pick);
+            c.offsets.push_back(sign * (ch.start + frac));
+            c.trial_phases.push_back(phases);
+            c.trial_echoes.push_back(ch.echoes);
+            c.trial_snr.push_back(ch.snr_db);
+          }
+        }
+      }
+      cases.push_back(c);
+    }
+  }
+
+  // A path beyond the sparse span, +-300 samples in 4K, with a store that keeps one to three
+  // phases: the search finds its image 512 samples away, the fine window may settle on it and
+  // pass the trust test, and o_ok must still never be set
+  {
+    Case c = make("image_4k", false, {});
+    c.early = true;
+    c.held_store = true;
+    c.symbols = kEarlySymbols;
+    for (int phases : {1, 2, 3}) {
+      for (double sign : {1.0, -1.0}) {
+        const double frac = std::uniform_real_distribution<double>(-0.5, 0.5)(pick);
+        c.offsets.push_back(sign * (300.0 + frac));
+        c.trial_phases.push_back(phases);
+      }
+    }
+    cases.push_back(c);
+  }
+
+  // Each case draws from its place in the list, so that a case run alone sees its stimulus
   int failed = 0, ran = 0;
-  for (const Case& c : cases) {
+  for (size_t i = 0; i < cases.size(); i++) {
+    const Case& c = cases[i];
     if (!only.empty() && c.name != only) continue;
     std::printf("%s\n", c.name.c_str());
-    Bench bench(seed + ran);
+    Bench bench(seed + i);
     if (!bench.run(c)) failed++;
     ran++;
   }
