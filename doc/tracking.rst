@@ -317,7 +317,7 @@ The fitted delay wraps modulo 8,192 samples (Pass 1 fit) and A(m) does not. e_t 
 
 A step that lands in FILL from windows outside the intersymbol-interference-free part of the prefix also restarts the estimator. Entries learned from such windows carry intersymbol interference, which the averaging would keep for many pattern periods. We take the windows to be outside when they sat further from the target than the margin M just before the landing, where M is the window backoff of the current table bank (``backoff``), or one sample when the backoff is zero. Steps land in order, so that distance is the remainder r the step was issued from, and the rule is \|r\| > M. A step issued whole is its own remainder, so a correction of up to the backoff never restarts, and a larger one does. With a backoff of 32 samples, windows 14 samples late are moved without a restart. With a backoff of 8 samples they restart from the symbol after the landing. Of a far correction in steps of L/16, every step from beyond the margin restarts, and the last ones, inside it, do not. Early windows get the same margin. They would stay clear of interference for the prefix less the backoff and the channel's spread, but the spread is not known here, so the rule errs towards a restart. The loop therefore gives the estimator and channel control one restart symbol (``o_restart_symbol``, valid once the pull-in has been taken), which is the later of the first symbol after the pull-in's landing and the first symbol whose window follows the last such alignment landing. Up to the tracking gear, a pilot treats its entry as not fresh when it was last written before that symbol (Channel estimator page, Restart after lock), and channel control counts its FILL wait of one pattern period from it, with the same first-output limit. In TRACK a large step is not expected. If one lands, the output goes on and the store refreshes by its normal averaging.
 
-Windows that the acquisition leaves beyond the discriminator's pull-in reach the backoff too late for the first pattern period of output. The path search needs a full store, which FILL takes a pattern period to write. The seed, the fine window's pull-in, the trust test and the landing delay D_A then add about ten symbols, and the restart asks for another pattern period of fill. The first-output limit of one pattern period plus 16 symbols ends FILL before that. In ``acq_set_far_4k`` (4K, 512 prefix, windows 72 samples late) FILL starts at symbol 10.7 and the output at 23.9, while the windows still sit 72 samples late, and the steps land in the first output symbols. In ``acq_set_far_8k`` (201.8 samples late) the steps land during the last symbols of FILL. From one pattern period after the first output on, both are within 0.3 dB of the ideal receiver. Meeting the limit here would need a search that works from the sparse store of the first fill symbols, and we have not built one (design review R39).
+Windows that the acquisition leaves beyond the discriminator's pull-in are found by the path search from the sparse store of the first fill symbols (`Sparse store`_). The first fill symbols write only the continuous pilots, which give the search its scale. The first symbol that holds a scattered-pilot phase gives a result, the update of the next symbol seeds d (`Seeding`_), and the windows pull in and pass the trust test over the following four to six symbols, once half of the open subcarriers hold an estimate. The step then lands D_A symbols later. In ``make test-align`` the seed came in the update of the second or third symbol after the first store of continuous pilots, and ``o_ok`` on the path from the fourth to the ninth, at the 192 and 1,024 prefixes alike, because the discriminator counts symbols and not samples. The loop's landing and the restart that a step from outside the prefix asks for still follow, so whether the first pattern period of output is on the backoff depends on them as well.
 
 The loops do not predict the common phase of a step. The windows move against the signal, and the NCO does not, so a step of S samples also turns the symbols that follow by c·S/N turn for a carrier offset of c subcarriers (0.0625 turn for 8 subcarriers and a 64-sample step at 8K). Pass 2 removes it from the bins with every symbol's phase, but the carrier loop takes it as the phase error of the symbol after the landing and moves the frequency by (K_p + K_i)/2^24 of it, which the following fits then walk back.
 
@@ -385,7 +385,7 @@ with A and S_0 of the fine window and E summed over the C estimates that count. 
 
 The rule was one half at first. With two paths of equal power, a fine window converged on either of them reads 0.497 to 0.502 (46 symbols of ``equal_8k`` and ``equal_4k``, seed 1), because the other path leaks into it through the exclusion edges with a random phase. At one half such a window would be trusted now and then, on whichever path it happens to sit. At 9/16 it never is, and the single-path and echo cases lose nothing. The testbench found this, and ``jdb_align_trust`` forms the right side as 9 S_0² E with one more small product and one more pipeline stage.
 
-The result of a symbol leaves as one pulse on ``o_valid`` exactly 94 cycles after the cycle that takes its last estimate beat. The next symbol's first beat must not arrive before that pulse, because it is turned by the new d, and an assertion checks this. In the channel the gap is at least ``P2_PIPE_MAX`` cycles plus pass 1. d returns to zero, the coarse window is used again and the path search forgets its results on channel reset and whenever the channel is not in FILL or TRACK. The path search also forgets its results and its scale on the first beat of a symbol whose ``i_p2_tag.epoch`` differs from that of the symbol before, so that nothing measured before a relock can seed d. A symbol only counts when the channel runs from its first beat to its result, so a restart drops the symbol in flight.
+The result of a symbol leaves as one pulse on ``o_valid`` exactly 94 cycles after the cycle that takes its last estimate beat. The next symbol's first beat must not arrive before that pulse, because it is turned by the new d, and an assertion checks this. In the channel the gap is at least ``P2_PIPE_MAX`` cycles plus pass 1. d returns to zero, the coarse window is used again and the path search forgets its results on channel reset and whenever the channel is not in FILL or TRACK. The path search also forgets its results and its scale on the first beat of a symbol whose ``i_p2_tag.epoch`` differs from that of the symbol before, so that nothing measured before a relock can seed d, and that symbol starts again from the coarse window at the same d. Without the second part a fine window settled on the old path can stay on a sidelobe of a new path a few samples away, with the search result of the new path too near d to seed (``relock_epoch_4k``, seed 1, after the early seed had brought the old path in before the relock). A symbol only counts when the channel runs from its first beat to its result, so a restart drops the symbol in flight.
 
 .. list-table:: Outputs of ``jdb_align``
    :header-rows: 1
@@ -401,7 +401,7 @@ The result of a symbol leaves as one pulse on ``o_valid`` exactly 94 cycles afte
    * - ``o_stage``
      - window in use: 0 coarse, 1 either mid window, 2 fine
    * - ``o_ok``
-     - the fine window is in use, its residual is at most 1/16 sample and it passes the trust test, so the loop can act on the result. Never set on a symbol that seeds d.
+     - the fine window is in use, its residual is at most 1/16 sample, it passes the trust test and at least half of the open subcarriers hold an estimate (`Seeding`_), so the loop can act on the result. Never set on a symbol that seeds d.
 
 The unit takes one beat per cycle. The rotation uses ``jdb_cordic_rot`` with an 18-bit angle, and the weights are formed from f² in Q1.16. Every term is rounded on its own, so a window sum is an exact integer that does not depend on the order in which its terms arrive. We use that to run the four windows on two term engines (``jdb_align_term``, a weight, four products and the three moments each). The fine window has one engine to itself and takes every beat. The three nested windows share the other. Window 2 takes its beats as they pass, and the rotated estimates inside window 1 (N/16 of them, 512 words of 39 bits in a ``jdb_rf_1r1w``) are written to a store on the way. Once the stream has left window 2 the store is read back twice, for window 1 and then for window 0, which takes N/16 + N/64 cycles against the 3N/8 beats still to come. The sums, residuals and outputs are therefore the same as with one engine per window, bit for bit. The replay relies on every index arriving in order, which pass 2 guarantees and an assertion checks.
 
@@ -412,18 +412,18 @@ Path search
 
 The coarse window pulls in from roughly ±95 samples in 8K and ±40 in 4K for a single path, and less with echoes, intersymbol interference or an exclusion band at the band centre (which leaves the N/32 window, roughly ±24 samples). Beyond that the fine window settles on a wrong peak, which the trust test turns down. ``jdb_align_search`` therefore looks for the strongest path over -1,024 to +992 samples in every symbol, in both sizes and for every prefix. It reads the same beats as the windows, before the rotation by d, so its answer is in the store frame like ε.
 
-The stream is cut into runs that start every 512 subcarriers. A run has 64 points, one estimate each in 4K and the sum of two adjacent estimates in 8K, so there are 8 runs in 4K and 16 in 8K, and the points are N/4,096 subcarriers apart in both sizes. A point counts when every estimate in it counts, and is zero otherwise. A point is open when none of its subcarriers is excluded, and a run is open when at least 32 of its points are. A run qualifies when at least 32 of its points count and at most one in eight of its open points is missing. Excluded subcarriers therefore never count against a run, only open ones that the store has not filled yet. For example, a 24 MHz channel at the band centre (960 subcarriers in 8K, 480 in 4K, the rest excluded) leaves two open runs in 8K and one in 4K, and each qualifies once the store is full. With 56 counted points of 64 as the rule, as it was at first, such a channel never gave a result. For the 64 candidates ε_c = 32 m_c samples, m_c = -32 to 31, the search forms
+The stream is cut into runs that start every 512 subcarriers. A run has 64 points, one estimate each in 4K and the sum of two adjacent estimates in 8K, so there are 8 runs in 4K and 16 in 8K, and the points are N/4,096 subcarriers apart in both sizes. A point is the sum of the estimates in it that count, and zero when none does. It counts when every estimate in it counts, and it holds an estimate when at least one does. A point is open when none of its subcarriers is excluded, and a run is open when at least 32 of its points are. A run is full when at least 32 of its points count and at most one in eight of its open points is missing, and sparse when at least 8 of its points hold an estimate. Every sparse run is added to P, and a full run is always sparse. Excluded subcarriers therefore never count against a run, only open ones that the store has not filled yet. For example, a 24 MHz channel at the band centre (960 subcarriers in 8K, 480 in 4K, the rest excluded) leaves two open runs in 8K and one in 4K, and each is full once the store is. With 56 counted points of 64 as the rule, as it was at first, such a channel never gave a result. For the 64 candidates ε_c = 32 m_c samples, m_c = -32 to 31, the search forms
 
 .. math::
 
    X_j(c) = \sum_{i=0}^{63} x_i\, e^{-j2\pi i m_c/128}, \quad
-   P(c) = \sum_{j \text{ qualified}} |X_j(c)|^2
+   P(c) = \sum_{j \text{ sparse}} |X_j(c)|^2
 
-The phase table is the same in both sizes because of the point spacing, and the phase of each run's start drops out of \|X\|². The main lobe of a run is ±64 samples, so a path is at most 16 samples from the nearest candidate, which sees it at most 3.9 dB down. The result is valid when the points have a scale (below), at least one run and at least half of the open runs qualified (8 of the 15 open runs of the 8K link band, 4 of 7 in 4K) and the peak is decisive, at least twice the mean of P (32 P_max ≥ Σ P). ε* is the delay of the peak. The candidates are taken in the order m = 0, -1, 1, -2, 2, and so on, and a later one must be strictly larger to take the peak, so of two equal powers the one nearer zero wins.
+The phase table is the same in both sizes because of the point spacing, and the phase of each run's start drops out of \|X\|². The main lobe of a run is ±64 samples, so a path is at most 16 samples from the nearest candidate, which sees it at most 3.9 dB down. The result is valid when the points have a scale (below), at least one run and at least half of the open runs are full (8 of the 15 open runs of the 8K link band, 4 of 7 in 4K), or else sparse, and the peak is decisive, at least twice the mean of P (32 P_max ≥ Σ P). ε* is the delay of the peak. With enough full runs the peak is taken over all 64 candidates. Otherwise the store is sparse, and the peak is taken over the first N/256 candidates of the order below (m = -8 to 7 in 4K, -16 to 15 in 8K, so ±N/16 samples), for the reason given in `Sparse store`_. The total always covers all 64. The candidates are taken in the order m = 0, -1, 1, -2, 2, and so on, and a later one must be strictly larger to take the peak, so of two equal powers the one nearer zero wins.
 
 For example, the 8K link echoes (124, 374 and 748 samples behind the direct path at -12, -18 and -24 dB) give a clear peak at the candidate nearest the direct path, and with two equal paths 300 samples apart the noise decides on which of the two the peak falls.
 
-With the points N/4,096 subcarriers apart, P repeats every 4,096 samples. A path in the span with echoes up to 1,024 samples behind it therefore never aliases into the span. A store that holds only some scattered-pilot phases (one subcarrier in eight, early in FILL) would alias every N/8 samples. It leaves at most 8 counted points in a 4K run and none in an 8K run, so no run qualifies and the symbol gives no result. In 8K, where a point needs both estimates of its pair, runs qualify only once the store holds all eight phases, and in 4K from seven.
+With the points N/4,096 subcarriers apart, P repeats every 4,096 samples. A path in the span with echoes up to 1,024 samples behind it therefore never aliases into the span.
 
 .. list-table:: Path search
    :header-rows: 1
@@ -436,18 +436,37 @@ With the points N/4,096 subcarriers apart, P repeats every 4,096 samples. A path
      - 64 points from each 512 subcarriers (4K: 64 estimates, 8K: 64 pairs), 8 (4K) or 16 (8K) per symbol
    * - open run
      - at least 32 of its 64 points without an excluded subcarrier
-   * - qualified run
+   * - full run
      - at least 32 of its points count, and at most one in eight of its open points is missing
+   * - sparse run, added to P
+     - at least 8 of its points hold an estimate
    * - valid result
-     - a scale from an earlier symbol of the same epoch, at least one qualified run, at least half of the open runs qualified and 32 P_max ≥ Σ P
+     - a scale from an earlier symbol of the same epoch, at least one and at least half of the open runs full, or else sparse, and 32 P_max ≥ Σ P
+   * - peak
+     - over all 64 candidates with enough full runs, else over m = -N/512 to N/512 - 1 (±N/16 samples)
    * - ties
      - the candidate nearer zero, then the negative one
    * - result ready
      - about 530 cycles after the last point of the last run (subcarrier 7,807 in 8K, 3,647 in 4K), at most about 150 cycles after the last beat
 
-Inside the search each point is scaled to 10 bits by a shift per symbol. The shift comes from the largest part of every counted estimate of the symbol before (doubled in 8K for the pair), and puts it one bit below the top, so a point only saturates when the estimates more than double from one symbol to the next. A symbol without any counted estimate keeps the shift. The first symbol after a restart or of a new epoch has no scale and gives no result, whatever its store holds. In the channel this costs nothing, because the store fills one scattered-pilot phase per symbol early in FILL, and the sparse symbols set the scale before any run qualifies. A run is written to one half of a double-buffered point store (128 words of 20 bits, a ``jdb_rf_1r1w`` that stays in flops). Once its last point is in, the run is replayed 8 times, each replay feeding 8 lanes, while the next run arrives in the other half. A lane is a 7-bit phase index that steps by its candidate's m, a 128-entry cosine table of 10 bits (read twice, for the cosine and the sine), four 10x10 products and a pair of 27-bit accumulators. At the end of a replay the eight sums are cut to 16 bits (X/2^10) and go one per cycle through one squarer, and \|X\|² is added to P(c), which sits in a second ``jdb_rf_1r1w`` (64 words of 35 bits). The 8 replays take 512 cycles, exactly the run period at one beat a cycle. With beats back to back a run therefore ends in the cycle in which the one before issues its last point, and its replay follows without a gap. An assertion checks that a run never ends earlier. A run that does not qualify is replayed, but its powers are not added. The first qualified run of a symbol writes P instead of adding to it, and the last run always writes P back, so the peak and the total are kept as P is written, and no memory is scanned.
+Inside the search each point is scaled to 10 bits by a shift per symbol. The shift comes from the largest part of every counted estimate of the symbol before (doubled in 8K for the pair), and puts it one bit below the top, so a point only saturates when the estimates more than double from one symbol to the next. A symbol without any counted estimate keeps the shift. The first symbol after a restart or of a new epoch has no scale and gives no result, whatever its store holds. In the channel this costs nothing, because the continuous pilots of the first fill symbols set the scale before any scattered-pilot phase is in the store. A run is written to one half of a double-buffered point store (128 words of 20 bits, a ``jdb_rf_1r1w`` that stays in flops). Once its last point is in, the run is replayed 8 times, each replay feeding 8 lanes, while the next run arrives in the other half. A lane is a 7-bit phase index that steps by its candidate's m, a 128-entry cosine table of 10 bits (read twice, for the cosine and the sine), four 10x10 products and a pair of 27-bit accumulators. At the end of a replay the eight sums are cut to 16 bits (X/2^10) and go one per cycle through one squarer, and \|X\|² is added to P(c), which sits in a second ``jdb_rf_1r1w`` (64 words of 35 bits). The 8 replays take 512 cycles, exactly the run period at one beat a cycle. With beats back to back a run therefore ends in the cycle in which the one before issues its last point, and its replay follows without a gap. An assertion checks that a run never ends earlier. A run that is not sparse is replayed, but its powers are not added. The first sparse run of a symbol writes P instead of adding to it, and the last run always writes P back, so the peak and the total are kept as P is written, and no memory is scanned.
 
 The points and the table were 12 bits at first. Synthesized alone as in ``make unit-timing``, that search came to 43,748 cells, over the size of a layout, and 10 bits brought it to 34,313. With 10 bits, the first symbol after a restart, which then took the largest shift, was searched at 2 to 3 bits and once picked a candidate 6 % weaker than the model's best (``echoes_4k``, seed 1). That symbol now gives no result, and with it the scale of every later symbol comes from a symbol before it.
+
+Sparse store
+""""""""""""
+
+The map marks scattered pilots only once pilot lock has found their phase, so the first fill symbols write the continuous pilots alone, and from then on every symbol adds one scattered-pilot phase. With spacing 8 and shift 1 a store that has seen k such symbols holds k consecutive residues of the subcarrier index mod 8. A run of such a store has the missing points at zero, so its transform is the profile convolved with the transform of the residue pattern, which repeats every N/8 samples (512 in 4K, 1,024 in 8K). A path at ε therefore also shows at ε ± N/8 (and further multiples), with a power relative to the path of
+
+.. math::
+
+   \left| \frac{1}{k} \sum_{r=0}^{k-1} e^{j 2\pi r q/8} \right|^2
+
+for the image q N/8 away. For the nearest images that is 0, -0.7, -1.9, -3.7, -6.4, -10.2 and -16.9 dB for k = 1 to 7. Up to six phases the images are nearly as strong as the path, so only the span can tell them apart, and a sparse symbol takes its peak within ±N/16 of the store frame's zero. The continuous pilots, about 70 (4K) and 140 (8K) subcarriers apart in the link tables, hold one or two points of a run at most and do not qualify it on their own. A profile over the band from them alone would have a main lobe of about a sample and need hundreds of candidates, so the search does not use them separately.
+
+A run of one phase holds 8 points in 4K. In 8K a point holds an estimate when either estimate of its pair does, which gives 16 per run. A 4K store becomes full at seven phases (images -16.9 dB), and an 8K store at eight, because a full 8K point needs both estimates of its pair. The first symbol after a restart or of a new epoch has no scale (below). In the channel the continuous pilots of the first fill symbols give the scale, so the first symbol that holds a scattered-pilot phase already gives a result.
+
+The sparse search needs the strongest path within about N/16 - 32 samples of the store frame's zero (224 samples in 4K, 480 in 8K), so that neither it nor the image of an echo reaches the edge of the span. The acquisition leaves the windows at most about 72 samples (4K) and 202 samples (8K) from the path in the acquisition set. The image of an echo D samples behind a path at ε lies at ε - D + N/8. In ``acq_set_far_4k`` (72 samples late, echoes at 248, 268 and 288 samples and -7.8 dB) the images fall at 296 to 336 samples, outside the span. In ``acq_set_far_8k`` (202 late, -3 dB at 600) the image falls at 626. In ``acq_set_far_8k_cluster`` (143 late, three echoes of -7.8 dB at 671 to 711) the images fall at 456 to 496 samples, at the edge of the span and 3 dB below the direct path in total, and the search picks the direct path in every trial of the unit test (``make test-align``). A path further out than the span is found as its image. Where the store holds one to three phases the image holds 64 % or more of the power of the path, so the fine window on it would pass the trust test. The coarse window is pulled onto the nearest image of such a path in the same way, with or without the search, so the rule adds no new failure.
 
 Seeding
 ^^^^^^^
@@ -457,18 +476,23 @@ Each search result is kept for the next symbol, in one of two slots chosen by th
 A seed moves d to ε*, returns the stage to the coarse window and leaves ``o_ok`` low. It needs all of the following:
 
 * a valid result from the search of symbol s - 1, and that search must have started after the last seed, restart or new epoch, so after a seed the result of the next symbol never counts;
-* ε* at least 32 samples from d as it stood before the symbol's update;
-* either a fine window that settled on a path (in use, residual at most 1/16 sample) that fails the trust test, or eight results in a row without a settled fine window since the start, the last seed or the last settled fine window.
+* one of these three, with distances from d as it stood before the symbol's update:
 
-A discriminator that is still pulling in on the right path is therefore left alone, whatever the search says, because a correct pull-in settles the fine window within about six symbols, and a trusted result is never reseeded. The first case catches a window that converged on an echo or a sidelobe and acts on the first valid result. The second catches a window that is lost far from every path, where nothing settles. The distance is one candidate spacing. With 64 samples at first, a 4K path 72 samples from d was offered as the candidate at 64 and never seeded, beyond the coarse window's pull-in of about 40 samples (``acq_set_far_4k``). With 32, ε* of a path beyond the pull-in always seeds, and a settled fine window on the right path is never reseeded, because the trust test passes it. The distance and the counts sit in registers that settle long before the update, so the decision adds a few gates to the cycle that writes d and the latency stays 94 cycles.
+  * a fine window that settled on a path (in use, residual at most 1/16 sample) that fails the trust test, and ε* more than 20 samples from d,
+  * a fine window that has not settled, and ε* at least 48 samples (4K) or 112 samples (8K) from d,
+  * four results in a row without a settled fine window since the start, the last seed or the last settled fine window, and ε* at least 32 samples from d.
+
+A trusted result is never reseeded. The first case catches a window that converged on an echo or a sidelobe and acts on the first valid result. The second is the early seed. Its distance lies beyond the coarse window's pull-in of about 40 (4K) and 95 (8K) samples, so a window that the coarse window can bring in is left to it, and a far start is seeded by the first result it is offered. The third catches a window that is lost far from every path, where nothing settles, with ε* between 32 samples and the early distance from d. Its distance is one candidate spacing. With 64 samples at first, a 4K path 72 samples from d was offered as the candidate at 64 and never seeded, beyond the coarse window's pull-in of about 40 samples (``acq_set_far_4k``). A path lies at most 16 samples from its nearest candidate, so a settled fine window on the path that the search ranks first is never reseeded by the first case. That case takes 20 samples rather than 32, because a fine window can also settle on a sidelobe about ten samples from a path, with the search result less than a candidate spacing from d, and no other case would then move it. The distances and the counts sit in registers that settle long before the update, so the decision adds a few gates to the cycle that writes d and the latency stays 94 cycles.
 
 Before this rule a seed fired whenever the result was not trusted and ε* lay more than 32 (8K) or 24 (4K) samples from the updated d. A search result that differed from a correct pull-in, such as a comparable echo or the result of a symbol from before a relock, could then reseed d while the fine window was still converging, and the two fought.
 
-The rule costs symbols when the windows start far from every path. They then wait for eight results before the seed and pull in over the next five or six, so ``o_ok`` is set on the path by the fourteenth symbol instead of the ninth. A start whose fine window first settles on an echo is seeded as soon as a valid result is offered (``far_*``). The coarse window also brings some far starts in on its own, in steps of up to 128 samples where its residual saturates, and then no seed fires at all. In seed 1 of the unit test this happened from ±300 samples in 8K and ±150 in 4K, and every start from ±1,000 samples in 8K was seeded exactly once. The 4K starts from ±400 samples are only held to at most one seed, because the coarse window can walk that far on its own.
+The early seed and the sparse search go together. The first symbol whose store holds a scattered-pilot phase gives a result, the next symbol's update seeds d, and the windows pull in over the following four to six symbols. The wait for eight results without a settled fine window, which the rule used before the early seed, put ``o_ok`` on a far path by about the fourteenth symbol of a full store. It is four results now, because the early seed takes every start beyond the coarse window's pull-in, and what is left are the starts between the pull-in and the early distance (for example a 4K path 41 to 48 samples off, offered as the candidate at 32). The coarse window also brings some far starts in on its own, in steps of up to 128 samples where its residual saturates, and then no seed fires at all.
+
+``o_ok`` also needs at least half of the open subcarriers of the symbol to hold an estimate. A fine window on the image of a path beyond the sparse span would pass the trust test while the store holds one to three phases (`Sparse store`_), and this rule holds ``o_ok`` until the store holds four phases, when the image holds at most 43 % of the power. The rule does not enter the seeding, so a fine window that settled on a path and passes the trust test is not reseeded while ``o_ok`` waits. In the early cases of the unit test ``o_ok`` came later than that in every trial, so the rule costs nothing there. At the top level the smoothing fills some holes beside each pilot, so the count is reached one or two phases earlier.
 
 The outcomes are then these:
 
-* One path that holds at least 9/16 of the power and lies within the span: the windows converge on it, the result is trusted and the loop moves the windows onto its programmed backoff. From a start up to 1,000 samples off with a full store ``o_ok`` is set on the path by the fourteenth symbol, and within about six symbols when the path lies inside the coarse window's pull-in.
+* One path that holds at least 9/16 of the power and lies within the span: the windows converge on it, the result is trusted and the loop moves the windows onto its programmed backoff. From a start up to 1,000 samples off with a full store ``o_ok`` is set on the path by the eighth symbol (``wide_*`` and ``gapless_*``, seeds 1 and 2), and within about six symbols when the path lies inside the coarse window's pull-in.
 * An echo as strong as the direct path: neither holds 9/16 of the power, so ``o_ok`` never rises, the loop never moves the windows, and they stay where the acquisition put them (``WINDOW_ALIGN`` stays 0). d is seeded at most once, onto the path that the search ranks first, or the windows bring it onto one of the two paths by themselves. It then stays there, because a settled fine window is only reseeded by a result at least 32 samples away, and the search keeps ranking the same path first, which with equal powers is the one nearer its candidate. d can also stay between the two paths, when the fine window settles on the noise there and ε* lies within 32 samples of d. In ``equal_8k`` and ``equal_4k`` every start of seeds 1 and 2 ended on one of the two paths with ``o_ok`` low.
 * An echo stronger than the direct path and holding 9/16 of the power: the windows are aligned to the echo.
 * A narrow channel (24 MHz at the centre of the band): the search finds the path from the open runs, and the windows end on it. The fine window then spans only the channel, so its noise is several times that of a full band, and the unit test allows 0.01 sample.
@@ -535,10 +559,10 @@ Verification
 * ``o_offset`` within the bound that the chosen window's sums carry into its residual, and ``o_stage``, ``o_ok``, ``o_symbol`` and the latency exactly. The stage rules run on the unit's own residuals, which the line above has checked, so that a residual within its bound of a limit cannot split the model from the unit. The trust test is formed from the model's own fine window and estimates (within 1 % of the threshold either answer is taken);
 * the search result exactly once per finished symbol (and once for the half of a symbol after a restart, which must give none, and for the symbol before a new epoch either its own or none), its validity as the model's (either answer within 5 % of the decisive rule, none without a scale), and its candidate the model's best, or, when the model's second best is within 5 % of its best, within one candidate of the best or the second best itself;
 * the result offered to the seeding rule in the cycle that writes d (found and ε*) exactly that of the symbol before, and none across a restart or a new epoch;
-* no search result from a store that holds one subcarrier in eight (``filling_*``);
-* a seed exactly when the model's rule gives one (either answer within 0.01 sample of 32 samples), and then ``o_offset`` equal to ε* and ``o_stage`` coarse. From each start at most one seed in the far, wide, gapless, narrow, equal and relock cases, exactly one from ±1,000 samples in 8K, none in ``pullin_*``, and after a relock none within 48 samples of the path before it;
-* ``o_ok`` never set with ``o_offset`` more than 0.5 sample from the direct path, and never in the ``equal_*`` cases, where a d that was seeded must end within 0.05 sample of one of the two paths;
-* from the sixth symbol after a restart (the fourteenth in the far, wide, gapless, between, narrow and relock cases, counted from the relock), ``o_ok`` set and ``o_offset`` within 0.002 sample of the true delay without echoes and 0.005 with them (0.01 in ``narrow_*``), except in the ``equal_*`` cases.
+* results from partly filled stores, within ±N/16 where the model says the store is sparse (``filling_*``), and from the first store of one scattered-pilot phase (``early_*``);
+* a seed exactly when the model's rule gives one (either answer within 0.01 sample of a distance), and then ``o_offset`` equal to ε* and ``o_stage`` coarse. From each start at most one seed in the far, wide, gapless, narrow, equal, early and relock cases, exactly one from ±1,000 samples in 8K, none in ``pullin_*``, in the early cases none after the third symbol, and after a relock none within 48 samples of the path before it and nearer it than the new path;
+* ``o_ok`` never set with ``o_offset`` more than 0.5 sample from the direct path, nor on a store in which fewer than half of the open subcarriers hold an estimate, and never in the ``equal_*`` cases, where a d that was seeded must end within 0.05 sample of one of the two paths;
+* from the sixth symbol after a restart (the ninth in the early cases, the fourteenth in the far, wide, gapless, between, narrow and relock cases, counted from the relock), ``o_ok`` set and ``o_offset`` within 0.002 sample of the true delay without echoes and 0.005 with them (0.01 in ``narrow_*``), except in the ``equal_*`` cases.
 
 .. list-table:: Discriminator tests (``make test-align``, seed 1)
    :header-rows: 1
@@ -569,10 +593,10 @@ Verification
      - 4, 5
      - 35 and 35 of 50, no seed
    * - ``filling_8k``, ``filling_4k``
-     - echoes at nine offsets, the first symbol without valid estimates, then a store that fills one scattered-pilot phase (every eighth subcarrier) per symbol, 35 dB
-     - 0.00031, 0.00269
-     - 4, 5
-     - 18 and 27 of 90, none from the 9 stores of one phase, no seed
+     - echoes at nine offsets, the first symbol without valid estimates, then a store that fills one scattered-pilot phase (every eighth subcarrier, from a random one) per symbol, 35 dB
+     - 0.00040, 0.00271
+     - 5, 5
+     - 72 and 72 of 90, 54 and 45 of them within ±N/16, no seed
    * - ``restart``
      - the channel leaves FILL in the middle of the fifth symbol, which must give no result, and the estimate starts again from zero
      - 0.00004
@@ -580,29 +604,29 @@ Verification
      - 30 of 36, no seed
    * - ``far_8k``, ``far_4k``
      - the direct path 96 to 144 samples late, beyond the pull-in, with one echo at -6 dB 120 samples behind it, so that the windows start within 24 samples of the echo, 35 dB, 6 (8K) and 8 (4K) starts
-     - 0.00061, 0.00071
-     - 9, 11
-     - 90 of 96 and 120 of 128, 4 and 5 seeds, at most one a start
+     - 0.00061, 0.00070
+     - 7, 7
+     - 90 of 96 and 120 of 128, 6 and 8 seeds, at most one a start
    * - ``wide_8k``, ``wide_4k``
      - one path at about -1,000, -300, +300 and +1,000 samples (8K) or -400, -150, +150 and +400 (4K) with random fractions, 35 dB
      - 0.00022, 0.00028
-     - 11, 11
+     - 6, 6
      - 68 and 68 of 72, 2 and 2 seeds, one from each ±1,000 start
    * - ``wide_echoes_8k``, ``wide_echoes_4k``
      - the same with the three link echoes
      - 0.00036, 0.00260
-     - 11, 12
+     - 6, 7
      - 68 and 68 of 72, 3 and 2 seeds
    * - ``gapless_8k``, ``gapless_4k``
      - the link echoes at about -1,000 and +1,000 samples (8K) or -400 and +400 (4K), beats back to back as pass 2 sends them and the next symbol right after the result, 35 dB
      - 0.00024, 0.00241
-     - 11, 13
+     - 6, 8
      - 34 and 34 of 36, 2 and 2 seeds
    * - ``equal_8k``, ``equal_4k``
      - the direct path 126 to 174 samples late (8K) or 51 to 99 (4K) and a second path of equal power 300 (8K) or 150 (4K) samples behind it, 35 dB
      - no ``o_ok`` allowed, none set, every start ends within 0.00068 and 0.00139 of one of the paths
      -
-     - 60 and 60 of 64, 3 and 2 seeds, at most one a start
+     - 60 and 60 of 64, 4 and 2 seeds, at most one a start
    * - ``pullin_8k``, ``pullin_4k``
      - one path 66 to 90 samples (8K) or 30 to 40 (4K) off, both signs, inside the coarse window's pull-in, 35 dB
      - 0.00019, 0.00029
@@ -616,7 +640,7 @@ Verification
    * - ``near_seed_4k``
      - one path 56 to 80 samples off, both signs, with a -3 dB echo 96 samples behind it, 35 dB, so that the search offers the candidate 32 or 64 samples from d
      - 0.00158
-     - 12
+     - 8
      - 68 of 72, 1 seed
    * - ``narrow_8k``, ``narrow_4k``
      - one path at about ±300 (8K) or ±150 (4K) samples, only 960 (8K) or 480 (4K) subcarriers at the centre outside the exclusions, 35 dB
@@ -626,10 +650,20 @@ Verification
    * - ``relock_8k``, ``relock_epoch_4k``
      - one path at about ±300 (8K) or ±150 (4K) samples, then in the seventh symbol a restart at its 16th beat (8K) or a new epoch (4K), after which the direct path is 96 to 144 samples late with a -6 dB echo 120 samples behind it
      - 0.00037, 0.00054
-     - 10, 6 after the relock
-     - 42 and 42 of 46, 2 and 1 seeds, none to the old path
+     - 5, 6 after the relock
+     - 42 and 42 of 46, 3 and 2 seeds, none to the old path
+   * - ``early_8k_192``, ``early_8k_1024``, ``early_4k_192``, ``early_4k_1024``
+     - starts at about ±202 samples (8K: the link echoes, and the acquisition set's -3 dB echo at 600 samples, 45 dB) and ±143 samples (8K: three echoes of -7.8 dB at 671, 691 and 711 samples), or ±72 samples (4K: the link echoes, and three echoes of -7.8 dB at 248, 268 and 288 samples), 35 dB unless given; symbol 0 holds the continuous pilots of the link tables only, symbol 1 adds 1, 2, 4 or 8 scattered-pilot phases from a random one and every later symbol one more; a symbol period of 2 (N + L) cycles for the 192 and 1,024 prefixes
+     - 0.00045, 0.00035, 0.00264, 0.00188
+     - 7, 7, 8, 8
+     - 216 of 240 (8K) and 144 of 160 (4K), every first store of one phase among them, 102 and 56 within ±N/16; 23, 24, 2 and 2 seeds, in symbol 2 or 3
+   * - ``image_4k``
+     - one path at about ±300 samples, beyond the sparse span, with a store that keeps 1, 2 or 3 phases, 35 dB
+     - no ``o_ok`` allowed, none set, d ends on the image 512 samples away
+     -
+     - 54 of 60, all on the image, 6 seeds
 
-A symbol counts as settled when ``o_ok`` is set and the error is within the limit from that symbol on. Every search result was on the model's best candidate. The first symbol of each start gives no search result. A far start without a seed is one that the coarse window brought in on its own. With beats back to back a run ends in the cycle in which the one before issues its last point, and the ``gapless_*`` cases check that the replay goes on without a gap. In ``relock_8k`` the second start was seeded once before the restart, after its fine window settled on the old path's echo, and once after it onto the new path, and the first start took no seed. A build with the clear on a new epoch tied off failed ``relock_epoch_4k`` in both starts, because the old path's result was offered to the seeding rule in the first symbol of the new epoch. ``make test-align`` runs seeds 1 and 2 side by side, and the table gives seed 1. A seed takes about 54 seconds of one core (user time, on a loaded machine), and the whole target with its build took 1 minute 51 seconds on that machine.
+A symbol counts as settled when ``o_ok`` is set and the error is within the limit from that symbol on, counted from the start or the relock (from symbol 0, the store of continuous pilots, in the early cases). Every search result was on the model's best candidate. The first symbol of each start gives no search result. In the early cases the 4K starts at ±72 samples were mostly brought in by the coarse window without a seed, and ``o_ok`` came on the path from symbol 4 to 9 over both seeds; in 8K every start but two was seeded in symbol 2 or 3, and ``o_ok`` came from symbol 5 to 7. A far start without a seed is one that the coarse window brought in on its own. With beats back to back a run ends in the cycle in which the one before issues its last point, and the ``gapless_*`` cases check that the replay goes on without a gap. A build with the clear on a new epoch tied off failed ``relock_epoch_4k`` in both starts, because the old path's result was offered to the seeding rule in the first symbol of the new epoch. ``make test-align`` runs seeds 1 and 2 side by side, and the table gives seed 1. The whole target took about five minutes of wall time on a machine loaded with other builds.
 
 Register fields
 ---------------
