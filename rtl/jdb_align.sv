@@ -71,10 +71,10 @@ module jdb_align
       (OFFSET_W + 1)'(OFFSET_WHOLE_MAX) <<< OFFSET_FRAC;
 
   // A search result at least SEED_FAR samples (one candidate spacing) from d may reseed it
-  // after SEED_WAIT results without a settled fine window. A result beyond the coarse window's pull-in, at
-  // least SEED_EARLY_4K (48) or SEED_EARLY_8K (112) samples from d, seeds as soon as it is
-  // offered while the fine window has not settled. A search must also have started after the last seed or
-  // restart, which is the case from the second symbol start.
+  // after SEED_WAIT results without a settled fine window. A result beyond the coarse window's
+  // pull-in, at least SEED_EARLY_4K (48) or SEED_EARLY_8K (112) samples from d, seeds as soon
+  // as it is offered while the fine window has not settled. A search must also have started
+  // after the last seed or restart, which is the case from the second symbol start.
   localparam logic signed [OFFSET_W:0] SEED_FAR =
       (OFFSET_W + 1)'(1 << SEARCH_SPACING_LOG) <<< OFFSET_FRAC;
   localparam logic signed [OFFSET_W:0] SEED_EARLY_4K = SEED_FAR * 3 / 2;

@@ -75,7 +75,7 @@ module jdb_align_search
   // A replayed run and what its powers do to the sums. The counts include the run, so those
   // of the last run give the symbol's.
   typedef struct packed {
-    logic qualified;
+    logic added;
     logic last;
     logic fresh;
     logic scaled;
@@ -154,7 +154,7 @@ module jdb_align_search
   logic [SEARCH_POINT_W:0] missing;
   logic [SEARCH_POINT_W+SEARCH_MISSING_LOG:0] missing_share;
   logic run_done;
-  logic run_qualified;
+  logic run_full;
   logic run_sparse;
   logic run_open;
   logic write_buffer_r;
@@ -350,7 +350,7 @@ module jdb_align_search
   assign missing_share = {missing, SEARCH_MISSING_LOG'(0)}
                          - (SEARCH_POINT_W + SEARCH_MISSING_LOG + 1)'(missing);
   assign run_done = point_we_r && point_end_r;
-  assign run_qualified = present >= (SEARCH_POINT_W + 1)'(SEARCH_PRESENT_MIN)
+  assign run_full = present >= (SEARCH_POINT_W + 1)'(SEARCH_PRESENT_MIN)
                          && missing_share <= (SEARCH_POINT_W + SEARCH_MISSING_LOG + 1)'(present);
   assign run_sparse = held >= (SEARCH_POINT_W + 1)'(SEARCH_SPARSE_MIN);
   assign run_open = present + missing >= (SEARCH_POINT_W + 1)'(SEARCH_PRESENT_MIN);
@@ -385,7 +385,7 @@ module jdb_align_search
       end
       if (run_done) begin
         write_buffer_r <= !write_buffer_r;
-        if (run_qualified) begin
+        if (run_full) begin
           runs_r <= runs_r + 1'b1;
         end
         if (run_sparse) begin
@@ -446,14 +446,14 @@ module jdb_align_search
       job_r <= '0;
     end else if (run_done) begin
       replay_buffer_r <= write_buffer_r;
-      job_r.qualified <= run_sparse;
+      job_r.added <= run_sparse;
       job_r.last <= point_last_run_r;
       job_r.fresh <= fresh_r;
       job_r.scaled <= scaled_r;
       job_r.parity <= parity_r;
       job_r.generation <= generation_r;
       job_r.mode <= in_mode_r;
-      job_r.runs <= runs_r + RUNS_W'(run_qualified);
+      job_r.runs <= runs_r + RUNS_W'(run_full);
       job_r.sparse <= sparse_runs_r + RUNS_W'(run_sparse);
       job_r.open <= open_runs_r + RUNS_W'(run_open);
     end
@@ -570,13 +570,13 @@ module jdb_align_search
     square_im_r <= POWER_W'((2 * X_W)'(pick_im) * (2 * X_W)'(pick_im));
     power_r <= square_re_r + square_im_r;
     base_r <= power_pipe_r[1].job.fresh ? '0 : p_rdata;
-    new_r <= base_r + (power_pipe_r[2].job.qualified ? P_W'(power_r) : '0);
+    new_r <= base_r + (power_pipe_r[2].job.added ? P_W'(power_r) : '0);
   end
 
   // A run without enough points leaves the sums alone, except that the last run of a symbol
   // always writes them back, because the peak is found as they are written
   assign power_we = power_pipe_r[3].valid
-                    && (power_pipe_r[3].job.qualified || power_pipe_r[3].job.last);
+                    && (power_pipe_r[3].job.added || power_pipe_r[3].job.last);
 
   jdb_rf_1r1w #(
       .WIDTH(P_W),
