@@ -317,7 +317,7 @@ The fitted delay wraps modulo 8,192 samples (Pass 1 fit) and A(m) does not. e_t 
 
 A step that lands in FILL from windows outside the intersymbol-interference-free part of the prefix also restarts the estimator. Entries learned from such windows carry intersymbol interference, which the averaging would keep for many pattern periods. We take the windows to be outside when they sat further from the target than the margin M just before the landing, where M is the window backoff of the current table bank (``backoff``), or one sample when the backoff is zero. Steps land in order, so that distance is the remainder r the step was issued from, and the rule is \|r\| > M. A step issued whole is its own remainder, so a correction of up to the backoff never restarts, and a larger one does. With a backoff of 32 samples, windows 14 samples late are moved without a restart. With a backoff of 8 samples they restart from the symbol after the landing. Of a far correction in steps of L/16, every step from beyond the margin restarts, and the last ones, inside it, do not. Early windows get the same margin. They would stay clear of interference for the prefix less the backoff and the channel's spread, but the spread is not known here, so the rule errs towards a restart. The loop therefore gives the estimator and channel control one restart symbol (``o_restart_symbol``, valid once the pull-in has been taken), which is the later of the first symbol after the pull-in's landing and the first symbol whose window follows the last such alignment landing. Up to the tracking gear, a pilot treats its entry as not fresh when it was last written before that symbol (Channel estimator page, Restart after lock), and channel control counts its FILL wait of one pattern period from it, with the same first-output limit. In TRACK a large step is not expected. If one lands, the output goes on and the store refreshes by its normal averaging.
 
-Windows that the acquisition leaves beyond the discriminator's pull-in are found by the path search from the sparse store of the first fill symbols (`Sparse store`_). The first fill symbols write only the continuous pilots, which give the search its scale. The first symbol that holds a scattered-pilot phase gives a result, the update of the next symbol seeds d (`Seeding`_), and the windows pull in and pass the trust test over the following four to six symbols, once half of the open subcarriers hold an estimate. The step then lands D_A symbols later. In ``make test-align`` the seed came in the update of the second or third symbol after the first store of continuous pilots, and ``o_ok`` on the path from the fourth to the ninth, at the 192 and 1,024 prefixes alike, because the discriminator counts symbols and not samples. The loop's landing and the restart that a step from outside the prefix asks for still follow, so whether the first pattern period of output is on the backoff depends on them as well. With a print of every discriminator result added to a scratch copy of ``jdb_align`` and the ``make dv-long`` cases below, the first two fill symbols gave no search result (continuous pilots only, the first without a scale), and the first result was offered in the update of fill symbol 4 in every case. ``o_ok`` was set on the path in fill symbol 5 (``acq_set_2``, 4K, 192 prefix), 7 (``acq_set_far_4k``, 4K, 512 prefix, seeded in fill symbol 4), 6 (``acq_set_14``, 4K, 1,024 prefix, 62 samples early), 7 (``acq_set_1``, 8K, 192 prefix), 6 (``acq_set_far_8k``, 8K, 1,024 prefix) and 6 (``acq_set_far_8k_cluster``). In 8K the coarse window had already walked d to within 15 samples of the far paths on the stores of continuous pilots, so no seed fired. In ``acq_set_far_4k`` (windows 72 samples late) the windows now sit on the backoff from the first output symbol (0.009 sample at most from the backoff, against 72 samples before), and the first 8 output symbols measure 27.13 dB against the ideal receiver's 27.54 dB, where they measured 26.15 dB. In ``acq_set_far_8k`` and ``acq_set_far_8k_cluster`` the windows were already on the backoff at the first output, and their first 8 output symbols (39.00 dB against 40.23 dB, and 28.91 dB against 29.42 dB) are unchanged to 0.01 dB. Their loss is not in the window position at the first output. The cluster case also still gives its first output after 26.18 symbols, because of its acquisition time.
+Windows that the acquisition leaves beyond the discriminator's pull-in are found by the path search from the sparse store of the first fill symbols (`Sparse store`_). The first fill symbols write only the continuous pilots, which give the search its scale. The first symbol that holds a scattered-pilot phase gives a result, the update of the next symbol seeds d (`Seeding`_), and the windows pull in and pass the trust test over the following four to six symbols, once half of the open subcarriers hold an estimate. The step then lands D_A symbols later. In ``make test-align`` the seed came in the update of the second or third symbol after the first store of continuous pilots, and ``o_ok`` on the path from the fourth to the ninth, at the 192 and 1,024 prefixes alike, because the discriminator counts symbols and not samples. The loop's landing and the restart that a step from outside the prefix asks for still follow, so whether the first pattern period of output is on the backoff depends on them as well. With a print of every discriminator result added to a scratch copy of ``jdb_align`` and the ``make dv-long`` cases below, the first two fill symbols gave no search result (continuous pilots only, the first without a scale), and the first result was offered in the update of fill symbol 4 in every case. ``o_ok`` was set on the path in fill symbol 5 (``acq_set_2``, 4K, 192 prefix), 7 (``acq_set_far_4k``, 4K, 512 prefix, seeded in fill symbol 4), 6 (``acq_set_14``, 4K, 1,024 prefix, 62 samples early), 7 (``acq_set_1``, 8K, 192 prefix), 6 (``acq_set_far_8k``, 8K, 1,024 prefix) and 6 (``acq_set_far_8k_cluster``). In 8K the coarse window had already walked d to within 16 samples of the far paths on the stores of continuous pilots, so no seed fired. In ``acq_set_far_4k`` (windows 72 samples late) the windows now sit on the backoff from the first output symbol (0.009 sample at most from the backoff, against 72 samples before), and the first 8 output symbols measure 27.13 dB against the ideal receiver's 27.54 dB, where they measured 26.15 dB. In ``acq_set_far_8k`` and ``acq_set_far_8k_cluster`` the windows were already on the backoff at the first output, and their first 8 output symbols (39.00 dB against 40.23 dB, and 28.91 dB against 29.42 dB) are unchanged to 0.01 dB. Their loss is not in the window position at the first output. The cluster case also still gives its first output after 26.18 symbols, because of its acquisition time.
 
 The loops do not predict the common phase of a step. The windows move against the signal, and the NCO does not, so a step of S samples also turns the symbols that follow by c·S/N turn for a carrier offset of c subcarriers (0.0625 turn for 8 subcarriers and a 64-sample step at 8K). Pass 2 removes it from the bins with every symbol's phase, but the carrier loop takes it as the phase error of the symbol after the landing and moves the frequency by (K_p + K_i)/2^24 of it, which the following fits then walk back.
 
