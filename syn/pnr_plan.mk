@@ -31,10 +31,6 @@ PNR_PARTS_jdb_map = jdb_map_stream jdb_map_phase jdb_map_expand jdb_map
 # parameters, so one layout serves both
 PNR_SHELL_jdb_halfband = jdb_halfband_rail
 PNR_PARTS_jdb_halfband = jdb_halfband_rail jdb_halfband
-# The shell is 68 cells on a core of 36 um2 beside 135 pins, and at 40% the resizer placed
-# only three of the hold buffers that the valid output needs against the tree latency of the
-# port delays (-66.9 ps at BC in the first run), so the shell gets a die at 20%
-PNR_UTILIZATION_jdb_halfband = 20
 
 PNR_SHELL_jdb_resampler = jdb_half_phase jdb_farrow_rail
 PNR_PARTS_jdb_resampler = jdb_half_phase jdb_farrow_rail jdb_resampler
