@@ -9,21 +9,24 @@ module jdb_timing_probe
     parameter int FARROW_CENTRE = 3,
     parameter int HB_DELAY = 59
 ) (
-    input logic              i_clk,
-    input logic              i_rst_n,
-    input logic              i_pair_valid,
-    input logic              i_issue,
-    input logic [ LAG_W-1:0] i_lag,
-    input logic [FRAC_W-1:0] i_frac,
-    input logic              i_rot_valid,
-    input logic              i_window_open,
-    input logic              i_inbuf_room,
-    input sym_num_t          i_symbol
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic               i_pair_valid,
+    input logic               i_issue,
+    input logic [  LAG_W-1:0] i_lag,
+    input logic [ FRAC_W-1:0] i_frac,
+    input logic               i_rot_valid,
+    input logic               i_window_open,
+    input logic               i_inbuf_room,
+    input sym_num_t           i_symbol,
+    input logic [EPOCH_W-1:0] i_epoch
 );
 
   import "DPI-C" function void jdb_timing_probe_window(
     input int channel,
     input int symbol,
+    input int epoch,
+    input bit after_reset,
     input longint position
   );
 
@@ -34,6 +37,10 @@ module jdb_timing_probe
   longint rot_count;
   longint first_index;
   longint position_queue[$];
+
+  // The window's epoch and the first window since the channel reset tell the testbench where
+  // a new schedule starts, as an alignment move of any size leaves both unchanged
+  logic after_reset_r;
 
   // We count every stream from the channel reset, so resampler output k is the k-th issue
   // and the k-th derotator output. Pair n of whole and half samples starts at half-band
@@ -46,6 +53,7 @@ module jdb_timing_probe
       rot_count <= 0;
       first_index <= 0;
       position_queue.delete();
+      after_reset_r <= 1'b1;
     end else begin
       if (i_pair_valid) begin
         pair_count <= pair_count + 1;
@@ -70,7 +78,8 @@ module jdb_timing_probe
         end else begin
           slot = int'(rot_count - first_index);
           position = position_queue[slot];
-          jdb_timing_probe_window(CHANNEL, int'(i_symbol), position);
+          jdb_timing_probe_window(CHANNEL, int'(i_symbol), int'(i_epoch), after_reset_r, position);
+          after_reset_r <= 1'b0;
           for (int index = 0; index < slot; index++) begin
             void'(position_queue.pop_front());
           end
@@ -97,5 +106,6 @@ bind jdb_channel jdb_timing_probe #(
     .i_rot_valid  (rot_valid),
     .i_window_open(u_window.win_open),
     .i_inbuf_room (inbuf_room),
-    .i_symbol     (u_window.symbol_r)
+    .i_symbol     (u_window.symbol_r),
+    .i_epoch      (u_window.i_epoch)
 );

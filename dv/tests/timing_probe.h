@@ -10,6 +10,8 @@ namespace jdb {
 
 struct ProbeWindow {
   uint16_t symbol = 0;
+  uint8_t epoch = 0;
+  int resets = 0;        // channel resets before the window, counted from the first window on
   int64_t position = 0;  // input samples since the channel reset, 30 fraction bits
 };
 
@@ -30,7 +32,13 @@ WindowTiming window_timing(const Env& env, const ChannelRig& rig, size_t skip);
 // 204.8 Msps samples, positive when late. It also covers windows that never reach the output.
 double probe_window_error(const Env& env, const ChannelRig& rig, const ProbeWindow& window);
 
-// Error of the first window after the last acquisition, where the schedule was last replaced
-double acquired_window_error(const Env& env, const ChannelRig& rig);
+// First window of the last schedule in a list of probed windows. A schedule ends only with a
+// return to search, which steps the epoch, or with a channel reset, so a change of either
+// starts a new one and an alignment move of any size does not.
+size_t schedule_start(const std::vector<ProbeWindow>& list);
+
+// Error of the first window after the last acquisition, where the schedule was last replaced.
+// The last window's epoch must be the one that STATE reads while the channel is locked.
+double acquired_window_error(Env& env, const ChannelRig& rig);
 
 }  // namespace jdb
