@@ -108,16 +108,17 @@ size_t schedule_start(const std::vector<ProbeWindow>& list) {
   return first;
 }
 
-double acquired_window_error(Env& env, const ChannelRig& rig) {
+double acquired_window_error(const Env& env, const ChannelRig& rig) {
   const auto& list = probe_windows(rig.ch);
   const size_t first = schedule_start(list);
 
-  // Once locked, the channel has windowed symbols of its present epoch
-  const uint32_t status = env.read_ok(chan_addr(rig.ch, JDB_STATE));
-  const uint32_t state = jdb_get(status, JDB_STATE_STATE_SHIFT, JDB_STATE_STATE_MASK);
-  const uint32_t epoch = jdb_get(status, JDB_STATE_EPOCH_SHIFT, JDB_STATE_EPOCH_MASK);
-  if (state >= JDB_CH_PILOT_LOCK && epoch != list.back().epoch) {
-    fail(format("timing probe: last window in epoch %u, STATE reads epoch %u", list.back().epoch, epoch));
+  // Once locked, the channel has windowed symbols of its present epoch. We take STATE as the
+  // test last polled it rather than read it here, which would run the model on.
+  constexpr uint32_t NOT_POLLED = 0xffffffffu;
+  const uint32_t state = jdb_get(rig.last_state, JDB_STATE_STATE_SHIFT, JDB_STATE_STATE_MASK);
+  const uint32_t epoch = jdb_get(rig.last_state, JDB_STATE_EPOCH_SHIFT, JDB_STATE_EPOCH_MASK);
+  if (rig.last_state != NOT_POLLED && state >= JDB_CH_PILOT_LOCK && epoch != list.back().epoch) {
+    fail(format("timing probe: last window in epoch %u, STATE read epoch %u", list.back().epoch, epoch));
   }
   return probe_window_error(env, rig, list[first]);
 }

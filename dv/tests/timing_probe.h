@@ -38,7 +38,7 @@ double probe_window_error(const Env& env, const ChannelRig& rig, const ProbeWind
 size_t schedule_start(const std::vector<ProbeWindow>& list);
 
 // Error of the first window after the last acquisition, where the schedule was last replaced.
-// The last window's epoch must be the one that STATE reads while the channel is locked.
-double acquired_window_error(Env& env, const ChannelRig& rig);
+// The last window's epoch must be the one of the last STATE polled in lock.
+double acquired_window_error(const Env& env, const ChannelRig& rig);
 
 }  // namespace jdb
