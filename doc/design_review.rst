@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the architecture description. They worked concrete cases through it and reported the faults they could show. A second reading of the same plan later added the cases R16 to R21, and the changes made for synthesis, isolation and timing closure were read the same way (R22 to R26). The window alignment after lock and the changes around lock and re-enable were worked through the same way, partly by the tests that first showed the cases (R27 to R33). R34 is a case that the acquisition's sweep with the cyclic suffix showed. R35 and R36 came from the long clock-step runs and the reliability analysis. The path search over the whole prefix and the changes that came with it (wrapping delay, restart after a large landing) were read the same way before they were built, by a reviewer who had no part in them (R37 to R44). R45 and R46 were found in a reading of the whole RTL before release, each with a unit test that fails without its fix. R47 came from a new top-level test of the acquisition's worst case in R13. Each row gives the failing case, its severity, the fix now in the design, the test or run that covers it, and that test's result. The results of ``make test`` come from its CI run on commit 74c5665, whose logic is that of this tree except that ``jdb_map_stream`` now resets its pass-2 bank register. The long runs and ``make sweep-acq`` are those recorded in the verification plan and on the design pages, all made before the reading for release and some earlier still, so each such result says which RTL it ran on. A covering test named here that is still on the known-issues list in the verification plan does not yet show the fix working.
+The architecture was reviewed before design work by reviewers who had only the requirements and the architecture description. They worked concrete cases through it and reported the faults they could show. A second reading of the same plan later added the cases R16 to R21, and the changes made for synthesis, isolation and timing closure were read the same way (R22 to R26). The window alignment after lock and the changes around lock and re-enable were worked through the same way, partly by the tests that first showed the cases (R27 to R33). R34 is a case that the acquisition's sweep with the cyclic suffix showed. R35 and R36 came from the long clock-step runs and the reliability analysis. The path search over the whole prefix and the changes that came with it (wrapping delay, restart after a large landing) were read the same way before they were built, by a reviewer who had no part in them (R37 to R44). R45 and R46 were found in a reading of the whole RTL before release, each with a unit test that fails without its fix. R47 came from a new top-level test of the acquisition's worst case in R13. The early path search, the landing of a move in one gap, the restart margin and the acquisition's early end were read before they were built by a reviewer who had no part in them (R52 to R56). Each row gives the failing case, its severity, the fix now in the design, the test or run that covers it, and that test's result. The results of ``make test`` come from its CI run on commit 74c5665, whose logic is that of this tree except that ``jdb_map_stream`` now resets its pass-2 bank register. The long runs and ``make sweep-acq`` are those recorded in the verification plan and on the design pages, all made before the reading for release and some earlier still, so each such result says which RTL it ran on. A covering test named here that is still on the known-issues list in the verification plan does not yet show the fix working.
 
 .. list-table::
    :header-rows: 1
@@ -244,9 +244,9 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - R39
      - A far start at a short prefix needs several L/16 steps, and the first of them lands only after the first-output cut-off of FILL. The output then starts with windows that are not yet on the backoff of the path.
      - Moderate
-     - Not removed. A landing in FILL from beyond the margin restarts the estimator and its fill wait (R40), but the first-output limit still ends FILL, and the path search needs a full store, so the steps land in the last fill symbols or the first output symbols. The windows are on the backoff from one pattern period after the first output (Tracking page, Window alignment). The four far cases fail on the MER of their first pattern period and are on the known-issues list.
-     - ``acq_set_far_8k``, ``acq_set_far_4k``, ``acq_set_ci_far_4k``, ``acq_set_far_8k_cluster`` (``make dv-long``, ``make dv-test``)
-     - all four fail, known issue (first 8 symbols 0.5 to 1.4 dB short), ``acq_set_ci_far_4k`` in ``make test`` and the others in ``make dv-long`` before the reading for release
+     - Reduced. The path search now works from the sparse store of the first fill symbols and seeds d in the update of fill symbol 4 (Tracking page, Path search), and a move lands whole in one gap when the windows are early and in gaps of L/2 - 32 samples when they are late (Window alignment). The windows are on the backoff at the first output in all four cases. A late move from beyond the backoff still restarts the estimator (R40), and in 8K it lands 5.5 to 6.6 symbols before the first output, so the first pattern period of output still misses in the two 8K cases.
+     - ``acq_set_far_8k``, ``acq_set_far_4k``, ``acq_set_ci_far_4k``, ``acq_set_far_8k_cluster`` (``make dv-long``, ``make dv-test``), ``early_*`` and ``image_4k`` (``make test-align``), ``loop_move_*`` (``make test-loop``)
+     - ``acq_set_far_4k`` and ``acq_set_ci_far_4k`` pass (first 8 symbols 27.56 dB against the ideal receiver's 27.77 dB). ``acq_set_far_8k`` (39.55 dB against 40.20 dB) and ``acq_set_far_8k_cluster`` (28.86 dB against 29.41 dB) fail, known issue. The unit tests pass.
    * - R40
      - The estimator restarted after every landed step of more than one sample, so a link whose windows needed a small correction inside the prefix lost a pattern period of output for nothing.
      - Moderate
@@ -274,9 +274,9 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - R44
      - Far paths at short prefixes take many symbols, because a step is at most L/16 (12 samples at the 192 prefix), so a path 200 samples off needs about 17 steps.
      - Minor
-     - Not removed. The step limit comes from the landing time within the prefix gap (Tracking page, Window alignment).
-     - ``acq_set_far_4k``, ``acq_set_ci_far_4k``
-     - both fail, known issue (windows aligned, first 8 symbols 1.4 dB short), ``acq_set_ci_far_4k`` in ``make test`` and ``acq_set_far_4k`` in ``make dv-long`` before the reading for release
+     - Removed. Whole samples of a step go to the resampler as skipped input samples, or as outputs that advance one input sample instead of two, and only a fraction of a sample is paced. An early move of any size up to 2,047 samples lands in one gap, and a late one in gaps of L/2 - 32 samples (Tracking page, Window alignment).
+     - ``acq_set_far_4k``, ``acq_set_ci_far_4k``, ``loop_move_*`` (``make test-loop``), the skip segments of ``make test-resampler``
+     - all pass (``make test``, ``make dv-long``)
    * - R45
      - A relock with the window symbols past 32,768. Symbol numbers run on through a relock, but the clear set the last alignment target to zero, so the first step after the relock was held back to target 1, which the windows do not reach until the 16-bit count wraps.
      - Serious
@@ -319,3 +319,33 @@ The architecture was reviewed before design work by reviewers who had only the r
      - The distance is taken as unsigned, because pass 2 runs in symbol order and a return to SEARCH forgets the anchor. A stall of 65,536 symbols or more still wraps the 16-bit symbol number, which is exact only for a period that is a power of two (known issue).
      - long-stall case of ``test-control`` (gaps of 32,768, 65,535, 40,000 and 49,152 windows)
      - passes (``make test``). The map before the fix left the scattered pilots out from the first symbol after the gap of 32,768.
+   * - R52
+     - A move landed whole in one gap turns the symbols after it by c·S/N turn for a carrier offset of c subcarriers: 0.94 turn at c = 8 for 480 samples at 4K. Near half a turn the pilots of pass 1 straddle the wrap and the fit fails for as long as the turn stays.
+     - Serious
+     - The loop moves the NCO phase by F·K/2 with every skip of K input samples, F the NCO frequency in use. What is left is the turn of the fractional piece and of the loop's own phase step.
+     - ``loop_align_*`` and ``loop_move_*`` (``make test-loop``, every NCO phase step against F·K/2 at 5.19 subcarriers)
+     - pass (``make test``)
+   * - R53
+     - A path further from the store frame's zero than the sparse search's span (about 240 samples in 4K) is found as its image N/8 away, and with one to three scattered-pilot phases in the store the image holds 60 to 100 % of the path's power, so the fine window on the image passes the trust test.
+     - Serious
+     - ``o_ok`` also needs half of the open subcarriers of the symbol to hold an estimate. From four phases on an image holds at most 43 % of the power and fails the trust test, and the next result reseeds.
+     - ``image_4k`` (``make test-align``, a path at ±300 samples on a store of one to three phases)
+     - passes (``make test``). Without the rule the case fails with ``o_ok`` on a wrong peak.
+   * - R54
+     - The early seed asked for a result at least 64 (4K) or 128 (8K) samples from d, and the far cases' results lay exactly there, so a coarse window that had moved d a few samples towards the path blocked the seed.
+     - Moderate
+     - The distances are 48 and 112 samples, below the results of the far starts and above those of the starts that the coarse window brings in on its own. The wait for an unsettled fine window is four results instead of eight.
+     - ``early_4k_*``, ``early_8k_*``, ``pullin_*`` (``make test-align``)
+     - pass (``make test``)
+   * - R55
+     - When two refine peaks take different suffix decisions, taking the second in the form of the first accepts a boundary about 30 samples late if the first decision was the wrong one (a 17 dB case at the 192 prefix on the Acquisition page).
+     - Serious
+     - Both peaks are compared in their suffix form, which is the earlier one. A replay of the traced peaks of ``make test-frontend`` turned 25 misses into passes with this form and lost none.
+     - ``make test-frontend``, ``make sweep-acq SWEEP=300``
+     - ``make test-frontend``: no case misses that is not listed (``make test``). ``make sweep-acq SWEEP=300``: 30 misses pass and none is lost.
+   * - R56
+     - An early margin of R/16 alone restarts stores that were clean: the default 4K link, ``acq_set_ci_load`` and the 8K channels of both ``acq_worst_*`` tests, whose first 8 symbols then missed their MER limit.
+     - Moderate
+     - Early windows restart the store only beyond the larger of the backoff and R/16 (each at least one sample), so every store that was kept before is still kept, and windows inside the last sixteenth of the roll-off taper are kept as well.
+     - ``loop_align_4k_inside``, ``loop_align_4k_early_kept``, ``loop_align_8k_late_beyond`` (``make test-loop``), the ``+moves=1`` run of ``make test-chest``, ``acq_set_ci_load``
+     - pass (``make test``)
