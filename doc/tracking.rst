@@ -551,7 +551,9 @@ Seed 17 of the top-level acquisition set showed this (8K, 192 prefix, roll-off 1
      - -0.0054
      - 0
 
-The window follows the 1-sample echo's phase as the model predicts, and the taper and the probe play no part. In a run outside the suite with every echo drawn nearer than three samples moved to three, seed 17 settled 0.0029 sample early, and seed 16 (4K, roll-off equal to the 768 prefix, echoes at 1, 1 and 2 samples) moved from 0.0172 to 0.0043 sample late. The acquisition set keeps its draws, so seed 17 stays on the known-issues list with this cause.
+The window follows the 1-sample echo's phase as the model predicts, and the taper and the probe play no part. In a run outside the suite with every echo drawn nearer than three samples moved to three, seed 17 settled 0.0029 sample early, and seed 16 (4K, roll-off equal to the 768 prefix, echoes at 1, 1 and 2 samples) moved from 0.0172 to 0.0043 sample late. The acquisition set keeps its draws, so seed 17 stays on the known-issues list with this cause. With the acquisition's early end the same case settles 0.0693 sample late.
+
+A correction needs a model of the paths inside the main lobe, and we studied two. A two-path Gauss-Newton fit beside the fine window could not find an echo nearer than about 1.25 samples, because with the slope terms any small delay explains the estimates equally well, and from the joint peak its step diverged (worst offset still 0.263 sample, in a double-precision model). A second-order Prony fit over seven sub-bands of half-width N/8, with a common mask for the exclusions and the PLC, corrects one echo from 0.5 to 2 samples at -6 to -20 dB to within 0.0013 sample in a unit test at 45 dB. It was built and tested but not taken into the design, because the draws that miss have two or three paths within three samples of the direct one (seed 17: 1, 3 and 3 samples; seed 16: 1, 1 and 2), which a second-order fit cannot model. Its residual test turns those channels down, so it would change none of them. A third-order fit gives 0.0027 sample on seed 17's channel and 0.0095 on seed 16's from one symbol at 45 dB in the model, but needs a 3x3 complex solve, the roots of a cubic and the path amplitudes to turn down a spurious root, and it has not been built. Seven of the forty new draws of the acquisition set miss the window limit for this reason (verification plan, Known issues).
 
 Verification
 ^^^^^^^^^^^^
