@@ -188,6 +188,8 @@ module jdb_align_search
   logic [SEARCH_LANE_W-1:0] burst_lane_r;
   logic [SEARCH_REPLAY_W-1:0] burst_replay_r;
   job_t burst_job_r;
+  logic last_full;
+  logic last_sparse;
   power_ctl_t burst;
   power_ctl_t [3:1] power_pipe_r;
   x_t pick_re;
@@ -605,7 +607,7 @@ module jdb_align_search
         peak_at_r <= '0;
         total_r <= TOTAL_W'(new_r);
       end else begin
-        if (new_r > peak_r && (wide(power_pipe_r[3].job) || peak_near)) begin
+        if (new_r > peak_r && (last_full || peak_near)) begin
           peak_r <= new_r;
           peak_at_r <= power_pipe_r[3].candidate;
         end
@@ -632,7 +634,7 @@ module jdb_align_search
       finish_parity_r <= 1'b0;
       finish_generation_r <= 1'b0;
     end else if (power_pipe_r[3].valid) begin
-      finish_enough_r <= wide(power_pipe_r[3].job) || sparse(power_pipe_r[3].job);
+      finish_enough_r <= last_full || last_sparse;
       finish_scaled_r <= power_pipe_r[3].job.scaled;
       finish_parity_r <= power_pipe_r[3].job.parity;
       finish_generation_r <= power_pipe_r[3].job.generation;
@@ -688,14 +690,14 @@ module jdb_align_search
   assign o_found = slot_found_r[!parity_r];
   assign o_eps   = slot_eps_r[!parity_r];
 
-  // At least one and at least half of the open runs full, for the whole span
-  function automatic logic wide(input job_t job);
-    return job.runs != '0 && {job.runs, 1'b0} >= (RUNS_W + 1)'(job.open);
+  // At least one and at least half of the open runs qualified
+  function automatic logic enough(input logic [RUNS_W-1:0] qualified,
+                                  input logic [RUNS_W-1:0] open);
+    return qualified != '0 && {qualified, 1'b0} >= (RUNS_W + 1)'(open);
   endfunction
 
-  function automatic logic sparse(input job_t job);
-    return job.sparse != '0 && {job.sparse, 1'b0} >= (RUNS_W + 1)'(job.open);
-  endfunction
+  assign last_full   = enough(power_pipe_r[3].job.runs, power_pipe_r[3].job.open);
+  assign last_sparse = enough(power_pipe_r[3].job.sparse, power_pipe_r[3].job.open);
 
   function automatic point_t scale(input sum_t value, input logic [SHIFT_W-1:0] shift);
     sum_t shifted;
@@ -760,7 +762,7 @@ module jdb_align_search
 
   always_ff @(posedge i_clk) begin
     if (power_pipe_r[3].valid) begin
-      finish_wide_r <= wide(power_pipe_r[3].job);
+      finish_wide_r <= last_full;
       finish_mode_r <= power_pipe_r[3].job.mode;
     end
   end
