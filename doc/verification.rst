@@ -1512,8 +1512,65 @@ The runs of the present queue (``make pnr`` one layout at a time at ``PNR_CORES=
      - +27.8
      - 8.8
      - pass
+   * - ``jdb_fft_stage_10``
+     - 1, 40 ps, 5b234b6
+     - 2,188
+     - 0
+     - 0
+     - +786.2
+     - +86.5
+     - +1,212.1
+     - +28.2
+     - 19.7
+     - pass
+   * - ``jdb_pilot_lock``
+     - 1, 40 ps, 5b234b6
+     - 19,809
+     - 2
+     - 0
+     - +347.8
+     - +77.7
+     - +920.2
+     - +14.6
+     - 119.5
+     - pass
+   * - ``jdb_fft_twiddle_13``
+     - 1, 40 ps, 5b234b6
+     - 16,456
+     - 0
+     - 0
+     - +176.5
+     - +84.0
+     - +892.1
+     - +15.6
+     - 96.2
+     - pass
+   * - ``jdb_halfband``
+     - 2, 40 ps, 8a8f4c1, die at 20%
+     - 69
+     - 0
+     - 0
+     - +1,125.5
+     - +48.8
+     - +1,175.2
+     - -69.8
+     - 4.2
+     - FAIL: negative hold BC slack
+   * - ``jdb_fft_stage_11``
+     - 1, 40 ps, 8a8f4c1
+     - 1,923
+     - 0
+     - 0
+     - +1,142.3
+     - +91.8
+     - +1,373.0
+     - +26.0
+     - 10.1
+     - pass
 
 The last twelve rows ran in this tree's queue, two layouts side by side at ``PNR_CORES=3`` beside other builds and two CI runs, each from the commit given. The RTL of ``jdb_acq_report``, ``jdb_cordic_vec``, ``jdb_cmult_track`` and ``jdb_fft_delay`` is unchanged in the final tree, and ``jdb_reorder_logic``, ``jdb_fft_sched``, ``jdb_acq_run_8k``, ``jdb_window``, the half-band shell, ``jdb_acq_run``, ``jdb_map_stream`` and ``jdb_map_expand`` ran on the final RTL. The routed netlists of the passing layouts other than ``jdb_fft_delay_2`` pass ``make gate-x GATE_STAGE=route``. ``jdb_fft_delay_2`` has no control output, so the X check does not apply to it and stops with "no control output". The shell of ``jdb_halfband`` (68 cells, its two rails cut out) missed hold by 66.9 ps at BC on ``o_valid``, a flop driving an output port through three hold buffers, because the resizer stopped with "unable to repair all hold checks within margin". Its clock tree reaches the flop after 29 ps, where the port delays assume the latency of a whole unit, so a shell this small needs more delay on its flop-to-port paths than the resizer placed. This was its first attempt.
+
+The five rows after those ran in the next part of the queue, two layouts side by side at ``PNR_CORES=3`` beside the helpers' builds and two CI runs, from 5b234b6 and 8a8f4c1 (the same RTL). ``jdb_fft_stage_10``, ``jdb_fft_stage_11``, ``jdb_fft_twiddle_13`` and ``jdb_pilot_lock`` pass, and their routed netlists pass ``make gate-x GATE_STAGE=route``. Their logic is that of the final tree, whose changes to ``jdb_pilot_lock`` are a named width of the same value and assertions. The detailed router of ``jdb_pilot_lock`` grew to 5.4 GB in its first pass and did not grow further. The second run of the half-band shell, on a die at 20% instead of 40%, missed hold by the same 69.8 ps on ``o_valid``, so the die size was not the cause, and the setting was taken out again. The resizer placed one to three hold buffers in each of its two repairs and then stopped with "unable to repair all hold checks within margin". In the final tree the shell no longer drives ``o_valid`` from a flop of its own: each half-band rail carries its valid beside its own stages, and the shell passes it through, so the path of both failed runs is gone. The shell and the rail have not been laid out again with that change.
 
 ``jdb_fft_delay_2`` is the first layout of a ``fakeram7_2048x39`` wrapper with its macros, the delay line of FFT stage 2 (two macros, 512 words of two samples). Its detailed router peaked at 3.6 GB and took 35 minutes over its passes, with no growth of the kind seen in ``jdb_reorder`` with its eight macros (0.4 to 0.6 GB a minute), so the growth does not come from the macros as such. The experiment on its cause (thread count, utilization, hold buffers and pin layers, one at a time on ``jdb_reorder``) has not been run.
 
