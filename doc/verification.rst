@@ -1817,9 +1817,9 @@ Failing tests:
 * ``acq_worst_4k_p1_8k_m1`` and ``acq_worst_4k_m1_8k_p1`` (``make dv-long``, large build), the worst case of design review R13: 4K at the 192 prefix beside 8K at the 1,024 prefix, at +1.3 and -1.3 subcarriers and the other way round, started together. Mode, prefix, the one integer correction of each channel and its sign are right, and since the fix of R47 no window is dropped. The 8K channel's first output comes after 24.12 symbols against 24 in the first test (its search took 7.6 symbols, 5.6 with the offset at -0.3), and the MER of the 4K channel's first 8 output symbols is 0.67 to 0.81 dB short of the ideal receiver, as in ``first_symbols_after_correction``.
 * ``axis_stall_drop_order``: after a 24-symbol stall of ``tready`` the design drops symbols 50 to 70 and 72 but keeps symbol 71, whose body ended before the stall did, and counts 16 of the 22 drops as ``BANK_COLLISION``. The interface specification says that once the banks are full, later symbols are dropped whole at the window and counted as ``WINDOW_DROP``. Every symbol that is output is whole and correct and every drop is counted, so the stream rules hold (``axis_backpressure`` passes), but the specification or the design must change to agree on which symbols a long stall drops.
 * 25 of the 43 replayed acquisition seeds (``acq_seed_*``) and 1 of the 300 CI sweep cases (``acq_sweep_*``) in ``test-frontend``, see below.
-* 6 of the 34 directed acquisition cases with a cyclic suffix (``acq_*_sfx``), 7 of the 300 sweep cases with a suffix (``acq_sfx_sweep_*``) and 105 of the 110 replayed suffix seeds of ``make sweep-acq`` (``acq_sfx_seed_*``) in ``test-frontend``. Most take a symbol too long or come out 1 to 17 samples beyond the late bound. In the cases traced, echoes had pulled one peak away from the next or hidden the suffix from the suffix test. Two of the directed cases passed with the previous design and miss now: ``acq_8k_l1024_r128_s3000_c1_sfx`` (20 samples late, because at 17 dB the boundary-score peak came only 10 samples before the newest-sample peak, short of the suffix test's 16) and ``acq_8k_l256_r128_s5000_c3_sfx`` (35 samples early against 34, from the scatter of the coherence peak at 17 dB). The directed cases draw their noise from one random stream shared in order, so a change in the search time of an earlier case changes the noise of every later one. A fix tried for these two passed both but moved seven other cases across their bounds that way, and was not kept (Acquisition page, suffix results).
+* 5 of the 34 directed acquisition cases with a cyclic suffix (``acq_*_sfx``), 5 of the 300 sweep cases with a suffix (``acq_sfx_sweep_*``) and 83 of the 110 replayed suffix seeds of ``make sweep-acq`` (``acq_sfx_seed_*``) in ``test-frontend``. Most take a symbol too long or come out 1 to 21 samples beyond the late bound. In the cases traced, echoes had pulled one peak away from the next or hidden the suffix from the suffix test. The two rules that end the search sooner (Acquisition page, Search time) turned four directed cases and 24 sweep and replayed cases from misses into passes and lost none, but three directed cases now miss that passed before: ``acq_4k_l192_r192_s2680_c3_sfx`` and ``acq_4k_l192_r192_s3216_c3_sfx`` (13 and 15 samples early against 10) and ``acq_8k_l1024_r128_s0_c3_sfx`` (5.01 symbols). The directed cases draw their noise from one random stream shared in order, so a case that now ends a symbol sooner changes the noise of every later one. With the stream reseeded before each directed case in a scratch testbench, 30 of the 34 give the same lines on the design before and after the rules and four change from miss to pass, so these three are stimulus changes, not losses of the rules. ``acq_8k_l1024_r128_s3000_c1_sfx`` (20 samples late, because at 17 dB the boundary-score peak came only 10 samples before the newest-sample peak, short of the suffix test's 16) and ``acq_8k_l192_r192_s50_c1_sfx`` miss as before.
 * 5 of the 24 small cases of the acquisition set (``make dv-long``) and their directed cases ``acq_set_seed_N`` (`Acquisition set`_). The MER of the first pattern period of output is 0.57 to 0.75 dB below the ideal receiver's at seeds 13, 14, 16 and 22, all 4K with the 768 or 1,024 prefix. The window is 0.0825 sample rms from the backoff at seed 17 (roll-off equal to the 192 prefix, no backoff), because its -12 dB echo one sample behind the direct path lies inside the fine window's main lobe and the alignment settles on the joint peak of the two (Tracking page, Echoes next to the direct path). No window over the band separates the two paths, so this needs a model of the channel inside the main lobe. Seeds 9 and 11 pass since the path search, and at seed 11 the windows, acquired 43.97 samples early, are now aligned.
-* ``acq_set_far_8k``, ``acq_set_far_8k_cluster``, ``acq_set_far_4k`` and ``acq_set_ci_far_4k`` (`Acquisition beyond the pull-in`_). The windows, acquired 201.8, 142.7 and 72.0 samples late, end on the backoff of the direct path and ``WINDOW_ALIGN`` equals their move, but the MER of the first pattern period of output is 0.5 to 1.4 dB short of the ideal receiver. The path search needs a full estimator store, so the steps land only after the first-output limit has ended FILL, or during its last symbols (design review R39). ``acq_set_far_8k_cluster`` also misses the first-output limit (26.18 symbols), because its acquisition search took about 9.7 symbols.
+* ``acq_set_far_8k`` and ``acq_set_far_8k_cluster`` (`Acquisition beyond the pull-in`_). The windows, acquired 162.8 and 147.5 samples late, are moved in one gap 6.6 and 5.5 symbols before the first output and sit on the backoff of the direct path from the first output symbol, but the MER of the first pattern period of output is 39.55 dB against 40.20 dB and 28.86 dB against 29.41 dB. A late move from beyond the backoff restarts the estimator (design review R39), and the first-output limit ends FILL before a whole pattern period has been written after the restart. The cluster's first output now comes after 21.07 symbols (its search took 4.7 symbols). ``acq_set_far_4k`` and ``acq_set_ci_far_4k`` pass.
 
 Targets not met:
 
@@ -1836,7 +1836,7 @@ Weaknesses found by review or probes:
 * The pass-1 fit in ``test-tracking`` is checked against a worst-case fixed-point bound (Tracking page, Fixed-point error of the fit). The largest errors seen are about a tenth of it, and its delay part (up to about 3e-4 sample for weak pilots) is looser than the fixed 1e-4 used before, so an error below the bound, such as a small bias, would pass. The fit quality is checked to within 200, a figure with no derivation.
 * The acquisition boundary tolerance in ``test-frontend`` was set from the window requirement after the first results were seen.
 * The acquisition's refine window (the clean prefix and a quarter of the roll-off), its suffix test (the newest-sample peak an eighth of the roll-off after the boundary-score peak and a sixteenth after the coherence peak), the choice between the coherence and boundary-score peaks at half the prefix, and the suffix lead (3 samples, a sixteenth of the clean prefix, and an eighth of the roll-off or a sixteenth of the shorter of roll-off and clean prefix) were chosen with ``dv/unit/frontend/refine_model.py`` on the stimulus of the ``test-frontend`` sweep, three echoes at fixed relative delays and powers, and checked against that sweep. No analysis bounds how often another channel hides a suffix or shows one where there is none.
-* The path search of the window alignment needs a full estimator store, a pattern period into FILL, and the seed and the fine window's pull-in take about six more symbols, so windows that the acquisition leaves beyond the discriminator's pull-in (about ±95 samples in 8K and ±40 in 4K) reach the backoff only after the first output symbols. The first-output limit then holds, and the first pattern period of output is degraded (R39). At short prefixes a far path also takes many steps of L/16 (R44).
+* While the estimator store holds fewer than seven (4K) or eight (8K) scattered-pilot phases, the path search takes its peak only within N/16 of the store frame's zero (about ±240 samples in 4K and ±500 in 8K), because a sparse store repeats every path N/8 away. The acquisition is assumed to leave the strongest path inside that span. A path further out is seeded onto its image, and the rule that ``o_ok`` needs half of the open subcarriers to hold an estimate keeps the loop from acting on it until the image fails the trust test and the next result reseeds (Tracking page, Path search, and design review R53). The unit test covers this with a store of one to three phases only, and the smoothing's fill of the holes at the top level is not modelled in the unit test.
 * A channel whose strongest path holds less than 9/16 of the power of the estimates, such as one with an echo about as strong as it, never passes the trust test, so its windows are never aligned. ``acq_set_equal_echo`` checks at the top level that its windows then stay where the acquisition put them and that its output still meets the MER of the set.
 * ``jdb_align`` is 73,960 cells and 9,462 µm² alone in ``make unit-timing`` (88,686 and 11,266 before its windows shared their engines, both runs on the same tools), and its replay store of 512 words of 39 bits adds four 128x64 register-file macros per channel in the full flow. The path search adds about 34,300 cells alone (Tracking page, Path search), and the small build of the final RTL grew by 65,134 cells over e179579. The rotator and the solve, about 15,000 cells each, were not changed. The trust test accounts for 6,772 cells and 904 µm² of the total, because the same run with ``o_ok`` taken without it reads 67,188 cells and 8,558 µm².
 * The end-to-end tests check the reliability from the third pattern period on, within 3 dB of the true SNR. That is the testbench's own limit, because it runs before the steady state for which the specification gives the accuracy, while the noise averages still hold few residuals and read high (Channel estimator, equalizer and output page, Reliability accuracy). The specified accuracy is checked by the ``reliability_*`` tests only, on links with three echoes and white noise, and the 8K ones run in the long set.
@@ -1853,5 +1853,7 @@ Weaknesses found by review or probes:
   * ``formal/formal.mk`` matches a listed proof by name only. No proof is listed today.
 
 * A stall of ``tready`` of 65,536 symbols or more wraps the 16-bit symbol number between the map's pattern anchor and the next symbol, so the scattered-pilot phase after it is right only for a period that is a power of two (R51).
-* A reading of the RTL for release found these, not yet changed: the output select of the RAM wrappers' macro branch (``read_r`` and the bank register) has no reset, so ``o_rdata`` is unknown in the first clock after power-up; the loop's pacing of resampler steps (``PACE_CYCLES`` of ``jdb_loop_land``) and the parents of the half-band and Farrow rails restate latencies that the rails define, with no assertion on the alignment; the integer-offset width is written as 5 bits in three modules, not derived from ``INT_SEARCH``; the 8K pad index of pass 1 relies on a wrap of 8,199 to 7 that the symbol banks make the same way; the loop's NCO adjustment outputs are tied to zero and their inputs in the derotator are dead; and several widths, states and latencies are written as numbers rather than names.
+* A reading of the RTL for release found these, not yet changed: the output select of the RAM wrappers' macro branch (``read_r`` and the bank register) has no reset, so it stays unknown through reset while a parent's enable is unknown (``o_rdata`` carries no data until the first read in either branch). The change, a reset port connected in 14 parent instances, has passed lint, elaboration and the unit and top-level tests on a scratch copy, but it changes four layouts that have passed (``jdb_out``, ``jdb_fft_stage_4``, ``jdb_fft_stage_5`` and ``jdb_fft_delay_2``), so it waits for their next run. The loop's pacing of resampler steps (``PACE_CYCLES`` of ``jdb_loop_land``) and the parent of the Farrow rails restate latencies that the rails define, with no assertion on the alignment.
+* The interface specification does not say how far the echoes may reach behind the strongest path. The estimator keeps its store across an alignment step from windows early by up to the larger of the backoff and a sixteenth of the roll-off (design review R56). The taper's part is clean for any spread that leaves the target window clean, but the backoff's part is not: with echoes filling the prefix less the roll-off and the backoff, a window the backoff early takes in up to -31.6 dB of intersymbol interference (roll-off 64, backoff 32), and those entries stay in the average. The strict rule (a sixteenth of the roll-off alone) restarted the store in ``acq_set_ci_load`` and in the 8K channels of both ``acq_worst_*`` tests and took the latter below their MER limit, so it was not kept (Channel estimator page, Restart after lock).
+* A -6 dB echo inside the fine window's main lobe (1 sample in 8K, 2 samples in 4K, at one of four phases) let the discriminator settle on the echo or 4.8 samples early in a unit test of a near-echo correction that was not taken into the design (Tracking page, Echoes next to the direct path). No test of the suite drives such a channel.
 * The AXI4-Lite ready outputs are gated combinationally by ``i_rst_n``, so there is a path from that input port to the ``o_axil_*ready`` outputs. It meets timing with the port delays of the constraints (``make synth``).
