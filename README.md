@@ -21,7 +21,7 @@ A two-channel DOCSIS 3.1 downstream OFDM receiver core in SystemVerilog. It take
 - Half-band prefilter, a half-sample phase stage and an 8-tap cubic Farrow resampler with a 32-bit phase accumulator, so all clock drift is absorbed before the FFT and the window never moves after lock.
 - One shared radix-2^2 SDF FFT (18-bit datapath, per-stage scaling) time-shared between the channels.
 - Continuous-pilot tracking of common phase and delay, second-order carrier and timing loops with two gears, corrections applied at a symbol boundary fixed in each channel's own sample count.
-- Window alignment after lock: a coarse power-delay search over ±1,024 samples and a nested discriminator find the strongest path in the channel estimate, and the resampler moves the windows onto the programmed backoff of that path from anywhere in the prefix (`WINDOW_ALIGN` reads the shift).
+- Window alignment after lock: a coarse power-delay search over ±1,024 samples, which works from the sparse estimator store of the first fill symbols, and a nested discriminator find the strongest path in the channel estimate, and the resampler moves the windows onto the programmed backoff of that path in one prefix gap (early windows of any offset, late ones up to half the prefix less 32 samples a gap; `WINDOW_ALIGN` reads the shift).
 - Channel estimation from scattered and continuous pilots with a per-subcarrier store, time averaging, aging and smoothing that stops at exclusion edges.
 - One-tap equalizer with a Newton-Raphson reciprocal and an 8-bit reliability per subcarrier.
 - Double-buffered tables committed at a symbol number, per-channel reset, counters, a per-channel MER threshold with its counter, and interrupts.
