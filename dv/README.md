@@ -122,6 +122,7 @@ The long set (`dv-long`):
 | `acq_set_1` to `acq_set_24` | small | blind acquisition of a case drawn from the seed (Verification plan, Acquisition set): mode and prefix in `ACQ_RESULT` and no `MODE_MISMATCH`, first output within one pattern period plus 16 symbols, MER of the first pattern period of output within 0.5 dB of the ideal receiver, and the window at the FFT input within 0.02 sample rms of the backoff over the second |
 | `acq_set_load_1001` to `acq_set_load_1003` | large | the same on channel 0 while channel 1 streams 8K at the 192 prefix, which must lose no symbol and keep its MER |
 | `acq_set_seed_N`, `acq_set_load_seed_N` | small, large | a seed of the set that has missed, replayed under its own name |
+| `acq_set_new_N` | small | forty more draws of the set on seeds drawn once and not used for tuning, with the checks of `acq_set_1` to `acq_set_24` |
 | `acq_set_far_8k`, `acq_set_far_8k_cluster`, `acq_set_far_4k` | small | echoes that pull the acquisition's window beyond the alignment discriminator's pull-in, the direct path holding two thirds of the power: the checks of the set, MER within 0.5 dB of the ideal receiver also from one pattern period after the first output on, and `WINDOW_ALIGN` non-zero and equal to the windows' move since the acquisition |
 | `acq_set_equal_echo` | small | an echo as strong as the direct path: mode, prefix and first output as in the set, MER within 0.5 dB of the ideal receiver over the first pattern period and from the second on, `WINDOW_ALIGN` 0 and the windows where the acquisition put them |
 | `acq_set_slow_seed_N`, `acq_set_slow_sfx_seed_N` | small | the ten slowest searches of the acquisition sweep, each drawn as the unit test draws it: mode and prefix found and the first output within one pattern period plus 16 symbols, MER and window reported |
