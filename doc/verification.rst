@@ -431,7 +431,7 @@ With the path search, the windows of all three cases beyond the pull-in end on t
      - 0, -0.035
      - passes
 
-In ``acq_set_far_8k_cluster`` the acquisition search also took about 9.7 symbols, against 4.5 for the same profile with another start phase, so its first output misses the limit too. The search time does not depend on the path search, and the case stays as it was drawn. The test takes the acquired window from the first window after the last break in the window spacing. A break must now be larger than the largest alignment step (a sixteenth of the prefix), because at first the test took each 64-sample step at the 1,024 prefix for a new schedule and compared ``WINDOW_ALIGN`` with the last step's remainder only.
+In ``acq_set_far_8k_cluster`` the acquisition search took about 9.7 symbols before its two rules for an early end (Acquisition page, Search time), against 4.5 for the same profile with another start phase, and it now takes 4.7. The test takes the acquired window from the first window of the channel's present schedule, which the timing probe finds from the channel reset and the epoch of each window (both recorded with the window), with the symbol numbers checked to grow. It first looked for a break in the spacing of the windows larger than the largest alignment step, which once a move landed in one gap would have taken a 150-sample move for a new schedule. ``timing_probe_schedule`` (CI) checks the rule on window lists written by hand: late and early moves of 150, 900 and 2,047 samples, a relock, a relock on the old grid, a channel reset, a mode-changing commit, a global reset with the same epoch and the wrap of the symbol number.
 
 Slowest acquisition seeds
 ~~~~~~~~~~~~~~~~~~~~~~~~~
