@@ -155,18 +155,18 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | Unit | Cells | Layout | Result |
 |---|---|---|---|
 | `jdb_chan_ctrl` | 513 | whole | routed, pass |
-| `jdb_halfband` | 51,949 | by parts: `jdb_halfband_rail` (26,226, one layout for the I and Q instances) and the shell (52) | the shell missed hold at BC by 66.9 ps in its first attempt (known issue); `jdb_halfband_rail` queued |
+| `jdb_halfband` | 51,949 | by parts: `jdb_halfband_rail` (26,226, one layout for the I and Q instances) and the shell (52) | the shell missed hold at BC by 66.9 and 69.8 ps in two attempts on its valid output, which the rails now carry instead, so the shell and `jdb_halfband_rail` are queued with that change |
 | `jdb_resampler` | 49,313 | by parts: `jdb_half_phase` (7,684), `jdb_farrow_rail` (20,404, one layout for both rails) and the shell (1,253) | `jdb_half_phase` routed, pass (second run, logic unchanged since); the rest queued |
 | `jdb_derotator` | 15,038 | whole | routed, pass |
-| `jdb_acq` | 70,449 | by parts: `jdb_acq_corr` (19,697), `jdb_acq_metric` (16,258), `jdb_acq_refine` (14,804), `jdb_acq_report` with its CORDIC and reciprocal (about 23,200), `jdb_acq_run` with `LAG` 4,096 and 8,192 (2,611 and 2,675), and the shell (1,010), part counts of the RTL before the suffix correction was rebuilt | `jdb_acq_report` and both `jdb_acq_run` layouts routed on the final RTL, pass; the refine passed before its resets and is queued again; the rest queued |
+| `jdb_acq` | 70,449 | by parts: `jdb_acq_corr` (19,697), `jdb_acq_metric` (16,258), `jdb_acq_refine` (14,804), `jdb_acq_report` with its CORDIC and reciprocal (about 23,200), `jdb_acq_run` with `LAG` 4,096 and 8,192 (2,611 and 2,675), and the shell (1,010), part counts of the RTL before the suffix correction was rebuilt | `jdb_acq_report` routed on the final RTL, pass; both `jdb_acq_run` layouts passed before the early end of the search changed the run logic and are queued again with the refine and the metric; the rest queued |
 | `jdb_window` | 1,360 | whole | routed on the final RTL, pass |
 | `jdb_fft_inbuf` | 3,502 | whole | without its RAM wrappers (`jdb_fft_inbuf_logic`) routed, pass; its RAM wrapper alone with its macros (`jdb_ram_sp_inbuf`) queued; with its macros not routed, router memory (known issue) |
 | `jdb_fft_sched` | 686 | whole | routed on the final RTL, pass |
-| `jdb_fft` | 90,163 | by parts: `jdb_fft_stage0`, `jdb_fft_stage` with `STAGE` 1 to 12 (1,144 to 1,308 each, with delay lines of 39 to 2,496), `jdb_fft_twiddle` with `LOG2_SIZE` 13, 12, 10, 8, 6 and 4 (9,819 to 15,023), `jdb_fft_tagq` (1,078), and the shell (414) | `jdb_fft_stage0` to `jdb_fft_stage_3` without their delay lines, `jdb_fft_stage_4` to `jdb_fft_stage_9`, `jdb_fft_tagq` and the delay line of stage 2 alone with its macros (`jdb_fft_delay_2`) routed, pass; the rest queued |
+| `jdb_fft` | 90,163 | by parts: `jdb_fft_stage0`, `jdb_fft_stage` with `STAGE` 1 to 12 (1,144 to 1,308 each, with delay lines of 39 to 2,496), `jdb_fft_twiddle` with `LOG2_SIZE` 13, 12, 10, 8, 6 and 4 (9,819 to 15,023), `jdb_fft_tagq` (1,078), and the shell (414) | `jdb_fft_stage0` to `jdb_fft_stage_3` without their delay lines, `jdb_fft_stage_4` to `jdb_fft_stage_11`, `jdb_fft_twiddle_13`, `jdb_fft_tagq` and the delay line of stage 2 alone with its macros (`jdb_fft_delay_2`) routed, pass; the rest queued |
 | `jdb_reorder` | 1,555 | whole | without its RAM wrapper (`jdb_reorder_logic`) routed on the final RTL, pass; the bank's RAM wrapper alone with its macros (`jdb_ram_sp_bank`) queued; the whole unit with its macros not routed, router memory (known issue) |
 | `jdb_map` | 42,939 | by parts: `jdb_map_stream` (1,578), `jdb_map_phase` (1,582), `jdb_map_expand` (1,027) and the shell (40,733) | `jdb_map_stream` and `jdb_map_expand` routed on the final RTL, pass; `jdb_map_phase` passed before the fix of design review R51 and is queued again with the shell |
 | `jdb_cp_track` | 54,919 | by parts: `jdb_cmult` with `OUT_W` 32 and `SHIFT` 4 (10,956), `jdb_cordic_vec` (about 15,700), `jdb_track_solve` with its multiplier and reciprocal (about 15,300), and the shell (21,903) | `jdb_cordic_vec` and `jdb_cmult` routed, pass; the rest queued |
-| `jdb_pilot_lock` | 19,722 | whole | passed in an earlier run on older RTL and constraints, queued |
+| `jdb_pilot_lock` | 19,722 | whole | routed with its two register-file macros on the final logic, pass |
 | `jdb_loop` | 33,584 | whole, with `APPLY_4K` 3, `APPLY_8K` 2, `ALIGN_4K` 4 and `ALIGN_8K` 2, its three submodules (`jdb_loop_align`, `jdb_loop_land`, `jdb_loop_pull`) inside | passed in an earlier run, RTL changed since; stopped by the memory guard in detailed route on this tree; queued |
 | `jdb_eq_derot` | 20,296 | whole | passed in an earlier run on older RTL and constraints, queued |
 | `jdb_chest` | 143,719 | by parts: `jdb_chest_update` (22,859), `jdb_chest_coef` (13,637), the smoothing as `jdb_chest_smooth_taps` (18,646, one layout for its four instances), `jdb_chest_smooth_lane` (5,928, one layout for both lanes) and its shell (8,756, and 4,554 in its reciprocal), and the shell (about 21,400 with its FIFOs, reciprocal and logarithms); the flat count is of the RTL before the smoothing was split | queued |
