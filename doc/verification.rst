@@ -74,6 +74,8 @@ The specification's timing target is about where the FFT window is cut, so we me
 
 For every resampler output the probe records the input position it interpolated. This is the resampler's pair count at the issue, less its ``lag`` and the six pairs up to the newest one a window can need, plus its fraction ``frac_cur_r``, the Farrow centre of 3 and the half-band's fixed delay of 59 inputs. Resampler output k is the k-th issue and the k-th derotator output after the channel reset. When a window opens with input-buffer room (``win_open``), the probe looks up the position of the window's first sample and passes the channel, the symbol number and the position (input samples since the channel reset, 30 fraction bits) to the testbench through DPI-C.
 
+With each window the probe also passes the window's epoch (the ``i_epoch`` port of ``jdb_window``) and whether it is the first window since the channel reset. A schedule is replaced only after a return to SEARCH, which steps the epoch, or after a channel reset, so the testbench takes the first window of a new epoch or after a reset as the window where the acquisition put the schedule, and every later window of that epoch as moved by the alignment, however far. Symbol numbers must increase within a schedule, and once the channel is locked the last window's epoch must equal ``EPOCH`` in the ``STATE`` the test last polled. The earlier rule, a break in the window spacing of more than 64 + L/8 input samples, took a move of a whole prefix gap, a dropped window or a relock on the old grid for the wrong schedule.
+
 The testbench pairs each checked output symbol with its window by symbol number, and with its sent symbol as the output checker does. Input sample m is channel-model sample m, which holds only while no sample has been refused, so the measurement fails otherwise. The error is the channel-model time of the window's first sample less the ideal start (the sent symbol's start plus its prefix, less the programmed backoff), in 204.8 Msps samples and positive when late. It is taken over the symbols from one scattered-pilot period after the first output, and its RMS is checked against the 0.02-sample limit. The output-slope figure stays as a second measure.
 
 .. list-table:: Timing at the FFT input in 204.8 Msps samples (``make dv-long``)

@@ -100,6 +100,7 @@ The CI set (`dv-test`):
 | `axil_write_then_read` | small | a write and a read of the same register offered in the same cycle, on the global page, a live setting and a bank scalar: the read returns the new value |
 | `clock_reversal_4k` | small | 4K, 192 prefix, clock offset stepped from +10 to -10 ppm and back while tracking: lock held with no new acquisition, no symbol missing or dropped, every symbol above the floor, and over symbols 100 to 199 after each step the window at the FFT input within 0.02 sample rms of its place before the steps, `RESAMPLER_STEP` within 0.5 ppm of the clock, MER within 0.5 dB of the ideal receiver |
 | `first_symbols_after_lock` | small | the `relock_after_fade` link from its first lock: MER of the first 8 output symbols within 0.5 dB of the ideal receiver |
+| `timing_probe_schedule` | small | the timing probe's schedule rule on window lists written by hand (a 150-sample late move, a relock with a dropped window and a 900-sample early move, a relock on the old grid, a channel reset with a 2,047-sample early move, a mode-changing commit, a global reset at the same epoch, symbol numbers through the wrap), each against the window its schedule starts at, and a repeated or lower symbol number in one epoch refused |
 | `first_symbols_after_correction` | small | the same on the `int_offset_edge` -0.5 subcarrier link, which locks after one integer correction |
 | `acq_set_ci_4k`, `acq_set_ci_8k` | small | one case of the acquisition set (`acq_set_*` below) each, with the FFT size pinned to 4K and 8K and the rest drawn from seeds 9,001 and 9,002 |
 | `acq_set_ci_load` | large | the same beside a loaded channel, 4K drawn from seed 9,003 while channel 1 streams 4K at the 192 prefix |
