@@ -374,17 +374,17 @@ The window alignment must find the strongest path anywhere within ±1,024 sample
      - 8K, 1,024, 320, 64
      - 600 at -3.0
      - +0.213, -4.3 ppm, 45 dB
-     - +201.76
+     - +201.76, now +162.84
    * - ``acq_set_far_8k_cluster``
      - 8K, 1,024, 256, 48
      - 671, 691 and 711 at -7.8 each
      - -0.371, +6.2 ppm, 35 dB
-     - +142.74
+     - +142.74, now +147.46
    * - ``acq_set_far_4k``, ``acq_set_ci_far_4k``
      - 4K, 512, 128, 32
      - 248, 268 and 288 at -7.8 each
      - +0.142, +7.5 ppm, 35 dB
-     - +71.98
+     - +71.98, now +13.91
 
 The acquired window is the error of the first window after the acquisition, measured by the timing probe against the direct path's prefix less the backoff, positive when late. The probe records every window, including those of the fill that never reach the output, and the test pairs each with the nearest sent symbol. A case runs every check of the set and three more. The MER from one pattern period after the first output to the end of the run must also be within 0.5 dB of the ideal receiver. ``WINDOW_ALIGN`` must not be zero, and it must equal the windows' move, which is the acquired window less the mean window of the second pattern period of output, within 1 sample plus the drift at the case's clock offset over the symbols up to the first output (1.8 to 2.3 samples here). The windows drift with the clock until the estimator store fixes its frame, and ``WINDOW_ALIGN`` counts only the alignment's own steps.
 
@@ -405,26 +405,26 @@ With the path search, the windows of all three cases beyond the pull-in end on t
      - ``WINDOW_ALIGN``, moved (samples)
      - Result
    * - ``acq_set_far_8k``
-     - 22.63
-     - 39.00, 40.23
-     - 39.91, 40.20
-     - 0.0035
-     - +201.665, +201.765
+     - 20.63
+     - 39.55, 40.20
+     - 39.96, 40.26
+     - 0.0106
+     - +162.746, +162.831
      - fails, first 8 symbols
    * - ``acq_set_far_8k_cluster``
-     - 26.18
-     - 28.91, 29.42
-     - 29.10, 29.37
-     - 0.0108
-     - +142.883, +142.755
-     - fails, first output and first 8 symbols
-   * - ``acq_set_far_4k``, ``acq_set_ci_far_4k``
-     - 23.90
-     - 26.15, 27.54
-     - 27.94, 27.98
-     - 0.0087
-     - +72.061, +71.987
+     - 21.07
+     - 28.86, 29.41
+     - 29.13, 29.42
+     - 0.0000
+     - +147.596, +147.458
      - fails, first 8 symbols
+   * - ``acq_set_far_4k``, ``acq_set_ci_far_4k``
+     - 22.12
+     - 27.56, 27.77
+     - 27.69, 27.63
+     - 0.0162
+     - +13.992, +13.893
+     - passes
    * - ``acq_set_equal_echo``
      - 21.91
      - 29.42, 29.88
@@ -432,6 +432,8 @@ With the path search, the windows of all three cases beyond the pull-in end on t
      - 48.55 (acquired -48.59, not aligned by design)
      - 0, -0.035
      - passes
+
+The earlier figures of these cases (first outputs of 22.63, 26.18 and 23.90 symbols, first 8 symbols 0.5 to 1.4 dB short) were taken before the path search worked from the sparse store, before a move landed in one gap and before the acquisition's early end. With the acquisition's two new rules the 4K case is acquired 13.9 samples late instead of 72.0, inside the coarse window's pull-in, so it no longer tests a start beyond the pull-in at the top level (Known issues). The unit tests still do (``early_4k_*`` in ``make test-align``, ``loop_move_*`` in ``make test-loop``). The two 8K cases are moved in one gap, 6.6 and 5.5 symbols before the first output, and sit on the backoff from the first output symbol, but the restart that a late move beyond the backoff asks for is followed by less than a pattern period of fill.
 
 In ``acq_set_far_8k_cluster`` the acquisition search took about 9.7 symbols before its two rules for an early end (Acquisition page, Search time), against 4.5 for the same profile with another start phase, and it now takes 4.7. The test takes the acquired window from the first window of the channel's present schedule, which the timing probe finds from the channel reset and the epoch of each window (both recorded with the window), with the symbol numbers checked to grow. It first looked for a break in the spacing of the windows larger than the largest alignment step, which once a move landed in one gap would have taken a 150-sample move for a new schedule. ``timing_probe_schedule`` (CI) checks the rule on window lists written by hand: late and early moves of 150, 900 and 2,047 samples, a relock, a relock on the old grid, a channel reset, a mode-changing commit, a global reset with the same epoch and the wrap of the symbol number.
 
@@ -1822,6 +1824,7 @@ Failing tests:
 * 5 of the 34 directed acquisition cases with a cyclic suffix (``acq_*_sfx``), 5 of the 300 sweep cases with a suffix (``acq_sfx_sweep_*``) and 83 of the 110 replayed suffix seeds of ``make sweep-acq`` (``acq_sfx_seed_*``) in ``test-frontend``. Most take a symbol too long or come out 1 to 21 samples beyond the late bound. In the cases traced, echoes had pulled one peak away from the next or hidden the suffix from the suffix test. The two rules that end the search sooner (Acquisition page, Search time) turned four directed cases and 24 sweep and replayed cases from misses into passes and lost none, but three directed cases now miss that passed before: ``acq_4k_l192_r192_s2680_c3_sfx`` and ``acq_4k_l192_r192_s3216_c3_sfx`` (13 and 15 samples early against 10) and ``acq_8k_l1024_r128_s0_c3_sfx`` (5.01 symbols). The directed cases draw their noise from one random stream shared in order, so a case that now ends a symbol sooner changes the noise of every later one. With the stream reseeded before each directed case in a scratch testbench, 30 of the 34 give the same lines on the design before and after the rules and four change from miss to pass, so these three are stimulus changes, not losses of the rules. ``acq_8k_l1024_r128_s3000_c1_sfx`` (20 samples late, because at 17 dB the boundary-score peak came only 10 samples before the newest-sample peak, short of the suffix test's 16) and ``acq_8k_l192_r192_s50_c1_sfx`` miss as before.
 * 5 of the 24 small cases of the acquisition set (``make dv-long``) and their directed cases ``acq_set_seed_N`` (`Acquisition set`_), and 13 of the 40 new draws (``acq_set_new_*``). The MER of the first pattern period of output is 0.53 to 0.73 dB below the ideal receiver's at seeds 13, 14, 16 and 22, all 4K with the 768 or 1,024 prefix, and 0.55 to 0.69 dB at eight new draws, all 4K with the 512 to 1,024 prefix, where ``WINDOW_ALIGN`` reached its final value 3.0 to 6.1 symbols before the first output. The window is 0.0693 sample rms from the backoff at seed 17 and 0.045 to 0.096 sample at seven new draws, each with a roll-off equal to the prefix and echoes one to three samples behind the direct path, which lie inside the fine window's main lobe, so the alignment settles on their joint peak (Tracking page, Echoes next to the direct path). Placing the windows on the direct path there needs a model of two or three paths inside the main lobe. The new draws ran once on the RTL before this tree's changes and once after, and were not used to tune anything.
 * ``acq_set_far_8k`` and ``acq_set_far_8k_cluster`` (`Acquisition beyond the pull-in`_). The windows, acquired 162.8 and 147.5 samples late, are moved in one gap 6.6 and 5.5 symbols before the first output and sit on the backoff of the direct path from the first output symbol, but the MER of the first pattern period of output is 39.55 dB against 40.20 dB and 28.86 dB against 29.41 dB. A late move from beyond the backoff restarts the estimator (design review R39), and the first-output limit ends FILL before a whole pattern period has been written after the restart. The cluster's first output now comes after 21.07 symbols (its search took 4.7 symbols). ``acq_set_far_4k`` and ``acq_set_ci_far_4k`` pass.
+* No case of the top-level acquisition set now starts a 4K channel beyond the alignment's pull-in: ``acq_set_far_4k`` and ``acq_set_ci_far_4k`` were drawn to be acquired 72 samples late and are now acquired 13.9 samples late, since the acquisition's early-end rules. The sparse path search and the one-gap move of such a start are tested at unit level only (``make test-align``, ``make test-loop``).
 
 Targets not met:
 
