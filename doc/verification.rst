@@ -392,7 +392,7 @@ The profiles were chosen with the refine model of the acquisition unit test (Acq
 
 ``acq_set_equal_echo`` adds one echo of the same power as the direct path, 64 samples behind it (4K, 1,024 prefix, roll-off 128, backoff 32, carrier -0.262, +3.1 ppm, 45 dB). Its phase puts the nulls of the channel halfway between subcarriers (a spacing of 64 bins), so the deepest subcarrier is 26 dB below the direct path alone and the ideal receiver reads about 30 dB. The direct path then holds half the power, no alignment result is trusted, and the windows must stay where the acquisition put them. The case checks the mode and prefix, the first output limit, the MER of the set and from one pattern period after the first output on, ``WINDOW_ALIGN`` at 0, and the windows' move within the same allowance as above. The window against the backoff is reported only.
 
-With the path search, the windows of all three cases beyond the pull-in end on the backoff of the direct path, and ``WINDOW_ALIGN`` equals their move. They still fail, on the first pattern period of output only. The search needs a full estimator store, so it gives its first result a pattern period into FILL, the seed and the fine window's pull-in follow, and the steps land after the first-output limit has ended FILL (Tracking page, Window alignment). In the 4K case the first output windows are still 72 samples late, and in the 8K case the last steps land during the fill wait. From one pattern period after the first output on, every case is within 0.3 dB of the ideal receiver. The equal echo passes as before:
+With the path search, the windows of the cases beyond the pull-in end on the backoff of the direct path, and ``WINDOW_ALIGN`` equals their move. The search now gives its first result from the sparse store of the first fill symbols, and the move lands in one prefix gap (Tracking page, Path search and Window alignment), so the windows are in place at the first output.
 
 .. list-table:: Cases beyond the pull-in on this tree (small build, ``make dv-long``, one run each)
    :header-rows: 1
