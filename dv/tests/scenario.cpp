@@ -118,7 +118,8 @@ void trace_state(Env& env, ChannelRig& rig) {
               value, value & JDB_STATE_STATE_MASK, (value & JDB_STATE_EPOCH_MASK) >> JDB_STATE_EPOCH_SHIFT));
 }
 
-void run_symbols(Env& env, ChannelRig& rig, int count, int64_t limit_symbols, bool with_ideal) {
+void run_symbols(Env& env, ChannelRig& rig, int count, int64_t limit_symbols, bool with_ideal,
+                 const std::function<void(Env&, ChannelRig&)>& trace) {
   const size_t target = rig.reports.size() + count;
   const int64_t end = env.cycle() + limit_symbols * rig.symbol_cycles();
   // A stream that stops for longer than acquisition may take fails early
@@ -136,7 +137,7 @@ void run_symbols(Env& env, ChannelRig& rig, int count, int64_t limit_symbols, bo
     }
     env.step(256);
     rig.drain(env, with_ideal);
-    trace_state(env, rig);
+    trace(env, rig);
     if (rig.reports.size() != seen) {
       seen = rig.reports.size();
       last_progress = env.cycle();

@@ -1,6 +1,7 @@
 // Shared set-up and measurement for the top-level tests
 #pragma once
 
+#include <functional>
 #include <memory>
 
 #include "firmware.h"
@@ -42,8 +43,12 @@ void reset_and_check_id(Env& env);
 // Status registers and counters as NOTE lines, for a failure report
 void dump_status(Env& env, int ch);
 
-// Steps until the rig has `count` more checked symbols
-void run_symbols(Env& env, ChannelRig& rig, int count, int64_t limit_symbols, bool with_ideal = true);
+// STATE as the test reads it every 2,048 cycles, noted when it changes
+void trace_state(Env& env, ChannelRig& rig);
+
+// Steps until the rig has `count` more checked symbols, calling the trace every 256 cycles
+void run_symbols(Env& env, ChannelRig& rig, int count, int64_t limit_symbols, bool with_ideal = true,
+                 const std::function<void(Env&, ChannelRig&)>& trace = trace_state);
 void run_all(Env& env, std::vector<ChannelRig*> rigs, int64_t cycles, bool with_ideal = true);
 
 // Acquisition time in symbols from the first input sample to the first output beat

@@ -230,32 +230,6 @@ void trace_channel(Env& env, ChannelRig& rig, AlignTrace& trace) {
   }
 }
 
-// The run of the set's cases, with the trace above
-void run_traced(Env& env, ChannelRig& rig, int count, int64_t limit_symbols, AlignTrace& trace) {
-  const size_t target = rig.reports.size() + count;
-  const int64_t end = env.cycle() + limit_symbols * rig.symbol_cycles();
-  const int64_t stall_limit = (rig.tables.sp.period + 40) * rig.symbol_cycles();
-  int64_t last_progress = env.cycle();
-  size_t seen = rig.reports.size();
-  while (rig.reports.size() < target) {
-    if (env.cycle() >= end || env.cycle() - last_progress > stall_limit) {
-      dump_status(env, rig.ch);
-      ChannelState state = read_state(env, rig.ch);
-      fail(format("%s: %zu of %d symbols checked after %.0f symbol periods (state %d, epoch %d, offset %d)",
-                  rig.label.c_str(), rig.reports.size() + count - target, count,
-                  static_cast<double>(env.cycle() - (end - limit_symbols * rig.symbol_cycles())) / rig.symbol_cycles(),
-                  state.state, state.epoch, state.int_offset));
-    }
-    env.step(256);
-    rig.drain(env);
-    trace_channel(env, rig, trace);
-    if (rig.reports.size() != seen) {
-      seen = rig.reports.size();
-      last_progress = env.cycle();
-    }
-  }
-}
-
 // Where the first output windows started, and when the search and the alignment ended
 void note_trace(const Env& env, const ChannelRig& rig, const AlignTrace& trace) {
   const double first = acquisition_symbols(rig);
@@ -292,7 +266,8 @@ void one_channel(Env& env, const AcqDraw& draw) {
   // A run that stops early still shows where the acquisition put the windows
   AlignTrace trace;
   try {
-    run_traced(env, *rig, symbols_needed(period), 3 * period + 16 + 40, trace);
+    run_symbols(env, *rig, symbols_needed(period), 3 * period + 16 + 40, true,
+                [&trace](Env& e, ChannelRig& r) { trace_channel(e, r, trace); });
   } catch (const TestFailure&) {
     try {
       note_trace(env, *rig, trace);
