@@ -92,7 +92,7 @@ Each figure names the target that measured it. Targets of the specification that
 | Channel 0 output with channel 1 idle and disturbed (`isolation_compare`) | beat for beat identical | `make dv-test` |
 | First valid symbol, blind search, pattern period 8 (limit 24 symbols) | 19.51 symbols (8K, 1,024 prefix), 21.87 symbols (4K, 192 prefix), at most 22.71 over the CI set | `make dv-test` |
 | Reliability mean against the true \|H\|² over noise variance, steady state (`reliability_4k_45db`, `reliability_4k_35db`; 8K cases in `make dv-long`) | -0.03 and +0.10 dB in 4K on this tree, -0.01 and +0.09 dB in 8K (`make dv-long` on 918c251), against the specified -0.9 to +0.6 dB | `make dv-test`, `make dv-long` |
-| Top-level blind acquisition set, 24 seeded small cases (both sizes, every prefix, roll-off 0 to the prefix, suffix, three echoes, ±0.5 subcarrier, ±10 ppm, 35 and 45 dB), and 40 more draws on seeds drawn once | 19 of the 24 pass; 5 miss (first-period MER 0.53 to 0.73 dB short at seeds 13, 14, 16 and 22, window 0.0693 sample at seed 17, whose echoes one and three samples behind the direct path pull the fine window). 27 of the 40 new draws pass; 6 miss the first-period MER by 0.55 to 0.69 dB, 5 the window (0.045 to 0.096 sample, echoes within three samples), 2 both. The three CI cases pass | `make dv-long`, `make dv-test` |
+| Top-level blind acquisition set, 24 seeded small cases (both sizes, every prefix, roll-off 0 to the prefix, suffix, three echoes, ±0.5 subcarrier, ±10 ppm, 35 and 45 dB), and 40 more draws on seeds drawn once | 19 of the 24 pass; 5 miss (first-period MER 0.53 to 0.73 dB short at seeds 13, 14, 16 and 22, window 0.0693 sample at seed 17, whose echoes one and three samples behind the direct path pull the fine window). 27 of the 40 new draws pass; 6 miss the first-period MER by 0.55 to 0.69 dB, 5 the window (0.045 to 0.096 sample, echoes within three samples), 2 both. The three CI cases and the three large cases beside a loaded channel pass | `make dv-long`, `make dv-test` |
 | Windows acquired beyond the discriminator's pull-in (`acq_set_far_8k`, `acq_set_far_8k_cluster`, `acq_set_far_4k`) | moved onto the backoff of the direct path in one gap from +162.8, +147.5 and +14.0 samples, on it from the first output symbol; `acq_set_far_4k` passes, the two 8K cases' first 8 output symbols are 0.65 and 0.55 dB short of the ideal receiver (known issue) | `make dv-long` |
 | Acquisition sweep, 300 seeded cases in CI and 3,000 outside, each without and with the cyclic suffix | CI sweep: 1 miss without the suffix and 5 with it; the 3,000 outside: 21 and 105 misses before the acquisition's early-end rules (`make sweep-acq` on 918c251), and `make sweep-acq SWEEP=300` with the rules 30 misses fewer and none new; no empty search | `make test-frontend`, `make sweep-acq` |
 | Equalized MER, `mer_8k` (8K, four exclusion bands, echoes to 950 samples) | 44.09 dB against 44.20 dB | `make dv-long` |
