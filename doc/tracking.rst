@@ -781,11 +781,15 @@ Verification
    * - ``loop_pull_p10``, ``_m10``, ``loop_pull_4k_p10``, ``_m10``
      - ±10 ppm at 8K with the 1,024 prefix and at 4K with the 192 prefix: from the update on the second fit after lock, which refines the pull of the first, to the end of 60 symbols, the step stays within 0.5 ppm of the plant's clock
    * - ``loop_align_8k``, ``loop_align_4k``
-     - windows late by 14.22 samples at 8K with the 1,024 prefix and +5 ppm, and early by 6.3 samples at 4K with the 192 prefix and -5 ppm, with measurement noise of ±0.01 sample, one measurement in ten not ok, six stale measurements whose window end has passed and two symbols without a pass: every adjustment after a window end against a testbench model of the alignment rules and of the loop (pieces exact, phase step within 1 LSB, step and frequency as above), at least three resampler outputs between adjustments, all before the next window, the prediction, ``o_align_total`` and the restart symbol exact, the windows within 0.02 sample RMS of the offset over the last 20 of 70 symbols, and zero after SEARCH
+     - windows late by 14.22 samples at 8K with the 1,024 prefix and +5 ppm, and early by 6.3 samples at 4K with the 192 prefix and -5 ppm, with measurement noise of ±0.01 sample, one measurement in ten not ok, six stale measurements whose window end has passed and two symbols without a pass: every adjustment, skip and NCO phase step (F·K/2 at a carrier of 5.19 subcarriers) after a window end against a testbench model of the alignment rules and of the loop (pieces exact, phase step within 1 LSB, step and frequency as above), each gap driven by a cycle model of the resampler's issue rule, at least three resampler outputs between adjustments and the whole run after a backward skip, all before the next window, the prediction, ``o_align_total`` and the restart symbol exact, the windows within 0.02 sample RMS of the offset over the last 20 of 70 symbols, and zero after SEARCH
    * - ``loop_align_8k_inside``, ``loop_align_4k_inside``, ``loop_align_4k_beyond``
      - the same with backoffs of 32, 8 and 4 samples: the steps from inside the margin never move the restart symbol and the two inside cases must see no restart, and the beyond case must restart at the symbol after its landing. The fits of ``loop_align_4k_beyond`` after the two symbols without a pass see three symbols of drift, over 1/16 sample, which must not start a catch-up
    * - ``loop_align_far_8k``, ``_far_8k_gaps``, ``_far_4k``, ``_far_4k_gaps``
-     - the same with offsets of +1,100.37 and -1,023.61 samples at 8K with the 1,024 prefix (±5 ppm) and -48.71 and +47.29 samples at 4K with the 192 prefix (-2 and +5 ppm), backoffs of 128, 0, 0 and 16 samples, FILL until symbol 12 in 8K and 14 in 4K, so that several steps of L/16 land before TRACK (at 4K a few quarter steps too, which must not move the restart symbol, and at the 16-sample backoff the last whole step) and, in 8K, more of them after it. The fitted delay is Q13.19 and goes past ±128 samples, so e_t and the prediction are checked across the range where the old Q8.24 word wrapped. The plain cases add a second resampler output in the cycle after every adjustment, and the ``_gaps`` cases give one output in six cycles on average with a stall of 2,400 cycles in every gap
+     - the same with offsets of +1,100.37 and -1,023.61 samples at 8K with the 1,024 prefix (±5 ppm) and -48.71 and +47.29 samples at 4K with the 192 prefix (-2 and +5 ppm), backoffs of 128, 0, 0 and 16 samples, FILL until symbol 12 in 8K and 14 in 4K, so that the move lands in one early gap or in late gaps of L/2 - 32 samples before TRACK (at 4K a few quarter steps too, which must not move the restart symbol). The fitted delay is Q13.19 and goes past ±128 samples, so e_t and the prediction are checked across the range where the old Q8.24 word wrapped. The plain cases add a second resampler output in the cycle after every adjustment, and the ``_gaps`` cases give one output in six cycles on average with a stall of 2,400 cycles in every gap
+   * - ``loop_move_{4k,8k}_{192,1024}_{late,early}_{half,far}`` and their ``_gaps`` copies
+     - moves of ±L/2 and ±(L - backoff) at both sizes and prefixes at ±2 ppm, with unbroken input and with input gaps: the move lands in ⌈S/(L/2 - 32)⌉ gaps when late and in one when early, the first window after it within one sample of the target, the last 20 windows within 0.02 sample RMS, and every landing ends before the next window (late moves at least 48 outputs before it, 54 with gaps)
+   * - ``loop_align_early_limit``, ``loop_align_4k_early_kept``, ``loop_align_8k_late_beyond``
+     - an early step clamped at 2,047 samples, early windows inside the larger of the backoff and a sixteenth of the roll-off that keep the store, and late windows beyond the backoff at 8K that restart it
    * - ``loop_align_relock``
      - a relock with the window symbols at 40,000 (8K, 1,024 prefix) and at 65,000 (4K, 192 prefix), long after the steps of the first lock: the first step measured after the relock must land on the window end D_A symbols later, the pieces and ``o_align_total`` follow the testbench model at every window end, the total is zero out of lock, and it ends equal to the new offset. Symbol numbers run on through a relock, so a bound taken from the last target before the clear would hold the step back until the count wraps
 
