@@ -95,11 +95,11 @@ Each figure names the target that measured it. Targets of the specification that
 | Top-level blind acquisition set, 24 seeded small cases (both sizes, every prefix, roll-off 0 to the prefix, suffix, three echoes, ±0.5 subcarrier, ±10 ppm, 35 and 45 dB), and 40 more draws on seeds drawn once | 19 of the 24 pass; 5 miss (first-period MER 0.53 to 0.73 dB short at seeds 13, 14, 16 and 22, window 0.0693 sample at seed 17, whose echoes one and three samples behind the direct path pull the fine window). 27 of the 40 new draws pass; 6 miss the first-period MER by 0.55 to 0.69 dB, 5 the window (0.045 to 0.096 sample, echoes within three samples), 2 both. The three CI cases and the three large cases beside a loaded channel pass | `make dv-long`, `make dv-test` |
 | Windows acquired beyond the discriminator's pull-in (`acq_set_far_8k`, `acq_set_far_8k_cluster`, `acq_set_far_4k`) | moved onto the backoff of the direct path in one gap from +162.8, +147.5 and +14.0 samples, on it from the first output symbol; `acq_set_far_4k` passes, the two 8K cases' first 8 output symbols are 0.65 and 0.55 dB short of the ideal receiver (known issue) | `make dv-long` |
 | Acquisition sweep, 300 seeded cases in CI and 3,000 outside, each without and with the cyclic suffix | CI sweep: 1 miss without the suffix and 5 with it; the 3,000 outside: 21 and 105 misses before the acquisition's early-end rules (`make sweep-acq` on 918c251), and `make sweep-acq SWEEP=300` with the rules 30 misses fewer and none new; no empty search | `make test-frontend`, `make sweep-acq` |
-| Equalized MER, `mer_8k` (8K, four exclusion bands, echoes to 950 samples) | 44.09 dB against 44.20 dB | `make dv-long` |
+| Equalized MER, `mer_8k` (8K, four exclusion bands, echoes to 950 samples) | 44.10 dB against 44.20 dB | `make dv-long` |
 | Equalized MER, `two_channel_load_long` (400 symbols, both channels 4K/192, then 8K/192, +10 ppm) | 44.13 and 44.13 dB (4K), 44.06 and 44.11 dB (8K) against 44.21 and 44.19 dB, no sample refused | `make dv-long` |
 | Timing error at the FFT input, `timing_8k_2000` (8K, 1,024 prefix, 35 dB, 1,992 symbols) | 0.0051 sample rms against 0.02 (mean +0.0028, spread about the mean 0.0043, peak 0.0125) | `make dv-long` on 918c251 |
 | Residual timing error seen at the output, `timing_8k_2000` | 0.0049 sample rms, worst common phase 0.0026 rad | `make dv-long` on 918c251 |
-| First window after lock, `window_probe_*` (16 cases of size, prefix, roll-off, backoff and echoes) | within 0.011 sample of the backoff (-0.098 with a 65-sample boundary lead), last window within 0.014 sample | `make dv-long` |
+| First window after lock, `window_probe_*` (16 cases of size, prefix, roll-off, backoff and echoes) | within 0.014 sample of the backoff, last window within 0.018 sample | `make dv-long` |
 
 The timing error at the FFT input is measured by a probe bound into each channel (Verification plan, Timing probe at the FFT input). The residual error at the output is the phase slope across subcarriers against the ideal receiver, so it shows the tracking error that reaches the constellation rather than the window position itself.
 
