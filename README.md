@@ -77,7 +77,7 @@ Each figure names the target that measured it. Targets of the specification that
 | Resampler output against ideal sampling, step 2.0 and ±10 ppm | -68.9 to -69.9 dBc | `make test-resampler` |
 | Scheduler admission wait, worst of the load runs (both channels 4K or 8K at the 192 prefix, and 4K beside 8K at the 192 and 1,024 prefixes) | 8,309 cycles (bound 12,288), no window dropped | `make test-sched` |
 | Proofs | 10 of 10 pass | `make formal` |
-| Line and branch coverage of the RTL, cover points | 99.1% of lines (5,389 of 5,438), 98.1% of branches (2,317 of 2,361), 20 of 20 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL, cover points | 99.0% of lines (5,515 of 5,569), 98.1% of branches (2,377 of 2,424), 20 of 20 cover points hit | `make coverage` |
 | Mutants | 30 rows: 27 killed (row 14 by `e2e_4k_cp192` on the small top-level model), rows 1 and 24 proved equivalent by eqy proofs that the run executes (`make prove-mutant-01`, `make prove-mutant-24`), row 28 waived as equivalent | `make mutants` |
 | Worst unit slack at 2,441 ps, slow corner, no wires | +931 ps (`jdb_map`) | `make unit-timing` |
 | Equalized MER, `e2e_4k_cp192` (45 dB SNR, three echoes, tone 25 dB above data in an exclusion band, +10 ppm) | 44.12 dB against 44.21 dB for the ideal receiver | `make dv-test` |
