@@ -83,7 +83,7 @@ Each figure names the target that measured it. Targets of the specification that
 | Equalized MER, `e2e_4k_cp192` (45 dB SNR, three echoes, tone 25 dB above data in an exclusion band, +10 ppm) | 44.12 dB against 44.21 dB for the ideal receiver | `make dv-test` |
 | Equalized MER, `e2e_4k_cp1024` (35 dB SNR) | 34.11 dB against 34.27 dB | `make dv-test` |
 | Equalized MER, `two_channel_load` (both channels 4K, 192 prefix, +10 ppm) | 44.13 and 44.12 dB against 44.26 and 44.25 dB, no sample refused | `make dv-test` |
-| Layouts routed with no unrouted net, no router violation and no negative slack at WC and BC, 2,441 ps, present constraints | 31 of the 73 layouts of the plan and the six RAM-less ones with the final RTL's logic: `jdb_chan_ctrl`, `jdb_fft_tagq`, `jdb_out`, `jdb_derotator`, `jdb_half_phase`, `jdb_align_trust`, `jdb_fft_inbuf_logic`, `jdb_fft_stage0_logic` to `jdb_fft_stage_3_logic`, `jdb_fft_stage_4` to `jdb_fft_stage_11`, `jdb_fft_twiddle_12`, `jdb_fft_twiddle_13`, `jdb_pilot_lock` (with its two register-file macros), `jdb_acq_report`, `jdb_cordic_vec`, `jdb_cmult_track`, `jdb_reorder_logic`, `jdb_fft_sched`, `jdb_window`, `jdb_map_stream`, `jdb_map_expand` and the delay line of FFT stage 2 alone with its two macros (`jdb_fft_delay_2`); the layouts of the units that the changes for full-quality output from the first symbol changed are queued again (verification plan, Layout) | `make pnr` |
+| Layouts routed with no unrouted net, no router violation and no negative slack at WC and BC, 2,441 ps, present constraints | 32 of the 73 layouts of the plan and the six RAM-less ones with the final RTL's logic: `jdb_chan_ctrl`, `jdb_fft_tagq`, `jdb_out`, `jdb_derotator`, `jdb_half_phase`, `jdb_align_trust`, `jdb_fft_inbuf_logic`, `jdb_fft_stage0_logic` to `jdb_fft_stage_3_logic`, `jdb_fft_stage_4` to `jdb_fft_stage_12`, `jdb_fft_twiddle_12`, `jdb_fft_twiddle_13`, `jdb_pilot_lock` (with its two register-file macros), `jdb_acq_report`, `jdb_cordic_vec`, `jdb_cmult_track`, `jdb_reorder_logic`, `jdb_fft_sched`, `jdb_window`, `jdb_map_stream`, `jdb_map_expand` and the delay line of FFT stage 2 alone with its two macros (`jdb_fft_delay_2`); the layouts of the units that the changes for full-quality output from the first symbol changed are queued again (verification plan, Layout) | `make pnr` |
 | Scheduler netlist (synthesized and routed) through its unit test | 9 passed, 0 failed | `make gate-sim` |
 | Unit netlists left with every control output known after reset from X | 12 of 12 synthesized and 9 of 9 routed on the RTL before the window alignment; 16 of 16 routed netlists of 11 layouts on e179579, `o_axis_tlast` checked as control; 12 of 13 routed netlists of the release queue (the first of `jdb_map_stream` failed before its bank register gained a reset, and its second passes) | `make gate-x` |
 | Whole small-build netlist left with every control output known after reset from X (e179579, 725,011 cells, and 3129996, 792,450 cells) | 9 control outputs known over 33 cycles in both | `make gate-top-x` |
@@ -162,7 +162,7 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | `jdb_window` | 1,360 | whole | routed on the final RTL, pass |
 | `jdb_fft_inbuf` | 3,502 | whole | without its RAM wrappers (`jdb_fft_inbuf_logic`) routed, pass; its RAM wrapper alone with its macros (`jdb_ram_sp_inbuf`) queued; with its macros not routed, router memory (known issue) |
 | `jdb_fft_sched` | 686 | whole | routed on the final RTL, pass |
-| `jdb_fft` | 90,163 | by parts: `jdb_fft_stage0`, `jdb_fft_stage` with `STAGE` 1 to 12 (1,144 to 1,308 each, with delay lines of 39 to 2,496), `jdb_fft_twiddle` with `LOG2_SIZE` 13, 12, 10, 8, 6 and 4 (9,819 to 15,023), `jdb_fft_tagq` (1,078), and the shell (414) | `jdb_fft_stage0` to `jdb_fft_stage_3` without their delay lines, `jdb_fft_stage_4` to `jdb_fft_stage_11`, `jdb_fft_twiddle_12` and `jdb_fft_twiddle_13`, `jdb_fft_tagq` and the delay line of stage 2 alone with its macros (`jdb_fft_delay_2`) routed, pass; the rest queued |
+| `jdb_fft` | 90,163 | by parts: `jdb_fft_stage0`, `jdb_fft_stage` with `STAGE` 1 to 12 (1,144 to 1,308 each, with delay lines of 39 to 2,496), `jdb_fft_twiddle` with `LOG2_SIZE` 13, 12, 10, 8, 6 and 4 (9,819 to 15,023), `jdb_fft_tagq` (1,078), and the shell (414) | `jdb_fft_stage0` to `jdb_fft_stage_3` without their delay lines, `jdb_fft_stage_4` to `jdb_fft_stage_12`, `jdb_fft_twiddle_12` and `jdb_fft_twiddle_13`, `jdb_fft_tagq` and the delay line of stage 2 alone with its macros (`jdb_fft_delay_2`) routed, pass; the rest queued |
 | `jdb_reorder` | 1,555 | whole | without its RAM wrapper (`jdb_reorder_logic`) routed on the final RTL, pass; the bank's RAM wrapper alone with its macros (`jdb_ram_sp_bank`) queued; the whole unit with its macros not routed, router memory (known issue) |
 | `jdb_map` | 42,939 | by parts: `jdb_map_stream` (1,578), `jdb_map_phase` (1,582), `jdb_map_expand` (1,027) and the shell (40,733) | `jdb_map_stream` and `jdb_map_expand` routed on the final RTL, pass; `jdb_map_phase` passed before the fix of design review R51 and is queued again with the shell |
 | `jdb_cp_track` | 54,919 | by parts: `jdb_cmult` with `OUT_W` 32 and `SHIFT` 4 (10,956), `jdb_cordic_vec` (about 15,700), `jdb_track_solve` with its multiplier and reciprocal (about 15,300), and the shell (21,903) | `jdb_cordic_vec` and `jdb_cmult` routed, pass; the rest queued |
