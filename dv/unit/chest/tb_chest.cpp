@@ -291,6 +291,21 @@ class Bench {
     idle_inputs();
   }
 
+  // One pass-1 read, checked when its data comes back three cycles later
+  void read_pass1(int addr) {
+    dut->i_p1_rd_en = 1;
+    dut->i_p1_rd_addr = addr;
+    p1_reads.push_back({cycle + 3, addr});
+    tick();
+  }
+
+  // Every pass-1 read issued so far must have been answered
+  void end_pass1_reads() {
+    for (int i = 0; i < 8; ++i) tick();
+    if (!p1_reads.empty()) fail("pass-1 reads unanswered");
+    p1_reads.clear();
+  }
+
   void idle_inputs() {
     dut->i_sweep = 0;
     dut->i_coef_we = 0;
@@ -649,15 +664,8 @@ int run_moves(Bench& bench, Model& model, const Settings& set, std::mt19937& rng
       }
 
       // Every entry through pass 1, against the channel in the store frame
-      for (int k = 44; k < n - 44; ++k) {
-        dut->i_p1_rd_en = 1;
-        dut->i_p1_rd_addr = k;
-        bench.p1_reads.push_back({bench.cycle + 3, k});
-        bench.tick();
-      }
-      for (int i = 0; i < 8; ++i) bench.tick();
-      if (!bench.p1_reads.empty()) bench.fail("pass-1 reads unanswered");
-      bench.p1_reads.clear();
+      for (int k = 44; k < n - 44; ++k) bench.read_pass1(k);
+      bench.end_pass1_reads();
       double error = 0.0;
       double power = 0.0;
       int entries = 0;
@@ -856,15 +864,8 @@ int run_taper(Bench& bench, Model& model, const Settings& set, std::mt19937& rng
       compare_pass(bench, model, set, expect, s, &worst);
 
       // Every entry through pass 1, against the channel in the store frame
-      for (int k = 44; k < n - 44; ++k) {
-        dut->i_p1_rd_en = 1;
-        dut->i_p1_rd_addr = k;
-        bench.p1_reads.push_back({bench.cycle + 3, k});
-        bench.tick();
-      }
-      for (int i = 0; i < 8; ++i) bench.tick();
-      if (!bench.p1_reads.empty()) bench.fail("pass-1 reads unanswered");
-      bench.p1_reads.clear();
+      for (int k = 44; k < n - 44; ++k) bench.read_pass1(k);
+      bench.end_pass1_reads();
       double error = 0.0;
       double power = 0.0;
       for (int k = 44; k < n - 44; ++k) {
@@ -1046,15 +1047,9 @@ int main(int argc, char** argv) {
 
     // Pass-1 reads of random entries, back to back
     for (int i = 0; i < 64; ++i) {
-      int addr = std::uniform_int_distribution<int>(0, n - 1)(rng);
-      dut->i_p1_rd_en = 1;
-      dut->i_p1_rd_addr = addr;
-      bench.p1_reads.push_back({bench.cycle + 3, addr});
-      bench.tick();
+      bench.read_pass1(std::uniform_int_distribution<int>(0, n - 1)(rng));
     }
-    for (int i = 0; i < 8; ++i) bench.tick();
-    if (!bench.p1_reads.empty()) bench.fail("pass-1 reads unanswered");
-    bench.p1_reads.clear();
+    bench.end_pass1_reads();
     if (bench.errors != before) ++bad_symbols;
   }
 
