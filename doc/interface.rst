@@ -165,7 +165,7 @@ Input samples
 
 Each channel takes one complex sample per cycle at most, as ``iq16_t`` (16-bit signed I in [15:0] and Q in [31:16]) at a nominal 409.6 Msps, twice the 204.8 Msps OFDM rate and clocked from the modem's free-running crystal. A sample is accepted in a cycle where ``i_sample_valid`` and ``o_sample_ready`` are both high.
 
-The crystal may step instantly by up to 20 ppm while a channel tracks. The channel then holds its lock and loses no symbol. Counting from the symbol in which the step falls, the timing error at the FFT input is back within its limit of 0.02 sample rms from the fifth symbol after it at 8K and from the sixth at 4K, and the MER is back within 0.5 dB of the ideal receiver one scattered-pilot period later. Both figures are taken over the symbols up to the next step. The count follows from the timing loop. A loop correction reaches the resampler two 8K or three 4K symbols after the symbol it was measured on, and the step can fall anywhere in a symbol, so the loop needs the two whole symbols after it to measure the new rate. The symbol in which the step falls is sampled at both rates and is the only symbol exempt from a per-symbol MER bound. The counts hold for a step that moves the windows by more than 1/16 sample per symbol (about 6.8 ppm at 8K with the 1,024-sample prefix and 14.6 ppm at 4K with the 192-sample prefix). A smaller step is followed by the timing loop's normal gains, with lock held and no symbol lost but no recovery count.
+The crystal may step instantly by up to 20 ppm while a channel is in the tracking gear (from ``GEAR_COUNT`` fits after lock). The channel then holds its lock and loses no symbol. Counting from the symbol in which the step falls, the timing error at the FFT input is back within its limit of 0.02 sample rms from the fifth symbol after it at 8K and from the sixth at 4K, and the MER is back within 0.5 dB of the ideal receiver one scattered-pilot period later. Both figures are taken over the symbols up to the next step. The count follows from the timing loop. A loop correction reaches the resampler two 8K or three 4K symbols after the symbol it was measured on, and the step can fall anywhere in a symbol, so the loop needs the two whole symbols after it to measure the new rate. The symbol in which the step falls is sampled at both rates and is the only symbol exempt from a per-symbol MER bound. The counts hold for a step that moves the windows by more than 1/16 sample per symbol (about 6.8 ppm at 8K with the 1,024-sample prefix and 14.6 ppm at 4K with the 192-sample prefix). A smaller step is followed by the timing loop's normal gains, with lock held and no symbol lost but no recovery count.
 
 ``o_sample_ready`` is the channel's reset, registered. It is high in a cycle exactly when the channel was not held in reset in the cycle before, as `Resets`_ defines cycle by cycle. A sample accepted in the first cycle of a reset is lost with the rest of the datapath. Outside resets ``o_sample_ready`` stays high, so the source never waits. Gaps in ``i_sample_valid`` are allowed. The window and FFT input buffer treat a gap long enough to starve a frame as an underrun (see `Errors and counters`_).
 
@@ -209,9 +209,11 @@ Values are in transmitter units, in which data cells have unit average power. A 
 
 The reliability is the cell's SNR after equalization, 10·log10(\|H_k\|²/σ²), with H_k the channel at subcarrier k and σ² the noise variance of a data cell, both in transmitter units. One step is 0.25 dB, so 45 dB reads 180, and the field saturates at 255 (63.75 dB). It also reads 0 for a cell whose subcarrier has no noise estimate yet, because the receiver takes σ² from the residuals of the pilots at the cell's own subcarrier (Channel estimator, equalizer and output page, Noise and MER). On a link whose impairment is mainly white noise, with echoes inside the prefix, ``EST_AVG_TRACK`` = 3 and ``EST_NOISE_AVG`` = 3, and the estimator in the steady state (every data subcarrier has had 16 scattered-pilot updates in the tracking gear), the mean of the reliability over the data cells of a symbol must lie between 0.9 dB below and 0.6 dB above the mean of 10·log10(\|H_k\|²/σ²) over the same cells. The reliability counts the noise that the receiver itself adds and the reference does not, which is why more of the range lies below. The Channel estimator, equalizer and output page derives the range.
 
-Every active subcarrier of an output symbol is sent exactly once, in ascending index order, and excluded subcarriers are never sent. A symbol with N subcarriers and E of them excluded therefore gives N − E beats, of which only the last has ``tlast`` set. Only symbols whose pass 2 starts while the channel is in TRACK are output, and a symbol is either output whole or not at all. ``tready`` can be held low for any time. The channel then stops reading its symbol banks, and once they are full, later symbols are dropped whole at the window and counted (``WINDOW_DROP``).
+Every active subcarrier of an output symbol is sent exactly once, in ascending index order, and excluded subcarriers are never sent. A symbol with N subcarriers and E of them excluded therefore gives N − E beats, of which only the last has ``tlast`` set. Only symbols whose pass 2 starts while the channel is in TRACK are output, and a symbol is either output whole or not at all. A channel reset ends the symbol being output after its offered beat. It is the one case in which a symbol is not output whole. ``tready`` can be held low for any time. The channel then stops reading its symbol banks, and once they are full, each later symbol that finds no room is dropped whole and counted once, in ``BANK_COLLISION`` when the FFT has taken it and no bank is free, or in ``WINDOW_DROP`` when the input buffer overflows first.
 
 Symbols are numbered by the window: one up per symbol period it cuts, modulo 65,536, from 0 after a global or channel reset. The count runs on across loss of lock and re-acquisition, and a dropped symbol still uses its number, so ``tuser`` can skip numbers but never goes backwards.
+
+The MER of the output's data cells must lie within 0.5 dB of the ideal receiver's on the same cells, and this MER target applies from the first output symbol. It holds for an input at 12 dB below full scale in total RMS, an interferer up to 25 dB above a data cell inside an exclusion band, echoes of -10 dB and weaker inside the prefix less the roll-off and the backoff, and the SNR of the received signal per data cell. It holds for ``EST_HALF`` of 2 or more, ``EST_AVG_TRACK`` of 3 and ``SP_PERIOD`` of 8 or less, and other estimator settings and patterns carry no figure.
 
 Subcarriers
 -----------
@@ -313,11 +315,11 @@ A channel moves through five states, readable in ``STATE``.
      - SEARCH
      - ``ENABLE`` = 0 (no event), or a channel reset
 
-Every return to SEARCH from another state bumps the epoch and, once the running pass has ended, sweeps the estimator store invalid. Symbols already in flight carry the old epoch, so they are discarded and never written to the store or output. The lock symbol is the symbol whose pass 2 declared lock. It and every later symbol use the bank in their own tag, as always. The first output symbol is the first whose pass 2 starts in TRACK.
+Every return to SEARCH from another state bumps the epoch and, once the running pass has ended, sweeps the estimator store invalid. Symbols already in flight carry the old epoch, so they are discarded and never written to the store or output. The lock symbol is the symbol whose pass 2 declared lock. It and every later symbol use the bank in their own tag, as always. The first output symbol is the first whose pass 2 starts in TRACK. The first output beat comes within ``SP_PERIOD`` + 16 symbol periods of the first input sample of the signal at an enabled channel.
 
 A channel with ``ENABLE`` = 0 is idle. It stays in SEARCH with its acquisition stopped, so it finds nothing and, once the symbols in flight have ended, counts no event. ``NCO_FREQ`` then reads 0 and ``RESAMPLER_STEP`` reads 0x80000000 (a step of 2.0). Its input still accepts samples, and its registers and tables can be written. When ``ENABLE`` is set again, the search starts afresh from that state and the epoch is not stepped again.
 
-The epoch is 4 bits and reads 1 after the global reset. It counts one up in the first cycle of every channel reset that meets a running channel, so the new value can be read as soon as that reset ends, and at every return to SEARCH from another state. A channel reset that starts while another reset of the same channel (or the global reset) still holds the channel counts nothing.
+The epoch is 4 bits and reads 1 after the global reset. It counts one up in the first cycle of every channel reset that starts while the channel is not already held in reset, whatever ``ENABLE`` is, so the new value can be read as soon as that reset ends, and at every return to SEARCH from another state. A channel reset that starts while another reset of the same channel (or the global reset) still holds the channel counts nothing.
 
 Once a channel is locked, a loop correction computed from symbol s takes effect at the end of the window of symbol s + 3 in 4K mode and s + 2 in 8K mode, counted in the channel's own samples, or at the next window end if its fit comes back later. The output of a locked channel therefore does not depend on the other channel's load, resets or state. Before lock, integer corrections and the return to SEARCH take effect when pass 2 decides them, so acquisition time can vary with the FFT's load.
 
@@ -418,14 +420,14 @@ Global page
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - bit c: channel c may drive ``o_irq``
+     - bit c: channel c may drive ``o_irq``, bits [31:NUM_CHANNELS] reserved
 
 Channel page
 ~~~~~~~~~~~~
 
 Offsets are from the channel's page base. The live settings (0x000 to 0x0FF) are used as written, from the cycle after the write. Their meaning belongs to the unit that uses them, and the loop gains are in the formats the Tracking page gives.
 
-The reset values lock the 4K and 8K links without any live setting written. A fixed loop gain removes a larger share of the error per symbol the longer the symbol is, so the gains are set for the longest symbol (8K with the 1,024 prefix, 9,216 samples), where they remove half of a frequency error per symbol in the acquisition gear and a tenth in the tracking gear. Shorter symbols then track more slowly, at 4K with the 192 prefix with about half that bandwidth. ``LOCK_THRESHOLD`` resets to 2.0 because with scattered pilots on every 8th subcarrier the true trial reads only about 2.6 times the mean of the 17 trials.
+With scattered pilots on every 8th subcarrier or sparser, the reset values lock the 4K and 8K links without any live setting written. A fixed loop gain removes a larger share of the error per symbol the longer the symbol is, so the gains are set for the longest symbol (8K with the 1,024 prefix, 9,216 samples), where they remove half of a frequency error per symbol in the acquisition gear and a tenth in the tracking gear. Shorter symbols then track more slowly, at 4K with the 192 prefix with about half that bandwidth. ``LOCK_THRESHOLD`` must lie below the true trial's ratio to the mean of the 17 trials, which with pilots 6 dB above data is about 68 / (20 + 48 / ``SP_SPACING``) (2.6 at spacing 8, 2.1 at 4), less a margin for noise. The reset value of 2.0 serves spacings of 8 and more.
 
 .. list-table:: Live settings
    :header-rows: 1
@@ -622,7 +624,7 @@ Offsets 0x0400 to 0x3FFF reach the shadow bank of the channel's map over the tab
    * - 0x0800 + 4·i
      - ``CP_LIST<i>``
      - 128
-     - [12:0] subcarrier index; read only: [16] reference bit, [17] excluded (valid while ``EXPAND_BUSY`` = 0)
+     - [12:0] subcarrier index; read only: [16] reference bit, [17] excluded (valid while ``EXPAND_BUSY`` = 0, free for skipped entries and for entries at or above ``CP_COUNT``)
    * - 0x1000 + 4·w
      - ``EXCL<w>``
      - 256
@@ -637,7 +639,7 @@ Addresses 0x0400 to 0x3FFF not listed here are unmapped. The shadow tables of ba
 Resets
 ------
 
-The global reset sets every register and table to the reset value given in the tables above (tables to zero, counters to zero, interrupt status clear), both channels to SEARCH with bank 0 active. The tables are cleared by a sweep of 256 cycles after the global reset ends, shown by ``INIT_BUSY``. A table access during the sweep is accepted and answered once it ends.
+The global reset sets every register and table to the reset value given in the tables above (tables to zero, counters to zero, interrupt status clear), both channels to SEARCH with bank 0 active. The tables are cleared by a sweep of 256 cycles after the global reset ends. Every access to offsets 0x0400 to 0x3FFF during the sweep, the bank scalars and ``TABLE_STATUS`` included, is answered once the sweep ends, so ``INIT_BUSY`` reads 0.
 
 A channel is held in reset in every cycle in which ``i_rst_n`` is low, ``i_chan_rst_n[c]`` is low or its ``RESET`` bit is 1. The ``RESET`` bit takes a written value in the cycle in which the response to the write is first offered (``bvalid`` first high), the same cycle in which a commit reaches the channel. ``o_sample_ready`` is high in cycle n + 1 exactly when the channel is not held in cycle n. Around a register channel reset, with the response to the write of 1 first offered in cycle S and the response to the write of 0 in cycle E, this gives:
 
@@ -696,7 +698,7 @@ The result is unsigned, in quarter decibels, rounded, with negative values readi
 
 Only output symbols (those whose pass 2 starts in TRACK) update ``MER`` and meet the threshold. A symbol without any pilot in P has no MER, leaves the register unchanged and is never counted. The MER of a symbol is ready at the end of its pass 2, before its ``tlast`` beat is offered, and the register holds it until the next output symbol's MER is ready. ``MER`` reads 0 after a global reset and keeps its value through a channel reset.
 
-``MER`` estimates the MER of the data cells, 10·log10(Σ\|X\|² / Σ\|Y − X\|²) over the data cells of the same symbol with X sent and Y output. On a link whose impairment is mainly white noise, with echoes inside the prefix and the estimator in the steady state (one scattered-pilot period after the first output symbol), the two must agree within 1.0 dB for every symbol. The register sees little of the error that the receiver itself adds, which is why they can differ.
+``MER`` estimates the MER of the data cells, 10·log10(Σ\|X\|² / Σ\|Y − X\|²) over the data cells of the same symbol with X sent and Y output. On a link whose impairment is mainly white noise, at the recommended FFT schedules, with echoes of -10 dB and weaker inside the prefix and the estimator in the steady state (one scattered-pilot period after the first output symbol), the two agree within 1.5 dB for every symbol. On channels with deeper fades the register follows the few pilots in them, and single symbols can differ by several decibels. The register sees little of the error that the receiver itself adds, which is why they can differ.
 
 Every output symbol whose MER is below ``MER_THRESHOLD`` (compared as unsigned quarter decibels, strictly below) counts one in the ``MER_LOW`` counter. ``MER_THRESHOLD`` is a live setting, so a new value applies to the first symbol whose MER is ready after the write. At its reset value of 0 nothing is ever counted. For example, with ``MER_THRESHOLD`` = 140 (35 dB) a symbol measured at 34.75 dB counts and one at 35.00 dB does not.
 

@@ -699,7 +699,7 @@ All fields are live settings, used from the cycle after they are written.
      - enables the coupled step term
    * - ``COUPLE_RATIO``
      - signed Q2.30
-     - sample rate over center frequency, with the sign that relates the carrier offset to the clock offset (0x15D8_67C4 is 204.8 MHz over 600 MHz)
+     - sample rate over center frequency, positive when the carrier offset and the clock offset (a resampler step above 2.0) have the same sign (0x15D8_67C4 is 204.8 MHz over 600 MHz)
    * - ``LOCK_THRESHOLD``
      - unsigned Q4.12
      - best trial over the mean of the 17 trials (0x4000 is 4.0)

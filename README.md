@@ -79,7 +79,7 @@ Each figure names the target that measured it. Targets of the specification that
 | Proofs | 10 of 10 pass | `make formal` |
 | Line and branch coverage of the RTL, cover points | 99.0% of lines (5,515 of 5,569), 98.1% of branches (2,377 of 2,424), 20 of 20 cover points hit | `make coverage` |
 | Mutants | 30 rows: 27 killed (row 14 by `e2e_4k_cp192` on the small top-level model), rows 1 and 24 proved equivalent by eqy proofs that the run executes (`make prove-mutant-01`, `make prove-mutant-24`), row 28 waived as equivalent | `make mutants` |
-| Worst unit slack at 2,441 ps, slow corner, no wires | +931 ps (`jdb_map`) | `make unit-timing` |
+| Worst unit slack at 2,441 ps, slow corner, no wires | +703 ps (`jdb_align`) | `make unit-timing` |
 | Equalized MER, `e2e_4k_cp192` (45 dB SNR, three echoes, tone 25 dB above data in an exclusion band, +10 ppm) | 44.12 dB against 44.21 dB for the ideal receiver | `make dv-test` |
 | Equalized MER, `e2e_4k_cp1024` (35 dB SNR) | 34.11 dB against 34.27 dB | `make dv-test` |
 | Equalized MER, `two_channel_load` (both channels 4K, 192 prefix, +10 ppm) | 44.13 and 44.12 dB against 44.26 and 44.25 dB, no sample refused | `make dv-test` |
