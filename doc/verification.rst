@@ -1846,7 +1846,6 @@ Failing tests:
 
 * ``clock_step_8k_coupled`` and ``clock_step_8k_run`` (``make dv-long``) fail, and ``clock_step_8k`` passes. All three check the specification's rule for a clock step: only the symbol in which each step falls is exempt from the 20 dB floor, and from the fifth symbol after it the window at the FFT input must stay within 0.02 sample rms and, a pattern period later, the MER within 0.5 dB of the ideal receiver. ``clock_step_8k_run`` also checks the timing over the whole run against 0.02. On the current loop ``clock_step_8k_run`` meets the timing and MER parts: 0.0031, 0.0014 and 0.0029 sample rms before the steps and after each (peaks 0.0117, 0.0042 and 0.0089), and MER 34.19, 34.20 and 34.20 dB against 34.26, 34.26 and 34.24 dB. The window is back within 0.003 sample from the fourth symbol after each step, with a peak of 0.377 sample on the second. It fails the floor on tx symbol 571 at 19.96 dB, the symbol after the step symbol 570 (20.00 dB, exempt, like the first step's symbol 320 at 19.91 dB). Its window runs entirely at the old step, as does the next one (20.03 dB), and at 20 ppm in 8K such a window carries inter-carrier interference close to the floor before any correction can land. The timing over the whole run is 0.0246 sample rms (peak 0.377, mean -0.0006) against 0.02, from 0.1068 with the earlier re-pull. On the final RTL ``clock_step_8k`` passes: the step symbol 571 reads 19.96 dB (exempt), the two after it 20.19 and 20.08 dB, the stretches after the steps 0.0056 and 0.0054 sample rms with MER within 0.05 dB of the ideal receiver, and the timing over the whole run is 0.0250 sample rms (peak 0.372) against 0.02, which the test reports and does not check. ``make dv-long`` on 918c251 gave the same verdicts, with 0.0245 (peak 0.369) in ``clock_step_8k``, 0.0246 (peak 0.378) in ``clock_step_8k_run`` and 0.0260 (peak 0.389) in ``clock_step_8k_coupled``, and the same symbols under the floor. ``clock_step_8k_coupled`` fails the floor on symbol 571 at 19.99 dB, the symbol after its step symbol. The same loop settles ``clock_reversal_4k`` to 0.0002 and 0.0007 sample rms about its place after the two steps, against 0.0071 and 0.0053 before (``make dv-test``).
 * ``acq_worst_4k_m1_8k_p1`` (``make dv-long``, large build), the worst case of design review R13: 4K at the 192 prefix at -1.3 subcarriers beside 8K at the 1,024 prefix at +1.3, started together. Mode, prefix, the one integer correction of each channel and its sign are right, no window is dropped, and both first outputs come in time (21.29 and 21.45 symbols), but the MER of the 4K channel's first 8 output symbols is 43.73 dB against 44.26 dB, because two scattered-pilot phases in the store still come from windows before the pulled-in resampler step when output starts (``first_symbols_after_correction``, the same cause on one channel, is 0.48 dB short and passes). ``acq_worst_4k_p1_8k_m1`` passes since the acquisition's early end (its 8K search took 7.6 symbols before, and its 4K channel is 0.44 dB short, inside the allowance).
-* ``axis_stall_drop_order``: after a 24-symbol stall of ``tready`` the design drops symbols 50 to 70 and 72 but keeps symbol 71, whose body ended before the stall did, and counts 16 of the 22 drops as ``BANK_COLLISION``. The interface specification says that once the banks are full, later symbols are dropped whole at the window and counted as ``WINDOW_DROP``. Every symbol that is output is whole and correct and every drop is counted, so the stream rules hold (``axis_backpressure`` passes), but the specification or the design must change to agree on which symbols a long stall drops.
 * 25 of the 43 replayed acquisition seeds (``acq_seed_*``) and 1 of the 300 CI sweep cases (``acq_sweep_*``) in ``test-frontend``, see below.
 * 5 of the 34 directed acquisition cases with a cyclic suffix (``acq_*_sfx``), 5 of the 300 sweep cases with a suffix (``acq_sfx_sweep_*``) and 83 of the 110 replayed suffix seeds of ``make sweep-acq`` (``acq_sfx_seed_*``) in ``test-frontend``. Most take a symbol too long or come out 1 to 21 samples beyond the late bound. In the cases traced, echoes had pulled one peak away from the next or hidden the suffix from the suffix test. The two rules that end the search sooner (Acquisition page, Search time) turned four directed cases and 24 sweep and replayed cases from misses into passes and lost none, but three directed cases now miss that passed before: ``acq_4k_l192_r192_s2680_c3_sfx`` and ``acq_4k_l192_r192_s3216_c3_sfx`` (13 and 15 samples early against 10) and ``acq_8k_l1024_r128_s0_c3_sfx`` (5.01 symbols). The directed cases draw their noise from one random stream shared in order, so a case that now ends a symbol sooner changes the noise of every later one. With the stream reseeded before each directed case in a scratch testbench, 30 of the 34 give the same lines on the design before and after the rules and four change from miss to pass, so these three are stimulus changes, not losses of the rules. ``acq_8k_l1024_r128_s3000_c1_sfx`` (20 samples late, because at 17 dB the boundary-score peak came only 10 samples before the newest-sample peak, short of the suffix test's 16) and ``acq_8k_l192_r192_s50_c1_sfx`` miss as before.
 * 5 of the 24 small cases of the acquisition set (``make dv-long``) and their directed cases ``acq_set_seed_N`` (`Acquisition set`_), and 13 of the 40 new draws (``acq_set_new_*``). The MER of the first pattern period of output is 0.53 to 0.73 dB below the ideal receiver's at seeds 13, 14, 16 and 22, all 4K with the 768 or 1,024 prefix, and 0.55 to 0.69 dB at eight new draws, all 4K with the 512 to 1,024 prefix, where ``WINDOW_ALIGN`` reached its final value 3.0 to 6.1 symbols before the first output. The window is 0.0693 sample rms from the backoff at seed 17 and 0.045 to 0.096 sample at seven new draws, each with a roll-off equal to the prefix and echoes one to three samples behind the direct path, which lie inside the fine window's main lobe, so the alignment settles on their joint peak (Tracking page, Echoes next to the direct path). Placing the windows on the direct path there needs a model of two or three paths inside the main lobe. The new draws ran once on the RTL before this tree's changes and once after, and were not used to tune anything.

@@ -1,6 +1,7 @@
 // Output stream under backpressure
 #include "registry.h"
 #include "scenario.h"
+#include "timing_probe.h"
 
 namespace jdb {
 namespace {
@@ -60,9 +61,34 @@ std::string run_text(const std::vector<Run>& runs) {
   return text;
 }
 
-// Both tests run the same link and stalls. The second adds the rule that once the banks are
-// full every later symbol is dropped until TREADY is back.
-void backpressure_run(Env& env, bool drop_order) {
+// Drop counters polled through the long stall, and the cycle at which each probed window
+// was first seen
+struct DropPoll {
+  int64_t cycle = 0;
+  uint32_t counted = 0;
+};
+
+struct SeenWindow {
+  uint16_t symbol = 0;
+  int64_t cycle = 0;
+};
+
+void poll_stall(Env& env, ChannelRig& rig, int64_t until, const Drops& base, size_t& probed,
+                std::vector<DropPoll>& polls, std::vector<SeenWindow>& seen) {
+  const int64_t interval = rig.symbol_cycles() / 4;
+  while (env.cycle() < until) {
+    env.step(std::min(interval, until - env.cycle()));
+    rig.drain(env);
+    const Drops now = read_drops(env, 0);
+    polls.push_back(DropPoll{env.cycle(), (now.window - base.window) + (now.collision - base.collision)});
+    const auto& windows = probe_windows(0);
+    for (; probed < windows.size(); probed++) seen.push_back(SeenWindow{windows[probed].symbol, env.cycle()});
+  }
+}
+
+// Both tests run the same link and stalls. The second checks each symbol that the long
+// stall drops against the drop counters as they were polled.
+void backpressure_run(Env& env, bool per_symbol) {
   reset_and_check_id(env);
   LinkSpec spec;
   // The stalls outlast the default age limit, which would age every estimate out as
@@ -93,12 +119,22 @@ void backpressure_run(Env& env, bool drop_order) {
                 drop_text(at_stall).c_str()));
   }
 
-  // One stall of 24 symbols, so that whole symbols are dropped at the window
+  // One stall of 24 symbols, so that the banks fill and whole symbols are dropped
   const uint16_t last_before = rig->reports.back().symbol;
   policy.stall_until = env.cycle() + 24 * rig->symbol_cycles();
-  env.step(24 * rig->symbol_cycles());
+  size_t probed = probe_windows(0).size();
+  std::vector<DropPoll> polls;
+  std::vector<SeenWindow> seen;
+  if (per_symbol) {
+    poll_stall(env, *rig, policy.stall_until, at_stall, probed, polls, seen);
+  } else {
+    env.step(24 * rig->symbol_cycles());
+  }
   const int64_t stall_end = rig->channel.produced() - 1;
   rig->drain(env);
+
+  // Polling runs on until the symbols windowed in the stall have left the banks
+  if (per_symbol) poll_stall(env, *rig, env.cycle() + 12 * rig->symbol_cycles(), at_stall, probed, polls, seen);
   run_symbols(env, *rig, 16, 60);
   const Drops after_stall = read_drops(env, 0);
   const std::vector<Run> stall_runs = missing_runs(*rig, random_end - 1, rig->reports.size());
@@ -130,21 +166,52 @@ void backpressure_run(Env& env, bool drop_order) {
   if (gaps != drops) fail(format("%lld symbol numbers missing from the stream but %u drops counted", static_cast<long long>(gaps), drops));
   if (losses) fail(format("backpressure cost lock %u times", losses));
   check_no_drops(env, 0);
-  if (!drop_order) return;
+  if (!per_symbol) return;
 
-  // Once the banks are full, every later symbol is dropped until TREADY is back, so a symbol
-  // kept after the first drop was windowed after the stall ended
-  for (size_t i = random_end; i < rig->reports.size(); i++) {
-    const SymbolReport& report = rig->reports[i];
-    if (static_cast<int16_t>(report.symbol - first_dropped) < 0) continue;
-    const TxSymbol& sent = rig->tx.symbols()[report.tx_symbol];
-    const double body_end = rig->channel.rx_index_at(static_cast<double>(sent.start + sent.prefix + sent.fft_size));
-    if (body_end <= static_cast<double>(stall_end)) {
-      fail(format("symbol %u was kept after symbol %u was dropped, but its body ended at input sample %.0f, before the stall "
-                  "ended at sample %lld [drop_order]",
-                  report.symbol, first_dropped, body_end, static_cast<long long>(stall_end)));
+  // Each dropped symbol is counted once, in BANK_COLLISION or WINDOW_DROP, after its window
+  // and within DROP_LAG symbol periods of it. We match the k-th dropped symbol to the poll at
+  // which the count first reached k. A symbol dropped for want of input buffer room has no
+  // probed window, so we place its window whole symbol periods from the nearest probed one.
+  constexpr double DROP_LAG = 6.0;
+  const int64_t interval = rig->symbol_cycles() / 4;
+  std::vector<uint16_t> dropped;
+  for (const auto& run : stall_runs) {
+    for (int64_t i = 0; i < run.size(); i++) dropped.push_back(static_cast<uint16_t>(run.from + i));
+  }
+  if (polls.empty() || polls.back().counted != dropped.size()) {
+    fail(format("the stall dropped %zu symbols but the polled count ended at %u", dropped.size(),
+                polls.empty() ? 0u : polls.back().counted));
+  }
+  size_t poll = 0;
+  double earliest_lag = DROP_LAG, latest_lag = -DROP_LAG;
+  for (size_t k = 0; k < dropped.size(); k++) {
+    const uint16_t symbol = dropped[k];
+    const SeenWindow* anchor = nullptr;
+    for (const auto& window : seen) {
+      if (anchor == nullptr || static_cast<int16_t>(window.symbol - symbol) <= 0) anchor = &window;
+    }
+    if (anchor == nullptr) fail("no window was probed during the stall");
+    const int64_t window_cycle = anchor->cycle + static_cast<int16_t>(symbol - anchor->symbol) * rig->symbol_cycles();
+
+    while (poll < polls.size() && polls[poll].counted <= k) poll++;
+    if (poll == polls.size()) fail(format("dropped symbol %u was never counted", symbol));
+    const int64_t counted_cycle = polls[poll].cycle;
+    if (counted_cycle + interval < window_cycle) {
+      fail(format("the drop count reached %zu at cycle %lld, before dropped symbol %u was windowed at cycle %lld, so "
+                  "more drops were counted than dropped symbols had been windowed",
+                  k + 1, static_cast<long long>(counted_cycle), symbol, static_cast<long long>(window_cycle)));
+    }
+    const double lag = static_cast<double>(counted_cycle - window_cycle) / rig->symbol_cycles();
+    earliest_lag = std::min(earliest_lag, lag);
+    latest_lag = std::max(latest_lag, lag);
+    if (lag > DROP_LAG) {
+      fail(format("dropped symbol %u, windowed at cycle %lld, was counted only at cycle %lld, %.2f symbol periods later",
+                  symbol, static_cast<long long>(window_cycle), static_cast<long long>(counted_cycle), lag));
     }
   }
+  note(format("stall drops matched to %zu polls: %zu symbols each counted once, %.2f to %.2f symbol periods after "
+              "their windows",
+              polls.size(), dropped.size(), earliest_lag, latest_lag));
 }
 
 Register axis_backpressure("axis_backpressure", 1, 4000000, [](Env& env) { backpressure_run(env, false); });

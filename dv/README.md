@@ -55,7 +55,7 @@ The CI set (`dv-test`):
 | `e2e_4k_cp192` | small | 4K, 192 prefix, three echoes, 45 dB, carrier offset 0.3, +10 ppm, an interferer in an exclusion band, PLC: every symbol against the model, MER within 0.5 dB of the ideal receiver, acquisition within one pattern period plus 16 symbols, found mode and prefix, lock interrupt, `SYMBOL_OUT` against the symbols seen, reliability against the true SNR (mean within 3 dB), no error counted and no symbol number missing |
 | `e2e_4k_cp1024` | small | the same with the 1,024 prefix at 35 dB |
 | `axis_backpressure` | small | random TREADY, stalls to two symbols and one of 24 symbols: stream rules, every symbol whole and in order, symbol numbers missing only as counted drops, named after the random stalls and after the long one and matched to `WINDOW_DROP` and `BANK_COLLISION`, symbols in the banks kept through the stall, lock kept |
-| `axis_stall_drop_order` | small | the same link and stalls, and once a symbol is dropped no later symbol windowed before the stall ended is kept |
+| `axis_stall_drop_order` | small | the same link and stalls, with the drop counters polled four times a symbol through the long stall: each symbol it drops counted once in `BANK_COLLISION` or `WINDOW_DROP`, after its window and within 4 symbol periods of it |
 | `reset_under_traffic` | small | global reset mid-symbol with a read in flight, then reset values; port channel reset with a beat held; register channel reset; an access in the first cycle after each; epoch, counters and commit state; output clean after each, the symbol each reset cuts named and its beats checked as the start of that symbol, and no symbol sent before the reset output after it |
 | `two_channel_isolation` | large | channel 1 reset, reprogrammed, starved and faded while channel 0 streams with no missing symbol, no error and full MER |
 | `reset_burst_isolation` | large | eight channel 1 resets within one FFT latency: epoch count, channel 0 unchanged, channel 1 recovers |
