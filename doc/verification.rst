@@ -526,7 +526,7 @@ A review of the testbench found checks that could not fail on the fault they nam
      - the input goes idle for 16 cycles at the end, so every offered sample is compared (32,248 of 32,260, the other 12 flushed by its two resets)
      - the last 12 inputs corrupted: 12 samples over the bound, where the old test passed
    * - ``mer_threshold``
-     - noise at 38 dB on a random half of the symbols, and the ``MER_LOW`` count after every symbol against the testbench's own MER of that symbol's data cells, within the specification's 1.0 dB, at thresholds below, between and above the two groups
+     - noise at 38 dB on a random half of the symbols, and the ``MER_LOW`` count after every symbol against the testbench's own MER of that symbol's data cells, within 1.0 dB (tighter than the specification's 1.5 dB), at thresholds below, between and above the two groups
      - expectations taken one symbol late: ``symbol 50 missing from MER_LOW``; the model's MER 4 dB high: ``symbol 41 counted in MER_LOW``
    * - ``commit_on_lock_symbol``
      - the lock symbol from the specification (the ``LOCK_CONFIRM``-th window on a link with no integer correction), and the LOCK event timed to that window's pass 2 from the sent symbols
@@ -543,9 +543,9 @@ A review of the testbench found checks that could not fail on the fault they nam
    * - ``axis_backpressure``
      - the symbols missing after the random stalls and after the 24-symbol stall named and matched to ``WINDOW_DROP`` and ``BANK_COLLISION`` with ``FRAME_CUT`` at zero, and the symbols windowed before the stall began kept
      - one or two symbols hidden: ``random TREADY left symbols 21, 30, 38 missing but counted drops 2``, ``the stall dropped symbols from 49 on, so none was kept``
-   * - ``axis_stall_drop_order`` (new)
-     - the same link and stalls, and once a symbol is dropped no later symbol windowed before the stall ended is kept
-     - fails on the product (Known issues), so it has not been seen passing
+   * - ``axis_stall_drop_order``
+     - the same link and stalls, with ``WINDOW_DROP`` and ``BANK_COLLISION`` polled four times a symbol through the 24-symbol stall and 12 symbols after it: the polled count ends at the number of symbols missing, and the k-th dropped symbol is counted after its window and within 6 symbol periods of it (22 drops, counted 1.01 to 3.01 symbol periods after their windows)
+     - one drop too many in ``BANK_COLLISION``: ``the stall left symbols 50 to 70, 72 missing but counted drops 23``; the polled count one too many from mid-stall: ``the stall dropped 22 symbols but the polled count ended at 23``
    * - ``register_access``, ``state_reset_values`` (new, large), ``state_after_resets`` (new)
      - the whole ``STATE`` word of every channel against its reset value after the global reset and in the first cycle after a register and a port channel reset, the other channel's word unchanged; ``SP_PHASE`` 0 from each reset of a tracking link until FILL, below ``SP_PERIOD`` once tracking, and after a relock that outputs from the same symbol number at the same offset from the transmitter's pattern index
      - the reset of the pattern-phase register removed: the power-up value 452 (343 on channel 1) and the old found phase after every reset, in all three tests. The offset after a relock has not been shown failing on a fault.
@@ -1883,6 +1883,7 @@ Weaknesses found by review or probes:
   * ``commit_on_lock_symbol`` takes the lock symbol from the specification for a link with no integer correction only. On a link that needs one, the lock symbol would count from the first window after the correction, which no test checks.
   * ``formal/formal.mk`` matches a listed proof by name only. No proof is listed today.
 
+* ``axis_stall_drop_order`` ties each dropped symbol to its count only in time, from the counters polled four times a symbol. The design counts a drop 1.0 to 3.0 symbol periods after its window, so a symbol counted twice and another not counted within that lag would pass. The totals over the stall are exact.
 * A stall of ``tready`` of 65,536 symbols or more wraps the 16-bit symbol number between the map's pattern anchor and the next symbol, so the scattered-pilot phase after it is right only for a period that is a power of two (R51).
 * A reading of the RTL for release found these, not yet changed: the output select of the RAM wrappers' macro branch (``read_r`` and the bank register) has no reset, so it stays unknown through reset while a parent's enable is unknown (``o_rdata`` carries no data until the first read in either branch). The change, a reset port connected in 14 parent instances, has passed lint, elaboration and the unit and top-level tests on a scratch copy, but it changes four layouts that have passed (``jdb_out``, ``jdb_fft_stage_4``, ``jdb_fft_stage_5`` and ``jdb_fft_delay_2``), so it waits for their next run. The loop's pacing of resampler steps (``PACE_CYCLES`` of ``jdb_loop_land``) and the parent of the Farrow rails restate latencies that the rails define, with no assertion on the alignment.
 * The interface specification does not say how far the echoes may reach behind the strongest path. The estimator keeps its store across an alignment step from windows early by up to the larger of the backoff and a sixteenth of the roll-off (design review R56). The taper's part is clean for any spread that leaves the target window clean, but the backoff's part is not: with echoes filling the prefix less the roll-off and the backoff, a window the backoff early takes in up to -31.6 dB of intersymbol interference (roll-off 64, backoff 32), and those entries stay in the average. The strict rule (a sixteenth of the roll-off alone) restarted the store in ``acq_set_ci_load`` and in the 8K channels of both ``acq_worst_*`` tests and took the latter below their MER limit, so it was not kept (Channel estimator page, Restart after lock).

@@ -9,7 +9,7 @@
 namespace jdb {
 namespace {
 
-// Tolerance of the Symbol MER section of the specification
+// Tighter than the 1.5 dB of the Symbol MER section of the specification
 constexpr double MER_TOLERANCE_DB = 1.0;
 
 struct MerReading {
