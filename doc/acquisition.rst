@@ -56,7 +56,7 @@ A run is timed by its middle, the mean of its first and last sample counts. With
 
 A run can be armed as soon as the window is live, before it is full. The zero products then stand in for the uncorrelated data that would be there otherwise. This matters when a prefix starts just after the entry into search. Its copy arrives exactly when the lag line fills, and with a full window as the condition that peak could not be timed, which cost a whole symbol. If the entry falls inside a prefix instead, the first run is cut at its start and its middle comes late. We therefore drop a run armed inside the fill when it is shorter than the next run of the lag by more than 40 samples plus a sixteenth of that run's length. The zero products make such a run start a little late in any case, which is why the margin is this wide.
 
-The spacing between the middles of two successive runs of a lag, less the lag, is compared with each of the first ``cand_count`` entries of ``cand_prefix`` (one per cycle). The nearest candidate C is taken if it lies within 32 + C/16 samples and the second nearest is at least 16 samples further away. The first rule widens the tolerance for the long prefixes, whose tapers time a run less exactly (64 samples at 512, 96 at 1,024). The second rule refuses a spacing that falls about halfway between two candidates, as between 192 and 256, because one of the runs was then timed badly. If the spacing misses and the lag has seen three runs, the spacing to the run before the last is tried the same way, so a single false run between two true ones costs no symbol. The first lag to snap sets the mode and prefix. Lag 4,096 wins if both snap in the same cycle.
+The spacing between the middles of two successive runs of a lag, less the lag, is compared with each of the first ``cand_count`` entries of ``cand_prefix`` (one per cycle). The nearest candidate C is taken if it lies within 32 + C/16 samples and the second nearest is at least 16 samples further away. The list can be in any order, and a zero entry is skipped. A repeat of C is not a second candidate, so a list that names the true prefix twice acquires as one that names it once. The first rule widens the tolerance for the long prefixes, whose tapers time a run less exactly (64 samples at 512, 96 at 1,024). The second rule refuses a spacing that falls about halfway between two candidates, as between 192 and 256, because one of the runs was then timed badly. If the spacing misses and the lag has seen three runs, the spacing to the run before the last is tried the same way, so a single false run between two true ones costs no symbol. The first lag to snap sets the mode and prefix. Lag 4,096 wins if both snap in the same cycle.
 
 With ``blind`` clear, the search skips this step and takes the mode and prefix from the bank configuration that the next symbol will use.
 
@@ -112,7 +112,7 @@ Prefix check after a blind hit
 
 The blind pass times its runs to about 20 samples, and the candidates 192 and 256 are only 64 apart, so now and then two runs timed off in the same direction snap to the neighbouring candidate. Every refine peak then misses its expected place by a whole candidate step. The peaks still qualify, so the segment never fails, and they are never consistent, so the search never ends either. The spacing of two refine peaks is far more exact than that of two runs, and the refine pass uses it to check the blind prefix.
 
-The first refine peak that is not consistent after a blind hit has its spacing to the estimate, less N, compared with each candidate in turn, one per cycle. If the nearest candidate C lies within 16 + C/32 samples and differs from the blind prefix, it replaces the blind prefix, the correlator restarts with the window of C, and the peak counts as consistent. The check is made once per refine pass. A peak that snaps to no other candidate is handled as before.
+The first refine peak that is not consistent after a blind hit has its spacing to the estimate, less N, compared with each nonzero candidate in turn, one per cycle. If the nearest candidate C lies within 16 + C/32 samples and differs from the blind prefix, it replaces the blind prefix, the correlator restarts with the window of C, and the peak counts as consistent. The check is made once per refine pass. A peak that snaps to no other candidate is handled as before.
 
 The snap is refused when the suffix test of the peak went the other way from that of the peak before. At 17 dB the suffix test sometimes fails on one segment, and the newest-sample peak taken instead lies up to half a roll-off late. In a directed 4K case with the 192 prefix, a roll-off of 64 and the suffix, such a peak came 44 samples late, its spacing of 236 snapped to 256, and the search reported the 256 prefix. The traced cases below keep the same suffix decision on both peaks.
 
@@ -290,7 +290,7 @@ No early end took a wrong prefix up to X = 12. The new misses are boundaries fro
 Acquisition unit test
 ---------------------
 
-``make test-frontend`` runs 96 directed cases, replays 43 sweep seeds that have missed at some point, and runs a seeded sweep. It then repeats 34 directed cases and the whole sweep with a cyclic suffix, and replays 110 suffix seeds that missed in ``make sweep-acq`` (below). A case passes when the mode and prefix are right, ``o_mismatch`` is right, the search ends within five symbols of the channel reset, the boundary is at most 4 samples late and at most 2 samples plus a quarter of the clean prefix (L - rolloff) early (10 samples when the clean prefix is 32 samples or less), and the angle error is within ±400 of 2^16. A false detection counts as a miss. Every case prints its own ``PASS`` or ``FAIL`` line under its name.
+``make test-frontend`` runs 96 directed cases, replays 43 sweep seeds that have missed at some point, and runs a seeded sweep. It then repeats 34 directed cases and the whole sweep with a cyclic suffix, and replays 110 suffix seeds that missed in ``make sweep-acq`` (below). After the 8K cases with the pilot comb it runs five cases at 35 dB whose candidate lists repeat the true prefix, repeat it around another entry, hold zero entries between repeats or run in descending order (names starting ``acq_cand_``). They must find the prefix as with the reset list. A case passes when the mode and prefix are right, ``o_mismatch`` is right, the search ends within five symbols of the channel reset, the boundary is at most 4 samples late and at most 2 samples plus a quarter of the clean prefix (L - rolloff) early (10 samples when the clean prefix is 32 samples or less), and the angle error is within ±400 of 2^16. A false detection counts as a miss. Every case prints its own ``PASS`` or ``FAIL`` line under its name.
 
 The directed cases use Gaussian symbol bodies at 17 dB SNR with a raised-cosine taper over the roll-off, whose overlap with the previous symbol is independent data. Samples arrive about every second cycle with occasional back-to-back pairs. The first six cases use a threshold of 0.5 and one confirmation:
 

@@ -145,6 +145,7 @@ module jdb_acq_refine
   // Prefix snap of the peak spacing
   logic snap_try;
   logic snap_tried_r;
+  logic snap_walk;
   logic snap_live;
   logic snap_end;
   logic snap_take;
@@ -352,9 +353,10 @@ module jdb_acq_refine
   assign snap_spacing = peak_offset_r - sample_count_t'(period_r) + sample_count_t'(i_prefix);
   assign snap_error = (snap_offset_r >= snap_cand) ? snap_offset_r - snap_cand
       : snap_cand - snap_offset_r;
-  assign snap_live = (snap_idx_r < (CAND_IDX_W + 1)'(i_cand_count))
+  assign snap_walk = (snap_idx_r < (CAND_IDX_W + 1)'(i_cand_count))
       && (snap_idx_r < (CAND_IDX_W + 1)'(CAND_MAX));
-  assign snap_end = (eval_r == EVAL_SNAP) && !snap_live;
+  assign snap_live = snap_walk && (snap_cand != '0);
+  assign snap_end = (eval_r == EVAL_SNAP) && !snap_walk;
   assign snap_take = snap_end && snap_range_r
       && (snap_err_r <= (PREFIX_W + 1)'(SNAP_TOL) + (PREFIX_W + 1)'(snap_best_r[PREFIX_W-1:5]))
       && (snap_best_r != i_prefix) && (suffix_r == suffix_prev_r);

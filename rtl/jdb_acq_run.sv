@@ -86,6 +86,7 @@ module jdb_acq_run
   logic snap_end;
   logic snap_pass_ok;
   logic snap_reload;
+  logic snap_walk;
   logic snap_live;
   sample_count_t snap_spacing;
   logic [SNAP_W-1:0] snap_cand;
@@ -265,14 +266,16 @@ module jdb_acq_run
   assign snap_cand = SNAP_W'(i_cand_prefix[snap_idx_r[CAND_IDX_W-1:0]]);
   assign snap_error = (snap_offset_r >= snap_cand) ? snap_offset_r - snap_cand
       : snap_cand - snap_offset_r;
-  assign snap_live = snap_busy_r && (snap_idx_r < (CAND_IDX_W + 1)'(i_cand_count))
+  assign snap_walk = snap_busy_r && (snap_idx_r < (CAND_IDX_W + 1)'(i_cand_count))
       && (snap_idx_r < (CAND_IDX_W + 1)'(CAND_MAX));
+  assign snap_live = snap_walk && (snap_cand != '0);
 
-  assign snap_end = snap_busy_r && !snap_live;
+  assign snap_end = snap_busy_r && !snap_walk;
 
   // Longer prefixes get a wider tolerance, since their long tapers time runs less exactly.
   // A spacing about as close to a second candidate is not taken, because one of the two
-  // runs was then timed badly.
+  // runs was then timed badly. A repeat of the best candidate is no second candidate, and
+  // a zero entry is no candidate at all.
   assign snap_tol = SNAP_W'(SNAP_TOL) + SNAP_W'(snap_best_r >> 4);
   assign snap_pass_ok = snap_range_r && snap_firm_r && (snap_err_r <= snap_tol)
       && ((snap_err_r + SNAP_W'(SNAP_MARGIN)) <= snap_err2_r);
@@ -304,7 +307,8 @@ module jdb_acq_run
         snap_err_r  <= snap_error;
         snap_err2_r <= snap_err_r;
         snap_best_r <= snap_cand[PREFIX_W-1:0];
-      end else if (snap_live && (snap_error < snap_err2_r)) begin
+      end else if (snap_live && (snap_error < snap_err2_r)
+          && (snap_cand[PREFIX_W-1:0] != snap_best_r)) begin
         snap_err2_r <= snap_error;
       end
     end

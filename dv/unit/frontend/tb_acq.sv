@@ -67,6 +67,9 @@ module tb_acq;
   int suffix_misses = 0;
   real worst_time = 0.0;
 
+  // Candidate list of the next cases, the register reset list unless a case sets its own
+  int cand_list[$] = '{192, 256, 512, 768, 1024};
+
   // Sweep cases draw from their own generator, seeded by the case, because the simulator's
   // generator is also drawn by X assignments in the design and so depends on earlier cases
   logic own_rng = 1'b0;
@@ -216,12 +219,8 @@ module tb_acq;
     live = '0;
     live.enable = 1'b1;
     live.blind = blind;
-    live.cand_count = 4'd5;
-    live.cand_prefix[0] = 11'd192;
-    live.cand_prefix[1] = 11'd256;
-    live.cand_prefix[2] = 11'd512;
-    live.cand_prefix[3] = 11'd768;
-    live.cand_prefix[4] = 11'd1024;
+    live.cand_count = 4'(cand_list.size());
+    foreach (cand_list[k]) live.cand_prefix[k] = 11'(cand_list[k]);
     live.acq_threshold = 16'(threshold);
     live.acq_confirm = 4'(confirm);
     cfg = '0;
@@ -481,6 +480,29 @@ module tb_acq;
       run_case(FFT_8K, 256, 64, 0.20, 1'b1, start, 16384, 3, NOISE_35DB, 1'b0, "", 1'b1, comb_ok);
     end
     comb = 1'b0;
+
+    // Candidate lists with repeats, zeros between entries and any order
+    cand_list = '{256, 256};
+    void'($urandom(32'd3));
+    run_case(FFT_4K, 256, 64, 0.20, 1'b1, 1000, 16384, 3, NOISE_35DB, 1'b0, "acq_cand_repeat_256",
+             1'b0, comb_ok);
+    cand_list = '{512, 512};
+    void'($urandom(32'd4));
+    run_case(FFT_4K, 512, 64, -0.10, 1'b1, 2500, 16384, 3, NOISE_35DB, 1'b0, "acq_cand_repeat_512",
+             1'b0, comb_ok);
+    cand_list = '{256, 192, 256};
+    void'($urandom(32'd5));
+    run_case(FFT_4K, 256, 64, 0.30, 1'b1, 300, 16384, 3, NOISE_35DB, 1'b0,
+             "acq_cand_repeat_split", 1'b0, comb_ok);
+    cand_list = '{192, 0, 192, 0, 1024, 1024};
+    void'($urandom(32'd6));
+    run_case(FFT_8K, 192, 64, -0.20, 1'b1, 5000, 16384, 3, NOISE_35DB, 1'b0,
+             "acq_cand_repeat_zeros", 1'b0, comb_ok);
+    cand_list = '{0, 1024, 768, 512, 256, 192, 0, 768};
+    void'($urandom(32'd7));
+    run_case(FFT_4K, 768, 128, 0.10, 1'b1, 2000, 16384, 3, NOISE_35DB, 1'b0,
+             "acq_cand_descending", 1'b0, comb_ok);
+    cand_list = '{192, 256, 512, 768, 1024};
 
     $display("tb_acq: %0d cases, worst search %0.3f symbols, sweep %0d cases from seed %0d, %0d missed",
              cases, worst_time, sweep_cases, sweep_seed, sweep_misses);
