@@ -91,7 +91,7 @@ A symbol whose residuals are uniformly random (σ² = 1/12 turn²) reads zero.
 
 A CP list entry that is out of order is skipped exactly as the type stream skips it ("Interface specification", Subcarriers). We keep the stream's position while walking the list. An entry above it is read and becomes the new position, and any other entry is dropped before its reads and moves the position on by one. Pass 1 and the users of the pass-2 stream therefore see the same pilots. A skipped entry is usually a data cell, and one such cell in every fit is enough to cost over 10 dB of MER.
 
-The pilot pipeline takes one pilot per cycle and about 30 cycles of latency. The weight is \|H\|² shifted right by 18 bits and saturated to 16 bits. The angle comes from an 18-bit CORDIC after bin·conj(H) has been scaled on its leading one. The terms are kept in units of 2^-8 of a weight in 25 bits, which holds a saturated weight, and are rounded to nearest, because truncation biases the small terms of weak pilots. The solve normalizes all six sums on S_0 (which bounds the others), runs six products through one multiplier, takes the reciprocal of the normalized determinant and runs five more products for the result and the quality. A symbol with 96 pilots finishes pass 1 in about 170 cycles. Every valid bit of the pilot pipeline is reset, because a channel reset can last a single cycle and a pilot left in the pipe would otherwise enter the next symbol's sums.
+The pilot pipeline takes one pilot per cycle and about 30 cycles of latency. Because the fit does not change when every weight is scaled by the same factor, the weights are scaled per symbol to the level of its pilots, so a weak signal or a schedule with many halving stages loses no pilot. Before the fit, a first walk of the list reads only the store and ORs together \|H\|² of every pilot that the fit will use, which gives the leading one of the largest. The weight is \|H\|² scaled by a power of two so that this largest value lands in [2^14, 2^15), and floored. For example, a symbol whose strongest pilot has \|H\| = 100 (\|H\|² = 10,000, leading one at bit 13) takes every \|H\|² times two. The top weight stays one bit below 2^15, so S_0 of 255 pilots in units of 2^-8 stays below 2^31. The angle comes from an 18-bit CORDIC after bin·conj(H), halved and rounded, has been scaled on its leading one. The terms are kept in units of 2^-8 of a weight in 25 bits and are rounded to nearest, because truncation biases the small terms of weak pilots. The solve normalizes all six sums on S_0 (which bounds the others), runs six products through one multiplier, takes the reciprocal of the normalized determinant and runs five more products for the result and the quality. A symbol with 96 pilots finishes pass 1 in about 290 cycles, of which the level walk takes the list length and about 15 cycles. Every valid bit of the pilot pipeline is reset, because a channel reset can last a single cycle and a pilot left in the pipe would otherwise enter the next symbol's sums.
 
 The fit is ``ok`` when at least four pilots have a nonzero weight, the determinant is usable, and the phase change stays within half a turn and the delay change within two samples. When the fit fails, the accumulators follow the prediction once a fit has been ok since the last search. Before that they hold zero, so the first symbol with valid store entries after lock defines zero phase and delay. The accumulators return to zero in SEARCH.
 
@@ -119,7 +119,7 @@ Residuals. A residual can be off by
 .. math::
 
    e = \frac{\operatorname{atan}(2^{-15}) + (1 + 1.5\sqrt{2})/L}{2\pi} + 2 \cdot 2^{-18} \ \text{turn},
-   \qquad L = \min\bigl(2^{16},\ |Y \overline{H}| / (16\sqrt{2})\bigr)
+   \qquad L = \min\bigl(2^{16},\ |Y \overline{H}| / (2\sqrt{2})\bigr)
 
 The first part is the angle bound of the vectoring CORDIC ("Common arithmetic blocks and derotators", Accuracy) for an input of length L, whose components are each off by up to 1.5 LSB (half from the rounded product, one from the scaling shift). The two angle LSBs are the CORDIC's output and the floor of the predicted slope at the pilot. The truncation of the prediction to 18 bits does not count, because the solve's result is added back to the same truncated prediction. The solution is linear in the residuals, so these errors move it by at most
 
@@ -141,7 +141,7 @@ where \|a\| and \|b\| are taken 2^-18 larger to cover the truncated prediction.
 
 Solve. The products are exact. Flooring the determinant into [2^23, 2^24) and the numerators with it adds (1 + \|a\|) · 2^-23. The reciprocal is within one LSB of its mantissa (same page, Accuracy), which is at least 2^16, and adds \|a\| · 2^-16. The delay takes \|b\| in both. The output floors add 2^-32 turn to the phase and 2^-19 sample, the LSB of the delay word, to the delay. The wrap of the delay adds no error, so the delay is compared with the model modulo 8,192 samples.
 
-The bound is the sum of the three parts. A fit that fails follows the prediction from the last result, so it keeps that result's bound. For 78 weighted pilots with weights of 16 to 1,024 in 4K mode, the bound is about 3.9e-5 turn and 2.6e-4 sample, and the rounded terms make up most of the delay part (1.8e-4 sample). The same pilots with estimates 12 times stronger, most of them at the saturated weight, give 2.1e-5 turn and 8.4e-5 sample, where the residuals dominate. ``make test-tracking`` computes the bound for every symbol from the double-precision sums of its model and checks the phase and delay against it. Over its 24 runs (1,750 fits) the largest errors were 13% of the phase bound and 12% of the delay bound. The quality is checked to within 200 of the model, a figure without such a derivation.
+The bound is the sum of the three parts. A fit that fails follows the prediction from the last result, so it keeps that result's bound. For 78 weighted pilots with estimates of 2,048 to 16,384 LSB in 4K mode, the bound is about 2.1e-5 turn and 9.0e-5 sample, and the residuals dominate. The same pilots at 1/32 and 1/128 of that level, with noise of one LSB, give 3.1e-5 turn and 1.3e-4 sample, and 2.8e-4 turn and 1.1e-3 sample, where the short CORDIC input of the weak pilots makes up most of it. ``make test-tracking`` computes the bound for every symbol from the double-precision sums of its model and checks the phase and delay against it. Over its 24 runs (1,844 fits) the largest errors were 17 % of the phase bound and 12 % of the delay bound. The quality is checked to within 200 of the model, a figure without such a derivation.
 
 Area
 ~~~~
@@ -735,7 +735,7 @@ All fields are live settings, used from the cycle after they are written.
 Verification
 ------------
 
-``make test-tracking`` runs the pass-1 fit against a double-precision weighted least-squares model in the testbench, in 4K and 8K mode. Each run has 96 pilots with random references, 10 % excluded pilots carrying random bins, 10 % missing store entries, ten symbols with a drifting phase that wraps past half a turn, a symbol with no valid store entries, a symbol with a poor prediction and a noisy symbol. The delay then walks as the window alignment would move it, with the prediction carrying every jump: to +700 samples and back to -700 in jumps of 16 to 64 samples a symbol, then in jumps of about 1,000 samples until the delay word has wrapped past -4,096, then three symbols of drift alone. One symbol of the walk has no valid store entries and follows the prediction. The phase and delay must lie within the bound of the fixed-point section above, the delay modulo 8,192 samples, and ``delay_delta`` within the bounds of both fits of the model's change. The quality must be within 200 and ``ok`` the same.
+``make test-tracking`` runs the pass-1 fit against a double-precision weighted least-squares model in the testbench, in 4K and 8K mode. Each run has 96 pilots with random references, 10 % excluded pilots carrying random bins, 10 % missing store entries, ten symbols with a drifting phase that wraps past half a turn, a symbol with no valid store entries, a symbol with a poor prediction and a noisy symbol. The delay then walks as the window alignment would move it, with the prediction carrying every jump: to +700 samples and back to -700 in jumps of 16 to 64 samples a symbol, then in jumps of about 1,000 samples until the delay word has wrapped past -4,096, then three symbols of drift alone. One symbol of the walk has no valid store entries and follows the prediction. The last four symbols take the estimates and bins to 1/8, 1/32, 1/64 and 1/128 of the walk's level with noise of one LSB, as an FFT schedule with 10 to 12 halving stages and an input 12 dB weaker give them. The phase and delay must lie within the bound of the fixed-point section above, the delay modulo 8,192 samples, and ``delay_delta`` within the bounds of both fits of the model's change. The quality must be within 200 and ``ok`` the same.
 
 ``make test-lock`` drives ``jdb_pilot_lock`` with pass-2 streams built from an OFDM symbol's bins in 4K mode: continuous pilots and scattered pilots boosted by 6 dB, PLC, data cells, guard and in-band exclusions and noise at 30 dB, with random gaps between beats and random values on idle beats. Symbols are windowed two ahead of pass 2, so two symbols of the old NCO generation follow every correction. A testbench model of the rules above predicts every symbol's correction, lock and loss. The cases are:
 

@@ -4,12 +4,12 @@
 // sum the weighted terms of the 2x2 least-squares system, one pilot per cycle. The solve
 // gives the change against the prediction, which is added to the unwrapped phase and to
 // the delay. The delay is signed Q13.19 and wraps modulo 8,192 samples, which the pass-2
-// derotation cannot tell apart, so it can take up any alignment total.
+// derotation cannot tell apart, so it can take up any alignment total. A first walk of the
+// list reads only the store and sets the weight scale of the symbol from its largest |H|^2.
 module jdb_cp_track
   import jdb_pkg::*;
 #(
-    parameter int MIN_PILOTS   = 4,
-    parameter int WEIGHT_SHIFT = 18
+    parameter int MIN_PILOTS = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -39,8 +39,8 @@ module jdb_cp_track
   localparam int X_W = 14;
   localparam int ANGLE_W = 18;
   localparam int W_W = 16;
-  localparam int Z_W = 32;
-  localparam int Z_SHIFT = 4;
+  localparam int Z_W = 36;
+  localparam int Z_SHIFT = 1;
   localparam int PHASE_W = $bits(turn32_t);
   localparam int DELAY_FRAC = 19;
   localparam int SLOPE_W = 31;
@@ -66,6 +66,18 @@ module jdb_cp_track
   localparam int DRAIN = 2 * P1_RD_LATENCY + READ_REGS + CMULT_LATENCY + ANGLE_DELAY
       + TERM_STAGES + DRAIN_MARGIN;
   localparam int DRAIN_W = $clog2(DRAIN + 1);
+
+  // Last entry of the level walk to its exponent: both reads, the square and the sum, the
+  // level and its leading one
+  localparam int LEVEL_WAIT = 2 * P1_RD_LATENCY + READ_REGS + 4;
+  localparam int LEVEL_W = $clog2(LEVEL_WAIT + 1);
+
+  // The largest weight of a symbol has its leading one at WEIGHT_TOP, so the weight sum of
+  // 255 pilots in 2^-8 units still fits SUM_W
+  localparam int WEIGHT_TOP = W_W - 2;
+  localparam int POWER_W = SQ_W + 1;
+  localparam int POWER_LEAD_W = $clog2(POWER_W);
+  localparam int SCALED_W = POWER_W + WEIGHT_TOP;
   localparam int LEAD_W = $clog2(Z_W);
   localparam int KEEP_BITS = ANGLE_W - 2;
 
@@ -90,6 +102,7 @@ module jdb_cp_track
   typedef enum logic [2:0] {
     CP_IDLE,
     CP_LIST,
+    CP_LEVEL,
     CP_DRAIN,
     CP_SOLVE,
     CP_UPDATE,
@@ -120,6 +133,8 @@ module jdb_cp_track
   logic [CP_PTR_W-1:0] ptr_r;
   logic [CP_PTR_W-1:0] count_r;
   logic [DRAIN_W-1:0] drain_r;
+  logic [LEVEL_W-1:0] level_wait_r;
+  logic level_walk_r;
   logic bank_r;
   fft_mode_e mode_r;
   sym_num_t symbol_r;
@@ -150,12 +165,16 @@ module jdb_cp_track
   // Pilot weight and product with the store
   logic [SQ_W-1:0] sq_re_r;
   logic [SQ_W-1:0] sq_im_r;
-  // The low bits of the pilot power drop out in the weight shift
+  logic [POWER_W-1:0] est_power_r;
+  logic [POWER_W-1:0] level_r;
+  logic [POWER_LEAD_W-1:0] weight_shift_r;
+  // The weight keeps W_W bits of the scaled power, whose head is zero by the level
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [SQ_W:0] est_power_r;
+  logic [SCALED_W-1:0] scaled_power;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [W_W-1:0] weight_r;
   logic [1:0] est_valid_pipe_r;
+  logic [2:0] level_pipe_r;
   pilot_side_t c1_side_r;
   logic c1_valid_r;
   pilot_side_t c2_side_r;
@@ -259,7 +278,12 @@ module jdb_cp_track
           state_nxt = (i_bank_cfg[i_p1_tag.cfg_bank].cp_count == '0) ? CP_DRAIN : CP_LIST;
         end
       end
-      CP_LIST:   if (ptr_r == count_r - 1'b1) state_nxt = CP_DRAIN;
+      CP_LIST: begin
+        if (ptr_r == count_r - 1'b1) begin
+          state_nxt = level_walk_r ? CP_LEVEL : CP_DRAIN;
+        end
+      end
+      CP_LEVEL:  if (level_wait_r == '0) state_nxt = CP_LIST;
       CP_DRAIN:  if (drain_r == '0) state_nxt = CP_SOLVE;
       CP_SOLVE:  if (solve_done) state_nxt = CP_UPDATE;
       CP_UPDATE: state_nxt = CP_COMMIT;
@@ -273,6 +297,8 @@ module jdb_cp_track
       state_r <= CP_IDLE;
       ptr_r <= '0;
       drain_r <= '0;
+      level_wait_r <= '0;
+      level_walk_r <= 1'b0;
       list_pipe_r <= '0;
     end else begin
       state_r <= state_nxt;
@@ -288,6 +314,20 @@ module jdb_cp_track
         end
       end else begin
         drain_r <= DRAIN_W'(DRAIN);
+      end
+
+      // Level walk first, then the fit walk
+      if (state_r == CP_LEVEL) begin
+        if (level_wait_r != '0) begin
+          level_wait_r <= level_wait_r - 1'b1;
+        end
+      end else begin
+        level_wait_r <= LEVEL_W'(LEVEL_WAIT);
+      end
+      if ((state_r == CP_IDLE) && i_p1_start) begin
+        level_walk_r <= 1'b1;
+      end else if ((state_r == CP_LEVEL) && (level_wait_r == '0)) begin
+        level_walk_r <= 1'b0;
       end
     end
   end
@@ -343,7 +383,8 @@ module jdb_cp_track
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       list_begun_r <= 1'b0;
-    end else if ((state_r == CP_IDLE) && i_p1_start) begin
+    end else if (((state_r == CP_IDLE) && i_p1_start)
+        || ((state_r == CP_LEVEL) && (level_wait_r == '0))) begin
       list_begun_r <= 1'b0;
     end else if (list_entry) begin
       list_begun_r <= 1'b1;
@@ -358,9 +399,10 @@ module jdb_cp_track
     end
   end
 
-  // Bin and store reads for every pilot outside the exclusions. The valid bits are reset
-  // all the way to the product, because the angle pipe after it is cleared by reset and
-  // would otherwise take a pilot left in the flops from before the reset.
+  // Bin and store reads for every pilot outside the exclusions, the store alone in the
+  // level walk. The valid bits are reset all the way to the product, because the angle
+  // pipe after it is cleared by reset and would otherwise take a pilot left in the flops
+  // from before the reset.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_en_r <= 1'b0;
@@ -372,7 +414,7 @@ module jdb_cp_track
     end else begin
       rd_en_r <= list_entry && entry_used && !i_cp_rd_excluded;
       rd_valid_r <= {rd_valid_r[P1_RD_LATENCY-1:1], rd_en_r};
-      b_valid_r <= rd_valid_r[P1_RD_LATENCY];
+      b_valid_r <= rd_valid_r[P1_RD_LATENCY] && !level_walk_r;
       c1_valid_r <= b_valid_r;
       c2_valid_r <= c1_valid_r;
       c_valid_r <= c2_valid_r;
@@ -392,23 +434,47 @@ module jdb_cp_track
     b_est_valid_r <= i_store_rd_valid;
   end
 
-  assign o_bin_rd_en = rd_en_r;
+  assign o_bin_rd_en = rd_en_r && !level_walk_r;
   assign o_bin_rd_addr = rd_addr_r;
   assign o_store_rd_en = rd_en_r;
   assign o_store_rd_addr = rd_addr_r;
 
-  // Weight from the stored pilot power, zero where the store has no estimate
+  // Stored pilot power
   always_ff @(posedge i_clk) begin
     sq_re_r <= SQ_W'(b_est_r.re * b_est_r.re);
     sq_im_r <= SQ_W'(b_est_r.im * b_est_r.im);
     est_power_r <= {1'b0, sq_re_r} + {1'b0, sq_im_r};
     est_valid_pipe_r <= {est_valid_pipe_r[0], b_est_valid_r};
+  end
+
+  // Level of the symbol's pilots
+  // The OR of the powers has the leading one of the largest, which is all the scale needs.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      level_pipe_r <= '0;
+    end else begin
+      level_pipe_r <= {level_pipe_r[1:0], rd_valid_r[P1_RD_LATENCY] && level_walk_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((state_r == CP_IDLE) && i_p1_start) begin
+      level_r <= '0;
+    end else if (level_pipe_r[2] && est_valid_pipe_r[1]) begin
+      level_r <= level_r | est_power_r;
+    end
+    weight_shift_r <= POWER_LEAD_W'(leading_one(LEAD_VALUE_W'(level_r)));
+  end
+
+  // Weight: the power scaled so that the largest of the symbol lies in [2^14, 2^15), zero
+  // where the store has no estimate
+  assign scaled_power = {est_power_r, WEIGHT_TOP'(0)} >> weight_shift_r;
+
+  always_ff @(posedge i_clk) begin
     if (!est_valid_pipe_r[1]) begin
       weight_r <= '0;
-    end else if (est_power_r[SQ_W:WEIGHT_SHIFT] > (SQ_W + 1 - WEIGHT_SHIFT)'({W_W{1'b1}})) begin
-      weight_r <= '1;
     end else begin
-      weight_r <= W_W'(est_power_r[SQ_W:WEIGHT_SHIFT]);
+      weight_r <= W_W'(scaled_power);
     end
   end
 
@@ -693,6 +759,16 @@ module jdb_cp_track
 `ifndef SYNTHESIS
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p1_start |-> state_r == CP_IDLE);
+
+  // Every level read is in the level before the fit walk starts
+  a_level_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == CP_LEVEL) && (level_wait_r == '0) |-> !rd_en_r && (rd_valid_r == '0)
+      && (level_pipe_r == '0));
+
+  a_weight_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c_valid_r && (state_r == CP_LIST) |-> weight_r < W_W'(1 << (WEIGHT_TOP + 1)));
 
   a_ptr_in_list :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == CP_LIST |-> ptr_r < count_r);

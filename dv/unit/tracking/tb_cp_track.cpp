@@ -73,17 +73,21 @@ uint32_t to_q19(double samples) {
 double from_turn32(uint32_t v) { return static_cast<int32_t>(v) / 4294967296.0; }
 double from_q19(uint32_t v) { return std::ldexp(static_cast<int32_t>(v), -19); }
 
-// Weight of a pilot as the Tracking page defines it: |H|^2 shifted right by 18 bits and
-// saturated to 16 bits
-double pilot_weight(const Pilot& p) {
-  double power = double(p.est_re) * p.est_re + double(p.est_im) * p.est_im;
-  return std::min(65535.0, std::floor(std::ldexp(power, -18)));
+double pilot_power(const Pilot& p) {
+  return double(p.est_re) * p.est_re + double(p.est_im) * p.est_im;
+}
+
+// Weight of a pilot as the Tracking page defines it: |H|^2 scaled by a power of two so that
+// the largest |H|^2 among the symbol's pilots lands in [2^14, 2^15), and floored
+double pilot_weight(const Pilot& p, double level) {
+  const int lead = static_cast<int>(std::floor(std::log2(level)));
+  return std::floor(std::ldexp(pilot_power(p), 14 - lead));
 }
 
 // Bound on one residual's error in turns (Tracking page, Fixed-point error of the fit):
 // CORDIC angle with its input rounding, the angle LSB, and the prediction's floor
 double residual_bound(double product_mag) {
-  const double length = std::min(std::ldexp(1.0, 16), product_mag / 16.0 / std::sqrt(2.0));
+  const double length = std::min(std::ldexp(1.0, 16), product_mag / 2.0 / std::sqrt(2.0));
   const double input = 1.5 * std::sqrt(2.0);
   return (std::atan(std::ldexp(1.0, -15)) + (1.0 + input) / length) / kTwoPi +
          2.0 * std::ldexp(1.0, -18);
@@ -98,9 +102,13 @@ Fit model_fit(const std::vector<Pilot>& pilots, const std::vector<int>& bin_re,
   };
   std::vector<Term> terms;
   double s0 = 0, s1 = 0, s2 = 0, t0 = 0, t1 = 0, q = 0;
+  double level = 0;
+  for (const Pilot& p : pilots) {
+    if (!p.excluded && p.est_valid) level = std::max(level, pilot_power(p));
+  }
   for (const Pilot& p : pilots) {
     if (p.excluded || !p.est_valid) continue;
-    double w = pilot_weight(p);
+    double w = pilot_weight(p, level);
     if (w == 0) continue;
     double x = double(p.index - n / 2) / n;
     double zr = double(bin_re[p.index]) * p.est_re + double(bin_im[p.index]) * p.est_im;
@@ -380,9 +388,23 @@ int main(int argc, char** argv) {
     return std::ldexp(std::round(std::ldexp(jump, 24)), -24);
   };
 
+  // After the walk, estimates and bins at the levels of 10 to 12 halving stages in the FFT
+  // and of input 12 dB weaker, 1/8 to 1/128 of the walk's, with noise of about one LSB
+  const double small_levels[] = {1.0 / 8, 1.0 / 32, 1.0 / 64, 1.0 / 128};
+  const int small_count = static_cast<int>(sizeof(small_levels) / sizeof(small_levels[0]));
+  int small_step = 0;
+  double level = 1.0;
+
   int symbols = 0;
-  for (int s = 0; s < max_symbols && walk != Walk::kEnd; s++) {
+  for (int s = 0; s < max_symbols && small_step < small_count; s++) {
     symbols = s + 1;
+    if (walk == Walk::kEnd) {
+      level = small_levels[small_step++];
+      for (Pilot& p : list) {
+        p.est_re = clamp18(level * store[&p - &list[0]].est_re);
+        p.est_im = clamp18(level * store[&p - &list[0]].est_im);
+      }
+    }
     double dphase = 0.07 + 0.01 * gauss(rng);
     double ddelay = 0.09 + 0.02 * gauss(rng);
     double jump = (s >= first_walk) ? walk_jump(true_delay) : 0.0;
@@ -411,8 +433,8 @@ int main(int argc, char** argv) {
     pilots = model_pilots();
 
     for (int k = 0; k < n; k++) {
-      bin_re[k] = clamp18(4000 * gauss(rng));
-      bin_im[k] = clamp18(4000 * gauss(rng));
+      bin_re[k] = clamp18(4000 * level * gauss(rng));
+      bin_im[k] = clamp18(4000 * level * gauss(rng));
     }
     for (const Pilot& p : pilots) {
       if (p.excluded) continue;
@@ -421,7 +443,7 @@ int main(int argc, char** argv) {
       double sign = p.ref ? -1.0 : 1.0;
       double re = sign * (p.est_re * std::cos(theta) - p.est_im * std::sin(theta));
       double im = sign * (p.est_re * std::sin(theta) + p.est_im * std::cos(theta));
-      double noise = (s == 8) ? 0.3 * std::hypot(p.est_re, p.est_im) : 40.0;
+      double noise = (s == 8) ? 0.3 * std::hypot(p.est_re, p.est_im) : std::max(1.0, 40.0 * level);
       bin_re[p.index] = clamp18(re + noise * gauss(rng));
       bin_im[p.index] = clamp18(im + noise * gauss(rng));
     }
