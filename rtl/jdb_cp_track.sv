@@ -78,6 +78,7 @@ module jdb_cp_track
   localparam int POWER_W = SQ_W + 1;
   localparam int POWER_LEAD_W = $clog2(POWER_W);
   localparam int SCALED_W = POWER_W + WEIGHT_TOP;
+
   localparam int LEAD_W = $clog2(Z_W);
   localparam int KEEP_BITS = ANGLE_W - 2;
 
