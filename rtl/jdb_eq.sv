@@ -1,6 +1,8 @@
 // One-tap equalizer. Each bin is multiplied by the conjugate of its estimate and by
 // the reciprocal of |H|^2, and the reliability is |H|^2 g^2 / noise in quarter decibels
 // from base-2 logarithms (g = 1/A converts the pilot-domain noise to the data domain).
+// A bin with no noise average of its own (a PLC bin, or one that no pilot visits) takes a
+// running mean of the averages of the bins before it, kept from symbol to symbol.
 // Active bins are held back by one so that the last one of the symbol carries last.
 module jdb_eq
   import jdb_pkg::*;
@@ -40,7 +42,11 @@ module jdb_eq
   localparam int RELIABILITY_W = 8;
   localparam int POWER_LOG_W = $clog2(POWER_W) + LOG2_OUT_FRAC;
   localparam int GAIN_LOG_W = $clog2(GAIN_W) + LOG2_OUT_FRAC;
-  localparam int NOISE_LOG_W = $clog2(NOISE_MANT_W) + LOG2_OUT_FRAC;
+  // Running noise mean with 2^-LEVEL_SHIFT per bin and LEVEL_FRAC fraction bits
+  localparam int LEVEL_SHIFT = 5;
+  localparam int LEVEL_FRAC = LEVEL_SHIFT + 4;
+  localparam int LEVEL_W = NOISE_FIX_W + LEVEL_FRAC;
+  localparam int NOISE_LOG_W = $clog2(LEVEL_W) + LOG2_OUT_FRAC;
   localparam int LOG_ONE = 1 << LOG2_OUT_FRAC;
   localparam logic signed [SCALED_W-1:0] SCALED_MAX = {1'b0, {(SCALED_W - 1) {1'b1}}};
   localparam logic signed [VALUE_W-1:0] VALUE_MAX = {1'b0, {(VALUE_W - 1) {1'b1}}};
@@ -60,7 +66,11 @@ module jdb_eq
 
   logic [STAGES:1] valid_r;
   slot_t [STAGES:1] slot_r;
-  noise_t noise_r;
+  logic noise_own_r;
+  logic [NOISE_FIX_W-1:0] noise_fix_r;
+  logic [LEVEL_W-1:0] noise_own_level;
+  logic [LEVEL_W-1:0] level_r;
+  logic [LEVEL_W-1:0] noise_level_r;
   logic [GAIN_W-1:0] gain_r;
   logic signed [POWER_W-1:0] pow_re_r;
   logic signed [POWER_W-1:0] pow_im_r;
@@ -94,11 +104,8 @@ module jdb_eq
   logic noise_log_valid;
   logic [NOISE_LOG_W-1:0] noise_log;
   logic noise_zero;
-  logic [LOG_AT-1:2][NOISE_EXP_W-1:0] noise_exp_r;
   logic [GAIN_LOG_W-1:0] gain_log_r;
   logic gain_zero_r;
-  logic [NOISE_LOG_W:0] noise_log_r;
-  logic noise_zero_r;
   logic signed [REL_W-1:0] rel_log_r;
   logic rel_void_r;
   rel_prod_t rel_prod_r;
@@ -172,12 +179,45 @@ module jdb_eq
   always_ff @(posedge i_clk) begin
     pow_re_r <= i_est.re * i_est.re;
     pow_im_r <= i_est.im * i_est.im;
-    noise_r  <= i_noise;
     gain_r   <= i_bank_cfg[i_p2_tag.cfg_bank].pilot_gain;
   end
 
   always_ff @(posedge i_clk) begin
     power_r <= POWER_W'(pow_re_r) + POWER_W'(pow_im_r);
+  end
+
+  // Noise of the bin, or the running mean. Excluded bins are never read, because their
+  // entries can still hold noise from before the exclusion.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      noise_own_r <= 1'b0;
+    end else begin
+      noise_own_r <= i_beat.valid && !i_info.excluded && (i_noise.mant != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    noise_fix_r <= noise_value(i_noise);
+  end
+
+  assign noise_own_level = {noise_fix_r, LEVEL_FRAC'(0)};
+
+  // The first average after a reset loads the mean
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      level_r <= '0;
+    end else if (noise_own_r) begin
+      if (level_r == '0) begin
+        level_r <= noise_own_level;
+      end else begin
+        level_r <= level_r - (level_r >> LEVEL_SHIFT)
+                 + (LEVEL_W'(noise_fix_r) << (LEVEL_FRAC - LEVEL_SHIFT));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    noise_level_r <= noise_own_r ? noise_own_level : level_r;
   end
 
   jdb_recip #(
@@ -239,32 +279,26 @@ module jdb_eq
   );
 
   jdb_eq_log2 #(
-      .IN_W(NOISE_MANT_W)
+      .IN_W(LEVEL_W)
   ) u_noise_log (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(valid_r[1]),
-      .i_x    (noise_r.mant),
+      .i_valid(valid_r[2]),
+      .i_x    (noise_level_r),
       .o_valid(noise_log_valid),
       .o_log  (noise_log),
       .o_zero (noise_zero)
   );
 
   always_ff @(posedge i_clk) begin
-    noise_exp_r[2] <= noise_r.exp;
-    for (int s = 3; s < LOG_AT; s++) begin
-      noise_exp_r[s] <= noise_exp_r[s-1];
-    end
-    gain_log_r <= gain_log;
+    gain_log_r  <= gain_log;
     gain_zero_r <= gain_zero;
-    noise_log_r <= (NOISE_LOG_W + 1)'(noise_log) + {1'b0, noise_exp_r[LOG_AT-1], LOG2_OUT_FRAC'(0)};
-    noise_zero_r <= noise_zero;
   end
 
   always_ff @(posedge i_clk) begin
     rel_log_r <= REL_W'(power_log) + REL_W'({gain_log_r, 1'b0})
-               - REL_W'(2 * GAIN_FRAC * LOG_ONE) - REL_W'(noise_log_r);
-    rel_void_r <= power_zero || gain_zero_r || noise_zero_r;
+               - REL_W'((2 * GAIN_FRAC - LEVEL_FRAC) * LOG_ONE) - REL_W'(noise_log);
+    rel_void_r <= power_zero || gain_zero_r || noise_zero;
     rel_prod_r <= rel_log_r * $signed({1'b0, QDB_PER_LOG2});
     rel_void_2_r <= rel_void_r;
     rel_r[REL_AT] <= rel_void_2_r ? '0 : quarter_db(rel_prod_r);
@@ -367,10 +401,12 @@ module jdb_eq
   a_cmult_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[CMULT_AT] |-> conj_valid);
   a_power_log_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[LOG_AT] |-> power_log_valid);
-  a_scale_log_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[LOG_AT-1] |-> gain_log_valid && noise_log_valid);
+      valid_r[LOG_AT] |-> power_log_valid && noise_log_valid);
+  a_gain_log_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[LOG_AT-1] |-> gain_log_valid);
+  a_level_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) level_r != '0 |=> level_r != '0);
   a_output_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));
 `endif

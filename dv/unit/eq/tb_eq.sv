@@ -6,6 +6,7 @@ module tb_eq
     input  logic        i_rst_n,
     input  logic [15:0] i_gain,
     input  logic        i_valid,
+    input  logic        i_first,
     input  logic        i_last,
     input  logic        i_excluded,
     input  logic [12:0] i_index,
@@ -36,6 +37,7 @@ module tb_eq
     tag = '0;
     beat = '0;
     beat.valid = i_valid;
+    beat.first = i_first;
     beat.last = i_last;
     beat.index = i_index;
     beat.bin.re = i_bin_re;
