@@ -512,9 +512,34 @@ reciprocal of |H|^2. The reliability is
    rel = 10 log10( |H|^2 g^2 / sigma_p^2 )
 
 in quarter decibels, rounded and saturated to 0..255, computed from base-2 logarithms
-with the 64-entry table (within one step). A bin with no valid estimate outputs zero
-value and reliability 0. A bin with a valid estimate but no noise estimate (``o_noise``
-zero) outputs its value with reliability 0.
+with the 64-entry table (within one step). Here sigma_p^2 is the bin's own noise average
+R from ``o_noise``. A bin with no valid estimate outputs zero value and reliability 0.
+
+A bin with no noise average of its own (``o_noise`` zero) takes a running mean M of the
+averages of other bins instead. That covers every PLC bin, every data bin that the
+scattered pilots never visit (for example the odd bins with spacing 8 and shift 2), and a
+bin whose pilots have not given a residual yet. M runs over the bins that are not excluded
+and have a noise average, in ascending order within a symbol and on from each symbol to
+the next, and each of them moves it by 1/32 of the difference:
+
+   M = R if M is 0, else M + (R - M) / 32
+
+The global reset and a channel reset clear M, and the first noise average after that loads
+it, so a bin reads reliability 0 only before then. Excluded bins are never read, because
+their entries can still hold noise from before the exclusion. For example, the 8-bin PLC
+of the 4K test link (subcarriers 2024 to 2031) takes M as it stands after subcarrier 2023,
+where bins 1992 to 2023 carry about 64% of its weight, and the bins at the start of a
+symbol take M as the top of the previous symbol left it.
+
+We average rather than borrow the nearest bin's value because one noise average is noisy.
+At b = 3 its relative variance is about 1/15 (see `Reliability accuracy`_), so its
+logarithm varies by about 1.1 dB rms, and every cell of a PLC would share that error. The
+mean over 32 bins brings it to about 0.14 dB rms.
+
+M is held in 36 bits with 9 fraction bits and updated with one three-input add per beat,
+M - floor(M / 32) + 16 R in units of 2^-9, which leaves it at most 0.06 units high. Its
+logarithm is taken in the same stage as that of \|H\|^2, so the pipeline is as long as
+it was with the bin's own average only.
 
 Reliability accuracy
 ~~~~~~~~~~~~~~~~~~~~
@@ -613,6 +638,11 @@ and 16 pattern periods of 8 symbols, and take the mean over the next 24.
 
 The results lie well inside the range. At 35 dB the logarithm term (+0.15 dB)
 shows, and at 45 dB the receiver's own loss takes most of it back.
+
+A cell that takes the running mean M has almost no logarithm term, because M averages
+some 32 independent noise averages (a relative variance near 0.001, +0.002 dB). It
+therefore reads about 0.15 dB below a cell with its own average, and its error varies by
+about 0.14 dB rms with M, both well inside the range.
 
 The type is ``SC_CP`` when ``is_cp`` is set, else ``SC_PLC`` for ``is_plc``, else
 ``SC_SP`` for ``is_sp``, else ``SC_DATA``. The last output beat of a symbol carries
