@@ -420,6 +420,14 @@ signal power in all. A bin whose own entry is a hole (a PLC bin, or a bin whose 
 have aged out) has no value of its own, so it keeps the runs over its segment and is
 filled from the valid taps that remain.
 
+Inside a wide run of holes too little weight remains for that. With the firmware table
+for the 4K 192 prefix at W = 8, the valid taps around the bins of an 8-bin PLC sum to
+0.33, 0.14, -0.02 and -0.12 of unit weight going inwards from either end, and in a 16-bin
+PLC only the outermost bin at each end reaches 0.25. So only those two bins of a PLC have
+an estimate, and the inner ones output zero value and reliability 0 (`Equalizer`_). A
+hole with valid bins on both sides, such as a data bin that the scattered pilots never
+visit in an alternating pattern, keeps about 0.57.
+
 A bin has no estimate when its own subcarrier is excluded or when sum(w_i) is below 0.25
 (in particular when every tap is a hole). The output is saturated to +-131,071 and stays
 within 1.5 LSB plus 2^-15 of its magnitude of the exact quotient.
@@ -529,7 +537,8 @@ it, so a bin reads reliability 0 only before then. Excluded bins are never read,
 their entries can still hold noise from before the exclusion. For example, the 8-bin PLC
 of the 4K test link (subcarriers 2024 to 2031) takes M as it stands after subcarrier 2023,
 where bins 1992 to 2023 carry about 64% of its weight, and the bins at the start of a
-symbol take M as the top of the previous symbol left it.
+symbol take M as the top of the previous symbol left it. Only the outer two bins of that
+PLC show it, because the inner six have no channel estimate (see `Smoothing`_).
 
 We average rather than borrow the nearest bin's value because one noise average is noisy.
 At b = 3 its relative variance is about 1/15 (see `Reliability accuracy`_), so its
