@@ -426,7 +426,10 @@ for the 4K 192 prefix at W = 8, the valid taps around the bins of an 8-bin PLC s
 PLC only the outermost bin at each end reaches 0.25. So only those two bins of a PLC have
 an estimate, and the inner ones output zero value and reliability 0 (`Equalizer`_). A
 hole with valid bins on both sides, such as a data bin that the scattered pilots never
-visit in an alternating pattern, keeps about 0.57.
+visit in an alternating pattern, keeps about 0.57. The same hole as the outermost bin
+beside an exclusion takes the edge set at distance 0 and keeps only 0.08, so it has no
+estimate either (subcarriers 1399 and 3947 of the 4K test link with spacing 8 and
+shift 2).
 
 A bin has no estimate when its own subcarrier is excluded or when sum(w_i) is below 0.25
 (in particular when every tap is a hole). The output is saturated to +-131,071 and stays
