@@ -375,6 +375,7 @@ module jdb_align
       .i_wdata(store_wdata),
       .i_re   (job_r[READ_AT].valid && job_r[READ_AT].stored),
       .i_raddr(job_r[READ_AT].addr),
+      .i_drop (1'b0),
       .o_rdata(store_rdata)
   );
 

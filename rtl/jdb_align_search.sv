@@ -420,6 +420,7 @@ module jdb_align_search
       .i_wdata(point_scaled),
       .i_re   (replay_busy_r),
       .i_raddr(STORE_ADDR_W'({replay_buffer_r, replay_point_r})),
+      .i_drop (1'b0),
       .o_rdata(store_rdata)
   );
 
@@ -590,6 +591,7 @@ module jdb_align_search
       .i_wdata(new_r),
       .i_re   (burst.valid),
       .i_raddr(burst.candidate),
+      .i_drop (1'b0),
       .o_rdata(p_rdata)
   );
 

@@ -79,6 +79,7 @@ module jdb_lock_sp
   logic [ACC_W-1:0] best_r;
   logic [CLASS_W-1:0] best_class_r;
   logic [ACC_W-1:0] rf_rdata_r;
+  logic sum_drop;
 
   // Confirmation and pattern index
   sp_state_e state_r;
@@ -140,6 +141,7 @@ module jdb_lock_sp
       .i_wdata(add_sum),
       .i_re   (i_valid && i_include),
       .i_raddr(CLASS_W'(residue)),
+      .i_drop (sum_drop),
       .o_rdata(rf_rdata)
   );
 
@@ -194,6 +196,12 @@ module jdb_lock_sp
   end
 
   assign add_sum = add_base + ACC_W'(add_energy_r);
+
+  // A read of a class written one or two beats before is replaced by the bypass, and only
+  // that read may meet the write of its word in the register file
+  assign sum_drop = i_valid && i_include
+                    && ((rd_valid_r && rd_class_r == CLASS_W'(residue))
+                        || (add_valid_r && add_class_r == CLASS_W'(residue)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -323,6 +331,11 @@ module jdb_lock_sp
 `ifndef SYNTHESIS
   a_add_from_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) add_valid_r |-> $past(rd_valid_r));
+
+  a_drop_bypassed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sum_drop |-> ##2 add_valid_r && ((wr1_valid_r && wr1_class_r == add_class_r)
+                                       || (wr2_valid_r && wr2_class_r == add_class_r)));
 
   a_phase_in_period :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_phase < period_r);

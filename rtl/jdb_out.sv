@@ -85,6 +85,7 @@ module jdb_out
       .i_wdata(i_beat),
       .i_re   (read_go),
       .i_raddr(rd_ptr_r),
+      .i_drop (1'b0),
       .o_rdata(read_data)
   );
 

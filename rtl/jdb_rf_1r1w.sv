@@ -10,12 +10,15 @@ module jdb_rf_1r1w #(
     input  logic [ WIDTH-1:0] i_wdata,
     input  logic              i_re,
     input  logic [ADDR_W-1:0] i_raddr,
+    input  logic              i_drop,
     output logic [ WIDTH-1:0] o_rdata
 );
 
-`ifdef JDB_ASAP7_MACROS
   localparam int FLOP_MAX_BITS = 4096;
-  localparam bit USE_MACRO = WIDTH * DEPTH > FLOP_MAX_BITS;
+  localparam bit MACRO_SIZE = WIDTH * DEPTH > FLOP_MAX_BITS;
+
+`ifdef JDB_ASAP7_MACROS
+  localparam bit USE_MACRO = MACRO_SIZE;
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
@@ -121,11 +124,15 @@ module jdb_rf_1r1w #(
   a_raddr_range :
   assert property (@(posedge i_clk) i_re |-> int'(i_raddr) < DEPTH);
 
-  // The macro leaves a read of the word being written undefined, where the flop model
-  // returns the old data
-  if (USE_MACRO) begin : g_macro_checks
+  a_drop_with_read :
+  assert property (@(posedge i_clk) i_drop |-> i_re);
+
+  // The macro leaves a read of the word being written undefined, where the flops return the
+  // old word. We check every array of macro size, in flops too, so that a collision shows in
+  // any run. The instance asserts i_drop on a read whose data it replaces by a bypass.
+  if (MACRO_SIZE) begin : g_macro_checks
     a_no_collision :
-    assert property (@(posedge i_clk) !(i_we && i_re && i_waddr == i_raddr));
+    assert property (@(posedge i_clk) !(i_we && i_re && !i_drop && i_waddr == i_raddr));
   end
 `endif
 

@@ -1,6 +1,7 @@
-// Simulation models of the ASAP7 fakeram macros behind the RAM wrappers. The read port
-// returns the old word during a write and scrambles its output on idle cycles, so the
-// wrappers must hold their own read data.
+// Simulation models of the ASAP7 fakeram macros behind the RAM wrappers. The single-port
+// macros return the old word during a write and scramble their output on idle cycles, so the
+// wrappers must hold their own read data. A register file read of the word written in the
+// same cycle returns a random word, because the macro leaves that read undefined.
 
 module fakeram7_2048x39 (
     output logic [38:0] rd_out,
@@ -58,6 +59,7 @@ module fakeregfile_128x64 (
     input  logic        rclk
 );
   logic [63:0] mem[128];
+  int collisions = 0;
 
   always_ff @(posedge wclk) begin
     if (wen_in) begin
@@ -65,8 +67,20 @@ module fakeregfile_128x64 (
     end
   end
 
+  // Both ports run on one clock in the wrappers, so a same-edge collision is visible here
   always_ff @(posedge rclk) begin
-    rdata_out <= ren_in ? mem[raddr_in] : ~rdata_out;
+    if (ren_in && wen_in && raddr_in == waddr_in) begin
+      rdata_out  <= {$urandom(), $urandom()};
+      collisions <= collisions + 1;
+    end else begin
+      rdata_out <= ren_in ? mem[raddr_in] : ~rdata_out;
+    end
+  end
+
+  final begin
+    if (collisions != 0) begin
+      $display("NOTE %m: %0d reads of the word being written", collisions);
+    end
   end
 endmodule
 
@@ -82,6 +96,7 @@ module fakeregfile_64x64 (
     input  logic        rclk
 );
   logic [63:0] mem[64];
+  int collisions = 0;
 
   always_ff @(posedge wclk) begin
     if (wen_in) begin
@@ -89,7 +104,19 @@ module fakeregfile_64x64 (
     end
   end
 
+  // Both ports run on one clock in the wrappers, so a same-edge collision is visible here
   always_ff @(posedge rclk) begin
-    rdata_out <= ren_in ? mem[raddr_in] : ~rdata_out;
+    if (ren_in && wen_in && raddr_in == waddr_in) begin
+      rdata_out  <= {$urandom(), $urandom()};
+      collisions <= collisions + 1;
+    end else begin
+      rdata_out <= ren_in ? mem[raddr_in] : ~rdata_out;
+    end
+  end
+
+  final begin
+    if (collisions != 0) begin
+      $display("NOTE %m: %0d reads of the word being written", collisions);
+    end
   end
 endmodule

@@ -24,6 +24,12 @@ namespace {
 
 constexpr long kCycles = 40000;
 constexpr uint64_t kMask = (WIDTH >= 64) ? ~0ULL : ((1ULL << WIDTH) - 1);
+// Arrays of up to 4,096 bits stay in flops with the macros too
+#ifdef JDB_ASAP7_MACROS
+constexpr bool kMacro = WIDTH * DEPTH > 4096;
+#else
+constexpr bool kMacro = false;
+#endif
 
 }  // namespace
 
@@ -36,8 +42,10 @@ int main(int argc, char **argv) {
   std::vector<bool> written(DEPTH, false);
   uint64_t expected = 0;
   bool known = false;
+  bool dropped = false;
   long checks = 0;
   long errors = 0;
+  long collisions = 0;
 
   dut->i_clk = 0;
   dut->eval();
@@ -50,7 +58,11 @@ int main(int argc, char **argv) {
     unsigned raddr = rng() % DEPTH;
     const bool write = fill || rng() % 3 == 0;
     bool read = !fill && rng() % 2 == 0;
-    if (write && read && raddr == waddr) {
+    // Some collisions on purpose, with the read marked as dropped, the others moved off
+    const bool collide = write && read && written[waddr] && rng() % 8 == 0;
+    if (collide) {
+      raddr = waddr;
+    } else if (write && read && raddr == waddr) {
       raddr = (raddr + 1) % DEPTH;
     }
     dut->i_we = write;
@@ -58,6 +70,7 @@ int main(int argc, char **argv) {
     dut->i_wdata = data;
     dut->i_re = read;
     dut->i_raddr = raddr;
+    dut->i_drop = collide;
 #else
     const unsigned waddr = fill ? cycle : rng() % DEPTH;
     const unsigned raddr = waddr;
@@ -72,6 +85,9 @@ int main(int argc, char **argv) {
     if (read) {
       expected = memory[raddr];
       known = written[raddr];
+#ifdef RF_1R1W
+      dropped = collide;
+#endif
     }
     if (write) {
       memory[waddr] = data;
@@ -85,6 +101,22 @@ int main(int argc, char **argv) {
     context->timeInc(1);
     dut->eval();
 
+    // The macro model returns a random word on a collision, neither the old nor the new one.
+    // The wrapper then holds that word until the next read. Flops return the old word.
+    if (kMacro && known && dropped) {
+      collisions += read;
+      const uint64_t seen = static_cast<uint64_t>(dut->o_rdata) & kMask;
+      if (seen == expected || seen == (data & kMask)) {
+        if (++errors < 5) {
+          std::printf("  cycle %ld: collision read 0x%llx, a defined word\n", cycle,
+                      static_cast<unsigned long long>(seen));
+        }
+      }
+      continue;
+    }
+    if (!kMacro) {
+      collisions += read && dropped;
+    }
     if (known) {
       ++checks;
       if ((static_cast<uint64_t>(dut->o_rdata) & kMask) != expected) {
@@ -97,7 +129,7 @@ int main(int argc, char **argv) {
     }
   }
 
-  std::printf("  %ld read-data checks, %ld mismatches\n", checks, errors);
+  std::printf("  %ld read-data checks, %ld collisions, %ld mismatches\n", checks, collisions, errors);
   dut->final();
   char name[80];
 #ifdef RF_1R1W
@@ -111,5 +143,10 @@ int main(int argc, char **argv) {
   const char *mapping = "flops";
 #endif
   std::snprintf(name, sizeof name, "test-common %s %dx%d %s", kind, DEPTH, WIDTH, mapping);
-  return tb::finish(name, errors == 0 && checks > 0);
+#ifdef RF_1R1W
+  const bool collided = collisions > 0;
+#else
+  const bool collided = true;
+#endif
+  return tb::finish(name, errors == 0 && checks > 0 && collided);
 }
