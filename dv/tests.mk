@@ -26,17 +26,23 @@ DV_CFLAGS := -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/te
 # and the testbench sources, where the simulation time goes.
 DV_OPT := -MAKEFLAGS "OPT_FAST=-O2"
 DV_SPLIT := --output-split 5000 --output-split-cfuncs 1000
-DV_VFLAGS := --cc --exe --build -j $(DV_BUILD_JOBS) $(DV_OPT) $(DV_SPLIT) --assert --x-assign unique \
-  --x-initial unique -Wno-fatal -Wno-lint -Wno-style -f rtl/jdb_rx.f --top-module jdb_rx_top \
-  $(call cov_flags,jdb_rx_top)
+DV_BASE_VFLAGS := --cc --exe --build -j $(DV_BUILD_JOBS) $(DV_OPT) $(DV_SPLIT) --assert --x-assign unique \
+  --x-initial unique -Wno-fatal -Wno-lint -Wno-style -f rtl/jdb_rx.f --top-module jdb_rx_top
 
 # Timing probe, bound into every channel of both builds, and the FFT scheduler's probe. Set
 # DV_PROBE empty to build against an rtl/ that lacks the signals they read; the long timing
 # tests and sched_reset_order then fail.
 DV_PROBE ?= $(abspath dv/tb/jdb_timing_probe.sv dv/tb/jdb_sched_probe.sv)
-DV_VFLAGS += $(DV_PROBE)
+DV_BASE_VFLAGS += $(DV_PROBE)
+DV_VFLAGS := $(DV_BASE_VFLAGS) $(call cov_flags,jdb_rx_top)
 
-.PHONY: dv-build dv-test dv-long dv-clean dv-force
+# Macro builds: the RAM wrappers map onto the ASAP7 macro models as in synthesis. They carry
+# no coverage, because the flop builds already give it.
+DV_MACRO_VFLAGS := $(DV_BASE_VFLAGS) +define+JDB_ASAP7_MACROS $(abspath dv/unit/common/fakeram_models.sv)
+# The part of the CI set that CI also runs on the macro build
+DV_MACRO_CI := e2e_4k_sp2 axis_backpressure
+
+.PHONY: dv-build dv-test dv-long dv-macro dv-clean dv-force
 
 # Verilator decides itself what is stale, also across a change of DV_RTL_ROOT
 dv-force:
@@ -59,6 +65,21 @@ $(DV_BUILD)/large/Vjdb_rx_top: $(DV_SOURCES) $(DV_HEADERS) $(DV_RTL) dv-force
 	  > $(abspath $(DV_BUILD)/large.log) 2>&1 || { tail -30 $(abspath $(DV_BUILD)/large.log); exit 1; }; \
 	  echo "dv-build: large build done in $$(( $$(date +%s) - start )) s"
 
+# dv_macro_build(folder, channels)
+define dv_macro_build
+$(DV_BUILD)/$(1)/Vjdb_rx_top: $(DV_SOURCES) $(DV_HEADERS) $(DV_RTL) dv/unit/common/fakeram_models.sv dv-force
+	@mkdir -p $(DV_BUILD)/$(1)
+	@rm -f $$@
+	@echo "dv-build: $(1) build (NUM_CHANNELS=$(2), macros), log in $(DV_BUILD)/$(1).log"
+	@start=$$$$(date +%s); cd $(DV_RTL_ROOT) && $(DV_VERILATOR) $(DV_MACRO_VFLAGS) -GNUM_CHANNELS=$(2) \
+	  --Mdir $(abspath $(DV_BUILD)/$(1)) -CFLAGS "$(DV_CFLAGS) -DJDB_DV_CHANNELS=$(2)" $(abspath $(DV_SOURCES)) \
+	  > $(abspath $(DV_BUILD)/$(1).log) 2>&1 || { tail -30 $(abspath $(DV_BUILD)/$(1).log); exit 1; }; \
+	  echo "dv-build: $(1) build done in $$$$(( $$$$(date +%s) - start )) s"
+endef
+
+$(eval $(call dv_macro_build,macro,1))
+$(eval $(call dv_macro_build,macro-large,2))
+
 dv-build: $(DV_BUILD)/small/Vjdb_rx_top $(DV_BUILD)/large/Vjdb_rx_top
 
 # One test on the small build, as a mutant row names it (make dv-small-e2e_4k_cp192)
@@ -67,8 +88,14 @@ dv-small-%: $(DV_BUILD)/small/Vjdb_rx_top
 
 # A build that fails is reported by the runner as a failed test set
 dv-test:
-	@$(MAKE) -k --no-print-directory -f dv/tests.mk dv-build || true
-	@$(DV_PYTHON) scripts/run_dv.py --build $(DV_BUILD) --set ci --jobs $(DV_JOBS)
+	@$(MAKE) -k --no-print-directory -f dv/tests.mk dv-build $(DV_BUILD)/macro/Vjdb_rx_top || true
+	@$(DV_PYTHON) scripts/run_dv.py --build $(DV_BUILD) --set ci --jobs $(DV_JOBS) --macro $(DV_MACRO_CI)
+
+# The whole CI set on both macro builds, outside CI
+dv-macro:
+	@$(MAKE) -k --no-print-directory -f dv/tests.mk $(DV_BUILD)/macro/Vjdb_rx_top \
+	  $(DV_BUILD)/macro-large/Vjdb_rx_top || true
+	@$(DV_PYTHON) scripts/run_dv.py --build $(DV_BUILD) --set ci --jobs $(DV_JOBS) --builds macro macro-large
 
 dv-long:
 	@$(MAKE) -k --no-print-directory -f dv/tests.mk dv-build || true

@@ -12,7 +12,9 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 KNOWN_FILE = Path("dv/known_failures.txt")
-BUILDS = {"small": 1, "large": 2}
+BUILDS = ["small", "large"]
+# Builds with the RAM wrappers on the macro models. Their results are named build.test.
+MACRO_BUILDS = ["macro", "macro-large"]
 # Memory of one top-level test with room. two_channel_load on the large build peaks at 51 MB.
 TEST_MEMORY_MB = 256
 # Time-out of one test. The slowest CI test, clock_reversal_4k, took 580 s pinned to two
@@ -83,6 +85,8 @@ def list_tests(binary):
 
 def run_test(binary, name, timeout, log_dir, extra):
     start = time.monotonic()
+    build_name = binary.parent.name
+    label = name if build_name in BUILDS else f"{build_name}.{name}"
     command = [str(binary), "--test", name, "+verilator+rand+reset+2"] + extra
 
     # coverage data of the test, removed first so that a test that dies leaves none
@@ -103,7 +107,7 @@ def run_test(binary, name, timeout, log_dir, extra):
         output += f"\nFAIL {name}: no verdict within {timeout} s\n"
         code = None
     seconds = time.monotonic() - start
-    (log_dir / f"{name}.log").write_text(output)
+    (log_dir / f"{label}.log").write_text(output)
     verdicts = [match for match in map(VERDICT.match, output.splitlines()) if match and match.group(2) == name]
     if code is None:
         verdict, reason = "FAIL", f"no verdict within {timeout} s"
@@ -124,7 +128,7 @@ def run_test(binary, name, timeout, log_dir, extra):
                 reason += "; " + line.split("%Error: ", 1)[-1].strip()
                 break
     notes = [line[5:] for line in output.splitlines() if line.startswith("NOTE ")]
-    return name, verdict, reason, notes, seconds
+    return label, verdict, reason, notes, seconds
 
 
 def main():
@@ -134,6 +138,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=0, help="tests at a time, 0 to fit the cores and memory")
     parser.add_argument("--only", nargs="*", default=None, help="test names or shell patterns")
     parser.add_argument("--no-assert", action="store_true", help="debug aid: leave the RTL assertions off")
+    parser.add_argument("--builds", nargs="+", choices=BUILDS + MACRO_BUILDS, default=BUILDS)
+    parser.add_argument("--macro", nargs="*", default=[], help="tests of the set to run on the macro build as well")
     args = parser.parse_args()
 
     try:
@@ -146,9 +152,12 @@ def main():
     log_dir = build / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
 
+    selections = [(build_name, args.only, False) for build_name in args.builds]
+    if args.macro:
+        selections.append(("macro", args.macro, True))
     jobs = []
     broken = []
-    for build_name in BUILDS:
+    for build_name, patterns, named in selections:
         binary = build / build_name / "Vjdb_rx_top"
         if not binary.exists():
             broken.append(f"{build_name} build missing ({binary})")
@@ -158,12 +167,13 @@ def main():
         except (RuntimeError, OSError, subprocess.TimeoutExpired) as err:
             broken.append(f"{build_name} build cannot list its tests: {err}")
             continue
-        for name, test_set in names:
-            if test_set != args.set:
-                continue
-            if args.only and not any(fnmatch.fnmatchcase(name, pattern) for pattern in args.only):
-                continue
-            jobs.append((binary, name))
+        chosen = [name for name, test_set in names if test_set == args.set
+                  and (not patterns or any(fnmatch.fnmatchcase(name, pattern) for pattern in patterns))]
+        # A test named for the macro build that it does not hold fails, never a skip
+        for pattern in patterns if named else []:
+            if not any(fnmatch.fnmatchcase(name, pattern) for name in chosen):
+                broken.append(f"{build_name} build holds no {args.set} test {pattern}")
+        jobs += [(binary, name) for name in chosen]
 
     passed = failed = 0
     for problem in broken:
@@ -180,22 +190,23 @@ def main():
         extra = ["--no-assert"] if args.no_assert else []
         futures = [pool.submit(run_test, binary, name, timeout, log_dir, extra) for binary, name in jobs]
         for future in futures:
-            name, verdict, reason, notes, seconds = future.result()
+            label, verdict, reason, notes, seconds = future.result()
+            name = label.split(".", 1)[-1]
             for note in notes:
-                print(f"  {name}: {note}")
+                print(f"  {label}: {note}")
             if verdict == "PASS":
                 if name in known:
-                    print(f"XPASS {name} ({seconds:.0f} s)")
+                    print(f"XPASS {label} ({seconds:.0f} s)")
                 else:
-                    print(f"PASS {name} ({seconds:.0f} s)")
+                    print(f"PASS {label} ({seconds:.0f} s)")
                 passed += 1
             elif is_listed_failure(known, name, reason):
-                print(f"XFAIL {name}: {reason} (listed: {known[name][1]})")
+                print(f"XFAIL {label}: {reason} (listed: {known[name][1]})")
             elif name in known:
-                print(f"FAIL {name}: {reason} (listed for {', '.join(sorted(known[name][0]))} only)")
+                print(f"FAIL {label}: {reason} (listed for {', '.join(sorted(known[name][0]))} only)")
                 failed += 1
             else:
-                print(f"FAIL {name}: {reason}")
+                print(f"FAIL {label}: {reason}")
                 failed += 1
             sys.stdout.flush()
 
