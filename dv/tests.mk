@@ -40,7 +40,7 @@ DV_VFLAGS := $(DV_BASE_VFLAGS) $(call cov_flags,jdb_rx_top)
 # no coverage, because the flop builds already give it.
 DV_MACRO_VFLAGS := $(DV_BASE_VFLAGS) +define+JDB_ASAP7_MACROS $(abspath dv/unit/common/fakeram_models.sv)
 # The part of the CI set that CI also runs on the macro build
-DV_MACRO_CI := e2e_4k_sp2 axis_backpressure
+DV_MACRO_CI := e2e_4k_sp2
 
 .PHONY: dv-build dv-test dv-long dv-macro dv-clean dv-force
 
