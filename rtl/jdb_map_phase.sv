@@ -3,7 +3,8 @@
 // j = (j0 + m - m0) mod period and the residue (offset + shift * j) mod spacing for that
 // symbol alone, each by a 17-step restoring reduction, and move the anchor to it. The
 // result is ready long before the first beat, and symbols that are dropped or freed
-// without passes leave nothing behind.
+// without passes leave nothing behind. A return to SEARCH forgets the anchor but lets the
+// symbol already in its pass finish with its own result.
 module jdb_map_phase
   import jdb_pkg::*;
 (
@@ -41,8 +42,20 @@ module jdb_map_phase
   sym_num_t anchor_symbol_r;
   logic [PHASE_W-1:0] anchor_index_r;
   logic searching;
+  logic searched_r;
 
   assign searching = (i_state == CH_SEARCH);
+
+  // The reorder decides at the end of pass 1 whether a symbol is output, from the state of
+  // the cycle before its pass-2 start. We judge SEARCH from that same cycle, so a symbol
+  // that is output never loses its work to a return to SEARCH in its start cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      searched_r <= 1'b1;
+    end else begin
+      searched_r <= searching;
+    end
+  end
 
   // A new anchor always names the symbol in pass 2, so it restarts the work for that symbol
   logic start;
@@ -50,7 +63,7 @@ module jdb_map_phase
   logic [PHASE_W-1:0] base_index;
   sym_num_t distance;
 
-  assign start = !searching && (i_sp_phase_valid || (i_p2_start && known_r));
+  assign start = !searched_r && (i_sp_phase_valid || (i_p2_start && known_r));
   assign base_symbol = i_sp_phase_valid ? i_p2_tag.symbol : anchor_symbol_r;
   assign base_index = i_sp_phase_valid ? i_sp_phase : anchor_index_r;
 
@@ -79,12 +92,11 @@ module jdb_map_phase
   assign residue_final = (value_r >= shifted) ? value_r - shifted : value_r;
   assign calc_done = (calc_r == CALC_RESIDUE) && (step_r == '0);
 
+  // Work under way runs to its end through a return to SEARCH
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       calc_r <= CALC_IDLE;
       step_r <= '0;
-    end else if (searching) begin
-      calc_r <= CALC_IDLE;
     end else if (start) begin
       calc_r <= CALC_INDEX;
       step_r <= STEP_W'(RED_W - 1);
@@ -165,14 +177,14 @@ module jdb_map_phase
     end
   end
 
-  // Result for the symbol in pass 2
+  // Result for the symbol in pass 2, held until the next pass starts
   logic ok_r;
   logic [PHASE_W-1:0] residue_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ok_r <= 1'b0;
-    end else if (searching || i_p2_start || start) begin
+    end else if (i_p2_start || start) begin
       ok_r <= 1'b0;
     end else if (calc_done) begin
       ok_r <= 1'b1;
@@ -200,7 +212,7 @@ module jdb_map_phase
     if (!i_rst_n) begin
       known_at_start_r <= 1'b0;
     end else if (i_p2_start) begin
-      known_at_start_r <= known_r && !searching && !i_sp_phase_valid;
+      known_at_start_r <= known_r && !searched_r && !i_sp_phase_valid;
     end else if (i_sp_phase_valid) begin
       known_at_start_r <= 1'b0;
     end
@@ -210,9 +222,10 @@ module jdb_map_phase
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_p2_start |-> ##1 !i_p2_first [* CALC_CYCLES]);
 
+  // Also after a return to SEARCH during the set-up
   a_ready_at_first_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_p2_first && known_at_start_r && !searching |-> calc_r == CALC_IDLE);
+      i_p2_first && known_at_start_r |-> calc_r == CALC_IDLE && ok_r);
 
   a_step_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) step_r < STEP_W'(RED_W));

@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <functional>
 #include <random>
 #include <vector>
 
@@ -331,18 +332,24 @@ static void test_expansion(std::mt19937& rng) {
 static const int kP2Setup = 128;
 
 // Pass-2 class stream of a committed bank against the precedence rule. A pattern index can be
-// reported for this symbol during the set-up, phase_at cycles after the start.
+// reported for this symbol during the set-up, phase_at cycles after the start. The hook is
+// called before every edge with the cycle count from the start (0 in the start cycle), and
+// may run whole register accesses during the set-up.
 static void run_p2(uint16_t m, int bank, int n, std::vector<int>& info, int phase_at = -1,
-                   int phase = 0) {
+                   int phase = 0, const std::function<void(int)>& hook = {}) {
+    const uint64_t start = cycles;
     dut->i_p2_start = 1;
     dut->i_p2_symbol = m;
     dut->i_p2_bank = bank;
+    if (hook) hook(0);
     tick();
-    for (int i = 1; i < kP2Setup; i++) {
+    while (cycles - start < (uint64_t)kP2Setup) {
+        const int i = (int)(cycles - start);
         if (i == phase_at) {
             dut->i_sp_phase_valid = 1;
             dut->i_sp_phase = phase;
         }
+        if (hook) hook(i);
         tick();
     }
     info.assign(n, -1);
@@ -355,6 +362,7 @@ static void run_p2(uint16_t m, int bank, int n, std::vector<int>& info, int phas
             dut->eval();
             info[k - 3] = dut->o_p2_info;
         }
+        if (hook) hook((int)(cycles - start));
         tick();
     }
     dut->i_p2_done = 1;
@@ -666,6 +674,123 @@ static void test_mer_counter() {
     CHECK(axi_write(chan(JDB_MER_THRESHOLD), 0) == JDB_RESP_OKAY, "MER_THRESHOLD clear");
 }
 
+// A return to SEARCH while a symbol is in pass 2. The symbol was output-worthy when its pass
+// started, so every subcarrier keeps the class of its own pattern index, however the channel
+// leaves lock and wherever in the pass. The next symbol after the new acquisition has no
+// pattern index until pilot lock reports one again.
+enum class Leave { Loss, Disable, ModeChange };
+
+static const char* leave_name(Leave way) {
+    switch (way) {
+        case Leave::Loss: return "loss of lock";
+        case Leave::Disable: return "ENABLE = 0";
+        default: return "mode-changing commit";
+    }
+}
+
+// `at` is the cycle from the pass-2 start in which the leaving event is driven: the loss input,
+// the start of the CTRL write, or the window start that applies the commit
+static void run_search_in_pass(std::mt19937& rng, Leave way, int at) {
+    const int period = 12;
+    Tables t = setup_tables(rng, 12, 5, 2, period);
+    std::vector<int> info;
+    const int j0 = 7;
+    auto j = [&](int m) { return (j0 + m - 40) % period; };
+    auto done = [](int bank) {
+        dut->i_sym_done = 1;
+        dut->i_sym_done_bank = bank;
+        tick();
+    };
+
+    for (uint16_t m = 40; m < 45; m++) {
+        dut->i_next_symbol = m;
+        dut->eval();
+        dut->i_sym_start = 1;
+        dut->i_sym_number = m;
+        dut->i_sym_bank = dut->o_next_bank;
+        tick();
+    }
+
+    // Lock on symbol 40, whose pass reports the pattern index
+    run_p2(40, 1, Tables::n, info);
+    done(1);
+    dut->i_lock = 1;
+    tick();
+    CHECK(dut->o_state == JDB_CH_FILL, "%s: state %d after lock", leave_name(way), dut->o_state);
+    dut->i_p2_symbol = 40;
+    dut->i_sp_phase_valid = 1;
+    dut->i_sp_phase = j0;
+    tick();
+    for (int i = 0; i < 100; i++) tick();
+    run_p2(41, 1, Tables::n, info);
+    done(1);
+    check_stream(t, 41, j(41), info);
+
+    // The shadow gets a new prefix, committed for symbol 45
+    if (way == Leave::ModeChange) {
+        CHECK(axi_write(chan(JDB_PREFIX), 256) == JDB_RESP_OKAY, "shadow PREFIX write");
+        axi_write(chan(JDB_COMMIT), 45 | JDB_COMMIT_COMMIT);
+    }
+
+    auto leave = [&]() {
+        if (way == Leave::Loss) {
+            dut->i_loss = 1;
+        } else if (way == Leave::Disable) {
+            axi_write(chan(JDB_CTRL), 0);
+        } else {
+            dut->i_next_symbol = 45;
+            dut->eval();
+            dut->i_sym_start = 1;
+            dut->i_sym_number = 45;
+            dut->i_sym_bank = dut->o_next_bank;
+        }
+    };
+
+    // Events due before the start cycle go in ahead of run_p2
+    int search_at = -1000;
+    const uint64_t lead = at < 0 ? (uint64_t)(-at) : 0;
+    const uint64_t start = cycles + lead;
+    if (at < 0) {
+        leave();
+        tick();
+        for (int i = 1; i < -at; i++) tick();
+    }
+    dut->eval();
+    if (dut->o_state == JDB_CH_SEARCH) search_at = (int)((int64_t)cycles - (int64_t)start);
+    run_p2(42, 1, Tables::n, info, -1, 0, [&](int i) {
+        if (i == at) leave();
+        dut->eval();
+        if (search_at == -1000 && dut->o_state == JDB_CH_SEARCH) search_at = (int)(cycles - start);
+    });
+    done(1);
+    CHECK(dut->o_state == JDB_CH_SEARCH, "%s at cycle %d of the pass: no return to SEARCH", leave_name(way), at);
+    const int before = failures;
+    if (search_at >= 0) check_stream(t, 42, j(42), info);
+    if (failures != before) {
+        std::printf("  %s driven at cycle %d of the pass, SEARCH from cycle %d\n", leave_name(way), at, search_at);
+    }
+
+    // The anchor is gone for the symbols after the new acquisition
+    if (way == Leave::Disable) axi_write(chan(JDB_CTRL), JDB_CTRL_ENABLE);
+    dut->i_acq_found = 1;
+    tick();
+    CHECK(dut->o_state == JDB_CH_COARSE, "%s: state %d after the new acquisition", leave_name(way), dut->o_state);
+    run_p2(43, 1, Tables::n, info);
+    done(1);
+    check_stream(t, 43, -1, info);
+}
+
+static void test_search_in_pass(std::mt19937& rng) {
+    // Cycle of the leaving event from the pass-2 start: the set-up takes kP2Setup cycles and
+    // the phase work about 37 from the start
+    const int loss_at[] = {-1, 0, 1, 19, 35, 36, 37, 60, kP2Setup - 2, kP2Setup + 40, kP2Setup + 3000};
+    for (int at : loss_at) run_search_in_pass(rng, Leave::Loss, at);
+    const int commit_at[] = {-2, -1, 0, 30, 50, kP2Setup - 3, kP2Setup + 200};
+    for (int at : commit_at) run_search_in_pass(rng, Leave::ModeChange, at);
+    const int disable_at[] = {0, 15, 31, 45, 100};
+    for (int at : disable_at) run_search_in_pass(rng, Leave::Disable, at);
+}
+
 // FILL wait: TRACK once a pattern period of passes has completed since the scattered-pilot
 // phase and since the restart symbol, with the count starting again when the restart
 // symbol moves, unless the epoch has already run a period plus 6 passes (the first-output
@@ -749,6 +874,8 @@ static void test_fill_wait(std::mt19937& rng) {
 
 int main(int argc, char** argv) {
     Verilated::commandArgs(argc, argv);
+    // A failed assertion is counted as an error and checked, so the run goes on to report
+    Verilated::fatalOnError(false);
     dut = new Vjdb_control_tb;
     std::mt19937 rng(12345);
     reset();
@@ -760,6 +887,9 @@ int main(int argc, char** argv) {
     test_stream(rng);
     test_drops(rng);
     test_fill_wait(rng);
+    test_search_in_pass(rng);
+    CHECK(Verilated::threadContextp()->errorCount() == 0, "%d assertion failures in the run",
+          (int)Verilated::threadContextp()->errorCount());
     dut->final();
     std::printf("%s: %d failure(s), %llu cycles\n", failures ? "FAIL" : "PASS", failures,
                 (unsigned long long)cycles);
