@@ -1,6 +1,8 @@
 // Channel control: the channel's own reset, its state, epoch and estimator sweep request.
 // The channel reset is the registered AND of the global reset, the port reset and the
 // register bit, so the sample input opens in the second cycle after the last reset cycle.
+// The global reset also reaches the datapath directly, so it clears in the same cycles as
+// the rest of the design.
 // The state machine walks SEARCH, COARSE, PILOT_LOCK, FILL and TRACK, and any return to
 // SEARCH bumps the epoch and asks for a sweep. FILL lasts a pattern period past the
 // scattered-pilot phase, and longer if the pulled-in resampler step or an alignment step
@@ -27,6 +29,7 @@ module jdb_chan_ctrl
     input logic i_pass_busy,
     input logic i_sweep_busy,
     output logic o_rst_n,
+    output logic o_sample_ready,
     output chan_state_e o_state,
     output logic [EPOCH_W-1:0] o_epoch,
     output logic o_sweep,
@@ -47,6 +50,7 @@ module jdb_chan_ctrl
   // Channel reset
   logic reset_cause;
   logic rst_n_r;
+  logic rst_n;
 
   assign reset_cause = !i_rst_n || !i_chan_rst_n || i_reg_chan_rst;
 
@@ -54,7 +58,14 @@ module jdb_chan_ctrl
     rst_n_r <= !reset_cause;
   end
 
-  assign o_rst_n = rst_n_r;
+  // The global reset also clears the datapath directly. The map sweep, the FFT scheduler and
+  // the register block run again in the cycle after a one-cycle global reset, and the
+  // registered reset alone would leave the datapath on its old state in that cycle. The
+  // sample input follows the registered reset alone.
+  assign rst_n = rst_n_r && i_rst_n;
+
+  assign o_rst_n = rst_n;
+  assign o_sample_ready = rst_n_r;
 
   // A channel reset counts in the epoch from its first cycle, so the new value can be read
   // as soon as the reset ends
@@ -179,7 +190,7 @@ module jdb_chan_ctrl
   end
 
   always_ff @(posedge i_clk) begin
-    if (!rst_n_r) begin
+    if (!rst_n) begin
       state_r <= CH_SEARCH;
       fill_count_r <= '0;
       settled_count_r <= '0;
@@ -199,7 +210,7 @@ module jdb_chan_ctrl
   // that moves drops the count, also of a pass that ends while landed_r still holds the
   // old answer.
   always_ff @(posedge i_clk) begin
-    if (!rst_n_r) begin
+    if (!rst_n) begin
       restart_symbol_r <= '0;
       restart_valid_r <= 1'b0;
       restart_move_r <= 1'b0;
@@ -218,8 +229,8 @@ module jdb_chan_ctrl
   end
 
   assign o_state = state_r;
-  assign o_lock_event = lock_event && rst_n_r;
-  assign o_loss_event = loss_event && rst_n_r;
+  assign o_lock_event = lock_event && rst_n;
+  assign o_loss_event = loss_event && rst_n;
 
   // Epoch, in the global scope so that a channel reset cannot bring an old value back
   logic [EPOCH_W-1:0] epoch_r;
@@ -227,7 +238,7 @@ module jdb_chan_ctrl
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       epoch_r <= EPOCH_W'(1);
-    end else if (reset_start || (leave && rst_n_r)) begin
+    end else if (reset_start || (leave && rst_n)) begin
       epoch_r <= epoch_r + 1'b1;
     end
   end
@@ -241,7 +252,7 @@ module jdb_chan_ctrl
   assign sweep = sweep_wait_r && !i_pass_busy && !i_sweep_busy;
 
   always_ff @(posedge i_clk) begin
-    if (!rst_n_r) begin
+    if (!rst_n) begin
       sweep_wait_r <= 1'b0;
     end else if (leave) begin
       sweep_wait_r <= 1'b1;
@@ -258,35 +269,33 @@ module jdb_chan_ctrl
 
 `ifndef SYNTHESIS
   a_state_legal :
-  assert property (@(posedge i_clk) disable iff (!rst_n_r)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       state_r inside {CH_SEARCH, CH_COARSE, CH_PILOT_LOCK, CH_FILL, CH_TRACK});
 
   a_reset_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reset_cause |=> !rst_n_r);
 
   a_sweep_idle :
-  assert property (@(posedge i_clk) disable iff (!rst_n_r)
-      o_sweep |-> !i_pass_busy && !i_sweep_busy);
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_sweep |-> !i_pass_busy && !i_sweep_busy);
 
   a_lock_from_pilot :
-  assert property (@(posedge i_clk) disable iff (!rst_n_r)
-      o_lock_event |-> state_r == CH_PILOT_LOCK);
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_lock_event |-> state_r == CH_PILOT_LOCK);
 
   a_lock_or_loss :
-  assert property (@(posedge i_clk) disable iff (!rst_n_r) !(o_lock_event && o_loss_event));
+  assert property (@(posedge i_clk) disable iff (!rst_n) !(o_lock_event && o_loss_event));
 
   a_loss_leaves :
-  assert property (@(posedge i_clk) disable iff (!rst_n_r) o_loss_event |=> state_r == CH_SEARCH);
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_loss_event |=> state_r == CH_SEARCH);
 
   a_settled_in_fill :
-  assert property (@(posedge i_clk) disable iff (!rst_n_r) settled_count_r <= fill_count_r);
+  assert property (@(posedge i_clk) disable iff (!rst_n) settled_count_r <= fill_count_r);
 
   a_track_after_period :
-  assert property (@(posedge i_clk) disable iff (!rst_n_r)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       (state_r == CH_FILL) && (state_nxt == CH_TRACK) |-> fill_count_nxt >= done_period);
 
   a_epoch_on_leave :
-  assert property (@(posedge i_clk) disable iff (!rst_n_r)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       leave |=> o_epoch == $past(o_epoch) + 1'b1);
 `endif
 

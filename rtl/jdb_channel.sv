@@ -61,6 +61,7 @@ module jdb_channel
 
   // Channel reset and state
   logic rst_n;
+  logic sample_ready;
   chan_state_e state;
   logic [EPOCH_W-1:0] epoch;
   logic sweep;
@@ -207,6 +208,7 @@ module jdb_channel
       .i_pass_busy     (pass_busy),
       .i_sweep_busy    (sweep_busy),
       .o_rst_n         (rst_n),
+      .o_sample_ready  (sample_ready),
       .o_state         (state),
       .o_epoch         (epoch),
       .o_sweep         (sweep),
@@ -215,7 +217,7 @@ module jdb_channel
   );
 
   // Front end
-  assign o_sample_ready = rst_n;
+  assign o_sample_ready = sample_ready;
 
   jdb_halfband u_halfband (
       .i_clk   (i_clk),

@@ -27,6 +27,8 @@ module jdb_control_tb
     input logic i_lock,
     input logic i_loss,
     output logic o_rst_n,
+    output logic o_sample_ready,
+    input logic i_datapath_read,
     output logic [2:0] o_state,
     output logic [3:0] o_epoch,
     output logic o_sweep,
@@ -151,12 +153,25 @@ module jdb_control_tb
       .i_pass_busy     (1'b0),
       .i_sweep_busy    (1'b0),
       .o_rst_n         (o_rst_n),
+      .o_sample_ready  (o_sample_ready),
       .o_state         (state),
       .o_epoch         (o_epoch),
       .o_sweep         (o_sweep),
       .o_lock_event    (lock_event),
       .o_loss_event    (loss_event)
   );
+
+  // A pass-2 reader of the datapath: a flop on the channel reset that holds the
+  // coefficient read enable while the bench asks for reads
+  logic datapath_read_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!o_rst_n) begin
+      datapath_read_r <= 1'b0;
+    end else begin
+      datapath_read_r <= i_datapath_read;
+    end
+  end
 
   jdb_map u_map (
       .i_clk           (i_clk),
@@ -182,7 +197,7 @@ module jdb_control_tb
       .o_cp_rd_index   (cp_index),
       .o_cp_rd_ref     (cp_ref),
       .o_cp_rd_excluded(cp_excluded),
-      .i_coef_rd_en    (i_coef_rd_en),
+      .i_coef_rd_en    (i_coef_rd_en || datapath_read_r),
       .i_coef_rd_bank  (i_coef_rd_bank),
       .i_coef_rd_addr  (i_coef_rd_addr),
       .o_coef_rd_data  (o_coef_rd_data),

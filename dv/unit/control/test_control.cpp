@@ -119,6 +119,7 @@ static void reset() {
     dut->i_coef_rd_bank = 0;
     dut->i_coef_rd_addr = 0;
     dut->i_mer = 0;
+    dut->i_datapath_read = 0;
     tick();
     dut->i_rst_n = 0;
     dut->i_chan_rst_n = 1;
@@ -872,6 +873,43 @@ static void test_fill_wait(std::mt19937& rng) {
     run_fill_wait(rng, {102, 104, 106, true});
 }
 
+// A one-cycle global reset that meets a running channel: a late commit applying in the reset
+// cycle and a pass-2 reader of the datapath. Everything must read as after any global reset,
+// and the datapath must stay off the tables while they are swept.
+static void test_short_reset(std::mt19937& rng) {
+    setup_tables(rng, 12, 5, 2, 12);
+    const uint64_t errors = Verilated::threadContextp()->errorCount();
+    const uint32_t late = chan(JDB_COUNTER(JDB_EV_LATE_COMMIT));
+    CHECK(axi_read(late) == 0, "LATE_COMMIT counter before the reset");
+    dut->i_datapath_read = 1;
+    for (int i = 0; i < 10; i++) tick();
+
+    dut->i_next_symbol = 40;
+    dut->eval();
+    dut->i_sym_start = 1;
+    dut->i_sym_number = 40;
+    dut->i_sym_bank = dut->o_next_bank;
+    dut->i_rst_n = 0;
+    tick();
+    dut->i_rst_n = 1;
+    dut->i_datapath_read = 0;
+    dut->eval();
+    CHECK(!dut->o_sample_ready, "o_sample_ready high in the first cycle after a one-cycle reset");
+    tick();
+    dut->eval();
+    CHECK(dut->o_sample_ready, "o_sample_ready low in the second cycle after a one-cycle reset");
+
+    wait_expand();
+    CHECK(axi_read(late) == 0, "LATE_COMMIT counter %u after a one-cycle reset", axi_read(late));
+    CHECK(axi_read(chan(JDB_INT_STATUS)) == 0, "INT_STATUS 0x%x after a one-cycle reset",
+          axi_read(chan(JDB_INT_STATUS)));
+    CHECK(axi_read(chan(JDB_COMMIT_STATUS)) == 0, "COMMIT_STATUS 0x%x after a one-cycle reset",
+          axi_read(chan(JDB_COMMIT_STATUS)));
+    CHECK(axi_read(chan(JDB_STATE)) == (1u << JDB_STATE_EPOCH_SHIFT), "STATE 0x%x after a one-cycle reset",
+          axi_read(chan(JDB_STATE)));
+    CHECK(Verilated::threadContextp()->errorCount() == errors, "an assertion failed around the one-cycle reset");
+}
+
 int main(int argc, char** argv) {
     Verilated::commandArgs(argc, argv);
     // A failed assertion is counted as an error and checked, so the run goes on to report
@@ -888,6 +926,7 @@ int main(int argc, char** argv) {
     test_drops(rng);
     test_fill_wait(rng);
     test_search_in_pass(rng);
+    test_short_reset(rng);
     CHECK(Verilated::threadContextp()->errorCount() == 0, "%d assertion failures in the run",
           (int)Verilated::threadContextp()->errorCount());
     dut->final();
