@@ -409,8 +409,8 @@ void Env::observe_axil() {
     if (bvalid && !(write_open && m.aw_done && m.w_done)) fail(format("BVALID with no write outstanding at cycle %lld", static_cast<long long>(cycle_)));
     if (rvalid && !read_open) fail(format("RVALID with no read outstanding at cycle %lld", static_cast<long long>(cycle_)));
   }
-  m.bvalid_prev = bvalid;
-  m.rvalid_prev = rvalid;
+  m.bvalid_prev = bvalid && !global_reset_;
+  m.rvalid_prev = rvalid && !global_reset_;
   m.bready_prev = d.top.i_axil_bready;
   m.rready_prev = d.top.i_axil_rready;
   m.bresp_prev = d.top.o_axil_bresp;

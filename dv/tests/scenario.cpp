@@ -4,6 +4,7 @@
 #include <cmath>
 
 #include "registry.h"
+#include "verilated.h"
 
 namespace jdb {
 
@@ -79,9 +80,9 @@ std::unique_ptr<ChannelRig> make_rig(const std::string& label, const LinkSpec& s
   return rig;
 }
 
-void reset_and_check_id(Env& env) {
+void reset_and_check_id(Env& env, int cycles) {
   env.axil.random_delays = false;
-  env.global_reset(16);
+  env.global_reset(cycles);
   uint32_t id = env.read_ok(JDB_GLOBAL_BASE + JDB_ID);
   env.axil.random_delays = true;
   if (id != JDB_ID_VALUE) fail(format("ID read in the first cycle after reset gave 0x%08x", id));
@@ -221,6 +222,25 @@ void check_no_gaps(const ChannelRig& rig, size_t first) {
 uint32_t dropped_symbols(Env& env, int ch) {
   return read_counter(env, ch, JDB_EV_WINDOW_DROP) + read_counter(env, ch, JDB_EV_FRAME_CUT) +
          read_counter(env, ch, JDB_EV_BANK_COLLISION);
+}
+
+std::string run_on_new_model(Env& env, int random_seed, uint64_t seed, const std::function<void(Env&)>& body) {
+  // Verilator adds a model to a context only at time 0, and the earlier models are not run again
+  Verilated::defaultContextp()->time(0);
+  Verilated::defaultContextp()->randSeed(random_seed);
+  Env local(env.name(), seed, 8000000);
+  try {
+    body(local);
+    if (local.violations()) {
+      fail(format("%lld port timing faults, first: %s", static_cast<long long>(local.violations()), local.first_violation().c_str()));
+    }
+  } catch (const TestFailure& failure) {
+    // A failed assertion leaves gotFinish set, which would stop the next model at once
+    Verilated::gotFinish(false);
+    return format("power-up state +verilator+seed+%d, cycle %lld: %s", random_seed, static_cast<long long>(local.cycle()),
+                  failure.what());
+  }
+  return "";
 }
 
 void expect_state(Env& env, int ch, int state, const std::string& when) {

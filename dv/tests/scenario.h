@@ -38,7 +38,7 @@ std::unique_ptr<ChannelRig> make_rig(const std::string& label, const LinkSpec& s
                                      const TableSet* override_tables = nullptr);
 
 // First access in the first cycle out of a global reset, then the table sweep
-void reset_and_check_id(Env& env);
+void reset_and_check_id(Env& env, int cycles = 16);
 
 // Status registers and counters as NOTE lines, for a failure report
 void dump_status(Env& env, int ch);
@@ -83,6 +83,10 @@ void check_no_gaps(const ChannelRig& rig, size_t first);
 uint32_t dropped_symbols(Env& env, int ch);
 
 void expect_state(Env& env, int ch, int state, const std::string& when);
+
+// Runs `body` on a new model whose power-up state comes from `random_seed`, for a test that
+// needs several. Returns its failure, or an empty string.
+std::string run_on_new_model(Env& env, int random_seed, uint64_t seed, const std::function<void(Env&)>& body);
 void pulse_channel_reset_port(Env& env, int ch, int cycles);
 // Returns the channel's state read in the first cycle after the release
 ChannelState pulse_channel_reset_register(Env& env, int ch, int cycles);
