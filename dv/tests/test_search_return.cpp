@@ -144,12 +144,16 @@ Register search_return_disable_sweep("search_return_disable_sweep", 1, 12000000,
 Register search_return_fade_sweep("search_return_fade_sweep", 1, 16000000,
                                   [](Env& env) { return_sweep(env, Return::Fade, spread_delays(24)); }, Set::Long);
 
-// Prefix switches on new models, one per seed, each checked to the end
+// The bench's AXI4-Lite timing moves the return to SEARCH within the pass 2 of symbol S - 2,
+// so every case runs with the bench seed that the failing cases were found with
+constexpr uint64_t SWITCH_BENCH_SEED = 0x88abc57c30c4ef4eull;
+
+// Prefix switches on new models, one per link seed, each checked to the end
 void switch_seeds(Env& env, const std::vector<uint64_t>& seeds, bool relock) {
   std::string faults;
   int failed = 0;
   for (size_t i = 0; i < seeds.size(); i++) {
-    const std::string fault = run_on_new_model(env, static_cast<int>(i) + 1, seeds[i], [&](Env& local) {
+    const std::string fault = run_on_new_model(env, static_cast<int>(i) + 1, SWITCH_BENCH_SEED, [&](Env& local) {
       note(format("prefix switch, seed %llu", static_cast<unsigned long long>(seeds[i])));
       prefix_switch(local, seeds[i], 8, relock);
     });
@@ -166,7 +170,7 @@ std::vector<uint64_t> seed_range(uint64_t first, int count) {
   return seeds;
 }
 
-// Seeds 2 and SWITCH_SEED_B put the return to SEARCH in the pass 2 of symbol S - 2
+// Link seed 2 puts the return to SEARCH in the pass 2 of symbol S - 2
 Register search_return_switch("search_return_switch", 1, 1000, [](Env& env) { switch_seeds(env, {2, 1}, false); });
 Register search_return_switch_relock("search_return_switch_relock", 1, 1000, [](Env& env) { switch_seeds(env, {2}, true); });
 Register search_return_switch_sweep("search_return_switch_sweep", 1, 1000,
