@@ -1,4 +1,5 @@
 // Symbols already in pass 2 when the channel returns to SEARCH
+#include <algorithm>
 #include <cstdlib>
 #include <vector>
 
@@ -59,9 +60,35 @@ void prefix_switch(Env& env, uint64_t seed, int ahead, bool relock) {
   note(format("commit to the 256 prefix at symbol %lld", static_cast<long long>(at)));
 
   run_until_event(env, *rig, JDB_EV_LOSS_OF_LOCK, ahead + 8, "loss of lock after the commit");
+  const size_t before_return = rig->reports.size();
   const int64_t last_old = drain_old_symbols(env, *rig);
   note(format("last old symbol %lld, %zu symbols checked", static_cast<long long>(last_old), rig->reports.size()));
   if (last_old >= at) fail(format("symbol %lld at or after the switch came out before the re-lock", static_cast<long long>(last_old)));
+
+  // Symbols whose pass 2 must have started in TRACK. The return comes no earlier than the end
+  // of the window of S - 1, and a symbol's pass 2 starts no later than its first beat, which
+  // comes at least one cycle a beat before its last. The delay from a window's end to the
+  // last beat is taken from the symbols before the switch.
+  auto window_end = [&](int64_t number) {
+    const TxSymbol& sent = rig->tx.symbols().at(number + rig->checker.tx_offset());
+    const double end = sent.start + sent.prefix - rig->tables.backoff + sent.fft_size;
+    return rig->first_sample_cycle + rig->channel.rx_index_at(end);
+  };
+  std::vector<double> delays;
+  for (size_t i = 0; i < before_return; i++) delays.push_back(rig->reports[i].end_cycle - window_end(rig->reports[i].symbol));
+  std::sort(delays.begin(), delays.end());
+  const double delay = delays[delays.size() / 2];
+  const double return_cycle = window_end(at - 1);
+  int64_t must = -1;
+  for (int64_t m = at - 1; m >= 0 && must < 0; m--) {
+    if (window_end(m) + delay - (rig->tables.active_count() - 1) < return_cycle - 64) must = m;
+  }
+  note(format("window end to last beat %.0f cycles; pass 2 started before the end of the window of S - 1 for symbols to "
+              "%lld", delay, static_cast<long long>(must)));
+  if (last_old < must) {
+    fail(format("symbol %lld started its pass 2 in TRACK and was not output (last old symbol %lld)",
+                static_cast<long long>(must), static_cast<long long>(last_old)));
+  }
   check_no_drops(env, 0);
   if (!relock) return;
 
@@ -118,8 +145,8 @@ std::string return_at(Env& env, ChannelRig& rig, Return how, int64_t delay) {
   return fault;
 }
 
-void return_sweep(Env& env, Return how, const std::vector<int64_t>& delays) {
-  auto rig = tracking_link(env, seed_from_name(env.name()));
+void return_sweep(Env& env, Return how, const std::vector<int64_t>& delays, const std::string& link) {
+  auto rig = tracking_link(env, seed_from_name(link));
   std::string faults;
   int failed = 0;
   for (int64_t delay : delays) {
@@ -139,10 +166,26 @@ std::vector<int64_t> spread_delays(int count) {
   return delays;
 }
 
-Register search_return_disable_sweep("search_return_disable_sweep", 1, 12000000,
-                                     [](Env& env) { return_sweep(env, Return::Disable, spread_delays(24)); }, Set::Long);
-Register search_return_fade_sweep("search_return_fade_sweep", 1, 16000000,
-                                  [](Env& env) { return_sweep(env, Return::Fade, spread_delays(24)); }, Set::Long);
+Register search_return_disable_sweep("search_return_disable_sweep", 1, 12000000, [](Env& env) {
+  return_sweep(env, Return::Disable, spread_delays(24), "search_return_disable_sweep");
+}, Set::Long);
+Register search_return_fade_sweep("search_return_fade_sweep", 1, 16000000, [](Env& env) {
+  return_sweep(env, Return::Fade, spread_delays(24), "search_return_fade_sweep");
+}, Set::Long);
+
+// The sweeps' links and bench seeds at two delays each. ENABLE = 0 at 3,930 cycles after a
+// last beat falls in the pass 2 of the next symbol.
+void return_cases(Env& env, Return how, const std::vector<int64_t>& delays, const std::string& sweep) {
+  const std::string fault = run_on_new_model(env, 1, seed_from_name(sweep), [&](Env& local) { return_sweep(local, how, delays, sweep); });
+  if (!fault.empty()) fail(fault);
+}
+
+Register search_return_disable("search_return_disable", 1, 1000, [](Env& env) {
+  return_cases(env, Return::Disable, {3930, 4100}, "search_return_disable_sweep");
+});
+Register search_return_fade("search_return_fade", 1, 1000, [](Env& env) {
+  return_cases(env, Return::Fade, {0, 3930}, "search_return_fade_sweep");
+});
 
 // The bench's AXI4-Lite timing moves the return to SEARCH within the pass 2 of symbol S - 2,
 // so every case runs with the bench seed that the failing cases were found with
@@ -170,15 +213,11 @@ std::vector<uint64_t> seed_range(uint64_t first, int count) {
   return seeds;
 }
 
-// Link seed 2 puts the return to SEARCH in the pass 2 of symbol S - 2
-Register search_return_switch("search_return_switch", 1, 1000, [](Env& env) { switch_seeds(env, {2, 1}, false); });
+// Link seeds 2 and 37 put the return to SEARCH in the pass 2 of symbol S - 2
+Register search_return_switch("search_return_switch", 1, 1000, [](Env& env) { switch_seeds(env, {37, 1}, false); });
 Register search_return_switch_relock("search_return_switch_relock", 1, 1000, [](Env& env) { switch_seeds(env, {2}, true); });
 Register search_return_switch_sweep("search_return_switch_sweep", 1, 1000,
                                     [](Env& env) { switch_seeds(env, seed_range(1, 36), false); }, Set::Long);
-
-Register search_return_disable("search_return_disable", 1, 4000000,
-                               [](Env& env) { return_sweep(env, Return::Disable, {0, 4288}); });
-Register search_return_fade("search_return_fade", 1, 4000000, [](Env& env) { return_sweep(env, Return::Fade, {0, 4288}); });
 
 }  // namespace
 }  // namespace jdb
