@@ -224,6 +224,14 @@ uint32_t dropped_symbols(Env& env, int ch) {
          read_counter(env, ch, JDB_EV_BANK_COLLISION);
 }
 
+void with_check(const std::string& check, const std::function<void()>& body) {
+  try {
+    body();
+  } catch (const TestFailure& failure) {
+    fail(std::string(failure.what()) + " [" + check + "]");
+  }
+}
+
 std::string run_on_new_model(Env& env, int random_seed, uint64_t seed, const std::function<void(Env&)>& body) {
   // Verilator adds a model to a context only at time 0, and the earlier models are not run again
   Verilated::defaultContextp()->time(0);

@@ -84,6 +84,9 @@ uint32_t dropped_symbols(Env& env, int ch);
 
 void expect_state(Env& env, int ch, int state, const std::string& when);
 
+// Runs `body` and ends any failure of it with the check's name in brackets
+void with_check(const std::string& check, const std::function<void()>& body);
+
 // Runs `body` on a new model whose power-up state comes from `random_seed`, for a test that
 // needs several. Returns its failure, or an empty string.
 std::string run_on_new_model(Env& env, int random_seed, uint64_t seed, const std::function<void(Env&)>& body);

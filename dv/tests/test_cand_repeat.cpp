@@ -36,8 +36,8 @@ void repeated_candidate(Env& env, int prefix) {
   check_no_drops(env, 0);
 }
 
-Register cand_repeat_256("cand_repeat_256", 1, 1200000, [](Env& env) { repeated_candidate(env, 256); });
-Register cand_repeat_512("cand_repeat_512", 1, 1200000, [](Env& env) { repeated_candidate(env, 512); });
+Register cand_repeat_256("cand_repeat_256", 1, 1200000, [](Env& env) { with_check("acquisition", [&] { repeated_candidate(env, 256); }); });
+Register cand_repeat_512("cand_repeat_512", 1, 1200000, [](Env& env) { with_check("acquisition", [&] { repeated_candidate(env, 512); }); });
 
 }  // namespace
 }  // namespace jdb

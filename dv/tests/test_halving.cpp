@@ -43,9 +43,11 @@ void halving_link(Env& env, uint32_t schedule) {
   tables.sp.period = 4;
   auto rig = start_link(env, 0, "ch0", spec, seed_from_name(env.name()), &tables);
   const int period = rig->tables.sp.period;
-  run_symbols(env, *rig, period + 16, period + 16 + period + 16 + 8);
-  check_acquisition(*rig);
-  check_no_drops(env, 0);
+  with_check("symbol_check", [&] {
+    run_symbols(env, *rig, period + 16, period + 16 + period + 16 + 8);
+    check_acquisition(*rig);
+    check_no_drops(env, 0);
+  });
 
   // A cell of unit power on subcarrier k reaches the FFT output at scale sqrt(N) |H_k| / 2^S
   // in LSBs, since the transmitter's transform is unitary and the resampler has unit gain
@@ -76,10 +78,10 @@ void halving_link(Env& env, uint32_t schedule) {
               "the data; ideal receiver %.2f dB, with the FFT error %.2f dB, limit %.2f dB; seen %.2f dB over %d symbols",
               schedule, stages, bin_rms, bound, -db10(fft_error), summary.ideal_db, combined_db, limit_db, summary.dut_db,
               summary.symbols));
-  if (summary.symbols == 0) fail("no symbols for the MER check");
+  if (summary.symbols == 0) fail("no symbols for the MER check [mer_limit]");
   if (summary.dut_db < limit_db) {
-    fail(format("schedule 0x%04x: MER %.2f dB, limit %.2f dB from the ideal receiver's %.2f dB and the FFT bound", schedule,
-                summary.dut_db, limit_db, summary.ideal_db));
+    fail(format("schedule 0x%04x: MER %.2f dB, limit %.2f dB from the ideal receiver's %.2f dB and the FFT bound [mer_limit]",
+                schedule, summary.dut_db, limit_db, summary.ideal_db));
   }
 }
 

@@ -153,7 +153,7 @@ void return_sweep(Env& env, Return how, const std::vector<int64_t>& delays, cons
     const std::string fault = return_at(env, *rig, how, delay);
     if (fault.empty()) continue;
     failed++;
-    faults += " " + fault + ";";
+    faults += (faults.empty() ? " " : "; ") + fault + " [pass2_output]";
   }
   check_no_drops(env, 0);
   if (failed) fail(format("%d of %zu returns to SEARCH:%s", failed, delays.size(), faults.c_str()));
@@ -177,7 +177,7 @@ Register search_return_fade_sweep("search_return_fade_sweep", 1, 16000000, [](En
 // last beat falls in the pass 2 of the next symbol.
 void return_cases(Env& env, Return how, const std::vector<int64_t>& delays, const std::string& sweep) {
   const std::string fault = run_on_new_model(env, 1, seed_from_name(sweep), [&](Env& local) { return_sweep(local, how, delays, sweep); });
-  if (!fault.empty()) fail(fault);
+  if (!fault.empty()) fail(fault + " [pass2_output]");
 }
 
 Register search_return_disable("search_return_disable", 1, 1000, [](Env& env) {
@@ -202,7 +202,8 @@ void switch_seeds(Env& env, const std::vector<uint64_t>& seeds, bool relock) {
     });
     if (fault.empty()) continue;
     failed++;
-    faults += format(" seed %llu: %s;", static_cast<unsigned long long>(seeds[i]), fault.c_str());
+    faults += format("%s seed %llu: %s [pass2_output]", faults.empty() ? "" : ";", static_cast<unsigned long long>(seeds[i]),
+                     fault.c_str());
   }
   if (failed) fail(format("%d of %zu prefix switches:%s", failed, seeds.size(), faults.c_str()));
 }

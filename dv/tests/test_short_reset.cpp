@@ -32,7 +32,7 @@ void power_ups(Env& env, bool first_access) {
     const std::string fault = one_cycle_power_up(env, FIRST_RANDOM_SEED + i, first_access);
     if (fault.empty()) continue;
     failed++;
-    if (failed <= 4) faults += " " + fault + ";";
+    if (failed <= 4) faults += (faults.empty() ? " " : "; ") + fault + " [one_cycle_reset]";
   }
   note(format("%d of %d power-up states failed after a one-cycle reset", failed, POWER_UPS));
   if (failed) fail(format("%d of %d power-up states failed after a one-cycle reset:%s", failed, POWER_UPS, faults.c_str()));
@@ -53,11 +53,11 @@ Register reset_one_cycle_bring_up("reset_one_cycle_bring_up", 1, 1000, [](Env& e
     check_acquisition(*rig);
     check_no_drops(local, 0);
   });
-  if (!fault.empty()) fail(fault);
+  if (!fault.empty()) fail(fault + " [one_cycle_reset]");
 });
 
 // A one-cycle reset while a link runs, with a write in flight and a read in the first cycle after it
-Register reset_one_cycle_traffic("reset_one_cycle_traffic", 1, 1500000, [](Env& env) {
+void one_cycle_traffic(Env& env) {
   reset_and_check_id(env);
   LinkSpec spec;
   auto rig = start_link(env, 0, "ch0", spec, seed_from_name(env.name()));
@@ -87,7 +87,10 @@ Register reset_one_cycle_traffic("reset_one_cycle_traffic", 1, 1500000, [](Env& 
   bring_up(env, 0, rig->tables, link_live_settings(rig->tables.fft_size, rig->tables.prefix));
   run_symbols(env, *rig, 4, rig->tables.sp.period + 24);
   check_no_drops(env, 0);
-});
+}
+
+Register reset_one_cycle_traffic("reset_one_cycle_traffic", 1, 1500000,
+                                 [](Env& env) { with_check("one_cycle_reset", [&] { one_cycle_traffic(env); }); });
 
 }  // namespace
 }  // namespace jdb
