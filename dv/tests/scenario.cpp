@@ -239,6 +239,7 @@ std::string run_on_new_model(Env& env, int random_seed, uint64_t seed, const std
   Env local(env.name(), seed, 8000000);
   try {
     body(local);
+    note(format("model with power-up state %d ran %lld cycles", random_seed, static_cast<long long>(local.cycle())));
     if (local.violations()) {
       fail(format("%lld port timing faults, first: %s", static_cast<long long>(local.violations()), local.first_violation().c_str()));
     }
