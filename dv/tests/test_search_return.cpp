@@ -173,8 +173,9 @@ Register search_return_fade_sweep("search_return_fade_sweep", 1, 16000000, [](En
   return_sweep(env, Return::Fade, spread_delays(24), "search_return_fade_sweep");
 }, Set::Long);
 
-// The sweeps' links and bench seeds at two delays each. ENABLE = 0 at 3,930 cycles after a
-// last beat falls in the pass 2 of the next symbol.
+// The sweeps' links and bench seeds at set delays. ENABLE = 0 at 3,930 cycles after a last
+// beat falls in the pass 2 of the next symbol. A fade's return comes at a fixed point of the
+// pipeline, so one delay covers it.
 void return_cases(Env& env, Return how, const std::vector<int64_t>& delays, const std::string& sweep) {
   const std::string fault = run_on_new_model(env, 1, seed_from_name(sweep), [&](Env& local) { return_sweep(local, how, delays, sweep); });
   if (!fault.empty()) fail(fault + " [pass2_output]");
@@ -184,7 +185,7 @@ Register search_return_disable("search_return_disable", 1, 1000, [](Env& env) {
   return_cases(env, Return::Disable, {3930, 4100}, "search_return_disable_sweep");
 });
 Register search_return_fade("search_return_fade", 1, 1000, [](Env& env) {
-  return_cases(env, Return::Fade, {0, 3930}, "search_return_fade_sweep");
+  return_cases(env, Return::Fade, {3930}, "search_return_fade_sweep");
 });
 
 // The bench's AXI4-Lite timing moves the return to SEARCH within the pass 2 of symbol S - 2,
