@@ -1,6 +1,5 @@
 // Symbols already in pass 2 when the channel returns to SEARCH
 #include <algorithm>
-#include <cstdlib>
 #include <vector>
 
 #include "registry.h"
@@ -106,6 +105,7 @@ std::string return_at(Env& env, ChannelRig& rig, Return how, int64_t delay) {
   const std::string name = how == Return::Disable ? "ENABLE = 0" : "loss of lock";
   std::string fault;
   const uint32_t ctrl = env.read_ok(chan_addr(0, JDB_CTRL));
+  const uint32_t losses = read_counter(env, 0, JDB_EV_LOSS_OF_LOCK);
   try {
     const size_t before = rig.reports.size();
     while (rig.reports.size() == before) run_all(env, {&rig}, 64);
@@ -130,11 +130,16 @@ std::string return_at(Env& env, ChannelRig& rig, Return how, int64_t delay) {
     note(fault);
     env.monitor[0].symbols.clear();
     if (how == Return::Fade) {
+      const int64_t limit = env.cycle() + 40 * rig.symbol_cycles();
+      while (read_counter(env, 0, JDB_EV_LOSS_OF_LOCK) == losses && env.cycle() < limit) env.step(512);
       rig.channel.set_muted(false);
-      run_until_event(env, rig, JDB_EV_LOSS_OF_LOCK, 40, "loss of lock in the fade");
     }
-    run_all(env, {&rig}, 4 * rig.symbol_cycles());
-    env.monitor[0].symbols.clear();
+
+    // The rest of the old symbols go unchecked, so one miss is reported once
+    for (int i = 0; i < 4; i++) {
+      env.step(rig.symbol_cycles());
+      env.monitor[0].symbols.clear();
+    }
     env.monitor[0].partial = OutSymbol();
   }
 
