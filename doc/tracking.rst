@@ -192,7 +192,7 @@ No register array of the unit belongs behind a RAM wrapper. The largest one is t
 Pilot lock
 ----------
 
-Bin energy \|Y\|²/2^12 (24 bits) is taken from every pass-2 beat. Pad beats carry zero energy and no flags.
+Bin energy. Every pass-2 beat gives the energy \|Y\|²/2^s, cut to an integer and saturated to 24 bits. Pad beats carry zero energy and no flags. All the decisions below compare energies of one symbol with each other, so we scale the energy per symbol to the level of the bins, and the decisions read the same from full scale down to bins of a few LSB. The shift s of a symbol is the smallest shift, at most 12, that brings the largest \|Y\|² of the non-excluded subcarriers of the symbol before it below 2^16. For example, continuous pilots of 8,000 LSB (\|Y\|² of 6.4·10^7) give s = 10, and pilots of 128 LSB give s = 0, where the energy is \|Y\|² itself. The largest energy then lies in [2^15, 2^16), so the level can rise by 24 dB from one symbol to the next before an energy saturates. In FILL and TRACK the shift falls by at most one per symbol, so the bins of a signal that returns after up to 8 silent symbols still fit. After reset s is 12, and at a low level the first symbol reads almost no energy and is not strong.
 
 Integer offset. In COARSE and PILOT_LOCK, a 17-subcarrier window of energies and flags slides along the stream. When its centre c is a continuous pilot and no subcarrier in c-8..c+8 is excluded, trial d (d = -8..+8) adds the energy at c+d. After the last pad beat the trials are scanned for the best one (ties keep d = 0, then the lowest d) and tested against ``LOCK_THRESHOLD``: the best trial is strong when its energy is more than ``LOCK_THRESHOLD``/2^12 times the mean of the 17 trials. With continuous pilots boosted by 6 dB over data of the same mean power, the true trial reads about 68/20 = 3.4 times the mean, so the threshold must be set below that (the unit tests use 0x2800, which is 2.5). For a symbol of the current NCO generation:
 
@@ -737,7 +737,7 @@ Verification
 
 ``make test-tracking`` runs the pass-1 fit against a double-precision weighted least-squares model in the testbench, in 4K and 8K mode. Each run has 96 pilots with random references, 10 % excluded pilots carrying random bins, 10 % missing store entries, ten symbols with a drifting phase that wraps past half a turn, a symbol with no valid store entries, a symbol with a poor prediction and a noisy symbol. The delay then walks as the window alignment would move it, with the prediction carrying every jump: to +700 samples and back to -700 in jumps of 16 to 64 samples a symbol, then in jumps of about 1,000 samples until the delay word has wrapped past -4,096, then three symbols of drift alone. One symbol of the walk has no valid store entries and follows the prediction. The last four symbols take the estimates and bins to 1/8, 1/32, 1/64 and 1/128 of the walk's level with noise of one LSB, as an FFT schedule with 10 to 12 halving stages and an input 12 dB weaker give them. The phase and delay must lie within the bound of the fixed-point section above, the delay modulo 8,192 samples, and ``delay_delta`` within the bounds of both fits of the model's change. The quality must be within 200 and ``ok`` the same.
 
-``make test-lock`` drives ``jdb_pilot_lock`` with pass-2 streams built from an OFDM symbol's bins in 4K mode: continuous pilots and scattered pilots boosted by 6 dB, PLC, data cells, guard and in-band exclusions and noise at 30 dB, with random gaps between beats and random values on idle beats. Symbols are windowed two ahead of pass 2, so two symbols of the old NCO generation follow every correction. A testbench model of the rules above predicts every symbol's correction, lock and loss. The cases are:
+``make test-lock`` drives ``jdb_pilot_lock`` with pass-2 streams built from an OFDM symbol's bins in 4K mode: continuous pilots and scattered pilots boosted by 6 dB, PLC, data cells of 4,000 LSB rms unless a case says otherwise, guard and in-band exclusions and noise at 30 dB, with random gaps between beats and random values on idle beats. Symbols are windowed two ahead of pass 2, so two symbols of the old NCO generation follow every correction. A testbench model of the rules above predicts every symbol's correction, lock and loss. The cases are:
 
 .. list-table:: Pilot lock tests
    :header-rows: 1
@@ -760,6 +760,8 @@ Verification
      - the boosted class is decided by the last subcarrier of the symbol
    * - ``lock_loss_fit``, ``lock_loss_energy``
      - ``LOSS_COUNT`` - 1 bad symbols do not lose lock, ``LOSS_COUNT`` do, with failed fits or with the signal gone
+   * - ``lock_level_64``, ``_32``, ``_16``, ``_4``, ``_2``
+     - data cells of 64 down to 2 LSB rms in magnitude, which 12 halving stages give with the input about 16 to 46 dB below full scale, true offset +3: one correction and lock, the scattered-pilot phase on the second fill symbol, no loss over ``LOSS_COUNT`` + 2 tracking symbols, and loss after ``LOSS_COUNT`` silent symbols
 
 ``make test-loop`` runs ``jdb_loop`` in closed loop with a symbol-rate model of the NCO and resampler, at 8K with the 1,024 prefix unless a case says otherwise. The loop outputs reach the model three symbols after the symbol they were measured on, while the loop is built with ``APPLY_4K`` and ``APPLY_8K`` at zero, so its catch-up uses D = 0. The first fit after lock is measured against the window before it, as the first usable fit is in the receiver. After every fit the frequency, step and phase step must match the equations above within 2, 3 and 1 LSB, and fits that are not ok, below ``FIT_THRESHOLD`` or before fill must change nothing.
 

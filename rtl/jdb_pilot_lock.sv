@@ -2,7 +2,8 @@
 // correlate continuous-pilot energy against integer carrier offset trials, ask the loop
 // for at most one correction per NCO generation, and declare lock once the offset reads
 // zero for the programmed number of symbols. In fill we find the scattered-pilot phase,
-// and from fill on we watch the pilot energy and the fit for loss of lock.
+// and from fill on we watch the pilot energy and the fit for loss of lock. Each decision
+// compares energies of one symbol, so we scale the energy by the level of the symbol before.
 module jdb_pilot_lock
   import jdb_pkg::*;
 #(
@@ -29,8 +30,13 @@ module jdb_pilot_lock
 );
 
   localparam int E_W = 24;
-  localparam int E_SHIFT = 12;
   localparam int SQ_W = 36;
+
+  // The largest energy of the last symbol is placed at bit LEVEL_TOP, which leaves 8 bits
+  // of headroom for a level that rises before the shift follows it
+  localparam int LEVEL_TOP = 15;
+  localparam int SHIFT_MAX = SQ_W - E_W;
+  localparam int SHIFT_W = $clog2(SHIFT_MAX + 1);
   localparam int SP_SHIFT_W = SP_POS_W - 1;
   localparam int CONFIRM_W = 4;
   localparam int CORR_COUNT_W = 8;
@@ -51,8 +57,19 @@ module jdb_pilot_lock
   logic sq_cp_r;
   logic sq_excluded_r;
   logic sq_include_r;
+  logic sq_counted_r;
   logic [SQ_W-1:0] sq_re_r;
   logic [SQ_W-1:0] sq_im_r;
+  logic pw_valid_r;
+  logic pw_first_r;
+  logic pw_last_r;
+  logic pw_end_r;
+  logic pw_cp_r;
+  logic pw_excluded_r;
+  logic pw_include_r;
+  logic pw_counted_r;
+  logic [SQ_W-1:0] power_r;
+  logic [SQ_W-1:0] power_shifted;
   logic e_valid_r;
   logic e_first_r;
   logic e_last_r;
@@ -61,13 +78,15 @@ module jdb_pilot_lock
   logic e_excluded_r;
   logic e_include_r;
   logic [E_W-1:0] energy_r;
-  // The energy keeps E_W bits from E_SHIFT up
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [SQ_W:0] energy_full;
-  /* verilator lint_on UNUSEDSIGNAL */
   sc_index_t end_index;
   logic beat_end;
   logic beat_real;
+
+  // Energy scale
+  logic [SQ_W-1:0] level_r;
+  logic [SHIFT_W-1:0] shift_r;
+  logic [SHIFT_W-1:0] level_shift;
+  logic [SHIFT_W-1:0] decay_shift;
 
   // Trials
   logic trial_done;
@@ -117,10 +136,12 @@ module jdb_pilot_lock
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sq_valid_r <= 1'b0;
+      pw_valid_r <= 1'b0;
       e_valid_r  <= 1'b0;
     end else begin
       sq_valid_r <= i_p2_beat.valid;
-      e_valid_r  <= sq_valid_r;
+      pw_valid_r <= sq_valid_r;
+      e_valid_r  <= pw_valid_r;
     end
   end
 
@@ -131,18 +152,61 @@ module jdb_pilot_lock
     sq_cp_r <= beat_real && i_p2_info.is_cp;
     sq_excluded_r <= beat_real && i_p2_info.excluded;
     sq_include_r <= beat_real && !i_p2_info.is_cp && !i_p2_info.excluded && !i_p2_info.is_plc;
+    sq_counted_r <= beat_real && !i_p2_info.excluded;
     sq_re_r <= SQ_W'(i_p2_beat.bin.re * i_p2_beat.bin.re);
     sq_im_r <= SQ_W'(i_p2_beat.bin.im * i_p2_beat.bin.im);
-    e_first_r <= sq_first_r;
-    e_last_r <= sq_last_r;
-    e_end_r <= sq_end_r;
-    e_cp_r <= sq_cp_r;
-    e_excluded_r <= sq_excluded_r;
-    e_include_r <= sq_include_r;
-    energy_r <= energy_full[E_SHIFT+:E_W];
+    pw_first_r <= sq_first_r;
+    pw_last_r <= sq_last_r;
+    pw_end_r <= sq_end_r;
+    pw_cp_r <= sq_cp_r;
+    pw_excluded_r <= sq_excluded_r;
+    pw_include_r <= sq_include_r;
+    pw_counted_r <= sq_counted_r;
+    power_r <= sq_re_r + sq_im_r;
+    e_first_r <= pw_first_r;
+    e_last_r <= pw_last_r;
+    e_end_r <= pw_end_r;
+    e_cp_r <= pw_cp_r;
+    e_excluded_r <= pw_excluded_r;
+    e_include_r <= pw_include_r;
+    energy_r <= (power_shifted >= SQ_W'(2 ** E_W)) ? '1 : E_W'(power_shifted);
   end
 
-  assign energy_full = {1'b0, sq_re_r} + {1'b0, sq_im_r};
+  assign power_shifted = power_r >> shift_r;
+
+  // Energy scale of the next symbol
+  // The level is the OR of the powers of the symbol's real, non-excluded bins, whose leading
+  // one is that of the largest. Excluded bins never reach a trial or a class sum, so a strong
+  // tone in an exclusion band is kept out of the scale.
+  always_comb begin
+    level_shift = '0;
+    for (int b = 1; b <= SHIFT_MAX; b++) begin
+      if (level_r[LEVEL_TOP+b]) begin
+        level_shift = SHIFT_W'(b);
+      end
+    end
+    for (int b = LEVEL_TOP + SHIFT_MAX + 1; b < SQ_W; b++) begin
+      if (level_r[b]) begin
+        level_shift = SHIFT_W'(SHIFT_MAX);
+      end
+    end
+  end
+
+  // Once locked the shift falls by at most one a symbol, so the bins of a signal that
+  // returns after up to 8 silent symbols still fit. Before lock it follows the level at once.
+  assign decay_shift = (!in_watch || (shift_r == '0)) ? '0 : shift_r - 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      level_r <= '0;
+      shift_r <= SHIFT_W'(SHIFT_MAX);
+    end else if (pw_valid_r && pw_end_r) begin
+      level_r <= '0;
+      shift_r <= (level_shift > decay_shift) ? level_shift : decay_shift;
+    end else if (pw_valid_r && pw_counted_r) begin
+      level_r <= level_r | power_r;
+    end
+  end
 
   // Integer offset trials
   always_ff @(posedge i_clk) begin

@@ -46,6 +46,7 @@ struct Settings {
   int sp_offset = 0;
   int sp_period = 128;
   double snr_db = 30.0;
+  double data_rms = kDataAmp;
   int min_gap = 100;
   int max_gap = 600;
   int gen_delay = 8;
@@ -122,6 +123,7 @@ Bins make_bins(std::mt19937_64& rng, const Map& map, const Settings& s, const Sy
   std::uniform_int_distribution<int> level(0, 3);
   std::uniform_int_distribution<int> quadrant(0, 3);
   std::normal_distribution<double> gauss(0.0, 1.0);
+  const double scale = s.data_rms / kDataAmp;
   if (!plan.silent) {
     for (int k = 0; k < n; k++) {
       if (map.excluded[k]) continue;
@@ -133,11 +135,11 @@ Bins make_bins(std::mt19937_64& rng, const Map& map, const Settings& s, const Sy
       } else if (map.plc[k]) {
         amp = 3.0 * kDataAmp;
       }
-      cells[k] = std::polar(amp, rot);
+      cells[k] = std::polar(scale * amp, rot);
     }
   }
   if (plan.cw) {
-    cells[plan.cw_index] = std::polar(kDataAmp * std::pow(10.0, 25.0 / 20.0), 0.3);
+    cells[plan.cw_index] = std::polar(s.data_rms * std::pow(10.0, 25.0 / 20.0), 0.3);
   }
 
   std::vector<cplx> rx(n, 0.0);
@@ -164,7 +166,7 @@ Bins make_bins(std::mt19937_64& rng, const Map& map, const Settings& s, const Sy
   }
 
   const double sigma =
-      plan.pilots_only ? 0.0 : kDataAmp * std::pow(10.0, -s.snr_db / 20.0) / std::sqrt(2.0);
+      plan.pilots_only ? 0.0 : s.data_rms * std::pow(10.0, -s.snr_db / 20.0) / std::sqrt(2.0);
   Bins bins;
   bins.re.resize(n);
   bins.im.resize(n);
@@ -183,16 +185,40 @@ struct TrialResult {
   uint64_t trial[kTrials] = {};
 };
 
-uint64_t bin_energy(int re, int im) {
-  const uint64_t sq = uint64_t(int64_t(re) * re) + uint64_t(int64_t(im) * im);
-  return (sq >> 12) & 0xFFFFFF;
+constexpr uint64_t kEnergyMax = (uint64_t{1} << 24) - 1;
+constexpr int kShiftMax = 12;
+constexpr int kLevelTop = 15;
+
+uint64_t bin_power(int re, int im) { return uint64_t(int64_t(re) * re) + uint64_t(int64_t(im) * im); }
+
+// |Y|^2 / 2^shift, saturated to 24 bits
+uint64_t bin_energy(int re, int im, int shift) {
+  return std::min(bin_power(re, im) >> shift, kEnergyMax);
 }
 
-TrialResult model_trials(const Map& map, const Bins& bins, const Settings& s,
+// Shift of the next symbol: the smallest that brings the largest |Y|^2 of this symbol's
+// non-excluded subcarriers below 2^16, at most 12, and in FILL and TRACK at most one below
+// the shift in use
+struct EnergyScale {
+  int shift = kShiftMax;
+
+  void after_symbol(const Map& map, const Bins& bins, int state) {
+    uint64_t largest = 0;
+    for (int k = 0; k < map.n; k++) {
+      if (!map.excluded[k]) largest = std::max(largest, bin_power(bins.re[k], bins.im[k]));
+    }
+    int fit = 0;
+    while (fit < kShiftMax && (largest >> fit) >= (uint64_t{1} << (kLevelTop + 1))) fit++;
+    const bool locked = state == kFill || state == kTrack;
+    shift = locked ? std::max(fit, shift - 1) : fit;
+  }
+};
+
+TrialResult model_trials(const Map& map, const Bins& bins, const Settings& s, int shift,
                          bool skip_exclusion_rule = false) {
   const int n = map.n;
   std::vector<uint64_t> energy(n);
-  for (int k = 0; k < n; k++) energy[k] = bin_energy(bins.re[k], bins.im[k]);
+  for (int k = 0; k < n; k++) energy[k] = bin_energy(bins.re[k], bins.im[k], shift);
   TrialResult r;
   for (int c : map.cp) {
     bool clear = true;
@@ -223,11 +249,11 @@ TrialResult model_trials(const Map& map, const Bins& bins, const Settings& s,
 }
 
 // Boosted residue class over data, scattered-pilot and unflagged cells
-int model_sp_class(const Map& map, const Bins& bins, const Settings& s) {
+int model_sp_class(const Map& map, const Bins& bins, const Settings& s, int shift) {
   std::vector<uint64_t> sums(s.sp_spacing, 0);
   for (int k = 0; k < map.n; k++) {
     if (map.is_cp[k] || map.excluded[k] || map.plc[k]) continue;
-    sums[k % s.sp_spacing] += bin_energy(bins.re[k], bins.im[k]);
+    sums[k % s.sp_spacing] += bin_energy(bins.re[k], bins.im[k], shift);
   }
   return static_cast<int>(std::max_element(sums.begin(), sums.end()) - sums.begin());
 }
@@ -347,6 +373,7 @@ class Bench {
   double residual() const { return residual_; }
   void set_residual(double offset) { residual_ = offset; }
   bool timed_out() const { return cycles_ > kWatchdogCycles; }
+  int energy_shift() const { return scale_.shift; }
 
   // One symbol through pass 2, with its fit first; returns what the block reported
   Observed run_symbol(SymbolPlan plan, const Bins& bins, bool check_model = true) {
@@ -405,7 +432,7 @@ class Bench {
     if (timed_out()) fail("cycle watchdog");
 
     if (check_model) {
-      const TrialResult trial = model_trials(map_, bins, s_);
+      const TrialResult trial = model_trials(map_, bins, s_, scale_.shift);
       const Decision want = model_.step(s_, state_at_start, plan.gen & kGenMask,
                                         gen_at_start, trial, plan.fit_ok, plan.fit_quality);
       const int got_corr = seen.corr.empty() ? 0 : seen.corr[0];
@@ -415,9 +442,11 @@ class Bench {
              (trial.strong ? " strong" : " weak") + ": model corr " + std::to_string(want.corr) +
              " lock " + std::to_string(want.lock) + " loss " + std::to_string(want.loss) +
              ", block corr " + std::to_string(got_corr) + " lock " + std::to_string(seen.lock) +
-             " loss " + std::to_string(seen.loss));
+             " loss " + std::to_string(seen.loss) + " (energy shift " +
+             std::to_string(scale_.shift) + ")");
       }
     }
+    scale_.after_symbol(map_, bins, state_at_start);
     return seen;
   }
 
@@ -511,6 +540,7 @@ class Bench {
   std::unique_ptr<Vtb_pilot_lock> dut_;
   Map map_;
   LockModel model_;
+  EnergyScale scale_;
   std::string failure_;
   int state_ = kSearchState;
   int nco_gen_ = 0;
@@ -702,7 +732,7 @@ bool test_cw_exclusion(const std::string& name, int true_offset) {
   probe.cw = true;
   probe.cw_index = tone;
   const Bins probe_bins = make_bins(bench.rng(), map, s, probe);
-  const TrialResult naive = model_trials(map, probe_bins, s, true);
+  const TrialResult naive = model_trials(map, probe_bins, s, bench.energy_shift(), true);
   if (naive.offset != 4) {
     std::printf("FAIL %s: stimulus tone does not win without the rule (trial %d)\n", name.c_str(),
                 naive.offset);
@@ -733,7 +763,8 @@ bool test_pilots_only(const std::string& name, int true_offset) {
   probe.pilots_only = true;
   probe.offset = true_offset;
   const TrialResult probe_trial =
-      model_trials(bench.map(), make_bins(bench.rng(), bench.map(), s, probe), s);
+      model_trials(bench.map(), make_bins(bench.rng(), bench.map(), s, probe), s,
+                   bench.energy_shift());
   const int zero_trials = static_cast<int>(
       std::count(std::begin(probe_trial.trial), std::end(probe_trial.trial), uint64_t{0}));
   if (zero_trials != kTrials - 1 || probe_trial.offset != true_offset || !probe_trial.strong) {
@@ -910,15 +941,17 @@ bool test_sp_last_bin(const std::string& name) {
         count++;
       }
     }
-    const double lead = double(count) * bin_energy(1000, 0);
-    bins.re[n - 1] = last_amp > 0 ? last_amp : static_cast<int>(std::sqrt((lead + 4096.0 * 64) * 4096.0));
+    const int shift = bench.energy_shift();
+    const double lead = double(count) * bin_energy(1000, 0, shift);
+    bins.re[n - 1] = last_amp > 0 ? last_amp
+                                  : static_cast<int>(std::sqrt((lead + 4096.0 * 64) * std::ldexp(1.0, shift)));
     return bins;
   };
   SymbolPlan plan;
   plan.symbol = 500;
   plan.gen = bench.nco_gen();
   Bins first = directed(5, 0);
-  if (model_sp_class(map, first, s) != last_class) {
+  if (model_sp_class(map, first, s, bench.energy_shift()) != last_class) {
     std::printf("FAIL %s: stimulus does not make the last class win\n", name.c_str());
     return false;
   }
@@ -1003,6 +1036,72 @@ bool test_loss(const std::string& name, bool energy_gone) {
   return true;
 }
 
+// The whole life of a lock with bins of a few LSB rms: one correction and lock, the
+// scattered-pilot phase, tracking without loss, and loss once the signal is gone
+bool test_level(const std::string& name, double data_rms) {
+  std::mt19937_64 draw(seed_of(name) ^ 0x5A5A);
+  Settings s;
+  s.data_rms = data_rms;
+  s.lock_confirm = 2;
+  s.sp_spacing = 64;
+  s.sp_shift = 1;
+  s.sp_period = 64;
+  s.sp_offset = std::uniform_int_distribution<int>(0, s.sp_spacing - 1)(draw);
+  const int sp_first = std::uniform_int_distribution<int>(0, s.sp_period - 1)(draw);
+  const int true_offset = 3;
+  Bench bench(name, s, seed_of(name));
+  bench.set_residual(true_offset);
+  bench.set_state(kCoarse);
+  Run run(bench, 0, sp_first);
+  if (!one_correction_then_lock(name, bench, run, true_offset)) return false;
+
+  // Scattered-pilot phase on the second fill symbol, or the third after a long search
+  bool found = false;
+  int fill_symbols = 0;
+  while (!found && fill_symbols < 6 && bench.failure().empty()) {
+    Observed seen = run.step();
+    fill_symbols++;
+    if (!seen.sp_valid) continue;
+    found = true;
+    const int want = (sp_first + seen.sp_tag_symbol) % s.sp_period;
+    if (seen.sp_phase != want) {
+      std::printf("FAIL %s: phase %d for symbol %d, pattern index is %d\n", name.c_str(),
+                  seen.sp_phase, seen.sp_tag_symbol, want);
+      return false;
+    }
+  }
+  if (!found || fill_symbols > 3) {
+    std::printf("FAIL %s: phase found %d after %d fill symbols %s\n", name.c_str(), found,
+                fill_symbols, bench.failure().c_str());
+    return false;
+  }
+
+  bench.set_state(kTrack);
+  for (int i = 0; i < s.loss_count + 2 && bench.failure().empty(); i++) {
+    if (run.step().loss) {
+      std::printf("FAIL %s: loss while tracking\n", name.c_str());
+      return false;
+    }
+  }
+
+  // Windowing runs two symbols ahead, so the first silent symbol reaches pass 2 on step 3
+  run.shape = [](SymbolPlan& plan) { plan.silent = true; };
+  int steps = 0;
+  bool lost = false;
+  while (!lost && steps < 12 && bench.failure().empty()) {
+    lost = run.step().loss;
+    steps++;
+  }
+  if (!bench.failure().empty()) return std::printf("FAIL %s: %s\n", name.c_str(), bench.failure().c_str()), false;
+  if (!lost || steps != 2 + s.loss_count) {
+    std::printf("FAIL %s: loss %d on step %d, expected on step %d\n", name.c_str(), lost, steps,
+                2 + s.loss_count);
+    return false;
+  }
+  std::printf("PASS %s\n", name.c_str());
+  return true;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1038,6 +1137,11 @@ int main(int argc, char** argv) {
       {"lock_sp_last_bin", [](const std::string& n) { return test_sp_last_bin(n); }},
       {"lock_loss_fit", [](const std::string& n) { return test_loss(n, false); }},
       {"lock_loss_energy", [](const std::string& n) { return test_loss(n, true); }},
+      {"lock_level_64", [](const std::string& n) { return test_level(n, 64.0); }},
+      {"lock_level_32", [](const std::string& n) { return test_level(n, 32.0); }},
+      {"lock_level_16", [](const std::string& n) { return test_level(n, 16.0); }},
+      {"lock_level_4", [](const std::string& n) { return test_level(n, 4.0); }},
+      {"lock_level_2", [](const std::string& n) { return test_level(n, 2.0); }},
   };
   int failed = 0, ran = 0;
   for (const Case& c : cases) {
