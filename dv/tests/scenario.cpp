@@ -41,6 +41,7 @@ TableSet mer_8k_tables(const LinkSpec& spec) {
 ChannelConfig link_channel(const LinkSpec& spec, const TableSet& tables, Rng& rng) {
   ChannelConfig config;
   config.snr_db = spec.snr_db;
+  config.headroom_db = spec.headroom_db;
   config.cfo_subcarriers = spec.cfo;
   config.sco_ppm = spec.ppm;
   if (spec.echoes && !spec.echo_gains.empty()) {

@@ -15,6 +15,7 @@ struct LinkSpec {
   int rolloff = 64;
   int backoff = 32;
   double snr_db = 45.0;
+  double headroom_db = 12.0;       // full scale over the input's total RMS
   double cfo = 0.3;
   double ppm = 10.0;
   bool echoes = true;

@@ -32,9 +32,10 @@ int halving_stages_4k(uint32_t schedule) {
   return count;
 }
 
-void halving_link(Env& env, uint32_t schedule) {
+void halving_link(Env& env, uint32_t schedule, double headroom_db = 12.0) {
   reset_and_check_id(env);
   LinkSpec spec;
+  spec.headroom_db = headroom_db;
   TableSet tables = link_tables(spec);
   tables.scale = static_cast<int>(schedule);
   tables.sp.spacing = 4;
@@ -88,6 +89,8 @@ void halving_link(Env& env, uint32_t schedule) {
 Register halving_10("halving_10_stages", 1, 1500000, [](Env& env) { halving_link(env, 0x1AFE); });
 Register halving_11("halving_11_stages", 1, 1500000, [](Env& env) { halving_link(env, 0x1BFE); });
 Register halving_12("halving_12_stages", 1, 1500000, [](Env& env) { halving_link(env, 0x1FFF); });
+// The reset schedule with the input 24 dB below full scale, about 30 LSB rms per data bin
+Register halving_12_weak("halving_12_stages_weak", 1, 1500000, [](Env& env) { halving_link(env, 0x1FFF, 24.0); });
 
 }  // namespace
 }  // namespace jdb
