@@ -200,6 +200,7 @@ SymbolReport OutputChecker::check(const std::vector<uint64_t>& data, const std::
       report.ideal_delay = residual_delay(ideal.equalized, sent, sent_tables);
     }
   }
+  if (inspect) inspect(cells, report);
   checked_++;
   return report;
 }

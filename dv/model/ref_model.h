@@ -96,6 +96,8 @@ class OutputChecker {
   double min_symbol_mer_db = 20.0;
   // True SNR of a data cell in dB, for the reliability field; unset skips it
   std::function<double(int)> true_snr_db;
+  // Sees the beats of every whole symbol once they have passed the checks
+  std::function<void(const std::vector<OutCell>&, const SymbolReport&)> inspect;
   bool aligned() const { return aligned_; }
   int64_t unwrap(uint16_t symbol);
   int64_t tx_offset() const { return offset_; }

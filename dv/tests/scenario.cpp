@@ -153,6 +153,21 @@ void run_all(Env& env, std::vector<ChannelRig*> rigs, int64_t cycles, bool with_
   }
 }
 
+std::string join_misses(const std::vector<std::string>& misses) {
+  std::string text;
+  for (const auto& miss : misses) text += (text.empty() ? "" : "; ") + miss;
+  return text;
+}
+
+void set_true_snr(ChannelRig& rig, double snr_db) {
+  double echo_power = 0.0;
+  for (const auto& echo : rig.channel.config().echoes) echo_power += std::norm(echo.gain);
+  ChannelRig* raw = &rig;
+  rig.checker.true_snr_db = [raw, echo_power, snr_db](int k) {
+    return snr_db + db10(std::norm(raw->channel.channel_gain(k, raw->tables.fft_size)) / echo_power);
+  };
+}
+
 double acquisition_symbols(const ChannelRig& rig) {
   if (rig.first_output_cycle < 0 || rig.first_sample_cycle < 0) return -1.0;
   return static_cast<double>(rig.first_output_cycle - rig.first_sample_cycle) / rig.symbol_cycles();

@@ -51,6 +51,12 @@ void run_symbols(Env& env, ChannelRig& rig, int count, int64_t limit_symbols, bo
                  const std::function<void(Env&, ChannelRig&)>& trace = trace_state);
 void run_all(Env& env, std::vector<ChannelRig*> rigs, int64_t cycles, bool with_ideal = true);
 
+// Failure line naming every miss
+std::string join_misses(const std::vector<std::string>& misses);
+
+// Reliability reference of every cell: the link's SNR scaled by |H_k|^2 over the mean channel power
+void set_true_snr(ChannelRig& rig, double snr_db);
+
 // Acquisition time in symbols from the first input sample to the first output beat
 double acquisition_symbols(const ChannelRig& rig);
 void check_acquisition(const ChannelRig& rig);
