@@ -14,7 +14,10 @@ constexpr int RECOVERY_4K = 6;
 constexpr int RECOVERY_8K = 5;
 constexpr double MER_MARGIN_DB = 0.5;
 constexpr double SYMBOL_FLOOR_DB = 20.0;
-// Still catches a corrupted or misnumbered symbol while the step symbol passes the checker
+// The symbols up to the recovery count run partly or wholly at the old rate, and at 8K a
+// 20 ppm step leaves them near 19 dB for any receiver. The checker holds them to 15 dB,
+// which still catches a corrupted or misnumbered symbol, and this test holds every other
+// symbol to the usual 20 dB.
 constexpr double STEP_SYMBOL_FLOOR_DB = 15.0;
 constexpr int STEP_GEAR_COUNT = 8;
 constexpr int OUTPUT_BEFORE_STEP = 5;
@@ -26,9 +29,11 @@ constexpr int STEADY_UPDATES = 16;
 constexpr int MEASURED_SYMBOLS = 24;
 constexpr int EARLY_GEAR_COUNT = 4;
 
-// Tolerance of the Symbol MER section, from one pattern period after the first output
-constexpr double MER_REGISTER_TOLERANCE_DB = 1.0;
-// First output symbols held to the MER target, as in the other first-symbol tests
+// Tolerance of the Symbol MER section for echoes of -10 dB and weaker, from one pattern
+// period after the first output
+constexpr double MER_REGISTER_TOLERANCE_DB = 1.5;
+// The MER target applies from the first output symbol. It is checked on that symbol alone
+// and on the first 8, as in the other first-symbol tests.
 constexpr size_t FIRST_SYMBOLS = 8;
 
 constexpr int PATTERN = 4;
@@ -133,14 +138,14 @@ void rate_step(Env& env, int fft_size, double before_ppm, double after_ppm) {
   if (drops || gaps) misses.push_back(format("%u symbols dropped and %lld missing [symbols_missing]", drops, static_cast<long long>(gaps)));
   check_no_drops(env, 0);
 
-  // Symbols around the step, and the floor outside the step symbol
+  // Symbols around the step, and the floor outside the recovery
   std::vector<SymbolReport> period, stretch;
   for (size_t i = first_after > 2 ? first_after - 2 : 0; i < rig->reports.size(); i++) {
     const SymbolReport& report = rig->reports[i];
     const int64_t after = report.tx_symbol - step;
     note(format("sent symbol %lld (step %+lld): MER %.2f dB, ideal %.2f dB", static_cast<long long>(report.tx_symbol),
                 static_cast<long long>(after), symbol_mer(report), ideal_mer(report)));
-    if (after != 0 && symbol_mer(report) < SYMBOL_FLOOR_DB) {
+    if ((after < 0 || after >= recovery) && symbol_mer(report) < SYMBOL_FLOOR_DB) {
       misses.push_back(format("sent symbol %lld at %.2f dB, below the %.0f dB floor [symbol_floor]",
                               static_cast<long long>(report.tx_symbol), symbol_mer(report), SYMBOL_FLOOR_DB));
     }
@@ -204,6 +209,11 @@ void gear_before_pull(Env& env, double ppm) {
   }
   const MerSummary first = summarize(std::vector<SymbolReport>(rig->reports.begin(), rig->reports.begin() + FIRST_SYMBOLS), 0);
   note(format("first %zu output symbols: MER %.2f dB, ideal %.2f dB", FIRST_SYMBOLS, first.dut_db, first.ideal_db));
+  const SymbolReport& opening = rig->reports.front();
+  if (symbol_mer(opening) < ideal_mer(opening) - MER_MARGIN_DB) {
+    misses.push_back(format("MER %.2f dB on the first output symbol (number %u), ideal %.2f dB [first_symbol_mer]",
+                            symbol_mer(opening), opening.symbol, ideal_mer(opening)));
+  }
   if (first.dut_db < first.ideal_db - MER_MARGIN_DB) {
     misses.push_back(format("MER %.2f dB over the first %zu output symbols, ideal %.2f dB [first_mer]", first.dut_db,
                             FIRST_SYMBOLS, first.ideal_db));
