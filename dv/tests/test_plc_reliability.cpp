@@ -8,8 +8,7 @@
 namespace jdb {
 namespace {
 
-// Range and steady state of the Output stream section, applied to the mean over a symbol's
-// cells of one group as the section applies it to the mean over its data cells
+// Range and steady state of the Output stream section
 constexpr double RELIABILITY_LOW_DB = -0.9;
 constexpr double RELIABILITY_HIGH_DB = 0.6;
 constexpr int STEADY_UPDATES = 16;
@@ -28,7 +27,12 @@ struct GroupMeans {
   std::string first_zero;
 };
 
-void group_reliability(Env& env, const LinkSpec& spec, const TableSet& tables, const std::string& name, const Member& member) {
+// The specification bounds the mean over a symbol's PLC cells and the mean over its data
+// cells, so a group of data cells is checked through the mean over all of them
+enum class Bound { Group, DataCells };
+
+void group_reliability(Env& env, const LinkSpec& spec, const TableSet& tables, const std::string& name, const Member& member,
+                       Bound bound) {
   GroupMeans group;
   reset_and_check_id(env);
   auto rig = start_link(env, 0, "ch0", spec, seed_from_name(env.name()), &tables);
@@ -67,10 +71,14 @@ void group_reliability(Env& env, const LinkSpec& spec, const TableSet& tables, c
   run_symbols(env, *rig, static_cast<int>(skip) + MEASURED_SYMBOLS, period + 16 + skip + MEASURED_SYMBOLS + 8, false);
   check_no_drops(env, 0);
 
-  // Data cells as a whole, for comparison
-  double data = 0.0;
-  for (size_t i = skip; i < rig->reports.size(); i++) data += rig->reports[i].reliability_error;
-  data /= static_cast<double>(rig->reports.size() - skip);
+  // Data cells as a whole
+  std::vector<double> data_means;
+  std::vector<size_t> data_symbols;
+  for (size_t i = skip; i < rig->reports.size(); i++) {
+    if (!rig->reports[i].reliability_cells) continue;
+    data_means.push_back(rig->reports[i].reliability_error);
+    data_symbols.push_back(i);
+  }
 
   std::vector<std::string> misses;
   const size_t measured = rig->reports.size() - skip;
@@ -78,32 +86,39 @@ void group_reliability(Env& env, const LinkSpec& spec, const TableSet& tables, c
     misses.push_back(format("%d %s cells at reliability 0 in the steady state, first %s [reliability_zero]", group.zero,
                             name.c_str(), group.first_zero.c_str()));
   }
-  if (group.means.empty()) {
-    note(format("%s cells: none with a reliability; data cells %+.2f dB", name.c_str(), data));
-    misses.push_back(format("no %s cell with a reliability in %zu symbols [reliability]", name.c_str(), measured));
-    fail(join_misses(misses));
-  }
-  const auto low = std::min_element(group.means.begin(), group.means.end());
-  const auto high = std::max_element(group.means.begin(), group.means.end());
-  double mean = 0.0;
-  for (double value : group.means) mean += value / group.means.size();
-  const size_t low_at = group.symbols[low - group.means.begin()];
-  const size_t high_at = group.symbols[high - group.means.begin()];
-  note(format("%s cells, output symbols %zu to %zu: symbol means of the reliability less the true SNR %+.2f dB (symbol %zu) "
-              "to %+.2f dB (symbol %zu), mean %+.2f dB over %d cells, %d at 0; data cells %+.2f dB (range %+.1f to %+.1f dB)",
-              name.c_str(), skip, rig->reports.size() - 1, *low, low_at, *high, high_at, mean, group.cells, group.zero, data,
-              RELIABILITY_LOW_DB, RELIABILITY_HIGH_DB));
-  if (group.means.size() != measured) {
-    misses.push_back(format("%zu of %zu symbols carry a %s cell with a reliability [reliability]", group.means.size(), measured,
-                            name.c_str()));
-  }
-  if (*low < RELIABILITY_LOW_DB || *high > RELIABILITY_HIGH_DB) {
-    const bool below = *low < RELIABILITY_LOW_DB;
-    misses.push_back(format("output symbol %zu: mean reliability of its %s cells %+.2f dB off the true SNR, range %+.1f to "
-                            "%+.1f dB [reliability]",
-                            below ? low_at : high_at, name.c_str(), below ? *low : *high, RELIABILITY_LOW_DB,
-                            RELIABILITY_HIGH_DB));
-  }
+  auto range = [&](const std::string& cells, const std::vector<double>& means, const std::vector<size_t>& symbols,
+                   bool bounded) {
+    if (means.empty()) {
+      note(format("%s cells: none with a reliability in %zu symbols", cells.c_str(), measured));
+      if (bounded) misses.push_back(format("no %s cell with a reliability in %zu symbols [reliability]", cells.c_str(), measured));
+      return;
+    }
+    const auto low = std::min_element(means.begin(), means.end());
+    const auto high = std::max_element(means.begin(), means.end());
+    double mean = 0.0;
+    for (double value : means) mean += value / means.size();
+    const size_t low_at = symbols[low - means.begin()];
+    const size_t high_at = symbols[high - means.begin()];
+    note(format("%s cells, output symbols %zu to %zu: symbol means of the reliability less the true SNR %+.2f dB (symbol %zu) "
+                "to %+.2f dB (symbol %zu), mean %+.2f dB (range %+.1f to %+.1f dB%s)",
+                cells.c_str(), skip, rig->reports.size() - 1, *low, low_at, *high, high_at, mean, RELIABILITY_LOW_DB,
+                RELIABILITY_HIGH_DB, bounded ? "" : ", not checked on this group"));
+    if (!bounded) return;
+    if (means.size() != measured) {
+      misses.push_back(format("%zu of %zu symbols carry a %s cell with a reliability [reliability]", means.size(), measured,
+                              cells.c_str()));
+    }
+    if (*low < RELIABILITY_LOW_DB || *high > RELIABILITY_HIGH_DB) {
+      const bool below = *low < RELIABILITY_LOW_DB;
+      misses.push_back(format("output symbol %zu: mean reliability of its %s cells %+.2f dB off the true SNR, range %+.1f to "
+                              "%+.1f dB [reliability]",
+                              below ? low_at : high_at, cells.c_str(), below ? *low : *high, RELIABILITY_LOW_DB,
+                              RELIABILITY_HIGH_DB));
+    }
+  };
+  range(name, group.means, group.symbols, bound == Bound::Group);
+  range("data", data_means, data_symbols, bound == Bound::DataCells);
+  note(format("%s cells: %d with a reliability, %d at 0", name.c_str(), group.cells, group.zero));
   if (!misses.empty()) fail(join_misses(misses));
 }
 
@@ -119,7 +134,8 @@ void plc_reliability(Env& env, double snr_db) {
   const TableSet tables = link_tables(spec);
   if (tables.plc_width != 8) fail(format("link tables carry %d PLC subcarriers, the test needs 8", tables.plc_width));
   note(format("PLC subcarriers %d to %d", tables.plc_start, tables.plc_start + tables.plc_width - 1));
-  group_reliability(env, spec, tables, "PLC", [](const OutCell& cell) { return cell.type == static_cast<int>(CellType::Plc); });
+  group_reliability(
+      env, spec, tables, "PLC", [](const OutCell& cell) { return cell.type == static_cast<int>(CellType::Plc); }, Bound::Group);
 }
 
 Register plc_reliability_45db("plc_reliability_45db", 1, 8000000, [](Env& env) { plc_reliability(env, 45.0); });
@@ -138,7 +154,7 @@ Register unvisited_reliability_45db("unvisited_reliability_45db", 1, 8000000, []
   note(format("pattern spacing %d, shift %d, period %d, offset %d", spacing, tables.sp.shift, tables.sp.period, offset));
   group_reliability(env, spec, tables, "unvisited data", [offset, spacing](const OutCell& cell) {
     return cell.type == static_cast<int>(CellType::Data) && ((cell.index - offset) % spacing + spacing) % 2 == 1;
-  });
+  }, Bound::DataCells);
 });
 
 }  // namespace
