@@ -1,6 +1,7 @@
 // Reliability of the PLC cells and of data subcarriers that no scattered pilot visits
 #include <algorithm>
 #include <cmath>
+#include <map>
 
 #include "registry.h"
 #include "scenario.h"
@@ -25,6 +26,7 @@ struct GroupMeans {
   int cells = 0;
   int zero = 0;
   std::string first_zero;
+  std::map<int, int> zero_at;  // cells at 0 by subcarrier
 };
 
 // The specification bounds the mean over a symbol's PLC cells and the mean over its data
@@ -52,6 +54,7 @@ void group_reliability(Env& env, const LinkSpec& spec, const TableSet& tables, c
       if (!member(cell)) continue;
       const double truth = link->checker.true_snr_db(cell.index);
       if (cell.reliability == 0) {
+        group.zero_at[cell.index]++;
         if (group.zero++ == 0) {
           group.first_zero = format("output symbol %zu (number %u) subcarrier %d: reliability 0, true SNR %.2f dB", index,
                                     report.symbol, cell.index, truth);
@@ -118,7 +121,10 @@ void group_reliability(Env& env, const LinkSpec& spec, const TableSet& tables, c
   };
   range(name, group.means, group.symbols, bound == Bound::Group);
   range("data", data_means, data_symbols, bound == Bound::DataCells);
-  note(format("%s cells: %d with a reliability, %d at 0", name.c_str(), group.cells, group.zero));
+  std::string zero_at;
+  for (const auto& [index, count] : group.zero_at) zero_at += format(" %d (%d)", index, count);
+  note(format("%s cells: %d with a reliability, %d at 0%s%s", name.c_str(), group.cells, group.zero,
+              zero_at.empty() ? "" : ", by subcarrier (symbols):", zero_at.c_str()));
   if (!misses.empty()) fail(join_misses(misses));
 }
 
