@@ -169,7 +169,7 @@ void plc_reliability(Env& env, double snr_db) {
   auto is_plc = [](const OutCell& cell) { return cell.type == static_cast<int>(CellType::Plc); };
 
   std::vector<Group> groups(2);
-  groups[0].name = "PLC with a channel estimate";
+  groups[0].name = "outer PLC";
   groups[0].member = [is_plc, first, last](const OutCell& cell) { return is_plc(cell) && (cell.index == first || cell.index == last); };
   groups[0].zero_check = "reliability_zero";
   groups[1].name = "inner PLC";
@@ -180,7 +180,8 @@ void plc_reliability(Env& env, double snr_db) {
 }
 
 Register plc_reliability_45db("plc_reliability_45db", 1, 8000000, [](Env& env) { plc_reliability(env, 45.0); });
-Register plc_reliability_35db("plc_reliability_35db", 1, 8000000, [](Env& env) { plc_reliability(env, 35.0); });
+// About 100 s of one core each, so the 35 dB case runs in the long set
+Register plc_reliability_35db("plc_reliability_35db", 1, 8000000, [](Env& env) { plc_reliability(env, 35.0); }, Set::Long);
 
 // Spacing 8 with a shift of 2 visits only the even residues, so the odd data subcarriers
 // never carry a scattered pilot. The specification bounds the mean over a symbol's data
