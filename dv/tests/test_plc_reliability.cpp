@@ -185,24 +185,39 @@ Register plc_reliability_35db("plc_reliability_35db", 1, 8000000, [](Env& env) {
 
 // Spacing 8 with a shift of 2 visits only the even residues, so the odd data subcarriers
 // never carry a scattered pilot. The specification bounds the mean over a symbol's data
-// cells, so these are checked through that mean and for cells at 0.
+// cells, so these are checked through that mean and for cells at 0. An unvisited cell that
+// is the outermost subcarrier beside an exclusion has no channel estimate at a smoothing
+// half-width of 8 (Output stream), so it is held to a reliability under its own check, as
+// the requirements ask of every output beat.
 Register unvisited_reliability_45db("unvisited_reliability_45db", 1, 8000000, [](Env& env) {
   const LinkSpec spec = plain_link(45.0);
   TableSet tables = link_tables(spec);
   tables.sp.spacing = 8;
   tables.sp.shift = 2;
   tables.sp.period = 4;
+  if (tables.est_half != 8) fail(format("EST_HALF %d, the test needs 8", tables.est_half));
   const int offset = tables.sp.offset;
   const int spacing = tables.sp.spacing;
   note(format("pattern spacing %d, shift %d, period %d, offset %d", spacing, tables.sp.shift, tables.sp.period, offset));
 
-  std::vector<Group> groups(1);
-  groups[0].name = "unvisited data";
-  groups[0].member = [offset, spacing](const OutCell& cell) {
+  auto unvisited = [offset, spacing](const OutCell& cell) {
     return cell.type == static_cast<int>(CellType::Data) && ((cell.index - offset) % spacing + spacing) % 2 == 1;
   };
+  const std::vector<uint8_t> excluded = tables.excluded;
+  const int size = tables.fft_size;
+  auto beside_exclusion = [excluded, size](const OutCell& cell) {
+    return (cell.index > 0 && excluded[cell.index - 1]) || (cell.index + 1 < size && excluded[cell.index + 1]);
+  };
+
+  std::vector<Group> groups(2);
+  groups[0].name = "unvisited data";
+  groups[0].member = [unvisited, beside_exclusion](const OutCell& cell) { return unvisited(cell) && !beside_exclusion(cell); };
   groups[0].bounded = false;
   groups[0].zero_check = "reliability_zero";
+  groups[1].name = "unvisited edge data";
+  groups[1].member = [unvisited, beside_exclusion](const OutCell& cell) { return unvisited(cell) && beside_exclusion(cell); };
+  groups[1].bounded = false;
+  groups[1].zero_check = "unvisited_edge";
   cell_reliability(env, spec, tables, groups, true);
 });
 
