@@ -162,6 +162,7 @@ module jdb_channel
   logic gear;
   logic restart_valid;
   sym_num_t restart_symbol;
+  logic est_restart;
   sym_num_t est_restart_symbol;
 
   // Window alignment
@@ -499,10 +500,13 @@ module jdb_channel
   );
 
   // Until the pulled-in resampler step reaches the windows, the symbols carry the clock
-  // offset's drift and its inter-carrier interference at the band edges, and windows
-  // before a large alignment step may carry intersymbol interference. Up to the tracking
-  // gear, a pilot therefore restarts any store entry last written before the first symbol
-  // after both, so nothing of those symbols stays in the average.
+  // offset's drift and its inter-carrier interference at the band edges, and so do the
+  // windows before any later large rate correction. Windows before a large alignment step
+  // may carry intersymbol interference. In every gear, a pilot therefore restarts any
+  // store entry last written before the loop's restart symbol, so nothing of those
+  // symbols stays in the average. In the acquisition gear before the pull, every entry
+  // restarts.
+  assign est_restart = !gear || restart_valid;
   assign est_restart_symbol = restart_valid ? restart_symbol : p2_tag.symbol + 1'b1;
 
   // Pass 2
@@ -523,7 +527,7 @@ module jdb_channel
       .i_rst_n         (rst_n),
       .i_state         (state),
       .i_gear          (gear),
-      .i_restart       (!gear),
+      .i_restart       (est_restart),
       .i_restart_symbol(est_restart_symbol),
       .i_sweep         (sweep),
       .o_sweep_busy    (sweep_busy),

@@ -83,6 +83,11 @@ module jdb_chest
   logic [WORD_ADDR_W-1:0] last_word_r;
   logic restart_r;
   sym_num_t restart_symbol_r;
+  sym_num_t restart_distance;
+  logic restart_past;
+  logic restart_spent;
+  logic spent_r;
+  sym_num_t spent_symbol_r;
   beat_ctx_t ctx;
 
   // Store port
@@ -205,7 +210,7 @@ module jdb_chest
       ctx_r <= '0;
       last_word_r <= '0;
     end else if (i_p2_start) begin
-      restart_r <= i_restart;
+      restart_r <= i_restart && !restart_spent && !restart_past;
       restart_symbol_r <= i_restart_symbol;
       ctx_r.update_ok <= 1'b0;
       ctx_r.symbol <= i_p2_tag.symbol;
@@ -217,6 +222,27 @@ module jdb_chest
       ctx_r.bank <= i_p2_tag.cfg_bank;
       last_word_r <= (i_p2_tag.mode == FFT_8K) ? WORD_ADDR_W'(N_MAX / 2 - 1)
                                                : WORD_ADDR_W'(N_MIN / 2 - 1);
+    end
+  end
+
+  // Restart retirement. A restart symbol stays in force in the tracking gear, so once a
+  // pass lies beyond the age limit past it, no live entry can predate it and we drop it
+  // before the symbol difference wraps. Past 16,384 symbols it is dropped whatever the
+  // limit, which only spares entries without a pilot for that long.
+  assign restart_distance = i_p2_tag.symbol - i_restart_symbol;
+  assign restart_past = !restart_distance[SYM_W-1]
+      && (restart_distance[SYM_W-2] || (restart_distance > start_cfg.est_age_limit));
+  assign restart_spent = spent_r && (spent_symbol_r == i_restart_symbol);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spent_r <= 1'b0;
+      spent_symbol_r <= '0;
+    end else if (i_p2_start && restart_past) begin
+      spent_r <= 1'b1;
+      spent_symbol_r <= i_restart_symbol;
+    end else if (spent_symbol_r != i_restart_symbol) begin
+      spent_r <= 1'b0;
     end
   end
 

@@ -76,6 +76,10 @@ module jdb_loop
   // Resampler step of 2.0 input samples in Q2.30
   localparam logic [WORD_W-1:0] STEP_NOMINAL = 32'h8000_0000;
 
+  // Step changes that restart the estimator, where 1 ppm of the nominal step is about 2,147
+  localparam loop_word_t RATE_LIMIT_4K = 32'sd1024;
+  localparam loop_word_t RATE_LIMIT_8K = 32'sd512;
+
   // Resampler phase words are 2^7 times the timing error words
   localparam int ADJ_TO_ERR_SHIFT = 7;
 
@@ -216,6 +220,18 @@ module jdb_loop
   sym_num_t pull_after;
   logic restart_valid_r;
   sym_num_t restart_symbol_r;
+  logic latest_valid_r;
+  sym_num_t latest_symbol_r;
+
+  // Rate restarts
+  word_t rate_limit;
+  logic rate_pop_r;
+  sym_num_t rate_after_r;
+  logic [WORD_W-1:0] rate_step_r;
+  word_t rate_change_r;
+  logic [WORD_W-1:0] rate_ref_r;
+  logic rate_valid_r;
+  sym_num_t rate_symbol_r;
 
   // Frequency pull-in
   sym_num_t last_fit_symbol_r;
@@ -897,19 +913,61 @@ module jdb_loop
   assign o_pred_delay = align_pred_delay;
   assign o_gear = gear_r;
 
+  // Rate restarts. Windows sampled at a step that the loop has since moved by RATE_LIMIT or
+  // more carry inter-carrier interference of about -54 dB at the band edge, the most that
+  // 44 dB MER can take for 0.5 dB. So when a landing leaves the step that far from the step
+  // of the last rate restart, the first window at the new step becomes a restart symbol.
+  // The limit is 0.48 ppm at 4K and half that at 8K, whose band edge lies twice as many
+  // subcarriers out, and it sits far above the step's jitter in steady tracking.
+  assign rate_limit = (mode_r == FFT_8K) ? RATE_LIMIT_8K : RATE_LIMIT_4K;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rate_pop_r <= 1'b0;
+      rate_ref_r <= STEP_NOMINAL;
+      rate_valid_r <= 1'b0;
+      rate_symbol_r <= '0;
+    end else if (!locked || search_entry || i_acq_found) begin
+      rate_pop_r <= 1'b0;
+      rate_ref_r <= step_r;
+      rate_valid_r <= 1'b0;
+    end else begin
+      rate_pop_r <= queue_pop;
+      if (rate_pop_r && ((rate_change_r >= rate_limit) || (rate_change_r <= -rate_limit))) begin
+        rate_ref_r <= rate_step_r;
+        rate_valid_r <= 1'b1;
+        rate_symbol_r <= rate_after_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (queue_pop) begin
+      rate_after_r <= queue_head.symbol + 1'b1;
+      rate_step_r <= queue_head.step;
+      rate_change_r <= queue_head.step - rate_ref_r;
+    end
+  end
+
   // The estimator and channel control restart from the first symbol whose window follows
-  // both the pulled step and the last large alignment landing before TRACK. Both move at
-  // window ends, thousands of cycles before a pass reads them, so a register costs nothing.
+  // the pulled step, the last rate restart and the last large alignment landing before
+  // TRACK. All move at window ends, thousands of cycles before a pass reads them, so two
+  // register stages cost nothing.
   assign pull_after = pull_symbol + 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      restart_valid_r  <= 1'b0;
+      latest_valid_r <= 1'b0;
+      latest_symbol_r <= '0;
+      restart_valid_r <= 1'b0;
       restart_symbol_r <= '0;
     end else begin
-      restart_valid_r <= pulled;
-      restart_symbol_r <= (jump_valid && sym_reached(jump_symbol, pull_after)) ? jump_symbol
-          : pull_after;
+      latest_valid_r <= pulled || rate_valid_r;
+      latest_symbol_r <= (rate_valid_r && (!pulled || sym_reached(rate_symbol_r, pull_after)))
+          ? rate_symbol_r : pull_after;
+      restart_valid_r <= latest_valid_r;
+      restart_symbol_r <= (jump_valid && sym_reached(jump_symbol, latest_symbol_r)) ? jump_symbol
+          : latest_symbol_r;
     end
   end
 

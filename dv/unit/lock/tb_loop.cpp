@@ -300,6 +300,7 @@ class Bench {
                     adj_pulses_ - adj_before, (long long)want.adj);
       return fail(why);
     }
+    model_step_ = want.step;
     if (std::llabs(step() - want.step) > 3) {
       std::snprintf(why, sizeof why, "step %lld, model %lld", (long long)step(),
                     (long long)want.step);
@@ -324,6 +325,7 @@ class Bench {
   int64_t last_adj() const { return last_adj_; }
   bool gear() const { return dut_->o_gear; }
   int repulls() const { return model_.repulls; }
+  int64_t model_step() const { return model_step_; }
   Settings& settings() { return s_; }
   std::mt19937_64& rng() { return rng_; }
 
@@ -340,6 +342,7 @@ class Bench {
   long nco_steps_ = 0;
   long adj_pulses_ = 0;
   int64_t last_adj_ = 0;
+  int64_t model_step_ = kStepNominal;
   std::vector<Pulse> pulses_;
   std::vector<Pulse> nco_pulses_;
   std::vector<long> outputs_;
@@ -403,6 +406,24 @@ bool test_steps(const std::string& name) {
   }
   return report(name, true, "");
 }
+
+// Estimator restarts from rate corrections. A landing that leaves the step 2^10 (4K) or
+// 2^9 (8K) or more from the step of the last such restart restarts from the first window
+// after it. The first reference is the nominal step that the loop holds at lock.
+struct RateRestart {
+  int64_t limit;
+  int64_t ref = kStepNominal;
+  int restarts = 0;
+
+  explicit RateRestart(bool mode_8k) : limit(mode_8k ? 512 : 1024) {}
+
+  bool land(int64_t step) {
+    if (std::llabs(step - ref) < limit) return false;
+    ref = step;
+    restarts++;
+    return true;
+  }
+};
 
 // Symbol-rate plant: clock offset, carrier offset, and the loop outputs applied kLatency
 // symbols after the symbol they were measured on
@@ -569,6 +590,53 @@ bool test_track(const std::string& name, bool couple, double ppm, double carrier
     if (std::fabs(integral) > 0.1 * std::fabs(needed)) {
       return report(name, false, "coupled term does not carry the clock offset");
     }
+  }
+  return report(name, true, "");
+}
+
+// Estimator restarts in every gear: a 20 ppm clock step in TRACK restarts from the first
+// window after the catch-up lands, and steady tracking never restarts
+bool test_rate_restart(const std::string& name, bool mode_8k, int prefix) {
+  constexpr int kStepAt = 200;
+  constexpr int kSteadyFrom = 60;
+  Settings s;
+  s.mode_8k = mode_8k;
+  s.prefix = prefix;
+  Bench bench(s, seed_of(name));
+  Vtb_loop& d = bench.dut();
+  Plant plant;
+  plant.ppm = 10.0;
+  plant.carrier = 0.3 / (mode_8k ? 8192 : 4096);
+  Trace trace;
+  RateRestart rate(mode_8k);
+  int restart = 0;
+  int steady_restarts = 0;
+  int step_restart = -1;
+  long last_updates = 0;
+  std::string error;
+  auto event = [&](int m, Plant& p) {
+    if (m == kStepAt) p.ppm = -p.ppm;
+    if (m == 0 || !error.empty()) return;
+
+    // Fit m - 1 has landed by now, as the bench's windows end every cycle
+    if (bench.adj_pulses() != last_updates && rate.land(bench.model_step())) {
+      restart = m;
+      if (m >= kSteadyFrom && m <= kStepAt) steady_restarts++;
+      if (m > kStepAt && step_restart < 0) step_restart = m;
+    }
+    last_updates = bench.adj_pulses();
+    if (!d.o_restart_valid || d.o_restart_symbol != restart) {
+      error = "symbol " + std::to_string(m) + ": restart " + std::to_string(d.o_restart_valid) +
+              " at " + std::to_string(d.o_restart_symbol) + ", model " + std::to_string(restart);
+    }
+  };
+  if (!closed_loop(name, bench, plant, 300, event, trace, 0.01)) return false;
+  std::printf("  %s: %d rate restarts, last at symbol %d, first after the step at %d, %d in steady tracking\n",
+              name.c_str(), rate.restarts, restart, step_restart, steady_restarts);
+  if (!error.empty()) return report(name, false, error);
+  if (steady_restarts != 0) return report(name, false, "steady tracking restarted the estimator");
+  if (step_restart < 0 || step_restart > kStepAt + 3) {
+    return report(name, false, "no restart within three symbols of the clock step");
   }
   return report(name, true, "");
 }
@@ -910,6 +978,7 @@ bool test_align(const std::string& name, const AlignCase& c) {
   ResamplerRate res;
   int restart = 1;
   int restarts = 0;
+  RateRestart rate(mode_8k);
   long min_margin = prefix;
   size_t most_adjustments = 0;
 
@@ -1009,6 +1078,7 @@ bool test_align(const std::string& name, const AlignCase& c) {
                         (long long)prop_want.step);
           return report(name, false, why);
         }
+        if (rate.land(prop_want.step)) restart = std::max(restart, m);
         prop_pending = false;
       }
       if (int64_t(int32_t(d.o_align_total)) != align.landed_before(m)) {
@@ -1321,6 +1391,8 @@ int main(int argc, char** argv) {
       {"loop_pull_4k_p10", [](const std::string& n) { return test_pull(n, false, 192, 10.0); }},
       {"loop_pull_4k_m10", [](const std::string& n) { return test_pull(n, false, 192, -10.0); }},
       {"loop_coupled_m10", [](const std::string& n) { return test_track(n, true, -10.0, 0.0, false); }},
+      {"loop_rate_restart_8k", [](const std::string& n) { return test_rate_restart(n, true, 1024); }},
+      {"loop_rate_restart_4k", [](const std::string& n) { return test_rate_restart(n, false, 192); }},
       {"loop_align_8k", [](const std::string& n) { return test_align(n, {true, 1024, 14.22, 5.0, Input::kPlain, 6, 0, 1}); }},
       {"loop_align_8k_inside", [](const std::string& n) { return test_align(n, {true, 1024, 14.22, 5.0, Input::kPlain, 6, 32, 0}); }},
       {"loop_align_4k", [](const std::string& n) { return test_align(n, {false, 192, -6.3, -5.0, Input::kPlain, 6, 0, 1}); }},
