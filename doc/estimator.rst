@@ -135,10 +135,20 @@ offset e (a fraction) that inter-carrier interference is (pi f e)^2 / 3 of the r
 power at f subcarriers from the band centre, at +10 ppm -28.6 dB at the 4K band edge and
 -22.6 dB at the 8K band edge. It comes from the data next to the pilot, so it changes from
 symbol to symbol and no correction of a stored entry can take it out. It stays below
--60 dB at the 4K band edge only under 0.3 ppm. Until the tracking gear (``i_restart``), a
-pilot therefore treats its entry as not fresh when the entry was last written before
-``i_restart_symbol``, which is the first symbol whose window ran with the pulled step (or
-the current symbol + 1 before the pull is known). Non-pilot bins are not affected. With
+-60 dB at the 4K band edge only under 0.3 ppm. While ``i_restart`` is asserted, a pilot
+therefore treats its entry as not fresh when the entry was last written before
+``i_restart_symbol``. Before the pull is known (acquisition gear) the restart symbol is
+the current symbol + 1. From the pull on it is the first symbol whose window ran with the
+pulled step, and the loop moves it on, in every gear and state, whenever a landing leaves
+the resampler step 0.48 ppm (4K) or 0.24 ppm (8K) or more from the step of its last
+restart. Windows at the corrected rate then add at most about -54 dB of interference at
+the band edge, which costs 0.5 dB at 44 dB MER, and the step jitter of steady tracking
+stays well inside the limit. For example, a 20 ppm clock step in TRACK restarts from the
+first window after the catch-up lands, and again after each large step of the remainder
+and of the integral that follow it.
+Because the restart symbol stays in force in the tracking gear, we drop it once a pass
+lies more than the age limit (or 16,384 symbols) past it, so the symbol difference of an
+entry never wraps. Non-pilot bins are not affected. With
 this rule the second pattern period of ``mer_budget`` adds 3.0e-6 of error over the
 ideal receiver, inside the 3.86e-6 allowance, where it added 4.8e-6 without it (``make
 dv-long``, the second figure taken before the window lead and with the earlier 15 dB
