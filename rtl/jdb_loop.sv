@@ -928,8 +928,8 @@ module jdb_loop
       rate_valid_r <= 1'b0;
       rate_symbol_r <= '0;
     end else if (!locked || search_entry || i_acq_found) begin
-      rate_pop_r <= 1'b0;
-      rate_ref_r <= step_r;
+      rate_pop_r   <= 1'b0;
+      rate_ref_r   <= step_r;
       rate_valid_r <= 1'b0;
     end else begin
       rate_pop_r <= queue_pop;
@@ -943,8 +943,8 @@ module jdb_loop
 
   always_ff @(posedge i_clk) begin
     if (queue_pop) begin
-      rate_after_r <= queue_head.symbol + 1'b1;
-      rate_step_r <= queue_head.step;
+      rate_after_r  <= queue_head.symbol + 1'b1;
+      rate_step_r   <= queue_head.step;
       rate_change_r <= queue_head.step - rate_ref_r;
     end
   end
@@ -957,9 +957,9 @@ module jdb_loop
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      latest_valid_r <= 1'b0;
-      latest_symbol_r <= '0;
-      restart_valid_r <= 1'b0;
+      latest_valid_r   <= 1'b0;
+      latest_symbol_r  <= '0;
+      restart_valid_r  <= 1'b0;
       restart_symbol_r <= '0;
     end else begin
       latest_valid_r <= pulled || rate_valid_r;
@@ -999,6 +999,10 @@ module jdb_loop
       a_one_update : assert (loop_state_r == LOOP_IDLE);
     end
   end
+
+  // A rate restart compares each landing with the step that the landing before left
+  a_pop_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_pop |=> !queue_pop);
 
   a_adj_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_adj_valid |=> !o_res_adj_valid);
