@@ -118,6 +118,9 @@ class Model {
   std::vector<Entry> store = std::vector<Entry>(N_MAX);
   std::vector<std::vector<int>> coef = std::vector<std::vector<int>>(2, std::vector<int>(256, 0));
   double mer_ratio = 0.0;  // sum of each pilot's noise over its channel power
+  int restarted = 0;       // pilots of the last pass that restarted a live entry
+  bool spent = false;      // the restart symbol a pass found beyond the age limit
+  uint16_t spent_symbol = 0;
   int mer_terms = 0;
   int steady_terms = 0;  // tracking-gear updates past the running mean
 
@@ -131,6 +134,19 @@ class Model {
     const int n = sym.n;
     const int avg = sym.gear ? set.avg_track : set.avg_acq;
     const bool learn = sym.state == CH_FILL || sym.state == CH_TRACK;
+
+    // A restart symbol that a pass finds more than the age limit (or 16,384 symbols) behind
+    // it is dropped until the symbol moves, because no live entry can predate it
+    const uint16_t distance = uint16_t(sym.symbol - sym.restart_symbol);
+    const bool past = distance < 0x8000 && (distance >= 0x4000 || distance > set.age_limit);
+    const bool restart = sym.restart && !past && !(spent && spent_symbol == sym.restart_symbol);
+    if (past) {
+      spent = true;
+      spent_symbol = sym.restart_symbol;
+    } else if (spent_symbol != sym.restart_symbol) {
+      spent = false;
+    }
+    restarted = 0;
     mer_ratio = 0.0;
     mer_terms = 0;
     steady_terms = 0;
@@ -143,7 +159,10 @@ class Model {
       bool fresh = e.valid && age < 0x8000 && age <= set.age_limit;
       bool update = learn && (in.is_cp || in.is_sp) && !in.excluded;
       // A pilot restarts an entry last written before the restart symbol
-      if (update && sym.restart && uint16_t(e.symbol - sym.restart_symbol) >= 0x8000) fresh = false;
+      if (update && restart && uint16_t(e.symbol - sym.restart_symbol) >= 0x8000 && fresh) {
+        fresh = false;
+        restarted++;
+      }
       if (!update) {
         if (!fresh) {
           e.valid = false;
@@ -752,6 +771,69 @@ struct TaperLeg {
   bool within;
 };
 
+// A restart symbol held in the tracking gear, as the loop holds it after a clock step. The
+// passes run on past the age limit, and then the count jumps by 2^15 symbols, as it would
+// over a long run, so that the restart symbol reads as ahead of every entry. From the
+// second pass after the jump the entries are live again, and no pilot may restart one.
+int run_retire(Bench& bench, Model& model, const Settings& set, std::mt19937& rng) {
+  constexpr int kBefore = 12;
+  constexpr int kAfter = 8;
+  constexpr uint16_t kRestart = 1000;
+  const int n = 4096;
+  Vtb_chest* dut = bench.dut.get();
+  const int errors_before = bench.errors;
+  auto uniform = [&](double lo, double hi) { return std::uniform_real_distribution<double>(lo, hi)(rng); };
+  dut->i_sweep = 1;
+  bench.tick();
+  dut->i_sweep = 0;
+  while (dut->o_sweep_busy) bench.tick();
+  model.sweep();
+
+  int late_restarts = 0;
+  int averaged = 0;
+  for (int s = 0; s < kBefore + kAfter; ++s) {
+    SymbolCfg sym;
+    sym.n = n;
+    sym.symbol = uint16_t(s < kBefore ? kRestart - 4 + s : kRestart + 0x8000 + s);
+    sym.state = CH_TRACK;
+    sym.gear = 1;
+    sym.restart = true;
+    sym.restart_symbol = kRestart;
+    std::vector<Info> info(n);
+    std::vector<std::complex<int>> bins(n);
+    for (int k = 0; k < n; ++k) {
+      Info& in = info[k];
+      in.excluded = k < 44 || k >= n - 44;
+      in.is_sp = (k % 4) == (s % 4);
+      in.is_cp = (k % 61) == 0;
+      in.sp_ref = (k * 31 + s) & 1;
+      in.cp_ref = ((k * 7919) >> 3) & 1;
+      const std::complex<double> h = 6000.0 * std::polar(1.0, -2 * M_PI * k * 60.0 / n);
+      std::complex<double> y = (in.is_cp || in.is_sp) ? h * 1.5 * double((in.is_cp ? in.cp_ref : in.sp_ref) ? -1 : 1)
+                                                      : h * std::complex<double>(0.7, -0.7);
+      y += std::complex<double>(uniform(-60, 60), uniform(-60, 60));
+      bins[k] = {int(std::lround(y.real())), int(std::lround(y.imag()))};
+    }
+    const std::vector<Expected> expect = model.pass(sym, set, info, bins);
+    drive_pass(bench, set, sym, info, bins, 0.8, false, rng);
+    double worst = 0.0;
+    compare_pass(bench, model, set, expect, 100 + s, &worst);
+    if (s >= kBefore + 1) {
+      late_restarts += model.restarted;
+      averaged += model.mer_terms;
+    }
+    std::printf("retire, symbol %5u, restart symbol %u: %d pilots restarted their entries, %d averaged\n",
+                sym.symbol, sym.restart_symbol, model.restarted, model.mer_terms);
+  }
+  if (late_restarts != 0 || averaged == 0) {
+    char text[160];
+    std::snprintf(text, sizeof text, "retire: %d pilots restarted and %d averaged after the jump", late_restarts,
+                  averaged);
+    bench.fail(text);
+  }
+  return bench.errors - errors_before;
+}
+
 int run_taper(Bench& bench, Model& model, const Settings& set, std::mt19937& rng) {
   constexpr int n = 4096;
   constexpr int kPrefix = 1024;
@@ -958,6 +1040,17 @@ int main(int argc, char** argv) {
       dut->i_coef_wdata = uint32_t(t[a]) & 0x3ffff;
       bench.tick();
     }
+  }
+
+  if (plusarg(bench.context.get(), "retire", 0) != 0) {
+    const int errors = run_retire(bench, model, set, rng);
+    dut->final();
+    if (errors) {
+      std::printf("FAIL chest retire: %d errors\n", errors);
+      return 1;
+    }
+    std::printf("PASS chest retire: %llu cycles\n", (unsigned long long)bench.cycle);
+    return 0;
   }
 
   if (moves) {
