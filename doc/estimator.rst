@@ -136,9 +136,11 @@ power at f subcarriers from the band centre, at +10 ppm -28.6 dB at the 4K band 
 -22.6 dB at the 8K band edge. It comes from the data next to the pilot, so it changes from
 symbol to symbol and no correction of a stored entry can take it out. It stays below
 -60 dB at the 4K band edge only under 0.3 ppm. While ``i_restart`` is asserted, a pilot
-therefore treats its entry as not fresh when the entry was last written before
-``i_restart_symbol``. Before the pull is known (acquisition gear) the restart symbol is
-the current symbol + 1. From the pull on it is the first symbol whose window ran with the
+of a symbol at or after ``i_restart_symbol`` therefore treats its entry as not fresh when
+the entry was last written before that symbol. The symbols before it still average as
+usual, because their own windows gain nothing from losing the store's older history.
+Before the pull is known (acquisition gear) the restart symbol is the current symbol.
+From the pull on it is the first symbol whose window ran with the
 pulled step, and the loop moves it on, in every gear and state, whenever a landing leaves
 the resampler step 0.48 ppm (4K) or 0.24 ppm (8K) or more from the step of its last
 restart. Windows at the corrected rate then add at most about -54 dB of interference at

@@ -505,9 +505,9 @@ module jdb_channel
   // may carry intersymbol interference. In every gear, a pilot therefore restarts any
   // store entry last written before the loop's restart symbol, so nothing of those
   // symbols stays in the average. In the acquisition gear before the pull, every entry
-  // restarts.
+  // written before the current symbol restarts.
   assign est_restart = !gear || restart_valid;
-  assign est_restart_symbol = restart_valid ? restart_symbol : p2_tag.symbol + 1'b1;
+  assign est_restart_symbol = restart_valid ? restart_symbol : p2_tag.symbol;
 
   // Pass 2
   jdb_eq_derot u_eq_derot (

@@ -84,6 +84,7 @@ module jdb_chest
   logic restart_r;
   sym_num_t restart_symbol_r;
   sym_num_t restart_distance;
+  logic restart_reached;
   logic restart_past;
   logic restart_spent;
   logic spent_r;
@@ -210,7 +211,7 @@ module jdb_chest
       ctx_r <= '0;
       last_word_r <= '0;
     end else if (i_p2_start) begin
-      restart_r <= i_restart && !restart_spent && !restart_past;
+      restart_r <= i_restart && restart_reached && !restart_spent && !restart_past;
       restart_symbol_r <= i_restart_symbol;
       ctx_r.update_ok <= 1'b0;
       ctx_r.symbol <= i_p2_tag.symbol;
@@ -225,11 +226,15 @@ module jdb_chest
     end
   end
 
-  // Restart retirement. A restart symbol stays in force in the tracking gear, so once a
-  // pass lies beyond the age limit past it, no live entry can predate it and we drop it
-  // before the symbol difference wraps. Past 16,384 symbols it is dropped whatever the
-  // limit, which only spares entries without a pilot for that long.
+  // Restart window. Only a pass whose own window is at or after the restart symbol
+  // restarts the entries written before it, because the passes in between would lose the
+  // clean history of the store for pilots that the restart symbol drops anyway. A restart
+  // symbol stays in force in the tracking gear, so once a pass lies beyond the age limit
+  // past it, no live entry can predate it and we drop it before the symbol difference
+  // wraps. Past 16,384 symbols it is dropped whatever the limit, which only spares entries
+  // without a pilot for that long.
   assign restart_distance = i_p2_tag.symbol - i_restart_symbol;
+  assign restart_reached = !restart_distance[SYM_W-1];
   assign restart_past = !restart_distance[SYM_W-1]
       && (restart_distance[SYM_W-2] || (restart_distance > start_cfg.est_age_limit));
   assign restart_spent = spent_r && (spent_symbol_r == i_restart_symbol);

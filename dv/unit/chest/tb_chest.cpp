@@ -135,11 +135,13 @@ class Model {
     const int avg = sym.gear ? set.avg_track : set.avg_acq;
     const bool learn = sym.state == CH_FILL || sym.state == CH_TRACK;
 
-    // A restart symbol that a pass finds more than the age limit (or 16,384 symbols) behind
-    // it is dropped until the symbol moves, because no live entry can predate it
+    // Only a pass at or after the restart symbol restarts. A restart symbol that a pass finds
+    // more than the age limit (or 16,384 symbols) behind it is dropped until the symbol
+    // moves, because no live entry can predate it.
     const uint16_t distance = uint16_t(sym.symbol - sym.restart_symbol);
     const bool past = distance < 0x8000 && (distance >= 0x4000 || distance > set.age_limit);
-    const bool restart = sym.restart && !past && !(spent && spent_symbol == sym.restart_symbol);
+    const bool reached = distance < 0x8000;
+    const bool restart = sym.restart && reached && !past && !(spent && spent_symbol == sym.restart_symbol);
     if (past) {
       spent = true;
       spent_symbol = sym.restart_symbol;
@@ -608,7 +610,7 @@ int run_moves(Bench& bench, Model& model, const Settings& set, std::mt19937& rng
       sym.restart = sym.gear == 0;
       // Before the pull every pilot restarts its entry, as in the channel
       if (s < kPull) {
-        sym.restart_symbol = uint16_t(number + 1);
+        sym.restart_symbol = number;
       } else if (leg.interference && s >= kLanding - 2) {
         sym.restart_symbol = landing;
       } else {
