@@ -227,9 +227,7 @@ module jdb_loop
   word_t rate_limit;
   logic rate_pop_r;
   sym_num_t rate_after_r;
-  logic [WORD_W-1:0] rate_step_r;
   word_t rate_change_r;
-  logic [WORD_W-1:0] rate_ref_r;
   logic rate_valid_r;
   sym_num_t rate_symbol_r;
 
@@ -913,29 +911,27 @@ module jdb_loop
   assign o_pred_delay = align_pred_delay;
   assign o_gear = gear_r;
 
-  // Rate restarts. Windows sampled at a step that the loop has since moved by RATE_LIMIT or
-  // more carry inter-carrier interference of about -54 dB at the band edge, the most that
-  // 44 dB MER can take for 0.5 dB. So when a landing leaves the step that far from the step
-  // of the last rate restart, the first window at the new step becomes a restart symbol.
-  // The limit is 0.48 ppm at 4K and half that at 8K, whose band edge lies twice as many
-  // subcarriers out, and it sits far above the step's jitter in steady tracking.
+  // Rate restarts. A landing that moves the step by RATE_LIMIT or more in one go (the pull,
+  // its refinement, a clock-step catch-up and its remainder, or a large integral update)
+  // leaves the windows before it with inter-carrier interference above about -54 dB at the
+  // band edge, the most that 44 dB MER can take for 0.5 dB, so the first window after it
+  // becomes a restart symbol. The limit is 0.48 ppm at 4K and half that at 8K, whose band
+  // edge lies twice as many subcarriers out. The integral's ordinary updates move the step
+  // by far less, and the averages forget what they leave long before it adds up.
   assign rate_limit = (mode_r == FFT_8K) ? RATE_LIMIT_8K : RATE_LIMIT_4K;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rate_pop_r <= 1'b0;
-      rate_ref_r <= STEP_NOMINAL;
       rate_valid_r <= 1'b0;
       rate_symbol_r <= '0;
     end else if (!locked || search_entry || i_acq_found) begin
       rate_pop_r   <= 1'b0;
-      rate_ref_r   <= step_r;
       rate_valid_r <= 1'b0;
     end else begin
       rate_pop_r <= queue_pop;
       if (rate_pop_r && ((rate_change_r >= rate_limit) || (rate_change_r <= -rate_limit))) begin
-        rate_ref_r <= rate_step_r;
-        rate_valid_r <= 1'b1;
+        rate_valid_r  <= 1'b1;
         rate_symbol_r <= rate_after_r;
       end
     end
@@ -944,8 +940,7 @@ module jdb_loop
   always_ff @(posedge i_clk) begin
     if (queue_pop) begin
       rate_after_r  <= queue_head.symbol + 1'b1;
-      rate_step_r   <= queue_head.step;
-      rate_change_r <= queue_head.step - rate_ref_r;
+      rate_change_r <= queue_head.step - applied_step_r;
     end
   end
 

@@ -407,21 +407,21 @@ bool test_steps(const std::string& name) {
   return report(name, true, "");
 }
 
-// Estimator restarts from rate corrections. A landing that leaves the step 2^10 (4K) or
-// 2^9 (8K) or more from the step of the last such restart restarts from the first window
-// after it. The first reference is the nominal step that the loop holds at lock.
+// Estimator restarts from rate corrections. A landing that moves the step by 2^10 (4K) or
+// 2^9 (8K) or more restarts from the first window after it. The step before the first
+// landing is the nominal step that the loop holds at lock.
 struct RateRestart {
   int64_t limit;
-  int64_t ref = kStepNominal;
+  int64_t last = kStepNominal;
   int restarts = 0;
 
   explicit RateRestart(bool mode_8k) : limit(mode_8k ? 512 : 1024) {}
 
   bool land(int64_t step) {
-    if (std::llabs(step - ref) < limit) return false;
-    ref = step;
-    restarts++;
-    return true;
+    const bool large = std::llabs(step - last) >= limit;
+    last = step;
+    if (large) restarts++;
+    return large;
   }
 };
 
