@@ -141,13 +141,12 @@ the entry was last written before that symbol. The symbols before it still avera
 usual, because their own windows gain nothing from losing the store's older history.
 Before the pull is known (acquisition gear) the restart symbol is the current symbol.
 From the pull on it is the first symbol whose window ran with the
-pulled step, and the loop moves it on, in every gear and state, whenever a landing leaves
-the resampler step 0.48 ppm (4K) or 0.24 ppm (8K) or more from the step of its last
-restart. Windows at the corrected rate then add at most about -54 dB of interference at
-the band edge, which costs 0.5 dB at 44 dB MER, and the step jitter of steady tracking
-stays well inside the limit. For example, a 20 ppm clock step in TRACK restarts from the
-first window after the catch-up lands, and again after each large step of the remainder
-and of the integral that follow it.
+pulled step, and the loop moves it on, in every gear and state, whenever a landing moves
+the resampler step by 0.48 ppm (4K) or 0.24 ppm (8K) or more. Smaller moves leave at most
+about -54 dB of interference at the band edge, which costs 0.5 dB at 44 dB MER, and the
+step jitter of steady tracking stays well inside the limit. For example, a 20 ppm clock
+step in TRACK restarts from the first window after the catch-up lands, and again after
+each large step of the remainder and of the integral that follow it.
 Because the restart symbol stays in force in the tracking gear, we drop it once a pass
 lies more than the age limit (or 16,384 symbols) past it, so the symbol difference of an
 entry never wraps. Non-pilot bins are not affected. With

@@ -302,7 +302,7 @@ A channel moves through five states, readable in ``STATE``.
      - lock declared (``LOCK`` event): the integer offset read zero for ``LOCK_CONFIRM`` symbols
    * - FILL
      - TRACK
-     - ``SP_PERIOD`` symbols have completed pass 2 after the scattered-pilot phase was found, and ``SP_PERIOD`` symbols have completed pass 2 since the restart symbol, unless the next symbol is ``SP_PERIOD`` + 7 symbols after the epoch's first windowed symbol. The restart symbol is the first whose window runs with the loop's pulled-in resampler step and with every later change of the step by 0.48 ppm (4K) or 0.24 ppm (8K) or more from the step of the last such restart, and follows every window alignment step taken in FILL from windows that sat more than ``BACKOFF`` samples late, or more than the larger of ``BACKOFF`` and ``ROLLOFF``/16 samples early, of the aligned position (each margin at least one sample).
+     - ``SP_PERIOD`` symbols have completed pass 2 after the scattered-pilot phase was found, and ``SP_PERIOD`` symbols have completed pass 2 since the restart symbol, unless the next symbol is ``SP_PERIOD`` + 7 symbols after the epoch's first windowed symbol. The restart symbol is the first whose window runs with the loop's pulled-in resampler step and with every later single change of the step by 0.48 ppm (4K) or 0.24 ppm (8K) or more, and follows every window alignment step taken in FILL from windows that sat more than ``BACKOFF`` samples late, or more than the larger of ``BACKOFF`` and ``ROLLOFF``/16 samples early, of the aligned position (each margin at least one sample).
    * - PILOT_LOCK, FILL, TRACK
      - SEARCH
      - loss of lock, or a commit that changes ``MODE`` or ``PREFIX`` applies (``LOSS_OF_LOCK`` event in both cases)
