@@ -817,6 +817,12 @@ and one that kept the store after windows 3R/16 early saw -44.9 dB against the l
 -62.7 dB. A copy of ``jdb_chest_update`` that ignored the restart failed the comparison
 with the model from the first symbol.
 
+A fourth run (``+retire=1``) holds a restart symbol in the tracking gear, runs the passes
+past the age limit and then moves the symbol count on by 2^15, so that the restart symbol
+reads as ahead of every entry. The store must follow the model, and from the second pass
+after the jump no pilot may restart its entry. Without the retirement every pilot after
+the jump restarted its entry (24,815 mismatches).
+
 ``make test-eq`` checks the equalizer's
 value and reliability against double precision (within one LSB and one step) and the
 ``last`` flag with the top subcarriers excluded.
