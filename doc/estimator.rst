@@ -135,10 +135,21 @@ offset e (a fraction) that inter-carrier interference is (pi f e)^2 / 3 of the r
 power at f subcarriers from the band centre, at +10 ppm -28.6 dB at the 4K band edge and
 -22.6 dB at the 8K band edge. It comes from the data next to the pilot, so it changes from
 symbol to symbol and no correction of a stored entry can take it out. It stays below
--60 dB at the 4K band edge only under 0.3 ppm. Until the tracking gear (``i_restart``), a
-pilot therefore treats its entry as not fresh when the entry was last written before
-``i_restart_symbol``, which is the first symbol whose window ran with the pulled step (or
-the current symbol + 1 before the pull is known). Non-pilot bins are not affected. With
+-60 dB at the 4K band edge only under 0.3 ppm. While ``i_restart`` is asserted, a pilot
+of a symbol at or after ``i_restart_symbol`` therefore treats its entry as not fresh when
+the entry was last written before that symbol. The symbols before it still average as
+usual, because their own windows gain nothing from losing the store's older history.
+Before the pull is known (acquisition gear) the restart symbol is the current symbol.
+From the pull on it is the first symbol whose window ran with the
+pulled step, and the loop moves it on, in every gear and state, whenever a landing moves
+the resampler step by 0.48 ppm (4K) or 0.24 ppm (8K) or more. Smaller moves leave at most
+about -54 dB of interference at the band edge, which costs 0.5 dB at 44 dB MER, and the
+step jitter of steady tracking stays well inside the limit. For example, a 20 ppm clock
+step in TRACK restarts from the first window after the catch-up lands, and again after
+each large step of the remainder and of the integral that follow it.
+Because the restart symbol stays in force in the tracking gear, we drop it once a pass
+lies more than the age limit (or 16,384 symbols) past it, so the symbol difference of an
+entry never wraps. Non-pilot bins are not affected. With
 this rule the second pattern period of ``mer_budget`` adds 3.0e-6 of error over the
 ideal receiver, inside the 3.86e-6 allowance, where it added 4.8e-6 without it (``make
 dv-long``, the second figure taken before the window lead and with the earlier 15 dB
@@ -847,6 +858,12 @@ that moved the restart symbol in the kept legs saw every refreshed pilot restart
 and one that kept the store after windows 3R/16 early saw -44.9 dB against the limit of
 -62.7 dB. A copy of ``jdb_chest_update`` that ignored the restart failed the comparison
 with the model from the first symbol.
+
+A fourth run (``+retire=1``) holds a restart symbol in the tracking gear, runs the passes
+past the age limit and then moves the symbol count on by 2^15, so that the restart symbol
+reads as ahead of every entry. The store must follow the model, and from the second pass
+after the jump no pilot may restart its entry. Without the retirement every pilot after
+the jump restarted its entry (24,815 mismatches).
 
 ``make test-eq`` checks the equalizer's
 value and reliability against double precision (within one LSB and one step) and the
