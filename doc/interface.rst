@@ -207,7 +207,7 @@ Each channel is an AXI4-Stream master with a 64-bit ``tdata``, ``tlast`` and a 1
 
 Values are in transmitter units, in which data cells have unit average power. A pilot therefore comes out near ±A, where A is its amplitude relative to the data RMS (see `Pilot references`_).
 
-The reliability is the cell's SNR after equalization, 10·log10(\|H_k\|²/σ²), with H_k the channel at subcarrier k and σ² the noise variance of a data cell, both in transmitter units. One step is 0.25 dB, so 45 dB reads 180, and the field saturates at 255 (63.75 dB). The receiver takes σ² from the residuals of the pilots at the cell's own subcarrier (Channel estimator, equalizer and output page, Noise and MER). A cell whose subcarrier has no such estimate, such as a PLC cell, a data cell that no scattered pilot visits, or a cell whose pilots have not yet given one, takes σ² from a running mean of the estimates of the other subcarriers. The mean runs over the subcarriers that are not excluded and have an estimate, in ascending index order within a symbol and on from each symbol to the next (symbols that are not output included), and each of them moves it by 1/32 of the difference between its own estimate and the mean. The global reset and a reset of the channel clear the mean, and the first estimate after that loads it, so the field reads 0 only until then. On a link whose impairment is mainly white noise, with echoes inside the prefix, ``EST_AVG_TRACK`` = 3 and ``EST_NOISE_AVG`` = 3, and the estimator in the steady state (every data subcarrier that the scattered pilots visit has had 16 scattered-pilot updates in the tracking gear), the mean of the reliability over the data cells of a symbol must lie between 0.9 dB below and 0.6 dB above the mean of 10·log10(\|H_k\|²/σ²) over the same cells, and so must the mean over the PLC cells of a symbol that have a channel estimate. A cell that has no channel estimate reads 0, with I and Q 0 as well. With the smoothing half-width at 8 that is the case for the inner cells of a PLC, all but the outermost one at each end, and for a data cell that no scattered pilot visits when it is the outermost subcarrier beside an exclusion (Channel estimator, equalizer and output page, Smoothing). The reliability counts the noise that the receiver itself adds and the reference does not, which is why more of the range lies below. The Channel estimator, equalizer and output page derives the range.
+The reliability is the cell's SNR after equalization, 10·log10(\|H_k\|²/σ²), with H_k the channel at subcarrier k and σ² the noise variance of a data cell, both in transmitter units. One step is 0.25 dB, so 45 dB reads 180, and the field saturates at 255 (63.75 dB). The receiver takes σ² from the residuals of the pilots at the cell's own subcarrier (Channel estimator, equalizer and output page, Noise and MER). A cell whose subcarrier has no such estimate, such as a PLC cell, a data cell that no scattered pilot visits, or a cell whose pilots have not yet given one, takes σ² from a running mean of the estimates of the other subcarriers. The mean runs over the subcarriers that are not excluded and have an estimate, in ascending index order within a symbol and on from each symbol to the next (symbols that are not output included), and each of them moves it by 1/32 of the difference between its own estimate and the mean. The global reset and a reset of the channel clear the mean, and the first estimate after that loads it, so the field reads 0 only until then. On a link whose impairment is mainly white noise, with echoes inside the prefix, ``EST_AVG_TRACK`` = 3 and ``EST_NOISE_AVG`` = 3, and the estimator in the steady state (every data subcarrier that the scattered pilots visit has had 16 scattered-pilot updates in the tracking gear), the mean of the reliability over the data cells of a symbol must lie between 0.9 dB below and 0.6 dB above the mean of 10·log10(\|H_k\|²/σ²) over the same cells, and so must the mean over the PLC cells of a symbol. The reliability counts the noise that the receiver itself adds and the reference does not, which is why more of the range lies below. The Channel estimator, equalizer and output page derives the range.
 
 Every active subcarrier of an output symbol is sent exactly once, in ascending index order, and excluded subcarriers are never sent. A symbol with N subcarriers and E of them excluded therefore gives N − E beats, of which only the last has ``tlast`` set. Only symbols whose pass 2 starts while the channel is in TRACK are output, and a symbol is either output whole or not at all. A channel reset ends the symbol being output after its offered beat. It is the one case in which a symbol is not output whole. ``tready`` can be held low for any time. The channel then stops reading its symbol banks, and once they are full, each later symbol that finds no room is dropped whole and counted once, in ``BANK_COLLISION`` when the FFT has taken it and no bank is free, or in ``WINDOW_DROP`` when the input buffer overflows first.
 
