@@ -1599,6 +1599,28 @@ The runs of the present queue (``make pnr`` one layout at a time at ``PNR_CORES=
      - +26.1
      - 11.2
      - pass
+   * - ``jdb_fft_twiddle_10``
+     - 1, 40 ps, dd66b9e
+     - 14,820
+     - 0
+     - 0
+     - +276.8
+     - +83.5
+     - +969.2
+     - +16.6
+     - 81.3
+     - pass
+   * - ``jdb_chan_ctrl``
+     - 2, 40 ps, 06d0a9a
+     - 768
+     - 0
+     - 0
+     - +855.2
+     - +91.0
+     - +1,036.4
+     - +32.0
+     - 5.5
+     - pass
 
 The last twelve rows ran in this tree's queue, two layouts side by side at ``PNR_CORES=3`` beside other builds and two CI runs, each from the commit given. The RTL of ``jdb_acq_report``, ``jdb_cordic_vec``, ``jdb_cmult_track`` and ``jdb_fft_delay`` is unchanged in the final tree, and ``jdb_reorder_logic``, ``jdb_fft_sched``, ``jdb_acq_run_8k``, ``jdb_window``, the half-band shell, ``jdb_acq_run``, ``jdb_map_stream`` and ``jdb_map_expand`` ran on the final RTL. The routed netlists of the passing layouts other than ``jdb_fft_delay_2`` pass ``make gate-x GATE_STAGE=route``. ``jdb_fft_delay_2`` has no control output, so the X check does not apply to it and stops with "no control output". The shell of ``jdb_halfband`` (68 cells, its two rails cut out) missed hold by 66.9 ps at BC on ``o_valid``, a flop driving an output port through three hold buffers, because the resizer stopped with "unable to repair all hold checks within margin". Its clock tree reaches the flop after 29 ps, where the port delays assume the latency of a whole unit, so a shell this small needs more delay on its flop-to-port paths than the resizer placed. This was its first attempt.
 
