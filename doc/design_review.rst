@@ -349,3 +349,51 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Early windows restart the store only beyond the larger of the backoff and R/16 (each at least one sample), so every store that was kept before is still kept, and windows inside the last sixteenth of the roll-off taper are kept as well.
      - ``loop_align_4k_inside``, ``loop_align_4k_early_kept``, ``loop_align_8k_late_beyond`` (``make test-loop``), the ``+moves=1`` run of ``make test-chest``, ``acq_set_ci_load``
      - pass (``make test``)
+   * - R57
+     - A return to SEARCH (loss of lock, ``ENABLE`` = 0 or a commit that changes the prefix) while a symbol whose pass 2 started in TRACK is in its set-up. The map's pattern-phase unit dropped its work and its result, so the symbol was output whole with its scattered pilots typed as data cells (4K, 192 prefix, spacing and period 4, commit of a 256 prefix, about one seed in twelve).
+     - Serious
+     - The work under way runs to its end and its result holds until the next pass starts. The start is judged from the cycle before the pass-2 start, the same cycle from which the reorder decides that a symbol is output. SEARCH still forgets the anchor for later symbols.
+     - ``test-control`` (SEARCH in pass 2, 23 cases over the three ways out of TRACK), ``search_return_switch``, ``search_return_switch_relock``, ``search_return_disable``, ``search_return_fade``, and the long sweeps ``search_return_*_sweep``
+     - pass (``make test``; the sweeps ``make dv-long``). Before the fix 20 of the 23 unit cases failed, and the top-level switch and disable cases failed on subcarrier 150 of the symbol two before the commit (type 0 against 3).
+   * - R58
+     - A candidate list that names the true prefix twice (``CAND_PREFIX0`` = ``CAND_PREFIX1`` = 256 or 512, ``CAND_COUNT`` 2). The prefix snap took the repeat of the best candidate as the second nearest, so its margin test failed for every spacing and the channel stayed in SEARCH.
+     - Serious
+     - A candidate equal to the best one is never the second, and a zero entry takes no part in the snap or in the refine's prefix check. The walk still runs to ``CAND_COUNT``.
+     - ``make test-frontend`` (five ``acq_cand_*`` cases with repeats, zeros and descending order), ``cand_repeat_256``, ``cand_repeat_512``
+     - pass (``make test``). Before the fix every one of them found nothing.
+   * - R59
+     - A schedule with 10 to 12 halving stages (``SCALE`` 0x1AFE, 0x1BFE or the reset value 0x1FFF), or an input 12 dB weaker than the design assumes. The pass-1 fit weighted each continuous pilot by \|H\|² shifted right by 18 bits, zero below 512 LSB, so no fit was ok, nothing tracked, and the output MER was -3 to -7 dB.
+     - Serious
+     - The fit walks the list twice. The first walk reads the store only and sets a per-symbol shift that puts the largest \|H\|² of the symbol's pilots in [2^14, 2^15), and the product of bin and estimate is halved instead of cut by 16.
+     - ``make test-tracking`` (symbols at 1/8 to 1/128 of the level), ``halving_10_stages``, ``halving_11_stages``, ``halving_12_stages``
+     - pass (``make test``), at 42.98, 40.74 and 37.33 dB against limits of 42.30, 40.18 and 36.94 dB from the FFT's error bound. Before the fix the first output symbol read 3.5 to 3.8 dB.
+   * - R60
+     - The same weak bins in the pilot lock, found by a search for other fixed shifts after R59. Its bin energy was \|Y\|² shifted right by 12, zero below 64 LSB, so at 12 halving stages with the input 24 dB below full scale every trial summed to almost nothing and the channel corrected its integer offset four times and lost lock.
+     - Serious
+     - The energy is \|Y\|² shifted by a per-symbol amount, at most 12, that brings the largest energy of the previous symbol's open bins below 2^16. In FILL and TRACK the shift falls by one a symbol at most. Every decision compares energies within one symbol, so ``LOCK_THRESHOLD`` keeps its meaning.
+     - ``make test-lock`` (``lock_level_16``, ``_4`` and ``_2``), ``halving_12_stages_weak``
+     - pass (``make test``). Before the fix the three unit cases saw every energy at 0, and ``halving_12_stages_weak`` checked none of 20 symbols after 44 symbol periods.
+   * - R61
+     - Pilots of windows sampled at a rate that the loop has since corrected stay in the time and noise averages: after a 20 ppm clock step in TRACK (8K MER 2.2 dB short one pattern period after the recovery count), and with ``GEAR_COUNT`` 4, when the tracking gear ended the restart before the pulled-in step reached the windows (mean reliability 1.0 to 1.8 dB low for 80 symbols).
+     - Serious
+     - The loop raises a restart at the first window after any landing that moves the resampler step by 0.48 ppm (4K) or 0.24 ppm (8K) or more, and the estimator's restart is live in every gear and state. Only passes at or after the restart symbol restart entries, and a restart is retired once passes lie beyond the age limit.
+     - ``loop_rate_restart_8k``, ``loop_rate_restart_4k`` (``make test-loop``), the ``+retire=1`` run of ``make test-chest``, ``gear_before_pull_4k_up``, ``gear_before_pull_4k_down``, ``rate_step_4k_up``, ``rate_step_4k_down``, ``rate_step_8k_up``, ``rate_step_8k_down``
+     - The unit cases and both ``gear_before_pull`` tests pass, as does ``rate_step_4k_down``. ``rate_step_8k_up`` and ``rate_step_8k_down`` are 0.60 and 0.52 dB short (2.26 and 2.20 dB before), and ``rate_step_4k_up`` is 1.01 dB short, because the catch-up lands 1 ppm past the step (known issues).
+   * - R62
+     - Every PLC beat, and every data cell on a residue that no scattered pilot visits, carried reliability 0, because the equalizer took the noise only from the average at the cell's own subcarrier.
+     - Moderate
+     - A cell without a noise average of its own takes a running mean of the averages of the open subcarriers before it, 1/32 per subcarrier, carried from symbol to symbol and cleared by a reset.
+     - ``make test-eq``, ``plc_reliability_45db``, ``plc_reliability_35db``, ``unvisited_reliability_45db``
+     - ``make test-eq`` passes. The outer PLC cells and every unvisited data cell with a channel estimate now meet the reliability range. The inner six cells of an 8-cell PLC and an unvisited data cell beside an exclusion have no channel estimate and are still output with I, Q and reliability 0 (known issues).
+   * - R63
+     - A global reset of one cycle. The channel datapath cleared one cycle after the units on the global reset, so in the first cycle after it the datapath could read the tables during the map's sweep (``a_no_datapath_in_sweep``, about one power-up state in eight) and hand stale events to the cleared counters.
+     - Moderate
+     - The datapath reset is the registered channel reset ANDed with ``i_rst_n``, so the global reset clears the datapath in its own cycles. The sample input still follows the registered reset.
+     - ``test-control`` (one-cycle reset), ``reset_one_cycle_idle``, ``reset_one_cycle_access``, ``reset_one_cycle_bring_up``, ``reset_one_cycle_traffic``
+     - pass (``make test``). Before the fix 25 of 64 power-up states fired the assertion.
+   * - R64
+     - A read of the word that a register-file macro writes in the same cycle is undefined, but the guard ``a_no_collision`` was elaborated only with ``JDB_ASAP7_MACROS``, which no simulation defined, and the macro models returned the old word. The pilot lock's residue sums collide on one address with a pattern spacing of 1 or 2.
+     - Moderate
+     - The guard is live for every array that maps to a macro, the models return a random word on a collision, and the wrapper's ``i_drop`` input exempts exactly the reads whose data the pilot lock's bypass replaces (``a_drop_bypassed`` checks that it does). Top-level builds with the macros.
+     - ``make test-common`` (RAM cases with collisions), ``e2e_4k_sp2`` on the flop and macro builds, ``make dv-macro``
+     - pass (``make test``). ``make dv-macro`` ran the CI set on both macro builds once, and the only collisions were the exempt reads of ``e2e_4k_sp2``.
