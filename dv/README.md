@@ -18,6 +18,8 @@ Every test has a fixed seed taken from its name and a cycle watchdog. A test tha
 
 `DV_RTL_ROOT=DIR` builds against the `rtl/` of another copy of the sources, for example an export of a commit.
 
+`make dv-macro` builds the model with `JDB_ASAP7_MACROS` defined, so that every array above 4,096 bits is a macro model from `dv/unit/common/fakeram_models.sv` as in synthesis (one channel in `build/dv/macro`, two in `build/dv/macro-large`, no coverage), and runs the CI set on both. The register-file models return a random word on a read of the word written in the same cycle, as the macros leave it undefined, and report how many they saw. `make dv-test` also builds `build/dv/macro` and runs `e2e_4k_sp2` on it.
+
 ## Layout
 
 | Folder | Contents |
@@ -29,7 +31,7 @@ Every test has a fixed seed taken from its name and a cycle watchdog. A test tha
 
 The transmitter builds 4K and 8K symbols with prefix and raised-cosine roll-off at 204.8 Msps, with continuous and scattered pilots from the programmed generators, PLC and QAM data cells, and zeros on excluded subcarriers. The scattered-pilot pattern starts at a random index. Each symbol's roll-off runs on past its end as a tapered cyclic suffix, which a test can replace with independent noise at the body's power, as the acquisition unit test sends symbols without a suffix. The channel adds echoes (three at -12, -18 and -24 dB unless a test gives its own delays and gains), then interpolates to the receiver's 409.6 MHz clock with a 128-tap windowed sinc at the set clock offset (which can change sign in mid-run), adds the interferer, carrier offset, phase noise and noise at the set in-band SNR, and scales to 16 bits with 12 dB of headroom.
 
-Firmware settings follow the unit descriptions. The estimator tables are designed by least squares over delays from zero to the prefix for `EST_HALF` = 8, the FFT schedules are the recommended ones, and the loop gains scale with the symbol length. `LOCK_THRESHOLD` is set to 2.0, its reset value, because with scattered pilots every eighth subcarrier the true trial reads about 2.6 times the mean of the 17 trials. The `reset_values_*` tests leave the thresholds and loop gains at their reset values.
+Firmware settings follow the unit descriptions. The estimator tables are designed by least squares over delays from zero to the prefix for `EST_HALF` = 8, the FFT schedules are the recommended ones, and the loop gains scale with the symbol length. `LOCK_THRESHOLD` is set to 2.0, its reset value, because with scattered pilots every eighth subcarrier the true trial reads about 2.6 times the mean of the 17 trials. Tests with pilots on every 4th or 2nd subcarrier set it to 1.5 and 1.25, below the true trial's ratio at those spacings. The `reset_values_*` tests leave the thresholds and loop gains at their reset values.
 
 The output checker ties each output symbol to a sent symbol by correlation on its first symbol after lock and by symbol number afterwards. For every symbol it checks the subcarrier list of the bank the model expects (index, type, count, order, `tlast`, a constant `tuser`, zero pad bits), that symbol numbers never go back, and that the symbol's own MER clears a 20 dB floor, which catches a corrupted or misnumbered symbol. MER is then compared with the ideal receiver's on the same data cells, from the output symbol one scattered-pilot period after the first on. By then every subcarrier's estimate has been refreshed at least once since the first output, which is the steady state that the MER target describes.
 
@@ -55,7 +57,7 @@ The CI set (`dv-test`):
 | `e2e_4k_cp192` | small | 4K, 192 prefix, three echoes, 45 dB, carrier offset 0.3, +10 ppm, an interferer in an exclusion band, PLC: every symbol against the model, MER within 0.5 dB of the ideal receiver, acquisition within one pattern period plus 16 symbols, found mode and prefix, lock interrupt, `SYMBOL_OUT` against the symbols seen, reliability against the true SNR (mean within 3 dB), no error counted and no symbol number missing |
 | `e2e_4k_cp1024` | small | the same with the 1,024 prefix at 35 dB |
 | `axis_backpressure` | small | random TREADY, stalls to two symbols and one of 24 symbols: stream rules, every symbol whole and in order, symbol numbers missing only as counted drops, named after the random stalls and after the long one and matched to `WINDOW_DROP` and `BANK_COLLISION`, symbols in the banks kept through the stall, lock kept |
-| `axis_stall_drop_order` | small | the same link and stalls, with the drop counters polled four times a symbol through the long stall: each symbol it drops counted once in `BANK_COLLISION` or `WINDOW_DROP`, after its window and within 4 symbol periods of it |
+| `axis_stall_drop_order` | small | the same link and stalls, with the drop counters polled four times a symbol through the long stall: each symbol it drops counted once in `BANK_COLLISION` or `WINDOW_DROP`, after its window and within 6 symbol periods of it |
 | `reset_under_traffic` | small | global reset mid-symbol with a read in flight, then reset values; port channel reset with a beat held; register channel reset; an access in the first cycle after each; epoch, counters and commit state; output clean after each, the symbol each reset cuts named and its beats checked as the start of that symbol, and no symbol sent before the reset output after it |
 | `two_channel_isolation` | large | channel 1 reset, reprogrammed, starved and faded while channel 0 streams with no missing symbol, no error and full MER |
 | `reset_burst_isolation` | large | eight channel 1 resets within one FFT latency: epoch count, channel 0 unchanged, channel 1 recovers |
@@ -105,6 +107,18 @@ The CI set (`dv-test`):
 | `acq_set_ci_4k`, `acq_set_ci_8k` | small | one case of the acquisition set (`acq_set_*` below) each, with the FFT size pinned to 4K and 8K and the rest drawn from seeds 9,001 and 9,002 |
 | `acq_set_ci_load` | large | the same beside a loaded channel, 4K drawn from seed 9,003 while channel 1 streams 4K at the 192 prefix |
 | `acq_set_ci_far_4k` | small | the `acq_set_far_4k` case below |
+| `search_return_switch`, `search_return_switch_relock` | small | 4K, 192 prefix, spacing and period 4: a commit of the same tables with the 256 prefix eight symbols after the last output symbol, on bench seeds at which the return to SEARCH falls in the set-up of a symbol already in pass 2: every symbol that comes out checked against the model (types from its own bank and pattern index, values, framing, the 20 dB floor), no symbol missing whose pass 2 must have started in TRACK, none at or after the commit symbol before the relock, and for `_relock` four symbols of the new bank |
+| `search_return_disable`, `search_return_fade` | small | the same link left by `ENABLE` = 0 and by a fade to loss of lock a set number of cycles after an output symbol's last beat: every symbol that still comes out checked as above (types and framing only for the fade), then the link back and two more symbols |
+| `cand_repeat_256`, `cand_repeat_512` | small | `CAND_PREFIX0` = `CAND_PREFIX1` = the true prefix and `CAND_COUNT` 2, 4K at 45 dB: first output within one pattern period plus 16 symbols, `ACQ_RESULT` 4K with the true prefix, `ACQ_FOUND` counted, no `MODE_MISMATCH`, eight symbols against the model |
+| `halving_10_stages`, `halving_11_stages`, `halving_12_stages` | small | 4K, 192 prefix, 45 dB, input 12 dB below full scale, spacing and period 4, `SCALE` 0x1AFE, 0x1BFE and 0x1FFF: every symbol against the model, and the MER over 16 symbols from one pattern period after the first output above the ideal receiver's combined with the FFT's error bound at that schedule (Shared FFT page, Error bound), less 0.5 dB |
+| `halving_12_stages_weak` | small | the same at `SCALE` 0x1FFF with the input 24 dB below full scale |
+| `reset_one_cycle_idle`, `reset_one_cycle_access` | small | 64 power-up states each, `i_rst_n` low for one edge, then idle (or an ID read in the first cycle after it): no assertion, `TABLE_STATUS` after the sweep, ID answered |
+| `reset_one_cycle_bring_up`, `reset_one_cycle_traffic` | small | a link brought up after a one-cycle reset from power-up; a one-cycle reset of a tracking link with a write in flight and an ID read in the first cycle after it: reset values, `STATE` SEARCH with epoch 1, the link up again and checked against the model |
+| `rate_step_4k_up`, `rate_step_4k_down`, `rate_step_8k_up`, `rate_step_8k_down` | small | 4K with the 192 prefix or 8K with the 1,024 prefix, spacing and period 4, `GEAR_COUNT` 8, 45 dB, three echoes: the crystal steps from -10 to +10 ppm (or back) half-way through a symbol, five output symbols into the tracking gear. Lock held, no symbol missing, every symbol before the step and from the recovery count on above the 20 dB floor (those between above 15 dB), and the MER over the pattern period one period after the recovery count (sixth symbol at 4K, fifth at 8K), and from there to the end, within 0.5 dB of the ideal receiver |
+| `gear_before_pull_4k_up`, `gear_before_pull_4k_down` | small | 4K, 192 prefix, spacing and period 4, `GEAR_COUNT` 4, ±9.5 ppm, 45 dB, three echoes: the first output symbol and the first 8 within 0.5 dB of the ideal receiver, the `MER` register within 1.5 dB of the data cells' MER, and after 68 output symbols every symbol's mean reliability over its data cells within -0.9 to +0.6 dB of the true SNR |
+| `plc_reliability_45db` | small | 4K, 192 prefix, 8 PLC subcarriers, 45 dB: after 144 output symbols, the outer PLC cells never at 0 and their mean reliability within -0.9 to +0.6 dB of the true SNR in every symbol, and every inner PLC beat with a reliability |
+| `unvisited_reliability_45db` | small | spacing 8, shift 2, period 4, 45 dB: after 80 output symbols, no data cell on a residue that no scattered pilot visits at 0 (those beside an exclusion under a check of their own), and every symbol's mean reliability over its data cells within -0.9 to +0.6 dB of the true SNR |
+| `e2e_4k_sp2` | small, and the macro build | 4K link with scattered pilots on every second subcarrier (spacing 2, shift 1, period 2, `LOCK_THRESHOLD` 1.25): acquisition, every symbol against the model, MER within 0.5 dB of the ideal receiver from symbol 32 on. On the macro build (`macro.e2e_4k_sp2`) the pilot lock's residue sums collide on one address every beat |
 
 The long set (`dv-long`):
 
@@ -127,5 +141,7 @@ The long set (`dv-long`):
 | `acq_set_far_8k`, `acq_set_far_8k_cluster`, `acq_set_far_4k` | small | echoes that pull the acquisition's window beyond the alignment discriminator's pull-in, the direct path holding two thirds of the power: the checks of the set, MER within 0.5 dB of the ideal receiver also from one pattern period after the first output on, and `WINDOW_ALIGN` non-zero and equal to the windows' move since the acquisition |
 | `acq_set_equal_echo` | small | an echo as strong as the direct path: mode, prefix and first output as in the set, MER within 0.5 dB of the ideal receiver over the first pattern period and from the second on, `WINDOW_ALIGN` 0 and the windows where the acquisition put them |
 | `acq_set_slow_seed_N`, `acq_set_slow_sfx_seed_N` | small | the ten slowest searches of the acquisition sweep, each drawn as the unit test draws it: mode and prefix found and the first output within one pattern period plus 16 symbols, MER and window reported |
+| `search_return_switch_sweep`, `search_return_disable_sweep`, `search_return_fade_sweep` | small | the checks of `search_return_switch` over link seeds 1 to 36, and of `search_return_disable` and `search_return_fade` over 24 delays spread over one symbol period |
+| `plc_reliability_35db` | small | the checks of `plc_reliability_45db` at 35 dB |
 
 A symbol-number wrap needs 65,536 symbols and is not run. The modular compare is covered by commits far behind the current symbol in `commit_rules`.
