@@ -17,7 +17,7 @@ Unit tests
    * - ``test-common``
      - complex multiplier, CORDICs, reciprocal, RAM wrappers, both derotators
      - double-precision C++
-     - stated error bounds on random vectors, NCO generation count, pass-2 derotation angle, RAM read-during-write and macro tiling
+     - stated error bounds on random vectors, NCO generation count, pass-2 derotation angle, RAM read-during-write (a random word from the register-file macro models on a same-address read and write, exempted by ``i_drop``) and macro tiling
    * - ``test-resampler``
      - half-band filter and Farrow resampler
      - SciPy and a double-precision fractional-delay model
@@ -29,7 +29,7 @@ Unit tests
    * - ``test-frontend``
      - acquisition
      - stimulus truth
-     - mode and prefix found, boundary and carrier offset within bounds, for both sizes and several prefixes and roll-offs
+     - mode and prefix found, boundary and carrier offset within bounds, for both sizes and several prefixes and roll-offs, and candidate lists with repeats, zeros between entries and descending order
    * - ``test-sched``
      - input buffer and scheduler
      - behavioural model of the FFT block counter and bank reservation
@@ -37,19 +37,19 @@ Unit tests
    * - ``test-control``
      - map, registers, channel control
      - C++ model of the table and commit rules
-     - reset values, access errors, read-back, reference expansion, random commit, cancel and shadow-write sequences, pass-2 class stream
+     - reset values, access errors, read-back, reference expansion, random commit, cancel and shadow-write sequences, pass-2 class stream, a return to SEARCH during pass 2 (23 cases over loss of lock, ``ENABLE`` = 0 and a mode-changing commit), a one-cycle global reset that meets a running channel
    * - ``test-tracking``
      - pass-1 fit and symbol banks
      - double-precision weighted least squares
-     - fitted phase and delay within the fixed-point bound of each symbol, solve cycle count against a schedule model, excluded and missing pilots, saturated weights, CP list entries out of order (skipped as the type stream skips them), resets of one to eight cycles over random flop values (12 seeds in each mode), bank reservation, frame filtering, pass order
+     - fitted phase and delay within the fixed-point bound of each symbol, solve cycle count against a schedule model, excluded and missing pilots, saturated weights, CP list entries out of order (skipped as the type stream skips them), resets of one to eight cycles over random flop values (12 seeds in each mode), the last four symbols of every run at 1/8 to 1/128 of the level, bank reservation, frame filtering, pass order
    * - ``test-lock``, ``test-loop``
      - pilot lock and loops
      - C++ model of the lock rules and a closed-loop plant
-     - one correction per NCO generation, interferer rejection, scattered-pilot phase, loss of lock, loop convergence through a clock-offset reversal
+     - one correction per NCO generation, interferer rejection, scattered-pilot phase, loss of lock, whole locks at bins of 2 to 64 LSB rms, loop convergence through a clock-offset reversal, the rate restart symbol through a 20 ppm clock step and its absence in steady tracking
    * - ``test-chest``, ``test-eq``
      - estimator and equalizer
      - C++ model of the estimator rules, double-precision equalizer
-     - segments, short segments, holes, aging across a symbol-number wrap, sweep from random RAM, reliability
+     - segments, short segments, holes, aging across a symbol-number wrap, sweep from random RAM, a restart held past the age limit, reliability and the running noise mean of cells without a noise average (band-start exclusions, PLC of 8 and 16, a PLC above an exclusion, scattered holes)
    * - ``test-align``
      - fine-timing discriminator
      - double-precision model of the window sums, residuals and stage rules
