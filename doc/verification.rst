@@ -559,6 +559,29 @@ A review of the testbench found checks that could not fail on the fault they nam
      - every admission of the shared FFT against the testbench's own copy of the rule, read by a probe bound into the scheduler, with channel 1 reset each time it is passed over (206 decisions, 2 of them decided by the place the reset took away)
      - the scheduler before the fix of R48: ``channel mask 2 admitted, 1 expected``
 
+Register-file read during write
+-------------------------------
+
+The fakeregfile macros leave a read of the word written in the same cycle undefined. Their simulation models (``dv/unit/common/fakeram_models.sv``) return a random word on such a read and report at the end of a run how many each instance saw. The single-port fakeram macros have one address, so a read cannot meet a write of another port, and ``jdb_ram_sp`` never uses the read data of a write cycle. ``a_no_collision`` in ``jdb_rf_1r1w`` fails on a read of the word being written, for every array above 4,096 bits, in flops as well as with the macros, so every simulation checks it. An instance whose bypass replaces the read data asserts the wrapper's ``i_drop`` with exactly that read, and ``a_drop_with_read`` checks that ``i_drop`` only comes with a read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Collisions
+     - Exemption
+   * - ``jdb_lock_sp`` (residue-class sums)
+     - with a pattern spacing of 1 or 2
+     - ``i_drop`` on a read whose class is in the add or first write stage, and ``a_drop_bypassed`` checks that the bypass takes that sum two cycles later
+   * - ``jdb_out`` (output FIFO)
+     - none seen, possible only on a push into a full FIFO
+     - none
+   * - ``jdb_align`` (replay store) and ``jdb_align_search`` (points and powers)
+     - none seen
+     - none
+
+``make dv-macro`` ran the CI set once on both macro builds (57 tests on one channel, 8 on two): 55 and 8 passed, ``axis_stall_drop_order`` missed its old drop-order check (since replaced), and ``e2e_4k_sp2`` failed in its first form at the reset ``LOCK_THRESHOLD`` and passed in its final form on a second build of the same RTL. The only collisions of all these runs were the exempt reads of ``jdb_lock_sp`` in ``e2e_4k_sp2`` (263,384), whose beats and digest equal the flop build's. Whether the output FIFO filled in the stall tests was not recorded. To show that the check can fail, the RAM unit test built with ``i_drop`` tied low fired ``a_no_collision`` at its first collision. CI runs ``e2e_4k_sp2`` on the macro build (``macro.e2e_4k_sp2``). No gate-level run has used the new models.
+
 Cover points
 ------------
 
