@@ -195,8 +195,10 @@ The macros drive their output on every enabled cycle and not at all when disable
 the wrapper keeps a copy of the last read and shows it until the next one. This keeps
 the flop behaviour exactly, where a write or an idle cycle leaves the read data
 unchanged. In the register file a read of the word being written in the same cycle is
-undefined in the macro, where the flop model returns the old word, and an assertion in
-the macro build flags it. ``syn/jdb_fakeram_stubs.v`` declares the macros as black boxes
+undefined in the macro, where the flop model returns the old word. An assertion flags
+such a read for every array that maps to a macro, in flops as well. An instance whose
+bypass throws that read data away asserts ``i_drop`` with the read, which exempts it,
+and every other instance ties ``i_drop`` low. ``syn/jdb_fakeram_stubs.v`` declares the macros as black boxes
 for Yosys runs that do not read their Liberty files.
 
 Verification
