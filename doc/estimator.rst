@@ -434,16 +434,41 @@ filled from the valid taps that remain.
 Inside a wide run of holes too little weight remains for that. With the firmware table
 for the 4K 192 prefix at W = 8, the valid taps around the bins of an 8-bin PLC sum to
 0.33, 0.14, -0.02 and -0.12 of unit weight going inwards from either end, and in a 16-bin
-PLC only the outermost bin at each end reaches 0.25. So only those two bins of a PLC have
-an estimate, and the inner ones output zero value and reliability 0 (`Equalizer`_). A
-hole with valid bins on both sides, such as a data bin that the scattered pilots never
-visit in an alternating pattern, keeps about 0.57. The same hole as the outermost bin
-beside an exclusion takes the edge set at distance 0 and keeps only 0.08, so it has no
-estimate either (subcarriers 1399 and 3947 of the 4K test link with spacing 8 and
-shift 2).
+PLC only the outermost bin at each end reaches 0.25. The same happens to a data bin that
+the scattered pilots never visit when it is the outermost bin beside an exclusion
+(subcarriers 1399 and 3947 of the 4K test link with spacing 8 and shift 2). It takes the
+edge set at distance 0 and keeps only 0.08.
 
-A bin has no estimate when its own subcarrier is excluded or when sum(w_i) is below 0.25
-(in particular when every tap is a hole). The output is saturated to +-131,071 and stays
+A hole whose chosen set keeps less than 0.25 is filled from its nearest valid entries
+instead. We look for the nearest valid entry on each side, up to 8 bins away (whatever W
+is) and never past the end of the segment. With one found on each side, at distances dl
+and dr, the hole takes the linear interpolation
+
+   est = (dr h(m - dl) + dl h(m + dr)) / (dl + dr)
+
+and with only one side it takes that entry's value. For example, the fourth bin of an
+8-bin PLC has dl = 4 and dr = 5 and weighs its left neighbour 5/9. The fill reuses the
+lanes and the reciprocal with weights of dr and dl times 2^-3 in place of the set, so it
+needs no coefficients. A hole with no valid entry within 8 bins of its segment, and a
+bin whose entry is valid but whose set keeps less than 0.25, has no estimate.
+
+A filled estimate goes to the equalizer like any other, and ``o_est_filled`` flags it.
+The path search of the alignment (Tracking page) takes only estimates that are not
+filled. While the store holds one scattered-pilot phase, the fill would give almost every
+open bin an estimate and let the search count a sparse store as a full one.
+
+The fill is not unbiased on a channel that turns quickly across the gap. On the 4K 192
+test link (echoes of -12, -18 and -24 dB at 14, 43 and 86 samples) it leaves the inner
+cells of the 8-bin PLC about 41 dB below the channel power on average, and 36 dB at the
+worst cell and echo phase, against 45 dB for the data cells. The unvisited data bin
+beside an exclusion takes its neighbour's entry and lands 38 dB below (34 dB at worst),
+so that one cell misses the MER of the data cells while the symbol's MER does not move.
+On the 8K link with echoes out to 950 samples the inner bins of the 16-bin PLC are only
+about 13 dB below. The reliability is taken from the filled value and reads as for any
+other cell.
+
+A bin has no estimate when its own subcarrier is excluded, or when sum(w_i) is below 0.25
+and the fill above does not apply. The output is saturated to +-131,071 and stays
 within 1.5 LSB plus 2^-15 of its magnitude of the exact quotient.
 
 Smoothing modules
@@ -551,8 +576,8 @@ it, so a bin reads reliability 0 only before then. Excluded bins are never read,
 their entries can still hold noise from before the exclusion. For example, the 8-bin PLC
 of the 4K test link (subcarriers 2024 to 2031) takes M as it stands after subcarrier 2023,
 where bins 1992 to 2023 carry about 64% of its weight, and the bins at the start of a
-symbol take M as the top of the previous symbol left it. Only the outer two bins of that
-PLC show it, because the inner six have no channel estimate (see `Smoothing`_).
+symbol take M as the top of the previous symbol left it. All eight bins of that
+PLC show it, the inner six with estimates filled from their neighbours (see `Smoothing`_).
 
 We average rather than borrow the nearest bin's value because one noise average is noisy.
 At b = 3 its relative variance is about 1/15 (see `Reliability accuracy`_), so its

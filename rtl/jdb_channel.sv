@@ -181,6 +181,8 @@ module jdb_channel
   sc_info_t est_info;
   iq18_t est_value;
   logic est_valid;
+  logic est_filled;
+  logic align_est_valid;
   logic [15:0] est_noise;
   logic mer_valid;
   logic [15:0] mer;
@@ -546,6 +548,7 @@ module jdb_channel
       .o_info          (est_info),
       .o_est           (est_value),
       .o_est_valid     (est_valid),
+      .o_est_filled    (est_filled),
       .o_noise         (est_noise),
       .i_p1_rd_en      (store_rd_en),
       .i_p1_rd_addr    (store_rd_addr),
@@ -554,6 +557,10 @@ module jdb_channel
       .o_mer_valid     (mer_valid),
       .o_mer           (mer)
   );
+
+  // The path search sees only estimates from the smoothing sets. A filled hole would
+  // stand in for a pilot phase that the store does not hold yet.
+  assign align_est_valid = est_valid && !est_filled;
 
   jdb_align u_align (
       .i_clk      (i_clk),
@@ -564,7 +571,7 @@ module jdb_channel
       .i_beat     (est_beat),
       .i_info     (est_info),
       .i_est      (est_value),
-      .i_est_valid(est_valid),
+      .i_est_valid(align_est_valid),
       .o_valid    (align_valid),
       .o_symbol   (align_symbol),
       .o_ok       (align_ok),

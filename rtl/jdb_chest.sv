@@ -29,6 +29,7 @@ module jdb_chest
     output sc_info_t o_info,
     output iq18_t o_est,
     output logic o_est_valid,
+    output logic o_est_filled,
     output noise_t o_noise,
     input logic i_p1_rd_en,
     input sc_index_t i_p1_rd_addr,
@@ -501,6 +502,7 @@ module jdb_chest
       .o_info        (o_info),
       .o_est         (o_est),
       .o_est_valid   (o_est_valid),
+      .o_est_filled  (o_est_filled),
       .o_noise       (o_noise)
   );
 

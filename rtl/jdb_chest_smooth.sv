@@ -3,7 +3,8 @@
 // or its own value when neither side of it reaches the programmed half-width. Holes and bins
 // outside the segment get zero weight, and each lane (re and im) divides its weighted sum by
 // the weight that remains, so the weights come from the early validity window and meet the
-// estimates in the lanes after the reciprocal.
+// estimates in the lanes after the reciprocal. A hole whose set keeps too little weight is
+// filled instead by linear interpolation between the nearest valid entries of its segment.
 module jdb_chest_smooth
   import jdb_pkg::*;
   import jdb_chest_pkg::*;
@@ -34,6 +35,7 @@ module jdb_chest_smooth
     output sc_info_t o_info,
     output iq18_t    o_est,
     output logic     o_est_valid,
+    output logic     o_est_filled,
     output noise_t   o_noise
 );
 
@@ -46,6 +48,8 @@ module jdb_chest_smooth
   localparam int RECIP_LATENCY = 8;
   // A quarter of unit weight
   localparam logic signed [SUM_W-1:0] WEIGHT_MIN = SUM_W'(1 << (COEF_FRAC - 2));
+  // Fill weight per bin of distance, so that a distance of 8 weighs one
+  localparam int FILL_SHIFT = COEF_FRAC - 3;
   // Cycle, counted from the window move, in which each result is valid. The lanes take
   // their operands at PROD_AT and have the sum of all taps five cycles later.
   localparam int SEL_AT = 2;
@@ -58,6 +62,7 @@ module jdb_chest_smooth
   localparam int WEIGHT_DELAY = PROD_AT - 1 - WEIGHT_AT;
   localparam int ACC_DELAY = RECIP_AT - ACC_AT;
   localparam int CENTRE_DELAY = OUT_AT - PROD_AT + 1;
+  localparam int FILL_DELAY = SUM_AT - SEL_AT - 1;
 
   typedef struct packed {
     p2_beat_t beat;
@@ -82,6 +87,24 @@ module jdb_chest_smooth
   logic [1:0][NUM_TAPS-1:0] mask_r;
   logic [SUM_AT-1:0] centre_ok_r;
 
+  // Fill of a hole from the nearest valid entries
+  logic [DIST_W-1:0] near_left;
+  logic [DIST_W-1:0] near_right;
+  logic near_left_found;
+  logic near_right_found;
+  logic [FILL_DELAY-1:0][DIST_W-1:0] near_left_r;
+  logic [FILL_DELAY-1:0][DIST_W-1:0] near_right_r;
+  logic [FILL_DELAY-1:0] near_left_found_r;
+  logic [FILL_DELAY-1:0] near_right_found_r;
+  logic [FILL_DELAY-1:0] centre_hole_r;
+  coef_t [NUM_TAPS-1:0] fill_weight_r;
+  sum_t fill_sum_r;
+  sum_t fill_sum_2_r;
+  logic fill_ready_r;
+  logic fill_select;
+  logic fill_ok_r;
+  sum_t weight_sum;
+
   // Weights and their sum
   coef_t [NUM_TAPS-1:0] weight_r;
   coef_t [WEIGHT_DELAY-1:0][NUM_TAPS-1:0] weight_pipe_r;
@@ -90,6 +113,7 @@ module jdb_chest_smooth
   logic signed [SUM_W-1:0] weight_sum_r;
   logic sum_ok;
   logic [RECIP_LATENCY:1] sum_ok_r;
+  logic [RECIP_LATENCY:1] filled_r;
 
   logic recip_valid;
   logic [RECIP_OUT_W-1:0] recip_mant;
@@ -106,6 +130,8 @@ module jdb_chest_smooth
   logic [CENTRE_DELAY-1:0] centre_token_r;
   logic est_ok_r;
   logic est_ok_2_r;
+  logic est_filled_r;
+  logic est_filled_2_r;
 
   // Outputs
   p2_beat_t beat_out_r;
@@ -178,6 +204,31 @@ module jdb_chest_smooth
     end
   end
 
+  // Nearest valid entry on each side, within the segment and the window
+  always_comb begin
+    logic run;
+    near_left = '0;
+    near_left_found = 1'b0;
+    run = 1'b1;
+    for (int i = 1; i <= EST_HALF_MAX; i++) begin
+      run = run && usable[CENTRE_TAP-i];
+      if (run && !near_left_found && meta_win_r[SPAN-(CENTRE_TAP-i)].valid) begin
+        near_left = DIST_W'(i);
+        near_left_found = 1'b1;
+      end
+    end
+    near_right = '0;
+    near_right_found = 1'b0;
+    run = 1'b1;
+    for (int i = 1; i <= EST_HALF_MAX; i++) begin
+      run = run && usable[CENTRE_TAP+i];
+      if (run && !near_right_found && meta_win_r[SPAN-(CENTRE_TAP+i)].valid) begin
+        near_right = DIST_W'(i);
+        near_right_found = 1'b1;
+      end
+    end
+  end
+
   // Beat tokens behind the window
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -235,6 +286,58 @@ module jdb_chest_smooth
     end
   end
 
+  // Fill distances wait for the weight sum
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      near_left_found_r <= '0;
+      near_right_found_r <= '0;
+      centre_hole_r <= '0;
+      fill_ready_r <= 1'b0;
+      fill_ok_r <= 1'b0;
+    end else begin
+      near_left_found_r[0] <= near_left_found;
+      near_right_found_r[0] <= near_right_found;
+      centre_hole_r[0] <= usable[CENTRE_TAP] && !meta_win_r[SPAN-CENTRE_TAP].valid;
+      for (int s = 1; s < FILL_DELAY; s++) begin
+        near_left_found_r[s] <= near_left_found_r[s-1];
+        near_right_found_r[s] <= near_right_found_r[s-1];
+        centre_hole_r[s] <= centre_hole_r[s-1];
+      end
+      fill_ready_r <= centre_hole_r[FILL_DELAY-1]
+                      && (near_left_found_r[FILL_DELAY-1] || near_right_found_r[FILL_DELAY-1]);
+      fill_ok_r <= fill_select;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    near_left_r[0]  <= near_left;
+    near_right_r[0] <= near_right;
+    for (int s = 1; s < FILL_DELAY; s++) begin
+      near_left_r[s]  <= near_left_r[s-1];
+      near_right_r[s] <= near_right_r[s-1];
+    end
+  end
+
+  // Fill weights. Each side weighs the distance to the other, and a lone side weighs one.
+  always_ff @(posedge i_clk) begin
+    logic [DIST_W-1:0] left_share;
+    logic [DIST_W-1:0] right_share;
+    left_share  = near_right_found_r[FILL_DELAY-1] ? near_right_r[FILL_DELAY-1] : DIST_W'(1);
+    right_share = near_left_found_r[FILL_DELAY-1] ? near_left_r[FILL_DELAY-1] : DIST_W'(1);
+    for (int t = 0; t < NUM_TAPS; t++) begin
+      fill_weight_r[t] <= '0;
+      if (near_left_found_r[FILL_DELAY-1] && t == CENTRE_TAP - int'(near_left_r[FILL_DELAY-1])) begin
+        fill_weight_r[t] <= coef_t'(left_share) <<< FILL_SHIFT;
+      end
+      if (near_right_found_r[FILL_DELAY-1] && t == CENTRE_TAP + int'(near_right_r[FILL_DELAY-1])) begin
+        fill_weight_r[t] <= coef_t'(right_share) <<< FILL_SHIFT;
+      end
+    end
+    fill_sum_r <= (SUM_W'(near_left_found_r[FILL_DELAY-1] ? left_share : '0)
+                   + SUM_W'(near_right_found_r[FILL_DELAY-1] ? right_share : '0)) <<< FILL_SHIFT;
+    fill_sum_2_r <= fill_sum_r;
+  end
+
   // Weights
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < NUM_TAPS; t++) begin
@@ -251,10 +354,17 @@ module jdb_chest_smooth
     sum_a_r[4]   <= SUM_W'(weight_r[SPAN]);
     sum_b_r[0]   <= sum_a_r[0] + sum_a_r[1] + sum_a_r[2];
     sum_b_r[1]   <= sum_a_r[3] + sum_a_r[4];
-    weight_sum_r <= sum_b_r[0] + sum_b_r[1];
+    weight_sum_r <= weight_sum;
   end
 
-  // Reciprocal of the weight sum. Too little weight left means no estimate.
+  assign weight_sum = sum_b_r[0] + sum_b_r[1];
+
+  // The weight sum's test a cycle early, so that the fill weights replace the set in the
+  // last weight stage and the lanes still take their weights straight from flops
+  assign fill_select = fill_ready_r && (weight_sum < WEIGHT_MIN);
+
+  // Reciprocal of the weight sum. A hole with too little weight left takes the fill, and
+  // any other bin with too little weight has no estimate.
   assign sum_ok = centre_ok_r[SUM_AT-2] && (weight_sum_r >= WEIGHT_MIN);
 
   jdb_recip #(
@@ -264,7 +374,7 @@ module jdb_chest_smooth
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(token_r[SUM_AT-1]),
-      .i_x    (sum_ok ? RECIP_IN_W'(weight_sum_r) : '0),
+      .i_x    (fill_ok_r ? RECIP_IN_W'(fill_sum_2_r) : (sum_ok ? RECIP_IN_W'(weight_sum_r) : '0)),
       .o_valid(recip_valid),
       .o_mant (recip_mant),
       .o_shift(recip_shift),
@@ -274,10 +384,13 @@ module jdb_chest_smooth
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sum_ok_r <= '0;
+      filled_r <= '0;
     end else begin
-      sum_ok_r[1] <= sum_ok;
+      sum_ok_r[1] <= sum_ok || fill_ok_r;
+      filled_r[1] <= fill_ok_r;
       for (int s = 2; s <= RECIP_LATENCY; s++) begin
         sum_ok_r[s] <= sum_ok_r[s-1];
+        filled_r[s] <= filled_r[s-1];
       end
     end
   end
@@ -285,9 +398,10 @@ module jdb_chest_smooth
   // Weights wait for the lead entry of the same beat
   always_ff @(posedge i_clk) begin
     weight_pipe_r[0] <= weight_r;
-    for (int s = 1; s < WEIGHT_DELAY; s++) begin
+    for (int s = 1; s < WEIGHT_DELAY - 1; s++) begin
       weight_pipe_r[s] <= weight_pipe_r[s-1];
     end
+    weight_pipe_r[WEIGHT_DELAY-1] <= fill_select ? fill_weight_r : weight_pipe_r[WEIGHT_DELAY-2];
   end
 
   // Lanes, one per component
@@ -353,23 +467,30 @@ module jdb_chest_smooth
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      est_ok_r   <= 1'b0;
+      est_ok_r <= 1'b0;
       est_ok_2_r <= 1'b0;
+      est_filled_r <= 1'b0;
+      est_filled_2_r <= 1'b0;
     end else begin
-      est_ok_r   <= sum_ok_r[RECIP_LATENCY] && !recip_zero;
+      est_ok_r <= sum_ok_r[RECIP_LATENCY] && !recip_zero;
       est_ok_2_r <= est_ok_r;
+      est_filled_r <= filled_r[RECIP_LATENCY];
+      est_filled_2_r <= est_filled_r;
     end
   end
 
   // Outputs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
-      o_est_valid <= 1'b0;
+      out_valid_r  <= 1'b0;
+      o_est_valid  <= 1'b0;
+      o_est_filled <= 1'b0;
     end else begin
       out_valid_r <= centre_token_r[CENTRE_DELAY-1] && centre_present_r[CENTRE_DELAY-1];
       o_est_valid <= centre_token_r[CENTRE_DELAY-1] && centre_present_r[CENTRE_DELAY-1]
                      && est_ok_2_r;
+      o_est_filled <= centre_token_r[CENTRE_DELAY-1] && centre_present_r[CENTRE_DELAY-1]
+                      && est_ok_2_r && est_filled_2_r;
     end
   end
 
@@ -385,7 +506,8 @@ module jdb_chest_smooth
     o_beat.pad = 1'b0;
   end
 
-  if (WEIGHT_DELAY < 1 || ACC_DELAY < 1 || CENTRE_DELAY < 2) begin : g_bad_delay
+  if (WEIGHT_DELAY < 2 || ACC_DELAY < 1 || CENTRE_DELAY < 2 || FILL_DELAY < 1
+      || PROD_AT - 1 != SUM_AT) begin : g_bad_delay
     $error("jdb_chest_smooth: pipeline delays out of range");
   end
 
@@ -399,6 +521,10 @@ module jdb_chest_smooth
   a_recip_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     centre_token_r[RECIP_AT-PROD_AT] |-> recip_valid);
+  // The fill only ever replaces a hole's own set
+  a_fill_hole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_ok_r |-> !sum_ok && centre_ok_r[SUM_AT-2]);
   a_meta_lead_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_meta_valid |-> ##LEAD_GAP i_lead_valid);

@@ -83,6 +83,7 @@ struct Expected {
   int bin_re, bin_im;
   int info;
   bool est_valid;
+  bool est_filled = false;
   int est_re, est_im;
   double est_exact_re, est_exact_im;
   int noise;
@@ -123,6 +124,7 @@ class Model {
   uint16_t spent_symbol = 0;
   int mer_terms = 0;
   int steady_terms = 0;  // tracking-gear updates past the running mean
+  int filled = 0;        // holes filled from their nearest valid entries
 
   void sweep() {
     for (auto& e : store) e = Entry();
@@ -152,6 +154,7 @@ class Model {
     mer_ratio = 0.0;
     mer_terms = 0;
     steady_terms = 0;
+    filled = 0;
 
     // Update every entry the pass touches
     for (int k = 0; k < n; ++k) {
@@ -274,7 +277,38 @@ class Model {
         acc_re += int64_t(c) * store[m + i].h_re;
         acc_im += int64_t(c) * store[m + i].h_im;
       }
-      if (weight < WEIGHT_MIN) continue;
+      // A hole with too little weight interpolates between the nearest valid entries of its
+      // segment within HALF_MAX, each weighted by the distance to the other
+      if (weight < WEIGHT_MIN && !own.valid) {
+        auto nearest = [&](int step) {
+          for (int i = 1; i <= HALF_MAX && usable(m + step * i); ++i) {
+            if (store[m + step * i].valid) return i;
+          }
+          return 0;
+        };
+        const int dl = nearest(-1);
+        const int dr = nearest(1);
+        if (dl || dr) {
+          const int wl = dl ? (dr ? dr : 1) : 0;
+          const int wr = dr ? (dl ? dl : 1) : 0;
+          weight = wl + wr;
+          acc_re = acc_im = 0;
+          if (dl) {
+            acc_re += int64_t(wl) * store[m - dl].h_re;
+            acc_im += int64_t(wl) * store[m - dl].h_im;
+          }
+          if (dr) {
+            acc_re += int64_t(wr) * store[m + dr].h_re;
+            acc_im += int64_t(wr) * store[m + dr].h_im;
+          }
+          ++filled;
+          x.est_filled = true;
+        } else {
+          continue;
+        }
+      } else if (weight < WEIGHT_MIN) {
+        continue;
+      }
       x.est_valid = true;
       x.est_exact_re = double(acc_re) / double(weight);
       x.est_exact_im = double(acc_im) / double(weight);
@@ -363,6 +397,7 @@ class Bench {
       x.bin_im = sext18(dut->o_bin_im);
       x.info = dut->o_info;
       x.est_valid = dut->o_est_valid;
+      x.est_filled = dut->o_est_filled;
       x.est_re = sext18(dut->o_est_re);
       x.est_im = sext18(dut->o_est_im);
       x.noise = dut->o_noise;
@@ -370,7 +405,7 @@ class Bench {
       if (dut->o_pad) fail("output beat marked pad");
       if (bool(dut->o_first) != (x.index == 0)) fail("first flag wrong");
       seen.push_back(x);
-    } else if (dut->o_est_valid) {
+    } else if (dut->o_est_valid || dut->o_est_filled) {
       fail("estimate valid without a beat");
     }
     if (dut->o_mer_valid) mer_seen.push_back(dut->o_mer);
@@ -497,6 +532,11 @@ int compare_pass(Bench& bench, const Model& model, const Settings& set, const st
     }
     if (got.last != (i + 1 == size_t(n))) {
       std::snprintf(text, sizeof text, "symbol %d beat %zu: last flag %d", s, i, int(got.last));
+      bench.fail(text);
+    }
+    if (got.est_filled != want.est_filled) {
+      std::snprintf(text, sizeof text, "symbol %d bin %d: filled flag %d, expected %d", s, want.index,
+                    int(got.est_filled), int(want.est_filled));
       bench.fail(text);
     }
     if (got.est_valid != want.est_valid) {
@@ -1076,6 +1116,7 @@ int main(int argc, char** argv) {
   uint16_t symbol_number = 65528;
   int bad_symbols = 0;
   int steady_updates = 0;
+  int filled_holes = 0;
   for (int s = 0; s < symbols; ++s, ++symbol_number) {
     const int before = bench.errors;
     SymbolCfg sym;
@@ -1087,7 +1128,11 @@ int main(int argc, char** argv) {
     sym.half = (s == 5) ? 3 : (s == 9 ? 0 : 8);
     const int n = sym.n;
 
-    // Map: band edges, a wide band, single bins, a 5-bin and a 12-bin segment
+    // Map: band edges, a wide band, single bins, a 5-bin and a 12-bin segment. The PLC
+    // (8 bins in 4K, 16 in 8K) and the bins beside exclusions at 3001 and 3412 never carry
+    // pilots, so they stay holes.
+    const int plc_width = n == 8192 ? 16 : 8;
+    auto never_pilot = [&](int k) { return (k >= 2200 && k < 2200 + plc_width) || k == 3001 || k == 3412; };
     std::vector<Info> info(n);
     for (int k = 0; k < n; ++k) {
       Info& in = info[k];
@@ -1095,12 +1140,13 @@ int main(int argc, char** argv) {
                     k == 3000 || k == 3006 || k == 3400 || k == 3413;
       in.is_sp = (k % 4) == (s % 4);
       in.is_cp = (k % 61) == 0;
-      in.is_plc = k >= 2200 && k < 2216;
+      in.is_plc = k >= 2200 && k < 2200 + plc_width;
       in.cp_ref = ((k * 7919) >> 3) & 1;
       in.sp_ref = chance(0.5);
       // A region that never carries pilots, and one whose pilots stop and age out
       if (k >= 1800 && k < 1811) in.is_sp = in.is_cp = false;
       if (k >= 2000 && k < 2100 && s >= 4) in.is_sp = in.is_cp = false;
+      if (never_pilot(k)) in.is_sp = in.is_cp = false;
     }
     std::vector<std::complex<int>> bins(n);
     for (int k = 0; k < n; ++k) {
@@ -1117,6 +1163,16 @@ int main(int argc, char** argv) {
     }
     std::vector<Expected> expect = model.pass(sym, set, info, bins);
     steady_updates += model.steady_terms;
+    filled_holes += model.filled;
+
+    // Every one of these holes has valid entries in reach and must leave with an estimate
+    for (int k = 0; k < n; ++k) {
+      if (never_pilot(k) && !expect[k].est_valid) {
+        char text[96];
+        std::snprintf(text, sizeof text, "symbol %d bin %d: hole left without an estimate", s, k);
+        bench.fail(text);
+      }
+    }
 
     // Pass 2
     const bool sweep_in_pass = (s == symbols - 5);
@@ -1124,8 +1180,8 @@ int main(int argc, char** argv) {
     drive_pass(bench, set, sym, info, bins, busy, sweep_in_pass, rng);
     double worst = 0.0;
     const int valid_count = compare_pass(bench, model, set, expect, s, &worst);
-    std::printf("symbol %2d number %5u N %d W %d state %d: %d estimates, worst error %.2f LSB, MER %s\n", s,
-                sym.symbol, n, sym.half, sym.state, valid_count, worst,
+    std::printf("symbol %2d number %5u N %d W %d state %d: %d estimates, %d filled, worst error %.2f LSB, MER %s\n",
+                s, sym.symbol, n, sym.half, sym.state, valid_count, model.filled, worst,
                 bench.mer_seen.empty() ? "-" : std::to_string(bench.mer_seen[0] / 4.0).c_str());
 
     // The sweep asked for during the pass runs after it
@@ -1152,6 +1208,7 @@ int main(int argc, char** argv) {
 
   // The noise scale past the running mean is only checked if some entry got there
   if (steady_updates == 0) bench.fail("no pilot update reached the steady state of the tracking average");
+  if (filled_holes == 0) bench.fail("no hole was filled from its neighbours");
   std::printf("pass-1 reads: %d answered, %d of them valid\n", bench.p1_answers, bench.p1_usable_answers);
   if (bench.p1_usable_answers == 0 || bench.p1_usable_answers == bench.p1_answers)
     bench.fail("pass-1 reads never saw both a valid and an invalid entry");

@@ -49,6 +49,7 @@ module tb_chest
     output logic [17:0] o_est_re,
     output logic [17:0] o_est_im,
     output logic        o_est_valid,
+    output logic        o_est_filled,
     output logic [15:0] o_noise,
 
     // Pass 1
@@ -162,6 +163,7 @@ module tb_chest
       .o_info        (est_info),
       .o_est         (est),
       .o_est_valid   (o_est_valid),
+      .o_est_filled  (o_est_filled),
       .o_noise       (o_noise),
       .i_p1_rd_en    (i_p1_rd_en),
       .i_p1_rd_addr  (i_p1_rd_addr),
