@@ -449,7 +449,7 @@ and dr, the hole takes the linear interpolation
 and with only one side it takes that entry's value. For example, the fourth bin of an
 8-bin PLC has dl = 4 and dr = 5 and weighs its left neighbour 5/9. The fill reuses the
 lanes and the reciprocal with weights of dr and dl times 2^-3 in place of the set, so it
-needs no coefficients. A hole with no valid entry within 8 bins of its segment, and a
+needs no coefficients. A hole with no valid entry of its segment within 8 bins, and a
 bin whose entry is valid but whose set keeps less than 0.25, has no estimate.
 
 A filled estimate goes to the equalizer like any other, and ``o_est_filled`` flags it.
@@ -462,10 +462,10 @@ test link (echoes of -12, -18 and -24 dB at 14, 43 and 86 samples) it leaves the
 cells of the 8-bin PLC about 41 dB below the channel power on average, and 36 dB at the
 worst cell and echo phase, against 45 dB for the data cells. The unvisited data bin
 beside an exclusion takes its neighbour's entry and lands 38 dB below (34 dB at worst),
-so that one cell misses the MER of the data cells while the symbol's MER does not move.
-On the 8K link with echoes out to 950 samples the inner bins of the 16-bin PLC are only
-about 13 dB below. The reliability is taken from the filled value and reads as for any
-other cell.
+so these cells fall short of the other data cells' MER while the symbol's MER does not
+move. On the 8K link with echoes out to 950 samples the inner bins of the 16-bin PLC are
+only about 13 dB below. The reliability is taken from the filled value and reads as for
+any other cell.
 
 A bin has no estimate when its own subcarrier is excluded, or when sum(w_i) is below 0.25
 and the fill above does not apply. The output is saturated to +-131,071 and stays
@@ -482,7 +482,9 @@ imaginary part. A lane multiplies each tap's weight by its part of the estimate,
 17 products, holds the sum until the reciprocal arrives, and then scales and rounds it.
 Taps 0 to 7 and 8 to 15 each form a group (``jdb_chest_smooth_taps``) with its products and
 first three adder levels, and the lane itself keeps the product of tap 16 and the last two
-levels. The pipeline is the same as before the split, cycle for cycle.
+levels. The pipeline is the same as before the split, cycle for cycle. The shell also
+finds the fill distances and builds the fill weights, which replace the set's weights in
+the last weight stage, so the lanes take their weights from flops either way.
 
 .. list-table::
    :header-rows: 1
@@ -502,11 +504,12 @@ levels. The pipeline is the same as before the split, cycle for cycle.
 
 The counts are from ``syn/unit_hier.sh jdb_chest_smooth``. With the boundaries kept they add
 up to 99,750 cells, against 98,844 before the split (94,271 in the module and 4,573 in its
-reciprocal), because nothing is optimized across a boundary.
+reciprocal), because nothing is optimized across a boundary. The counts do not include
+the fill.
 
 The registers that steer the smoothing (beat tokens, the set choice and its outputs, the tap
-masks, the flags of the weight sum and of the estimate, and the present flag of the centre
-bin) have a synchronous reset. The lanes and groups hold only data, which the shell's tokens
+masks, the flags of the weight sum, the fill and the estimate, and the present flag of the
+centre bin) have a synchronous reset. The lanes and groups hold only data, which the shell's tokens
 qualify, so they have no reset.
 
 Coefficient table
