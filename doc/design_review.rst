@@ -384,7 +384,13 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Moderate
      - A cell without a noise average of its own takes a running mean of the averages of the open subcarriers before it, 1/32 per subcarrier, carried from symbol to symbol and cleared by a reset.
      - ``make test-eq``, ``plc_reliability_45db``, ``plc_reliability_35db``, ``unvisited_reliability_45db``
-     - ``make test-eq`` passes. The outer PLC cells and every unvisited data cell with a channel estimate now meet the reliability range. The inner six cells of an 8-cell PLC and an unvisited data cell beside an exclusion have no channel estimate and are still output with I, Q and reliability 0 (known issues).
+     - pass (``make test``; the 35 dB case ``make dv-long``), with R65 for the cells that had no channel estimate either.
+   * - R65
+     - The inner six cells of an 8-cell PLC, and a data cell on a residue that no scattered pilot visits when it is the outermost subcarrier beside an exclusion, had no channel estimate: the valid taps of their smoothing sets sum below 0.25, so they were output with I, Q and reliability 0 (found while mending R62).
+     - Serious
+     - A hole whose set keeps less than 0.25 of its weight is filled by linear interpolation between the nearest valid entries within 8 bins on each side inside its segment, or takes the one valid side. Filled estimates are flagged and kept from the path search. Every other estimate is unchanged bit for bit.
+     - ``make test-chest`` (PLC holes of 8 and 16 bins, unvisited bins beside exclusions), ``plc_reliability_45db``, ``plc_reliability_35db``, ``unvisited_reliability_45db``
+     - pass (``make test``). In ``e2e_4k_cp192`` exactly the 720 beats of PLC cells 2025 to 2030 changed, all from 0. The fill is a linear interpolation, so it leaves a bias (known issues).
    * - R63
      - A global reset of one cycle. The channel datapath cleared one cycle after the units on the global reset, so in the first cycle after it the datapath could read the tables during the map's sweep (``a_no_datapath_in_sweep``, about one power-up state in eight) and hand stale events to the cleared counters.
      - Moderate

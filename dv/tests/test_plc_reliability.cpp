@@ -154,10 +154,9 @@ LinkSpec plain_link(double snr_db) {
   return spec;
 }
 
-// The PLC cells with a channel estimate must carry a reliability in the range. At a
-// smoothing half-width of 8 those are the outermost cell at each end, and the inner cells
-// have none (Output stream). Every PLC beat must still carry a reliability as the
-// requirements ask, which the inner cells miss under their own check.
+// The PLC cells must carry a reliability in the range (Output stream). The outermost cell
+// at each end is estimated from the smoothing sets and the inner ones are filled across
+// the hole, so each group is bounded and reported on its own.
 void plc_reliability(Env& env, double snr_db) {
   const LinkSpec spec = plain_link(snr_db);
   const TableSet tables = link_tables(spec);
@@ -174,7 +173,6 @@ void plc_reliability(Env& env, double snr_db) {
   groups[0].zero_check = "reliability_zero";
   groups[1].name = "inner PLC";
   groups[1].member = [is_plc, first, last](const OutCell& cell) { return is_plc(cell) && cell.index != first && cell.index != last; };
-  groups[1].bounded = false;
   groups[1].zero_check = "plc_inner";
   cell_reliability(env, spec, tables, groups, false);
 }
@@ -186,9 +184,8 @@ Register plc_reliability_35db("plc_reliability_35db", 1, 8000000, [](Env& env) {
 // Spacing 8 with a shift of 2 visits only the even residues, so the odd data subcarriers
 // never carry a scattered pilot. The specification bounds the mean over a symbol's data
 // cells, so these are checked through that mean and for cells at 0. An unvisited cell that
-// is the outermost subcarrier beside an exclusion has no channel estimate at a smoothing
-// half-width of 8 (Output stream), so it is held to a reliability under its own check, as
-// the requirements ask of every output beat.
+// is the outermost subcarrier beside an exclusion is filled across its hole rather than
+// estimated from a smoothing set, so it is reported under its own check.
 Register unvisited_reliability_45db("unvisited_reliability_45db", 1, 8000000, [](Env& env) {
   const LinkSpec spec = plain_link(45.0);
   TableSet tables = link_tables(spec);
