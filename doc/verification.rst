@@ -1944,4 +1944,12 @@ Weaknesses found by review or probes:
 * A reading of the RTL for release found these, not yet changed: the output select of the RAM wrappers' macro branch (``read_r`` and the bank register) has no reset, so it stays unknown through reset while a parent's enable is unknown (``o_rdata`` carries no data until the first read in either branch). The change, a reset port connected in 14 parent instances, has passed lint, elaboration and the unit and top-level tests on a scratch copy, but it changes four layouts that have passed (``jdb_out``, ``jdb_fft_stage_4``, ``jdb_fft_stage_5`` and ``jdb_fft_delay_2``), so it waits for their next run. The loop's pacing of resampler steps (``PACE_CYCLES`` of ``jdb_loop_land``) and the parent of the Farrow rails restate latencies that the rails define, with no assertion on the alignment.
 * The interface specification does not say how far the echoes may reach behind the strongest path. The estimator keeps its store across an alignment step from windows early by up to the larger of the backoff and a sixteenth of the roll-off (design review R56). The taper's part is clean for any spread that leaves the target window clean, but the backoff's part is not: with echoes filling the prefix less the roll-off and the backoff, a window the backoff early takes in up to -31.6 dB of intersymbol interference (roll-off 64, backoff 32), and those entries stay in the average. The strict rule (a sixteenth of the roll-off alone) restarted the store in ``acq_set_ci_load`` and in the 8K channels of both ``acq_worst_*`` tests and took the latter below their MER limit, so it was not kept (Channel estimator page, Restart after lock).
 * A -6 dB echo inside the fine window's main lobe (1 sample in 8K, 2 samples in 4K, at one of four phases) let the discriminator settle on the echo or 4.8 samples early in a unit test of a near-echo correction that was not taken into the design (Tracking page, Echoes next to the direct path). No test of the suite drives such a channel.
+* The fill of a store hole that its smoothing set leaves without enough weight (design review R65) is a linear interpolation between the nearest valid entries, so it carries a bias on a frequency-selective channel. On the 4K test link (echoes of -12, -18 and -24 dB at 14, 43 and 86 samples) the inner cells of the 8-cell PLC are -41 dB off the channel on average (-36 dB at worst), about 39 dB of MER at 45 dB SNR, and the unvisited data cells 1399 and 3947 beside an exclusion -38 dB (about 37 dB of MER), below the MER target for those cells, while the symbol MER does not move. The middle cells of a 16-cell PLC in 8K with echoes to 950 samples are about -13 dB off. The output checker measures data cells only, so no test checks the PLC values. Sets designed by least squares across the gap would bring the 4K bias to about -90 dB but need some 36 more coefficients and a longer coefficient load.
+* A cell without a noise average of its own takes a running mean over the subcarriers before it (design review R62). The mean is not local, so on coloured noise it mixes distant subcarriers, and after a loss of lock it keeps the old link's level until the new averages arrive.
+* The pilot lock's bin energy is scaled by a shift taken from the previous symbol's largest energy (design review R60). The first symbol after a reset still uses the largest shift, a rise of more than 24 dB between two symbols saturates the strongest bins of the second, and a fall of 40 dB or more while locked is followed at about 3 dB a symbol, so with ``LOSS_COUNT`` 4 such a fall might lose lock. None of these was run.
+* The estimator decides on every beat from the live channel state whether a pilot updates the store. A return to SEARCH in the middle of the pass of a symbol that is output stops its remaining pilots from updating, so the rest of that symbol is equalized from older entries. The store is swept once the pass ends, so only that symbol is affected.
+* The returns to SEARCH of ``search_return_switch`` fall in the set-up of the symbol two before the commit only at the bench's register timing of their seeds. With the pass-1 fit's level walk the present design places the return before that symbol's pass-2 start in those seeds and correctly drops the symbol, so the fault of design review R57 is exercised at the top level by ``search_return_disable`` (``ENABLE`` = 0 at 3,930 cycles after a last beat) and the long sweeps, and at unit level by ``test-control``. Loss of lock never fell in the window, because it is decided at a fixed point of the pipeline.
+* A pattern with ``SP_SPACING`` 1 cannot lock, because every integer-offset trial then meets the same boosted energy, and with ``SP_SPACING`` 2 the true trial reads only about 1.6 times the mean, so ``e2e_4k_sp2`` runs with ``LOCK_THRESHOLD`` 1.25. Spacing 1 has not been run at the top level.
+* The estimator drops a restart symbol once a pass lies more than the age limit or 16,384 symbols past it, whichever is less, so with an age limit above 16,384 an entry that gets no pilot for that long is no longer restarted.
+* ``halving_10_stages`` to ``halving_12_stages`` clear their limits by only 0.4 to 0.7 dB, where a design limited by the FFT's rounding alone would clear them by 1 to 2 dB, so part of the loss at these schedules comes from elsewhere and has not been traced.
 * The AXI4-Lite ready outputs are gated combinationally by ``i_rst_n``, so there is a path from that input port to the ``o_axil_*ready`` outputs. It meets timing with the port delays of the constraints (``make synth``).
