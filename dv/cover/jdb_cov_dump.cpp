@@ -70,9 +70,12 @@ void write_at_exit(void* context) { write_context(static_cast<VerilatedContext*>
 extern "C" void jdb_cov_arm() { Verilated::addExitCb(write_at_exit, scope_context()); }
 
 // A later model's context can reuse a freed one's address, so final() drops the exit
-// callback it armed instead of keeping a list of contexts already written
+// callback it armed instead of keeping a list of contexts already written. Models built
+// one after another in one context share its coverage points, which point into each
+// model, so final() also drops the points it wrote before its model is freed.
 extern "C" void jdb_cov_write() {
   VerilatedContext* context = scope_context();
   Verilated::removeExitCb(write_at_exit, context);
   write_context(context);
+  context->coveragep()->clear();
 }
