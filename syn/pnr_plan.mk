@@ -24,6 +24,10 @@ PNR_SHELL_jdb_channel = jdb_chan_ctrl jdb_halfband jdb_resampler jdb_derotator j
 # hold with a larger margin.
 PNR_HOLD_MARGIN_jdb_map_phase = 100
 
+# The acquisition run's result outputs also leave straight from flops on a short clock tree,
+# and its fourth run missed hold at BC by 24 ps on o_prefix with the 40 ps margin
+PNR_HOLD_MARGIN_jdb_acq_run = 100
+
 PNR_SHELL_jdb_map = jdb_map_stream jdb_map_phase jdb_map_expand
 PNR_PARTS_jdb_map = jdb_map_stream jdb_map_phase jdb_map_expand jdb_map
 
