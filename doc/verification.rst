@@ -1655,6 +1655,39 @@ The runs of the present queue (``make pnr`` one layout at a time at ``PNR_CORES=
      - +84.2
      - 30.9
      - pass
+   * - ``jdb_halfband_rail``
+     - 1, 40 ps, dd66b9e
+     - 27,027
+     - 0
+     - 0
+     - +1,006.5
+     - +84.6
+     - +1,309.9
+     - +10.7
+     - 140.3
+     - pass
+   * - ``jdb_acq_run``
+     - 4, 40 ps, 06d0a9a
+     - 2,791
+     - 0
+     - 0
+     - +663.6
+     - +99.2
+     - +1,149.4
+     - -24.2
+     - 15.1
+     - FAIL: negative hold BC slack
+   * - ``jdb_acq_run_8k``
+     - 3, 40 ps, 06d0a9a
+     - 2,921
+     - 0
+     - 0
+     - +594.0
+     - +96.4
+     - +1,115.3
+     - +24.5
+     - 8.6
+     - pass
 
 The last twelve rows ran in this tree's queue, two layouts side by side at ``PNR_CORES=3`` beside other builds and two CI runs, each from the commit given. The RTL of ``jdb_acq_report``, ``jdb_cordic_vec``, ``jdb_cmult_track`` and ``jdb_fft_delay`` is unchanged in the final tree, and ``jdb_reorder_logic``, ``jdb_fft_sched``, ``jdb_acq_run_8k``, ``jdb_window``, the half-band shell, ``jdb_acq_run``, ``jdb_map_stream`` and ``jdb_map_expand`` ran on the final RTL. The routed netlists of the passing layouts other than ``jdb_fft_delay_2`` pass ``make gate-x GATE_STAGE=route``. ``jdb_fft_delay_2`` has no control output, so the X check does not apply to it and stops with "no control output". The shell of ``jdb_halfband`` (68 cells, its two rails cut out) missed hold by 66.9 ps at BC on ``o_valid``, a flop driving an output port through three hold buffers, because the resizer stopped with "unable to repair all hold checks within margin". Its clock tree reaches the flop after 29 ps, where the port delays assume the latency of a whole unit, so a shell this small needs more delay on its flop-to-port paths than the resizer placed. This was its first attempt.
 
