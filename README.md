@@ -22,7 +22,7 @@ A two-channel DOCSIS 3.1 downstream OFDM receiver core in SystemVerilog. It take
 - One shared radix-2^2 SDF FFT (18-bit datapath, per-stage scaling) time-shared between the channels.
 - Continuous-pilot tracking of common phase and delay, second-order carrier and timing loops with two gears, corrections applied at a symbol boundary fixed in each channel's own sample count.
 - Window alignment after lock: a coarse power-delay search over ±1,024 samples, which works from the sparse estimator store of the first fill symbols, and a nested discriminator find the strongest path in the channel estimate, and the resampler moves the windows onto the programmed backoff of that path in one prefix gap (early windows of any offset, late ones up to half the prefix less 32 samples a gap; `WINDOW_ALIGN` reads the shift).
-- Channel estimation from scattered and continuous pilots with a per-subcarrier store, time averaging, aging and smoothing that stops at exclusion edges.
+- Channel estimation from scattered and continuous pilots with a per-subcarrier store, time averaging, aging and smoothing that stops at exclusion edges, with runs of pilot-less bins such as the PLC filled from their neighbours.
 - One-tap equalizer with a Newton-Raphson reciprocal and an 8-bit reliability per subcarrier.
 - Double-buffered tables committed at a symbol number, per-channel reset, counters, a per-channel MER threshold with its counter, and interrupts.
 - Two builds from one source list: large (`NUM_CHANNELS=2`) and small (`NUM_CHANNELS=1`).
@@ -100,6 +100,8 @@ Each figure names the target that measured it. Targets of the specification that
 | Timing error at the FFT input, `timing_8k_2000` (8K, 1,024 prefix, 35 dB, 1,992 symbols) | 0.0051 sample rms against 0.02 (mean +0.0028, spread about the mean 0.0043, peak 0.0125) | `make dv-long` on 918c251 |
 | Residual timing error seen at the output, `timing_8k_2000` | 0.0049 sample rms, worst common phase 0.0026 rad | `make dv-long` on 918c251 |
 | First window after lock, `window_probe_*` (16 cases of size, prefix, roll-off, backoff and echoes) | within 0.014 sample of the backoff, last window within 0.018 sample | `make dv-long` |
+
+The rows measured by `make dv-long` and `make sweep-acq` are of the RTL before the mends of design review R57 to R65, which changed the acquisition's candidate snap, the pass-1 fit's weights, the pilot lock's energy scale, the estimator's restart and hole fill and the equalizer's noise for cells without pilots. On this tree `mer_8k` gave the same figures, and `clock_step_8k` now misses its symbol floor (known issues). The rest of the long set has not run on it.
 
 The timing error at the FFT input is measured by a probe bound into each channel (Verification plan, Timing probe at the FFT input). The residual error at the output is the phase slope across subcarriers against the ideal receiver, so it shows the tracking error that reaches the constellation rather than the window position itself.
 
