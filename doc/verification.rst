@@ -1695,7 +1695,7 @@ The seven rows after those ran in the next part of the queue, two layouts side b
 
 ``jdb_fft_delay_2`` is the first layout of a ``fakeram7_2048x39`` wrapper with its macros, the delay line of FFT stage 2 (two macros, 512 words of two samples). Its detailed router peaked at 3.6 GB and took 35 minutes over its passes, with no growth of the kind seen in ``jdb_reorder`` with its eight macros (0.4 to 0.6 GB a minute), so the growth does not come from the macros as such. The experiment on its cause (thread count, utilization, hold buffers and pin layers, one at a time on ``jdb_reorder``) has not been run.
 
-The last six rows ran in the queue of the tree with the mends of design review R57 to R65, two layouts side by side at ``PNR_CORES=3`` beside the builds and top-level runs of those mends, from the commit given with each row. ``jdb_fft_twiddle_10`` and ``jdb_halfband_rail`` ran from dd66b9e, and their RTL is unchanged in the final tree. ``jdb_chan_ctrl`` (with the global reset ANDed into the datapath reset), ``jdb_map_phase`` and both ``jdb_acq_run`` layouts ran from 06d0a9a, whose logic of these units is that of the final tree. ``jdb_acq_run`` missed hold at BC by 24.2 ps on ``o_prefix``, a flop that drives an output port on a short clock tree, the path for which ``jdb_map_phase`` needs its 100 ps margin, so it repairs hold with the same margin now (``PNR_HOLD_MARGIN_jdb_acq_run``). This was its first attempt on the final RTL. The routed netlists of this part of the queue have not been through ``make gate-x``.
+The last six rows ran in the queue of the tree with the mends of design review R57 to R65, two layouts side by side at ``PNR_CORES=3`` beside the builds and top-level runs of those mends, from the commit given with each row. ``jdb_fft_twiddle_10`` and ``jdb_halfband_rail`` ran from dd66b9e, and their RTL is unchanged in the final tree. ``jdb_chan_ctrl`` (with the global reset ANDed into the datapath reset), ``jdb_map_phase`` and both ``jdb_acq_run`` layouts ran from 06d0a9a, whose logic of these units is that of the final tree. ``jdb_acq_run`` missed hold at BC by 24.2 ps on ``o_prefix``, a flop that drives an output port on a short clock tree, the path for which ``jdb_map_phase`` needs its 100 ps margin, so it repairs hold with the same margin now (``PNR_HOLD_MARGIN_jdb_acq_run``). This was its first attempt on the final RTL. The routed netlists of the five passing layouts pass ``make gate-x GATE_STAGE=route``.
 
 The first two runs of ``jdb_reorder_logic`` stopped in detailed placement, with the 859 hold buffers of its RAM ports at 45% utilization (the second run kept the first run's floorplan), and the first run of ``jdb_fft_inbuf_logic`` had no clock tree (shell clock pins, above). ``jdb_regs`` (87 minutes) and ``jdb_half_phase`` missed hold at BC with the 20 ps margin, and ``jdb_half_phase`` passed at 40 ps. ``jdb_acq_report`` and ``jdb_derotator`` were stopped by the memory guard at 5.3 GB each, in their first pass of detailed route. In the release queue the memory guard stopped five detailed routes (``jdb_regs`` after 98 minutes, ``jdb_loop``, ``jdb_align_solve``, and both window engines), each time while the whole-design synthesis, the unit netlists or the hierarchical Verilator build of ``make gate-units-dv`` held 10 to 18 GB, so none of them counts as an attempt. The routed netlists were checked from X as they finished (`Gate-level checks`_). Every layout of the plan not in the table has not been run on this tree (the README's layout table).
 
