@@ -83,7 +83,7 @@ Each figure names the target that measured it. Targets of the specification that
 | Equalized MER, `e2e_4k_cp192` (45 dB SNR, three echoes, tone 25 dB above data in an exclusion band, +10 ppm) | 44.12 dB against 44.21 dB for the ideal receiver | `make dv-test` |
 | Equalized MER, `e2e_4k_cp1024` (35 dB SNR) | 34.11 dB against 34.27 dB | `make dv-test` |
 | Equalized MER, `two_channel_load` (both channels 4K, 192 prefix, +10 ppm) | 44.13 and 44.12 dB against 44.26 and 44.25 dB, no sample refused | `make dv-test` |
-| Layouts routed with no unrouted net, no router violation and no negative slack at WC and BC, 2,441 ps, present constraints | 35 of the 73 layouts of the plan and the six RAM-less ones with the final RTL's logic: `jdb_chan_ctrl`, `jdb_fft_tagq`, `jdb_out`, `jdb_derotator`, `jdb_half_phase`, `jdb_halfband_rail`, `jdb_align_trust`, `jdb_fft_inbuf_logic`, `jdb_fft_stage0_logic` to `jdb_fft_stage_3_logic`, `jdb_fft_stage_4` to `jdb_fft_stage_12`, `jdb_fft_twiddle_10`, `jdb_fft_twiddle_12`, `jdb_fft_twiddle_13`, `jdb_acq_report`, `jdb_acq_run_8k`, `jdb_cordic_vec`, `jdb_cmult_track`, `jdb_reorder_logic`, `jdb_fft_sched`, `jdb_window`, `jdb_map_stream`, `jdb_map_phase`, `jdb_map_expand` and the delay line of FFT stage 2 alone with its two macros (`jdb_fft_delay_2`); the layouts of the units that the mends of design review R57 to R65 changed are queued again (verification plan, Layout) | `make pnr` |
+| Layouts routed with no unrouted net, no router violation and no negative slack at WC and BC, 2,441 ps, present constraints | 36 of the 73 layouts of the plan and the six RAM-less ones with the final RTL's logic: `jdb_chan_ctrl`, `jdb_fft_tagq`, `jdb_out`, `jdb_derotator`, `jdb_half_phase`, `jdb_halfband_rail`, `jdb_align_trust`, `jdb_fft_inbuf_logic`, `jdb_fft_stage0_logic` to `jdb_fft_stage_3_logic`, `jdb_fft_stage_4` to `jdb_fft_stage_12`, `jdb_fft_twiddle_10`, `jdb_fft_twiddle_12`, `jdb_fft_twiddle_13`, `jdb_acq_report`, `jdb_acq_run`, `jdb_acq_run_8k`, `jdb_cordic_vec`, `jdb_cmult_track`, `jdb_reorder_logic`, `jdb_fft_sched`, `jdb_window`, `jdb_map_stream`, `jdb_map_phase`, `jdb_map_expand` and the delay line of FFT stage 2 alone with its two macros (`jdb_fft_delay_2`); the layouts of the units that the mends of design review R57 to R65 changed are queued again (verification plan, Layout) | `make pnr` |
 | Scheduler netlist (synthesized and routed) through its unit test | 9 passed, 0 failed | `make gate-sim` |
 | Unit netlists left with every control output known after reset from X | 12 of 12 synthesized and 9 of 9 routed on the RTL before the window alignment; 16 of 16 routed netlists of 11 layouts on e179579, `o_axis_tlast` checked as control; 12 of 13 routed netlists of the release queue (the first of `jdb_map_stream` failed before its bank register gained a reset, and its second passes) | `make gate-x` |
 | Whole small-build netlist left with every control output known after reset from X (e179579, 725,011 cells, and 3129996, 792,450 cells) | 9 control outputs known over 33 cycles in both | `make gate-top-x` |
@@ -160,7 +160,7 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | `jdb_halfband` | 51,949 | by parts: `jdb_halfband_rail` (26,226, one layout for the I and Q instances) and the shell (52) | `jdb_halfband_rail` routed on the final RTL, pass; the shell missed hold at BC by 66.9 and 69.8 ps in two attempts on its valid output, which the rails now carry instead, so the shell is queued with that change |
 | `jdb_resampler` | 49,313 | by parts: `jdb_half_phase` (7,684), `jdb_farrow_rail` (20,404, one layout for both rails) and the shell (1,253) | `jdb_half_phase` routed, pass (second run, logic unchanged since); the rest queued |
 | `jdb_derotator` | 15,038 | whole | routed, pass |
-| `jdb_acq` | 70,449 | by parts: `jdb_acq_corr` (19,697), `jdb_acq_metric` (16,258), `jdb_acq_refine` (14,804), `jdb_acq_report` with its CORDIC and reciprocal (about 23,200), `jdb_acq_run` with `LAG` 4,096 and 8,192 (2,611 and 2,675), and the shell (1,010), part counts of the RTL before the suffix correction was rebuilt | `jdb_acq_report` and `jdb_acq_run_8k` routed on the final RTL, pass; `jdb_acq_run` missed hold at BC by 24.2 ps on a result output in its first run on the final RTL and is queued with a 100 ps hold margin; the rest queued |
+| `jdb_acq` | 70,449 | by parts: `jdb_acq_corr` (19,697), `jdb_acq_metric` (16,258), `jdb_acq_refine` (14,804), `jdb_acq_report` with its CORDIC and reciprocal (about 23,200), `jdb_acq_run` with `LAG` 4,096 and 8,192 (2,611 and 2,675), and the shell (1,010), part counts of the RTL before the suffix correction was rebuilt | `jdb_acq_report` and both `jdb_acq_run` layouts routed on the final RTL, pass (`jdb_acq_run` at its second attempt, with a 100 ps hold margin); the rest queued |
 | `jdb_window` | 1,360 | whole | routed on the final RTL, pass |
 | `jdb_fft_inbuf` | 3,502 | whole | without its RAM wrappers (`jdb_fft_inbuf_logic`) routed, pass; its RAM wrapper alone with its macros (`jdb_ram_sp_inbuf`) queued; with its macros not routed, router memory (known issue) |
 | `jdb_fft_sched` | 686 | whole | routed on the final RTL, pass |
