@@ -157,18 +157,18 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | Unit | Cells | Layout | Result |
 |---|---|---|---|
 | `jdb_chan_ctrl` | 513 | whole | routed on the final RTL, pass |
-| `jdb_halfband` | 51,949 | by parts: `jdb_halfband_rail` (26,226, one layout for the I and Q instances) and the shell (52) | `jdb_halfband_rail` routed on the final RTL, pass; the shell missed hold at BC by 66.9 and 69.8 ps in two attempts on its valid output, which the rails now carry instead, so the shell is queued with that change |
-| `jdb_resampler` | 49,313 | by parts: `jdb_half_phase` (7,684), `jdb_farrow_rail` (20,404, one layout for both rails) and the shell (1,253) | `jdb_half_phase` routed, pass (second run, logic unchanged since); the rest queued |
+| `jdb_halfband` | 51,949 | by parts: `jdb_halfband_rail` (26,226, one layout for the I and Q instances) and the shell (52) | `jdb_halfband_rail` and the shell routed on the final RTL, pass (the shell at its third run, after its valid moved into the rails) |
+| `jdb_resampler` | 49,313 | by parts: `jdb_half_phase` (7,684), `jdb_farrow_rail` (20,404, one layout for both rails) and the shell (1,253) | `jdb_half_phase` (second run, logic unchanged since) and the shell routed, pass; `jdb_farrow_rail` queued |
 | `jdb_derotator` | 15,038 | whole | routed, pass |
-| `jdb_acq` | 70,449 | by parts: `jdb_acq_corr` (19,697), `jdb_acq_metric` (16,258), `jdb_acq_refine` (14,804), `jdb_acq_report` with its CORDIC and reciprocal (about 23,200), `jdb_acq_run` with `LAG` 4,096 and 8,192 (2,611 and 2,675), and the shell (1,010), part counts of the RTL before the suffix correction was rebuilt | `jdb_acq_report` and both `jdb_acq_run` layouts routed on the final RTL, pass (`jdb_acq_run` at its second attempt, with a 100 ps hold margin); the rest queued |
+| `jdb_acq` | 70,449 | by parts: `jdb_acq_corr` (19,697), `jdb_acq_metric` (16,258), `jdb_acq_refine` (14,804), `jdb_acq_report` with its CORDIC and reciprocal (about 23,200), `jdb_acq_run` with `LAG` 4,096 and 8,192 (2,611 and 2,675), and the shell (1,010), part counts of the RTL before the suffix correction was rebuilt | `jdb_acq_report`, `jdb_acq_refine` and both `jdb_acq_run` layouts routed on the final RTL, pass (`jdb_acq_run` at its second attempt on that RTL, with a 100 ps hold margin); `jdb_acq_corr`, `jdb_acq_metric` and the shell queued |
 | `jdb_window` | 1,360 | whole | routed on the final RTL, pass |
 | `jdb_fft_inbuf` | 3,502 | whole | without its RAM wrappers (`jdb_fft_inbuf_logic`) routed, pass; its RAM wrapper alone with its macros (`jdb_ram_sp_inbuf`) queued; with its macros not routed, router memory (known issue) |
 | `jdb_fft_sched` | 686 | whole | routed on the final RTL, pass |
 | `jdb_fft` | 90,163 | by parts: `jdb_fft_stage0`, `jdb_fft_stage` with `STAGE` 1 to 12 (1,144 to 1,308 each, with delay lines of 39 to 2,496), `jdb_fft_twiddle` with `LOG2_SIZE` 13, 12, 10, 8, 6 and 4 (9,819 to 15,023), `jdb_fft_tagq` (1,078), and the shell (414) | `jdb_fft_stage0` to `jdb_fft_stage_3` without their delay lines, `jdb_fft_stage_4` to `jdb_fft_stage_12`, `jdb_fft_twiddle_10`, `jdb_fft_twiddle_12` and `jdb_fft_twiddle_13`, `jdb_fft_tagq` and the delay line of stage 2 alone with its macros (`jdb_fft_delay_2`) routed, pass; the rest queued |
 | `jdb_reorder` | 1,555 | whole | without its RAM wrapper (`jdb_reorder_logic`) routed on the final RTL, pass; the bank's RAM wrapper alone with its macros (`jdb_ram_sp_bank`) queued; the whole unit with its macros not routed, router memory (known issue) |
 | `jdb_map` | 42,939 | by parts: `jdb_map_stream` (1,578), `jdb_map_phase` (1,582), `jdb_map_expand` (1,027) and the shell (40,733) | `jdb_map_stream`, `jdb_map_phase` and `jdb_map_expand` routed on the final RTL, pass; the shell queued |
-| `jdb_cp_track` | 54,919 | by parts: `jdb_cmult` with `OUT_W` 32 and `SHIFT` 4 (10,956), `jdb_cordic_vec` (about 15,700), `jdb_track_solve` with its multiplier and reciprocal (about 15,300), and the shell (21,903) | `jdb_cordic_vec` and `jdb_cmult` routed, pass; the rest queued, the shell with the level walk of its weights |
-| `jdb_pilot_lock` | 19,722 | whole | routed with its two register-file macros before its bin energy took a per-symbol shift, pass; queued again |
+| `jdb_cp_track` | 54,919 | by parts: `jdb_cmult` with `OUT_W` 32 and `SHIFT` 4 (10,956), `jdb_cordic_vec` (about 15,700), `jdb_track_solve` with its multiplier and reciprocal (about 15,300), and the shell (21,903) | `jdb_cordic_vec`, `jdb_cmult` and the shell with the level walk of its weights routed, pass; `jdb_track_solve` queued |
+| `jdb_pilot_lock` | 19,722 | whole | routed on the final RTL with its two register-file macros, pass |
 | `jdb_loop` | 33,584 | whole, with `APPLY_4K` 3, `APPLY_8K` 2, `ALIGN_4K` 4 and `ALIGN_8K` 2, its three submodules (`jdb_loop_align`, `jdb_loop_land`, `jdb_loop_pull`) inside | passed in an earlier run, RTL changed since (last by the rate restarts); stopped by the memory guard in detailed route on this tree; queued |
 | `jdb_eq_derot` | 20,296 | whole | passed in an earlier run on older RTL and constraints, queued |
 | `jdb_chest` | 143,719 | by parts: `jdb_chest_update` (22,859), `jdb_chest_coef` (13,637), the smoothing as `jdb_chest_smooth_taps` (18,646, one layout for its four instances), `jdb_chest_smooth_lane` (5,928, one layout for both lanes) and its shell (8,756, and 4,554 in its reciprocal), and the shell (about 21,400 with its FIFOs, reciprocal and logarithms); the flat count is of the RTL before the smoothing was split | queued |
