@@ -16,6 +16,18 @@ TableSet link_tables(const LinkSpec& spec) {
   return tables;
 }
 
+LinkSpec clean_link_spec(int fft_size) {
+  LinkSpec spec;
+  spec.fft_size = fft_size;
+  spec.interferer = false;
+  if (fft_size == 8192) {
+    spec.prefix = 1024;
+    spec.rolloff = 128;
+    spec.backoff = 64;
+  }
+  return spec;
+}
+
 LinkSpec mer_8k_spec() {
   LinkSpec spec;
   spec.fft_size = 8192;

@@ -31,6 +31,8 @@ struct LinkSpec {
 
 // Tables with an exclusion band holding the interferer
 TableSet link_tables(const LinkSpec& spec);
+// Three echoes and no interferer, at 8K with the 1,024 prefix, roll-off 128 and backoff 64
+LinkSpec clean_link_spec(int fft_size);
 // The mer_8k link: 8K, 1,024 prefix, echoes to 950 samples, four exclusion bands, 45 dB
 LinkSpec mer_8k_spec();
 TableSet mer_8k_tables(const LinkSpec& spec);

@@ -61,15 +61,8 @@ void reliability_link(Env& env, const LinkSpec& spec) {
 }
 
 LinkSpec link(int fft_size, double snr_db) {
-  LinkSpec spec;
-  spec.fft_size = fft_size;
+  LinkSpec spec = clean_link_spec(fft_size);
   spec.snr_db = snr_db;
-  spec.interferer = false;
-  if (fft_size == 8192) {
-    spec.prefix = 1024;
-    spec.rolloff = 128;
-    spec.backoff = 64;
-  }
   return spec;
 }
 
