@@ -117,14 +117,22 @@ void rate_step(Env& env, int fft_size, double before_ppm, double after_ppm, Step
   if (drops || gaps) misses.push_back(format("%u symbols dropped and %lld missing [symbols_missing]", drops, static_cast<long long>(gaps)));
   check_no_drops(env, 0);
 
-  // Symbols around the step, and the floor outside the recovery
+  // Symbols around the step, and the floor outside the recovery from the first output on
   const size_t shown = first_after > 2 ? first_after - 2 : 0;
   std::vector<SymbolReport> period, stretch;
-  for (size_t i = shown; i < rig->reports.size(); i++) {
+  double lowest = 1e9;
+  int64_t lowest_at = -1;
+  for (size_t i = 0; i < rig->reports.size(); i++) {
     const SymbolReport& report = rig->reports[i];
     const int64_t after = report.tx_symbol - step;
-    note(format("sent symbol %lld (step %+lld): MER %.2f dB, ideal %.2f dB", static_cast<long long>(report.tx_symbol),
-                static_cast<long long>(after), symbol_mer(report), ideal_mer(report)));
+    if (i >= shown) {
+      note(format("sent symbol %lld (step %+lld): MER %.2f dB, ideal %.2f dB", static_cast<long long>(report.tx_symbol),
+                  static_cast<long long>(after), symbol_mer(report), ideal_mer(report)));
+    }
+    if ((after < 0 || after >= recovery) && symbol_mer(report) < lowest) {
+      lowest = symbol_mer(report);
+      lowest_at = report.tx_symbol;
+    }
     if ((after < 0 || after >= recovery) && symbol_mer(report) < SYMBOL_FLOOR_DB) {
       misses.push_back(format("sent symbol %lld at %.2f dB, below the %.0f dB floor [symbol_floor]",
                               static_cast<long long>(report.tx_symbol), symbol_mer(report), SYMBOL_FLOOR_DB));
@@ -132,6 +140,10 @@ void rate_step(Env& env, int fft_size, double before_ppm, double after_ppm, Step
     if (report.tx_symbol >= period_from) stretch.push_back(report);
     if (report.tx_symbol >= period_from && report.tx_symbol < period_from + DENSE_PATTERN) period.push_back(report);
   }
+
+  note(format("sent symbols %lld to %lld outside the recovery: lowest MER %.2f dB (sent symbol %lld), floor %.0f dB",
+              static_cast<long long>(rig->reports.front().tx_symbol), static_cast<long long>(rig->reports.back().tx_symbol),
+              lowest, static_cast<long long>(lowest_at), SYMBOL_FLOOR_DB));
 
   // Windows at the FFT input around the step
   std::map<uint16_t, ProbeWindow> windows;
