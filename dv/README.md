@@ -114,7 +114,8 @@ The CI set (`dv-test`):
 | `halving_12_stages_weak` | small | the same at `SCALE` 0x1FFF with the input 24 dB below full scale |
 | `reset_one_cycle_idle`, `reset_one_cycle_access` | small | 64 power-up states each, `i_rst_n` low for one edge, then idle (or an ID read in the first cycle after it): no assertion, `TABLE_STATUS` after the sweep, ID answered |
 | `reset_one_cycle_bring_up`, `reset_one_cycle_traffic` | small | a link brought up after a one-cycle reset from power-up; a one-cycle reset of a tracking link with a write in flight and an ID read in the first cycle after it: reset values, `STATE` SEARCH with epoch 1, the link up again and checked against the model |
-| `rate_step_4k_up`, `rate_step_4k_down`, `rate_step_8k_up`, `rate_step_8k_down` | small | 4K with the 192 prefix or 8K with the 1,024 prefix, spacing and period 4, `GEAR_COUNT` 8, 45 dB, three echoes: the crystal steps from -10 to +10 ppm (or back) half-way through a symbol, five output symbols into the tracking gear. Lock held, no symbol missing, every symbol before the step and from the recovery count on above the 20 dB floor (those between above 15 dB), and the MER over the pattern period one period after the recovery count (sixth symbol at 4K, fifth at 8K), and from there to the end, within 0.5 dB of the ideal receiver |
+| `rate_step_4k_up`, `rate_step_4k_down`, `rate_step_8k_up`, `rate_step_8k_down` | small | 4K with the 192 prefix or 8K with the 1,024 prefix, spacing and period 4, `GEAR_COUNT` 8, 45 dB, three echoes: the crystal steps from -10 to +10 ppm (or back) half-way through a symbol, five output symbols into the tracking gear. Lock held, no symbol missing, every symbol before the step and from the recovery count on above the 20 dB floor (those between above 15 dB), the window at the FFT input within 0.02 sample rms from the recovery count (sixth symbol at 4K, fifth at 8K) to the end, and the MER over the pattern period one period after the recovery count, and from there to the end, within 0.5 dB of the ideal receiver |
+| `rate_step_4k_up_early`, `rate_step_8k_down_late` | small | the checks of the `rate_step` tests with the step at 0.05 to 0.15 of a sent symbol in 4K from -10 to +10 ppm, and at 0.85 to 0.95 in 8K from +10 to -10 ppm |
 | `gear_before_pull_4k_up`, `gear_before_pull_4k_down` | small | 4K, 192 prefix, spacing and period 4, `GEAR_COUNT` 4, ±9.5 ppm, 45 dB, three echoes: the first output symbol and the first 8 within 0.5 dB of the ideal receiver, the `MER` register within 1.5 dB of the data cells' MER, and after 68 output symbols every symbol's mean reliability over its data cells within -0.9 to +0.6 dB of the true SNR |
 | `plc_reliability_45db` | small | 4K, 192 prefix, 8 PLC subcarriers, 45 dB: after 144 output symbols, the outer PLC cells never at 0 and their mean reliability within -0.9 to +0.6 dB of the true SNR in every symbol, and every inner PLC beat with a reliability |
 | `unvisited_reliability_45db` | small | spacing 8, shift 2, period 4, 45 dB: after 80 output symbols, no data cell on a residue that no scattered pilot visits at 0 (those beside an exclusion under a check of their own), and every symbol's mean reliability over its data cells within -0.9 to +0.6 dB of the true SNR |
@@ -128,6 +129,7 @@ The long set (`dv-long`):
 | `clock_step_8k` | small | +10 ppm to -10 ppm and back to +10 ppm, each step instant, against the specification's rule for a clock step: lock held, no symbol missing, every symbol but the one each step falls in above the 20 dB floor, and from the fifth symbol after each step to the next one the window at the FFT input within 0.02 sample rms and, one pattern period later, the MER within 0.5 dB of the ideal receiver; the same for the stretch before the first step, the output's residual delay and phase over the run, and the timing at the FFT input over the whole run reported |
 | `clock_step_8k_coupled` | small | the same steps with loop coupling on |
 | `clock_step_8k_run` | small | the checks of `clock_step_8k`, and the timing at the FFT input over the whole run, transients included, below 0.02 sample rms |
+| `rate_step_4k_down_early`, `rate_step_4k_up_late`, `rate_step_4k_down_late`, `rate_step_8k_up_early`, `rate_step_8k_down_early`, `rate_step_8k_up_late` | small | the same checks for the other sizes, directions and step points |
 | `mer_8k` | small | 8K, echoes to 950 samples, four exclusion bands, 45 dB: MER within 0.5 dB of the ideal receiver |
 | `two_channel_load_long` | large | the load test over 400 symbols with both channels in 4K, then both in 8K at the 192 prefix: no sample refused, MER on both |
 | `mer_budget` | small | the `e2e_4k_cp192` stimulus with the error the receiver adds over the ideal receiver split into common gain, phase and slope, per-subcarrier static and fluctuating parts, cells near exclusions, and its course by pattern period: every output symbol from one pattern period on within 0.5 dB of the ideal receiver, and the last four periods within the allowance (3.86e-6). `JDB_BUDGET` changes SNR, phase noise, clock and carrier offset, interferer, estimator and timing-gear settings for one run, which is then not checked and ends in FAIL |
