@@ -163,6 +163,8 @@ module jdb_channel
   logic gear;
   logic restart_valid;
   sym_num_t restart_symbol;
+  logic skip_valid;
+  sym_num_t skip_symbol;
   logic est_restart;
   sym_num_t est_restart_symbol;
 
@@ -500,6 +502,8 @@ module jdb_channel
       .o_gear          (gear),
       .o_restart_valid (restart_valid),
       .o_restart_symbol(restart_symbol),
+      .o_skip_valid    (skip_valid),
+      .o_skip_symbol   (skip_symbol),
       .o_align_total   (align_total)
   );
 
@@ -509,7 +513,9 @@ module jdb_channel
   // may carry intersymbol interference. In every gear, a pilot therefore restarts any
   // store entry last written before the loop's restart symbol, so nothing of those
   // symbols stays in the average. In the acquisition gear before the pull, every entry
-  // written before the current symbol restarts.
+  // written before the current symbol restarts. A clock-step catch-up in the tracking gear
+  // is the exception: its windows skip the store update instead, and its restart symbol
+  // restarts nothing.
   assign est_restart = !gear || restart_valid;
   assign est_restart_symbol = restart_valid ? restart_symbol : p2_tag.symbol;
 
@@ -533,6 +539,8 @@ module jdb_channel
       .i_gear          (gear),
       .i_restart       (est_restart),
       .i_restart_symbol(est_restart_symbol),
+      .i_skip_valid    (skip_valid),
+      .i_skip_symbol   (skip_symbol),
       .i_sweep         (sweep),
       .o_sweep_busy    (sweep_busy),
       .i_bank_cfg      (bank_cfg),

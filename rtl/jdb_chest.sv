@@ -14,6 +14,8 @@ module jdb_chest
     input logic i_gear,
     input logic i_restart,
     input sym_num_t i_restart_symbol,
+    input logic i_skip_valid,
+    input sym_num_t i_skip_symbol,
     input logic i_sweep,
     output logic o_sweep_busy,
     input bank_cfg_t [1:0] i_bank_cfg,
@@ -84,12 +86,25 @@ module jdb_chest
   logic [WORD_ADDR_W-1:0] last_word_r;
   logic restart_r;
   sym_num_t restart_symbol_r;
+  logic restart_low_r;
+  sym_num_t restart_low_symbol_r;
   sym_num_t restart_distance;
   logic restart_reached;
   logic restart_past;
   logic restart_spent;
   logic spent_r;
   sym_num_t spent_symbol_r;
+  logic skip_open_r;
+  logic skip_held_r;
+  sym_num_t skip_symbol_r;
+  sym_num_t skip_end_r;
+  logic skip_after_r;
+  sym_num_t skip_distance;
+  sym_num_t skip_end_distance;
+  logic skip_reached;
+  logic skip_owned;
+  logic skip_pass_r;
+  logic pass_beats_r;
   beat_ctx_t ctx;
 
   // Store port
@@ -209,11 +224,15 @@ module jdb_chest
     if (!i_rst_n) begin
       restart_r <= 1'b0;
       restart_symbol_r <= '0;
+      restart_low_r <= 1'b0;
+      restart_low_symbol_r <= '0;
       ctx_r <= '0;
       last_word_r <= '0;
     end else if (i_p2_start) begin
       restart_r <= i_restart && restart_reached && !restart_spent && !restart_past;
       restart_symbol_r <= i_restart_symbol;
+      restart_low_r <= skip_owned;
+      restart_low_symbol_r <= skip_symbol_r - 1'b1;
       ctx_r.update_ok <= 1'b0;
       ctx_r.symbol <= i_p2_tag.symbol;
       ctx_r.gain <= start_cfg.pilot_gain;
@@ -252,10 +271,62 @@ module jdb_chest
     end
   end
 
+  // Skip over a clock-step catch-up. From the catch-up's fit until its last landing, the
+  // loop holds the skip open and no pass at or after the fit symbol writes the store. After
+  // that, the passes before the restart symbol still skip, and the restart symbol only
+  // restarts the entries that the symbol before the fit wrote, whose window the step may
+  // have reached. The other entries come from windows at the old rate, which was right
+  // until the step. The skip stays with the restart symbol until that moves on or is dropped
+  // past the age limit, and a pass never skips beyond the age limit past the fit symbol, by
+  // which time no entry from before the step is live anyway.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_gear) begin
+      skip_open_r <= 1'b0;
+      skip_held_r <= 1'b0;
+      skip_symbol_r <= '0;
+      skip_end_r <= '0;
+      skip_after_r <= 1'b0;
+    end else begin
+      skip_open_r <= i_skip_valid;
+      if (i_skip_valid) begin
+        skip_held_r <= 1'b1;
+        skip_symbol_r <= i_skip_symbol;
+        skip_end_r <= i_restart_symbol;
+        skip_after_r <= !sym_reached(i_skip_symbol, i_restart_symbol);
+      end else if ((i_restart_symbol != skip_end_r) || (i_p2_start && restart_past)) begin
+        skip_held_r <= 1'b0;
+      end
+    end
+  end
+
+  assign skip_distance = ctx_r.symbol - skip_symbol_r;
+  assign skip_end_distance = ctx_r.symbol - skip_end_r;
+  assign skip_reached = !skip_distance[SYM_W-1] && (skip_distance <= ctx_r.age_limit);
+  assign skip_owned = skip_held_r && !skip_open_r && (i_restart_symbol == skip_end_r)
+      && skip_after_r;
+
+  // A pass decides once its beats start, and the loop's decision comes long before that
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pass_beats_r <= 1'b0;
+      skip_pass_r  <= 1'b0;
+    end else begin
+      if (i_p2_start) begin
+        pass_beats_r <= 1'b0;
+      end else if (i_beat.valid) begin
+        pass_beats_r <= 1'b1;
+      end
+      if (!pass_beats_r && !i_beat.valid) begin
+        skip_pass_r <= skip_held_r && skip_reached && (skip_open_r || skip_end_distance[SYM_W-1]);
+      end
+    end
+  end
+
   // The store only learns in the fill and track states
   always_comb begin
     ctx = ctx_r;
     ctx.update_ok = (i_state == CH_FILL) || (i_state == CH_TRACK);
+    ctx.skip = skip_pass_r;
   end
 
   // Port arbitration: pass-1 read, write-back, prefetch, sweep
@@ -339,25 +410,27 @@ module jdb_chest
   end
 
   jdb_chest_update u_update (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_valid         (i_beat.valid),
-      .i_beat          (i_beat),
-      .i_info          (i_info),
-      .i_ctx           (ctx),
-      .i_entry         (entry_in),
-      .i_restart       (restart_r),
-      .i_restart_symbol(restart_symbol_r),
-      .o_meta_valid    (meta_valid),
-      .o_meta          (meta),
-      .o_meta_ctx      (meta_ctx),
-      .o_lead_valid    (lead_valid),
-      .o_lead          (lead),
-      .o_lead_ctx      (lead_ctx),
-      .o_entry         (lead_entry),
-      .o_mer_valid     (mer_term_valid),
-      .o_mer_power     (mer_term_power),
-      .o_mer_noise     (mer_term_noise)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_valid             (i_beat.valid),
+      .i_beat              (i_beat),
+      .i_info              (i_info),
+      .i_ctx               (ctx),
+      .i_entry             (entry_in),
+      .i_restart           (restart_r),
+      .i_restart_symbol    (restart_symbol_r),
+      .i_restart_low       (restart_low_r),
+      .i_restart_low_symbol(restart_low_symbol_r),
+      .o_meta_valid        (meta_valid),
+      .o_meta              (meta),
+      .o_meta_ctx          (meta_ctx),
+      .o_lead_valid        (lead_valid),
+      .o_lead              (lead),
+      .o_lead_ctx          (lead_ctx),
+      .o_entry             (lead_entry),
+      .o_mer_valid         (mer_term_valid),
+      .o_mer_power         (mer_term_power),
+      .o_mer_noise         (mer_term_noise)
   );
 
   // Write-back in pairs

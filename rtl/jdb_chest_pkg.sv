@@ -74,6 +74,7 @@ package jdb_chest_pkg;
   // Per-beat symbol context carried beside the update pipeline
   typedef struct packed {
     logic update_ok;
+    logic skip;
     sym_num_t symbol;
     logic [GAIN_W-1:0] gain;
     logic [SHIFT_SET_W-1:0] avg_shift;

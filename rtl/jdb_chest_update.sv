@@ -2,7 +2,8 @@
 // least-squares estimate (bin times reference sign times 1/A) starts a fresh entry or moves
 // the time average by 2^-a. The residual against the old average, scaled to the variance
 // of one pilot estimate, feeds the noise average and the symbol MER. Entries past the age
-// limit come out invalid, so every pass ages the store.
+// limit come out invalid, so every pass ages the store. A skipped pass measures its pilots
+// for the MER but updates no entry, as if none of its bins were a pilot.
 module jdb_chest_update
   import jdb_pkg::*;
   import jdb_chest_pkg::*;
@@ -16,6 +17,8 @@ module jdb_chest_update
     input est_entry_t i_entry,
     input logic       i_restart,
     input sym_num_t   i_restart_symbol,
+    input logic       i_restart_low,
+    input sym_num_t   i_restart_low_symbol,
 
     // Validity at the lead, early for the smoothing weights
     output logic      o_meta_valid,
@@ -60,8 +63,11 @@ module jdb_chest_update
   beat_ctx_t pass_ctx;
   est_entry_t [STAGES:1] old_r;
   logic [STAGES:1] update_r;
+  logic write_ok;
   sym_num_t restart_age_r;
   logic restart_r;
+  sym_num_t restart_low_age_r;
+  logic restart_low_r;
   logic [STAGES:1] fresh_r;
   logic [STAGES:1] known_r;
   logic [STAGES:2] running_r;
@@ -112,6 +118,7 @@ module jdb_chest_update
   // the stages read it directly rather than carrying it. Only update_ok may change between
   // beats, and stage 1 alone reads it.
   assign pass_ctx = i_ctx;
+  assign write_ok = !pass_ctx.skip;
 
   // Beat pipeline
   always_ff @(posedge i_clk) begin
@@ -158,14 +165,18 @@ module jdb_chest_update
     age_r <= i_ctx.symbol - i_entry.symbol;
     restart_age_r <= i_entry.symbol - i_restart_symbol;
     restart_r <= i_restart;
+    restart_low_age_r <= i_entry.symbol - i_restart_low_symbol;
+    restart_low_r <= i_restart_low;
   end
 
-  // Stage 2: round the estimate, judge the age
+  // Stage 2: round the estimate, judge the age. A restart with a low end only takes the
+  // entries written from that symbol on.
   always_ff @(posedge i_clk) begin
     hls_r.re <= round_gain(prod_re_r, sign_r, pass_ctx.gain);
     hls_r.im <= round_gain(prod_im_r, sign_r, pass_ctx.gain);
     fresh_r[2] <= old_r[1].valid && !age_r[SYM_W-1] && (age_r <= pass_ctx.age_limit)
-        && !(update_r[1] && restart_r && restart_age_r[SYM_W-1]);
+        && !(update_r[1] && write_ok && restart_r && restart_age_r[SYM_W-1]
+             && !(restart_low_r && restart_low_age_r[SYM_W-1]));
     known_r[2] <= (old_r[1].noise != '0);
     running_r[2] <= running_mean(old_r[1].count, pass_ctx.avg_shift);
   end
@@ -193,7 +204,7 @@ module jdb_chest_update
   assign o_meta.first = beat_r[META_STAGE].first;
   assign o_meta.present = beat_r[META_STAGE].valid && !beat_r[META_STAGE].pad;
   assign o_meta.excluded = info_r[META_STAGE].excluded;
-  assign o_meta.valid = update_r[META_STAGE] || fresh_r[META_STAGE];
+  assign o_meta.valid = (update_r[META_STAGE] && write_ok) || fresh_r[META_STAGE];
 
   // Stage 4: step of the average and squared residual
   always_ff @(posedge i_clk) begin
@@ -278,10 +289,10 @@ module jdb_chest_update
   end
 
   always_ff @(posedge i_clk) begin
-    if (update_r[8] && fresh_r[8]) begin
+    if (update_r[8] && write_ok && fresh_r[8]) begin
       noise_new_r.exp  <= noise_exp;
       noise_new_r.mant <= NOISE_MANT_W'(r_new_r >> noise_exp);
-    end else if (!update_r[8] && fresh_r[8]) begin
+    end else if (fresh_r[8]) begin
       noise_new_r <= old_r[8].noise;
     end else begin
       noise_new_r <= '0;
@@ -289,15 +300,16 @@ module jdb_chest_update
     sigma_r <= sigma_8_r;
   end
 
-  // Updated entry
+  // Updated entry. The new average also goes to the MER in a skipped pass, so the old one
+  // is picked here.
   always_comb begin
-    o_entry.h = h_new_r[STAGES];
-    o_entry.valid = update_r[STAGES] || fresh_r[STAGES];
-    o_entry.symbol = update_r[STAGES] ? pass_ctx.symbol : old_r[STAGES].symbol;
+    o_entry.h = write_ok ? h_new_r[STAGES] : old_r[STAGES].h;
+    o_entry.valid = (update_r[STAGES] && write_ok) || fresh_r[STAGES];
+    o_entry.symbol = (update_r[STAGES] && write_ok) ? pass_ctx.symbol : old_r[STAGES].symbol;
     o_entry.noise = noise_new_r;
     if (!fresh_r[STAGES]) begin
       o_entry.count = '0;
-    end else if (update_r[STAGES] && running_r[STAGES]) begin
+    end else if (update_r[STAGES] && write_ok && running_r[STAGES]) begin
       o_entry.count = old_r[STAGES].count + 1'b1;
     end else begin
       o_entry.count = old_r[STAGES].count;

@@ -49,6 +49,8 @@ module jdb_loop
     output logic o_gear,
     output logic o_restart_valid,
     output sym_num_t o_restart_symbol,
+    output logic o_skip_valid,
+    output sym_num_t o_skip_symbol,
     output logic signed [DELAY_W-1:0] o_align_total
 );
 
@@ -220,6 +222,9 @@ module jdb_loop
   sym_num_t pull_after;
   logic restart_valid_r;
   sym_num_t restart_symbol_r;
+  logic skip_queued_r;
+  logic skip_landed_r;
+  sym_num_t skip_last_r;
   logic latest_valid_r;
   sym_num_t latest_symbol_r;
 
@@ -968,6 +973,35 @@ module jdb_loop
 
   assign o_restart_valid = restart_valid_r;
   assign o_restart_symbol = restart_symbol_r;
+
+  // Store skip over a catch-up in the tracking gear. It opens with the catch-up's fit and
+  // closes at the window end after its remainder lands, by which time the restart symbol
+  // names the first window after the last landing. The hold count closes it in any case.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !locked || search_entry || i_acq_found) begin
+      o_skip_valid  <= 1'b0;
+      o_skip_symbol <= '0;
+      skip_queued_r <= 1'b0;
+      skip_landed_r <= 1'b0;
+      skip_last_r   <= '0;
+    end else if (repull_now && gear_r) begin
+      o_skip_valid  <= 1'b1;
+      o_skip_symbol <= fit_symbol_r;
+      skip_queued_r <= 1'b0;
+      skip_landed_r <= 1'b0;
+    end else if (o_skip_valid) begin
+      if (remain_now && (loop_state_r == LOOP_STEP)) begin
+        skip_queued_r <= 1'b1;
+        skip_last_r   <= apply_symbol;
+      end
+      if (skip_queued_r && queue_pop && (queue_head.symbol == skip_last_r)) begin
+        skip_landed_r <= 1'b1;
+      end
+      if ((skip_landed_r && i_window_end) || !repull_hold) begin
+        o_skip_valid <= 1'b0;
+      end
+    end
+  end
 
   // Bank fields other than the backoff and roll-off stay unread, because the mode and
   // prefix come from the acquisition result

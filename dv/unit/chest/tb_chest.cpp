@@ -68,7 +68,14 @@ struct SymbolCfg {
   int half = 8;
   bool restart = false;
   uint16_t restart_symbol = 0;
+  // Skip over a catch-up, open from before the start, or from 20 cycles into the pass as
+  // the loop opens it for the pass of its own fit symbol
+  bool skip_valid = false;
+  bool skip_late = false;
+  uint16_t skip_symbol = 0;
 };
+
+constexpr int SKIP_RISE = 20;
 
 struct Settings {
   int gain = 21845;
@@ -122,12 +129,82 @@ class Model {
   int restarted = 0;       // pilots of the last pass that restarted a live entry
   bool spent = false;      // the restart symbol a pass found beyond the age limit
   uint16_t spent_symbol = 0;
+  bool skip_open = false;  // a catch-up under way
+  bool skip_held = false;  // a catch-up's skip and restart symbol in force
+  bool skip_after = false;
+  uint16_t skip_symbol = 0;
+  uint16_t skip_end = 0;
+  bool skipped = false;    // the last pass skipped the store update
   int mer_terms = 0;
   int steady_terms = 0;  // tracking-gear updates past the running mean
   int filled = 0;        // holes filled from their nearest valid entries
 
   void sweep() {
     for (auto& e : store) e = Entry();
+  }
+
+  // Least-squares estimate of one pilot component
+  static int least_squares(const Info& in, int y, const Settings& set) {
+    const int sign = (in.is_cp ? in.cp_ref : in.sp_ref) ? -1 : 1;
+    const int64_t v = floor_div_pow2(int64_t(sign) * y * set.gain + (1 << 14), 15);
+    return int(std::min<int64_t>(std::max<int64_t>(v, -(1 << 17)), (1 << 17) - 1));
+  }
+
+  // Update of a fresh entry by its pilot, with the pilot's MER term. Returns whether the
+  // update joined the running mean.
+  bool measure(Entry& e, const Info& in, std::complex<int> bin, const Settings& set, int avg) {
+    int d_re = least_squares(in, bin.real(), set) - e.h_re;
+    int d_im = least_squares(in, bin.imag(), set) - e.h_im;
+    // Running mean while 1/m is at least 2^-a, then 2^-a
+    const int m = e.count + 2;
+    const bool running = e.count < 7 && (1 << avg) >= m;
+    const int share = running ? mean_share(m) : 1 << (16 - avg);
+    auto step = [&](int d) { return int(floor_div_pow2(int64_t(d) * share + (1 << 15), 16)); };
+    e.h_re += step(d_re);
+    e.h_im += step(d_im);
+    int64_t x = std::min<int64_t>(int64_t(d_re) * d_re + int64_t(d_im) * d_im, NOISE_MAX);
+    // Residual scaled to the variance of one pilot estimate, for the average and the MER
+    const int64_t residual = std::max<int64_t>(x, 1);
+    const int64_t kept =
+        running ? residual - ((residual * mean_share(m)) >> 16) : residual - (residual >> (avg + 1));
+    int64_t r = kept;
+    if (e.noise != 0) {
+      int64_t old = noise_value(e.noise);
+      const int64_t half = set.noise_avg ? int64_t(1) << (set.noise_avg - 1) : 0;
+      r = old + floor_div_pow2(kept - old + half, set.noise_avg);
+    }
+    if (r < 1) {
+      std::printf("model: noise average %lld below one\n", static_cast<long long>(r));
+      std::exit(2);
+    }
+    e.noise = noise_pack(r);
+    const double power = double(e.h_re) * e.h_re + double(e.h_im) * e.h_im;
+    // Ratios are kept with 28 fraction bits, at least one LSB, below 2^12
+    const double lsb = std::ldexp(1.0, -28);
+    const double ratio_max = std::ldexp(1.0, 12) - lsb;
+    mer_ratio += power == 0.0 ? ratio_max : std::min(std::max(double(kept) / power, lsb), ratio_max);
+    if (running) ++e.count;
+    ++mer_terms;
+    return running;
+  }
+
+  // Skip inputs as the estimator registers them, open or not
+  void take_skip(const SymbolCfg& sym, bool open) {
+    if (!sym.gear) {
+      skip_open = false;
+      skip_held = false;
+      return;
+    }
+    skip_open = open;
+    if (open) {
+      skip_held = true;
+      skip_symbol = sym.skip_symbol;
+      skip_end = sym.restart_symbol;
+      const uint16_t ahead = uint16_t(sym.restart_symbol - sym.skip_symbol);
+      skip_after = ahead >= 1 && ahead <= 0x8000;
+    } else if (sym.restart_symbol != skip_end) {
+      skip_held = false;
+    }
   }
 
   // Pass 2 over one symbol; returns the expected stream in index order
@@ -143,13 +220,24 @@ class Model {
     const uint16_t distance = uint16_t(sym.symbol - sym.restart_symbol);
     const bool past = distance < 0x8000 && (distance >= 0x4000 || distance > set.age_limit);
     const bool reached = distance < 0x8000;
+    take_skip(sym, sym.skip_valid && !sym.skip_late);
+    // A catch-up's own restart symbol only restarts the entries from the symbol before its fit
+    const bool owned = skip_held && !skip_open && sym.restart_symbol == skip_end && skip_after;
+    const uint16_t low_symbol = uint16_t(skip_symbol - 1);
     const bool restart = sym.restart && reached && !past && !(spent && spent_symbol == sym.restart_symbol);
+    if (past && sym.gear && skip_held && !skip_open) skip_held = false;
     if (past) {
       spent = true;
       spent_symbol = sym.restart_symbol;
     } else if (spent_symbol != sym.restart_symbol) {
       spent = false;
     }
+    // From the catch-up's fit, every pass skips while the catch-up is under way and then
+    // up to the restart symbol, but never beyond the age limit past the fit symbol
+    if (sym.skip_valid && sym.skip_late) take_skip(sym, true);
+    const uint16_t skip_distance = uint16_t(sym.symbol - skip_symbol);
+    skipped = skip_held && skip_distance < 0x8000 && skip_distance <= set.age_limit &&
+              (skip_open || uint16_t(sym.symbol - skip_end) >= 0x8000);
     restarted = 0;
     mer_ratio = 0.0;
     mer_terms = 0;
@@ -164,11 +252,19 @@ class Model {
       bool fresh = e.valid && age < 0x8000 && age <= set.age_limit;
       bool update = learn && (in.is_cp || in.is_sp) && !in.excluded;
       // A pilot restarts an entry last written before the restart symbol
-      if (update && restart && uint16_t(e.symbol - sym.restart_symbol) >= 0x8000 && fresh) {
+      if (update && !skipped && restart && uint16_t(e.symbol - sym.restart_symbol) >= 0x8000 &&
+          !(owned && uint16_t(e.symbol - low_symbol) >= 0x8000) && fresh) {
         fresh = false;
         restarted++;
       }
-      if (!update) {
+      // A skipped pass leaves the store as a pass without pilots would, and takes the MER
+      // from the update it would have made
+      if (update && skipped && fresh) {
+        Entry scratch = e;
+        measure(scratch, in, bins[k], set, avg);
+        continue;
+      }
+      if (!update || skipped) {
         if (!fresh) {
           e.valid = false;
           e.noise = 0;
@@ -176,52 +272,14 @@ class Model {
         }
         continue;
       }
-      int sign = (in.is_cp ? in.cp_ref : in.sp_ref) ? -1 : 1;
-      auto ls = [&](int y) {
-        int64_t v = floor_div_pow2(int64_t(sign) * y * set.gain + (1 << 14), 15);
-        return int(std::min<int64_t>(std::max<int64_t>(v, -(1 << 17)), (1 << 17) - 1));
-      };
-      int ls_re = ls(bins[k].real());
-      int ls_im = ls(bins[k].imag());
       if (!fresh) {
-        e.h_re = ls_re;
-        e.h_im = ls_im;
+        e.h_re = least_squares(in, bins[k].real(), set);
+        e.h_im = least_squares(in, bins[k].imag(), set);
         e.noise = 0;
         e.count = 0;
       } else {
-        int d_re = ls_re - e.h_re;
-        int d_im = ls_im - e.h_im;
-        // Running mean while 1/m is at least 2^-a, then 2^-a
-        const int m = e.count + 2;
-        const bool running = e.count < 7 && (1 << avg) >= m;
-        const int share = running ? mean_share(m) : 1 << (16 - avg);
-        auto step = [&](int d) { return int(floor_div_pow2(int64_t(d) * share + (1 << 15), 16)); };
-        e.h_re += step(d_re);
-        e.h_im += step(d_im);
-        int64_t x = std::min<int64_t>(int64_t(d_re) * d_re + int64_t(d_im) * d_im, NOISE_MAX);
-        // Residual scaled to the variance of one pilot estimate, for the average and the MER
-        const int64_t residual = std::max<int64_t>(x, 1);
-        const int64_t kept =
-            running ? residual - ((residual * mean_share(m)) >> 16) : residual - (residual >> (avg + 1));
-        int64_t r = kept;
-        if (e.noise != 0) {
-          int64_t old = noise_value(e.noise);
-          const int64_t half = set.noise_avg ? int64_t(1) << (set.noise_avg - 1) : 0;
-          r = old + floor_div_pow2(kept - old + half, set.noise_avg);
-        }
-        if (r < 1) {
-          std::printf("model: noise average %lld below one\n", static_cast<long long>(r));
-          std::exit(2);
-        }
-        e.noise = noise_pack(r);
-        const double power = double(e.h_re) * e.h_re + double(e.h_im) * e.h_im;
-        // Ratios are kept with 28 fraction bits, at least one LSB, below 2^12
-        const double lsb = std::ldexp(1.0, -28);
-        const double ratio_max = std::ldexp(1.0, 12) - lsb;
-        mer_ratio += power == 0.0 ? ratio_max : std::min(std::max(double(kept) / power, lsb), ratio_max);
-        if (running) ++e.count;
+        const bool running = measure(e, in, bins[k], set, avg);
         if (!running && sym.gear) ++steady_terms;
-        ++mer_terms;
       }
       e.valid = true;
       e.symbol = sym.symbol;
@@ -445,7 +503,8 @@ class Bench {
   }
 };
 
-void apply_settings(Vtb_chest* dut, const Settings& s, const SymbolCfg& sym) {
+// Settings of one symbol, with the cycle of its pass (negative before the start)
+void apply_settings(Vtb_chest* dut, const Settings& s, const SymbolCfg& sym, int pass_cycle = SKIP_RISE) {
   dut->i_gain = s.gain;
   dut->i_half = sym.half;
   dut->i_avg_acq = s.avg_acq;
@@ -456,6 +515,8 @@ void apply_settings(Vtb_chest* dut, const Settings& s, const SymbolCfg& sym) {
   dut->i_gear = sym.gear;
   dut->i_restart = sym.restart;
   dut->i_restart_symbol = sym.restart_symbol;
+  dut->i_skip_valid = sym.skip_valid && (!sym.skip_late || pass_cycle >= SKIP_RISE);
+  dut->i_skip_symbol = sym.skip_symbol;
 }
 
 // Optional +name=value override of a run setting
@@ -467,23 +528,28 @@ int plusarg(VerilatedContext* context, const char* name, int fallback) {
 }
 
 
-// Pass 2 of one symbol: the start, 130 idle cycles, the beats with random gaps and the pads,
-// and 60 cycles for the pipeline to drain
+// Pass 2 of one symbol: the symbol's settings for 8 cycles, as the loop sets them at a window
+// end long before the pass, the start, 130 idle cycles, the beats with random gaps and the
+// pads, and 60 cycles for the pipeline to drain
 void drive_pass(Bench& bench, const Settings& set, const SymbolCfg& sym, const std::vector<Info>& info,
                 const std::vector<std::complex<int>>& bins, double busy, bool sweep_mid, std::mt19937& rng) {
   Vtb_chest* dut = bench.dut.get();
   const int n = sym.n;
   auto chance = [&](double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < p; };
-  apply_settings(dut, set, sym);
   bench.seen.clear();
   bench.mer_seen.clear();
+  for (int i = 0; i < 8; ++i) {
+    apply_settings(dut, set, sym, -1);
+    bench.tick();
+  }
+  apply_settings(dut, set, sym, 0);
   dut->i_p2_start = 1;
   dut->i_p2_symbol = sym.symbol;
   dut->i_p2_bank = sym.bank;
   dut->i_p2_mode = n == 8192;
   bench.tick();
-  for (int i = 0; i < 130; ++i) {
-    apply_settings(dut, set, sym);
+  for (int i = 1; i <= 130; ++i) {
+    apply_settings(dut, set, sym, i);
     bench.tick();
   }
   for (int k = 0; k < n + HALF_MAX; ++k) {
@@ -876,6 +942,227 @@ int run_retire(Bench& bench, Model& model, const Settings& set, std::mt19937& rn
   return bench.errors - errors_before;
 }
 
+// Skip over a clock-step catch-up in the tracking gear. The catch-up's fit symbol opens the
+// skip 20 cycles into its own pass. The catch-up's landing then moves the restart symbol to
+// the next pass, which must still skip and restart nothing, and the remainder's landing
+// moves it on by three. The skip closes before the pass ahead of that restart symbol, which
+// still skips. The windows from the fit symbol to the restart symbol carry inter-carrier
+// interference. A later rate restart then moves the restart symbol on. After the skip a
+// pilot must restart its entry exactly when the symbol before the fit wrote it last or it
+// is past the age limit, its age counted from its last update. In the kept leg the age
+// limit spans the skip, every entry must come through the skipped passes with its value,
+// and the store must hold nothing of the skipped windows. In the aged leg the age limit is
+// shorter than the scattered-pilot period plus the skip, so the entries whose pilot fell
+// in the skip retire.
+struct SkipLeg {
+  const char* name;
+  int age_limit;
+  bool kept;
+};
+
+int run_skip(Bench& bench, Model& model, const Settings& base, std::mt19937& rng) {
+  constexpr int kPeriod = 4;
+  constexpr int kPull = 2;
+  constexpr int kGear = 6;
+  constexpr int kCatch = 12;
+  constexpr int kLanding = 13;
+  constexpr int kRestart = 16;
+  constexpr int kLater = 24;
+  constexpr int kSymbols = 28;
+  constexpr double kNoise = 40.0;
+  constexpr double kInterference = 0.003;
+  constexpr double kBound = 0.01;
+  constexpr double kMerDrop = 6.0;
+  const double amplitude = 1.5;
+  const int n = 4096;
+  Vtb_chest* dut = bench.dut.get();
+  std::normal_distribution<double> gauss(0.0, 1.0);
+  auto chance = [&](double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < p; };
+  auto channel = [](int k, int n) {
+    const double f = double(k - n / 2) / n;
+    return 9000.0 * (std::complex<double>(1.0) + std::polar(0.25, -2 * M_PI * f * 14 + 0.7) +
+                     std::polar(0.125, -2 * M_PI * f * 43 + 2.0));
+  };
+  const SkipLeg legs[] = {
+      {"skip, store kept", 24, true},
+      {"skip, entries aged out", 6, false},
+  };
+  const int errors_before = bench.errors;
+  uint16_t number = 500;
+
+  for (const SkipLeg& leg : legs) {
+    const int leg_errors = bench.errors;
+    Settings set = base;
+    set.age_limit = leg.age_limit;
+    dut->i_sweep = 1;
+    bench.tick();
+    while (dut->o_sweep_busy) bench.tick();
+    model.sweep();
+    const uint16_t first = number;
+    std::vector<std::complex<int>> before(n);
+    std::vector<bool> before_valid(n);
+    double mer_before = 0.0;
+    double mer_skipped = 1e9;
+    int skipped_passes = 0;
+    int aged_restarts = 0;
+    int stale_restarts = 0;
+    // Last pass that wrote each entry, from the pilot map and the skip
+    std::vector<int> last_write(n, -1000);
+
+    for (int s = 0; s < kSymbols; ++s, ++number) {
+      SymbolCfg sym;
+      sym.n = n;
+      sym.symbol = number;
+      sym.state = s < kGear ? CH_FILL : CH_TRACK;
+      sym.gear = s < kGear ? 0 : 1;
+      sym.restart = true;
+      if (s < kPull) {
+        sym.restart_symbol = number;
+      } else if (s < kLanding) {
+        sym.restart_symbol = uint16_t(first + kPull);
+      } else if (s == kLanding) {
+        sym.restart_symbol = uint16_t(first + kLanding);
+      } else if (s < kLater) {
+        sym.restart_symbol = uint16_t(first + kRestart);
+      } else {
+        sym.restart_symbol = uint16_t(first + kLater);
+      }
+      sym.skip_valid = s >= kCatch && s < kRestart - 1;
+      sym.skip_late = s == kCatch;
+      sym.skip_symbol = uint16_t(first + kCatch);
+      const bool interfered = s >= kCatch && s < kRestart;
+
+      std::vector<Info> info(n);
+      for (int k = 0; k < n; ++k) {
+        Info& in = info[k];
+        in.excluded = k < 44 || k >= n - 44 || (k >= 1200 && k < 1264);
+        in.is_sp = (k % kPeriod) == (s % kPeriod);
+        in.is_cp = (k % 61) == 0;
+        in.cp_ref = ((k * 7919) >> 3) & 1;
+        in.sp_ref = chance(0.5);
+      }
+      std::vector<std::complex<int>> bins(n);
+      for (int k = 0; k < n; ++k) {
+        std::complex<double> x;
+        if (info[k].is_cp || info[k].is_sp) {
+          x = amplitude * ((info[k].is_cp ? info[k].cp_ref : info[k].sp_ref) ? -1.0 : 1.0);
+        } else {
+          x = {chance(0.5) ? 0.7 : -0.7, chance(0.5) ? 0.7 : -0.7};
+        }
+        std::complex<double> y = channel(k, n) * x;
+        if (interfered) y += std::abs(y) * std::sqrt(kInterference / 2) * std::complex<double>(gauss(rng), gauss(rng));
+        y += kNoise * std::complex<double>(gauss(rng), gauss(rng));
+        if (info[k].excluded) y = 0.0;
+        bins[k] = {int(std::lround(y.real())), int(std::lround(y.imag()))};
+      }
+
+      const std::vector<Expected> expect = model.pass(sym, set, info, bins);
+      const bool skipped = model.skipped;
+      drive_pass(bench, set, sym, info, bins, 0.8, false, rng);
+      double worst = 0.0;
+      compare_pass(bench, model, set, expect, s, &worst);
+      const double mer = bench.mer_seen.empty() ? 0.0 : bench.mer_seen[0] / 4.0;
+      char text[200];
+
+      // The skip covers exactly the passes from the catch-up's fit to the restart symbol
+      if (skipped != (s >= kCatch && s < kRestart)) {
+        std::snprintf(text, sizeof text, "%s, symbol %d: model %s the store update", leg.name, s,
+                      skipped ? "skips" : "makes");
+        bench.fail(text);
+      }
+      if (s == kCatch - 1) mer_before = mer;
+      if (skipped) {
+        ++skipped_passes;
+        mer_skipped = std::min(mer_skipped, mer);
+      }
+
+      // Pilots that met an entry with no noise average restarted it or found it aged out
+      int restarted = 0;
+      int wrong = 0;
+      for (const Expected& got : bench.seen) {
+        const Info& in = info[got.index];
+        if (in.excluded || !(in.is_sp || in.is_cp)) continue;
+        const int last = last_write[got.index];
+        const bool aged = s - last > leg.age_limit;
+        const bool stale = last == kCatch - 1;
+        if (got.noise == 0) {
+          ++restarted;
+          if (s >= kRestart && s < kLater) {
+            aged_restarts += aged;
+            stale_restarts += stale && !aged;
+          }
+        }
+        if (s >= kRestart && s < kLater && (got.noise == 0) != (aged || stale)) ++wrong;
+        if (!skipped) last_write[got.index] = s;
+      }
+      if (wrong) {
+        std::snprintf(text, sizeof text, "%s, symbol %d: %d pilots restarted or kept their entries against the rule",
+                      leg.name, s, wrong);
+        bench.fail(text);
+      }
+      if (s == kLater && restarted == 0) {
+        std::snprintf(text, sizeof text, "%s, symbol %d: no pilot restarted its entry at the later restart symbol",
+                      leg.name, s);
+        bench.fail(text);
+      }
+
+      // Every entry through pass 1, against the snapshot before the skip and the channel
+      for (int k = 44; k < n - 44; ++k) bench.read_pass1(k);
+      bench.end_pass1_reads();
+      if (s == kCatch - 1) {
+        before = bench.p1_seen;
+        for (int k = 0; k < n; ++k) before_valid[k] = model.store[k].valid;
+      }
+      int changed = 0;
+      if (leg.kept && skipped) {
+        for (int k = 44; k < n - 44; ++k) {
+          if (before_valid[k] && (!model.store[k].valid || bench.p1_seen[k] != before[k])) ++changed;
+        }
+      }
+      if (changed) {
+        std::snprintf(text, sizeof text, "%s, symbol %d: %d entries changed in a skipped pass", leg.name, s, changed);
+        bench.fail(text);
+      }
+      double error = 0.0;
+      double power = 0.0;
+      for (int k = 44; k < n - 44; ++k) {
+        if (!model.store[k].valid) continue;
+        const std::complex<double> truth = channel(k, n) * amplitude * (set.gain / 32768.0);
+        const std::complex<double> entry(bench.p1_seen[k].real(), bench.p1_seen[k].imag());
+        error += std::norm(entry - truth);
+        power += std::norm(truth);
+      }
+      const double ratio = power > 0.0 ? std::sqrt(error / power) : 1.0;
+      if (leg.kept && s >= kGear && ratio > kBound) {
+        std::snprintf(text, sizeof text, "%s, symbol %d: entries %.1f dB from the channel, limit %.1f dB", leg.name, s,
+                      20 * std::log10(ratio), 20 * std::log10(kBound));
+        bench.fail(text);
+      }
+      std::printf("%s, symbol %2d: restart symbol %u, skip %s, MER %6.2f dB, %4d pilots restarted, "
+                  "entries %6.1f dB from the channel\n", leg.name, s, sym.restart_symbol, skipped ? "yes" : "no ",
+                  mer, restarted, 20 * std::log10(ratio));
+    }
+
+    // The skipped passes still report their MER, and it must show the interference, or the
+    // leg proves nothing about the store
+    char text[200];
+    if (skipped_passes != kRestart - kCatch || !(mer_skipped < mer_before - kMerDrop)) {
+      std::snprintf(text, sizeof text, "%s: %d passes skipped, MER %.2f dB in them against %.2f dB before", leg.name,
+                    skipped_passes, mer_skipped, mer_before);
+      bench.fail(text);
+    }
+    if (stale_restarts == 0 || (leg.kept ? aged_restarts != 0 : aged_restarts == 0)) {
+      std::snprintf(text, sizeof text, "%s: %d entries of the symbol before the fit and %d aged entries restarted",
+                    leg.name, stale_restarts, aged_restarts);
+      bench.fail(text);
+    }
+    std::printf("%s: %d passes skipped, MER %.2f dB before and at worst %.2f dB in them, %d entries of the symbol "
+                "before the fit and %d aged entries restarted, %d errors\n", leg.name, skipped_passes, mer_before,
+                mer_skipped, stale_restarts, aged_restarts, bench.errors - leg_errors);
+  }
+  return bench.errors - errors_before;
+}
+
 int run_taper(Bench& bench, Model& model, const Settings& set, std::mt19937& rng) {
   constexpr int n = 4096;
   constexpr int kPrefix = 1024;
@@ -1082,6 +1369,17 @@ int main(int argc, char** argv) {
       dut->i_coef_wdata = uint32_t(t[a]) & 0x3ffff;
       bench.tick();
     }
+  }
+
+  if (plusarg(bench.context.get(), "skip", 0) != 0) {
+    const int errors = run_skip(bench, model, set, rng);
+    dut->final();
+    if (errors) {
+      std::printf("FAIL chest skip: %d errors\n", errors);
+      return 1;
+    }
+    std::printf("PASS chest skip: %llu cycles\n", (unsigned long long)bench.cycle);
+    return 0;
   }
 
   if (plusarg(bench.context.get(), "retire", 0) != 0) {

@@ -8,6 +8,8 @@ module tb_chest
     input  logic       i_gear,
     input  logic       i_restart,
     input  logic [15:0] i_restart_symbol,
+    input  logic       i_skip_valid,
+    input  logic [15:0] i_skip_symbol,
     input  logic       i_sweep,
     output logic       o_sweep_busy,
 
@@ -148,6 +150,8 @@ module tb_chest
       .i_gear        (i_gear),
       .i_restart     (i_restart),
       .i_restart_symbol (i_restart_symbol),
+      .i_skip_valid  (i_skip_valid),
+      .i_skip_symbol (i_skip_symbol),
       .i_sweep       (i_sweep),
       .o_sweep_busy  (o_sweep_busy),
       .i_bank_cfg    (bank_cfg),
