@@ -144,9 +144,9 @@ From the pull on it is the first symbol whose window ran with the
 pulled step, and the loop moves it on, in every gear and state, whenever a landing moves
 the resampler step by 0.48 ppm (4K) or 0.24 ppm (8K) or more. Smaller moves leave at most
 about -54 dB of interference at the band edge, which costs 0.5 dB at 44 dB MER, and the
-step jitter of steady tracking stays well inside the limit. For example, a 20 ppm clock
-step in TRACK restarts from the first window after the catch-up lands, and again after
-each large step of the remainder and of the integral that follow it.
+step jitter of steady tracking stays well inside the limit. A clock step in the tracking
+gear is handled differently (see the next paragraphs), but a large step of the integral
+after it still restarts as usual.
 Because the restart symbol stays in force in the tracking gear, we drop it once a pass
 lies more than the age limit (or 16,384 symbols) past it, so the symbol difference of an
 entry never wraps. Non-pilot bins are not affected. With
@@ -154,6 +154,42 @@ this rule the second pattern period of ``mer_budget`` adds 3.0e-6 of error over 
 ideal receiver, inside the 3.86e-6 allowance, where it added 4.8e-6 without it (``make
 dv-long``, the second figure taken before the window lead and with the earlier 15 dB
 interferer and FFT schedules).
+
+Skip over a clock step. When the clock steps in the tracking gear, every entry in the store
+comes from windows at the old rate, which was right until the step, so a restart would
+only throw good history away. At 8K with a pattern period of 4, a restart left each entry
+with one or two scattered pilots at the measured pattern period, and ``rate_step_8k_up``
+read 43.59 dB against the ideal receiver's 44.19 dB there. We therefore keep the store and
+leave out the windows at the wrong rate instead. The loop asserts ``i_skip_valid`` from
+the catch-up decision, with the catch-up's fit symbol on ``i_skip_symbol``, until the
+window end after the remainder lands. By then the restart symbol names the first window
+after the last landing. Pass 2 of the fit symbol and of every later symbol before that
+restart symbol updates no entry. Such a pass treats its bins as if none were a pilot, so it
+still ages the store, and it equalizes from the store as it is. It still reports its MER,
+taken from the residuals against the kept averages.
+
+The fit of a symbol is known before its own pass 2 starts, because pass 2 follows pass 1
+and the loop decides about 15 cycles after the fit, while the first beat reaches the
+estimator at least 128 cycles after the pass start. The estimator therefore takes the
+decision up to the first beat and holds it for the pass. The symbol before the fit is a
+different matter. Its pass 2 has already written the store, and the step may have fallen
+in its window, because its drift only had to stay under the catch-up threshold. In
+``rate_step_8k_up`` that is the step symbol itself (22.78 dB), whose window ran half at
+the new rate. Keeping its entries cost more than the skip gained, 43.51 dB over the
+measured period. The restart symbol that closes a skip therefore restarts only the entries
+that the symbol before the fit wrote last. That is one scattered-pilot phase and the
+continuous pilots, which come round every symbol. With this rule ``rate_step_8k_up`` reads
+43.75 dB against 44.19 dB and ``rate_step_8k_down`` 43.91 dB against 44.26 dB over sent
+symbols 33 to 36. The rule holds for as long as that symbol stays the loop's restart
+symbol, and a later landing that moves the restart symbol on restarts as usual.
+
+An entry's age still counts from its last update, so an entry whose pilot falls in the
+skip meets its next pilot one pattern period later than usual. With an age limit of at
+least twice the pattern period (and a skip no longer than the period), no entry retires
+because of a skip. A shorter limit retires those entries, and their next pilot restarts
+them as a restart would. With the loop's present landing times the skip lasts four
+symbols at 8K and five at 4K, and a pass never skips once it lies more than the age limit
+past the fit symbol.
 
 A window alignment step needs no such restart for the move itself. Pass 1 carries the
 jump of a landed step into the fitted delay, so pass 2 turns the bins after the landing
@@ -892,6 +928,18 @@ past the age limit and then moves the symbol count on by 2^15, so that the resta
 reads as ahead of every entry. The store must follow the model, and from the second pass
 after the jump no pilot may restart its entry. Without the retirement every pilot after
 the jump restarted its entry (24,815 mismatches).
+
+A fifth run (``+skip=1``) drives a skip as the loop does after a clock step. The skip opens
+20 cycles into the pass of the fit symbol, one skipped pass lies at the catch-up's own
+restart symbol, and the skip closes one pass before the final restart symbol. The windows
+of the four skipped passes carry -25 dB of interference. The store must follow the model,
+every entry must keep its value through the skipped passes, and after the skip a pilot
+must restart its entry exactly when the symbol before the fit wrote it last or it is past
+the age limit. A later restart symbol must restart again. With an age limit of 24, 1,035
+pilots restarted their entries (the continuous pilots and one scattered-pilot phase) and
+none aged out. With an age limit of 6, 3,879 entries aged out over the skip. The skipped
+passes report their MER (22.75 dB against 43.50 dB before the skip), which shows that the
+interference is there to be kept out.
 
 ``make test-eq`` checks the equalizer's
 value and reliability against double precision (within one LSB and one step) and the
