@@ -305,7 +305,7 @@ module jdb_chest
   assign skip_owned = skip_held_r && !skip_open_r && (i_restart_symbol == skip_end_r)
       && skip_after_r;
 
-  // A pass decides once its beats start, and the loop's decision comes long before that
+  // A pass holds its skip from its first beat, which comes long after the loop decides
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pass_beats_r <= 1'b0;
@@ -772,6 +772,10 @@ module jdb_chest
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ratio_log_valid |-> !ratio_zero);
   a_count_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_log_valid |-> !count_zero);
+  // The loop opens a skip before the first beat of the fit symbol's pass
+  a_skip_before_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_skip_valid && !skip_open_r |-> !pass_beats_r || !pass_open_r);
 `endif
 
 endmodule
