@@ -180,7 +180,10 @@ measured period. The restart symbol that closes a skip therefore restarts only t
 that the symbol before the fit wrote last. That is one scattered-pilot phase and the
 continuous pilots, which come round every symbol. With this rule ``rate_step_8k_up`` reads
 43.75 dB against 44.19 dB and ``rate_step_8k_down`` 43.91 dB against 44.26 dB over sent
-symbols 33 to 36. The rule holds for as long as that symbol stays the loop's restart
+symbols 33 to 36. At 4K ``rate_step_4k_down`` reads 44.07 dB against 44.25 dB, and
+``rate_step_4k_up`` 43.34 dB against 44.22 dB (43.22 dB with the restart), still short
+because its catch-up overshoots the step by 1 ppm and the windows after the last landing
+carry that rate until the integral works it off (Verification plan, Known issues). The rule holds for as long as that symbol stays the loop's restart
 symbol, and a later landing that moves the restart symbol on restarts as usual.
 
 An entry's age still counts from its last update, so an entry whose pilot falls in the
