@@ -175,16 +175,17 @@ decision up to the first beat and holds it for the pass. The symbol before the f
 different matter. Its pass 2 has already written the store, and the step may have fallen
 in its window, because its drift only had to stay under the catch-up threshold. In
 ``rate_step_8k_up`` that is the step symbol itself (22.78 dB), whose window ran half at
-the new rate. Keeping its entries cost more than the skip gained, 43.51 dB over the
-measured period. The restart symbol that closes a skip therefore restarts only the entries
+the new rate. Keeping its entries lost more than the skip gained, 43.51 dB over the
+measured period against 43.59 dB with the restart. The restart symbol that closes a skip therefore restarts only the entries
 that the symbol before the fit wrote last. That is one scattered-pilot phase and the
 continuous pilots, which come round every symbol. With this rule ``rate_step_8k_up`` reads
 43.75 dB against 44.19 dB and ``rate_step_8k_down`` 43.91 dB against 44.26 dB over sent
 symbols 33 to 36. At 4K ``rate_step_4k_down`` reads 44.07 dB against 44.25 dB, and
 ``rate_step_4k_up`` 43.34 dB against 44.22 dB (43.22 dB with the restart), still short
 because its catch-up overshoots the step by 1 ppm and the windows after the last landing
-carry that rate until the integral works it off (Verification plan, Known issues). The rule holds for as long as that symbol stays the loop's restart
-symbol, and a later landing that moves the restart symbol on restarts as usual.
+carry that rate until the integral works it off (Verification plan, Known issues). The
+rule holds for as long as that symbol stays the loop's restart symbol, and a later landing
+that moves the restart symbol on restarts as usual.
 
 An entry's age still counts from its last update, so an entry whose pilot falls in the
 skip meets its next pilot one pattern period later than usual. With an age limit of at
