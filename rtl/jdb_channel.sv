@@ -514,8 +514,8 @@ module jdb_channel
   // store entry last written before the loop's restart symbol, so nothing of those
   // symbols stays in the average. In the acquisition gear before the pull, every entry
   // written before the current symbol restarts. A clock-step catch-up in the tracking gear
-  // is the exception: its windows skip the store update instead, and its restart symbol
-  // restarts nothing.
+  // is the exception. Its windows skip the store update, and its restart symbol only
+  // restarts the entries of the symbol before its fit.
   assign est_restart = !gear || restart_valid;
   assign est_restart_symbol = restart_valid ? restart_symbol : p2_tag.symbol;
 
