@@ -241,7 +241,7 @@ The symbol length N + L is counted in output samples, and an input sample is hal
 
 The first fill symbol finds the store empty, so its fit is not ok, and the first usable fit is measured against the store that this symbol's pass 2 wrote. Its ``delay_delta`` is therefore one symbol's drift between two windows at the nominal step. A single drift carries the noise of two fits, about 0.5 ppm rms at 4K with the testbench's 0.002 sample per fit, so the second usable fit, whose windows also ran at the nominal step, sets the step to the mean of its own product and the first one. Taking the pull on the first fit lands it one symbol earlier than waiting for two, and the refinement changes the step by a fraction of a ppm. Both updates also place the windows, with the phase steps of the clock-step catch-up below (the pull as the catch-up, the refinement as its remainder), so the first window after the landing starts in place rather than being walked in by the proportional part.
 
-The loop reports the pull on ``o_pull_valid``, with the symbol whose window end it lands on as ``o_pull_symbol``. The estimator uses it to restart the store entries written before the new step took effect (Channel estimator page). Every later landing that moves the step by 2^10 (4K) or 2^9 (8K) or more in one go, about 0.48 or 0.24 ppm, moves the restart symbol on to the first window after it, in every gear and state, because the windows before it carry the inter-carrier interference of the rate that the loop has since corrected. The refinement of the pull, the clock-step catch-up below and its remainder are the usual cases. The ordinary integral updates of the tracking gear move the step by far less, and the averages forget the windows they leave behind long before the moves add up. The channel control uses it to hold FILL until a whole pattern period of symbols has run with the new step (same page, Restart after lock).
+The loop reports the pull on ``o_pull_valid``, with the symbol whose window end it lands on as ``o_pull_symbol``. The estimator uses it to restart the store entries written before the new step took effect (Channel estimator page). Every later landing that moves the step by 2^10 (4K) or 2^9 (8K) or more in one go, about 0.48 or 0.24 ppm, moves the restart symbol on to the first window after it, in every gear and state, because the windows before it carry the inter-carrier interference of the rate that the loop has since corrected. The refinement of the pull, the clock-step catch-up below, its remainder and its mean are the usual cases. The ordinary integral updates of the tracking gear move the step by far less, and the averages forget the windows they leave behind long before the moves add up. The channel control uses it to hold FILL until a whole pattern period of symbols has run with the new step (same page, Restart after lock).
 
 The pull-in and its refinement happen once per lock and are always on in the acquisition gear. Until the gear changes, the integral then holds its value and only the phase steps work on what timing error is left. Integrating that error would push the step off again by several ppm. The tracking gear runs the normal second-order loop from the pulled value. R comes from a restoring division of one bit per cycle, which restarts on ``i_acq_found`` with the found mode and prefix and finishes 33 cycles later, long before the first fit. The product uses the shared multiplier, so an update takes one cycle more.
 
@@ -253,9 +253,19 @@ In the tracking gear the loop catches up when the clock steps. A usable fit that
 
 in place of the proportional part, so that the first window after the landing starts in place at the new rate. The second term is the pull product shifted right by 33 - log2 N instead of 25.
 
-The clock may have stepped in the middle of the fit's symbol, or in the symbol before, whose fit then stayed under the threshold. Either way d is only part of the new drift. The next usable fit therefore adds the remainder. The integral moves by the product of its drift d' less that of the first, and its phase step is e_t - d + (D + N/2(N + L))·d', where e_t is already taken without the first phase step in flight. The term -d is there because one window after the first landing runs with the first correction only. The fits after the remainder, up to the one whose window follows the first landing (D - 1 fits), make no timing update, because their errors are already accounted for. Both phase steps are limited to the 0.875 sample of a single resampler adjustment, which a 20 ppm step never reaches (at most about 0.7 sample at 8K with the 1,024 prefix). The integral holds for eight fits from the catch-up (``REPULL_HOLD``), and no further catch-up is allowed in that time, nor while the remainder or the quiet fits of the pull-in are still to come. In steady tracking the drift is a few thousandths of a sample, so the rule never fires on noise. A fit after a symbol without a pass (a cut frame) measures the drift of two or more symbols, which a residual clock offset of a few ppm can push over the threshold, so such a fit never starts a catch-up and takes its normal update. For example, a step from -10 to +10 ppm at 8K with the 1,024 prefix gives a drift of about 0.18 sample per symbol.
+The clock may have stepped in the middle of the fit's symbol, or in the symbol before, whose fit then stayed under the threshold. Either way d is only part of the new drift. The next usable fit therefore adds the remainder. The integral moves by the product of its drift d' less that of the first, and its phase step is e_t - d + (D + N/2(N + L))·d', where e_t is already taken without the first phase step in flight. The term -d is there because one window after the first landing runs with the first correction only.
 
-Counted from the symbol in which the step falls (symbol k), the windows of k + 1 and k + 2 are the first two that both run entirely at the new rate. By the fit of k + 2 at the latest the loop therefore has the whole drift, in the catch-up itself or in its remainder, as long as the whole drift is over the threshold. That correction lands at the window end of k + 2 + D, and the window of k + D + 3 is the first in place at the new rate. That is the fifth symbol after the step at 8K (D = 2) and the sixth at 4K (D = 3). When the step falls early in symbol k, the fit of k already catches up and the window of k + D + 2 is in place. A step whose drift stays under the threshold, below 6.8 ppm at 8K with the 1,024 prefix, is left to the proportional and integral parts.
+The windows that d' is measured on still run at the old step, and the inter-carrier interference of the whole clock step (about -23 dB at the 4K band edge and -17 dB at the 8K band edge for 20 ppm) makes a single drift read up to about 1 ppm off. With D of 2 or more, the fit after the remainder, whose windows also precede the first landing, therefore moves the step to the mean of the two drifts, d̄ = (d' + d'')/2. Its integral moves by the product of d̄ less that of d', and its phase step is
+
+.. math::
+
+   e_t - d - d' + \Bigl(D + \frac{N}{2(N + L)}\Bigr)\, \bar{d}
+
+The rule is the same for every update of the sequence. The phase step places the first window after its own landing for the drift it now takes, and takes off the drift of each earlier update once, because the window after each earlier landing runs with the corrections landed so far only. The fits after the mean, up to the one whose window follows the first landing (D - 2 fits, or D - 1 after the remainder when D is below 2), make no timing update, because their errors are already accounted for. For example, in ``rate_step_4k_up`` the remainder's drift read 0.0900 sample for a clock step of 0.0860 sample per symbol, 0.9 ppm too much, and the mean of 0.0865 left 0.1 ppm.
+
+Every phase step of the sequence is limited to the 0.875 sample of a single resampler adjustment, which a 20 ppm step never reaches (at most about 0.7 sample at 8K with the 1,024 prefix). The integral holds for eight fits from the catch-up (``REPULL_HOLD``), and no further catch-up is allowed in that time, nor while the remainder, the mean or the quiet fits of the pull-in are still to come. In steady tracking the drift is a few thousandths of a sample, so the rule never fires on noise. A fit after a symbol without a pass (a cut frame) measures the drift of two or more symbols, which a residual clock offset of a few ppm can push over the threshold, so such a fit never starts a catch-up and takes its normal update. For example, a step from -10 to +10 ppm at 8K with the 1,024 prefix gives a drift of about 0.18 sample per symbol.
+
+Counted from the symbol in which the step falls (symbol k), the windows of k + 1 and k + 2 are the first two that both run entirely at the new rate. By the fit of k + 2 at the latest the loop therefore has the whole drift, in the catch-up itself or in its remainder, as long as the whole drift is over the threshold. That correction lands at the window end of k + 2 + D, and the window of k + D + 3 is the first in place at the new rate. That is the fifth symbol after the step at 8K (D = 2) and the sixth at 4K (D = 3). The mean lands one symbol later and only trims the step by the noise of one drift. When the step falls early in symbol k, the fit of k already catches up and the window of k + D + 2 is in place. A step whose drift stays under the threshold, below 6.8 ppm at 8K with the 1,024 prefix, is left to the proportional and integral parts.
 
 The carrier loop has no pull-in, because its frequency starts from the acquisition's fractional estimate rather than from zero.
 
@@ -763,7 +773,7 @@ Verification
    * - ``lock_level_64``, ``_32``, ``_16``, ``_4``, ``_2``
      - data cells of 64 down to 2 LSB rms in magnitude, which 12 halving stages give with the input about 16 to 46 dB below full scale, true offset +3: one correction and lock, the scattered-pilot phase on the second fill symbol, no loss over ``LOSS_COUNT`` + 2 tracking symbols, and loss after ``LOSS_COUNT`` silent symbols
 
-``make test-loop`` runs ``jdb_loop`` in closed loop with a symbol-rate model of the NCO and resampler, at 8K with the 1,024 prefix unless a case says otherwise. The loop outputs reach the model three symbols after the symbol they were measured on, while the loop is built with ``APPLY_4K`` and ``APPLY_8K`` at zero, so its catch-up uses D = 0. The first fit after lock is measured against the window before it, as the first usable fit is in the receiver. After every fit the frequency, step and phase step must match the equations above within 2, 3 and 1 LSB, and fits that are not ok, below ``FIT_THRESHOLD`` or before fill must change nothing.
+``make test-loop`` runs ``jdb_loop`` in closed loop with a symbol-rate model of the NCO and resampler, at 8K with the 1,024 prefix unless a case says otherwise. The loop outputs reach the model three symbols after the symbol they were measured on, while the loop is built with ``APPLY_4K`` and ``APPLY_8K`` at zero, so its catch-up uses D = 0 and takes no mean. The first fit after lock is measured against the window before it, as the first usable fit is in the receiver. After every fit the frequency, step and phase step must match the equations above within 2, 3 and 1 LSB, and fits that are not ok, below ``FIT_THRESHOLD`` or before fill must change nothing.
 
 .. list-table:: Loop tests
    :header-rows: 1

@@ -248,6 +248,7 @@ module jdb_loop
   word_t pull_mean_r;
   logic repull_now;
   logic remain_now;
+  logic average_now;
   logic quiet_now;
   logic repull_hold;
   logic [LEAD_W-1:0] lead;
@@ -261,6 +262,10 @@ module jdb_loop
   word_t catch_adj;
   word_t repull_drift_r;
   word_t repull_amount_r;
+  word_t remain_drift_r;
+  word_t drift_sum_r;
+  logic signed [WORD_W:0] drift_pair;
+  word_t pull_drift_r;
   word_t remain_pull_r;
   word_t comp_drift_r;
   logic pulled;
@@ -538,7 +543,7 @@ module jdb_loop
           mul_b = word_t'({1'b0, tim_ki});
         end
         default: begin
-          mul_a = err_drift_r;
+          mul_a = pull_drift_r;
           mul_b = word_t'({{(WORD_W - RECIP_W) {1'b0}}, recip});
         end
       endcase
@@ -627,9 +632,12 @@ module jdb_loop
             tim_int_r <= sat_add(tim_int_r, sat_shift(pull_prod_r, PULL_SHIFT));
             repull_amount_r <= sat_shift(pull_prod_r, PULL_SHIFT);
             repull_drift_r <= err_drift_r;
-          end else if (remain_now) begin
+          end else if (remain_now || average_now) begin
             adj_r <= catch_adj;
             tim_int_r <= sat_add(tim_int_r, remain_pull_r);
+            repull_amount_r <= sat_shift(pull_prod_r, PULL_SHIFT);
+            remain_drift_r <= err_drift_r;
+            drift_sum_r <= sat_add(repull_drift_r, err_drift_r);
           end else if (quiet_now) begin
             adj_r <= '0;
           end else if ((!pulled || gear_r) && !repull_hold) begin
@@ -669,18 +677,31 @@ module jdb_loop
   // drift by d each, and the fit measures its window at the middle, so the phase step is
   // e + (D + N / 2(N + L)) d, where D is the lead. The remainder's phase step takes off the
   // first drift once, because one window after the first landing runs with that correction
-  // only.
+  // only. The mean's phase step takes off the first drift and the remainder's for the same
+  // reason.
   assign lead = LEAD_W'((mode_r == FFT_8K) ? APPLY_8K : APPLY_4K);
+
+  // Mean of the remainder's drift and this one, floored. The sum takes one bit more, so it
+  // never saturates.
+  assign drift_pair = {remain_drift_r[WORD_W-1], remain_drift_r}
+      + {err_drift_r[WORD_W-1], err_drift_r};
+
+  always_ff @(posedge i_clk) begin
+    if ((loop_state_r == LOOP_MUL) && (op_r == OP_CAR_KP)) begin
+      pull_drift_r <= average_now ? drift_pair[WORD_W:1] : err_drift_r;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     case (loop_state_r)
       LOOP_CAR_INT: begin
         remain_pull_r <= sat_sub(sat_shift(pull_prod_r, PULL_SHIFT), repull_amount_r);
-        catch_base_r <= remain_now ? sat_sub(err_tim_r, repull_drift_r) : err_tim_r;
+        catch_base_r <= remain_now ? sat_sub(err_tim_r, repull_drift_r)
+            : average_now ? sat_sub(err_tim_r, drift_sum_r) : err_tim_r;
         catch_half_r <= (mode_r == FFT_8K) ? sat_shift(pull_prod_r, HALF_SHIFT_8K)
             : sat_shift(pull_prod_r, HALF_SHIFT_4K);
-        catch_once_r <= err_drift_r;
-        catch_twice_r <= sat_add(err_drift_r, err_drift_r);
+        catch_once_r <= pull_drift_r;
+        catch_twice_r <= sat_add(pull_drift_r, pull_drift_r);
       end
       LOOP_CAR_PROP: begin
         catch_sum_r <= sat_add(catch_base_r, catch_half_r);
@@ -864,6 +885,7 @@ module jdb_loop
       .o_refine      (refine_now),
       .o_repull      (repull_now),
       .o_remain      (remain_now),
+      .o_average     (average_now),
       .o_quiet       (quiet_now),
       .o_hold        (repull_hold),
       .o_pulled      (pulled),
@@ -970,9 +992,9 @@ module jdb_loop
   assign o_restart_symbol = restart_symbol_r;
 
   // Bank fields other than the backoff and roll-off stay unread, because the mode and
-  // prefix come from the acquisition result
+  // prefix come from the acquisition result. The mean of two drifts drops its lowest bit.
   logic unused_ok;
-  assign unused_ok = &{1'b0, i_bank_cfg, i_next_bank, i_live, i_acq_result, i_fit};
+  assign unused_ok = &{1'b0, i_bank_cfg, i_next_bank, i_live, i_acq_result, i_fit, drift_pair[0]};
 
 `ifndef SYNTHESIS
   // The catch-up builds the lead times the drift from the drift and twice the drift

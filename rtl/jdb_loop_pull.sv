@@ -1,9 +1,9 @@
 // Timing pull-in decisions of one channel. In the acquisition gear the first usable fit after
 // lock sets the step from its drift, and the second refines it to the mean of the two drifts.
 // In the tracking gear a drift well beyond the noise means the clock has stepped, so that fit
-// catches up at once and the next one adds the remainder, because the step may have come in
-// the middle of the first fit's symbol. The pull-in and its refinement place the windows the
-// same way, and the fits whose windows still precede the landing make no timing update.
+// catches up at once, the next adds the remainder and, with a lead of two or more, the one
+// after moves the step to the mean of the last two drifts. Each of them also places the
+// windows, and the fits whose windows still precede the landing make no timing update.
 module jdb_loop_pull
   import jdb_pkg::*;
   import jdb_loop_pkg::*;
@@ -26,6 +26,7 @@ module jdb_loop_pull
     output logic o_refine,
     output logic o_repull,
     output logic o_remain,
+    output logic o_average,
     output logic o_quiet,
     output logic o_hold,
     output logic o_pulled,
@@ -58,6 +59,9 @@ module jdb_loop_pull
   logic repull_now_r;
   logic remain_next_r;
   logic remain_now_r;
+  logic after_catch_r;
+  logic average_next_r;
+  logic average_now_r;
   logic [LEAD_W-1:0] quiet_count_r;
   logic quiet_now_r;
   logic [HOLD_W-1:0] repull_hold_r;
@@ -89,7 +93,8 @@ module jdb_loop_pull
   // starts while a sequence is under way, whose fits still see the old rate. A fit after a
   // symbol without a pass carries the drift of several symbols and never starts one either.
   assign repull_over = i_gear && i_drift_single && (repull_hold_r == '0) && !remain_next_r
-      && (quiet_count_r == '0) && ((i_drift > REPULL_DRIFT) || (i_drift < -REPULL_DRIFT));
+      && !average_next_r && (quiet_count_r == '0)
+      && ((i_drift > REPULL_DRIFT) || (i_drift < -REPULL_DRIFT));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_locked) begin
@@ -100,26 +105,31 @@ module jdb_loop_pull
       repull_now_r <= 1'b0;
       remain_next_r <= 1'b0;
       remain_now_r <= 1'b0;
+      after_catch_r <= 1'b0;
+      average_next_r <= 1'b0;
+      average_now_r <= 1'b0;
       quiet_count_r <= '0;
       quiet_now_r <= 1'b0;
       repull_hold_r <= '0;
     end else begin
       if (i_fit_take) begin
-        pull_now_r   <= !i_gear && !pulled_r;
+        pull_now_r <= !i_gear && !pulled_r;
         refine_now_r <= !i_gear && pulled_r && !refined_r;
         repull_now_r <= 1'b0;
         remain_now_r <= 1'b0;
-        quiet_now_r  <= 1'b0;
+        average_now_r <= 1'b0;
+        quiet_now_r <= 1'b0;
         if (repull_hold_r != '0) begin
           repull_hold_r <= repull_hold_r - 1'b1;
         end
       end
 
-      // Catch-up, remainder or a quiet fit
+      // Catch-up, remainder, mean or a quiet fit
       if (i_drift_valid) begin
-        repull_now_r <= repull_over;
-        remain_now_r <= remain_next_r;
-        quiet_now_r  <= (quiet_count_r != '0);
+        repull_now_r  <= repull_over;
+        remain_now_r  <= remain_next_r;
+        average_now_r <= average_next_r;
+        quiet_now_r   <= (quiet_count_r != '0);
       end
 
       if (i_update_end) begin
@@ -134,10 +144,21 @@ module jdb_loop_pull
         end
         if (repull_now_r || pull_now_r) begin
           remain_next_r <= 1'b1;
+          after_catch_r <= repull_now_r;
         end
+
+        // The mean needs two drifts whose windows both precede the catch-up's landing
         if (remain_now_r) begin
           remain_next_r <= 1'b0;
-          quiet_count_r <= (i_lead == '0) ? '0 : i_lead - 1'b1;
+          if (after_catch_r && (i_lead >= LEAD_W'(2))) begin
+            average_next_r <= 1'b1;
+          end else begin
+            quiet_count_r <= (i_lead == '0) ? '0 : i_lead - 1'b1;
+          end
+        end
+        if (average_now_r) begin
+          average_next_r <= 1'b0;
+          quiet_count_r  <= i_lead - LEAD_W'(2);
         end
         if (quiet_now_r) begin
           quiet_count_r <= quiet_count_r - 1'b1;
@@ -161,6 +182,7 @@ module jdb_loop_pull
   assign o_refine = refine_now_r;
   assign o_repull = repull_now_r;
   assign o_remain = remain_now_r;
+  assign o_average = average_now_r;
   assign o_quiet = quiet_now_r;
   assign o_hold = (repull_hold_r != '0);
   assign o_pulled = pulled_r;
@@ -170,13 +192,17 @@ module jdb_loop_pull
   a_recip_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fit_take |-> div_count_r == '0);
 
-  // A catch-up never overlaps its own remainder or quiet fits
+  // A catch-up never overlaps its own remainder, mean or quiet fits
   a_catch_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      repull_now_r |-> !remain_now_r && !quiet_now_r);
+      repull_now_r |-> !remain_now_r && !average_now_r && !quiet_now_r);
 
   a_remain_not_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(remain_now_r && quiet_now_r));
+
+  a_average_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      average_now_r |-> !remain_now_r && !quiet_now_r && (i_lead >= LEAD_W'(2)));
 `endif
 
 endmodule
