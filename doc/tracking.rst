@@ -261,7 +261,7 @@ The windows that d' is measured on still run at the old step, and the inter-carr
 
    e_t - d - d' + \Bigl(D + \frac{N}{2(N + L)}\Bigr)\, \bar{d}
 
-The rule is the same for every update of the sequence. The phase step places the first window after its own landing for the drift it now takes, and takes off the drift of each earlier update once, because the window after each earlier landing runs with the corrections landed so far only. The fits after the mean, up to the one whose window follows the first landing (D - 2 fits, or D - 1 after the remainder when D is below 2), make no timing update, because their errors are already accounted for. For example, in ``rate_step_4k_up`` the remainder's drift read 0.0900 sample for a clock step of 0.0860 sample per symbol, 0.9 ppm too much, and the mean of 0.0865 left 0.1 ppm.
+The rule is the same for every update of the sequence. The phase step places the first window after its own landing for the drift it now takes, and takes off the drift of each earlier update once, because the window after each earlier landing runs with the corrections landed so far only. The fits after the mean, up to the one whose window follows the first landing (D - 2 fits, or D - 1 after the remainder when D is below 2), make no timing update, because their errors are already accounted for. A fit in the mean's place whose drift spans more than one symbol, or whose window already follows the first landing because the fits before it were not usable, takes no mean and makes no timing update either. For example, in ``rate_step_4k_up`` the remainder's drift read 0.0900 sample for a clock step of 0.0860 sample per symbol, 0.9 ppm too much, and the mean of 0.0865 left 0.1 ppm.
 
 Every phase step of the sequence is limited to the 0.875 sample of a single resampler adjustment, which a 20 ppm step never reaches (at most about 0.7 sample at 8K with the 1,024 prefix). The integral holds for eight fits from the catch-up (``REPULL_HOLD``), and no further catch-up is allowed in that time, nor while the remainder, the mean or the quiet fits of the pull-in are still to come. In steady tracking the drift is a few thousandths of a sample, so the rule never fires on noise. A fit after a symbol without a pass (a cut frame) measures the drift of two or more symbols, which a residual clock offset of a few ppm can push over the threshold, so such a fit never starts a catch-up and takes its normal update. For example, a step from -10 to +10 ppm at 8K with the 1,024 prefix gives a drift of about 0.18 sample per symbol.
 
@@ -773,7 +773,7 @@ Verification
    * - ``lock_level_64``, ``_32``, ``_16``, ``_4``, ``_2``
      - data cells of 64 down to 2 LSB rms in magnitude, which 12 halving stages give with the input about 16 to 46 dB below full scale, true offset +3: one correction and lock, the scattered-pilot phase on the second fill symbol, no loss over ``LOSS_COUNT`` + 2 tracking symbols, and loss after ``LOSS_COUNT`` silent symbols
 
-``make test-loop`` runs ``jdb_loop`` in closed loop with a symbol-rate model of the NCO and resampler, at 8K with the 1,024 prefix unless a case says otherwise. The loop outputs reach the model three symbols after the symbol they were measured on, while the loop is built with ``APPLY_4K`` and ``APPLY_8K`` at zero, so its catch-up uses D = 0 and takes no mean. The first fit after lock is measured against the window before it, as the first usable fit is in the receiver. After every fit the frequency, step and phase step must match the equations above within 2, 3 and 1 LSB, and fits that are not ok, below ``FIT_THRESHOLD`` or before fill must change nothing.
+``make test-loop`` runs ``jdb_loop`` in closed loop with a symbol-rate model of the NCO and resampler, at 8K with the 1,024 prefix unless a case says otherwise. The loop outputs reach the model three symbols after the symbol they were measured on, while the loop is built with ``APPLY_4K`` and ``APPLY_8K`` at zero, so its catch-up uses D = 0 and takes no mean. A second build with the receiver's leads (3 and 2) runs the ``loop_catch`` cases, where the loop's own queue holds each correction and the model reaches the next symbol. There the testbench also models the in-flight compensation from the last four updates, checks the loop's frequency, step and phase step against the equations as each update ends, and checks that each lands unchanged at the window end of its target and nothing lands in between. The first fit after lock is measured against the window before it, as the first usable fit is in the receiver. After every fit the frequency, step and phase step must match the equations above within 2, 3 and 1 LSB, and fits that are not ok, below ``FIT_THRESHOLD`` or before fill must change nothing.
 
 .. list-table:: Loop tests
    :header-rows: 1
@@ -788,6 +788,8 @@ Verification
      - ±10 ppm and a carrier offset, coupling off: RMS timing error below 0.02 sample over the last 100 of 300 symbols, carrier error below 0.002 turn per symbol, and timing error never over one sample
    * - ``loop_clock_reversal``
      - the same with the clock offset stepped from +10 to -10 ppm at symbol 200 of 400, with the catch-up, its remainder, the quiet fits and the held integral in the testbench model, and exactly one catch-up
+   * - ``loop_catch_8k_part``, ``_8k_whole``, ``_4k_part``, ``_4k_whole``
+     - the receiver's leads, the clock offset stepped by 20 ppm at symbol 200 of 400 inside the drift of one fit, which sees 0.5, 0.2, 0.8 and 0.5 of it, at 8K with the 1,024 prefix and at 4K with the 192 prefix: every fit against the model with the mean of two drifts, exactly one catch-up and one mean, seven symbols after the step the step within three standard deviations of the mean's noise of the clock (0.46 ppm at 8K and 0.99 ppm at 4K for 0.002 sample per fit), RMS timing error below 0.02 sample over the last 100 symbols and never over one sample
    * - ``loop_rate_restart_8k``, ``_4k``
      - the clock offset stepped from +10 to -10 ppm at symbol 200 of 300, at 8K with the 1,024 prefix and at 4K with the 192 prefix: after every fit the restart symbol against the testbench model of the rate restarts (the alignment cases use the same model), a restart within three symbols of the step, and none from symbol 60 to the step
    * - ``loop_coupled_p10``, ``_m10``

@@ -62,6 +62,8 @@ module jdb_loop_pull
   logic after_catch_r;
   logic average_next_r;
   logic average_now_r;
+  logic average_ok;
+  sym_num_t average_limit_r;
   logic [LEAD_W-1:0] quiet_count_r;
   logic quiet_now_r;
   logic [HOLD_W-1:0] repull_hold_r;
@@ -96,6 +98,10 @@ module jdb_loop_pull
       && !average_next_r && (quiet_count_r == '0)
       && ((i_drift > REPULL_DRIFT) || (i_drift < -REPULL_DRIFT));
 
+  // The mean needs a drift over one symbol whose windows both precede the catch-up's landing.
+  // Otherwise that fit is a quiet one.
+  assign average_ok = i_drift_single && sym_reached(average_limit_r, i_apply_symbol);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_locked) begin
       pull_now_r <= 1'b0;
@@ -128,8 +134,8 @@ module jdb_loop_pull
       if (i_drift_valid) begin
         repull_now_r  <= repull_over;
         remain_now_r  <= remain_next_r;
-        average_now_r <= average_next_r;
-        quiet_now_r   <= (quiet_count_r != '0);
+        average_now_r <= average_next_r && average_ok;
+        quiet_now_r   <= (quiet_count_r != '0) || (average_next_r && !average_ok);
       end
 
       if (i_update_end) begin
@@ -147,7 +153,6 @@ module jdb_loop_pull
           after_catch_r <= repull_now_r;
         end
 
-        // The mean needs two drifts whose windows both precede the catch-up's landing
         if (remain_now_r) begin
           remain_next_r <= 1'b0;
           if (after_catch_r && (i_lead >= LEAD_W'(2))) begin
@@ -156,14 +161,23 @@ module jdb_loop_pull
             quiet_count_r <= (i_lead == '0) ? '0 : i_lead - 1'b1;
           end
         end
-        if (average_now_r) begin
-          average_next_r <= 1'b0;
-          quiet_count_r  <= i_lead - LEAD_W'(2);
-        end
         if (quiet_now_r) begin
           quiet_count_r <= quiet_count_r - 1'b1;
         end
+
+        // The mean, or a quiet fit in its place
+        if (average_next_r) begin
+          average_next_r <= 1'b0;
+          quiet_count_r  <= i_lead - LEAD_W'(2);
+        end
       end
+    end
+  end
+
+  // Bound on i_apply_symbol for the mean: its fit must not come after the catch-up's target
+  always_ff @(posedge i_clk) begin
+    if (i_update_end && repull_now_r) begin
+      average_limit_r <= i_apply_symbol + sym_num_t'(i_lead);
     end
   end
 

@@ -20,9 +20,21 @@ namespace {
 constexpr long kWatchdogCycles = 5'000'000;
 constexpr int kSymbolCycles = 64;
 constexpr int kLatency = 3;
+// Timing noise of one fit, in samples
+constexpr double kFitNoise = 0.002;
 constexpr double kTwo31 = 2147483648.0;
 constexpr double kTwo32 = 4294967296.0;
 constexpr int64_t kStepNominal = 0x80000000LL;
+
+// Symbols from a fit to the window end its correction lands on, as the build sets them
+#ifdef TB_LOOP_APPLY_4K
+constexpr int kApply4k = TB_LOOP_APPLY_4K;
+constexpr int kApply8k = TB_LOOP_APPLY_8K;
+#else
+constexpr int kApply4k = 0;
+constexpr int kApply8k = 0;
+#endif
+constexpr bool kLeadBuild = kApply4k > 0 || kApply8k > 0;
 
 enum State { kSearch = 0, kCoarse = 1, kPilotLock = 2, kFill = 3, kTrack = 4 };
 
@@ -47,6 +59,8 @@ struct Settings {
 int64_t floor_shift(int64_t value, int shift) { return value >> shift; }
 
 int32_t wrap32(int64_t value) { return static_cast<int32_t>(static_cast<uint32_t>(value)); }
+
+int64_t sat32(int64_t value) { return std::max<int64_t>(INT32_MIN, std::min<int64_t>(INT32_MAX, value)); }
 
 // Fit delays are Q13.19 samples wrapping at 8,192, the loop's timing words Q8.24 and the
 // alignment totals Q12.20. The timing error is -delay less the landed alignment modulo
@@ -78,7 +92,13 @@ struct LoopModel {
   int quiet = 0;
   int64_t repull_amount = 0;
   int64_t repull_drift = 0;
+  bool after_catch = false;
+  bool average_next = false;
+  int64_t remain_drift = 0;
+  int64_t drift_sum = 0;
+  int catch_symbol = 0;
   int repulls = 0;
+  int averages = 0;
   // Symbols from a fit to the window end its correction lands on (APPLY_4K, APPLY_8K)
   int lead = 0;
 
@@ -89,7 +109,7 @@ struct LoopModel {
   };
 
   Out update(const Settings& s, bool track, int64_t freq_prev, int64_t step_prev,
-             int32_t phase_delta, int64_t drift, int64_t e_tim, bool single) {
+             int32_t phase_delta, int64_t drift, int64_t e_tim, bool single, int symbol) {
     const Gains& g = track ? s.track : s.acq;
     const int64_t e_car = phase_delta;
     const int64_t integral = freq_prev - prop + floor_shift(g.car_ki * e_car, 24);
@@ -103,32 +123,57 @@ struct LoopModel {
     // In the tracking gear a drift beyond 1/16 sample per symbol catches up at once: the
     // step moves by the drift and the phase step takes out the error, the drift of the
     // windows before the landing and the half window the fit measures at. The next fit adds
-    // the remainder, the fits after it up to the landing make no timing update, and no
-    // catch-up follows for eight fits. The pull-in and its refinement place the windows the
-    // same way. A drift over several symbols, after one without a pass, never catches up.
+    // the remainder, and with a lead of two or more the fit after it moves the step to the
+    // mean of the two drifts. The fits after that up to the landing make no timing update,
+    // and no catch-up follows for eight fits. The pull-in and its refinement place the
+    // windows the same way. A drift over several symbols, after one without a pass, never
+    // catches up.
     auto clamp_adj = [](int64_t error) {
       return std::max(-kPieceMax, std::min(kPieceMax, error)) * 128;
     };
     const int64_t half = floor_shift(drift * recip, s.mode_8k ? 20 : 21);
     out.adj = floor_shift(g.tim_kp * e_tim, 9);
     if (repull_hold > 0) repull_hold--;
-    const bool over = track && single && repull_hold == 0 && !remain_next && quiet == 0 &&
-                      std::llabs(drift) > (int64_t(1) << 20);
+    const bool over = track && single && repull_hold == 0 && !remain_next && !average_next &&
+                      quiet == 0 && std::llabs(drift) > (int64_t(1) << 20);
     if (over || (!track && !pulled)) {
       repull_amount = floor_shift(drift * recip, 25);
       repull_drift = drift;
       tim_int += repull_amount;
       out.adj = clamp_adj(e_tim + lead * drift + half);
       remain_next = true;
+      after_catch = over;
+      catch_symbol = symbol;
       if (over) {
         repull_hold = 8;
         repulls++;
       }
     } else if (remain_next) {
-      tim_int += floor_shift(drift * recip, 25) - repull_amount;
+      const int64_t amount = floor_shift(drift * recip, 25);
+      tim_int += amount - repull_amount;
       out.adj = clamp_adj(e_tim - repull_drift + lead * drift + half);
       remain_next = false;
-      quiet = std::max(lead - 1, 0);
+      if (after_catch && lead >= 2) {
+        average_next = true;
+        repull_amount = amount;
+        remain_drift = drift;
+        drift_sum = repull_drift + drift;
+      } else {
+        quiet = std::max(lead - 1, 0);
+      }
+    } else if (average_next && (!single || symbol > catch_symbol + lead)) {
+      // A drift over several symbols, or windows after the catch-up's landing: a quiet fit
+      out.adj = 0;
+      average_next = false;
+      quiet = lead - 2;
+    } else if (average_next) {
+      const int64_t mean = floor_shift(remain_drift + drift, 1);
+      tim_int += floor_shift(mean * recip, 25) - repull_amount;
+      out.adj = clamp_adj(e_tim - drift_sum + lead * mean +
+                          floor_shift(mean * recip, s.mode_8k ? 20 : 21));
+      average_next = false;
+      quiet = lead - 2;
+      averages++;
     } else if (quiet > 0) {
       out.adj = 0;
       quiet--;
@@ -151,7 +196,11 @@ struct LoopModel {
     return out;
   }
 
-  void reset() { *this = LoopModel(); }
+  void reset() {
+    const int keep = lead;
+    *this = LoopModel();
+    lead = keep;
+  }
 };
 
 class Bench {
@@ -164,6 +213,8 @@ class Bench {
     // Every cycle is a window end unless a case drives the windows itself
     dut_->i_window_end = 1;
     dut_->i_window_symbol = 0;
+    lead_ = s_.mode_8k ? kApply8k : kApply4k;
+    model_.lead = lead_;
     apply_settings();
     for (int i = 0; i < 6; i++) tick();
     dut_->i_rst_n = 1;
@@ -226,12 +277,19 @@ class Bench {
       model_.refined = false;
       model_.repull_hold = 0;
       model_.remain_next = false;
+      model_.average_next = false;
       model_.quiet = 0;
+      history_.clear();
+      pending_.clear();
     }
   }
 
   int64_t freq() const { return int32_t(dut_->o_nco_freq); }
   int64_t step() const { return uint32_t(dut_->o_res_step); }
+  // Loop state ahead of the queue, the same as the outputs without a lead
+  int64_t loop_freq() const { return int32_t(dut_->o_loop_freq); }
+  int64_t loop_step() const { return uint32_t(dut_->o_loop_step); }
+  int64_t loop_adj() const { return int32_t(dut_->o_loop_adj); }
 
   // Acquisition result: the loop takes the fractional offset and restarts its state
   void acq_found(bool mode_8k, int angle) {
@@ -242,6 +300,8 @@ class Bench {
     tick();
     dut_->i_acq_found = 0;
     model_.reset();
+    history_.clear();
+    pending_.clear();
   }
 
   void int_corr(int d) {
@@ -254,8 +314,10 @@ class Bench {
   // One fit; returns false on a mismatch against the model
   bool fit(bool ok, int quality, int32_t phase_delta, int32_t delay_delta, int32_t phase,
            int32_t delay, bool use_track_gains, bool expect_update) {
-    const int64_t freq_prev = freq();
-    const int64_t step_prev = step();
+    const int64_t freq_prev = loop_freq();
+    const int64_t step_prev = loop_step();
+    const int64_t out_freq_prev = freq();
+    const int64_t out_step_prev = step();
     const long adj_before = adj_pulses_;
     const uint32_t pred_phase_prev = dut_->o_pred_phase;
     dut_->i_fit_valid = 1;
@@ -266,8 +328,9 @@ class Bench {
     dut_->i_fit_phase = static_cast<uint32_t>(phase);
     dut_->i_fit_delay = static_cast<uint32_t>(delay);
     // Symbols count up, and the free-running window ends follow the fitted symbol
-    dut_->i_fit_symbol = next_symbol_;
-    dut_->i_window_symbol = next_symbol_;
+    const int symbol = next_symbol_;
+    dut_->i_fit_symbol = symbol;
+    dut_->i_window_symbol = symbol;
     const bool locked_now = dut_->i_state == kFill || dut_->i_state == kTrack;
     const bool single = locked_now && last_symbol_ >= 0 && next_symbol_ == last_symbol_ + 1;
     last_symbol_ = locked_now ? next_symbol_ : -1;
@@ -280,31 +343,80 @@ class Bench {
     const bool locked = dut_->i_state == kFill || dut_->i_state == kTrack;
     const uint32_t want_pred = ok && locked ? uint32_t(phase_delta) : (locked ? pred_phase_prev : 0);
     if (dut_->o_pred_phase != want_pred) return fail("prediction not the last ok phase_delta");
+    char why[200];
+
+    // With a lead, the update queued D fits ago lands at this symbol's window end
+    long adj_expected = adj_before;
+    if (lead_ > 0) {
+      if (!pending_.empty() && pending_.front().target == symbol) {
+        const Queued due = pending_.front();
+        pending_.pop_front();
+        adj_expected++;
+        if (freq() != due.freq || step() != due.step || adj_pulses_ != adj_expected ||
+            last_adj_ != due.adj) {
+          std::snprintf(why, sizeof why, "landing at symbol %d: frequency %lld, step %lld, phase step %lld "
+                        "(%ld pulses), queued %lld, %lld, %lld", symbol, (long long)freq(), (long long)step(),
+                        (long long)last_adj_, adj_pulses_ - adj_before, (long long)due.freq,
+                        (long long)due.step, (long long)due.adj);
+          return fail(why);
+        }
+      } else if (freq() != out_freq_prev || step() != out_step_prev || adj_pulses_ != adj_before) {
+        return fail("outputs changed at a window end with no landing due");
+      }
+    }
+    if (lead_ == 0 && (freq() != loop_freq() || step() != loop_step())) {
+      return fail("outputs differ from the loop state without a lead");
+    }
     if (!expect_update) {
-      if (freq() != freq_prev || step() != step_prev || adj_pulses_ != adj_before) {
+      if (loop_freq() != freq_prev || loop_step() != step_prev || adj_pulses_ != adj_expected) {
         return fail("loop updated on a fit it must skip");
       }
       return true;
     }
+
+    // Corrections in flight and the phase step landed on this window, from the last four
+    // updates as the loop keeps them
+    int64_t e_car = phase_delta;
+    int64_t e_tim = timing_error(delay, 0);
+    int64_t drift = drift_error(delay_delta, 0);
+    if (lead_ > 0) {
+      const int64_t length = (s_.mode_8k ? 8192 : 4096) + s_.prefix;
+      int64_t comp_freq = 0, comp_adj = 0, landed = 0;
+      for (const Kept& kept : history_) {
+        if (kept.target >= symbol) {
+          comp_freq = sat32(comp_freq + kept.freq_change);
+          comp_adj = sat32(comp_adj + kept.adj);
+        }
+        if (kept.target + 1 == symbol) landed = kept.adj >> 7;
+      }
+      e_car = wrap32(e_car - wrap32(comp_freq * length));
+      e_tim = sat32(e_tim - (comp_adj >> 7));
+      drift = sat32(drift + landed);
+    }
     const LoopModel::Out want =
-        model_.update(s_, use_track_gains, freq_prev, step_prev, phase_delta, drift_error(delay_delta, 0),
-                      timing_error(delay, 0), single);
-    char why[200];
-    if (std::llabs(freq() - want.freq) > 2) {
-      std::snprintf(why, sizeof why, "frequency %lld, model %lld", (long long)freq(),
+        model_.update(s_, use_track_gains, freq_prev, step_prev, int32_t(e_car), drift, e_tim, single, symbol);
+    if (std::llabs(loop_freq() - want.freq) > 2) {
+      std::snprintf(why, sizeof why, "frequency %lld, model %lld", (long long)loop_freq(),
                     (long long)want.freq);
       return fail(why);
     }
-    if (adj_pulses_ != adj_before + 1 || std::llabs(last_adj_ - want.adj) > 1) {
-      std::snprintf(why, sizeof why, "phase step %lld (%ld pulses), model %lld", (long long)last_adj_,
+    const int64_t adj = lead_ > 0 ? loop_adj() : last_adj_;
+    const long adj_want = lead_ > 0 ? adj_expected : adj_before + 1;
+    if (adj_pulses_ != adj_want || std::llabs(adj - want.adj) > 1) {
+      std::snprintf(why, sizeof why, "phase step %lld (%ld pulses), model %lld", (long long)adj,
                     adj_pulses_ - adj_before, (long long)want.adj);
       return fail(why);
     }
     model_step_ = want.step;
-    if (std::llabs(step() - want.step) > 3) {
-      std::snprintf(why, sizeof why, "step %lld, model %lld", (long long)step(),
+    if (std::llabs(loop_step() - want.step) > 3) {
+      std::snprintf(why, sizeof why, "step %lld, model %lld", (long long)loop_step(),
                     (long long)want.step);
       return fail(why);
+    }
+    if (lead_ > 0) {
+      if (history_.size() == 4) history_.pop_front();
+      history_.push_back({symbol + lead_, wrap32(loop_freq() - freq_prev), loop_adj()});
+      pending_.push_back({symbol + lead_, loop_freq(), loop_step(), loop_adj()});
     }
     return true;
   }
@@ -325,6 +437,8 @@ class Bench {
   int64_t last_adj() const { return last_adj_; }
   bool gear() const { return dut_->o_gear; }
   int repulls() const { return model_.repulls; }
+  int averages() const { return model_.averages; }
+  int lead() const { return lead_; }
   int64_t model_step() const { return model_step_; }
   Settings& settings() { return s_; }
   std::mt19937_64& rng() { return rng_; }
@@ -343,6 +457,21 @@ class Bench {
   long adj_pulses_ = 0;
   int64_t last_adj_ = 0;
   int64_t model_step_ = kStepNominal;
+  int lead_ = 0;
+  // Updates kept for the in-flight compensation, and those still queued
+  struct Kept {
+    int target;
+    int64_t freq_change;
+    int64_t adj;
+  };
+  struct Queued {
+    int target;
+    int64_t freq;
+    int64_t step;
+    int64_t adj;
+  };
+  std::deque<Kept> history_;
+  std::deque<Queued> pending_;
   std::vector<Pulse> pulses_;
   std::vector<Pulse> nco_pulses_;
   std::vector<long> outputs_;
@@ -426,9 +555,15 @@ struct RateRestart {
 };
 
 // Symbol-rate plant: clock offset, carrier offset, and the loop outputs applied kLatency
-// symbols after the symbol they were measured on
+// symbols after the symbol they were measured on, or on the next symbol when the loop's own
+// queue holds them for its lead
 struct Plant {
   double ppm = 10.0;
+  // A clock step inside the drift of one fit: that fit's windows drift by the share of the
+  // symbol at the new offset
+  int step_symbol = -1;
+  double step_share = 1.0;
+  double ppm_before = 0.0;
   double carrier = 0.0;
   double tau = 0.0;
   double phase = 0.0;
@@ -472,7 +607,10 @@ bool closed_loop(const std::string& name, Bench& bench, Plant& plant, int symbol
   bench.set_state(kPilotLock);
   bench.idle(10);
 
-  for (int i = 0; i < kLatency; i++) {
+  // Without a lead the loop applies every correction at once and the plant holds it back,
+  // and with one the loop's own queue does
+  const int latency = bench.lead() > 0 ? 1 : kLatency;
+  for (int i = 0; i < latency; i++) {
     plant.freq_queue.push_back(bench.freq() / kTwo32);
     plant.step_queue.push_back(double(bench.step()));
     plant.adj_queue.push_back(0.0);
@@ -487,7 +625,7 @@ bool closed_loop(const std::string& name, Bench& bench, Plant& plant, int symbol
     event(m, plant);
     if (m == 8) bench.set_state(kTrack);
 
-    // Plant: this symbol's window uses the outputs from kLatency symbols back
+    // Plant: this symbol's window uses the outputs from the latency before
     const double freq = plant.freq_queue.front();
     const double step = plant.step_queue.front();
     const double adj = plant.adj_queue.front();
@@ -497,13 +635,15 @@ bool closed_loop(const std::string& name, Bench& bench, Plant& plant, int symbol
     // The first fit is measured against the store of the symbol before, whose own fit
     // found an empty store, so it already carries one symbol's drift
     const double ideal = kTwo31 * (1.0 + plant.ppm * 1e-6);
+    const double share = m == plant.step_symbol ? plant.step_share : 1.0;
+    const double drift_ideal = kTwo31 * (1.0 + (share * plant.ppm + (1.0 - share) * plant.ppm_before) * 1e-6);
     if (m == 0) {
       plant.tau_ref = plant.tau;
       plant.phase_ref = plant.phase;
     }
-    plant.tau -= (step - ideal) / kTwo31 * length + adj / kTwo31;
+    plant.tau -= (step - drift_ideal) / kTwo31 * length + adj / kTwo31;
     plant.phase += (plant.carrier - freq) * length;
-    const double delay = -(plant.tau - plant.tau_ref) + 0.002 * noise(bench.rng());
+    const double delay = -(plant.tau - plant.tau_ref) + kFitNoise * noise(bench.rng());
     const double phase = plant.phase - plant.phase_ref + 0.0005 * noise(bench.rng());
     const double phase_delta = phase - plant.last_phase;
     const double delay_delta = delay - plant.last_delay;
@@ -591,6 +731,48 @@ bool test_track(const std::string& name, bool couple, double ppm, double carrier
       return report(name, false, "coupled term does not carry the clock offset");
     }
   }
+  return report(name, true, "");
+}
+
+// Clock step with the receiver's leads: the catch-up, its remainder and the mean of two
+// drifts against the model, fit by fit, through the correction queue and the in-flight
+// compensation. The step falls inside the drift of one fit, which sees the given share of
+// it. Once the mean has landed and while the integral holds, the step must be within three
+// standard deviations of the mean's noise of the plant's clock.
+bool test_catch(const std::string& name, bool mode_8k, int prefix, double ppm, double share) {
+  constexpr int kStepAt = 200;
+  constexpr int kSettled = 7;
+  Settings s;
+  s.mode_8k = mode_8k;
+  s.prefix = prefix;
+  Bench bench(s, seed_of(name));
+  if (bench.lead() < 2) return report(name, false, "the build has no lead of two or more");
+  Plant plant;
+  plant.ppm = ppm;
+  plant.carrier = 0.3 / (mode_8k ? 8192 : 4096);
+  Trace trace;
+  auto event = [&](int m, Plant& p) {
+    if (m == kStepAt) {
+      p.ppm_before = p.ppm;
+      p.ppm = -p.ppm;
+      p.step_symbol = m;
+      p.step_share = share;
+    }
+  };
+  if (!closed_loop(name, bench, plant, 400, event, trace, 0.01)) return false;
+  const double length = (mode_8k ? 8192 : 4096) + prefix;
+  const double bound = 3.0 * kFitNoise * std::sqrt(2.0) / 2.0 / length * 1e6;
+  const double settled = trace.step_error_ppm[kStepAt + kSettled];
+  std::printf("  %s: lead %d, step error %.3f ppm %d symbols after the step (bound %.3f), final timing %.4f, rms %.4f "
+              "sample, %d catch-ups, %d means\n",
+              name.c_str(), bench.lead(), settled, kSettled, bound, trace.tau_end, trace.tau_rms_end, bench.repulls(),
+              bench.averages());
+  if (bench.repulls() != 1 || bench.averages() != 1) {
+    return report(name, false, "the clock step must be met by one catch-up and one mean");
+  }
+  if (std::fabs(settled) > bound) return report(name, false, "step not within the mean's noise of the clock");
+  if (trace.tau_rms_end > 0.02) return report(name, false, "timing error did not settle");
+  if (trace.tau_peak > 1.0) return report(name, false, "timing error over one sample");
   return report(name, true, "");
 }
 
@@ -1154,7 +1336,7 @@ bool test_align(const std::string& name, const AlignCase& c) {
     if (ok) {
       // The loop sees the fit without the alignment that had landed by its window
       prop_want = loop.update(s, track, freq_prev, step_prev, 0, drift_error(delta_word, jump),
-                              timing_error(delay_word, align.landed_before(m)), single);
+                              timing_error(delay_word, align.landed_before(m)), single, m);
       prop_pending = true;
       clean_pred = wrap32(int64_t(delta_word) + floor_shift(jump, 1));
     }
@@ -1433,6 +1615,15 @@ int main(int argc, char** argv) {
       }
     }
   }
+  // The build with the receiver's leads runs only the cases that need the queue
+  const std::vector<Case> lead_cases = {
+      {"loop_catch_8k_part", [](const std::string& n) { return test_catch(n, true, 1024, 10.0, 0.5); }},
+      {"loop_catch_8k_whole", [](const std::string& n) { return test_catch(n, true, 1024, -10.0, 0.2); }},
+      {"loop_catch_4k_part", [](const std::string& n) { return test_catch(n, false, 192, -10.0, 0.8); }},
+      {"loop_catch_4k_whole", [](const std::string& n) { return test_catch(n, false, 192, 10.0, 0.5); }},
+  };
+  if (kLeadBuild) cases = lead_cases;
+
   int failed = 0, ran = 0;
   for (const Case& c : cases) {
     if (!only.empty() && only != c.name) continue;

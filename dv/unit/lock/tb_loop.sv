@@ -1,7 +1,10 @@
 // Flat-port wrapper around the loops for the C++ testbench
 module tb_loop
   import jdb_pkg::*;
-(
+#(
+    parameter int APPLY_4K = 0,
+    parameter int APPLY_8K = 0
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic [2:0] i_state,
@@ -57,7 +60,10 @@ module tb_loop
     output logic o_gear,
     output logic o_restart_valid,
     output logic [15:0] o_restart_symbol,
-    output logic [31:0] o_align_total
+    output logic [31:0] o_align_total,
+    output logic [31:0] o_loop_freq,
+    output logic [31:0] o_loop_step,
+    output logic [31:0] o_loop_adj
 );
 
   live_cfg_t live;
@@ -98,6 +104,8 @@ module tb_loop
   end
 
   jdb_loop #(
+      .APPLY_4K(APPLY_4K),
+      .APPLY_8K(APPLY_8K),
       .ALIGN_4K(4),
       .ALIGN_8K(2)
   ) u_dut (
@@ -138,5 +146,10 @@ module tb_loop
       .o_restart_symbol(o_restart_symbol),
       .o_align_total   (o_align_total)
   );
+
+  // Loop state ahead of the correction queue, for a build with a lead
+  assign o_loop_freq = u_dut.freq_r;
+  assign o_loop_step = u_dut.step_r;
+  assign o_loop_adj  = u_dut.adj_r;
 
 endmodule
