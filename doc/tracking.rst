@@ -261,7 +261,7 @@ The windows that d' is measured on still run at the old step, and the inter-carr
 
    e_t - d - d' + \Bigl(D + \frac{N}{2(N + L)}\Bigr)\, \bar{d}
 
-The rule is the same for every update of the sequence. The phase step places the first window after its own landing for the drift it now takes, and takes off the drift of each earlier update once, because the window after each earlier landing runs with the corrections landed so far only. The fits after the mean, up to the one whose window follows the first landing (D - 2 fits, or D - 1 after the remainder when D is below 2), make no timing update, because their errors are already accounted for. A fit in the mean's place whose drift spans more than one symbol, or whose window already follows the first landing because the fits before it were not usable, takes no mean and makes no timing update either. For example, in ``rate_step_4k_up`` the remainder's drift read 0.0900 sample for a clock step of 0.0860 sample per symbol, 0.9 ppm too much, and the mean of 0.0865 left 0.1 ppm.
+The rule is the same for every update of the sequence. The phase step places the first window after its own landing for the drift it now takes, and takes off the drift of each earlier update once, because the window after each earlier landing runs with the corrections landed so far only. The fits after the mean, up to the one whose window follows the first landing (D - 2 fits, or D - 1 after the remainder when D is below 2), make no timing update, because their errors are already accounted for. A fit in the remainder's place whose drift spans more than one symbol, after a cut frame, takes no remainder. A fit in the mean's place takes no mean when its drift spans more than one symbol or when its window already follows the first landing, because the fits before it were not usable. Such a fit makes no timing update, and what the catch-up left is taken by the next catch-up after the hold or by the integral. For example, in ``rate_step_4k_up`` the remainder's drift read 0.0900 sample for a clock step of 0.0860 sample per symbol, 0.9 ppm too much, and the mean of 0.0865 left 0.1 ppm.
 
 Every phase step of the sequence is limited to the 0.875 sample of a single resampler adjustment, which a 20 ppm step never reaches (at most about 0.7 sample at 8K with the 1,024 prefix). The integral holds for eight fits from the catch-up (``REPULL_HOLD``), and no further catch-up is allowed in that time, nor while the remainder, the mean or the quiet fits of the pull-in are still to come. In steady tracking the drift is a few thousandths of a sample, so the rule never fires on noise. A fit after a symbol without a pass (a cut frame) measures the drift of two or more symbols, which a residual clock offset of a few ppm can push over the threshold, so such a fit never starts a catch-up and takes its normal update. For example, a step from -10 to +10 ppm at 8K with the 1,024 prefix gives a drift of about 0.18 sample per symbol.
 
@@ -789,7 +789,9 @@ Verification
    * - ``loop_clock_reversal``
      - the same with the clock offset stepped from +10 to -10 ppm at symbol 200 of 400, with the catch-up, its remainder, the quiet fits and the held integral in the testbench model, and exactly one catch-up
    * - ``loop_catch_8k_part``, ``_8k_whole``, ``_4k_part``, ``_4k_whole``
-     - the receiver's leads, the clock offset stepped by 20 ppm at symbol 200 of 400 inside the drift of one fit, which sees 0.5, 0.2, 0.8 and 0.5 of it, at 8K with the 1,024 prefix and at 4K with the 192 prefix: every fit against the model with the mean of two drifts, exactly one catch-up and one mean, seven symbols after the step the step within three standard deviations of the mean's noise of the clock (0.46 ppm at 8K and 0.99 ppm at 4K for 0.002 sample per fit), RMS timing error below 0.02 sample over the last 100 symbols and never over one sample
+     - the receiver's leads, the clock offset stepped by 20 ppm at symbol 200 of 400 inside the drift of one fit, which sees 0.5, 0.2, 0.8 and 0.5 of it, at 8K with the 1,024 prefix and at 4K with the 192 prefix, with every fit usable from the step to ten symbols after it: every fit against the model with the mean of two drifts, exactly one catch-up and one mean, seven symbols after the step the step within three standard deviations of the mean's noise of the clock (0.46 ppm at 8K and 0.99 ppm at 4K for 0.002 sample per fit), RMS timing error below 0.02 sample over the last 100 symbols and never over one sample
+   * - ``loop_catch_8k_cut``, ``_8k_cut_remainder``
+     - the ``_8k_part`` step with symbol 202, where the mean would be, or symbol 201, where the remainder would be, without a pass: the fit after it takes neither, and then exactly one catch-up and no mean, with the step seven symbols after the step within three standard deviations of one drift's noise of the clock (0.92 ppm), or a second catch-up after the hold with its mean, and the step 14 symbols after the step within the mean's bound
    * - ``loop_rate_restart_8k``, ``_4k``
      - the clock offset stepped from +10 to -10 ppm at symbol 200 of 300, at 8K with the 1,024 prefix and at 4K with the 192 prefix: after every fit the restart symbol against the testbench model of the rate restarts (the alignment cases use the same model), a restart within three symbols of the step, and none from symbol 60 to the step
    * - ``loop_coupled_p10``, ``_m10``

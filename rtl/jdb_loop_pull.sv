@@ -62,6 +62,7 @@ module jdb_loop_pull
   logic after_catch_r;
   logic average_next_r;
   logic average_now_r;
+  logic remain_skip;
   logic average_ok;
   sym_num_t average_limit_r;
   logic [LEAD_W-1:0] quiet_count_r;
@@ -98,8 +99,9 @@ module jdb_loop_pull
       && !average_next_r && (quiet_count_r == '0)
       && ((i_drift > REPULL_DRIFT) || (i_drift < -REPULL_DRIFT));
 
-  // The mean needs a drift over one symbol whose windows both precede the catch-up's landing.
-  // Otherwise that fit is a quiet one.
+  // The catch-up's remainder needs a drift over one symbol, and its mean one whose windows
+  // also precede the catch-up's landing. A fit that fails this is quiet in their place.
+  assign remain_skip = remain_next_r && after_catch_r && !i_drift_single;
   assign average_ok = i_drift_single && sym_reached(average_limit_r, i_apply_symbol);
 
   always_ff @(posedge i_clk) begin
@@ -133,9 +135,9 @@ module jdb_loop_pull
       // Catch-up, remainder, mean or a quiet fit
       if (i_drift_valid) begin
         repull_now_r  <= repull_over;
-        remain_now_r  <= remain_next_r;
+        remain_now_r  <= remain_next_r && !remain_skip;
         average_now_r <= average_next_r && average_ok;
-        quiet_now_r   <= (quiet_count_r != '0) || (average_next_r && !average_ok);
+        quiet_now_r   <= (quiet_count_r != '0) || remain_skip || (average_next_r && !average_ok);
       end
 
       if (i_update_end) begin
@@ -165,10 +167,14 @@ module jdb_loop_pull
           quiet_count_r <= quiet_count_r - 1'b1;
         end
 
-        // The mean, or a quiet fit in its place
+        // The mean, or a quiet fit in its place or in the remainder's
         if (average_next_r) begin
           average_next_r <= 1'b0;
           quiet_count_r  <= i_lead - LEAD_W'(2);
+        end
+        if (remain_next_r && !remain_now_r) begin
+          remain_next_r <= 1'b0;
+          quiet_count_r <= (i_lead == '0) ? '0 : i_lead - 1'b1;
         end
       end
     end

@@ -148,6 +148,11 @@ struct LoopModel {
         repull_hold = 8;
         repulls++;
       }
+    } else if (remain_next && after_catch && !single) {
+      // The catch-up's remainder over several symbols: a quiet fit
+      out.adj = 0;
+      remain_next = false;
+      quiet = std::max(lead - 1, 0);
     } else if (remain_next) {
       const int64_t amount = floor_shift(drift * recip, 25);
       tim_int += amount - repull_amount;
@@ -162,7 +167,7 @@ struct LoopModel {
         quiet = std::max(lead - 1, 0);
       }
     } else if (average_next && (!single || symbol > catch_symbol + lead)) {
-      // A drift over several symbols, or windows after the catch-up's landing: a quiet fit
+      // The mean over several symbols, or with windows after the catch-up's landing
       out.adj = 0;
       average_next = false;
       quiet = lead - 2;
@@ -344,26 +349,8 @@ class Bench {
     const uint32_t want_pred = ok && locked ? uint32_t(phase_delta) : (locked ? pred_phase_prev : 0);
     if (dut_->o_pred_phase != want_pred) return fail("prediction not the last ok phase_delta");
     char why[200];
-
-    // With a lead, the update queued D fits ago lands at this symbol's window end
     long adj_expected = adj_before;
-    if (lead_ > 0) {
-      if (!pending_.empty() && pending_.front().target == symbol) {
-        const Queued due = pending_.front();
-        pending_.pop_front();
-        adj_expected++;
-        if (freq() != due.freq || step() != due.step || adj_pulses_ != adj_expected ||
-            last_adj_ != due.adj) {
-          std::snprintf(why, sizeof why, "landing at symbol %d: frequency %lld, step %lld, phase step %lld "
-                        "(%ld pulses), queued %lld, %lld, %lld", symbol, (long long)freq(), (long long)step(),
-                        (long long)last_adj_, adj_pulses_ - adj_before, (long long)due.freq,
-                        (long long)due.step, (long long)due.adj);
-          return fail(why);
-        }
-      } else if (freq() != out_freq_prev || step() != out_step_prev || adj_pulses_ != adj_before) {
-        return fail("outputs changed at a window end with no landing due");
-      }
-    }
+    if (!check_landing(symbol, out_freq_prev, out_step_prev, adj_before, adj_expected)) return false;
     if (lead_ == 0 && (freq() != loop_freq() || step() != loop_step())) {
       return fail("outputs differ from the loop state without a lead");
     }
@@ -419,6 +406,42 @@ class Bench {
       pending_.push_back({symbol + lead_, loop_freq(), loop_step(), loop_adj()});
     }
     return true;
+  }
+
+  // With a lead, the update queued D fits ago lands at this symbol's window end, and
+  // nothing else changes the outputs
+  bool check_landing(int symbol, int64_t freq_prev, int64_t step_prev, long adj_before, long& adj_expected) {
+    if (lead_ == 0) return true;
+    if (!pending_.empty() && pending_.front().target == symbol) {
+      const Queued due = pending_.front();
+      pending_.pop_front();
+      adj_expected++;
+      if (freq() != due.freq || step() != due.step || adj_pulses_ != adj_expected || last_adj_ != due.adj) {
+        char why[200];
+        std::snprintf(why, sizeof why, "landing at symbol %d: frequency %lld, step %lld, phase step %lld "
+                      "(%ld pulses), queued %lld, %lld, %lld", symbol, (long long)freq(), (long long)step(),
+                      (long long)last_adj_, adj_pulses_ - adj_before, (long long)due.freq,
+                      (long long)due.step, (long long)due.adj);
+        return fail(why);
+      }
+    } else if (freq() != freq_prev || step() != step_prev || adj_pulses_ != adj_before) {
+      return fail("outputs changed at a window end with no landing due");
+    }
+    return true;
+  }
+
+  // A symbol without a pass: its window ends, and no fit arrives
+  bool window_only() {
+    const int symbol = next_symbol_;
+    const int64_t freq_prev = freq();
+    const int64_t step_prev = step();
+    const long adj_before = adj_pulses_;
+    dut_->i_window_symbol = symbol;
+    next_symbol_++;
+    tick();
+    idle(kSymbolCycles);
+    long adj_expected = adj_before;
+    return check_landing(symbol, freq_prev, step_prev, adj_before, adj_expected);
   }
 
   bool fail(const std::string& why) {
@@ -564,6 +587,10 @@ struct Plant {
   int step_symbol = -1;
   double step_share = 1.0;
   double ppm_before = 0.0;
+  // A symbol without a pass, whose window still ends, and symbols whose fits are all usable
+  int cut_symbol = -1;
+  int sure_from = -1;
+  int sure_to = -1;
   double carrier = 0.0;
   double tau = 0.0;
   double phase = 0.0;
@@ -647,17 +674,26 @@ bool closed_loop(const std::string& name, Bench& bench, Plant& plant, int symbol
     const double phase = plant.phase - plant.phase_ref + 0.0005 * noise(bench.rng());
     const double phase_delta = phase - plant.last_phase;
     const double delay_delta = delay - plant.last_delay;
+    const long adj_count = bench.adj_pulses();
+    if (m == plant.cut_symbol) {
+      if (!bench.window_only()) return report(name, false, "symbol " + std::to_string(m) + ": " + bench.failure());
+      plant.freq_queue.push_back(bench.freq() / kTwo32);
+      plant.step_queue.push_back(double(bench.step()));
+      plant.adj_queue.push_back(bench.adj_pulses() != adj_count ? double(bench.last_adj()) : 0.0);
+      trace.step_error_ppm.push_back((double(bench.step()) - ideal) / kTwo31 * 1e6);
+      continue;
+    }
     plant.last_phase = phase;
     plant.last_delay = delay;
 
     // An occasional failed fit, which the loops skip
-    const bool ok = m < 3 || percent(bench.rng()) >= 5;
-    const bool low = ok && percent(bench.rng()) < 3;
+    const bool sure = m >= plant.sure_from && m <= plant.sure_to;
+    const bool ok = m < 3 || percent(bench.rng()) >= 5 || sure;
+    const bool low = ok && percent(bench.rng()) < 3 && !sure;
     const int quality = low ? s.fit_threshold - 1 : 60000;
     const bool track_gains = fits >= s.gear_count;
     const int32_t phase_word = wrap32(std::llround((phase - std::round(phase)) * kTwo32));
     const int32_t delta_word = wrap32(std::llround((phase_delta - std::round(phase_delta)) * kTwo32));
-    const long adj_count = bench.adj_pulses();
     if (!bench.fit(ok, quality, delta_word, wrap32(std::llround(delay_delta * kDelayScale)),
                    phase_word, wrap32(std::llround(delay * kDelayScale)), track_gains,
                    ok && !low)) {
@@ -738,10 +774,15 @@ bool test_track(const std::string& name, bool couple, double ppm, double carrier
 // drifts against the model, fit by fit, through the correction queue and the in-flight
 // compensation. The step falls inside the drift of one fit, which sees the given share of
 // it. Once the mean has landed and while the integral holds, the step must be within three
-// standard deviations of the mean's noise of the plant's clock.
-bool test_catch(const std::string& name, bool mode_8k, int prefix, double ppm, double share) {
+// standard deviations of the mean's noise of the plant's clock. A symbol without a pass
+// where the mean's fit would be leaves the remainder's step, within the noise of one drift.
+// One where the remainder's fit would be leaves the rest to a second catch-up after the
+// hold, which is then checked the same way.
+// Every fit from the step to three symbols past the checked one is usable, so that the
+// sequence falls on the fits the case names.
+bool test_catch(const std::string& name, bool mode_8k, int prefix, double ppm, double share, int cut = -1,
+                int catches = 1, int settle = 7) {
   constexpr int kStepAt = 200;
-  constexpr int kSettled = 7;
   Settings s;
   s.mode_8k = mode_8k;
   s.prefix = prefix;
@@ -757,18 +798,23 @@ bool test_catch(const std::string& name, bool mode_8k, int prefix, double ppm, d
       p.ppm = -p.ppm;
       p.step_symbol = m;
       p.step_share = share;
+      p.sure_from = m;
+      p.sure_to = m + settle + 3;
+      if (cut >= 0) p.cut_symbol = m + cut;
     }
   };
   if (!closed_loop(name, bench, plant, 400, event, trace, 0.01)) return false;
   const double length = (mode_8k ? 8192 : 4096) + prefix;
-  const double bound = 3.0 * kFitNoise * std::sqrt(2.0) / 2.0 / length * 1e6;
-  const double settled = trace.step_error_ppm[kStepAt + kSettled];
+  const int means = cut == 2 ? 0 : 1;
+  const double bound = 3.0 * kFitNoise * std::sqrt(2.0) / (means ? 2.0 : 1.0) / length * 1e6;
+  const double settled = trace.step_error_ppm[kStepAt + settle];
   std::printf("  %s: lead %d, step error %.3f ppm %d symbols after the step (bound %.3f), final timing %.4f, rms %.4f "
               "sample, %d catch-ups, %d means\n",
-              name.c_str(), bench.lead(), settled, kSettled, bound, trace.tau_end, trace.tau_rms_end, bench.repulls(),
+              name.c_str(), bench.lead(), settled, settle, bound, trace.tau_end, trace.tau_rms_end, bench.repulls(),
               bench.averages());
-  if (bench.repulls() != 1 || bench.averages() != 1) {
-    return report(name, false, "the clock step must be met by one catch-up and one mean");
+  if (bench.repulls() != catches || bench.averages() != means) {
+    return report(name, false, "the clock step must be met by " + std::to_string(catches) + " catch-ups and " +
+                                   std::to_string(means) + " means");
   }
   if (std::fabs(settled) > bound) return report(name, false, "step not within the mean's noise of the clock");
   if (trace.tau_rms_end > 0.02) return report(name, false, "timing error did not settle");
@@ -1621,6 +1667,8 @@ int main(int argc, char** argv) {
       {"loop_catch_8k_whole", [](const std::string& n) { return test_catch(n, true, 1024, -10.0, 0.2); }},
       {"loop_catch_4k_part", [](const std::string& n) { return test_catch(n, false, 192, -10.0, 0.8); }},
       {"loop_catch_4k_whole", [](const std::string& n) { return test_catch(n, false, 192, 10.0, 0.5); }},
+      {"loop_catch_8k_cut", [](const std::string& n) { return test_catch(n, true, 1024, 10.0, 0.5, 2); }},
+      {"loop_catch_8k_cut_remainder", [](const std::string& n) { return test_catch(n, true, 1024, 10.0, 0.5, 1, 2, 14); }},
   };
   if (kLeadBuild) cases = lead_cases;
 
