@@ -789,7 +789,7 @@ Verification
    * - ``loop_clock_reversal``
      - the same with the clock offset stepped from +10 to -10 ppm at symbol 200 of 400, with the catch-up, its remainder, the quiet fits and the held integral in the testbench model, and exactly one catch-up
    * - ``loop_catch_8k_part``, ``_8k_whole``, ``_4k_part``, ``_4k_whole``
-     - the receiver's leads, the clock offset stepped by 20 ppm at symbol 200 of 400 inside the drift of one fit, which sees 0.5, 0.2, 0.8 and 0.5 of it, at 8K with the 1,024 prefix and at 4K with the 192 prefix, with every fit usable from the step to ten symbols after it: every fit against the model with the mean of two drifts, exactly one catch-up and one mean, seven symbols after the step the step within three standard deviations of the mean's noise of the clock (0.46 ppm at 8K and 0.99 ppm at 4K for 0.002 sample per fit), RMS timing error below 0.02 sample over the last 100 symbols and never over one sample
+     - the receiver's leads, the clock offset stepped by 20 ppm at symbol 200 of 400 inside the drift of one fit, which sees 0.5, 0.2, 0.8 and 0.5 of it, at 8K with the 1,024 prefix and at 4K with the 192 prefix, with every fit usable from the step to three symbols past the checked one: every fit against the model with the mean of two drifts, exactly one catch-up and one mean, seven symbols after the step the step within three standard deviations of the mean's noise of the clock (0.46 ppm at 8K and 0.99 ppm at 4K for 0.002 sample per fit), RMS timing error below 0.02 sample over the last 100 symbols and never over one sample
    * - ``loop_catch_8k_cut``, ``_8k_cut_remainder``
      - the ``_8k_part`` step with symbol 202, where the mean would be, or symbol 201, where the remainder would be, without a pass: the fit after it takes neither, and then exactly one catch-up and no mean, with the step seven symbols after the step within three standard deviations of one drift's noise of the clock (0.92 ppm), or a second catch-up after the hold with its mean, and the step 14 symbols after the step within the mean's bound
    * - ``loop_rate_restart_8k``, ``_4k``
