@@ -222,6 +222,8 @@ module jdb_loop
   sym_num_t pull_after;
   logic restart_valid_r;
   sym_num_t restart_symbol_r;
+  logic skip_valid_r;
+  sym_num_t skip_symbol_r;
   logic skip_queued_r;
   logic skip_landed_r;
   sym_num_t skip_last_r;
@@ -997,22 +999,25 @@ module jdb_loop
   assign o_restart_symbol = restart_symbol_r;
 
   // Store skip over a catch-up in the tracking gear. It opens with the catch-up's fit and
-  // closes at the window end after its remainder lands, by which time the restart symbol
-  // names the first window after the last landing. The hold count closes it in any case.
+  // closes at the window end after its last landing, the mean's with a lead of two or more
+  // and the remainder's otherwise, by which time the restart symbol names the first window
+  // after it. The mean can be queued after the remainder has landed, so the remainder's
+  // landing alone must not close it. The hold count closes it in any case.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !locked || search_entry || i_acq_found) begin
-      o_skip_valid  <= 1'b0;
-      o_skip_symbol <= '0;
+      skip_valid_r  <= 1'b0;
+      skip_symbol_r <= '0;
       skip_queued_r <= 1'b0;
       skip_landed_r <= 1'b0;
       skip_last_r   <= '0;
     end else if (repull_now && gear_r) begin
-      o_skip_valid  <= 1'b1;
-      o_skip_symbol <= fit_symbol_r;
+      skip_valid_r  <= 1'b1;
+      skip_symbol_r <= fit_symbol_r;
       skip_queued_r <= 1'b0;
       skip_landed_r <= 1'b0;
-    end else if (o_skip_valid) begin
-      if (remain_now && (loop_state_r == LOOP_STEP)) begin
+    end else if (skip_valid_r) begin
+      if (((remain_now && (lead < LEAD_W'(2))) || average_now)
+          && (loop_state_r == LOOP_STEP)) begin
         skip_queued_r <= 1'b1;
         skip_last_r   <= apply_symbol;
       end
@@ -1020,10 +1025,13 @@ module jdb_loop
         skip_landed_r <= 1'b1;
       end
       if ((skip_landed_r && i_window_end) || !repull_hold) begin
-        o_skip_valid <= 1'b0;
+        skip_valid_r <= 1'b0;
       end
     end
   end
+
+  assign o_skip_valid  = skip_valid_r;
+  assign o_skip_symbol = skip_symbol_r;
 
   // Bank fields other than the backoff and roll-off stay unread, because the mode and
   // prefix come from the acquisition result. The mean of two drifts drops its lowest bit.
