@@ -378,19 +378,13 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Serious
      - The loop raises a restart at the first window after any landing that moves the resampler step by 0.48 ppm (4K) or 0.24 ppm (8K) or more, and the estimator's restart is live in every gear and state. Only passes at or after the restart symbol restart entries, and a restart is retired once passes lie beyond the age limit.
      - ``loop_rate_restart_8k``, ``loop_rate_restart_4k`` (``make test-loop``), the ``+retire=1`` run of ``make test-chest``, ``gear_before_pull_4k_up``, ``gear_before_pull_4k_down``, ``rate_step_4k_up``, ``rate_step_4k_down``, ``rate_step_8k_up``, ``rate_step_8k_down``
-     - The unit cases and both ``gear_before_pull`` tests pass, as does ``rate_step_4k_down``. ``rate_step_8k_up`` and ``rate_step_8k_down`` are 0.60 and 0.52 dB short (2.26 and 2.20 dB before), and ``rate_step_4k_up`` is 1.01 dB short, because the catch-up lands 1 ppm past the step (known issues).
+     - The unit cases and both ``gear_before_pull`` tests pass, as does ``rate_step_4k_down``. After a clock step in the tracking gear the restart alone left ``rate_step_8k_up`` and ``rate_step_8k_down`` 0.60 and 0.52 dB short (2.26 and 2.20 dB before) and ``rate_step_4k_up`` 1.01 dB short, which R66 and R67 mend.
    * - R62
      - Every PLC beat, and every data cell on a residue that no scattered pilot visits, carried reliability 0, because the equalizer took the noise only from the average at the cell's own subcarrier.
      - Moderate
      - A cell without a noise average of its own takes a running mean of the averages of the open subcarriers before it, 1/32 per subcarrier, carried from symbol to symbol and cleared by a reset.
      - ``make test-eq``, ``plc_reliability_45db``, ``plc_reliability_35db``, ``unvisited_reliability_45db``
      - pass (``make test``; the 35 dB case ``make dv-long``), with R65 for the cells that had no channel estimate either.
-   * - R65
-     - The inner six cells of an 8-cell PLC, and a data cell on a residue that no scattered pilot visits when it is the outermost subcarrier beside an exclusion, had no channel estimate: the valid taps of their smoothing sets sum below 0.25, so they were output with I, Q and reliability 0 (found while mending R62).
-     - Serious
-     - A hole whose set keeps less than 0.25 of its weight is filled by linear interpolation between the nearest valid entries within 8 bins on each side inside its segment, or takes the one valid side. Filled estimates are flagged and kept from the path search. Every other estimate is unchanged bit for bit.
-     - ``make test-chest`` (PLC holes of 8 and 16 bins, unvisited bins beside exclusions), ``plc_reliability_45db``, ``plc_reliability_35db``, ``unvisited_reliability_45db``
-     - pass (``make test``). In ``e2e_4k_cp192`` exactly the 720 beats of PLC cells 2025 to 2030 changed, all from 0. The fill is a linear interpolation, so it leaves a bias (known issues).
    * - R63
      - A global reset of one cycle. The channel datapath cleared one cycle after the units on the global reset, so in the first cycle after it the datapath could read the tables during the map's sweep (``a_no_datapath_in_sweep``, about one power-up state in eight) and hand stale events to the cleared counters.
      - Moderate
@@ -403,3 +397,21 @@ The architecture was reviewed before design work by reviewers who had only the r
      - The guard is live for every array that maps to a macro, the models return a random word on a collision, and the wrapper's ``i_drop`` input exempts exactly the reads whose data the pilot lock's bypass replaces (``a_drop_bypassed`` checks that it does). Top-level builds with the macros.
      - ``make test-common`` (RAM cases with collisions), ``e2e_4k_sp2`` on the flop and macro builds, ``make dv-macro``
      - pass (``make test``). ``make dv-macro`` ran the CI set on both macro builds once, and the only collisions were the exempt reads of ``e2e_4k_sp2``.
+   * - R65
+     - The inner six cells of an 8-cell PLC, and a data cell on a residue that no scattered pilot visits when it is the outermost subcarrier beside an exclusion, had no channel estimate: the valid taps of their smoothing sets sum below 0.25, so they were output with I, Q and reliability 0 (found while mending R62).
+     - Serious
+     - A hole whose set keeps less than 0.25 of its weight is filled by linear interpolation between the nearest valid entries within 8 bins on each side inside its segment, or takes the one valid side. Filled estimates are flagged and kept from the path search. Every other estimate is unchanged bit for bit.
+     - ``make test-chest`` (PLC holes of 8 and 16 bins, unvisited bins beside exclusions), ``plc_reliability_45db``, ``plc_reliability_35db``, ``unvisited_reliability_45db``
+     - pass (``make test``). In ``e2e_4k_cp192`` exactly the 720 beats of PLC cells 2025 to 2030 changed, all from 0. The fill is a linear interpolation, so it leaves a bias (known issues).
+   * - R66
+     - After a 20 ppm clock step in the tracking gear, the catch-up and its remainder each took the step from one drift, measured on windows that still run at the old step, and the step's own inter-carrier interference moves one drift by up to about 1 ppm. ``rate_step_4k_up`` moved the step by 21.0 ppm for the 20 ppm step (MER 43.22 dB against the ideal receiver's 44.22 dB), and the late case of ``clock_step_8k_run`` by 19.3 ppm (0.0216 sample rms after the step).
+     - Serious
+     - With a lead of two or more, the fit after the remainder, whose windows also precede the catch-up's landing, moves the step to the mean of the remainder's drift and its own, and the quiet fits drop to D - 2. A fit in its place whose drift spans more than one symbol, or whose window follows the catch-up's landing, is quiet instead, and so is a remainder whose drift spans more than one symbol.
+     - ``loop_catch_8k_part``, ``_8k_whole``, ``_4k_part``, ``_4k_whole``, ``_8k_cut`` and ``_8k_cut_remainder`` (``make test-loop``, on a build with the receiver's leads), ``rate_step_4k_up``, ``rate_step_4k_down``, the eight ``rate_step`` tests with the step early and late in a symbol, ``clock_step_8k_run``
+     - ``rate_step_4k_up`` passes (44.05 against 44.22 dB) and ``clock_step_8k_run`` meets its stretch timing (0.0034 sample rms). ``rate_step_8k_up_early`` and ``rate_step_8k_down_late`` still miss their timing and MER by a residual of about 0.2 ppm, because both drifts of an 8K catch-up read about 1% short (known issues). ``rate_step_8k_up_early`` passed before this change.
+   * - R67
+     - After a 20 ppm clock step in the tracking gear at 8K, the rate restart at the first window after the catch-up's landings threw away a store whose entries came from windows at the right rate, so one pattern period after the recovery count each entry held one or two scattered pilots (``rate_step_8k_up`` 43.59 dB against 44.19 dB, ``rate_step_8k_down`` 43.74 against 44.26 dB).
+     - Serious
+     - The loop reports a catch-up in the tracking gear (``o_skip_valid``, ``o_skip_symbol``) until the window end after its last landing. Pass 2 from the catch-up's fit symbol up to the restart symbol after that landing updates no store entry, and that restart symbol restarts only the entries that the symbol before the fit wrote last, whose window the step may have reached. Every other restart is unchanged.
+     - the ``+skip=1`` run of ``make test-chest``, ``rate_step_8k_up``, ``rate_step_8k_down``, ``rate_step_4k_up``, ``rate_step_4k_down``, ``gear_before_pull_4k_up``, ``gear_before_pull_4k_down``
+     - pass: ``rate_step_8k_up`` 43.73 against 44.19 dB, ``rate_step_8k_down`` 43.96 against 44.26 dB on the tree with R66.

@@ -136,6 +136,103 @@ The ``window_probe_*`` tests of the long set measure the first checked window ov
 
 The step offset has the opposite sign to the clock offset, because it counts input samples per output sample. The absolute mean of the window is +23.17 samples throughout, which is the acquisition offset of Known issues. The worst symbol reaches 26.05 dB against the checker's 20 dB floor, at output symbol 334 just after the step back. An earlier version of the test measured symbols 100 to 131 after each step and read 0.0239 and 0.0243 sample, with the step offset still 0.3 ppm short, so the loop takes more than 100 symbols to settle from a 20 ppm step with the tracking gains that the testbench programs.
 
+The ``rate_step`` tests step the crystal of a tracking link by 20 ppm once, five output symbols into the tracking gear, at 4K with the 192 prefix or 8K with the 1,024 prefix, pattern spacing and period 4, 45 dB and three echoes. They check the whole clock-step rule of the Interface specification (Input samples): lock held, no symbol dropped or missing, the 20 dB floor on every output symbol outside the recovery, the window at the FFT input within 0.02 sample rms from the recovery count to the end (13 symbols, the probe above), and the MER within 0.5 dB of the ideal receiver over the pattern period one period after the recovery count and from there to the end. The step falls in the first cycle whose next input sample lies in the chosen part of a sent symbol, which is in practice 0.50 of it, 0.05 in the early cases and 0.85 in the late ones. At 8K the early point lies in the prefix, so the step symbol's window runs at the new rate throughout. The symbols of the recovery are held to the checker's 15 dB, because at 8K the windows that run at the old rate read 18.8 to 19.0 dB for any receiver that has not yet corrected its rate (known issues). The figures below are of one run each on the small build of the tree with design review R66 and R67, with ``+verilator+rand+reset+2``. Each 4K test takes about 20 s of CPU and each 8K test about 45 s.
+
+.. list-table:: Clock steps of 20 ppm in the tracking gear (MER as the design's and the ideal receiver's, dB)
+   :header-rows: 1
+
+   * - Test
+     - Set
+     - Step at
+     - Timing from the recovery count, rms
+     - MER of the measured period
+     - MER to the end
+     - Result
+   * - ``rate_step_4k_up``
+     - CI
+     - 0.50
+     - 0.0042
+     - 44.05, 44.22
+     - 44.10, 44.24
+     - pass
+   * - ``rate_step_4k_down``
+     - CI
+     - 0.50
+     - 0.0030
+     - 44.05, 44.25
+     - 44.12, 44.28
+     - pass
+   * - ``rate_step_8k_up``
+     - CI
+     - 0.50
+     - 0.0164
+     - 43.73, 44.19
+     - 43.80, 44.19
+     - pass
+   * - ``rate_step_8k_down``
+     - CI
+     - 0.50
+     - 0.0110
+     - 43.96, 44.26
+     - 43.94, 44.21
+     - pass
+   * - ``rate_step_4k_up_early``
+     - CI
+     - 0.05
+     - 0.0099
+     - 43.94, 44.16
+     - 43.93, 44.13
+     - pass
+   * - ``rate_step_8k_down_late``
+     - CI
+     - 0.85
+     - 0.0303
+     - 43.34, 44.27
+     - 43.43, 44.24
+     - fails (known issue)
+   * - ``rate_step_4k_down_early``
+     - long
+     - 0.05
+     - 0.0041
+     - 44.02, 44.17
+     - 44.11, 44.25
+     - pass
+   * - ``rate_step_4k_up_late``
+     - long
+     - 0.85
+     - 0.0037
+     - 44.11, 44.30
+     - 44.16, 44.31
+     - pass
+   * - ``rate_step_4k_down_late``
+     - long
+     - 0.85
+     - 0.0049
+     - 44.07, 44.24
+     - 44.07, 44.22
+     - pass
+   * - ``rate_step_8k_up_early``
+     - long
+     - 0.05
+     - 0.0212
+     - 43.68, 44.26
+     - 43.71, 44.21
+     - fails (known issue)
+   * - ``rate_step_8k_down_early``
+     - long
+     - 0.05
+     - 0.0062
+     - 43.96, 44.23
+     - 44.00, 44.23
+     - pass
+   * - ``rate_step_8k_up_late``
+     - long
+     - 0.85
+     - 0.0092
+     - 43.91, 44.19
+     - 43.96, 44.19
+     - pass
+
 Acquisition set
 ~~~~~~~~~~~~~~~
 
@@ -2005,7 +2102,8 @@ Failing tests:
 
 * ``clock_step_8k_coupled`` and ``clock_step_8k_run`` (``make dv-long``) fail, and so does ``clock_step_8k`` on this tree (next item). All three check the specification's rule for a clock step: only the symbol in which each step falls is exempt from the 20 dB floor, and from the fifth symbol after it the window at the FFT input must stay within 0.02 sample rms and, a pattern period later, the MER within 0.5 dB of the ideal receiver. ``clock_step_8k_run`` also checks the timing over the whole run against 0.02. On the RTL before the rate restart ``clock_step_8k_run`` met the timing and MER parts: 0.0031, 0.0014 and 0.0029 sample rms before the steps and after each (peaks 0.0117, 0.0042 and 0.0089), and MER 34.19, 34.20 and 34.20 dB against 34.26, 34.26 and 34.24 dB. The window is back within 0.003 sample from the fourth symbol after each step, with a peak of 0.377 sample on the second. It fails the floor on tx symbol 571 at 19.96 dB, the symbol after the step symbol 570 (20.00 dB, exempt, like the first step's symbol 320 at 19.91 dB). Its window runs entirely at the old step, as does the next one (20.03 dB), and at 20 ppm in 8K such a window carries inter-carrier interference close to the floor before any correction can land. The timing over the whole run is 0.0246 sample rms (peak 0.377, mean -0.0006) against 0.02, from 0.1068 with the earlier re-pull. On the RTL before the rate restart ``clock_step_8k`` passed: the step symbol 571 reads 19.96 dB (exempt), the two after it 20.19 and 20.08 dB, the stretches after the steps 0.0056 and 0.0054 sample rms with MER within 0.05 dB of the ideal receiver, and the timing over the whole run is 0.0250 sample rms (peak 0.372) against 0.02, which the test reports and does not check. ``make dv-long`` on 918c251 gave the same verdicts, with 0.0245 (peak 0.369) in ``clock_step_8k``, 0.0246 (peak 0.378) in ``clock_step_8k_run`` and 0.0260 (peak 0.389) in ``clock_step_8k_coupled``, and the same symbols under the floor. ``clock_step_8k_coupled`` fails the floor on symbol 571 at 19.99 dB, the symbol after its step symbol. The same loop settles ``clock_reversal_4k`` to 0.0002 and 0.0007 sample rms about its place after the two steps, against 0.0071 and 0.0053 before (``make dv-test``).
 * ``clock_step_8k`` (``make dv-long``) passed before the estimator restart after rate corrections (design review R61) and now fails its floor on symbols 570 and 571 (19.99 and 19.96 dB). ``clock_step_8k_run`` also misses the timing of the stretch after its first step (0.0216 sample rms against 0.02, 0.0014 before). The pull's refinement moves the step by about 700 units, above the 8K limit of 512, so it now counts as a rate restart, the restart symbol moves one window on, and channel control starts TRACK one 8K symbol later. The tests step the clock after a count of output symbols, so the step now falls later in its symbol, in the late case of the loop's catch-up, where the catch-up and its remainder take 19.3 of the 20 ppm and the held integral works off the last 0.7 ppm slowly. The estimator restart itself is not the cause: with no restart in the tracking gear the windows are the same to 0.0001 sample. Taking rate restarts only in the tracking gear (a one-line change in ``jdb_loop``) brings TRACK back to its earlier cycle and the stretch to 0.0014 sample in ``clock_step_8k_run``, but it drops the restart after the refinement, needs the loop test's model changed with it and has run on no other test, so it is not in the tree. The catch-up's late case is the real weakness and belongs in the loop.
-* ``rate_step_4k_up``, ``rate_step_8k_up`` and ``rate_step_8k_down`` (``make dv-test``) miss the clock-step rule of the Interface specification (Input samples): the MER over the pattern period one period after the recovery count is 43.22 dB against the ideal receiver's 44.22 dB, 43.59 against 44.19 dB and 43.74 against 44.26 dB (limit 0.5 dB; the 8K cases were 2.26 and 2.20 dB short before the rate restart). ``rate_step_4k_down`` passes. At 4K the catch-up and its remainder move the step by 21.0 ppm for the 20 ppm step, and the windows of the 1 ppm overshoot (about -49 dB of interference at the band edge) stay in the averages while the held integral works it off. At 8K the catch-up lands within 0.2 ppm, but the restarted entries hold only one or two scattered pilots by the measured period, and the per-symbol MER climbs from 43.49 to 43.86 dB by the fifteenth symbol after the step. Keeping the history from before the step, by skipping the store update from the symbol whose fit starts the catch-up up to the restart symbol, would avoid the restart there and was not built. Restarting one window later lost another 0.05 dB, and keeping the continuous-pilot entries across the restart changed nothing.
+* ``rate_step_8k_up_early`` (``make dv-long``) and ``rate_step_8k_down_late`` (``make dv-test``) miss the timing and MER parts of the clock-step rule of the Interface specification (Input samples): 0.0212 and 0.0303 sample rms from the fifth symbol after the step against 0.02, and 43.68 and 43.34 dB against the ideal receiver's 44.26 and 44.27 dB over the measured pattern period. In both the windows keep drifting by about 0.002 sample a symbol after the recovery count, a rate error of about 0.2 ppm that the integral works off slowly once its hold of eight fits ends. At 8K both drifts that the catch-up's mean takes read about 1% short of the clock step, in both directions (0.1826 and 0.1825 against about 0.1848 sample per symbol in ``rate_step_8k_up``), and the cause of that bias has not been found. ``rate_step_8k_up_early`` passed on the tree before the mean of two drifts (design review R66), with 0.0079 sample rms and 43.87 against 44.26 dB, so this is a regression of that change. The other ten ``rate_step`` tests pass (`Timing probe at the FFT input`_).
+* The Interface specification (Input samples) exempts only the symbol in which a clock step falls from a per-symbol MER bound, but by its own count the windows up to the first correction's landing run at the old rate, and at 8K with the 1,024 prefix a 20 ppm rate error gives those windows about -19 dB of inter-carrier interference at the band edge for any receiver that has not yet corrected its rate. The ``rate_step`` tests hold the symbols of the recovery to the checker's 15 dB, and in every 8K run three of them read 18.8 to 19.0 dB, at least two after the step symbol. The ``clock_step_8k`` tests apply the specification's sentence as written and miss the 20 dB floor on the one or two symbols after the step symbol (the items above). The sentence and the tests disagree, and the sentence has not been changed.
 * ``acq_worst_4k_m1_8k_p1`` (``make dv-long``, large build), the worst case of design review R13: 4K at the 192 prefix at -1.3 subcarriers beside 8K at the 1,024 prefix at +1.3, started together. Mode, prefix, the one integer correction of each channel and its sign are right, no window is dropped, and both first outputs come in time (21.29 and 21.45 symbols), but the MER of the 4K channel's first 8 output symbols is 43.73 dB against 44.26 dB, because two scattered-pilot phases in the store still come from windows before the pulled-in resampler step when output starts (``first_symbols_after_correction``, the same cause on one channel, is 0.48 dB short and passes). ``acq_worst_4k_p1_8k_m1`` passes since the acquisition's early end (its 8K search took 7.6 symbols before, and its 4K channel is 0.44 dB short, inside the allowance).
 * 25 of the 43 replayed acquisition seeds (``acq_seed_*``) and 1 of the 300 CI sweep cases (``acq_sweep_*``) in ``test-frontend``, see below.
 * 5 of the 34 directed acquisition cases with a cyclic suffix (``acq_*_sfx``), 5 of the 300 sweep cases with a suffix (``acq_sfx_sweep_*``) and 83 of the 110 replayed suffix seeds of ``make sweep-acq`` (``acq_sfx_seed_*``) in ``test-frontend``. Most take a symbol too long or come out 1 to 21 samples beyond the late bound. In the cases traced, echoes had pulled one peak away from the next or hidden the suffix from the suffix test. The two rules that end the search sooner (Acquisition page, Search time) turned four directed cases and 24 sweep and replayed cases from misses into passes and lost none, but three directed cases now miss that passed before: ``acq_4k_l192_r192_s2680_c3_sfx`` and ``acq_4k_l192_r192_s3216_c3_sfx`` (13 and 15 samples early against 10) and ``acq_8k_l1024_r128_s0_c3_sfx`` (5.01 symbols). The directed cases draw their noise from one random stream shared in order, so a case that now ends a symbol sooner changes the noise of every later one. With the stream reseeded before each directed case in a scratch testbench, 30 of the 34 give the same lines on the design before and after the rules and four change from miss to pass, so these three are stimulus changes, not losses of the rules. ``acq_8k_l1024_r128_s3000_c1_sfx`` (20 samples late, because at 17 dB the boundary-score peak came only 10 samples before the newest-sample peak, short of the suffix test's 16) and ``acq_8k_l192_r192_s50_c1_sfx`` miss as before.
