@@ -157,43 +157,34 @@ interferer and FFT schedules).
 
 Skip over a clock step. When the clock steps in the tracking gear, every entry in the store
 comes from windows at the old rate, which was right until the step, so a restart would
-only throw good history away. At 8K with a pattern period of 4, a restart left each entry
-with one or two scattered pilots at the measured pattern period, and ``rate_step_8k_up``
-read 43.59 dB against the ideal receiver's 44.19 dB there. We therefore keep the store and
-leave out the windows at the wrong rate instead. The loop asserts ``i_skip_valid`` from
-the catch-up decision, with the catch-up's fit symbol on ``i_skip_symbol``, until the
-window end after the remainder lands. By then the restart symbol names the first window
-after the last landing. Pass 2 of the fit symbol and of every later symbol before that
-restart symbol updates no entry. Such a pass treats its bins as if none were a pilot, so it
-still ages the store, and it equalizes from the store as it is. It still reports its MER,
-taken from the residuals against the kept averages.
+only throw good history away. At 8K with a pattern period of 4 it would leave each entry
+with one or two scattered pilots a pattern period after the recovery, about 0.5 dB short
+of the ideal receiver. We therefore keep the store and leave out the windows at the wrong
+rate instead. The loop asserts ``i_skip_valid`` from the catch-up decision, with the
+catch-up's fit symbol on ``i_skip_symbol``, until the window end after the catch-up's last
+landing (the mean of two drifts, Tracking page). By then the restart symbol names the
+first window after that landing. Pass 2 of the fit symbol and of every later symbol before
+that restart symbol updates no entry. Such a pass treats its bins as if none were a pilot,
+so it still ages the store, and it equalizes from the store as it is. It still reports its
+MER, taken from the residuals against the kept averages.
 
 The fit of a symbol is known before its own pass 2 starts, because pass 2 follows pass 1
 and the loop decides about 15 cycles after the fit, while the first beat reaches the
 estimator at least 128 cycles after the pass start. The estimator therefore takes the
 decision up to the first beat and holds it for the pass. The symbol before the fit is a
 different matter. Its pass 2 has already written the store, and the step may have fallen
-in its window, because its drift only had to stay under the catch-up threshold. In
-``rate_step_8k_up`` that is the step symbol itself (22.78 dB), whose window ran half at
-the new rate. Keeping its entries lost more than the skip gained, 43.51 dB over the
-measured period against 43.59 dB with the restart. The restart symbol that closes a skip therefore restarts only the entries
-that the symbol before the fit wrote last. That is one scattered-pilot phase and the
-continuous pilots, which come round every symbol. With this rule ``rate_step_8k_up`` reads
-43.75 dB against 44.19 dB and ``rate_step_8k_down`` 43.91 dB against 44.26 dB over sent
-symbols 33 to 36. At 4K ``rate_step_4k_down`` reads 44.07 dB against 44.25 dB, and
-``rate_step_4k_up`` 43.34 dB against 44.22 dB (43.22 dB with the restart), still short
-because its catch-up overshoots the step by 1 ppm and the windows after the last landing
-carry that rate until the integral works it off (Verification plan, Known issues). The
-rule holds for as long as that symbol stays the loop's restart symbol, and a later landing
-that moves the restart symbol on restarts as usual.
+in its window, because its drift only had to stay under the catch-up threshold. The
+restart symbol that closes a skip therefore restarts only the entries that the symbol
+before the fit wrote last. That is one scattered-pilot phase and the continuous pilots,
+which come round every symbol. The rule holds for as long as that symbol stays the loop's
+restart symbol, and a later landing that moves the restart symbol on restarts as usual.
 
 An entry's age still counts from its last update, so an entry whose pilot falls in the
 skip meets its next pilot one pattern period later than usual. With an age limit of at
 least twice the pattern period (and a skip no longer than the period), no entry retires
 because of a skip. A shorter limit retires those entries, and their next pilot restarts
-them as a restart would. With the loop's present landing times the skip lasts four
-symbols at 8K and five at 4K, and a pass never skips once it lies more than the age limit
-past the fit symbol.
+them as a restart would. A pass never skips once it lies more than the age limit past the
+fit symbol.
 
 A window alignment step needs no such restart for the move itself. Pass 1 carries the
 jump of a landed step into the fitted delay, so pass 2 turns the bins after the landing
