@@ -930,6 +930,8 @@ The release tree (commit ``74c5665``, whose later commits change documents only)
 
 Commit 82b035c, whose RTL logic is that of the release tree (later commits rename widths, tighten testbench checks and add long tests), ran from a clean clone with an empty ``HOME`` pinned to cores 0 and 1 (``taskset -c 0,1``). The layouts, the whole-design synthesis and ``make dv-long`` were held to the other six cores, but other builds and tests were not, so the two cores were shared (load average 13 to 20 over the machine). It closed with 953 passed and 0 failed, exit code 0: lint 26 s, elab 57 s, the test step 2,725 s (921 passed), coverage 17 s and mutants 2,013 s, 4,838 s (81 minutes) in all, inside the 120-minute limit with 39 minutes spare.
 
+Commit 6671569, whose RTL is that of the tree with the mends of design review R57 to R65 (later commits add the clock-step mends R66 and R67 and two CI tests of about 70 s of CPU together), ran from a clean clone with an empty ``HOME`` pinned to cores 0 and 1, with every other process of the machine moved to the other six cores (two layouts and the builds and simulations of other branches, load average 8 to 22). It closed with 1,096 passed and 0 failed, exit code 0: lint 10 s, elab 15 s, the test step 3,431 s (1,064 passed), coverage 25 s (98.6% of lines, 97.8% of branches) and mutants 1,868 s (29 rows), 5,349 s (89 minutes) in all, inside the 120-minute limit with 31 minutes spare.
+
 The tree with the fix of R47 (commit 37a63a2, whose later commits change documents and the gate-level scripts only) ran from a clean clone with an empty ``HOME`` on all eight cores, beside the whole-design synthesis, a gate-level simulation and, from its 21st minute, one to three layouts. It closed with 957 passed and 0 failed, exit code 0: lint 14 s, elab 17 s, the test step 2,127 s (925 passed, the four new scheduler cases among them), coverage 10 s (99.1% of lines, 98.0% of branches) and mutants 995 s (29 rows passed, rows 1 and 24 by their proofs, row 28 waived), 3,163 s in all. It was not repeated pinned to two cores.
 
 Every time-out is set from these runs. A test or proof that runs out of its time fails, as a failure would. The run used the time-outs of the commit it cloned, 3,600 s for ``make dv-test`` and 600 s for one top-level test. ``clock_reversal_4k`` came within 20 s of the latter, so both were raised afterwards to the values below.
