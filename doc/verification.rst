@@ -2103,7 +2103,7 @@ Each line is a test that fails, a target that is not met, or a check that has no
 Failing tests:
 
 * ``clock_step_8k_coupled`` and ``clock_step_8k_run`` (``make dv-long``) fail, and so does ``clock_step_8k`` on this tree (next item). All three check the specification's rule for a clock step: only the symbol in which each step falls is exempt from the 20 dB floor, and from the fifth symbol after it the window at the FFT input must stay within 0.02 sample rms and, a pattern period later, the MER within 0.5 dB of the ideal receiver. ``clock_step_8k_run`` also checks the timing over the whole run against 0.02. On the RTL before the rate restart ``clock_step_8k_run`` met the timing and MER parts: 0.0031, 0.0014 and 0.0029 sample rms before the steps and after each (peaks 0.0117, 0.0042 and 0.0089), and MER 34.19, 34.20 and 34.20 dB against 34.26, 34.26 and 34.24 dB. The window is back within 0.003 sample from the fourth symbol after each step, with a peak of 0.377 sample on the second. It fails the floor on tx symbol 571 at 19.96 dB, the symbol after the step symbol 570 (20.00 dB, exempt, like the first step's symbol 320 at 19.91 dB). Its window runs entirely at the old step, as does the next one (20.03 dB), and at 20 ppm in 8K such a window carries inter-carrier interference close to the floor before any correction can land. The timing over the whole run is 0.0246 sample rms (peak 0.377, mean -0.0006) against 0.02, from 0.1068 with the earlier re-pull. On the RTL before the rate restart ``clock_step_8k`` passed: the step symbol 571 reads 19.96 dB (exempt), the two after it 20.19 and 20.08 dB, the stretches after the steps 0.0056 and 0.0054 sample rms with MER within 0.05 dB of the ideal receiver, and the timing over the whole run is 0.0250 sample rms (peak 0.372) against 0.02, which the test reports and does not check. ``make dv-long`` on 918c251 gave the same verdicts, with 0.0245 (peak 0.369) in ``clock_step_8k``, 0.0246 (peak 0.378) in ``clock_step_8k_run`` and 0.0260 (peak 0.389) in ``clock_step_8k_coupled``, and the same symbols under the floor. ``clock_step_8k_coupled`` fails the floor on symbol 571 at 19.99 dB, the symbol after its step symbol. The same loop settles ``clock_reversal_4k`` to 0.0002 and 0.0007 sample rms about its place after the two steps, against 0.0071 and 0.0053 before (``make dv-test``).
-* ``clock_step_8k`` (``make dv-long``) passed before the estimator restart after rate corrections (design review R61) and now fails its floor on symbols 570 and 571 (19.99 and 19.96 dB). ``clock_step_8k_run`` also misses the timing of the stretch after its first step (0.0216 sample rms against 0.02, 0.0014 before). The pull's refinement moves the step by about 700 units, above the 8K limit of 512, so it now counts as a rate restart, the restart symbol moves one window on, and channel control starts TRACK one 8K symbol later. The tests step the clock after a count of output symbols, so the step now falls later in its symbol, in the late case of the loop's catch-up, where the catch-up and its remainder take 19.3 of the 20 ppm and the held integral works off the last 0.7 ppm slowly. The estimator restart itself is not the cause: with no restart in the tracking gear the windows are the same to 0.0001 sample. Taking rate restarts only in the tracking gear (a one-line change in ``jdb_loop``) brings TRACK back to its earlier cycle and the stretch to 0.0014 sample in ``clock_step_8k_run``, but it drops the restart after the refinement, needs the loop test's model changed with it and has run on no other test, so it is not in the tree. The catch-up's late case is the real weakness and belongs in the loop.
+* ``clock_step_8k`` (``make dv-long``) fails its floor on symbols 570 and 571 (19.99 and 19.96 dB), the two after its second step symbol. Since the pull's refinement counts as a rate restart (design review R61), channel control starts TRACK one 8K symbol later, so the test's second step falls late in symbol 569 and both windows after it run entirely at the old step. On the tree with the catch-up's mean of two drifts (design review R66) its stretches read 0.0025, 0.0041 and 0.0084 sample rms, and ``clock_step_8k_run`` meets the timing of every stretch (0.0020, 0.0034 and 0.0016 sample rms, 0.0216 after the first step before R66) and still fails the floor on symbol 571. The windows that run at the old rate are the specification conflict of the item below.
 * ``rate_step_8k_up_early`` (``make dv-long``) and ``rate_step_8k_down_late`` (``make dv-test``) miss the timing and MER parts of the clock-step rule of the Interface specification (Input samples): 0.0212 and 0.0303 sample rms from the fifth symbol after the step against 0.02, and 43.68 and 43.34 dB against the ideal receiver's 44.26 and 44.27 dB over the measured pattern period. In both the windows keep drifting by about 0.002 sample a symbol after the recovery count, a rate error of about 0.2 ppm that the integral works off slowly once its hold of eight fits ends. At 8K both drifts that the catch-up's mean takes read about 1% short of the clock step, in both directions (0.1826 and 0.1825 against about 0.1848 sample per symbol in ``rate_step_8k_up``), and the cause of that bias has not been found. ``rate_step_8k_up_early`` passed on the tree before the mean of two drifts (design review R66), with 0.0079 sample rms and 43.87 against 44.26 dB, so this is a regression of that change. The other ten ``rate_step`` tests pass (`Timing probe at the FFT input`_).
 * The Interface specification (Input samples) exempts only the symbol in which a clock step falls from a per-symbol MER bound, but by its own count the windows up to the first correction's landing run at the old rate, and at 8K with the 1,024 prefix a 20 ppm rate error gives those windows about -19 dB of inter-carrier interference at the band edge for any receiver that has not yet corrected its rate. The ``rate_step`` tests hold the symbols of the recovery to the checker's 15 dB, and in every 8K run three of them read 18.8 to 19.0 dB, at least two after the step symbol. The ``clock_step_8k`` tests apply the specification's sentence as written and miss the 20 dB floor on the one or two symbols after the step symbol (the items above). The sentence and the tests disagree, and the sentence has not been changed.
 * ``acq_worst_4k_m1_8k_p1`` (``make dv-long``, large build), the worst case of design review R13: 4K at the 192 prefix at -1.3 subcarriers beside 8K at the 1,024 prefix at +1.3, started together. Mode, prefix, the one integer correction of each channel and its sign are right, no window is dropped, and both first outputs come in time (21.29 and 21.45 symbols), but the MER of the 4K channel's first 8 output symbols is 43.73 dB against 44.26 dB, because two scattered-pilot phases in the store still come from windows before the pulled-in resampler step when output starts (``first_symbols_after_correction``, the same cause on one channel, is 0.48 dB short and passes). ``acq_worst_4k_p1_8k_m1`` passes since the acquisition's early end (its 8K search took 7.6 symbols before, and its 4K channel is 0.44 dB short, inside the allowance).
