@@ -125,29 +125,29 @@ Both builds are synthesized flat by `make synth` with `SYNTH_ARGS = -noabc`, and
 
 Both builds are of the RTL before the changes of this tree to the alignment discriminator (whose replay store adds four `fakeregfile_128x64` macros per channel), the loop, the estimator, the pass-1 fit and the acquisition, and the whole `make synth` took 66 minutes beside other work. On this tree, a small-build run on the RTL before those changes but with the reset TLAST gave 764,621 cells, 75,440 flops, the same 54 macros and +305.1 ps worst setup slack (114 minutes of Yosys on a heavily loaded machine). A small-build run of commit e179579, with the discriminator's replay store but before the path search, the wrapping delay, the acquisition fixes and the reset valid chains, gave 725,011 cells, 70,662 flops, 58 macros (37, 13 and 8 of the three kinds) and +269.5 ps worst setup slack, at the nested window's product in `jdb_align` (69 minutes of Yosys on a loaded machine). The small build of the final RTL (cdbba2c, whose later changes are names, comments and assertions) gave 790,145 cells, 77,980 flops, the same 58 macros, 105,517 µm² of standard cells and +237.8 ps worst setup slack, at the rotator output of `jdb_align` (72 minutes of Yosys on a loaded machine). A small-build run of 3129996, the tree before the reading of the RTL for release (whose logic changes are the fixes of design review rows R45 and R46 and resets on a few counters), gave 792,450 cells, 77,980 flops, the same 58 macros, 105,736 µm² of standard cells and +273.0 ps worst setup slack, again at the rotator output of `jdb_align` (157 minutes of Yosys on a heavily loaded machine). The large build of that run was stopped after 2.5 hours, still in ABC at 8.6 GB, to leave the memory to the layouts. A small-build run of 82b035c (the release reading's RTL with the reset of the map's bank register, before the fix of design review R47 in `jdb_fft_sched` and `jdb_reorder`) gave 791,325 cells, 77,981 flops, the same 58 macros and 105,633 µm² of standard cells after 203 minutes of Yosys at 4.0 GB on a loaded machine. Its floorplan timing had not finished when these figures were written. So neither build has been synthesized on the final RTL, and the table above is of the earlier RTL. `syn/timing_report.tcl` writes the ten worst endpoints, the worst path of each kind above and the reset fan-out to `timing_floorplan.txt` in the flow's report folder. No path fails, and no timing exception is set. The reset inputs drive a few pins each after synthesis (`i_rst_n` 3 in the large build), and their trees are left to placement.
 
-The small build has 55% of the large build's macro bits, not half, because the FFT and its delay lines are shared. Per unit, `make unit-timing` synthesizes each module alone with the RAM wrappers cut out, so its cells include neither macros nor the buffering of the whole design. The rows of `jdb_acq`, `jdb_map`, `jdb_cp_track`, `jdb_pilot_lock`, `jdb_loop`, `jdb_chest`, `jdb_eq` and `jdb_chan_ctrl` are of the RTL before the mends of design review R57 to R65, which have not been through `make unit-timing`. The other rows are of the final RTL:
+The small build has 55% of the large build's macro bits, not half, because the FFT and its delay lines are shared. Per unit, `make unit-timing` synthesizes each module alone with the RAM wrappers cut out, so its cells include neither macros nor the buffering of the whole design. The row of `jdb_chest` is of the RTL before the mends of design review R57 to R67, which changed its smoothing's hole fill and its restart and added the skip over a clock step, and it has not been through `make unit-timing` since. The other rows are of the final RTL:
 
 | Unit | Cells | Flops | Area (µm²) | Slack (ps) |
 |---|---|---|---|---|
 | `jdb_halfband` | 51,949 | 7,426 | 7,890 | +1,357 |
 | `jdb_resampler` | 49,313 | 4,036 | 6,753 | +1,190 |
 | `jdb_derotator` | 15,038 | 870 | 1,915 | +948 |
-| `jdb_acq` | 70,449 | 6,278 | 9,241 | +1,026 |
+| `jdb_acq` | 75,171 | 6,618 | 9,830 | +994 |
 | `jdb_window` | 1,360 | 220 | 194 | +1,772 |
 | `jdb_fft_inbuf` | 3,502 | 725 | 525 | +1,698 |
 | `jdb_fft_sched` | 686 | 115 | 98 | +2,069 |
 | `jdb_fft` | 90,163 | 10,401 | 12,860 | +1,144 |
 | `jdb_reorder` | 1,555 | 478 | 275 | +1,845 |
-| `jdb_map` | 42,939 | 4,927 | 5,480 | +931 |
-| `jdb_cp_track` | 54,919 | 3,763 | 7,082 | +944 |
-| `jdb_pilot_lock` | 19,722 | 2,134 | 2,673 | +1,248 |
-| `jdb_loop` | 33,584 | 3,668 | 4,452 | +1,176 |
+| `jdb_map` | 42,999 | 4,928 | 5,477 | +959 |
+| `jdb_cp_track` | 55,697 | 3,841 | 7,176 | +985 |
+| `jdb_pilot_lock` | 20,785 | 2,205 | 2,781 | +1,298 |
+| `jdb_loop` | 35,020 | 4,012 | 4,692 | +1,154 |
 | `jdb_eq_derot` | 20,296 | 1,461 | 2,692 | +988 |
 | `jdb_chest` | 143,719 | 14,443 | 19,988 | +948 |
 | `jdb_align` | 73,960 | 4,519 | 9,462 | +703 |
-| `jdb_eq` | 28,221 | 2,229 | 3,710 | +1,189 |
+| `jdb_eq` | 28,283 | 2,308 | 3,760 | +1,188 |
 | `jdb_out` | 1,700 | 394 | 263 | +1,865 |
-| `jdb_chan_ctrl` | 513 | 69 | 68 | +1,822 |
+| `jdb_chan_ctrl` | 532 | 70 | 72 | +1,782 |
 | `jdb_regs` | 9,947 | 1,842 | 1,499 | +1,576 |
 
 ### Place and route
@@ -156,24 +156,24 @@ The small build has 55% of the large build's macro bits, not half, because the F
 
 | Unit | Cells | Layout | Result |
 |---|---|---|---|
-| `jdb_chan_ctrl` | 513 | whole | routed on the final RTL, pass |
+| `jdb_chan_ctrl` | 532 | whole | routed on the final RTL, pass |
 | `jdb_halfband` | 51,949 | by parts: `jdb_halfband_rail` (26,226, one layout for the I and Q instances) and the shell (52) | `jdb_halfband_rail` and the shell routed on the final RTL, pass (the shell at its third run, after its valid moved into the rails) |
 | `jdb_resampler` | 49,313 | by parts: `jdb_half_phase` (7,684), `jdb_farrow_rail` (20,404, one layout for both rails) and the shell (1,253) | `jdb_half_phase` (second run, logic unchanged since) and the shell routed, pass; `jdb_farrow_rail` queued |
 | `jdb_derotator` | 15,038 | whole | routed, pass |
-| `jdb_acq` | 70,449 | by parts: `jdb_acq_corr` (19,697), `jdb_acq_metric` (16,258), `jdb_acq_refine` (14,804), `jdb_acq_report` with its CORDIC and reciprocal (about 23,200), `jdb_acq_run` with `LAG` 4,096 and 8,192 (2,611 and 2,675), and the shell (1,010), part counts of the RTL before the suffix correction was rebuilt | `jdb_acq_report`, `jdb_acq_refine` and both `jdb_acq_run` layouts routed on the final RTL, pass (`jdb_acq_run` at its second attempt on that RTL, with a 100 ps hold margin); `jdb_acq_corr`, `jdb_acq_metric` and the shell queued |
+| `jdb_acq` | 75,171 | by parts: `jdb_acq_corr` (19,697), `jdb_acq_metric` (16,258), `jdb_acq_refine` (14,804), `jdb_acq_report` with its CORDIC and reciprocal (about 23,200), `jdb_acq_run` with `LAG` 4,096 and 8,192 (2,611 and 2,675), and the shell (1,010), part counts of the RTL before the suffix correction was rebuilt | `jdb_acq_report`, `jdb_acq_refine` and both `jdb_acq_run` layouts routed on the final RTL, pass (`jdb_acq_run` at its second attempt on that RTL, with a 100 ps hold margin); `jdb_acq_corr`, `jdb_acq_metric` and the shell queued |
 | `jdb_window` | 1,360 | whole | routed on the final RTL, pass |
 | `jdb_fft_inbuf` | 3,502 | whole | without its RAM wrappers (`jdb_fft_inbuf_logic`) routed, pass; its RAM wrapper alone with its macros (`jdb_ram_sp_inbuf`) queued; with its macros not routed, router memory (known issue) |
 | `jdb_fft_sched` | 686 | whole | routed on the final RTL, pass |
 | `jdb_fft` | 90,163 | by parts: `jdb_fft_stage0`, `jdb_fft_stage` with `STAGE` 1 to 12 (1,144 to 1,308 each, with delay lines of 39 to 2,496), `jdb_fft_twiddle` with `LOG2_SIZE` 13, 12, 10, 8, 6 and 4 (9,819 to 15,023), `jdb_fft_tagq` (1,078), and the shell (414) | `jdb_fft_stage0` to `jdb_fft_stage_3` without their delay lines, `jdb_fft_stage_4` to `jdb_fft_stage_12`, `jdb_fft_twiddle_10`, `jdb_fft_twiddle_12` and `jdb_fft_twiddle_13`, `jdb_fft_tagq` and the delay line of stage 2 alone with its macros (`jdb_fft_delay_2`) routed, pass; the rest queued |
 | `jdb_reorder` | 1,555 | whole | without its RAM wrapper (`jdb_reorder_logic`) routed on the final RTL, pass; the bank's RAM wrapper alone with its macros (`jdb_ram_sp_bank`) queued; the whole unit with its macros not routed, router memory (known issue) |
-| `jdb_map` | 42,939 | by parts: `jdb_map_stream` (1,578), `jdb_map_phase` (1,582), `jdb_map_expand` (1,027) and the shell (40,733) | `jdb_map_stream`, `jdb_map_phase` and `jdb_map_expand` routed on the final RTL, pass; the shell queued |
-| `jdb_cp_track` | 54,919 | by parts: `jdb_cmult` with `OUT_W` 32 and `SHIFT` 4 (10,956), `jdb_cordic_vec` (about 15,700), `jdb_track_solve` with its multiplier and reciprocal (about 15,300), and the shell (21,903) | `jdb_cordic_vec`, `jdb_cmult` and the shell with the level walk of its weights routed, pass; `jdb_track_solve` queued |
-| `jdb_pilot_lock` | 19,722 | whole | routed on the final RTL with its two register-file macros, pass |
-| `jdb_loop` | 33,584 | whole, with `APPLY_4K` 3, `APPLY_8K` 2, `ALIGN_4K` 4 and `ALIGN_8K` 2, its three submodules (`jdb_loop_align`, `jdb_loop_land`, `jdb_loop_pull`) inside | passed in an earlier run, RTL changed since (last by the rate restarts); stopped by the memory guard in detailed route on this tree; queued |
+| `jdb_map` | 42,999 | by parts: `jdb_map_stream` (1,578), `jdb_map_phase` (1,582), `jdb_map_expand` (1,027) and the shell (40,733) | `jdb_map_stream`, `jdb_map_phase` and `jdb_map_expand` routed on the final RTL, pass; the shell queued |
+| `jdb_cp_track` | 55,697 | by parts: `jdb_cmult` with `OUT_W` 32 and `SHIFT` 4 (10,956), `jdb_cordic_vec` (about 15,700), `jdb_track_solve` with its multiplier and reciprocal (about 15,300), and the shell (21,903) | `jdb_cordic_vec`, `jdb_cmult` and the shell with the level walk of its weights routed, pass; `jdb_track_solve` queued |
+| `jdb_pilot_lock` | 20,785 | whole | routed on the final RTL with its two register-file macros, pass |
+| `jdb_loop` | 35,020 | whole, with `APPLY_4K` 3, `APPLY_8K` 2, `ALIGN_4K` 4 and `ALIGN_8K` 2, its three submodules (`jdb_loop_align`, `jdb_loop_land`, `jdb_loop_pull`) inside | passed in an earlier run, RTL changed since (last by the rate restarts); stopped by the memory guard in detailed route on this tree; queued |
 | `jdb_eq_derot` | 20,296 | whole | passed in an earlier run on older RTL and constraints, queued |
 | `jdb_chest` | 143,719 | by parts: `jdb_chest_update` (22,859), `jdb_chest_coef` (13,637), the smoothing as `jdb_chest_smooth_taps` (18,646, one layout for its four instances), `jdb_chest_smooth_lane` (5,928, one layout for both lanes) and its shell (8,756, and 4,554 in its reciprocal), and the shell (about 21,400 with its FIFOs, reciprocal and logarithms); the flat count is of the RTL before the smoothing was split | queued |
 | `jdb_align` | 73,960 | by parts: `jdb_cordic_rot` with `WIDTH` 19 (about 18,100), `jdb_align_solve` with its reciprocal (about 16,200), `jdb_align_term` with `SQUARE` 0 and 1 (13,071 and 14,400), `jdb_align_trust` (4,642) and the shell (15,430) | `jdb_align_trust` routed, pass; `jdb_align_solve` and both window engines stopped by the memory guard in detailed route; the rest queued |
-| `jdb_eq` | 28,221 | whole | queued with the running noise mean |
+| `jdb_eq` | 28,283 | whole | queued with the running noise mean |
 | `jdb_out` | 1,700 | whole | routed on this tree, pass |
 | `jdb_regs` | 9,947 | whole, with `jdb_regs_chan` | missed hold by 2.3 ps at BC with the 20 ps margin; at 40 ps stopped by the memory guard after 98 minutes; queued |
 | `jdb_channel` | 570 of its own | the shell of its units, with a buffer on each of the 7,416 net bits between two of them | queued |
