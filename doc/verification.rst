@@ -1853,6 +1853,17 @@ The runs of the present queue (``make pnr`` one layout at a time at ``PNR_CORES=
      - +4.8
      - 51.5 + 0.2
      - pass
+   * - ``jdb_eq``
+     - 1, 40 ps, 5a69d3c
+     - 31,576
+     - 0
+     - 0
+     - +208.5
+     - +73.4
+     - +934.1
+     - +15.8
+     - 97.6
+     - pass
 
 The last twelve rows ran in this tree's queue, two layouts side by side at ``PNR_CORES=3`` beside other builds and two CI runs, each from the commit given. The RTL of ``jdb_acq_report``, ``jdb_cordic_vec``, ``jdb_cmult_track`` and ``jdb_fft_delay`` is unchanged in the final tree, and ``jdb_reorder_logic``, ``jdb_fft_sched``, ``jdb_acq_run_8k``, ``jdb_window``, the half-band shell, ``jdb_acq_run``, ``jdb_map_stream`` and ``jdb_map_expand`` ran on the final RTL. The routed netlists of the passing layouts other than ``jdb_fft_delay_2`` pass ``make gate-x GATE_STAGE=route``. ``jdb_fft_delay_2`` has no control output, so the X check does not apply to it and stops with "no control output". The shell of ``jdb_halfband`` (68 cells, its two rails cut out) missed hold by 66.9 ps at BC on ``o_valid``, a flop driving an output port through three hold buffers, because the resizer stopped with "unable to repair all hold checks within margin". Its clock tree reaches the flop after 29 ps, where the port delays assume the latency of a whole unit, so a shell this small needs more delay on its flop-to-port paths than the resizer placed. This was its first attempt.
 
@@ -1862,7 +1873,7 @@ The seven rows after those ran in the next part of the queue, two layouts side b
 
 The seven rows after those ran in the queue of the tree with the mends of design review R57 to R65, two layouts side by side at ``PNR_CORES=3`` beside the builds and top-level runs of those mends, from the commit given with each row. ``jdb_fft_twiddle_10`` and ``jdb_halfband_rail`` ran from dd66b9e, and their RTL is unchanged in the final tree. ``jdb_chan_ctrl`` (with the global reset ANDed into the datapath reset), ``jdb_map_phase`` and both ``jdb_acq_run`` layouts ran from 06d0a9a, whose logic of these units is that of the final tree. ``jdb_acq_run`` missed hold at BC by 24.2 ps on ``o_prefix``, a flop that drives an output port on a short clock tree, the path for which ``jdb_map_phase`` needs its 100 ps margin, so it repairs hold with the same margin now (``PNR_HOLD_MARGIN_jdb_acq_run``), and its second run on the final RTL, from b94cb27, passes. The routed netlists of the six passing layouts pass ``make gate-x GATE_STAGE=route``.
 
-The last five rows finished in the same queue. The half-band and resampler shells (from b94cb27) and ``jdb_acq_refine`` and ``jdb_pilot_lock`` (from fdb9ae7) ran on the final logic of those units, and all four pass. The half-band shell now passes the rails' valid through, and its hold at BC is +38.5 ps where its two earlier runs missed by 66.9 and 69.8 ps. ``jdb_cp_track``, the shell with the level walk of its weights, ran from 06d0a9a, whose logic of the unit is final. Its flow was terminated after detailed route had written its database (51.5 minutes), and the fill cells, extraction and reports of both corners were then run from that database (0.2 minutes), which moves no cell or wire. The routed netlists of the five pass ``make gate-x GATE_STAGE=route``.
+The last six rows finished in the same queue. The half-band and resampler shells (from b94cb27) and ``jdb_acq_refine`` and ``jdb_pilot_lock`` (from fdb9ae7) ran on the final logic of those units, and all four pass. The half-band shell now passes the rails' valid through, and its hold at BC is +38.5 ps where its two earlier runs missed by 66.9 and 69.8 ps. ``jdb_cp_track``, the shell with the level walk of its weights, ran from 06d0a9a, whose logic of the unit is final. Its flow was terminated after detailed route had written its database (51.5 minutes), and the fill cells, extraction and reports of both corners were then run from that database (0.2 minutes), which moves no cell or wire. The routed netlists of the five pass ``make gate-x GATE_STAGE=route``. ``jdb_eq`` ran from 5a69d3c with the running noise mean for cells without a noise average of their own (design review R62), whose logic is that of the final tree, and passes at both corners, as does the X check of its routed netlist.
 
 The first two runs of ``jdb_reorder_logic`` stopped in detailed placement, with the 859 hold buffers of its RAM ports at 45% utilization (the second run kept the first run's floorplan), and the first run of ``jdb_fft_inbuf_logic`` had no clock tree (shell clock pins, above). ``jdb_regs`` (87 minutes) and ``jdb_half_phase`` missed hold at BC with the 20 ps margin, and ``jdb_half_phase`` passed at 40 ps. ``jdb_acq_report`` and ``jdb_derotator`` were stopped by the memory guard at 5.3 GB each, in their first pass of detailed route. In the release queue the memory guard stopped five detailed routes (``jdb_regs`` after 98 minutes, ``jdb_loop``, ``jdb_align_solve``, and both window engines), each time while the whole-design synthesis, the unit netlists or the hierarchical Verilator build of ``make gate-units-dv`` held 10 to 18 GB, so none of them counts as an attempt. The routed netlists were checked from X as they finished (`Gate-level checks`_). Every layout of the plan not in the table has not been run on this tree (the README's layout table).
 
@@ -2117,7 +2128,7 @@ Targets not met:
 
 * Timing error at the FFT input over a whole run with two instant 20 ppm clock steps: 0.0245 sample rms in ``clock_step_8k``, 0.0246 in ``clock_step_8k_run`` and 0.0260 in ``clock_step_8k_coupled`` against 0.02 (``make dv-long`` on 918c251) (``make dv-long``). The windows of the few symbols before each correction lands carry it (peaks of 0.37 sample), and from the fifth symbol after each step the runs meet the target.
 * Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq``), 22 miss: 19 searches take more than 5 symbols (at most 6.81), 2 boundaries are 6 and 7 samples too late against the test's bounds, and 1 angle error is 437 of 2^16. With the transmitter's cyclic suffix, 7 of the 300 sweep cases of ``make test-frontend`` and 105 of the 3,000 of ``make sweep-acq`` miss (47 and 476 with the previous suffix correction): 77 searches take more than 5 symbols (at most 6.80), 31 boundaries are 5 to 21 samples late and 9 are early beyond their bound by 1 to 7 samples. Five of them are both slow and late, and no search comes back empty. The boundary errors lie between -94 and +21 samples, the early side mostly the lead (Acquisition page, suffix results). These figures are of the acquisition before its two rules for an early end (Acquisition page, Search time). With them, ``make sweep-acq SWEEP=300`` (seeds 1,001 to 1,300, 600 cases) gave 30 fewer misses and no new one, and the CI sweep of ``test-frontend`` misses 1 case without the suffix and 5 with it. The whole ``make sweep-acq`` has not run on the new rules.
-* Layout (`Layout`_). Of the 73 layouts of the plan and the six RAM-less ones, 41 have routed and passed with the final RTL's logic: ``jdb_chan_ctrl``, ``jdb_fft_tagq``, ``jdb_out``, ``jdb_derotator``, ``jdb_half_phase``, ``jdb_halfband_rail``, ``jdb_align_trust``, ``jdb_fft_inbuf_logic``, ``jdb_fft_stage0_logic``, ``jdb_fft_stage_1_logic``, ``jdb_fft_stage_2_logic``, ``jdb_fft_stage_3_logic``, ``jdb_fft_stage_4``, ``jdb_fft_stage_5``, ``jdb_fft_stage_6``, ``jdb_fft_stage_7``, ``jdb_fft_stage_8``, ``jdb_fft_stage_9``, ``jdb_fft_stage_10``, ``jdb_fft_stage_11``, ``jdb_fft_stage_12``, ``jdb_fft_twiddle_10``, ``jdb_fft_twiddle_12``, ``jdb_fft_twiddle_13``, ``jdb_acq_report``, ``jdb_acq_run``, ``jdb_acq_run_8k``, ``jdb_cordic_vec``, ``jdb_cmult_track``, ``jdb_reorder_logic``, ``jdb_fft_delay_2``, ``jdb_fft_sched``, ``jdb_window``, ``jdb_map_stream``, ``jdb_map_phase``, ``jdb_map_expand``, ``jdb_acq_refine``, ``jdb_pilot_lock``, ``jdb_cp_track``, ``jdb_halfband`` and ``jdb_resampler``. Of the units that the mends of design review R57 to R65 changed, ``jdb_acq_refine``, the ``jdb_cp_track`` shell, ``jdb_pilot_lock``, ``jdb_map_phase``, ``jdb_acq_run`` and ``jdb_chan_ctrl`` have routed with their new logic, and ``jdb_loop``, the ``jdb_chest`` shell, the ``jdb_chest_smooth`` shell, ``jdb_eq`` and the ``jdb_channel`` shell are in the queue. Earlier changes left ``jdb_acq_metric``, ``jdb_align_search``, the ``jdb_align`` shell and ``jdb_farrow_rail`` queued. ``jdb_regs`` missed hold by 2.3 ps at BC with the 20 ps margin of its run, and its run at 40 ps and three parts of ``jdb_align`` were stopped by the memory guard while other long jobs shared the machine, which is no attempt. The units with ``fakeram7_2048x39`` macros have no routed result with their macros after two attempts at ``jdb_reorder`` (the detailed router passed 10 GB at a fifth of its first pass both times). Their logic without the RAM wrappers is laid out instead, and of the RAM wrappers alone with their macros only the delay line of FFT stage 2 has routed. The other layouts have not routed with the final logic, and the whole design has not been placed. The router memory experiment has not been run.
+* Layout (`Layout`_). Of the 73 layouts of the plan and the six RAM-less ones, 42 have routed and passed with the final RTL's logic: ``jdb_chan_ctrl``, ``jdb_fft_tagq``, ``jdb_out``, ``jdb_derotator``, ``jdb_half_phase``, ``jdb_halfband_rail``, ``jdb_align_trust``, ``jdb_fft_inbuf_logic``, ``jdb_fft_stage0_logic``, ``jdb_fft_stage_1_logic``, ``jdb_fft_stage_2_logic``, ``jdb_fft_stage_3_logic``, ``jdb_fft_stage_4``, ``jdb_fft_stage_5``, ``jdb_fft_stage_6``, ``jdb_fft_stage_7``, ``jdb_fft_stage_8``, ``jdb_fft_stage_9``, ``jdb_fft_stage_10``, ``jdb_fft_stage_11``, ``jdb_fft_stage_12``, ``jdb_fft_twiddle_10``, ``jdb_fft_twiddle_12``, ``jdb_fft_twiddle_13``, ``jdb_acq_report``, ``jdb_acq_run``, ``jdb_acq_run_8k``, ``jdb_cordic_vec``, ``jdb_cmult_track``, ``jdb_reorder_logic``, ``jdb_fft_delay_2``, ``jdb_fft_sched``, ``jdb_window``, ``jdb_map_stream``, ``jdb_map_phase``, ``jdb_map_expand``, ``jdb_acq_refine``, ``jdb_pilot_lock``, ``jdb_cp_track``, ``jdb_halfband``, ``jdb_resampler`` and ``jdb_eq``. Of the units that the mends of design review R57 to R67 changed, ``jdb_acq_refine``, the ``jdb_cp_track`` shell, ``jdb_pilot_lock``, ``jdb_map_phase``, ``jdb_acq_run``, ``jdb_chan_ctrl`` and ``jdb_eq`` have routed with their new logic, and ``jdb_loop``, the ``jdb_chest`` shell, ``jdb_chest_update``, the ``jdb_chest_smooth`` shell and the ``jdb_channel`` shell have not yet. Earlier changes left ``jdb_acq_metric``, ``jdb_align_search``, the ``jdb_align`` shell and ``jdb_farrow_rail`` queued. ``jdb_regs`` missed hold by 2.3 ps at BC with the 20 ps margin of its run, and its run at 40 ps and three parts of ``jdb_align`` were stopped by the memory guard while other long jobs shared the machine, which is no attempt. The units with ``fakeram7_2048x39`` macros have no routed result with their macros after two attempts at ``jdb_reorder`` (the detailed router passed 10 GB at a fifth of its first pass both times). Their logic without the RAM wrappers is laid out instead, and of the RAM wrappers alone with their macros only the delay line of FFT stage 2 has routed. The other layouts have not routed with the final logic, and the whole design has not been placed. The router memory experiment has not been run.
 * ``make synth`` has run for the small build only: on e179579 (725,011 cells, 70,662 flops, 58 macros, +269.5 ps), on cdbba2c (790,145 cells, 77,980 flops, 58 macros, +237.8 ps worst setup slack at WC without wires, 72 minutes of Yosys) and on 3129996, before the reading of the RTL for release (792,450 cells, 77,980 flops, 58 macros, +273.0 ps, 157 minutes of Yosys on a heavily loaded machine). The large build of the last run was stopped in ABC after 2.5 hours at 8.6 GB to leave memory to the layouts, so the large build has not been synthesized on the final RTL, A small-build run of 82b035c, the release reading's RTL with the reset of the map's bank register, gave 791,325 cells, 77,981 flops and the same 58 macros after 203 minutes of Yosys, and its floorplan timing had not finished when this was written. The tree with the fix of R47 (``jdb_fft_sched`` and ``jdb_reorder``) has not been synthesized whole, and the large build has not run on the final RTL.
 * The netlists of the whole small build of e179579 and of 3129996 have passed the X check (``make gate-top-x``), but the whole flat netlist has run no top-level test. Its Verilator build was still verilating after 21 and 22 minutes when it was ended, so the top-level test ran on the small build with every unit as its own netlist instead (``make gate-units-dv``, 82b035c, passes with the RTL's beat digest). ``make gate-top-dv`` would also stop at its C++ compile, because ``dv/tests/timing_probe.cpp`` includes the DPI header that Verilator writes only for a model with DPI, and the flat netlist without the probe has none.
 * A full CI run takes more than the half hour that CI aims at once coverage, proofs and mutants joined: 2,586 s on 8 cores and 5,020 s pinned to two cores shared with the 8-core run and two layouts, for 54a19b4, and 3,282 s on 8 cores for 07ac79c, whose test step grew to 2,289 s with the new cases and a loaded machine (`CI time`_). The two-core run was not repeated on 07ac79c, so its margin inside the 120-minute limit is estimated, not measured.

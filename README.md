@@ -173,7 +173,7 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | `jdb_eq_derot` | 20,296 | whole | passed in an earlier run on older RTL and constraints, queued |
 | `jdb_chest` | 143,719 | by parts: `jdb_chest_update` (22,859), `jdb_chest_coef` (13,637), the smoothing as `jdb_chest_smooth_taps` (18,646, one layout for its four instances), `jdb_chest_smooth_lane` (5,928, one layout for both lanes) and its shell (8,756, and 4,554 in its reciprocal), and the shell (about 21,400 with its FIFOs, reciprocal and logarithms); the flat count is of the RTL before the smoothing was split | queued |
 | `jdb_align` | 73,960 | by parts: `jdb_cordic_rot` with `WIDTH` 19 (about 18,100), `jdb_align_solve` with its reciprocal (about 16,200), `jdb_align_term` with `SQUARE` 0 and 1 (13,071 and 14,400), `jdb_align_trust` (4,642) and the shell (15,430) | `jdb_align_trust` routed, pass; `jdb_align_solve` and both window engines stopped by the memory guard in detailed route; the rest queued |
-| `jdb_eq` | 28,283 | whole | queued with the running noise mean |
+| `jdb_eq` | 28,283 | whole | routed on the final RTL, pass |
 | `jdb_out` | 1,700 | whole | routed on this tree, pass |
 | `jdb_regs` | 9,947 | whole, with `jdb_regs_chan` | missed hold by 2.3 ps at BC with the 20 ps margin; at 40 ps stopped by the memory guard after 98 minutes; queued |
 | `jdb_channel` | 570 of its own | the shell of its units, with a buffer on each of the 7,416 net bits between two of them | queued |
