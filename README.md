@@ -83,7 +83,7 @@ Each figure names the target that measured it. Targets of the specification that
 | Equalized MER, `e2e_4k_cp192` (45 dB SNR, three echoes, tone 25 dB above data in an exclusion band, +10 ppm) | 44.12 dB against 44.21 dB for the ideal receiver | `make dv-test` |
 | Equalized MER, `e2e_4k_cp1024` (35 dB SNR) | 34.11 dB against 34.27 dB | `make dv-test` |
 | Equalized MER, `two_channel_load` (both channels 4K, 192 prefix, +10 ppm) | 44.13 and 44.12 dB against 44.26 and 44.25 dB, no sample refused | `make dv-test` |
-| Layouts routed with no unrouted net, no router violation and no negative slack at WC and BC, 2,441 ps, present constraints | 36 of the 73 layouts of the plan and the six RAM-less ones with the final RTL's logic: `jdb_chan_ctrl`, `jdb_fft_tagq`, `jdb_out`, `jdb_derotator`, `jdb_half_phase`, `jdb_halfband_rail`, `jdb_align_trust`, `jdb_fft_inbuf_logic`, `jdb_fft_stage0_logic` to `jdb_fft_stage_3_logic`, `jdb_fft_stage_4` to `jdb_fft_stage_12`, `jdb_fft_twiddle_10`, `jdb_fft_twiddle_12`, `jdb_fft_twiddle_13`, `jdb_acq_report`, `jdb_acq_run`, `jdb_acq_run_8k`, `jdb_cordic_vec`, `jdb_cmult_track`, `jdb_reorder_logic`, `jdb_fft_sched`, `jdb_window`, `jdb_map_stream`, `jdb_map_phase`, `jdb_map_expand` and the delay line of FFT stage 2 alone with its two macros (`jdb_fft_delay_2`); the layouts of the units that the mends of design review R57 to R65 changed are queued again (verification plan, Layout) | `make pnr` |
+| Layouts routed with no unrouted net, no router violation and no negative slack at WC and BC, 2,441 ps, present constraints | 42 of the 73 layouts of the plan and the six RAM-less ones with the final RTL's logic: `jdb_chan_ctrl`, `jdb_fft_tagq`, `jdb_out`, `jdb_derotator`, `jdb_half_phase`, `jdb_halfband_rail`, `jdb_align_trust`, `jdb_fft_inbuf_logic`, `jdb_fft_stage0_logic`, `jdb_fft_stage_1_logic`, `jdb_fft_stage_2_logic`, `jdb_fft_stage_3_logic`, `jdb_fft_stage_4`, `jdb_fft_stage_5`, `jdb_fft_stage_6`, `jdb_fft_stage_7`, `jdb_fft_stage_8`, `jdb_fft_stage_9`, `jdb_fft_stage_10`, `jdb_fft_stage_11`, `jdb_fft_stage_12`, `jdb_fft_twiddle_10`, `jdb_fft_twiddle_12`, `jdb_fft_twiddle_13`, `jdb_acq_report`, `jdb_acq_run`, `jdb_acq_run_8k`, `jdb_cordic_vec`, `jdb_cmult_track`, `jdb_reorder_logic`, `jdb_fft_delay_2`, `jdb_fft_sched`, `jdb_window`, `jdb_map_stream`, `jdb_map_phase`, `jdb_map_expand`, `jdb_acq_refine`, `jdb_pilot_lock`, `jdb_cp_track`, `jdb_halfband`, `jdb_resampler` and `jdb_eq`; `jdb_loop`, the `jdb_chest` shell, `jdb_chest_update`, the `jdb_chest_smooth` shell and the `jdb_channel` shell, which the mends of design review R57 to R67 changed, have not routed with their new logic (verification plan, Layout) | `make pnr` |
 | Scheduler netlist (synthesized and routed) through its unit test | 9 passed, 0 failed | `make gate-sim` |
 | Unit netlists left with every control output known after reset from X | 12 of 12 synthesized and 9 of 9 routed on the RTL before the window alignment; 16 of 16 routed netlists of 11 layouts on e179579, `o_axis_tlast` checked as control; 12 of 13 routed netlists of the release queue (the first of `jdb_map_stream` failed before its bank register gained a reset, and its second passes) | `make gate-x` |
 | Whole small-build netlist left with every control output known after reset from X (e179579, 725,011 cells, and 3129996, 792,450 cells) | 9 control outputs known over 33 cycles in both | `make gate-top-x` |
@@ -97,11 +97,12 @@ Each figure names the target that measured it. Targets of the specification that
 | Acquisition sweep, 300 seeded cases in CI and 3,000 outside, each without and with the cyclic suffix | CI sweep: 1 miss without the suffix and 5 with it; the 3,000 outside: 21 and 105 misses before the acquisition's early-end rules (`make sweep-acq` on 918c251), and `make sweep-acq SWEEP=300` with the rules 30 misses fewer and none new; no empty search | `make test-frontend`, `make sweep-acq` |
 | Equalized MER, `mer_8k` (8K, four exclusion bands, echoes to 950 samples) | 44.10 dB against 44.20 dB | `make dv-long` |
 | Equalized MER, `two_channel_load_long` (400 symbols, both channels 4K/192, then 8K/192, +10 ppm) | 44.13 and 44.13 dB (4K), 44.06 and 44.11 dB (8K) against 44.21 and 44.19 dB, no sample refused | `make dv-long` |
+| Clock step of 20 ppm in the tracking gear (`rate_step_*`, 4K and 8K, up and down, early, middle and late in a symbol) | 10 of 12 cases meet the rule (timing within 0.02 sample rms from the recovery count, MER within 0.5 dB of the ideal receiver a pattern period later); `rate_step_8k_up_early` and `rate_step_8k_down_late` miss it by a residual rate error of about 0.2 ppm (known issue) | `make dv-test`, `make dv-long` |
 | Timing error at the FFT input, `timing_8k_2000` (8K, 1,024 prefix, 35 dB, 1,992 symbols) | 0.0051 sample rms against 0.02 (mean +0.0028, spread about the mean 0.0043, peak 0.0125) | `make dv-long` on 918c251 |
 | Residual timing error seen at the output, `timing_8k_2000` | 0.0049 sample rms, worst common phase 0.0026 rad | `make dv-long` on 918c251 |
 | First window after lock, `window_probe_*` (16 cases of size, prefix, roll-off, backoff and echoes) | within 0.014 sample of the backoff, last window within 0.018 sample | `make dv-long` |
 
-The rows measured by `make dv-long` and `make sweep-acq` are of the RTL before the mends of design review R57 to R65, which changed the acquisition's candidate snap, the pass-1 fit's weights, the pilot lock's energy scale, the estimator's restart and hole fill and the equalizer's noise for cells without pilots. On this tree `mer_8k` gave the same figures, and `clock_step_8k` now misses its symbol floor (known issues). The rest of the long set has not run on it.
+The rows measured by `make dv-long` and `make sweep-acq` are of the RTL before the mends of design review R57 to R67, which changed the acquisition's candidate snap, the pass-1 fit's weights, the pilot lock's energy scale, the estimator's restart, skip and hole fill, the equalizer's noise for cells without pilots and the loop's clock-step catch-up, except the clock-step row. On the tree with R57 to R65 `mer_8k` gave the same figures. On the final tree `clock_step_8k` and `clock_step_8k_run` meet the timing of every stretch and miss their symbol floor on the symbols after a step symbol (known issue). The rest of the long set has not run on it.
 
 The timing error at the FFT input is measured by a probe bound into each channel (Verification plan, Timing probe at the FFT input). The residual error at the output is the phase slope across subcarriers against the ideal receiver, so it shows the tracking error that reaches the constellation rather than the window position itself.
 
