@@ -2144,7 +2144,7 @@ Weaknesses found by review or probes:
 * ``jdb_align`` is 73,960 cells and 9,462 µm² alone in ``make unit-timing`` (88,686 and 11,266 before its windows shared their engines, both runs on the same tools), and its replay store of 512 words of 39 bits adds four 128x64 register-file macros per channel in the full flow. The path search adds about 34,300 cells alone (Tracking page, Path search), and the small build of the final RTL grew by 65,134 cells over e179579. The rotator and the solve, about 15,000 cells each, were not changed. The trust test accounts for 6,772 cells and 904 µm² of the total, because the same run with ``o_ok`` taken without it reads 67,188 cells and 8,558 µm².
 * The end-to-end tests check the reliability from the third pattern period on, within 3 dB of the true SNR. That is the testbench's own limit, because it runs before the steady state for which the specification gives the accuracy, while the noise averages still hold few residuals and read high (Channel estimator, equalizer and output page, Reliability accuracy). The specified accuracy is checked by the ``reliability_*`` tests only, on links with three echoes and white noise, and the 8K ones run in the long set.
 * The timing pull-in margin is smallest at 4K and -10 ppm (0.41 ppm of 0.5 ppm in ``test-loop``, after the refinement by the second fit), so an unlucky noise draw could exceed it. The first fit alone read 0.68 ppm there.
-* ``test-loop`` applies the loop's outputs three symbols late while the loop is built with ``APPLY_4K`` and ``APPLY_8K`` at zero, so the loop neither subtracts what is in flight nor waits in its quiet fits. Since the pull-in also places the windows, ``loop_align_4k`` settles to 0.0166 sample rms against its 0.02 (0.0015 before). The likely cause is that the proportional part corrects again what the pull's phase step already took out, which has not been checked further.
+* Most cases of ``test-loop`` apply the loop's outputs three symbols late while the loop is built with ``APPLY_4K`` and ``APPLY_8K`` at zero, so the loop neither subtracts what is in flight nor waits in its quiet fits. Only the six ``loop_catch`` cases of the clock-step catch-up run on a second build with the receiver's leads (3 and 2), whose model keeps the corrections in flight. Since the pull-in also places the windows, ``loop_align_4k`` settles to 0.0166 sample rms against its 0.02 (0.0015 before). The likely cause is that the proportional part corrects again what the pull's phase step already took out, which has not been checked further.
 * The isolation of the channels holds only once a channel is locked. Before lock, integer corrections and the return to search take effect when pass 2 decides them, so acquisition time can depend on the other channel's load.
 * The half-band filter spreads each symbol edge by up to 29.5 samples either side, so a backoff below about 30 samples relies on the acquisition's boundary lead to keep the window clear of the next symbol.
 * The 240 ps clock tree latency on the port delays assumes that the clock tree of the whole design reaches every flop no earlier than the tree of ``jdb_reorder`` reaches its earliest flop at BC, and no later at WC than about 160 ps after that. That can only be checked once the whole design is laid out.
