@@ -263,9 +263,17 @@ The windows that d' is measured on still run at the old step, and the inter-carr
 
 The rule is the same for every update of the sequence. The phase step places the first window after its own landing for the drift it now takes, and takes off the drift of each earlier update once, because the window after each earlier landing runs with the corrections landed so far only. The fits after the mean, up to the one whose window follows the first landing (D - 2 fits, or D - 1 after the remainder when D is below 2), make no timing update, because their errors are already accounted for. A fit in the remainder's place whose drift spans more than one symbol, after a cut frame, takes no remainder. A fit in the mean's place takes no mean when its drift spans more than one symbol or when its window already follows the first landing, because the fits before it were not usable. Such a fit makes no timing update, and what the catch-up left is taken by the next catch-up after the hold or by the integral. For example, in ``rate_step_4k_up`` the remainder's drift read 0.0900 sample for a clock step of 0.0860 sample per symbol, 0.9 ppm too much, and the mean of 0.0865 left 0.1 ppm.
 
-Every phase step of the sequence is limited to the 0.875 sample of a single resampler adjustment, which a 20 ppm step never reaches (at most about 0.7 sample at 8K with the 1,024 prefix). The integral holds for eight fits from the catch-up (``REPULL_HOLD``), and no further catch-up is allowed in that time, nor while the remainder, the mean or the quiet fits of the pull-in are still to come. In steady tracking the drift is a few thousandths of a sample, so the rule never fires on noise. A fit after a symbol without a pass (a cut frame) measures the drift of two or more symbols, which a residual clock offset of a few ppm can push over the threshold, so such a fit never starts a catch-up and takes its normal update. For example, a step from -10 to +10 ppm at 8K with the 1,024 prefix gives a drift of about 0.18 sample per symbol.
+The drifts of the catch-up are read on windows that run at the old step and sit up to about half a sample away from the frame of the estimator store, and at 8K with the 1,024 prefix they read up to about 0.015 sample off. In ``rate_step_8k_up_early`` the remainder's and the mean's drifts read 0.1855 and 0.1888 sample while the windows moved by 0.1841 and 0.1843, so the mean left 0.0029 sample per symbol (0.31 ppm). The proportional part alone holds such a drift at about 0.03 sample, and the integral would take many tens of symbols to remove it. The first fit whose window follows the mean's landing therefore trims the step. For a mean from the fit of symbol m that is the fit of m + D + 1. Its window sits in place, and its drift reads the residual to about 0.0003 sample. The drift starts at the middle of the window before the landing, whose second half still ran at the remainder's step, so the trim takes that share of the mean's change off it:
 
-Counted from the symbol in which the step falls (symbol k), the windows of k + 1 and k + 2 are the first two that both run entirely at the new rate. By the fit of k + 2 at the latest the loop therefore has the whole drift, in the catch-up itself or in its remainder, as long as the whole drift is over the threshold. That correction lands at the window end of k + 2 + D, and the window of k + D + 3 is the first in place at the new rate. That is the fifth symbol after the step at 8K (D = 2) and the sixth at 4K (D = 3). The mean lands one symbol later and only trims the step by the noise of one drift. When the step falls early in symbol k, the fit of k already catches up and the window of k + D + 2 is in place. A step whose drift stays under the threshold, below 6.8 ppm at 8K with the 1,024 prefix, is left to the proportional and integral parts.
+.. math::
+
+   d_t = d - \frac{N}{2(N + L)}\,(\bar{d} - d')
+
+The integral moves by the pull product of d_t, limited to seven eighths of the rate restart's limit (896 at 4K and 448 at 8K, about 0.42 and 0.21 ppm), so that the trim never restarts the estimator and leaves room for the coupled term's change. A larger residual is left to the integral. The phase step is e_t + (D + N/2(N + L))·d_t, as for the catch-up, and the D fits after the trim make no timing update. A fit in the trim's place whose drift spans more than one symbol takes no trim and makes its normal update. Only a mean is followed by a trim, because without a lead nothing in flight is taken out of the drift. In ``rate_step_8k_down_late`` the mean left 0.43 ppm and the trim took 0.21 ppm of it, and the windows from the recovery count went from 0.0303 to 0.0147 sample rms.
+
+Every phase step of the sequence is limited to the 0.875 sample of a single resampler adjustment, which a 20 ppm step never reaches (at most about 0.7 sample at 8K with the 1,024 prefix). The integral holds for eight fits from the catch-up (``REPULL_HOLD``), and no further catch-up is allowed in that time, nor while the remainder, the mean, the trim or the quiet fits of the pull-in are still to come. In steady tracking the drift is a few thousandths of a sample, so the rule never fires on noise. A fit after a symbol without a pass (a cut frame) measures the drift of two or more symbols, which a residual clock offset of a few ppm can push over the threshold, so such a fit never starts a catch-up and takes its normal update. For example, a step from -10 to +10 ppm at 8K with the 1,024 prefix gives a drift of about 0.18 sample per symbol.
+
+Counted from the symbol in which the step falls (symbol k), the windows of k + 1 and k + 2 are the first two that both run entirely at the new rate. By the fit of k + 2 at the latest the loop therefore has the whole drift, in the catch-up itself or in its remainder, as long as the whole drift is over the threshold. That correction lands at the window end of k + 2 + D, and the window of k + D + 3 is the first in place at the new rate. That is the fifth symbol after the step at 8K (D = 2) and the sixth at 4K (D = 3). The mean lands one symbol later and only corrects the step by the noise of one drift, and the trim lands D + 1 symbols after the mean. When the step falls early in symbol k, the fit of k already catches up and the window of k + D + 2 is in place. A step whose drift stays under the threshold, below 6.8 ppm at 8K with the 1,024 prefix, is left to the proportional and integral parts.
 
 The carrier loop has no pull-in, because its frequency starts from the acquisition's fractional estimate rather than from zero.
 

@@ -82,6 +82,11 @@ module jdb_loop
   localparam loop_word_t RATE_LIMIT_4K = 32'sd1024;
   localparam loop_word_t RATE_LIMIT_8K = 32'sd512;
 
+  // The trim after a catch-up moves the step by at most seven eighths of the rate limit, so
+  // that it keeps the estimator store, with room for the coupled term's change in one symbol
+  localparam loop_word_t TRIM_MAX_4K = 32'sd896;
+  localparam loop_word_t TRIM_MAX_8K = 32'sd448;
+
   // Resampler phase words are 2^7 times the timing error words
   localparam int ADJ_TO_ERR_SHIFT = 7;
 
@@ -256,6 +261,7 @@ module jdb_loop
   logic repull_now;
   logic remain_now;
   logic average_now;
+  logic trim_now;
   logic quiet_now;
   logic repull_hold;
   logic [LEAD_W-1:0] lead;
@@ -270,10 +276,15 @@ module jdb_loop
   word_t repull_drift_r;
   word_t repull_amount_r;
   word_t remain_drift_r;
+  word_t remain_half_r;
+  word_t mix_r;
   word_t drift_sum_r;
   logic signed [WORD_W:0] drift_pair;
   word_t pull_drift_r;
   word_t remain_pull_r;
+  word_t trim_max;
+  word_t trim_pull;
+  word_t trim_pull_r;
   word_t comp_drift_r;
   logic pulled;
   sym_num_t pull_symbol;
@@ -644,7 +655,12 @@ module jdb_loop
             tim_int_r <= sat_add(tim_int_r, remain_pull_r);
             repull_amount_r <= sat_shift(pull_prod_r, PULL_SHIFT);
             remain_drift_r <= err_drift_r;
+            remain_half_r <= catch_half_r;
+            mix_r <= sat_sub(catch_half_r, remain_half_r);
             drift_sum_r <= sat_add(repull_drift_r, err_drift_r);
+          end else if (trim_now) begin
+            adj_r <= catch_adj;
+            tim_int_r <= sat_add(tim_int_r, trim_pull_r);
           end else if (quiet_now) begin
             adj_r <= '0;
           end else if ((!pulled || gear_r) && !repull_hold) begin
@@ -693,9 +709,13 @@ module jdb_loop
   assign drift_pair = {remain_drift_r[WORD_W-1], remain_drift_r}
       + {err_drift_r[WORD_W-1], err_drift_r};
 
+  // The trim's drift runs from the middle of the window before the mean's landing, so its
+  // first half window still ran at the remainder's step. That share of the mean's change,
+  // N / 2(N + L) of it, is the difference of their half-window terms and is taken off.
   always_ff @(posedge i_clk) begin
     if ((loop_state_r == LOOP_MUL) && (op_r == OP_CAR_KP)) begin
-      pull_drift_r <= average_now ? drift_pair[WORD_W:1] : err_drift_r;
+      pull_drift_r <= average_now ? drift_pair[WORD_W:1]
+          : trim_now ? sat_sub(err_drift_r, mix_r) : err_drift_r;
     end
   end
 
@@ -703,6 +723,7 @@ module jdb_loop
     case (loop_state_r)
       LOOP_CAR_INT: begin
         remain_pull_r <= sat_sub(sat_shift(pull_prod_r, PULL_SHIFT), repull_amount_r);
+        trim_pull_r <= trim_pull;
         catch_base_r <= remain_now ? sat_sub(err_tim_r, repull_drift_r)
             : average_now ? sat_sub(err_tim_r, drift_sum_r) : err_tim_r;
         catch_half_r <= (mode_r == FFT_8K) ? sat_shift(pull_prod_r, HALF_SHIFT_8K)
@@ -722,6 +743,18 @@ module jdb_loop
       LOOP_CAR_FREQ: catch_r <= sat_add(catch_sum_r, catch_lead_r);
       default: ;
     endcase
+  end
+
+  // Trim's step change
+  assign trim_max = (mode_r == FFT_8K) ? TRIM_MAX_8K : TRIM_MAX_4K;
+
+  always_comb begin
+    trim_pull = sat_shift(pull_prod_r, PULL_SHIFT);
+    if (trim_pull > trim_max) begin
+      trim_pull = trim_max;
+    end else if (trim_pull < -trim_max) begin
+      trim_pull = -trim_max;
+    end
   end
 
   // One adjustment of at most PIECE_MAX, the limit of a single resampler adjustment
@@ -893,6 +926,7 @@ module jdb_loop
       .o_repull      (repull_now),
       .o_remain      (remain_now),
       .o_average     (average_now),
+      .o_trim        (trim_now),
       .o_quiet       (quiet_now),
       .o_hold        (repull_hold),
       .o_pulled      (pulled),

@@ -2,8 +2,10 @@
 // lock sets the step from its drift, and the second refines it to the mean of the two drifts.
 // In the tracking gear a drift well beyond the noise means the clock has stepped, so that fit
 // catches up at once, the next adds the remainder and, with a lead of two or more, the one
-// after moves the step to the mean of the last two drifts. Each of them also places the
-// windows, and the fits whose windows still precede the landing make no timing update.
+// after moves the step to the mean of the last two drifts. The first fit whose window follows
+// the mean's landing then trims the step by its own drift. Each of them
+// also places the windows, and the fits whose windows still precede the landing make no
+// timing update.
 module jdb_loop_pull
   import jdb_pkg::*;
   import jdb_loop_pkg::*;
@@ -27,6 +29,7 @@ module jdb_loop_pull
     output logic o_repull,
     output logic o_remain,
     output logic o_average,
+    output logic o_trim,
     output logic o_quiet,
     output logic o_hold,
     output logic o_pulled,
@@ -65,6 +68,11 @@ module jdb_loop_pull
   logic remain_skip;
   logic average_ok;
   sym_num_t average_limit_r;
+  logic trim_next_r;
+  logic trim_due;
+  logic trim_now_r;
+  logic trim_drop_r;
+  sym_num_t trim_limit_r;
   logic [LEAD_W-1:0] quiet_count_r;
   logic quiet_now_r;
   logic [HOLD_W-1:0] repull_hold_r;
@@ -96,13 +104,19 @@ module jdb_loop_pull
   // starts while a sequence is under way, whose fits still see the old rate. A fit after a
   // symbol without a pass carries the drift of several symbols and never starts one either.
   assign repull_over = i_gear && i_drift_single && (repull_hold_r == '0) && !remain_next_r
-      && !average_next_r && (quiet_count_r == '0)
+      && !average_next_r && !trim_next_r && (quiet_count_r == '0)
       && ((i_drift > REPULL_DRIFT) || (i_drift < -REPULL_DRIFT));
 
   // The catch-up's remainder needs a drift over one symbol, and its mean one whose windows
   // also precede the catch-up's landing. A fit that fails this is quiet in their place.
   assign remain_skip = remain_next_r && after_catch_r && !i_drift_single;
   assign average_ok = i_drift_single && sym_reached(average_limit_r, i_apply_symbol);
+
+  // The trim's drift spans one symbol, and its window follows the mean's landing. The
+  // drifts of the catch-up read a few thousandths of a sample off while their windows ran
+  // at the old step, and the trim takes what that left.
+  assign trim_due = trim_next_r && (quiet_count_r == '0)
+      && sym_reached(i_apply_symbol, trim_limit_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_locked) begin
@@ -116,6 +130,9 @@ module jdb_loop_pull
       after_catch_r <= 1'b0;
       average_next_r <= 1'b0;
       average_now_r <= 1'b0;
+      trim_next_r <= 1'b0;
+      trim_now_r <= 1'b0;
+      trim_drop_r <= 1'b0;
       quiet_count_r <= '0;
       quiet_now_r <= 1'b0;
       repull_hold_r <= '0;
@@ -126,17 +143,21 @@ module jdb_loop_pull
         repull_now_r <= 1'b0;
         remain_now_r <= 1'b0;
         average_now_r <= 1'b0;
+        trim_now_r <= 1'b0;
+        trim_drop_r <= 1'b0;
         quiet_now_r <= 1'b0;
         if (repull_hold_r != '0) begin
           repull_hold_r <= repull_hold_r - 1'b1;
         end
       end
 
-      // Catch-up, remainder, mean or a quiet fit
+      // Catch-up, remainder, mean, trim or a quiet fit
       if (i_drift_valid) begin
         repull_now_r  <= repull_over;
         remain_now_r  <= remain_next_r && !remain_skip;
         average_now_r <= average_next_r && average_ok;
+        trim_now_r    <= trim_due && i_drift_single;
+        trim_drop_r   <= trim_due && !i_drift_single;
         quiet_now_r   <= (quiet_count_r != '0) || remain_skip || (average_next_r && !average_ok);
       end
 
@@ -171,10 +192,19 @@ module jdb_loop_pull
         if (average_next_r) begin
           average_next_r <= 1'b0;
           quiet_count_r  <= i_lead - LEAD_W'(2);
+          trim_next_r    <= average_now_r;
         end
         if (remain_next_r && !remain_now_r) begin
           remain_next_r <= 1'b0;
           quiet_count_r <= (i_lead == '0) ? '0 : i_lead - 1'b1;
+        end
+
+        // The trim's own landing, up to which the windows still drift by its drift
+        if (trim_now_r || trim_drop_r) begin
+          trim_next_r <= 1'b0;
+        end
+        if (trim_now_r) begin
+          quiet_count_r <= i_lead;
         end
       end
     end
@@ -184,6 +214,13 @@ module jdb_loop_pull
   always_ff @(posedge i_clk) begin
     if (i_update_end && repull_now_r) begin
       average_limit_r <= i_apply_symbol + sym_num_t'(i_lead);
+    end
+  end
+
+  // Bound on i_apply_symbol for the trim, one window past the mean's landing
+  always_ff @(posedge i_clk) begin
+    if (i_update_end && average_now_r) begin
+      trim_limit_r <= i_apply_symbol + sym_num_t'(i_lead) + 1'b1;
     end
   end
 
@@ -203,6 +240,7 @@ module jdb_loop_pull
   assign o_repull = repull_now_r;
   assign o_remain = remain_now_r;
   assign o_average = average_now_r;
+  assign o_trim = trim_now_r;
   assign o_quiet = quiet_now_r;
   assign o_hold = (repull_hold_r != '0);
   assign o_pulled = pulled_r;
@@ -223,6 +261,10 @@ module jdb_loop_pull
   a_average_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       average_now_r |-> !remain_now_r && !quiet_now_r && (i_lead >= LEAD_W'(2)));
+
+  a_trim_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      trim_now_r |-> !repull_now_r && !remain_now_r && !average_now_r && !quiet_now_r);
 `endif
 
 endmodule

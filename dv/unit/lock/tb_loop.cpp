@@ -97,7 +97,12 @@ struct LoopModel {
   int64_t remain_drift = 0;
   int64_t drift_sum = 0;
   int catch_symbol = 0;
+  bool trim_next = false;
+  int trim_from = 0;
+  int64_t remain_half = 0;
+  int64_t mix = 0;
   int repulls = 0;
+  int trims = 0;
   int averages = 0;
   // Symbols from a fit to the window end its correction lands on (APPLY_4K, APPLY_8K)
   int lead = 0;
@@ -125,9 +130,12 @@ struct LoopModel {
     // windows before the landing and the half window the fit measures at. The next fit adds
     // the remainder, and with a lead of two or more the fit after it moves the step to the
     // mean of the two drifts. The fits after that up to the landing make no timing update,
-    // and no catch-up follows for eight fits. The pull-in and its refinement place the
-    // windows the same way. A drift over several symbols, after one without a pass, never
-    // catches up.
+    // and the first fit whose window follows the mean's landing trims the step by its own
+    // drift, less the share of the mean's change that the half window before the landing
+    // ran without. The trim places the windows the same way, the fits up to its own landing
+    // are quiet again, and no catch-up follows for eight fits. The pull-in and its
+    // refinement place the windows the same way. A drift over several symbols, after one
+    // without a pass, never catches up.
     auto clamp_adj = [](int64_t error) {
       return std::max(-kPieceMax, std::min(kPieceMax, error)) * 128;
     };
@@ -135,7 +143,9 @@ struct LoopModel {
     out.adj = floor_shift(g.tim_kp * e_tim, 9);
     if (repull_hold > 0) repull_hold--;
     const bool over = track && single && repull_hold == 0 && !remain_next && !average_next &&
-                      quiet == 0 && std::llabs(drift) > (int64_t(1) << 20);
+                      !trim_next && quiet == 0 && std::llabs(drift) > (int64_t(1) << 20);
+    const bool trim_due = trim_next && quiet == 0 && symbol >= trim_from;
+    if (trim_due) trim_next = false;
     if (over || (!track && !pulled)) {
       repull_amount = floor_shift(drift * recip, 25);
       repull_drift = drift;
@@ -162,6 +172,7 @@ struct LoopModel {
         average_next = true;
         repull_amount = amount;
         remain_drift = drift;
+        remain_half = half;
         drift_sum = repull_drift + drift;
       } else {
         quiet = std::max(lead - 1, 0);
@@ -173,12 +184,25 @@ struct LoopModel {
       quiet = lead - 2;
     } else if (average_next) {
       const int64_t mean = floor_shift(remain_drift + drift, 1);
+      const int64_t mean_half = floor_shift(mean * recip, s.mode_8k ? 20 : 21);
       tim_int += floor_shift(mean * recip, 25) - repull_amount;
-      out.adj = clamp_adj(e_tim - drift_sum + lead * mean +
-                          floor_shift(mean * recip, s.mode_8k ? 20 : 21));
+      out.adj = clamp_adj(e_tim - drift_sum + lead * mean + mean_half);
+      mix = mean_half - remain_half;
       average_next = false;
       quiet = lead - 2;
       averages++;
+      trim_next = true;
+      trim_from = symbol + lead + 1;
+    } else if (trim_due && single) {
+      // The half window before the mean's landing ran at the remainder's step. The step
+      // change is seven eighths of the rate restart's limit at most.
+      const int64_t trim_drift = drift - mix;
+      const int64_t trim_max = s.mode_8k ? 448 : 896;
+      tim_int += std::max(-trim_max, std::min(trim_max, floor_shift(trim_drift * recip, 25)));
+      out.adj = clamp_adj(e_tim + lead * trim_drift +
+                          floor_shift(trim_drift * recip, s.mode_8k ? 20 : 21));
+      quiet = lead;
+      trims++;
     } else if (quiet > 0) {
       out.adj = 0;
       quiet--;
@@ -283,6 +307,7 @@ class Bench {
       model_.repull_hold = 0;
       model_.remain_next = false;
       model_.average_next = false;
+      model_.trim_next = false;
       model_.quiet = 0;
       history_.clear();
       pending_.clear();
@@ -461,6 +486,7 @@ class Bench {
   bool gear() const { return dut_->o_gear; }
   int repulls() const { return model_.repulls; }
   int averages() const { return model_.averages; }
+  int trims() const { return model_.trims; }
   int lead() const { return lead_; }
   int64_t model_step() const { return model_step_; }
   Settings& settings() { return s_; }
@@ -774,7 +800,8 @@ bool test_track(const std::string& name, bool couple, double ppm, double carrier
 // drifts against the model, fit by fit, through the correction queue and the in-flight
 // compensation. The step falls inside the drift of one fit, which sees the given share of
 // it. Once the mean has landed and while the integral holds, the step must be within three
-// standard deviations of the mean's noise of the plant's clock. A symbol without a pass
+// standard deviations of the mean's noise of the plant's clock, and every mean must be
+// followed by a trim, which the model checks like every other update. A symbol without a pass
 // where the mean's fit would be leaves the remainder's step, within the noise of one drift.
 // One where the remainder's fit would be leaves the rest to a second catch-up after the
 // hold, which is then checked the same way.
@@ -809,13 +836,14 @@ bool test_catch(const std::string& name, bool mode_8k, int prefix, double ppm, d
   const double bound = 3.0 * kFitNoise * std::sqrt(2.0) / (means ? 2.0 : 1.0) / length * 1e6;
   const double settled = trace.step_error_ppm[kStepAt + settle];
   std::printf("  %s: lead %d, step error %.3f ppm %d symbols after the step (bound %.3f), final timing %.4f, rms %.4f "
-              "sample, %d catch-ups, %d means\n",
+              "sample, %d catch-ups, %d means, %d trims\n",
               name.c_str(), bench.lead(), settled, settle, bound, trace.tau_end, trace.tau_rms_end, bench.repulls(),
-              bench.averages());
+              bench.averages(), bench.trims());
   if (bench.repulls() != catches || bench.averages() != means) {
     return report(name, false, "the clock step must be met by " + std::to_string(catches) + " catch-ups and " +
                                    std::to_string(means) + " means");
   }
+  if (bench.trims() != means) return report(name, false, "every mean must be followed by a trim");
   if (std::fabs(settled) > bound) return report(name, false, "step not within the mean's noise of the clock");
   if (trace.tau_rms_end > 0.02) return report(name, false, "timing error did not settle");
   if (trace.tau_peak > 1.0) return report(name, false, "timing error over one sample");
