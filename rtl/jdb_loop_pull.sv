@@ -3,9 +3,8 @@
 // In the tracking gear a drift well beyond the noise means the clock has stepped, so that fit
 // catches up at once, the next adds the remainder and, with a lead of two or more, the one
 // after moves the step to the mean of the last two drifts. The first fit whose window follows
-// the mean's landing then trims the step by its own drift. Each of them
-// also places the windows, and the fits whose windows still precede the landing make no
-// timing update.
+// the mean's landing then trims the step by its own drift. Each of them also places the
+// windows, and the fits whose windows still precede a landing make no timing update.
 module jdb_loop_pull
   import jdb_pkg::*;
   import jdb_loop_pkg::*;
@@ -199,7 +198,7 @@ module jdb_loop_pull
           quiet_count_r <= (i_lead == '0) ? '0 : i_lead - 1'b1;
         end
 
-        // The trim's own landing, up to which the windows still drift by its drift
+        // Trim, then quiet fits up to its landing
         if (trim_now_r || trim_drop_r) begin
           trim_next_r <= 1'b0;
         end
