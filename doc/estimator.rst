@@ -161,8 +161,8 @@ only throw good history away. At 8K with a pattern period of 4 it would leave ea
 with one or two scattered pilots a pattern period after the recovery, about 0.5 dB short
 of the ideal receiver. We therefore keep the store and leave out the windows at the wrong
 rate instead. The loop asserts ``i_skip_valid`` from the catch-up decision, with the
-catch-up's fit symbol on ``i_skip_symbol``, until the window end after the catch-up's last
-landing (the mean of two drifts, Tracking page). By then the restart symbol names the
+catch-up's fit symbol on ``i_skip_symbol``, until the window end after the landing of the
+catch-up's mean of two drifts (Tracking page). By then the restart symbol names the
 first window after that landing. Pass 2 of the fit symbol and of every later symbol before
 that restart symbol updates no entry. Such a pass treats its bins as if none were a pilot,
 so it still ages the store, and it equalizes from the store as it is. It still reports its

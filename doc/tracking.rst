@@ -241,7 +241,7 @@ The symbol length N + L is counted in output samples, and an input sample is hal
 
 The first fill symbol finds the store empty, so its fit is not ok, and the first usable fit is measured against the store that this symbol's pass 2 wrote. Its ``delay_delta`` is therefore one symbol's drift between two windows at the nominal step. A single drift carries the noise of two fits, about 0.5 ppm rms at 4K with the testbench's 0.002 sample per fit, so the second usable fit, whose windows also ran at the nominal step, sets the step to the mean of its own product and the first one. Taking the pull on the first fit lands it one symbol earlier than waiting for two, and the refinement changes the step by a fraction of a ppm. Both updates also place the windows, with the phase steps of the clock-step catch-up below (the pull as the catch-up, the refinement as its remainder), so the first window after the landing starts in place rather than being walked in by the proportional part.
 
-The loop reports the pull on ``o_pull_valid``, with the symbol whose window end it lands on as ``o_pull_symbol``. The estimator uses it to restart the store entries written before the new step took effect (Channel estimator page). Every later landing that moves the step by 2^10 (4K) or 2^9 (8K) or more in one go, about 0.48 or 0.24 ppm, moves the restart symbol on to the first window after it, in every gear and state, because the windows before it carry the inter-carrier interference of the rate that the loop has since corrected. The refinement of the pull, the clock-step catch-up below, its remainder and its mean are the usual cases. A catch-up in the tracking gear is the exception. From its decision until the window end after its last landing the loop asserts ``o_skip_valid``, with the catch-up's fit symbol on ``o_skip_symbol``, and the estimator skips its store update over those windows instead of restarting the store (Channel estimator page, Skip over a clock step). The ordinary integral updates of the tracking gear move the step by far less, and the averages forget the windows they leave behind long before the moves add up. The channel control uses it to hold FILL until a whole pattern period of symbols has run with the new step (same page, Restart after lock).
+The loop reports the pull on ``o_pull_valid``, with the symbol whose window end it lands on as ``o_pull_symbol``. The estimator uses it to restart the store entries written before the new step took effect (Channel estimator page). Every later landing that moves the step by 2^10 (4K) or 2^9 (8K) or more in one go, about 0.48 or 0.24 ppm, moves the restart symbol on to the first window after it, in every gear and state, because the windows before it carry the inter-carrier interference of the rate that the loop has since corrected. The refinement of the pull, the clock-step catch-up below, its remainder and its mean are the usual cases. A catch-up in the tracking gear is the exception. From its decision until the window end after the landing of its mean (or of its remainder when no mean follows) the loop asserts ``o_skip_valid``, with the catch-up's fit symbol on ``o_skip_symbol``, and the estimator skips its store update over those windows instead of restarting the store (Channel estimator page, Skip over a clock step). The ordinary integral updates of the tracking gear move the step by far less, and the averages forget the windows they leave behind long before the moves add up. The channel control uses it to hold FILL until a whole pattern period of symbols has run with the new step (same page, Restart after lock).
 
 The pull-in and its refinement happen once per lock and are always on in the acquisition gear. Until the gear changes, the integral then holds its value and only the phase steps work on what timing error is left. Integrating that error would push the step off again by several ppm. The tracking gear runs the normal second-order loop from the pulled value. R comes from a restoring division of one bit per cycle, which restarts on ``i_acq_found`` with the found mode and prefix and finishes 33 cycles later, long before the first fit. The product uses the shared multiplier, so an update takes one cycle more.
 

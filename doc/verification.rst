@@ -136,7 +136,7 @@ The ``window_probe_*`` tests of the long set measure the first checked window ov
 
 The step offset has the opposite sign to the clock offset, because it counts input samples per output sample. The absolute mean of the window is +23.17 samples throughout, which is the acquisition offset of Known issues. The worst symbol reaches 26.05 dB against the checker's 20 dB floor, at output symbol 334 just after the step back. An earlier version of the test measured symbols 100 to 131 after each step and read 0.0239 and 0.0243 sample, with the step offset still 0.3 ppm short, so the loop takes more than 100 symbols to settle from a 20 ppm step with the tracking gains that the testbench programs.
 
-The ``rate_step`` tests step the crystal of a tracking link by 20 ppm once, five output symbols into the tracking gear, at 4K with the 192 prefix or 8K with the 1,024 prefix, pattern spacing and period 4, 45 dB and three echoes. They check the whole clock-step rule of the Interface specification (Input samples): lock held, no symbol dropped or missing, the 20 dB floor on every output symbol outside the recovery, the window at the FFT input within 0.02 sample rms from the recovery count to the end (13 symbols, the probe above), and the MER within 0.5 dB of the ideal receiver over the pattern period one period after the recovery count and from there to the end. The step falls in the first cycle whose next input sample lies in the chosen part of a sent symbol, which is in practice 0.50 of it, 0.05 in the early cases and 0.85 in the late ones. At 8K the early point lies in the prefix, so the step symbol's window runs at the new rate throughout. The symbols of the recovery are held to the checker's 15 dB, because at 8K the windows that run at the old rate read 18.8 to 19.0 dB for any receiver that has not yet corrected its rate (known issues). The figures below are of one run each on the small build of the tree with design review R66 and R67, with ``+verilator+rand+reset+2``. Each 4K test takes about 20 s of CPU and each 8K test about 45 s.
+The ``rate_step`` tests step the crystal of a tracking link by 20 ppm once, five output symbols into the tracking gear, at 4K with the 192 prefix or 8K with the 1,024 prefix, pattern spacing and period 4, 45 dB and three echoes. They check the whole clock-step rule of the Interface specification (Input samples): lock held, no symbol dropped or missing, the 20 dB floor on every output symbol outside the recovery, the window at the FFT input within 0.02 sample rms from the recovery count to the end (13 symbols, the probe above), and the MER within 0.5 dB of the ideal receiver over the pattern period one period after the recovery count and from there to the end. The step falls in the first cycle whose next input sample lies in the chosen part of a sent symbol, which is in practice 0.50 of it, 0.05 in the early cases and 0.85 in the late ones. At 8K the early point lies in the prefix, so the step symbol's window runs at the new rate throughout. The symbols of the recovery are held to the checker's 15 dB, because at 8K the windows that run at the old rate read 18.8 to 19.0 dB for any receiver that has not yet corrected its rate (known issues). The figures below are of one run each on the small build of the final tree, with ``+verilator+rand+reset+2``. ``rate_step_8k_down_late`` passes with the least margin, 0.03 dB of MER. Each 4K test takes about 20 s of CPU and each 8K test about 45 s.
 
 .. list-table:: Clock steps of 20 ppm in the tracking gear (MER as the design's and the ideal receiver's, dB)
    :header-rows: 1
@@ -151,86 +151,86 @@ The ``rate_step`` tests step the crystal of a tracking link by 20 ppm once, five
    * - ``rate_step_4k_up``
      - CI
      - 0.50
-     - 0.0042
+     - 0.0040
      - 44.05, 44.22
      - 44.10, 44.24
      - pass
    * - ``rate_step_4k_down``
      - CI
      - 0.50
-     - 0.0030
-     - 44.05, 44.25
-     - 44.12, 44.28
+     - 0.0014
+     - 44.07, 44.25
+     - 44.14, 44.28
      - pass
    * - ``rate_step_8k_up``
      - CI
      - 0.50
-     - 0.0164
-     - 43.73, 44.19
-     - 43.80, 44.19
+     - 0.0054
+     - 43.95, 44.19
+     - 43.99, 44.19
      - pass
    * - ``rate_step_8k_down``
      - CI
      - 0.50
-     - 0.0110
-     - 43.96, 44.26
-     - 43.94, 44.21
+     - 0.0031
+     - 44.07, 44.26
+     - 44.04, 44.21
      - pass
    * - ``rate_step_4k_up_early``
      - CI
      - 0.05
-     - 0.0099
-     - 43.94, 44.16
-     - 43.93, 44.13
+     - 0.0047
+     - 43.99, 44.16
+     - 43.99, 44.13
      - pass
    * - ``rate_step_8k_down_late``
      - CI
      - 0.85
-     - 0.0303
-     - 43.34, 44.27
-     - 43.43, 44.24
-     - fails (known issue)
+     - 0.0147
+     - 43.80, 44.27
+     - 43.83, 44.24
+     - pass
    * - ``rate_step_4k_down_early``
      - long
      - 0.05
      - 0.0041
-     - 44.02, 44.17
-     - 44.11, 44.25
+     - 44.04, 44.17
+     - 44.13, 44.25
      - pass
    * - ``rate_step_4k_up_late``
      - long
      - 0.85
-     - 0.0037
+     - 0.0034
      - 44.11, 44.30
      - 44.16, 44.31
      - pass
    * - ``rate_step_4k_down_late``
      - long
      - 0.85
-     - 0.0049
+     - 0.0037
      - 44.07, 44.24
      - 44.07, 44.22
      - pass
    * - ``rate_step_8k_up_early``
      - long
      - 0.05
-     - 0.0212
-     - 43.68, 44.26
-     - 43.71, 44.21
-     - fails (known issue)
+     - 0.0071
+     - 43.99, 44.26
+     - 43.98, 44.21
+     - pass
    * - ``rate_step_8k_down_early``
      - long
      - 0.05
-     - 0.0062
-     - 43.96, 44.23
-     - 44.00, 44.23
+     - 0.0017
+     - 44.01, 44.23
+     - 44.04, 44.23
      - pass
    * - ``rate_step_8k_up_late``
      - long
      - 0.85
-     - 0.0092
-     - 43.91, 44.19
+     - 0.0034
      - 43.96, 44.19
+     - 44.00, 44.19
      - pass
 
 Acquisition set
@@ -2115,7 +2115,7 @@ Failing tests:
 
 * ``clock_step_8k_coupled`` and ``clock_step_8k_run`` (``make dv-long``) fail, and so does ``clock_step_8k`` on this tree (next item). All three check the specification's rule for a clock step: only the symbol in which each step falls is exempt from the 20 dB floor, and from the fifth symbol after it the window at the FFT input must stay within 0.02 sample rms and, a pattern period later, the MER within 0.5 dB of the ideal receiver. ``clock_step_8k_run`` also checks the timing over the whole run against 0.02. On the RTL before the rate restart ``clock_step_8k_run`` met the timing and MER parts: 0.0031, 0.0014 and 0.0029 sample rms before the steps and after each (peaks 0.0117, 0.0042 and 0.0089), and MER 34.19, 34.20 and 34.20 dB against 34.26, 34.26 and 34.24 dB. The window is back within 0.003 sample from the fourth symbol after each step, with a peak of 0.377 sample on the second. It fails the floor on tx symbol 571 at 19.96 dB, the symbol after the step symbol 570 (20.00 dB, exempt, like the first step's symbol 320 at 19.91 dB). Its window runs entirely at the old step, as does the next one (20.03 dB), and at 20 ppm in 8K such a window carries inter-carrier interference close to the floor before any correction can land. The timing over the whole run is 0.0246 sample rms (peak 0.377, mean -0.0006) against 0.02, from 0.1068 with the earlier re-pull. On the RTL before the rate restart ``clock_step_8k`` passed: the step symbol 571 reads 19.96 dB (exempt), the two after it 20.19 and 20.08 dB, the stretches after the steps 0.0056 and 0.0054 sample rms with MER within 0.05 dB of the ideal receiver, and the timing over the whole run is 0.0250 sample rms (peak 0.372) against 0.02, which the test reports and does not check. ``make dv-long`` on 918c251 gave the same verdicts, with 0.0245 (peak 0.369) in ``clock_step_8k``, 0.0246 (peak 0.378) in ``clock_step_8k_run`` and 0.0260 (peak 0.389) in ``clock_step_8k_coupled``, and the same symbols under the floor. ``clock_step_8k_coupled`` fails the floor on symbol 571 at 19.99 dB, the symbol after its step symbol. The same loop settles ``clock_reversal_4k`` to 0.0002 and 0.0007 sample rms about its place after the two steps, against 0.0071 and 0.0053 before (``make dv-test``).
 * ``clock_step_8k`` (``make dv-long``) fails its floor on symbols 570 and 571 (19.99 and 19.96 dB), the two after its second step symbol. Since the pull's refinement counts as a rate restart (design review R61), channel control starts TRACK one 8K symbol later, so the test's second step falls late in symbol 569 and both windows after it run entirely at the old step. On the tree with the catch-up's mean of two drifts (design review R66) its stretches read 0.0025, 0.0041 and 0.0084 sample rms, and ``clock_step_8k_run`` meets the timing of every stretch (0.0020, 0.0034 and 0.0016 sample rms, 0.0216 after the first step before R66) and still fails the floor on symbol 571. The windows that run at the old rate are the specification conflict of the item below.
-* ``rate_step_8k_up_early`` (``make dv-long``) and ``rate_step_8k_down_late`` (``make dv-test``) miss the timing and MER parts of the clock-step rule of the Interface specification (Input samples): 0.0212 and 0.0303 sample rms from the fifth symbol after the step against 0.02, and 43.68 and 43.34 dB against the ideal receiver's 44.26 and 44.27 dB over the measured pattern period. In both the windows keep drifting by about 0.002 sample a symbol after the recovery count, a rate error of about 0.2 ppm that the integral works off slowly once its hold of eight fits ends. At 8K both drifts that the catch-up's mean takes read about 1% short of the clock step, in both directions (0.1826 and 0.1825 against about 0.1848 sample per symbol in ``rate_step_8k_up``), and the cause of that bias has not been found. ``rate_step_8k_up_early`` passed on the tree before the mean of two drifts (design review R66), with 0.0079 sample rms and 43.87 against 44.26 dB, so this is a regression of that change. The other ten ``rate_step`` tests pass (`Timing probe at the FFT input`_).
+* The twelve ``rate_step`` tests pass (`Timing probe at the FFT input`_), but ``rate_step_8k_down_late`` only by 0.03 dB of MER (43.80 against the ideal receiver's 44.27 dB over the measured pattern period). At 8K the pass-1 fits of windows that still run at the old step, up to half a sample off the store's frame, read the drift up to 0.015 sample off in either direction, so the catch-up's mean can leave 0.3 to 0.45 ppm. The trim after the mean takes at most 7/8 of the rate-restart limit (0.21 ppm at 8K), so that it never restarts the estimator, and in that case about 0.2 ppm stays with the integral, whose tracking gains work it off slowly. The error of those fits is not mended.
 * The Interface specification (Input samples) exempts only the symbol in which a clock step falls from a per-symbol MER bound, but by its own count the windows up to the first correction's landing run at the old rate, and at 8K with the 1,024 prefix a 20 ppm rate error gives those windows about -19 dB of inter-carrier interference at the band edge for any receiver that has not yet corrected its rate. The ``rate_step`` tests hold the symbols of the recovery to the checker's 15 dB, and in every 8K run three of them read 18.8 to 19.0 dB, at least two after the step symbol. The ``clock_step_8k`` tests apply the specification's sentence as written and miss the 20 dB floor on the one or two symbols after the step symbol (the items above). The sentence and the tests disagree, and the sentence has not been changed.
 * ``acq_worst_4k_m1_8k_p1`` (``make dv-long``, large build), the worst case of design review R13: 4K at the 192 prefix at -1.3 subcarriers beside 8K at the 1,024 prefix at +1.3, started together. Mode, prefix, the one integer correction of each channel and its sign are right, no window is dropped, and both first outputs come in time (21.29 and 21.45 symbols), but the MER of the 4K channel's first 8 output symbols is 43.73 dB against 44.26 dB, because two scattered-pilot phases in the store still come from windows before the pulled-in resampler step when output starts (``first_symbols_after_correction``, the same cause on one channel, is 0.48 dB short and passes). ``acq_worst_4k_p1_8k_m1`` passes since the acquisition's early end (its 8K search took 7.6 symbols before, and its 4K channel is 0.44 dB short, inside the allowance).
 * 25 of the 43 replayed acquisition seeds (``acq_seed_*``) and 1 of the 300 CI sweep cases (``acq_sweep_*``) in ``test-frontend``, see below.

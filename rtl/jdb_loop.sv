@@ -1033,10 +1033,11 @@ module jdb_loop
   assign o_restart_symbol = restart_symbol_r;
 
   // Store skip over a catch-up in the tracking gear. It opens with the catch-up's fit and
-  // closes at the window end after its last landing, the mean's with a lead of two or more
-  // and the remainder's otherwise, by which time the restart symbol names the first window
-  // after it. The mean can be queued after the remainder has landed, so the remainder's
-  // landing alone must not close it. The hold count closes it in any case.
+  // closes at the window end after the mean's landing with a lead of two or more, and the
+  // remainder's otherwise, by which time the restart symbol names the first window after
+  // it. The mean can be queued after the remainder has landed, so the remainder's landing
+  // alone must not close it. The trim after the mean stays under the rate-restart limit
+  // and needs no skip. The hold count closes it in any case.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !locked || search_entry || i_acq_found) begin
       skip_valid_r  <= 1'b0;

@@ -97,7 +97,7 @@ Each figure names the target that measured it. Targets of the specification that
 | Acquisition sweep, 300 seeded cases in CI and 3,000 outside, each without and with the cyclic suffix | CI sweep: 1 miss without the suffix and 5 with it; the 3,000 outside: 21 and 105 misses before the acquisition's early-end rules (`make sweep-acq` on 918c251), and `make sweep-acq SWEEP=300` with the rules 30 misses fewer and none new; no empty search | `make test-frontend`, `make sweep-acq` |
 | Equalized MER, `mer_8k` (8K, four exclusion bands, echoes to 950 samples) | 44.10 dB against 44.20 dB | `make dv-long` |
 | Equalized MER, `two_channel_load_long` (400 symbols, both channels 4K/192, then 8K/192, +10 ppm) | 44.13 and 44.13 dB (4K), 44.06 and 44.11 dB (8K) against 44.21 and 44.19 dB, no sample refused | `make dv-long` |
-| Clock step of 20 ppm in the tracking gear (`rate_step_*`, 4K and 8K, up and down, early, middle and late in a symbol) | 10 of 12 cases meet the rule (timing within 0.02 sample rms from the recovery count, MER within 0.5 dB of the ideal receiver a pattern period later); `rate_step_8k_up_early` and `rate_step_8k_down_late` miss it by a residual rate error of about 0.2 ppm (known issue) | `make dv-test`, `make dv-long` |
+| Clock step of 20 ppm in the tracking gear (`rate_step_*`, 4K and 8K, up and down, early, middle and late in a symbol) | all 12 cases meet the rule (timing within 0.02 sample rms from the recovery count, MER within 0.5 dB of the ideal receiver a pattern period later); the least margin is 0.03 dB, in `rate_step_8k_down_late` (known issue) | `make dv-test`, `make dv-long` |
 | Timing error at the FFT input, `timing_8k_2000` (8K, 1,024 prefix, 35 dB, 1,992 symbols) | 0.0051 sample rms against 0.02 (mean +0.0028, spread about the mean 0.0043, peak 0.0125) | `make dv-long` on 918c251 |
 | Residual timing error seen at the output, `timing_8k_2000` | 0.0049 sample rms, worst common phase 0.0026 rad | `make dv-long` on 918c251 |
 | First window after lock, `window_probe_*` (16 cases of size, prefix, roll-off, backoff and echoes) | within 0.014 sample of the backoff, last window within 0.018 sample | `make dv-long` |
