@@ -1875,6 +1875,8 @@ The seven rows after those ran in the queue of the tree with the mends of design
 
 The last six rows finished in the same queue. The half-band and resampler shells (from b94cb27) and ``jdb_acq_refine`` and ``jdb_pilot_lock`` (from fdb9ae7) ran on the final logic of those units, and all four pass. The half-band shell now passes the rails' valid through, and its hold at BC is +38.5 ps where its two earlier runs missed by 66.9 and 69.8 ps. ``jdb_cp_track``, the shell with the level walk of its weights, ran from 06d0a9a, whose logic of the unit is final. Its flow was terminated after detailed route had written its database (51.5 minutes), and the fill cells, extraction and reports of both corners were then run from that database (0.2 minutes), which moves no cell or wire. The routed netlists of the five pass ``make gate-x GATE_STAGE=route``. ``jdb_eq`` ran from 5a69d3c with the running noise mean for cells without a noise average of their own (design review R62), whose logic is that of the final tree, and passes at both corners, as does the X check of its routed netlist.
 
+Four runs of the same queue were stopped before their detailed route ended and are no attempt. ``jdb_loop`` from 5a69d3c and the ``jdb_chest_smooth`` shell were stopped (in detailed route and in clock tree synthesis) to free their places for the RTL of design review R66 and R67, ``jdb_loop`` with R66 and R67 but before the trim after the catch-up's mean was held at the start of its detailed route and then stopped, and the ``jdb_chest`` shell with R67 was stopped in the first optimization pass of its detailed route after 62 minutes (2,207 violations at 70% of that pass). That router held 16.9 GB, so the estimator's shell needs the machine to itself, with no second detailed route beside it.
+
 The first two runs of ``jdb_reorder_logic`` stopped in detailed placement, with the 859 hold buffers of its RAM ports at 45% utilization (the second run kept the first run's floorplan), and the first run of ``jdb_fft_inbuf_logic`` had no clock tree (shell clock pins, above). ``jdb_regs`` (87 minutes) and ``jdb_half_phase`` missed hold at BC with the 20 ps margin, and ``jdb_half_phase`` passed at 40 ps. ``jdb_acq_report`` and ``jdb_derotator`` were stopped by the memory guard at 5.3 GB each, in their first pass of detailed route. In the release queue the memory guard stopped five detailed routes (``jdb_regs`` after 98 minutes, ``jdb_loop``, ``jdb_align_solve``, and both window engines), each time while the whole-design synthesis, the unit netlists or the hierarchical Verilator build of ``make gate-units-dv`` held 10 to 18 GB, so none of them counts as an attempt. The routed netlists were checked from X as they finished (`Gate-level checks`_). Every layout of the plan not in the table has not been run on this tree (the README's layout table).
 
 The earlier runs below were made on the RTL of commit 6e25364, before the window alignment, with a 49 ps input minimum, 2 µm halos and the die sized for the ports only. Only the second run of ``jdb_pilot_lock`` had the hold margin. ``jdb_loop``, ``jdb_chan_ctrl``, ``jdb_out`` and ``jdb_regs`` have changed since, and none of these results stands for the present constraints:
