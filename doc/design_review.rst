@@ -408,7 +408,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Serious
      - With a lead of two or more, the fit after the remainder, whose windows also precede the catch-up's landing, moves the step to the mean of the remainder's drift and its own. The first fit whose window follows the mean's landing then trims the step by its own drift, less N/2(N + L) of the mean's change, by at most 7/8 of the rate-restart limit so that it keeps the estimator store, with D quiet fits after it. A fit in the mean's place whose drift spans more than one symbol, or whose window follows the catch-up's landing, is quiet instead, and so is a remainder whose drift spans more than one symbol.
      - ``loop_catch_8k_part``, ``_8k_whole``, ``_4k_part``, ``_4k_whole``, ``_8k_cut`` and ``_8k_cut_remainder`` (``make test-loop``, on a build with the receiver's leads), ``rate_step_4k_up``, ``rate_step_4k_down``, the eight ``rate_step`` tests with the step early and late in a symbol, ``clock_step_8k_run``
-     - pass: ``rate_step_4k_up`` 44.05 against 44.22 dB, and the eight early and late cases, of which ``rate_step_8k_down_late`` has the least margin (43.80 against 44.27 dB). ``clock_step_8k_run`` meets its stretch timing (0.0034 sample rms with the mean alone). The fits of windows at the old step still read the drift up to 0.015 sample off at 8K, which the trim takes only up to its limit (known issues).
+     - pass: ``rate_step_4k_up`` 44.05 against 44.22 dB, and the eight early and late cases, of which ``rate_step_8k_down_late`` has the least margin (43.80 against 44.27 dB). ``clock_step_8k_run`` meets its stretch timing (0.0039 sample rms after its first step). The fits of windows at the old step still read the drift up to 0.015 sample off at 8K, which the trim takes only up to its limit (known issues).
    * - R67
      - After a 20 ppm clock step in the tracking gear at 8K, the rate restart at the first window after the catch-up's landings threw away a store whose entries came from windows at the right rate, so one pattern period after the recovery count each entry held one or two scattered pilots (``rate_step_8k_up`` 43.59 dB against 44.19 dB, ``rate_step_8k_down`` 43.74 against 44.26 dB).
      - Serious
