@@ -16,6 +16,13 @@
 
 namespace {
 
+// Three-path channel of the restart runs, pilots near a quarter of full scale
+std::complex<double> three_path_channel(int k, int n) {
+  const double f = double(k - n / 2) / n;
+  return 9000.0 * (std::complex<double>(1.0) + std::polar(0.25, -2 * M_PI * f * 14 + 0.7) +
+                   std::polar(0.125, -2 * M_PI * f * 43 + 2.0));
+}
+
 constexpr int N_MAX = 8192;
 constexpr int HALF_MAX = 8;
 constexpr int COEF_ONE = 1 << 15;
@@ -681,11 +688,6 @@ int run_moves(Bench& bench, Model& model, const Settings& set, std::mt19937& rng
   Vtb_chest* dut = bench.dut.get();
   std::normal_distribution<double> gauss(0.0, 1.0);
   auto chance = [&](double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < p; };
-  auto channel = [](int k, int n) {
-    const double f = double(k - n / 2) / n;
-    return 9000.0 * (std::complex<double>(1.0) + std::polar(0.25, -2 * M_PI * f * 14 + 0.7) +
-                     std::polar(0.125, -2 * M_PI * f * 43 + 2.0));
-  };
   const MoveLeg legs[] = {
       {"integer move, store kept", -20.0, -8.0, false},
       {"fractional move, store kept", -3.0, -8.37, false},
@@ -744,7 +746,7 @@ int run_moves(Bench& bench, Model& model, const Settings& set, std::mt19937& rng
         } else {
           x = {chance(0.5) ? 0.7 : -0.7, chance(0.5) ? 0.7 : -0.7};
         }
-        std::complex<double> y = channel(k, n) * x * std::polar(1.0, 2 * M_PI * f * offset);
+        std::complex<double> y = three_path_channel(k, n) * x * std::polar(1.0, 2 * M_PI * f * offset);
         if (interfered) y += std::abs(y) * std::sqrt(kInterference / 2) * std::complex<double>(gauss(rng), gauss(rng));
         y += kNoise * std::complex<double>(gauss(rng), gauss(rng));
         y *= std::polar(1.0, -2 * M_PI * f * fitted);
@@ -800,7 +802,7 @@ int run_moves(Bench& bench, Model& model, const Settings& set, std::mt19937& rng
         if (!model.store[k].valid) continue;
         const double f = double(k - n / 2) / n;
         const std::complex<double> truth =
-            channel(k, n) * amplitude * (set.gain / 32768.0) * std::polar(1.0, 2 * M_PI * f * leg.before);
+            three_path_channel(k, n) * amplitude * (set.gain / 32768.0) * std::polar(1.0, 2 * M_PI * f * leg.before);
         const std::complex<double> entry(bench.p1_seen[k].real(), bench.p1_seen[k].imag());
         error += std::norm(entry - truth);
         power += std::norm(truth);
@@ -978,11 +980,6 @@ int run_skip(Bench& bench, Model& model, const Settings& base, std::mt19937& rng
   Vtb_chest* dut = bench.dut.get();
   std::normal_distribution<double> gauss(0.0, 1.0);
   auto chance = [&](double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < p; };
-  auto channel = [](int k, int n) {
-    const double f = double(k - n / 2) / n;
-    return 9000.0 * (std::complex<double>(1.0) + std::polar(0.25, -2 * M_PI * f * 14 + 0.7) +
-                     std::polar(0.125, -2 * M_PI * f * 43 + 2.0));
-  };
   const SkipLeg legs[] = {
       {"skip, store kept", 24, true},
       {"skip, entries aged out", 6, false},
@@ -1049,7 +1046,7 @@ int run_skip(Bench& bench, Model& model, const Settings& base, std::mt19937& rng
         } else {
           x = {chance(0.5) ? 0.7 : -0.7, chance(0.5) ? 0.7 : -0.7};
         }
-        std::complex<double> y = channel(k, n) * x;
+        std::complex<double> y = three_path_channel(k, n) * x;
         if (interfered) y += std::abs(y) * std::sqrt(kInterference / 2) * std::complex<double>(gauss(rng), gauss(rng));
         y += kNoise * std::complex<double>(gauss(rng), gauss(rng));
         if (info[k].excluded) y = 0.0;
@@ -1127,7 +1124,7 @@ int run_skip(Bench& bench, Model& model, const Settings& base, std::mt19937& rng
       double power = 0.0;
       for (int k = 44; k < n - 44; ++k) {
         if (!model.store[k].valid) continue;
-        const std::complex<double> truth = channel(k, n) * amplitude * (set.gain / 32768.0);
+        const std::complex<double> truth = three_path_channel(k, n) * amplitude * (set.gain / 32768.0);
         const std::complex<double> entry(bench.p1_seen[k].real(), bench.p1_seen[k].imag());
         error += std::norm(entry - truth);
         power += std::norm(truth);
