@@ -657,6 +657,48 @@ int compare_pass(Bench& bench, const Model& model, const Settings& set, const st
 }
 
 
+// Pilot map of the restart runs: scattered pilots on residue s of the period, continuous
+// pilots every 61st bin, and the band edges and one band excluded
+std::vector<Info> restart_pilot_map(int n, int s, int period, std::mt19937& rng) {
+  std::vector<Info> info(n);
+  for (int k = 0; k < n; ++k) {
+    Info& in = info[k];
+    in.excluded = k < 44 || k >= n - 44 || (k >= 1200 && k < 1264);
+    in.is_sp = (k % period) == (s % period);
+    in.is_cp = (k % 61) == 0;
+    in.cp_ref = ((k * 7919) >> 3) & 1;
+    in.sp_ref = std::uniform_real_distribution<double>(0.0, 1.0)(rng) < 0.5;
+  }
+  return info;
+}
+
+// Bins of the restart runs through the three-path channel, with the window offset by
+// offset samples, derotated by fitted, and interference of the given power ratio (0 for
+// none) before the noise. The draws come in the same order whatever the options.
+std::vector<std::complex<int>> restart_bins(const std::vector<Info>& info, double amplitude, double interference,
+                                            double noise, double offset, double fitted, std::mt19937& rng,
+                                            std::normal_distribution<double>& gauss) {
+  auto chance = [&](double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < p; };
+  const int n = int(info.size());
+  std::vector<std::complex<int>> bins(n);
+  for (int k = 0; k < n; ++k) {
+    const double f = double(k - n / 2) / n;
+    std::complex<double> x;
+    if (info[k].is_cp || info[k].is_sp) {
+      x = amplitude * ((info[k].is_cp ? info[k].cp_ref : info[k].sp_ref) ? -1.0 : 1.0);
+    } else {
+      x = {chance(0.5) ? 0.7 : -0.7, chance(0.5) ? 0.7 : -0.7};
+    }
+    std::complex<double> y = three_path_channel(k, n) * x * std::polar(1.0, 2 * M_PI * f * offset);
+    if (interference > 0.0) y += std::abs(y) * std::sqrt(interference / 2) * std::complex<double>(gauss(rng), gauss(rng));
+    y += noise * std::complex<double>(gauss(rng), gauss(rng));
+    y *= std::polar(1.0, -2 * M_PI * f * fitted);
+    if (info[k].excluded) y = 0.0;
+    bins[k] = {int(std::lround(y.real())), int(std::lround(y.imag()))};
+  }
+  return bins;
+}
+
 // Window moves in FILL. Each leg forms its bins from a three-path channel seen through
 // windows at an offset u (samples, positive late) and derotates them by the fitted delay,
 // u less the first symbol's offset plus fit noise, as pass 2 does. The store frame is then
@@ -687,7 +729,6 @@ int run_moves(Bench& bench, Model& model, const Settings& set, std::mt19937& rng
   const int n = 4096;
   Vtb_chest* dut = bench.dut.get();
   std::normal_distribution<double> gauss(0.0, 1.0);
-  auto chance = [&](double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < p; };
   const MoveLeg legs[] = {
       {"integer move, store kept", -20.0, -8.0, false},
       {"fractional move, store kept", -3.0, -8.37, false},
@@ -728,31 +769,9 @@ int run_moves(Bench& bench, Model& model, const Settings& set, std::mt19937& rng
       const double fitted = offset - leg.before + kFitNoise * gauss(rng);
       const bool interfered = leg.interference && s < kLanding;
 
-      std::vector<Info> info(n);
-      for (int k = 0; k < n; ++k) {
-        Info& in = info[k];
-        in.excluded = k < 44 || k >= n - 44 || (k >= 1200 && k < 1264);
-        in.is_sp = (k % kPeriod) == (s % kPeriod);
-        in.is_cp = (k % 61) == 0;
-        in.cp_ref = ((k * 7919) >> 3) & 1;
-        in.sp_ref = chance(0.5);
-      }
-      std::vector<std::complex<int>> bins(n);
-      for (int k = 0; k < n; ++k) {
-        const double f = double(k - n / 2) / n;
-        std::complex<double> x;
-        if (info[k].is_cp || info[k].is_sp) {
-          x = amplitude * ((info[k].is_cp ? info[k].cp_ref : info[k].sp_ref) ? -1.0 : 1.0);
-        } else {
-          x = {chance(0.5) ? 0.7 : -0.7, chance(0.5) ? 0.7 : -0.7};
-        }
-        std::complex<double> y = three_path_channel(k, n) * x * std::polar(1.0, 2 * M_PI * f * offset);
-        if (interfered) y += std::abs(y) * std::sqrt(kInterference / 2) * std::complex<double>(gauss(rng), gauss(rng));
-        y += kNoise * std::complex<double>(gauss(rng), gauss(rng));
-        y *= std::polar(1.0, -2 * M_PI * f * fitted);
-        if (info[k].excluded) y = 0.0;
-        bins[k] = {int(std::lround(y.real())), int(std::lround(y.imag()))};
-      }
+      const std::vector<Info> info = restart_pilot_map(n, s, kPeriod, rng);
+      const std::vector<std::complex<int>> bins =
+          restart_bins(info, amplitude, interfered ? kInterference : 0.0, kNoise, offset, fitted, rng, gauss);
 
       const std::vector<Expected> expect = model.pass(sym, set, info, bins);
       drive_pass(bench, set, sym, info, bins, 0.8, false, rng);
@@ -979,7 +998,6 @@ int run_skip(Bench& bench, Model& model, const Settings& base, std::mt19937& rng
   const int n = 4096;
   Vtb_chest* dut = bench.dut.get();
   std::normal_distribution<double> gauss(0.0, 1.0);
-  auto chance = [&](double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < p; };
   const SkipLeg legs[] = {
       {"skip, store kept", 24, true},
       {"skip, entries aged out", 6, false},
@@ -1029,29 +1047,9 @@ int run_skip(Bench& bench, Model& model, const Settings& base, std::mt19937& rng
       sym.skip_symbol = uint16_t(first + kCatch);
       const bool interfered = s >= kCatch && s < kRestart;
 
-      std::vector<Info> info(n);
-      for (int k = 0; k < n; ++k) {
-        Info& in = info[k];
-        in.excluded = k < 44 || k >= n - 44 || (k >= 1200 && k < 1264);
-        in.is_sp = (k % kPeriod) == (s % kPeriod);
-        in.is_cp = (k % 61) == 0;
-        in.cp_ref = ((k * 7919) >> 3) & 1;
-        in.sp_ref = chance(0.5);
-      }
-      std::vector<std::complex<int>> bins(n);
-      for (int k = 0; k < n; ++k) {
-        std::complex<double> x;
-        if (info[k].is_cp || info[k].is_sp) {
-          x = amplitude * ((info[k].is_cp ? info[k].cp_ref : info[k].sp_ref) ? -1.0 : 1.0);
-        } else {
-          x = {chance(0.5) ? 0.7 : -0.7, chance(0.5) ? 0.7 : -0.7};
-        }
-        std::complex<double> y = three_path_channel(k, n) * x;
-        if (interfered) y += std::abs(y) * std::sqrt(kInterference / 2) * std::complex<double>(gauss(rng), gauss(rng));
-        y += kNoise * std::complex<double>(gauss(rng), gauss(rng));
-        if (info[k].excluded) y = 0.0;
-        bins[k] = {int(std::lround(y.real())), int(std::lround(y.imag()))};
-      }
+      const std::vector<Info> info = restart_pilot_map(n, s, kPeriod, rng);
+      const std::vector<std::complex<int>> bins =
+          restart_bins(info, amplitude, interfered ? kInterference : 0.0, kNoise, 0.0, 0.0, rng, gauss);
 
       const std::vector<Expected> expect = model.pass(sym, set, info, bins);
       const bool skipped = model.skipped;
