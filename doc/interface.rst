@@ -165,7 +165,7 @@ Input samples
 
 Each channel takes one complex sample per cycle at most, as ``iq16_t`` (16-bit signed I in [15:0] and Q in [31:16]) at a nominal 409.6 Msps, twice the 204.8 Msps OFDM rate and clocked from the modem's free-running crystal. A sample is accepted in a cycle where ``i_sample_valid`` and ``o_sample_ready`` are both high.
 
-The crystal may step instantly by up to 20 ppm while a channel is in the tracking gear (from ``GEAR_COUNT`` fits after lock). The channel then holds its lock and loses no symbol. Counting from the symbol in which the step falls, the timing error at the FFT input is back within its limit of 0.02 sample rms from the fifth symbol after it at 8K and from the sixth at 4K, and the MER is back within 0.5 dB of the ideal receiver one scattered-pilot period later. Both figures are taken over the symbols up to the next step. The count follows from the timing loop. A loop correction reaches the resampler two 8K or three 4K symbols after the symbol it was measured on, and the step can fall anywhere in a symbol, so the loop needs the two whole symbols after it to measure the new rate. The symbol in which the step falls is sampled at both rates and is the only symbol exempt from a per-symbol MER bound. The counts hold for a step that moves the windows by more than 1/16 sample per symbol (about 6.8 ppm at 8K with the 1,024-sample prefix and 14.6 ppm at 4K with the 192-sample prefix). A smaller step is followed by the timing loop's normal gains, with lock held and no symbol lost but no recovery count.
+The crystal may step instantly by up to 20 ppm while a channel is in the tracking gear (from ``GEAR_COUNT`` fits after lock). The channel then holds its lock and loses no symbol. Counting from the symbol in which the step falls, the timing error at the FFT input is back within its limit of 0.02 sample rms from the fifth symbol after it at 8K and from the sixth at 4K, and the MER is back within 0.5 dB of the ideal receiver one scattered-pilot period later. Both figures are taken over the symbols up to the next step. The count follows from the timing loop. A loop correction reaches the resampler two 8K or three 4K symbols after the symbol it was measured on, and the step can fall anywhere in a symbol, so the loop needs the two whole symbols after it to measure the new rate. The symbols from the one in which the step falls until one scattered-pilot period after the recovery count are held to no MER bound, because the windows up to the first landing carry the old rate's inter-carrier interference. The counts hold for a step that moves the windows by more than 1/16 sample per symbol (about 6.8 ppm at 8K with the 1,024-sample prefix and 14.6 ppm at 4K with the 192-sample prefix). A smaller step is followed by the timing loop's normal gains, with lock held and no symbol lost but no recovery count.
 
 ``o_sample_ready`` is the channel's reset, registered. It is high in a cycle exactly when the channel was not held in reset in the cycle before, as `Resets`_ defines cycle by cycle. A sample accepted in the first cycle of a reset is lost with the rest of the datapath. Outside resets ``o_sample_ready`` stays high, so the source never waits. Gaps in ``i_sample_valid`` are allowed. The window and FFT input buffer treat a gap long enough to starve a frame as an underrun (see `Errors and counters`_).
 
@@ -344,7 +344,7 @@ Commit rules
 #. The shadow is locked while a commit is pending, and after a commit has applied until the old bank's in-flight count is zero. A write to a locked shadow is dropped and answered with SLVERR. Reads of the shadow are always allowed.
 #. A cancel withdraws a pending commit. Once the commit has applied, a cancel is ignored, ``APPLIED`` stays set and the shadow stays locked until the old bank has drained.
 #. A new commit while one is pending replaces it (the new symbol number counts). A commit with nothing changed is allowed and swaps the banks as usual.
-#. A commit waits while the map is still expanding the shadow's pilot references (``EXPAND_BUSY``). The expansion runs after every write to the CP list, ``CP_COUNT``, the CP LFSR fields or the exclusion bitmap, and ends within 1,500 cycles of the last such write. A commit held up past its symbol applies at a later symbol and is late by rule 2.
+#. A commit waits while the map is still expanding the shadow's pilot references (``EXPAND_BUSY``). The expansion runs after every write to the CP list, ``CP_COUNT``, the CP LFSR fields or the exclusion bitmap, and ends within 1,500 cycles of the last such write for a list that keeps the ascending order. A commit held up past its symbol applies at a later symbol and is late by rule 2.
 #. A commit that changes ``MODE`` or ``PREFIX`` makes the channel leave lock and re-acquire from the symbol where it applies (state SEARCH, epoch bumped, estimator store swept).
 #. A commit or cancel written while its channel is in reset is ignored.
 
@@ -698,7 +698,7 @@ The result is unsigned, in quarter decibels, rounded, with negative values readi
 
 Only output symbols (those whose pass 2 starts in TRACK) update ``MER`` and meet the threshold. A symbol without any pilot in P has no MER, leaves the register unchanged and is never counted. The MER of a symbol is ready at the end of its pass 2, before its ``tlast`` beat is offered, and the register holds it until the next output symbol's MER is ready. ``MER`` reads 0 after a global reset and keeps its value through a channel reset.
 
-``MER`` estimates the MER of the data cells, 10·log10(Σ\|X\|² / Σ\|Y − X\|²) over the data cells of the same symbol with X sent and Y output. On a link whose impairment is mainly white noise, at the recommended FFT schedules, with echoes of -10 dB and weaker inside the prefix and the estimator in the steady state (one scattered-pilot period after the first output symbol), the two agree within 1.5 dB for every symbol. On channels with deeper fades the register follows the few pilots in them, and single symbols can differ by several decibels. The register sees little of the error that the receiver itself adds, which is why they can differ.
+``MER`` estimates the MER of the data cells, 10·log10(Σ\|X\|² / Σ\|Y − X\|²) over the data cells of the same symbol with X sent and Y output. On a link whose impairment is mainly white noise, at the recommended FFT schedules, with echoes of -10 dB and weaker inside the prefix, ``EST_AVG_TRACK`` of 3 and the estimator in the steady state (one scattered-pilot period after the first output symbol), the two agree within 1.5 dB for every symbol. On channels with deeper fades the register follows the few pilots in them, and single symbols can differ by several decibels. The register sees little of the error that the receiver itself adds, which is why they can differ.
 
 Every output symbol whose MER is below ``MER_THRESHOLD`` (compared as unsigned quarter decibels, strictly below) counts one in the ``MER_LOW`` counter. ``MER_THRESHOLD`` is a live setting, so a new value applies to the first symbol whose MER is ready after the write. At its reset value of 0 nothing is ever counted. For example, with ``MER_THRESHOLD`` = 140 (35 dB) a symbol measured at 34.75 dB counts and one at 35.00 dB does not.
 
