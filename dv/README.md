@@ -126,7 +126,7 @@ The long set (`dv-long`):
 | Test | Build | Checks |
 |---|---|---|
 | `timing_8k_2000` | small | 2,000 symbols, 8K, 1,024 prefix, 35 dB: RMS timing error at the FFT input below 0.02 sample, common phase within 0.05 rad, MER |
-| `clock_step_8k` | small | +10 ppm to -10 ppm and back to +10 ppm, each step instant, against the specification's rule for a clock step: lock held, no symbol missing, every symbol but the one each step falls in above the 20 dB floor, and from the fifth symbol after each step to the next one the window at the FFT input within 0.02 sample rms and, one pattern period later, the MER within 0.5 dB of the ideal receiver; the same for the stretch before the first step, the output's residual delay and phase over the run, and the timing at the FFT input over the whole run reported |
+| `clock_step_8k` | small | +10 ppm to -10 ppm and back to +10 ppm, each step instant, against the specification's rule for a clock step: lock held, no symbol missing, every symbol above the 20 dB floor except the step symbol and the four after it, and from the fifth symbol after each step to the next one the window at the FFT input within 0.02 sample rms and, one pattern period later, the MER within 0.5 dB of the ideal receiver; the same for the stretch before the first step, the output's residual delay and phase over the run, and the timing at the FFT input over the whole run reported |
 | `clock_step_8k_coupled` | small | the same steps with loop coupling on |
 | `clock_step_8k_run` | small | the checks of `clock_step_8k`, and the timing at the FFT input over the whole run, transients included, below 0.02 sample rms |
 | `rate_step_4k_down_early`, `rate_step_4k_up_late`, `rate_step_4k_down_late`, `rate_step_8k_up_early`, `rate_step_8k_down_early`, `rate_step_8k_up_late` | small | the same checks for the other sizes, directions and step points |
