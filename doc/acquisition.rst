@@ -52,9 +52,9 @@ Blind search
 
 With ``blind`` set, the window is 128 samples and both lags are watched at once. Each lag looks for runs of qualifying samples. A run starts once 64 samples in a row qualify after a live but non-qualifying sample. It ends after 16 non-qualifying samples in a row and is timed as if it had ended at the first of them, because under a long taper the metric can dip for a few samples in the middle of a peak. Over 128 samples plain data clears a threshold of 0.25 now and then, but only for a few samples at a time, while a prefix holds the metric up for 160 samples or more even when the roll-off equals the prefix.
 
-A run is timed by its middle, the mean of its first and last sample counts. With a long roll-off the metric rises and falls slowly, and either edge alone jitters by up to 35 samples. The middle jitters by about 20 samples. After a run ends, the lag starts no new run for N/2 samples (2,048 or 4,096), so the ragged tail of one peak counts once. Before the first run, every qualifying sample outside a run restarts that hold, so the tail of a peak cut by the fill cannot start a run either.
+A run is timed by its middle, the mean of its first and last sample counts. With a long roll-off the metric rises and falls slowly, and either edge alone jitters by up to 35 samples. The middle jitters by about 20 samples. When a firm run ends, the lag starts no new run for N/2 samples (2,048 or 4,096), so the ragged tail of one peak counts once. A run is firm when one of its samples reached |P|/R of 0.61 (`Search time`_). A weaker run loads no hold, because a stretch that qualifies shortly before a prefix would otherwise hide that prefix's own run. Before the first run, every qualifying sample outside a run restarts the hold, so the tail of a peak cut by the fill cannot start a run either.
 
-A run can be armed as soon as the window is live, before it is full. The zero products then stand in for the uncorrelated data that would be there otherwise. This matters when a prefix starts just after the entry into search. Its copy arrives exactly when the lag line fills, and with a full window as the condition that peak could not be timed, which cost a whole symbol. If the entry falls inside a prefix instead, the first run is cut at its start and its middle comes late. We therefore drop a run armed inside the fill when it is shorter than the next run of the lag by more than 40 samples plus a sixteenth of that run's length. The zero products make such a run start a little late in any case, which is why the margin is this wide.
+A run can be armed as soon as the window is live, before it is full. The zero products then stand in for the uncorrelated data that would be there otherwise. This matters when a prefix starts just after the entry into search. Its copy arrives exactly when the lag line fills, and with a full window as the condition that peak could not be timed, which cost a whole symbol. If the entry falls inside a prefix instead, the first run is cut at its start and its middle comes late. We therefore drop a run armed inside the fill when it is shorter than the next run of the lag by more than 40 samples plus a sixteenth of that run's length. Such a run loads the hold even when it is not firm, so that it is compared with the next peak and not with a fragment of its own. The zero products make such a run start a little late in any case, which is why the margin is this wide.
 
 The spacing between the middles of two successive runs of a lag, less the lag, is compared with each of the first ``cand_count`` entries of ``cand_prefix`` (one per cycle). The nearest candidate C is taken if it lies within 32 + C/16 samples and the second nearest is at least 16 samples further away. The list can be in any order, and a zero entry is skipped. A repeat of C is not a second candidate, so a list that names the true prefix twice acquires as one that names it once. The first rule widens the tolerance for the long prefixes, whose tapers time a run less exactly (64 samples at 512, 96 at 1,024). The second rule refuses a spacing that falls about halfway between two candidates, as between 192 and 256, because one of the runs was then timed badly. If the spacing misses and the lag has seen three runs, the spacing to the run before the last is tried the same way, so a single false run between two true ones costs no symbol. The first lag to snap sets the mode and prefix. Lag 4,096 wins if both snap in the same cycle.
 

@@ -98,8 +98,11 @@ module jdb_acq_run
   // prefix holds the metric up for well over that. The non-qualifying sample in front keeps
   // a window that fills inside a prefix from starting a run short of the true edge. A run is
   // timed from the first of its FALL_LEN closing samples, because under a long taper the
-  // metric can dip for a few samples in mid-peak. After a run we wait half a symbol, so the
-  // ragged tail of one peak counts once.
+  // metric can dip for a few samples in mid-peak. After a firm run we wait half a symbol, so
+  // the ragged tail of one peak counts once. A run that never got firm loads no hold, because
+  // a weak run just ahead of a prefix would otherwise hide that prefix's own run. A run armed
+  // inside the fill still loads it, so that the cut-run reject below meets the next peak and
+  // not a fragment of the cut one.
   assign rise = i_valid && i_qual && armed_r && !in_run_r && (streak_r == STREAK_W'(RISE_LEN - 1))
       && (hold_r == '0);
   assign fall = i_valid && !i_qual && in_run_r && (gap_r == GAP_W'(FALL_LEN - 1));
@@ -151,7 +154,7 @@ module jdb_acq_run
           have_older_r <= have_prev_r;
         end
 
-        if (fall) begin
+        if (fall && (firm_r || run_cut_r)) begin
           hold_r <= HOLD;
         end else if (i_qual && !armed_r && !have_mark_r) begin
           hold_r <= HOLD;
