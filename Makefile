@@ -67,8 +67,8 @@ include dv/cover/cover.mk
 -include formal/formal.mk
 -include dv/gate/gate.mk
 
-UNIT_TESTS := test-common test-resampler test-fft test-frontend test-sched test-control \
-  test-tracking test-lock test-loop test-chest test-eq test-align
+UNIT_TESTS := test-common test-resampler test-fft test-frontend test-acq-run test-sched \
+  test-control test-tracking test-lock test-loop test-chest test-eq test-align
 $(UNIT_TESTS) dv-test dv-long: | venv
 
 # Top-level set, unit tests and proofs; the closing line counts them all. The top-level

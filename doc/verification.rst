@@ -30,6 +30,10 @@ Unit tests
      - acquisition
      - stimulus truth
      - mode and prefix found, boundary and carrier offset within bounds, for both sizes and several prefixes and roll-offs, and candidate lists with repeats, zeros between entries and descending order
+   * - ``test-acq-run``
+     - blind run detector, both lags
+     - model of the run rule in the testbench
+     - first hit (its run, latency and prefix) and the number of runs, for a weak run ahead of a peak, a peak's ragged tail, peaks split into a weak and a firm fragment, weak runs every N/8 samples, a weak run cut by the fill with a tail fragment, a count wrap, and 200 random timings per lag with weak bursts and tail fragments inside the hold
    * - ``test-sched``
      - input buffer and scheduler
      - behavioural model of the FFT block counter and bank reservation

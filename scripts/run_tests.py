@@ -33,6 +33,7 @@ RESULT_LINE = re.compile(r"^(PASS|FAIL|XFAIL|XPASS)\s+([\w.\-]+)(.*)$")
 CLOSING = {
     "dv-test": (re.compile(r"^\d+ passed, (\d+) failed$"), 1, lambda m: int(m[1])),
     "test-frontend": (re.compile(r"^tb_acq: (?:PASS|FAIL \((\d+) cases?\))$"), 1, lambda m: int(m[1] or 0)),
+    "test-acq-run": (re.compile(r"^tb_acq_run: (?:PASS|FAIL \((\d+) cases?\))$"), 1, lambda m: int(m[1] or 0)),
     "test-sched": (re.compile(r"^\d+ passed, (\d+) failed$"), 1, lambda m: int(m[1])),
     # one line for each of the two seeds
     "test-align": (re.compile(r"^(\d+) of (\d+) cases passed$"), 2, lambda m: int(m[2]) - int(m[1])),

@@ -30,3 +30,18 @@ sweep-acq: $(FRONTEND_BUILD)/obj_acq/Vtb_acq
 .PHONY: prove-mutant-01
 prove-mutant-01:
 	python3 dv/unit/frontend/mutant_01/prove.py $(FRONTEND_BUILD)/mutant_01
+
+# Blind run detector alone, both lags
+ACQ_RUN_RTL := rtl/jdb_pkg.sv rtl/jdb_acq_run.sv
+ACQ_RUN_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -MAKEFLAGS OPT_FAST=-O2 $(call cov_flags,tb_acq_run)
+
+.PHONY: test-acq-run
+test-acq-run: $(FRONTEND_BUILD)/obj_acq_run/Vtb_acq_run
+	$(FRONTEND_BUILD)/obj_acq_run/Vtb_acq_run +verilator+rand+reset+2
+
+$(FRONTEND_BUILD)/obj_acq_run/Vtb_acq_run: $(COV_DEPS)
+$(FRONTEND_BUILD)/obj_acq_run/Vtb_acq_run: $(ACQ_RUN_RTL) dv/unit/frontend/tb_acq_run.sv
+	@mkdir -p $(FRONTEND_BUILD)/obj_acq_run
+	verilator $(ACQ_RUN_VFLAGS) --top-module tb_acq_run \
+	  -Mdir $(FRONTEND_BUILD)/obj_acq_run $(ACQ_RUN_RTL) dv/unit/frontend/tb_acq_run.sv
