@@ -84,6 +84,11 @@ module jdb_chest
   bank_cfg_t start_cfg;
   beat_ctx_t ctx_r;
   logic [WORD_ADDR_W-1:0] last_word_r;
+  logic loop_restart_r;
+  sym_num_t loop_restart_symbol_r;
+  logic loop_skip_valid_r;
+  sym_num_t loop_skip_symbol_r;
+  logic restart_load_r;
   logic restart_r;
   sym_num_t restart_symbol_r;
   logic restart_low_r;
@@ -217,22 +222,31 @@ module jdb_chest
   logic mer_prod_valid_r;
   logic signed [MER_PROD_W-1:0] mer_prod_r;
 
+  // Loop's restart and skip, registered
+  // Each feeds a symbol subtract and an age compare in the cycle it is used, so we take
+  // them one cycle after the loop, to keep the channel's wiring out of those paths.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loop_restart_r <= 1'b0;
+      loop_restart_symbol_r <= '0;
+      loop_skip_valid_r <= 1'b0;
+      loop_skip_symbol_r <= '0;
+    end else begin
+      loop_restart_r <= i_restart;
+      loop_restart_symbol_r <= i_restart_symbol;
+      loop_skip_valid_r <= i_skip_valid;
+      loop_skip_symbol_r <= i_skip_symbol;
+    end
+  end
+
   // Symbol context, taken at the pass start from the symbol's own bank
   assign start_cfg = i_bank_cfg[i_p2_tag.cfg_bank];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      restart_r <= 1'b0;
-      restart_symbol_r <= '0;
-      restart_low_r <= 1'b0;
-      restart_low_symbol_r <= '0;
       ctx_r <= '0;
       last_word_r <= '0;
     end else if (i_p2_start) begin
-      restart_r <= i_restart && restart_reached && !restart_spent && !restart_past;
-      restart_symbol_r <= i_restart_symbol;
-      restart_low_r <= skip_owned;
-      restart_low_symbol_r <= skip_symbol_r - 1'b1;
       ctx_r.update_ok <= 1'b0;
       ctx_r.symbol <= i_p2_tag.symbol;
       ctx_r.gain <= start_cfg.pilot_gain;
@@ -253,20 +267,40 @@ module jdb_chest
   // past it, no live entry can predate it and we drop it before the symbol difference
   // wraps. Past 16,384 symbols it is dropped whatever the limit, which only spares entries
   // without a pilot for that long.
-  assign restart_distance = i_p2_tag.symbol - i_restart_symbol;
+  // The pass's restart is judged in the cycle after its start, from the context registers,
+  // and the update takes it with the first beat, several cycles later.
+  assign restart_distance = ctx_r.symbol - loop_restart_symbol_r;
   assign restart_reached = !restart_distance[SYM_W-1];
   assign restart_past = !restart_distance[SYM_W-1]
-      && (restart_distance[SYM_W-2] || (restart_distance > start_cfg.est_age_limit));
-  assign restart_spent = spent_r && (spent_symbol_r == i_restart_symbol);
+      && (restart_distance[SYM_W-2] || (restart_distance > ctx_r.age_limit));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restart_load_r <= 1'b0;
+      restart_r <= 1'b0;
+      restart_symbol_r <= '0;
+      restart_low_r <= 1'b0;
+      restart_low_symbol_r <= '0;
+    end else begin
+      restart_load_r <= i_p2_start;
+      if (restart_load_r) begin
+        restart_r <= loop_restart_r && restart_reached && !restart_spent && !restart_past;
+        restart_symbol_r <= loop_restart_symbol_r;
+        restart_low_r <= skip_owned;
+        restart_low_symbol_r <= skip_symbol_r - 1'b1;
+      end
+    end
+  end
+  assign restart_spent = spent_r && (spent_symbol_r == loop_restart_symbol_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       spent_r <= 1'b0;
       spent_symbol_r <= '0;
-    end else if (i_p2_start && restart_past) begin
+    end else if (restart_load_r && restart_past) begin
       spent_r <= 1'b1;
-      spent_symbol_r <= i_restart_symbol;
-    end else if (spent_symbol_r != i_restart_symbol) begin
+      spent_symbol_r <= loop_restart_symbol_r;
+    end else if (spent_symbol_r != loop_restart_symbol_r) begin
       spent_r <= 1'b0;
     end
   end
@@ -287,13 +321,13 @@ module jdb_chest
       skip_end_r <= '0;
       skip_after_r <= 1'b0;
     end else begin
-      skip_open_r <= i_skip_valid;
-      if (i_skip_valid) begin
+      skip_open_r <= loop_skip_valid_r;
+      if (loop_skip_valid_r) begin
         skip_held_r <= 1'b1;
-        skip_symbol_r <= i_skip_symbol;
-        skip_end_r <= i_restart_symbol;
-        skip_after_r <= !sym_reached(i_skip_symbol, i_restart_symbol);
-      end else if ((i_restart_symbol != skip_end_r) || (i_p2_start && restart_past)) begin
+        skip_symbol_r <= loop_skip_symbol_r;
+        skip_end_r <= loop_restart_symbol_r;
+        skip_after_r <= !sym_reached(loop_skip_symbol_r, loop_restart_symbol_r);
+      end else if ((loop_restart_symbol_r != skip_end_r) || (restart_load_r && restart_past)) begin
         skip_held_r <= 1'b0;
       end
     end
@@ -302,7 +336,7 @@ module jdb_chest
   assign skip_distance = ctx_r.symbol - skip_symbol_r;
   assign skip_end_distance = ctx_r.symbol - skip_end_r;
   assign skip_reached = !skip_distance[SYM_W-1] && (skip_distance <= ctx_r.age_limit);
-  assign skip_owned = skip_held_r && !skip_open_r && (i_restart_symbol == skip_end_r)
+  assign skip_owned = skip_held_r && !skip_open_r && (loop_restart_symbol_r == skip_end_r)
       && skip_after_r;
 
   // A pass holds its skip from its first beat, which comes long after the loop decides
@@ -755,6 +789,8 @@ module jdb_chest
   a_write_never_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     write_count < WRITE_COUNT_W'(WRITE_DEPTH));
+  a_restart_before_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p2_start |-> !i_beat.valid [* 2]);
   a_no_pass_during_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p2_start |-> !sweep_active_r);
   a_p1_outside_pass :
@@ -775,7 +811,7 @@ module jdb_chest
   // The loop opens a skip before the first beat of the fit symbol's pass
   a_skip_before_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_skip_valid && !skip_open_r |-> !pass_beats_r || !pass_open_r);
+    loop_skip_valid_r && !skip_open_r |-> !pass_beats_r || !pass_open_r);
 `endif
 
 endmodule
