@@ -1879,6 +1879,39 @@ The runs of the present queue (``make pnr`` one layout at a time at ``PNR_CORES=
      - +4.5
      - 24.7
      - pass
+   * - ``jdb_chest``
+     - 1, 40 ps, 305adab
+     - 26,491
+     - 8
+     - 0
+     - -38.3
+     - +48.8
+     - +855.2
+     - +7.9
+     - 21.5 + 24.4
+     - FAIL: negative setup WC slack
+   * - ``jdb_acq_run``
+     - 6, 100 ps, 0df03bf
+     - 4,196
+     - 0
+     - 0
+     - +512.3
+     - +160.1
+     - +1,084.5
+     - +84.5
+     - 6.4
+     - pass
+   * - ``jdb_acq_run_8k``
+     - 4, 40 ps, 0df03bf
+     - 2,925
+     - 0
+     - 0
+     - +631.2
+     - +98.1
+     - +1,129.3
+     - +23.9
+     - 6.3
+     - pass
 
 The last twelve rows ran in this tree's queue, two layouts side by side at ``PNR_CORES=3`` beside other builds and two CI runs, each from the commit given. The RTL of ``jdb_acq_report``, ``jdb_cordic_vec``, ``jdb_cmult_track`` and ``jdb_fft_delay`` is unchanged in the final tree, and ``jdb_reorder_logic``, ``jdb_fft_sched``, ``jdb_acq_run_8k``, ``jdb_window``, the half-band shell, ``jdb_acq_run``, ``jdb_map_stream`` and ``jdb_map_expand`` ran on the final RTL. The routed netlists of the passing layouts other than ``jdb_fft_delay_2`` pass ``make gate-x GATE_STAGE=route``. ``jdb_fft_delay_2`` has no control output, so the X check does not apply to it and stops with "no control output". The shell of ``jdb_halfband`` (68 cells, its two rails cut out) missed hold by 66.9 ps at BC on ``o_valid``, a flop driving an output port through three hold buffers, because the resizer stopped with "unable to repair all hold checks within margin". Its clock tree reaches the flop after 29 ps, where the port delays assume the latency of a whole unit, so a shell this small needs more delay on its flop-to-port paths than the resizer placed. This was its first attempt.
 
