@@ -364,6 +364,86 @@ AcqDraw far_case(const std::string& label, int fft_size, int prefix, int rolloff
   return draw;
 }
 
+// The 4K link with the 512 prefix and four paths on which a blind search ran late. The first
+// path is 30 samples ahead of the strongest, so all four are given and the channel adds no
+// direct path of its own.
+AcqDraw burst_case(const std::string& label, double start_offset) {
+  AcqDraw draw;
+  draw.label = label;
+  draw.fft_size = 4096;
+  draw.prefix = 512;
+  draw.rolloff = 256;
+  draw.backoff = 73;
+  draw.cfo = 0.07;
+  draw.ppm = 5.7;
+  draw.snr_db = 41.8;
+  draw.start_offset = start_offset;
+  Rng phases(seed_from_name("acq_set/phases/" + label));
+  const std::vector<std::pair<int, double>> paths = {{0, -10.8}, {30, 0.0}, {48, -12.0}, {143, -15.1}};
+  for (const auto& [delay, level_db] : paths) {
+    draw.echo_delays.push_back(delay);
+    const double angle = delay == 30 ? 0.0 : 2.0 * PI * phases.uniform();
+    draw.echo_gains.push_back(std::polar(std::pow(10.0, level_db / 20.0), angle));
+  }
+  draw.expect = Expect::FirstValid;
+  return draw;
+}
+
+// Blind search on one channel with the other idle, with the pattern, tone, coupling,
+// candidates and lock and gear settings of that link
+void burst_channel(Env& env, const AcqDraw& draw, int ch, int idle_cycles) {
+  note(describe(draw));
+  note(format("%.1f dB SNR, tone 10 dB above a data cell, pattern 4/1/4, EST_HALF 0, input from %d cycles after the enable",
+              draw.snr_db, idle_cycles));
+  reset_and_check_id(env);
+  LinkSpec spec = draw_spec(draw);
+  spec.interferer = true;
+  spec.interferer_db = 10.0;
+  TableSet tables = link_tables(spec);
+  tables.sp.spacing = 4;
+  tables.sp.shift = 1;
+  tables.sp.period = 4;
+  tables.est_half = 0;
+  auto rig = make_rig(format("ch%d", ch), spec, seed_from_name(rig_name(draw)), &tables);
+  const int period = rig->tables.sp.period;
+
+  // Live settings, LOCK_THRESHOLD 1.5 as on the other links with pilots on every 4th subcarrier
+  LiveSettings live = link_live_settings(tables.fft_size, tables.prefix);
+  live.couple = true;
+  live.couple_ratio = 0x15D867C4;
+  live.acq = (live.acq & ~JDB_ACQ_CAND_COUNT_MASK) | jdb_field(2, JDB_ACQ_CAND_COUNT_SHIFT, JDB_ACQ_CAND_COUNT_MASK);
+  live.lock = jdb_field(0x1800, JDB_LOCK_THRESHOLD_SHIFT, JDB_LOCK_THRESHOLD_MASK) |
+              jdb_field(4, JDB_LOCK_CONFIRM_SHIFT, JDB_LOCK_CONFIRM_MASK) |
+              jdb_field(2, JDB_LOCK_MAX_CORRECTIONS_SHIFT, JDB_LOCK_MAX_CORRECTIONS_MASK);
+  live.gear = jdb_field(14, 0, JDB_GEAR_COUNT_MASK);
+  env.write_ok(chan_addr(ch, JDB_CAND_PREFIX(0)), 768);
+  env.write_ok(chan_addr(ch, JDB_CAND_PREFIX(1)), 512);
+  bring_up(env, ch, rig->tables, live);
+  env.step(idle_cycles);
+  rig->attach(env, ch);
+
+  // Search length and first output are noted even when the run stops early
+  AlignTrace trace;
+  try {
+    run_symbols(env, *rig, symbols_needed(period), 3 * period + 16 + 40, true,
+                [&trace](Env& e, ChannelRig& r) { trace_channel(e, r, trace); });
+  } catch (const TestFailure&) {
+    note(format("search ended by symbol period %.2f, first output after %.2f symbols", trace.search_end,
+                acquisition_symbols(*rig)));
+    throw;
+  }
+  check_no_drops(env, ch);
+  note_trace(env, *rig, trace);
+  const uint32_t found = read_counter(env, ch, JDB_EV_ACQ_FOUND);
+  note(format("search length %.2f symbols, first output after %.2f symbols (limit %d), ACQ_FOUND %u", trace.search_end,
+              acquisition_symbols(*rig), period + 16, found));
+
+  std::vector<std::string> misses;
+  if (found == 0) misses.push_back("output with no ACQ_FOUND counted [acq_found]");
+  check_case(env, *rig, draw, misses);
+  report(draw, misses);
+}
+
 // The xorshift generator of the acquisition unit test's sweep, seeded as there
 class SweepDraw {
  public:
@@ -476,6 +556,13 @@ struct SetRegistration {
     equal.echo_gains[0] = std::polar(1.0, PI * (1.0 + 1.0 / 64.0));
     equal.expect = Expect::Untrusted;
     Register("acq_set_equal_echo", 1, one_channel_watchdog(equal), [equal](Env& env) { one_channel(env, equal); }, Set::Long);
+
+    // The label's data, noise and path phases with this start phase put the burst in front of
+    // a true peak, and the search ends by 6.94 symbol periods. The FFT starts frames only on
+    // its 4,096-cycle blocks, so we hold the input off for half a block after the enable,
+    // which puts the first output in the later of the two blocks it can fall in.
+    const AcqDraw burst = burst_case("metric_burst_149", 512.0);
+    Register("acq_set_metric_burst", 2, one_channel_watchdog(burst), [burst](Env& env) { burst_channel(env, burst, 1, 2048); });
 
     for (const auto& [seed, suffix] : slow_seeds) {
       const AcqDraw draw = sweep_case(seed, suffix);
