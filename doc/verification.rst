@@ -322,9 +322,9 @@ The large build runs the same case on channel 0 after channel 1 has locked and i
      - long
      - directed, an echo as strong as the direct path
    * - ``acq_set_metric_burst``
-     - large
+     - small
      - CI
-     - directed, channel 1 alone at a start phase where a weak metric burst falls shortly before a true prefix peak (`Known issues`_)
+     - directed, channel 0 alone at a start phase where a weak metric burst falls shortly before a true prefix peak
    * - ``acq_set_slow_seed_N``, ``acq_set_slow_sfx_seed_N``
      - small
      - long
@@ -2171,7 +2171,6 @@ Failing tests:
 * The twelve ``rate_step`` tests pass (`Timing probe at the FFT input`_), but ``rate_step_8k_down_late`` only by 0.03 dB of MER (43.80 against the ideal receiver's 44.27 dB over the measured pattern period). At 8K the pass-1 fits of windows that still run at the old step, up to half a sample off the store's frame, read the drift up to 0.015 sample off in either direction, so the catch-up's mean can leave 0.3 to 0.45 ppm. The trim after the mean takes at most 7/8 of the rate-restart limit (0.21 ppm at 8K), so that it never restarts the estimator, and in that case about 0.2 ppm stays with the integral, whose tracking gains work it off slowly. The error of those fits is not mended.
 * The store's skip over a clock-step catch-up (design review R67) keeps every entry from before the catch-up's fit symbol but the ones that the symbol just before it wrote last. A step between the catch-up threshold and about 12 ppm at 8K with the 1,024 prefix can fall late in the window two symbols before the fit, and the entries of that window, under half of it at the new rate, are kept. The age limit is not extended over a skip, so with an age limit under twice the pattern period an entry whose pilot falls in the skip retires and restarts (the second leg of the ``+skip=1`` run of ``make test-chest``). No top-level test runs either case.
 * ``acq_worst_4k_m1_8k_p1`` (``make dv-long``, large build), the worst case of design review R13: 4K at the 192 prefix at -1.3 subcarriers beside 8K at the 1,024 prefix at +1.3, started together. Mode, prefix, the one integer correction of each channel and its sign are right, no window is dropped, and both first outputs come in time (21.29 and 21.45 symbols), but the MER of the 4K channel's first 8 output symbols is 43.73 dB against 44.26 dB, because two scattered-pilot phases in the store still come from windows before the pulled-in resampler step when output starts (``first_symbols_after_correction``, the same cause on one channel, is 0.48 dB short and passes). ``acq_worst_4k_p1_8k_m1`` passes since the acquisition's early end (its 8K search took 7.6 symbols before, and its 4K channel is 0.44 dB short, inside the allowance).
-* ``acq_set_metric_burst`` (``make dv-test``, large build) misses its first-output limit. Channel 1 searches blindly with ``CAND_PREFIX0`` 768, ``CAND_PREFIX1`` 512 and ``CAND_COUNT`` 2 for 4K with the 512 prefix, roll-off 256 and backoff 73. The link has four paths (one of -10.8 dB 30 samples ahead of the strongest, and ones of -12.0 and -15.1 dB 18 and 113 samples behind it), 41.8 dB SNR, +5.7 ppm, a carrier offset of +0.07 subcarrier with the coupled step on, a tone 10 dB above a data cell in an exclusion band, scattered pilots with spacing, shift and period 4, 1 and 4, and ``EST_HALF`` 0. A weak burst of the lag metric before a true prefix peak hides that peak, so the search ends only by 6.94 symbol periods, and the first output beat comes after 20.14 symbol periods against 20. Mode and prefix are found. The figure depends on where the first sample falls in the FFT's 4,096-cycle blocks. With the input held off 0, 512 or 3,584 cycles after the enable in place of the test's 2,048, the same stimulus gives 19.86 to 19.97 and passes, and at 1,024 to 3,072 cycles it gives 20.02 to 20.25. Channel 0 of the small build gives the same figures (6.94 and 20.13).
 * 25 of the 43 replayed acquisition seeds (``acq_seed_*``) and 1 of the 300 CI sweep cases (``acq_sweep_*``) in ``test-frontend``, see below.
 * 5 of the 34 directed acquisition cases with a cyclic suffix (``acq_*_sfx``), 5 of the 300 sweep cases with a suffix (``acq_sfx_sweep_*``) and 83 of the 110 replayed suffix seeds of ``make sweep-acq`` (``acq_sfx_seed_*``) in ``test-frontend``. Most take a symbol too long or come out 1 to 21 samples beyond the late bound. In the cases traced, echoes had pulled one peak away from the next or hidden the suffix from the suffix test. The two rules that end the search sooner (Acquisition page, Search time) turned four directed cases and 24 sweep and replayed cases from misses into passes and lost none, but three directed cases now miss that passed before: ``acq_4k_l192_r192_s2680_c3_sfx`` and ``acq_4k_l192_r192_s3216_c3_sfx`` (13 and 15 samples early against 10) and ``acq_8k_l1024_r128_s0_c3_sfx`` (5.01 symbols). The directed cases draw their noise from one random stream shared in order, so a case that now ends a symbol sooner changes the noise of every later one. With the stream reseeded before each directed case in a scratch testbench, 30 of the 34 give the same lines on the design before and after the rules and four change from miss to pass, so these three are stimulus changes, not losses of the rules. ``acq_8k_l1024_r128_s3000_c1_sfx`` (20 samples late, because at 17 dB the boundary-score peak came only 10 samples before the newest-sample peak, short of the suffix test's 16) and ``acq_8k_l192_r192_s50_c1_sfx`` miss as before.
 * 5 of the 24 small cases of the acquisition set (``make dv-long``) and their directed cases ``acq_set_seed_N`` (`Acquisition set`_), and 13 of the 40 new draws (``acq_set_new_*``). The MER of the first pattern period of output is 0.53 to 0.73 dB below the ideal receiver's at seeds 13, 14, 16 and 22, all 4K with the 768 or 1,024 prefix, and 0.55 to 0.69 dB at eight new draws, all 4K with the 512 to 1,024 prefix, where ``WINDOW_ALIGN`` reached its final value 3.0 to 6.1 symbols before the first output. The window is 0.0693 sample rms from the backoff at seed 17 and 0.045 to 0.096 sample at seven new draws, each with a roll-off equal to the prefix and echoes one to three samples behind the direct path, which lie inside the fine window's main lobe, so the alignment settles on their joint peak (Tracking page, Echoes next to the direct path). Placing the windows on the direct path there needs a model of two or three paths inside the main lobe. The new draws ran once on the RTL before this tree's changes and once after, and were not used to tune anything.

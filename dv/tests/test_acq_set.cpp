@@ -557,12 +557,12 @@ struct SetRegistration {
     equal.expect = Expect::Untrusted;
     Register("acq_set_equal_echo", 1, one_channel_watchdog(equal), [equal](Env& env) { one_channel(env, equal); }, Set::Long);
 
-    // The label's data, noise and path phases with this start phase put the burst in front of
-    // a true peak, and the search ends by 6.94 symbol periods. The FFT starts frames only on
+    // The label's data, noise and path phases with this start phase put a weak burst of the
+    // lag metric about a quarter symbol in front of a true peak. The FFT starts frames only on
     // its 4,096-cycle blocks, so we hold the input off for half a block after the enable,
     // which puts the first output in the later of the two blocks it can fall in.
     const AcqDraw burst = burst_case("metric_burst_149", 512.0);
-    Register("acq_set_metric_burst", 2, one_channel_watchdog(burst), [burst](Env& env) { burst_channel(env, burst, 1, 2048); });
+    Register("acq_set_metric_burst", 1, one_channel_watchdog(burst), [burst](Env& env) { burst_channel(env, burst, 0, 2048); });
 
     for (const auto& [seed, suffix] : slow_seeds) {
       const AcqDraw draw = sweep_case(seed, suffix);

@@ -107,7 +107,7 @@ The CI set (`dv-test`):
 | `acq_set_ci_4k`, `acq_set_ci_8k` | small | one case of the acquisition set (`acq_set_*` below) each, with the FFT size pinned to 4K and 8K and the rest drawn from seeds 9,001 and 9,002 |
 | `acq_set_ci_load` | large | the same beside a loaded channel, 4K drawn from seed 9,003 while channel 1 streams 4K at the 192 prefix |
 | `acq_set_ci_far_4k` | small | the `acq_set_far_4k` case below |
-| `acq_set_metric_burst` | large | channel 1 alone, 4K with the 512 prefix, roll-off 256 and backoff 73, a path 30 samples ahead of the strongest and two behind it, 41.8 dB, +5.7 ppm, +0.07 subcarrier with the coupled step, a 10 dB tone, spacing, shift and period 4, 1 and 4, `EST_HALF` 0, candidates 768 and 512, at a start phase where a weak metric burst falls shortly before a true prefix peak: mode and prefix found, `ACQ_FOUND` counted, no `MODE_MISMATCH`, first output within one pattern period plus 16 symbols, the search length and the first output reported |
+| `acq_set_metric_burst` | small | channel 0 alone, 4K with the 512 prefix, roll-off 256 and backoff 73, a path 30 samples ahead of the strongest and two behind it, 41.8 dB, +5.7 ppm, +0.07 subcarrier with the coupled step, a 10 dB tone, spacing, shift and period 4, 1 and 4, `EST_HALF` 0, candidates 768 and 512, at a start phase where a weak metric burst falls shortly before a true prefix peak: mode and prefix found, `ACQ_FOUND` counted, no `MODE_MISMATCH`, first output within one pattern period plus 16 symbols, the search length and the first output reported |
 | `search_return_switch`, `search_return_switch_relock` | small | 4K, 192 prefix, spacing and period 4: a commit of the same tables with the 256 prefix eight symbols after the last output symbol, on bench seeds at which the return to SEARCH falls in the set-up of a symbol already in pass 2: every symbol that comes out checked against the model (types from its own bank and pattern index, values, framing, the 20 dB floor), no symbol missing whose pass 2 must have started in TRACK, none at or after the commit symbol before the relock, and for `_relock` four symbols of the new bank |
 | `search_return_disable`, `search_return_fade` | small | the same link left by `ENABLE` = 0 and by a fade to loss of lock a set number of cycles after an output symbol's last beat: every symbol that still comes out checked as above (types and framing only for the fade), then the link back and two more symbols |
 | `cand_repeat_256`, `cand_repeat_512` | small | `CAND_PREFIX0` = `CAND_PREFIX1` = the true prefix and `CAND_COUNT` 2, 4K at 45 dB: first output within one pattern period plus 16 symbols, `ACQ_RESULT` 4K with the true prefix, `ACQ_FOUND` counted, no `MODE_MISMATCH`, eight symbols against the model |
