@@ -180,7 +180,7 @@ The search needs the lag line to fill (N samples), two runs, the refine window a
 
 At the reset values (threshold 0.25, three confirmations) the refine pass needs two peaks. A prefix that starts right at the entry into search is timed by its first peak, because that run is armed while the window is still filling, and the search ends about 4.0 symbols after the entry. The worst start is one where the first copy begins a little before the lag line fills, so its run is dropped and the next two peaks give the runs. The search then ends just under five symbols after the entry (4.98 in the directed cases). A badly timed run costs one more symbol, which is what most of the sweep misses below are.
 
-Most searches that take more than five symbols lose that time in the blind pass, before the refine pass starts, and their refine passes need no more than the two peaks. In the plain sweep cases we traced, either a spacing fell about halfway between 192 and 256 and was refused by the margin rule (seeds 1,392, 1,866, 2,062, 2,222 and 2,234), or a short run of a few samples, a peak cut by a dip or a passing stretch of data, paired with the next run into a spacing that fits no candidate (seeds 1,091, 1,457, 1,537, 1,965, 2,224, 2,254 and 2,302).
+Most searches that take more than five symbols lose that time in the blind pass, before the refine pass starts, and their refine passes need no more than the two peaks. In the plain sweep cases we traced, a spacing fell about halfway between 192 and 256 and was refused by the margin rule (seeds 1,392, 1,866, 2,062, 2,222 and 2,234).
 
 The metric cannot tell when to stop either. The |P|/R of a single refine peak read 0.86 to 1.00 with a neighbouring prefix in the six traced cases of the prefix check, and 0.95 to 1.00 with the right prefix in the twelve slow cases above, and seed 3,198 reported the wrong prefix with a metric of 60,466 of 2^16.
 
@@ -365,14 +365,24 @@ The sweep draws each case from its seed alone: the FFT size, a prefix from the r
      - 21
      - 105
      - 3.09 to 6.81
+   * - ``make test-frontend`` (seeds 1 to 300), commit 0df03bf, a hold after firm runs only
+     - 300 and 300
+     - 1
+     - 5
+     - 3.94 to 5.93
+   * - ``make sweep-acq`` (seeds 1,001 to 4,000), commit 0df03bf, a hold after firm runs only
+     - 3,000 and 3,000
+     - 12
+     - 74
+     - 3.09 to 6.67
 
-With the prefix check, exactly six sweep cases change in ``make sweep-acq``, and all six pass where they missed: the five empty searches and seed 3,198 with the suffix. No other sweep case changes its result, its search time or its boundary. The later refusal on a changed suffix decision (commit 11304ba) was run through ``make sweep-acq SWEEP=300`` only (seeds 1,001 to 1,300), where all 600 sweep cases and all 153 replayed seeds give the same lines as at 33c985f. It can only refuse a snap, and all six snaps of the full sweep keep the suffix decision of the peak before, so the other sweep cases are not expected to change. ``make test-frontend`` gives the same lines at 33c985f and 11304ba. On the final RTL (918c251, after the reading for release added a reset to the cut marks of ``jdb_acq_run``), the sweep's binary ran seeds 1,001 to 2,500 and 2,501 to 4,000 side by side, which gives the same cases as one run because each case depends on its seed alone. No search came back empty.
+With the prefix check, exactly six sweep cases change in ``make sweep-acq``, and all six pass where they missed: the five empty searches and seed 3,198 with the suffix. No other sweep case changes its result, its search time or its boundary. The later refusal on a changed suffix decision (commit 11304ba) was run through ``make sweep-acq SWEEP=300`` only (seeds 1,001 to 1,300), where all 600 sweep cases and all 153 replayed seeds give the same lines as at 33c985f. It can only refuse a snap, and all six snaps of the full sweep keep the suffix decision of the peak before, so the other sweep cases are not expected to change. ``make test-frontend`` gives the same lines at 33c985f and 11304ba. On the final RTL (918c251, after the reading for release added a reset to the cut marks of ``jdb_acq_run``), the sweep's binary ran seeds 1,001 to 2,500 and 2,501 to 4,000 side by side, which gives the same cases as one run because each case depends on its seed alone. No search came back empty. Since a run that never reached |P|/R of 0.61 loads no hold (0df03bf), 22 plain and suffix cases of ``make test-frontend`` and ``make sweep-acq`` each end sooner and none later, and no case changes its mode, prefix or boundary.
 
 ``make sweep-acq`` also runs the directed cases and the replayed seeds. The directed cases with the suffix come after the plain sweep and draw their data from the simulator's generator, so their stimulus changes whenever a sweep case before them runs for a different time. With the prefix check, 21 of the 34 changed: 14 still pass with other figures, 3 changed from missing to passing, 3 from passing to missing, and one still misses with other figures. Two of those misses reported the 256 prefix for a 192 prefix, which is what led to the refusal above. ``make test-frontend`` runs them before the sweep with the suffix, and there they do not change.
 
-Every plain sweep seed that has missed with this or an earlier version of the design is replayed as a directed case (``acq_seed_N``, 43 seeds, of which 25 still miss), and so is every suffix seed that missed in ``make sweep-acq`` before the prefix check (``acq_sfx_seed_N``, 110 seeds, of which 105 still miss). Without a suffix, 22 of the 3,300 sweep cases miss (0.7 %):
+Every plain sweep seed that has missed with this or an earlier version of the design is replayed as a directed case (``acq_seed_N``, 43 seeds, of which 14 still miss), and so is every suffix seed that missed in ``make sweep-acq`` before the prefix check (``acq_sfx_seed_N``, 110 seeds, of which 74 still miss). Without a suffix, 13 of the 3,300 sweep cases miss (0.4 %):
 
-* 19 searches take more than five symbols, at most 6.81. Most have a roll-off of over half the prefix or the 192 and 256 prefixes, where a run is sometimes timed 30 or more samples off and the search waits for a better pair of runs.
+* 10 searches take more than five symbols, at most 5.97. Most have a roll-off of over half the prefix or the 192 and 256 prefixes, where a run is sometimes timed 30 or more samples off and the search waits for a better pair of runs.
 * 2 boundaries are late by 6 and 7 samples with the roll-off equal to the prefix.
 * One angle error is 437 of 2^16, with the roll-off equal to the 192 prefix.
 
@@ -424,13 +434,13 @@ The top-level transmitter sends a tapered cyclic suffix. Each symbol is extended
      - -3, -11 to +4, 0, 1
      - -3, -10 to +6, 1, 0
 
-With the suffix, 7 of the 300 sweep cases of ``make test-frontend`` miss (47 with the previous design, 239 before any suffix correction), and 105 of the 3,000 of ``make sweep-acq`` (476 and 2,369). Over the 3,300 cases the boundary errors lie between -88 and +21 samples in 4K and between -94 and +20 in 8K, where the early side is mostly the lead. The 112 misses are these:
+With the suffix, 5 of the 300 sweep cases of ``make test-frontend`` miss, and 74 of the 3,000 of ``make sweep-acq``. Over the 3,300 cases the boundary errors lie between -88 and +21 samples in 4K and between -94 and +20 in 8K, where the early side is mostly the lead. The 79 misses are these:
 
-* 77 searches take more than five symbols, at most 6.80. About a quarter have the roll-off equal to the prefix, where, as without a suffix, the blind runs are sometimes timed badly. In the three others we traced (seeds 63, 103 and 299) echoes pulled one segment's coherence peak 30 samples or more away from the one before, once onto the newest-sample peak so that the suffix test failed. Either makes the peaks inconsistent and costs a symbol.
-* 31 boundaries are late by 5 to 21 samples against the bound of 4. Twelve have the roll-off equal to the prefix (up to 10 samples late). The latest are roll-offs of 83 to 149 with the 512 to 1,024 prefixes. In the two we traced (seeds 3,470 and 3,737) echoes pulled the boundary-score peak to within an eighth of the roll-off of the newest-sample peak, so the suffix test failed and the newest-sample peak was taken.
+* 44 searches take more than five symbols, at most 6.67. About a quarter have the roll-off equal to the prefix, where, as without a suffix, the blind runs are sometimes timed badly. In the three others we traced (seeds 63, 103 and 299) echoes pulled one segment's coherence peak 30 samples or more away from the one before, once onto the newest-sample peak so that the suffix test failed. Either makes the peaks inconsistent and costs a symbol.
+* 28 boundaries are late by 5 to 21 samples against the bound of 4. Twelve have the roll-off equal to the prefix (up to 10 samples late). The latest are roll-offs of 83 to 149 with the 512 to 1,024 prefixes. In the two we traced (seeds 3,470 and 3,737) echoes pulled the boundary-score peak to within an eighth of the roll-off of the newest-sample peak, so the suffix test failed and the newest-sample peak was taken.
 * 9 are early beyond the bound, by 1 to 7 samples with roll-offs of 716 or more, where the bound is 10 to 15 samples.
 
-Five of the misses are both slow and late. No search comes back empty, and no sweep case reports a wrong prefix.
+Two of the misses are both slow and late. No search comes back empty, and no sweep case reports a wrong prefix.
 
 Without a suffix no sweep case misses that passed with the previous design, and the 6 early boundaries are gone. Of the 34 directed cases with a suffix, 6 miss (16 with the previous design). Two of them passed before, both 8K at 17 dB (the 1,024 prefix with a roll-off of 128 and one confirmation, 20 samples late, and the 256 prefix with a roll-off of 128, one sample early beyond its bound). At 17 dB the newest-sample score rises little over a suffix against the noise, so the suffix test is less sure. The directed cases draw their data from the simulator's generator, so their figures move with any change of the design. Each miss of ``make test-frontend`` is listed as a known failure with its figure.
 

@@ -2171,8 +2171,9 @@ Failing tests:
 * The twelve ``rate_step`` tests pass (`Timing probe at the FFT input`_), but ``rate_step_8k_down_late`` only by 0.03 dB of MER (43.80 against the ideal receiver's 44.27 dB over the measured pattern period). At 8K the pass-1 fits of windows that still run at the old step, up to half a sample off the store's frame, read the drift up to 0.015 sample off in either direction, so the catch-up's mean can leave 0.3 to 0.45 ppm. The trim after the mean takes at most 7/8 of the rate-restart limit (0.21 ppm at 8K), so that it never restarts the estimator, and in that case about 0.2 ppm stays with the integral, whose tracking gains work it off slowly. The error of those fits is not mended.
 * The store's skip over a clock-step catch-up (design review R67) keeps every entry from before the catch-up's fit symbol but the ones that the symbol just before it wrote last. A step between the catch-up threshold and about 12 ppm at 8K with the 1,024 prefix can fall late in the window two symbols before the fit, and the entries of that window, under half of it at the new rate, are kept. The age limit is not extended over a skip, so with an age limit under twice the pattern period an entry whose pilot falls in the skip retires and restarts (the second leg of the ``+skip=1`` run of ``make test-chest``). No top-level test runs either case.
 * ``acq_worst_4k_m1_8k_p1`` (``make dv-long``, large build), the worst case of design review R13: 4K at the 192 prefix at -1.3 subcarriers beside 8K at the 1,024 prefix at +1.3, started together. Mode, prefix, the one integer correction of each channel and its sign are right, no window is dropped, and both first outputs come in time (21.29 and 21.45 symbols), but the MER of the 4K channel's first 8 output symbols is 43.73 dB against 44.26 dB, because two scattered-pilot phases in the store still come from windows before the pulled-in resampler step when output starts (``first_symbols_after_correction``, the same cause on one channel, is 0.48 dB short and passes). ``acq_worst_4k_p1_8k_m1`` passes since the acquisition's early end (its 8K search took 7.6 symbols before, and its 4K channel is 0.44 dB short, inside the allowance).
-* 25 of the 43 replayed acquisition seeds (``acq_seed_*``) and 1 of the 300 CI sweep cases (``acq_sweep_*``) in ``test-frontend``, see below.
-* 5 of the 34 directed acquisition cases with a cyclic suffix (``acq_*_sfx``), 5 of the 300 sweep cases with a suffix (``acq_sfx_sweep_*``) and 83 of the 110 replayed suffix seeds of ``make sweep-acq`` (``acq_sfx_seed_*``) in ``test-frontend``. Most take a symbol too long or come out 1 to 21 samples beyond the late bound. In the cases traced, echoes had pulled one peak away from the next or hidden the suffix from the suffix test. The two rules that end the search sooner (Acquisition page, Search time) turned four directed cases and 24 sweep and replayed cases from misses into passes and lost none, but three directed cases now miss that passed before: ``acq_4k_l192_r192_s2680_c3_sfx`` and ``acq_4k_l192_r192_s3216_c3_sfx`` (13 and 15 samples early against 10) and ``acq_8k_l1024_r128_s0_c3_sfx`` (5.01 symbols). The directed cases draw their noise from one random stream shared in order, so a case that now ends a symbol sooner changes the noise of every later one. With the stream reseeded before each directed case in a scratch testbench, 30 of the 34 give the same lines on the design before and after the rules and four change from miss to pass, so these three are stimulus changes, not losses of the rules. ``acq_8k_l1024_r128_s3000_c1_sfx`` (20 samples late, because at 17 dB the boundary-score peak came only 10 samples before the newest-sample peak, short of the suffix test's 16) and ``acq_8k_l192_r192_s50_c1_sfx`` miss as before.
+* A blind run that never reaches |P|/R of 0.61 loads no hold (Acquisition page, Blind search). When a long-tapered peak breaks into a weak first fragment and a firm second one, both now count as runs, and the weak fragment of the next peak can pair with the firm fragment of the one before. That spacing is short by about half the peak's width, so with a peak of 500 samples it can snap to a neighbouring candidate (256 for a true 512), where before such peaks never snapped. The mode is still right, and the refine pass's prefix check is expected to refuse the wrong prefix. This was found by reasoning about the rule. No case of ``make test-frontend``, ``make sweep-acq`` or ``test-acq-run`` shows it, and no test drives it.
+* 14 of the 43 replayed acquisition seeds (``acq_seed_*``) and 1 of the 300 CI sweep cases (``acq_sweep_*``) in ``test-frontend``, see below.
+* 5 of the 34 directed acquisition cases with a cyclic suffix (``acq_*_sfx``), 5 of the 300 sweep cases with a suffix (``acq_sfx_sweep_*``) and 74 of the 110 replayed suffix seeds of ``make sweep-acq`` (``acq_sfx_seed_*``) in ``test-frontend``. Most take a symbol too long or come out 1 to 21 samples beyond the late bound. In the cases traced, echoes had pulled one peak away from the next or hidden the suffix from the suffix test. The two rules that end the search sooner (Acquisition page, Search time) turned four directed cases and 24 sweep and replayed cases from misses into passes and lost none, but three directed cases now miss that passed before: ``acq_4k_l192_r192_s2680_c3_sfx`` and ``acq_4k_l192_r192_s3216_c3_sfx`` (13 and 15 samples early against 10) and ``acq_8k_l1024_r128_s0_c3_sfx`` (5.01 symbols). The directed cases draw their noise from one random stream shared in order, so a case that now ends a symbol sooner changes the noise of every later one. With the stream reseeded before each directed case in a scratch testbench, 30 of the 34 give the same lines on the design before and after the rules and four change from miss to pass, so these three are stimulus changes, not losses of the rules. ``acq_8k_l1024_r128_s3000_c1_sfx`` (20 samples late, because at 17 dB the boundary-score peak came only 10 samples before the newest-sample peak, short of the suffix test's 16) and ``acq_8k_l192_r192_s50_c1_sfx`` miss as before.
 * 5 of the 24 small cases of the acquisition set (``make dv-long``) and their directed cases ``acq_set_seed_N`` (`Acquisition set`_), and 13 of the 40 new draws (``acq_set_new_*``). The MER of the first pattern period of output is 0.53 to 0.73 dB below the ideal receiver's at seeds 13, 14, 16 and 22, all 4K with the 768 or 1,024 prefix, and 0.55 to 0.69 dB at eight new draws, all 4K with the 512 to 1,024 prefix, where ``WINDOW_ALIGN`` reached its final value 3.0 to 6.1 symbols before the first output. The window is 0.0693 sample rms from the backoff at seed 17 and 0.045 to 0.096 sample at seven new draws, each with a roll-off equal to the prefix and echoes one to three samples behind the direct path, which lie inside the fine window's main lobe, so the alignment settles on their joint peak (Tracking page, Echoes next to the direct path). Placing the windows on the direct path there needs a model of two or three paths inside the main lobe. The new draws ran once on the RTL before this tree's changes and once after, and were not used to tune anything.
 * ``acq_set_far_8k`` and ``acq_set_far_8k_cluster`` (`Acquisition beyond the pull-in`_). The windows, acquired 162.8 and 147.5 samples late, are moved in one gap 6.6 and 5.5 symbols before the first output and sit on the backoff of the direct path from the first output symbol, but the MER of the first pattern period of output is 39.55 dB against 40.20 dB and 28.86 dB against 29.41 dB. A late move from beyond the backoff restarts the estimator (design review R39), and the first-output limit ends FILL before a whole pattern period has been written after the restart. The cluster's first output now comes after 21.07 symbols (its search took 4.7 symbols). ``acq_set_far_4k`` and ``acq_set_ci_far_4k`` pass.
 * No case of the top-level acquisition set now starts a 4K channel beyond the alignment's pull-in: ``acq_set_far_4k`` and ``acq_set_ci_far_4k`` were drawn to be acquired 72 samples late and are now acquired 13.9 samples late, since the acquisition's early-end rules. The sparse path search and the one-gap move of such a start are tested at unit level only (``make test-align``, ``make test-loop``).
@@ -2180,7 +2181,7 @@ Failing tests:
 Targets not met:
 
 * Timing error at the FFT input over a whole run with two instant 20 ppm clock steps: 0.0245 sample rms in ``clock_step_8k``, 0.0246 in ``clock_step_8k_run`` and 0.0260 in ``clock_step_8k_coupled`` against 0.02 (``make dv-long`` on 918c251) (``make dv-long``). The windows of the few symbols before each correction lands carry it (peaks of 0.37 sample), and from the fifth symbol after each step the runs meet the target.
-* Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq``), 22 miss: 19 searches take more than 5 symbols (at most 6.81), 2 boundaries are 6 and 7 samples too late against the test's bounds, and 1 angle error is 437 of 2^16. With the transmitter's cyclic suffix, 7 of the 300 sweep cases of ``make test-frontend`` and 105 of the 3,000 of ``make sweep-acq`` miss (47 and 476 with the previous suffix correction): 77 searches take more than 5 symbols (at most 6.80), 31 boundaries are 5 to 21 samples late and 9 are early beyond their bound by 1 to 7 samples. Five of them are both slow and late, and no search comes back empty. The boundary errors lie between -94 and +21 samples, the early side mostly the lead (Acquisition page, suffix results). These figures are of the acquisition before its two rules for an early end (Acquisition page, Search time). With them, ``make sweep-acq SWEEP=300`` (seeds 1,001 to 1,300, 600 cases) gave 30 fewer misses and no new one, and the CI sweep of ``test-frontend`` misses 1 case without the suffix and 5 with it. The whole ``make sweep-acq`` has not run on the new rules.
+* Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq`` on 0df03bf), 13 miss: 10 searches take more than 5 symbols (at most 5.97), 2 boundaries are 6 and 7 samples too late against the test's bounds, and 1 angle error is 437 of 2^16. With the transmitter's cyclic suffix, 5 of the 300 sweep cases of ``make test-frontend`` and 74 of the 3,000 of ``make sweep-acq`` miss: 44 searches take more than 5 symbols (at most 6.67), 28 boundaries are 5 to 21 samples late and 9 are early beyond their bound (11 to 19 samples early). Two of them are both slow and late, and no search comes back empty. The boundary errors lie between -94 and +21 samples, the early side mostly the lead (Acquisition page, suffix results).
 * Layout (`Layout`_). Of the 73 layouts of the plan and the six RAM-less ones, 42 have routed and passed with the final RTL's logic: ``jdb_chan_ctrl``, ``jdb_fft_tagq``, ``jdb_out``, ``jdb_derotator``, ``jdb_half_phase``, ``jdb_halfband_rail``, ``jdb_align_trust``, ``jdb_fft_inbuf_logic``, ``jdb_fft_stage0_logic``, ``jdb_fft_stage_1_logic``, ``jdb_fft_stage_2_logic``, ``jdb_fft_stage_3_logic``, ``jdb_fft_stage_4``, ``jdb_fft_stage_5``, ``jdb_fft_stage_6``, ``jdb_fft_stage_7``, ``jdb_fft_stage_8``, ``jdb_fft_stage_9``, ``jdb_fft_stage_10``, ``jdb_fft_stage_11``, ``jdb_fft_stage_12``, ``jdb_fft_twiddle_10``, ``jdb_fft_twiddle_12``, ``jdb_fft_twiddle_13``, ``jdb_acq_report``, ``jdb_acq_run``, ``jdb_acq_run_8k``, ``jdb_cordic_vec``, ``jdb_cmult_track``, ``jdb_reorder_logic``, ``jdb_fft_delay_2``, ``jdb_fft_sched``, ``jdb_window``, ``jdb_map_stream``, ``jdb_map_phase``, ``jdb_map_expand``, ``jdb_acq_refine``, ``jdb_pilot_lock``, ``jdb_cp_track``, ``jdb_halfband``, ``jdb_resampler`` and ``jdb_eq``. Of the units that the mends of design review R57 to R67 changed, ``jdb_acq_refine``, the ``jdb_cp_track`` shell, ``jdb_pilot_lock``, ``jdb_map_phase``, ``jdb_acq_run``, ``jdb_chan_ctrl`` and ``jdb_eq`` have routed with their new logic, and ``jdb_loop``, the ``jdb_chest`` shell, ``jdb_chest_update``, the ``jdb_chest_smooth`` shell and the ``jdb_channel`` shell have not yet. Earlier changes left ``jdb_acq_metric``, ``jdb_align_search``, the ``jdb_align`` shell and ``jdb_farrow_rail`` queued. ``jdb_regs`` missed hold by 2.3 ps at BC with the 20 ps margin of its run, and its run at 40 ps and three parts of ``jdb_align`` were stopped by the memory guard while other long jobs shared the machine, which is no attempt. The units with ``fakeram7_2048x39`` macros have no routed result with their macros after two attempts at ``jdb_reorder`` (the detailed router passed 10 GB at a fifth of its first pass both times). Their logic without the RAM wrappers is laid out instead, and of the RAM wrappers alone with their macros only the delay line of FFT stage 2 has routed. The other layouts have not routed with the final logic, and the whole design has not been placed. The router memory experiment has not been run.
 * ``make synth`` has run for the small build only: on e179579 (725,011 cells, 70,662 flops, 58 macros, +269.5 ps), on cdbba2c (790,145 cells, 77,980 flops, 58 macros, +237.8 ps worst setup slack at WC without wires, 72 minutes of Yosys) and on 3129996, before the reading of the RTL for release (792,450 cells, 77,980 flops, 58 macros, +273.0 ps, 157 minutes of Yosys on a heavily loaded machine). The large build of the last run was stopped in ABC after 2.5 hours at 8.6 GB to leave memory to the layouts, so the large build has not been synthesized on the final RTL, A small-build run of 82b035c, the release reading's RTL with the reset of the map's bank register, gave 791,325 cells, 77,981 flops and the same 58 macros after 203 minutes of Yosys, and its floorplan timing had not finished when this was written. The tree with the fix of R47 (``jdb_fft_sched`` and ``jdb_reorder``) has not been synthesized whole, and the large build has not run on the final RTL.
 * The netlists of the whole small build of e179579 and of 3129996 have passed the X check (``make gate-top-x``), but the whole flat netlist has run no top-level test. Its Verilator build was still verilating after 21 and 22 minutes when it was ended, so the top-level test ran on the small build with every unit as its own netlist instead (``make gate-units-dv``, 82b035c, passes with the RTL's beat digest). ``make gate-top-dv`` would also stop at its C++ compile, because ``dv/tests/timing_probe.cpp`` includes the DPI header that Verilator writes only for a model with DPI, and the flat netlist without the probe has none.
