@@ -161,7 +161,7 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | `jdb_halfband` | 51,949 | by parts: `jdb_halfband_rail` (26,226, one layout for the I and Q instances) and the shell (52) | `jdb_halfband_rail` and the shell routed on the final RTL, pass (the shell at its third run, after its valid moved into the rails) |
 | `jdb_resampler` | 49,313 | by parts: `jdb_half_phase` (7,684), `jdb_farrow_rail` (20,404, one layout for both rails) and the shell (1,253) | `jdb_half_phase` (second run, logic unchanged since) and the shell routed, pass; `jdb_farrow_rail` queued |
 | `jdb_derotator` | 15,038 | whole | routed, pass |
-| `jdb_acq` | 75,171 | by parts: `jdb_acq_corr` (19,697), `jdb_acq_metric` (16,258), `jdb_acq_refine` (14,804), `jdb_acq_report` with its CORDIC and reciprocal (about 23,200), `jdb_acq_run` with `LAG` 4,096 and 8,192 (2,611 and 2,675), and the shell (1,010), part counts of the RTL before the suffix correction was rebuilt | `jdb_acq_report`, `jdb_acq_refine` and both `jdb_acq_run` layouts routed on the final RTL, pass (`jdb_acq_run` at its second attempt on that RTL, with a 100 ps hold margin); `jdb_acq_corr`, `jdb_acq_metric` and the shell queued |
+| `jdb_acq` | 75,171 | by parts: `jdb_acq_corr` (19,697), `jdb_acq_metric` (16,258), `jdb_acq_refine` (14,804), `jdb_acq_report` with its CORDIC and reciprocal (about 23,200), `jdb_acq_run` with `LAG` 4,096 and 8,192 (2,611 and 2,675), and the shell (1,010), part counts of the RTL before the suffix correction was rebuilt | `jdb_acq_report`, `jdb_acq_refine` and both `jdb_acq_run` layouts routed on the final RTL, pass (`jdb_acq_run` with a 100 ps hold margin); `jdb_acq_corr`, `jdb_acq_metric` and the shell queued |
 | `jdb_window` | 1,360 | whole | routed on the final RTL, pass |
 | `jdb_fft_inbuf` | 3,502 | whole | without its RAM wrappers (`jdb_fft_inbuf_logic`) routed, pass; its RAM wrapper alone with its macros (`jdb_ram_sp_inbuf`) queued; with its macros not routed, router memory (known issue) |
 | `jdb_fft_sched` | 686 | whole | routed on the final RTL, pass |
