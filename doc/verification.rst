@@ -1949,6 +1949,17 @@ The runs of the present queue (``make pnr`` one layout at a time at ``PNR_CORES=
      - +6.4
      - 45.8
      - pass
+   * - ``jdb_chest``
+     - 2, 40 ps, ba21fe2
+     - 25,892
+     - 8
+     - 0
+     - +377.1
+     - +48.8
+     - +749.2
+     - +7.5
+     - 34.1
+     - pass
 
 The last twelve rows ran in this tree's queue, two layouts side by side at ``PNR_CORES=3`` beside other builds and two CI runs, each from the commit given. The RTL of ``jdb_acq_report``, ``jdb_cordic_vec``, ``jdb_cmult_track`` and ``jdb_fft_delay`` is unchanged in the final tree, and ``jdb_reorder_logic``, ``jdb_fft_sched``, ``jdb_acq_run_8k``, ``jdb_window``, the half-band shell, ``jdb_acq_run``, ``jdb_map_stream`` and ``jdb_map_expand`` ran on the final RTL. The routed netlists of the passing layouts other than ``jdb_fft_delay_2`` pass ``make gate-x GATE_STAGE=route``. ``jdb_fft_delay_2`` has no control output, so the X check does not apply to it and stops with "no control output". The shell of ``jdb_halfband`` (68 cells, its two rails cut out) missed hold by 66.9 ps at BC on ``o_valid``, a flop driving an output port through three hold buffers, because the resizer stopped with "unable to repair all hold checks within margin". Its clock tree reaches the flop after 29 ps, where the port delays assume the latency of a whole unit, so a shell this small needs more delay on its flop-to-port paths than the resizer placed. This was its first attempt.
 

@@ -172,7 +172,7 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | `jdb_pilot_lock` | 20,785 | whole | routed on the final RTL with its two register-file macros, pass |
 | `jdb_loop` | 35,307 | whole, with `APPLY_4K` 3, `APPLY_8K` 2, `ALIGN_4K` 4 and `ALIGN_8K` 2, its three submodules (`jdb_loop_align`, `jdb_loop_land`, `jdb_loop_pull`) inside | routed on the final RTL, pass |
 | `jdb_eq_derot` | 20,296 | whole | passed in an earlier run on older RTL and constraints, queued |
-| `jdb_chest` | 143,719 | by parts: `jdb_chest_update` (22,859), `jdb_chest_coef` (13,637), the smoothing as `jdb_chest_smooth_taps` (18,646, one layout for its four instances), `jdb_chest_smooth_lane` (5,928, one layout for both lanes) and its shell (8,756, and 4,554 in its reciprocal), and the shell (about 21,400 with its FIFOs, reciprocal and logarithms); the flat count is of the RTL before the smoothing was split | queued |
+| `jdb_chest` | 143,719 | by parts: `jdb_chest_update` (22,859), `jdb_chest_coef` (13,637), the smoothing as `jdb_chest_smooth_taps` (18,646, one layout for its four instances), `jdb_chest_smooth_lane` (5,928, one layout for both lanes) and its shell (8,756, and 4,554 in its reciprocal), and the shell (about 21,400 with its FIFOs, reciprocal and logarithms); the flat count is of the RTL before the smoothing was split | the smoothing's shell and the shell routed on the final RTL, pass (the shell at its second run, after its restart window moved to registered inputs); `jdb_chest_update` stopped once by the memory guard and queued; `jdb_chest_coef`, `jdb_chest_smooth_taps` and `jdb_chest_smooth_lane` queued |
 | `jdb_align` | 73,960 | by parts: `jdb_cordic_rot` with `WIDTH` 19 (about 18,100), `jdb_align_solve` with its reciprocal (about 16,200), `jdb_align_term` with `SQUARE` 0 and 1 (13,071 and 14,400), `jdb_align_trust` (4,642) and the shell (15,430) | `jdb_align_trust` routed, pass; `jdb_align_solve` and both window engines stopped by the memory guard in detailed route; the rest queued |
 | `jdb_eq` | 28,283 | whole | routed on the final RTL, pass |
 | `jdb_out` | 1,700 | whole | routed on this tree, pass |
