@@ -83,7 +83,7 @@ Each figure names the target that measured it. Targets of the specification that
 | Equalized MER, `e2e_4k_cp192` (45 dB SNR, three echoes, tone 25 dB above data in an exclusion band, +10 ppm) | 44.12 dB against 44.21 dB for the ideal receiver | `make dv-test` |
 | Equalized MER, `e2e_4k_cp1024` (35 dB SNR) | 34.11 dB against 34.27 dB | `make dv-test` |
 | Equalized MER, `two_channel_load` (both channels 4K, 192 prefix, +10 ppm) | 44.13 and 44.12 dB against 44.26 and 44.25 dB, no sample refused | `make dv-test` |
-| Layouts routed with no unrouted net, no router violation and no negative slack at WC and BC, 2,441 ps, present constraints | 42 of the 73 layouts of the plan and the six RAM-less ones with the final RTL's logic: `jdb_chan_ctrl`, `jdb_fft_tagq`, `jdb_out`, `jdb_derotator`, `jdb_half_phase`, `jdb_halfband_rail`, `jdb_align_trust`, `jdb_fft_inbuf_logic`, `jdb_fft_stage0_logic`, `jdb_fft_stage_1_logic`, `jdb_fft_stage_2_logic`, `jdb_fft_stage_3_logic`, `jdb_fft_stage_4`, `jdb_fft_stage_5`, `jdb_fft_stage_6`, `jdb_fft_stage_7`, `jdb_fft_stage_8`, `jdb_fft_stage_9`, `jdb_fft_stage_10`, `jdb_fft_stage_11`, `jdb_fft_stage_12`, `jdb_fft_twiddle_10`, `jdb_fft_twiddle_12`, `jdb_fft_twiddle_13`, `jdb_acq_report`, `jdb_acq_run`, `jdb_acq_run_8k`, `jdb_cordic_vec`, `jdb_cmult_track`, `jdb_reorder_logic`, `jdb_fft_delay_2`, `jdb_fft_sched`, `jdb_window`, `jdb_map_stream`, `jdb_map_phase`, `jdb_map_expand`, `jdb_acq_refine`, `jdb_pilot_lock`, `jdb_cp_track`, `jdb_halfband`, `jdb_resampler` and `jdb_eq`; `jdb_loop`, the `jdb_chest` shell, `jdb_chest_update`, the `jdb_chest_smooth` shell and the `jdb_channel` shell, which the mends of design review R57 to R67 changed, have not routed with their new logic (verification plan, Layout) | `make pnr` |
+| Layouts routed with no unrouted net, no router violation and no negative slack at WC and BC, 2,441 ps, present constraints | 47 of the 73 layouts of the plan and the six RAM-less ones with the final RTL's logic: `jdb_chan_ctrl`, `jdb_fft_tagq`, `jdb_out`, `jdb_derotator`, `jdb_half_phase`, `jdb_halfband_rail`, `jdb_align_trust`, `jdb_fft_inbuf_logic`, `jdb_fft_stage0_logic`, `jdb_fft_stage_1_logic`, `jdb_fft_stage_2_logic`, `jdb_fft_stage_3_logic`, `jdb_fft_stage_4`, `jdb_fft_stage_5`, `jdb_fft_stage_6`, `jdb_fft_stage_7`, `jdb_fft_stage_8`, `jdb_fft_stage_9`, `jdb_fft_stage_10`, `jdb_fft_stage_11`, `jdb_fft_stage_12`, `jdb_fft_twiddle_10`, `jdb_fft_twiddle_12`, `jdb_fft_twiddle_13`, `jdb_acq_report`, `jdb_acq_run`, `jdb_acq_run_8k`, `jdb_cordic_vec`, `jdb_cmult_track`, `jdb_reorder_logic`, `jdb_fft_delay_2`, `jdb_fft_sched`, `jdb_window`, `jdb_map_stream`, `jdb_map_phase`, `jdb_map_expand`, `jdb_acq_refine`, `jdb_pilot_lock`, `jdb_cp_track`, `jdb_halfband`, `jdb_resampler`, `jdb_eq`, `jdb_loop`, `jdb_chest`, `jdb_chest_update`, `jdb_chest_smooth` and `jdb_channel` (verification plan, Layout) | `make pnr` |
 | Scheduler netlist (synthesized and routed) through its unit test | 9 passed, 0 failed | `make gate-sim` |
 | Unit netlists left with every control output known after reset from X | 12 of 12 synthesized and 9 of 9 routed on the RTL before the window alignment; 16 of 16 routed netlists of 11 layouts on e179579, `o_axis_tlast` checked as control; 12 of 13 routed netlists of the release queue (the first of `jdb_map_stream` failed before its bank register gained a reset, and its second passes) | `make gate-x` |
 | Whole small-build netlist left with every control output known after reset from X (e179579, 725,011 cells, and 3129996, 792,450 cells) | 9 control outputs known over 33 cycles in both | `make gate-top-x` |
@@ -126,7 +126,7 @@ Both builds are synthesized flat by `make synth` with `SYNTH_ARGS = -noabc`, and
 
 Both builds are of the RTL before the changes of this tree to the alignment discriminator (whose replay store adds four `fakeregfile_128x64` macros per channel), the loop, the estimator, the pass-1 fit and the acquisition, and the whole `make synth` took 66 minutes beside other work. On this tree, a small-build run on the RTL before those changes but with the reset TLAST gave 764,621 cells, 75,440 flops, the same 54 macros and +305.1 ps worst setup slack (114 minutes of Yosys on a heavily loaded machine). A small-build run of commit e179579, with the discriminator's replay store but before the path search, the wrapping delay, the acquisition fixes and the reset valid chains, gave 725,011 cells, 70,662 flops, 58 macros (37, 13 and 8 of the three kinds) and +269.5 ps worst setup slack, at the nested window's product in `jdb_align` (69 minutes of Yosys on a loaded machine). The small build of the final RTL (cdbba2c, whose later changes are names, comments and assertions) gave 790,145 cells, 77,980 flops, the same 58 macros, 105,517 µm² of standard cells and +237.8 ps worst setup slack, at the rotator output of `jdb_align` (72 minutes of Yosys on a loaded machine). A small-build run of 3129996, the tree before the reading of the RTL for release (whose logic changes are the fixes of design review rows R45 and R46 and resets on a few counters), gave 792,450 cells, 77,980 flops, the same 58 macros, 105,736 µm² of standard cells and +273.0 ps worst setup slack, again at the rotator output of `jdb_align` (157 minutes of Yosys on a heavily loaded machine). The large build of that run was stopped after 2.5 hours, still in ABC at 8.6 GB, to leave the memory to the layouts. A small-build run of 82b035c (the release reading's RTL with the reset of the map's bank register, before the fix of design review R47 in `jdb_fft_sched` and `jdb_reorder`) gave 791,325 cells, 77,981 flops, the same 58 macros and 105,633 µm² of standard cells after 203 minutes of Yosys at 4.0 GB on a loaded machine. Its floorplan timing had not finished when these figures were written. So neither build has been synthesized on the final RTL, and the table above is of the earlier RTL. `syn/timing_report.tcl` writes the ten worst endpoints, the worst path of each kind above and the reset fan-out to `timing_floorplan.txt` in the flow's report folder. No path fails, and no timing exception is set. The reset inputs drive a few pins each after synthesis (`i_rst_n` 3 in the large build), and their trees are left to placement.
 
-The small build has 55% of the large build's macro bits, not half, because the FFT and its delay lines are shared. Per unit, `make unit-timing` synthesizes each module alone with the RAM wrappers cut out, so its cells include neither macros nor the buffering of the whole design. The row of `jdb_chest` is of the RTL before the mends of design review R57 to R67, which changed its smoothing's hole fill and its restart and added the skip over a clock step, and it has not been through `make unit-timing` since. The other rows are of the final RTL:
+The small build has 55% of the large build's macro bits, not half, because the FFT and its delay lines are shared. Per unit, `make unit-timing` synthesizes each module alone with the RAM wrappers cut out, so its cells include neither macros nor the buffering of the whole design. All rows are of the final RTL:
 
 | Unit | Cells | Flops | Area (µm²) | Slack (ps) |
 |---|---|---|---|---|
@@ -144,7 +144,7 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | `jdb_pilot_lock` | 20,785 | 2,205 | 2,781 | +1,298 |
 | `jdb_loop` | 35,307 | 4,012 | 4,718 | +1,159 |
 | `jdb_eq_derot` | 20,296 | 1,461 | 2,692 | +988 |
-| `jdb_chest` | 143,719 | 14,443 | 19,988 | +948 |
+| `jdb_chest` | 145,664 | 14,860 | 20,289 | +907 |
 | `jdb_align` | 73,960 | 4,519 | 9,462 | +703 |
 | `jdb_eq` | 28,283 | 2,308 | 3,760 | +1,188 |
 | `jdb_out` | 1,700 | 394 | 263 | +1,865 |
@@ -172,12 +172,12 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | `jdb_pilot_lock` | 20,785 | whole | routed on the final RTL with its two register-file macros, pass |
 | `jdb_loop` | 35,307 | whole, with `APPLY_4K` 3, `APPLY_8K` 2, `ALIGN_4K` 4 and `ALIGN_8K` 2, its three submodules (`jdb_loop_align`, `jdb_loop_land`, `jdb_loop_pull`) inside | routed on the final RTL, pass |
 | `jdb_eq_derot` | 20,296 | whole | passed in an earlier run on older RTL and constraints, queued |
-| `jdb_chest` | 143,719 | by parts: `jdb_chest_update` (22,859), `jdb_chest_coef` (13,637), the smoothing as `jdb_chest_smooth_taps` (18,646, one layout for its four instances), `jdb_chest_smooth_lane` (5,928, one layout for both lanes) and its shell (8,756, and 4,554 in its reciprocal), and the shell (about 21,400 with its FIFOs, reciprocal and logarithms); the flat count is of the RTL before the smoothing was split | the smoothing's shell and the shell routed on the final RTL, pass (the shell at its second run, after its restart window moved to registered inputs); `jdb_chest_update` stopped once by the memory guard and queued; `jdb_chest_coef`, `jdb_chest_smooth_taps` and `jdb_chest_smooth_lane` queued |
+| `jdb_chest` | 145,664 | by parts: `jdb_chest_update` (22,859), `jdb_chest_coef` (13,637), the smoothing as `jdb_chest_smooth_taps` (18,646, one layout for its four instances), `jdb_chest_smooth_lane` (5,928, one layout for both lanes) and its shell (8,756, and 4,554 in its reciprocal), and the shell (about 21,400 with its FIFOs, reciprocal and logarithms); the flat count is of the RTL before the smoothing was split | the smoothing's shell and the shell routed on the final RTL, pass (the shell at its second run, after its restart window moved to registered inputs); `jdb_chest_update` routed on the final RTL, pass; `jdb_chest_coef`, `jdb_chest_smooth_taps` and `jdb_chest_smooth_lane` queued |
 | `jdb_align` | 73,960 | by parts: `jdb_cordic_rot` with `WIDTH` 19 (about 18,100), `jdb_align_solve` with its reciprocal (about 16,200), `jdb_align_term` with `SQUARE` 0 and 1 (13,071 and 14,400), `jdb_align_trust` (4,642) and the shell (15,430) | `jdb_align_trust` routed, pass; `jdb_align_solve` and both window engines stopped by the memory guard in detailed route; the rest queued |
 | `jdb_eq` | 28,283 | whole | routed on the final RTL, pass |
 | `jdb_out` | 1,700 | whole | routed on this tree, pass |
 | `jdb_regs` | 9,947 | whole, with `jdb_regs_chan` | missed hold by 2.3 ps at BC with the 20 ps margin; at 40 ps stopped by the memory guard after 98 minutes; queued |
-| `jdb_channel` | 570 of its own | the shell of its units, with a buffer on each of the 7,416 net bits between two of them | queued |
+| `jdb_channel` | 570 of its own | the shell of its units, with a buffer on each of the 7,416 net bits between two of them | routed on the final RTL, pass |
 | `jdb_rx_top` | none of its own | only wiring, in no layout | - |
 
 The cells are those of `make unit-timing`, and the parts those of `syn/unit_hier.sh`, whose counts add up to more than the flat count because no optimization crosses a module boundary.
