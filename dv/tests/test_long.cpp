@@ -59,9 +59,9 @@ Register timing_8k_2000("timing_8k_2000", 1, 45000000, [](Env& env) {
 // Guarantee across an instant sample-clock step (Interface specification, Input
 // samples). The symbols from the one in which the step falls up to the recovery count may
 // read below the per-symbol floor, as in the rate_step tests, which is stricter than the
-// specification. From the fifth 8K symbol after it the windows are back within 0.02 sample rms of their
-// place, and from one pattern period later the MER is back within 0.5 dB of the ideal
-// receiver, each until the next step.
+// specification. From the fifth 8K symbol after it the windows are back within 0.02 sample
+// rms of their place, and from one pattern period later the MER is back within 0.5 dB of the
+// ideal receiver, each until the next step.
 constexpr int STEP_RECOVERY_8K = 5;
 constexpr double SYMBOL_FLOOR_DB = 20.0;
 // Still catches a corrupted or misnumbered symbol while the step symbol is checked here

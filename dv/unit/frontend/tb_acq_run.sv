@@ -115,6 +115,10 @@ module tb_acq_run_lag
     int runs;
   } outcome_t;
 
+  function automatic int distance(input int a, input int b);
+    return (a > b) ? a - b : b - a;
+  endfunction
+
   function automatic bit snap(input run_t newer, input run_t older, output int prefix);
     int spacing;
     int offset;
@@ -133,7 +137,7 @@ module tb_acq_run_lag
     best_error = 1 << 30;
     for (int k = 0; k < listed; k++) begin
       if (candidates[k] == 0) continue;
-      error = (offset > candidates[k]) ? offset - candidates[k] : candidates[k] - offset;
+      error = distance(offset, candidates[k]);
       if (error < best_error) begin
         best_error = error;
         best = candidates[k];
@@ -142,7 +146,7 @@ module tb_acq_run_lag
     second_error = 4095;
     for (int k = 0; k < listed; k++) begin
       if (candidates[k] == 0 || candidates[k] == best) continue;
-      error = (offset > candidates[k]) ? offset - candidates[k] : candidates[k] - offset;
+      error = distance(offset, candidates[k]);
       if (error < second_error) second_error = error;
     end
     prefix = best;
