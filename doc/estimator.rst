@@ -934,9 +934,11 @@ the age limit. A later restart symbol must restart again. With an age limit of 2
 pilots restarted their entries (the continuous pilots and one scattered-pilot phase) and
 none aged out. With an age limit of 6, 3,879 entries aged out over the skip. The skipped
 passes report their MER (22.75 dB against 43.50 dB before the skip), which shows that the
-interference is there to be kept out. A copy of ``jdb_chest_update`` that ignored the skip
-failed with 186,889 errors, and a copy of ``jdb_chest`` that restarted nothing at the skip's
-restart symbol with 80,392.
+interference is there to be kept out. In a third leg a rate restart two symbols before the
+fit restarts the entries of those two symbols, so 1,939 pilots of the skipped passes meet
+an entry that holds one pilot and a noise word of 0, which each pass writes back as it
+was. A copy of ``jdb_chest_update`` that ignored the skip failed with 186,889 errors, and
+a copy of ``jdb_chest`` that restarted nothing at the skip's restart symbol with 80,392.
 
 ``make test-eq`` checks the equalizer's
 value and reliability against double precision (within one LSB and one step) and the

@@ -53,7 +53,7 @@ Unit tests
    * - ``test-chest``, ``test-eq``
      - estimator and equalizer
      - C++ model of the estimator rules, double-precision equalizer
-     - segments, short segments, holes, aging across a symbol-number wrap, sweep from random RAM, a restart held past the age limit, reliability and the running noise mean of cells without a noise average (band-start exclusions, PLC of 8 and 16, a PLC above an exclusion, scattered holes)
+     - segments, short segments, holes, aging across a symbol-number wrap, sweep from random RAM, a restart held past the age limit, the skip over a clock-step catch-up (entries kept, aged out and holding one pilot), reliability and the running noise mean of cells without a noise average (band-start exclusions, PLC of 8 and 16, a PLC above an exclusion, scattered holes)
    * - ``test-align``
      - fine-timing discriminator
      - double-precision model of the window sums, residuals and stage rules
@@ -2237,7 +2237,7 @@ Failing tests:
 
 * ``clock_step_8k_run`` (``make dv-long``) fails its check of the timing at the FFT input over the whole run, transients included, at 0.0248 sample rms (peak about 0.38 on the second symbol after a step) against 0.02. Its stretches meet the rule at 0.0020, 0.0039 and 0.0045 sample rms, with MER within 0.07 dB of the ideal receiver. The three ``clock_step_8k`` tests hold every symbol to the 20 dB floor except the step symbol and the four after it, as the ``rate_step`` tests do, which is stricter than the Interface specification (Input samples). With that floor ``clock_step_8k`` passes on the final RTL: the symbols after its second step read 19.99, 19.96, 20.19 and 25.88 dB, because the windows up to the first landing run at the old rate, and its stretches read 0.0025, 0.0013 and 0.0028 sample rms. ``clock_step_8k_coupled`` fails the floor on symbol 571 at 19.99 dB, the one after its step symbol, in its last run before this floor.
 * The twelve ``rate_step`` tests pass (`Timing probe at the FFT input`_), but ``rate_step_8k_down_late`` only by 0.03 dB of MER (43.80 against the ideal receiver's 44.27 dB over the measured pattern period). At 8K the pass-1 fits of windows that still run at the old step, up to half a sample off the store's frame, read the drift up to 0.015 sample off in either direction, so the catch-up's mean can leave 0.3 to 0.45 ppm. The trim after the mean takes at most 7/8 of the rate-restart limit (0.21 ppm at 8K), so that it never restarts the estimator, and in that case about 0.2 ppm stays with the integral, whose tracking gains work it off slowly. The error of those fits is not mended.
-* The store's skip over a clock-step catch-up (design review R67) keeps every entry from before the catch-up's fit symbol but the ones that the symbol just before it wrote last. A step between the catch-up threshold and about 12 ppm at 8K with the 1,024 prefix can fall late in the window two symbols before the fit, and the entries of that window, under half of it at the new rate, are kept. The age limit is not extended over a skip, so with an age limit under twice the pattern period an entry whose pilot falls in the skip retires and restarts (the second leg of the ``+skip=1`` run of ``make test-chest``). No top-level test runs either case.
+* The store's skip over a clock-step catch-up (design review R67) keeps every entry from before the catch-up's fit symbol but the ones that the symbol just before it wrote last. A step between the catch-up threshold and about 12 ppm at 8K with the 1,024 prefix can fall late in the window two symbols before the fit, and the entries of that window, under half of it at the new rate, are kept. The age limit is not extended over a skip, so with an age limit under twice the pattern period an entry whose pilot falls in the skip retires and restarts (the second leg of the ``+skip=1`` run of ``make test-chest``). A rate restart less than a pattern period before the fit symbol does not reach the entries whose pilot falls in the skip, because the restart symbol that closes the skip restarts only the entries of the symbol before the fit: in the third leg of that run, the pilots of symbols 16 and 17 update the entries last written by symbols 8 and 9, before the rate restart at symbol 10, and those entries keep their averages from before it. This was found by reading the restart rule, and the leg's model follows the rule, so the leg passes. No top-level test runs any of these cases, and their effect on the MER has not been measured.
 * ``acq_worst_4k_m1_8k_p1`` (``make dv-long``, large build), the worst case of design review R13: 4K at the 192 prefix at -1.3 subcarriers beside 8K at the 1,024 prefix at +1.3, started together. Mode, prefix, the one integer correction of each channel and its sign are right, no window is dropped, and both first outputs come in time (21.29 and 21.45 symbols), but the MER of the 4K channel's first 8 output symbols is 43.73 dB against 44.26 dB, because two scattered-pilot phases in the store still come from windows before the pulled-in resampler step when output starts (``first_symbols_after_correction``, the same cause on one channel, is 0.48 dB short and passes). ``acq_worst_4k_p1_8k_m1`` passes since the acquisition's early end (its 8K search took 7.6 symbols before, and its 4K channel is 0.44 dB short, inside the allowance).
 * A blind run that never reaches |P|/R of 0.61 loads no hold (Acquisition page, Blind search). When a long-tapered peak breaks into a weak first fragment and a firm second one, both now count as runs, and the weak fragment of the next peak can pair with the firm fragment of the one before. That spacing is short by about half the peak's width, so with a peak of 500 samples it can snap to a neighbouring candidate (256 for a true 512), where before such peaks never snapped. The mode is still right, and the refine pass's prefix check is expected to refuse the wrong prefix. This was found by reasoning about the rule. No case of ``make test-frontend``, ``make sweep-acq`` or ``test-acq-run`` shows it, and no test drives it.
 * 14 of the 43 replayed acquisition seeds (``acq_seed_*``) and 1 of the 300 CI sweep cases (``acq_sweep_*``) in ``test-frontend``, see below.

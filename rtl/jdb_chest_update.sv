@@ -412,9 +412,11 @@ module jdb_chest_update
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_r[STAGES] && update_r[STAGES] && fresh_r[STAGES] && running_r[STAGES]
     |-> old_r[STAGES].count != MEAN_COUNT_MAX);
+  // Only a pass that writes the store makes a new noise average. A skipped pass writes an
+  // entry back with the noise word it held, which is 0 while it has one pilot.
   a_noise_normal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_r[8] && update_r[8] && fresh_r[8] |=> noise_new_r.mant != '0);
+    valid_r[8] && update_r[8] && write_ok && fresh_r[8] |=> noise_new_r.mant != '0);
 `endif
 
 endmodule

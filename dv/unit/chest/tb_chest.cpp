@@ -142,6 +142,7 @@ class Model {
   uint16_t skip_symbol = 0;
   uint16_t skip_end = 0;
   bool skipped = false;    // the last pass skipped the store update
+  int skipped_single = 0;  // pilots of the last pass that skipped an entry with one pilot
   int mer_terms = 0;
   int steady_terms = 0;  // tracking-gear updates past the running mean
   int filled = 0;        // holes filled from their nearest valid entries
@@ -246,6 +247,7 @@ class Model {
     skipped = skip_held && skip_distance < 0x8000 && skip_distance <= set.age_limit &&
               (skip_open || uint16_t(sym.symbol - skip_end) >= 0x8000);
     restarted = 0;
+    skipped_single = 0;
     mer_ratio = 0.0;
     mer_terms = 0;
     steady_terms = 0;
@@ -267,6 +269,7 @@ class Model {
       // A skipped pass leaves the store as a pass without pilots would, and takes the MER
       // from the update it would have made
       if (update && skipped && fresh) {
+        skipped_single += e.noise == 0;
         Entry scratch = e;
         measure(scratch, in, bins[k], set, avg);
         continue;
@@ -974,11 +977,14 @@ int run_retire(Bench& bench, Model& model, const Settings& set, std::mt19937& rn
 // limit spans the skip, every entry must come through the skipped passes with its value,
 // and the store must hold nothing of the skipped windows. In the aged leg the age limit is
 // shorter than the scattered-pilot period plus the skip, so the entries whose pilot fell
-// in the skip retire.
+// in the skip retire. In the third leg a rate restart two symbols before the fit restarts
+// the entries of those two symbols, so the skipped passes meet entries that hold one pilot
+// and no noise average, which they must keep as they are.
 struct SkipLeg {
   const char* name;
   int age_limit;
   bool kept;
+  int rate_restart;  // symbol of a rate restart before the fit, or -1
 };
 
 int run_skip(Bench& bench, Model& model, const Settings& base, std::mt19937& rng) {
@@ -999,8 +1005,9 @@ int run_skip(Bench& bench, Model& model, const Settings& base, std::mt19937& rng
   Vtb_chest* dut = bench.dut.get();
   std::normal_distribution<double> gauss(0.0, 1.0);
   const SkipLeg legs[] = {
-      {"skip, store kept", 24, true},
-      {"skip, entries aged out", 6, false},
+      {"skip, store kept", 24, true, -1},
+      {"skip, entries aged out", 6, false, -1},
+      {"skip, entries one pilot from a restart", 24, true, kCatch - 2},
   };
   const int errors_before = bench.errors;
   uint16_t number = 500;
@@ -1021,6 +1028,7 @@ int run_skip(Bench& bench, Model& model, const Settings& base, std::mt19937& rng
     int skipped_passes = 0;
     int aged_restarts = 0;
     int stale_restarts = 0;
+    int skipped_single = 0;
     // Last pass that wrote each entry, from the pilot map and the skip
     std::vector<int> last_write(n, -1000);
 
@@ -1033,6 +1041,8 @@ int run_skip(Bench& bench, Model& model, const Settings& base, std::mt19937& rng
       sym.restart = true;
       if (s < kPull) {
         sym.restart_symbol = number;
+      } else if (leg.rate_restart >= 0 && s >= leg.rate_restart && s < kLanding) {
+        sym.restart_symbol = uint16_t(first + leg.rate_restart);
       } else if (s < kLanding) {
         sym.restart_symbol = uint16_t(first + kPull);
       } else if (s == kLanding) {
@@ -1053,6 +1063,7 @@ int run_skip(Bench& bench, Model& model, const Settings& base, std::mt19937& rng
 
       const std::vector<Expected> expect = model.pass(sym, set, info, bins);
       const bool skipped = model.skipped;
+      skipped_single += model.skipped_single;
       drive_pass(bench, set, sym, info, bins, 0.8, false, rng);
       double worst = 0.0;
       compare_pass(bench, model, set, expect, s, &worst);
@@ -1146,14 +1157,19 @@ int run_skip(Bench& bench, Model& model, const Settings& base, std::mt19937& rng
                     skipped_passes, mer_skipped, mer_before);
       bench.fail(text);
     }
+    if (leg.rate_restart >= 0 && skipped_single == 0) {
+      std::snprintf(text, sizeof text, "%s: no skipped pass met an entry with one pilot", leg.name);
+      bench.fail(text);
+    }
     if (stale_restarts == 0 || (leg.kept ? aged_restarts != 0 : aged_restarts == 0)) {
       std::snprintf(text, sizeof text, "%s: %d entries of the symbol before the fit and %d aged entries restarted",
                     leg.name, stale_restarts, aged_restarts);
       bench.fail(text);
     }
     std::printf("%s: %d passes skipped, MER %.2f dB before and at worst %.2f dB in them, %d entries of the symbol "
-                "before the fit and %d aged entries restarted, %d errors\n", leg.name, skipped_passes, mer_before,
-                mer_skipped, stale_restarts, aged_restarts, bench.errors - leg_errors);
+                "before the fit and %d aged entries restarted, %d pilots skipped an entry with one pilot, %d errors\n",
+                leg.name, skipped_passes, mer_before, mer_skipped, stale_restarts, aged_restarts, skipped_single,
+                bench.errors - leg_errors);
   }
   return bench.errors - errors_before;
 }
