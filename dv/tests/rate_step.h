@@ -30,4 +30,11 @@ struct StepPoint {
 // checks the clock-step rule of the Input samples section
 void rate_step(Env& env, int fft_size, double before_ppm, double after_ppm, StepPoint point);
 
+// The same check on a link with its own tables and gear count, with the crystal stepped to
+// `after_ppm` in the sent symbol `outputs` after that of the first output symbol, in the
+// first cycle whose next input sample lies in `point` of it. The step must fall in the
+// tracking gear as rate_step takes it.
+void rate_step_after_output(Env& env, const LinkSpec& spec, const TableSet& tables, int gear_count, double after_ppm,
+                            int outputs, StepPoint point);
+
 }  // namespace jdb

@@ -117,6 +117,7 @@ The CI set (`dv-test`):
 | `reset_one_cycle_bring_up`, `reset_one_cycle_traffic` | small | a link brought up after a one-cycle reset from power-up; a one-cycle reset of a tracking link with a write in flight and an ID read in the first cycle after it: reset values, `STATE` SEARCH with epoch 1, the link up again and checked against the model |
 | `rate_step_4k_up`, `rate_step_4k_down`, `rate_step_8k_up`, `rate_step_8k_down` | small | 4K with the 192 prefix or 8K with the 1,024 prefix, spacing and period 4, `GEAR_COUNT` 8, 45 dB, three echoes: the crystal steps from -10 to +10 ppm (or back) half-way through a symbol, five output symbols into the tracking gear. Lock held, no symbol missing, every symbol before the step and from the recovery count on above the 20 dB floor (those between above 15 dB), the window at the FFT input within 0.02 sample rms from the recovery count (sixth symbol at 4K, fifth at 8K) to the end, and the MER over the pattern period one period after the recovery count, and from there to the end, within 0.5 dB of the ideal receiver |
 | `rate_step_4k_up_early`, `rate_step_8k_down_late` | small | the checks of the `rate_step` tests with the step at 0.05 to 0.15 of a sent symbol in 4K from -10 to +10 ppm, and at 0.85 to 0.95 in 8K from +10 to -10 ppm |
+| `clock_step_8k_single_pilot` | small | 8K with the 1,024 prefix, roll-off 64, backoff 32, `SCALE` 0x135A, spacing, shift and period 4, 1 and 4, `EST_HALF` 7, `EST_AVG_ACQ` 1, `EST_AVG_TRACK` 3, `EST_NOISE_AVG` 3, `EST_AGE_LIMIT` 12, `GEAR_COUNT` 8, paths 33, 97 and 466 samples behind the strongest at -20.1, -17.7 and -19.3 dB, 45 dB, carrier offset +0.148, no interferer. The crystal steps from +10 to -10 ppm at 0.10 to 0.15 of the sent symbol four output symbols after the first, where the skipped passes of the catch-up meet store entries with one pilot since their restart. The checks of the `rate_step` tests apply. The run on the small build reads 0.0010 sample rms from the recovery count and 44.30 dB against the ideal receiver's 44.56 dB over the measured period, in 24 s of CPU |
 | `gear_before_pull_4k_up`, `gear_before_pull_4k_down` | small | 4K, 192 prefix, spacing and period 4, `GEAR_COUNT` 4, ±9.5 ppm, 45 dB, three echoes: the first output symbol and the first 8 within 0.5 dB of the ideal receiver, the `MER` register within 1.5 dB of the data cells' MER, and after 68 output symbols every symbol's mean reliability over its data cells within -0.9 to +0.6 dB of the true SNR |
 | `plc_reliability_45db` | small | 4K, 192 prefix, 8 PLC subcarriers, 45 dB: after 144 output symbols, the outer PLC cells never at 0 and their mean reliability within -0.9 to +0.6 dB of the true SNR in every symbol, and every inner PLC beat with a reliability |
 | `unvisited_reliability_45db` | small | spacing 8, shift 2, period 4, 45 dB: after 80 output symbols, no data cell on a residue that no scattered pilot visits at 0 (those beside an exclusion under a check of their own), and every symbol's mean reliability over its data cells within -0.9 to +0.6 dB of the true SNR |
