@@ -236,6 +236,15 @@ The ``rate_step`` tests step the crystal of a tracking link by 20 ppm once, five
      - 43.96, 44.19
      - 44.00, 44.19
      - pass
+   * - ``clock_step_8k_single_pilot``
+     - CI
+     - 0.10
+     - 0.0010
+     - 44.30, 44.56
+     - 44.34, 44.56
+     - pass
+
+``clock_step_8k_single_pilot`` runs the same checks on a link of its own (8K, the 1,024 prefix, shift 1, ``EST_AGE_LIMIT`` 12, three paths at 33, 97 and 466 samples, carrier offset +0.148), with the crystal stepped from +10 to -10 ppm early in the fourth sent symbol after the first output. There the catch-up's skipped passes meet store entries that hold one pilot since their restart and no noise average, which the estimator must keep as they are. Of the 100 step times from four to eight output symbols after the first, in parts of 0.05 of a symbol, only those before 0.25 of this symbol lead to such a meeting with our noise draws. The test takes about 24 s of CPU.
 
 Acquisition set
 ~~~~~~~~~~~~~~~
