@@ -96,6 +96,10 @@ GATE_X_IDLE_jdb_chest_smooth_lane = 11
 # so like an AXI payload it must be known only while its write enable is asserted
 GATE_X_PAYLOAD_jdb_map_expand = o_excl_bit=o_excl_wr
 
+# The map's pass-1 CP read returns its reference and exclusion bits two cycles after
+# i_cp_rd_en, with no flag of its own, so they are data like the index beside them
+GATE_X_DATA_jdb_map = o_cp_rd_ref o_cp_rd_excluded
+
 # The window engine has no flag of its own. An inactive estimate gives zero terms, so the
 # whole bus must be known with idle inputs.
 GATE_X_CONTROL_jdb_align_term = o_terms[131:0]
@@ -106,6 +110,7 @@ gate-x-%: gate-netlist-% | venv
 	@$(PYTHON) dv/gate/gate_x_tb.py --module $*_netlist --control $(foreach bit,$(call gate_x_setting,CONTROL,$*),'$(bit)') \
 	  $(if $(call gate_x_setting,IDLE,$*),--idle-cycles $(call gate_x_setting,IDLE,$*)) \
 	  $(if $(call gate_x_setting,PAYLOAD,$*),--payload $(call gate_x_setting,PAYLOAD,$*)) \
+	  $(if $(call gate_x_setting,DATA,$*),--data $(call gate_x_setting,DATA,$*)) \
 	  -- $(GATE_BUILD)/$(GATE_STAGE)/$*/netlist.v \
 	  > $(GATE_BUILD)/$(GATE_STAGE)/$*/tb_gate_x.v
 	@iverilog -g2012 -o $(GATE_BUILD)/$(GATE_STAGE)/$*/gate_x.vvp -s tb_gate_x \

@@ -47,6 +47,8 @@ def main():
     parser.add_argument("--payload", nargs="*", default=[],
                         help="one-bit data outputs known only with their write or valid flag, "
                              "as NAME=FLAG")
+    parser.add_argument("--data", nargs="*", default=[],
+                        help="one-bit outputs that are read data with no flag of their own")
     parser.add_argument("netlist")
     args = parser.parse_args()
 
@@ -71,7 +73,11 @@ def main():
         if name not in names or flag not in names or widths[flag] != 1:
             sys.exit(f"{args.netlist}: payload {spec} does not name two outputs of {args.module}")
         qualifier[name] = flag
-    control = [(w, n, net[n]) for w, n in outputs if (w == 1 or CONTROL.search(n)) and n not in qualifier]
+    for name in args.data:
+        if name not in names or widths[name] != 1 or CONTROL.search(name):
+            sys.exit(f"{args.netlist}: data {name} is not a one-bit data output of {args.module}")
+    control = [(w, n, net[n]) for w, n in outputs
+               if (w == 1 or CONTROL.search(n)) and n not in qualifier and n not in args.data]
     payload = [(w, n) for w, n in outputs if n in qualifier]
     data = [(w, n) for w, n in outputs
             if not any(n == c for _, c, _ in control) and n not in qualifier]
@@ -154,6 +160,9 @@ def main():
     out.append("    data_unknown = 0;")
     for width, name in data:
         out.append(f"    if (^{net[name]} === 1'bx) $display(\"NOTE data output {name} = %b\", {net[name]});")
+        if width == 1:
+            out.append(f"    if ({net[name]} === 1'bx) data_unknown = data_unknown + 1;")
+            continue
         out.append(f"    for (cycle = 0; cycle < {width}; cycle = cycle + 1)")
         out.append(f"      if ({net[name]}[cycle] === 1'bx) data_unknown = data_unknown + 1;")
     bits = sum(w for w, _, _ in control)
