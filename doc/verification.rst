@@ -2057,6 +2057,17 @@ The runs of the present queue (``make pnr`` one layout at a time at ``PNR_CORES=
      - +13.3
      - 18.3
      - pass
+   * - ``jdb_chest_smooth_lane``
+     - 1, 40 ps, f8a1b35
+     - 6,336
+     - 0
+     - 0
+     - +286.8
+     - +48.8
+     - +970.4
+     - +30.4
+     - 11.6
+     - pass
 
 The last twelve rows ran in this tree's queue, two layouts side by side at ``PNR_CORES=3`` beside other builds and two CI runs, each from the commit given. The RTL of ``jdb_acq_report``, ``jdb_cordic_vec``, ``jdb_cmult_track`` and ``jdb_fft_delay`` is unchanged in the final tree, and ``jdb_reorder_logic``, ``jdb_fft_sched``, ``jdb_acq_run_8k``, ``jdb_window``, the half-band shell, ``jdb_acq_run``, ``jdb_map_stream`` and ``jdb_map_expand`` ran on the final RTL. The routed netlists of the passing layouts other than ``jdb_fft_delay_2`` pass ``make gate-x GATE_STAGE=route``. ``jdb_fft_delay_2`` has no control output, so the X check does not apply to it and stops with "no control output". The shell of ``jdb_halfband`` (68 cells, its two rails cut out) missed hold by 66.9 ps at BC on ``o_valid``, a flop driving an output port through three hold buffers, because the resizer stopped with "unable to repair all hold checks within margin". Its clock tree reaches the flop after 29 ps, where the port delays assume the latency of a whole unit, so a shell this small needs more delay on its flop-to-port paths than the resizer placed. This was its first attempt.
 
@@ -2072,7 +2083,7 @@ Four runs of the same queue were stopped before their detailed route ended and a
 
 The ten rows after those ran in the next queue, two layouts side by side from the commit given with each row, with one detailed route at a time (a later one held at its start until the running one ended) beside small Verilator builds. The ``jdb_chest`` shell at 305adab routed clean but missed setup at WC by 38.3 ps on the path from ``i_restart_symbol`` through the restart window's subtract and age compare, behind about 370 ps of hold buffers that the direct captures of the same input bits needed. The estimator now registers the loop's restart and skip and judges a pass's restart from its context registers, and the shell's second run passes with +377.1 ps. Its first run was stopped once by the memory guard and resumed from its global route, and both runs of it held 18.6 to 19.0 GB in detailed route at six threads. The ``jdb_channel`` shell's die is sized for its 10,359 port bits (0.3% utilization), its router held 14.1 GB, and it passed in 35.0 minutes alone in detailed route. ``jdb_loop``, ``jdb_chest_update`` and the smoothing's shell ran from 305adab, whose logic of those units is final, and the two run detectors from 0df03bf, with the hold after firm runs only. Every routed netlist of these rows that passes also passes ``make gate-x GATE_STAGE=route``.
 
-The six rows after those ran in the queue of the tree with the mend of the estimator's noise assertion, two layouts side by side at ``PNR_CORES=2`` or 3 from 6383cee and f8a1b35, whose logic of these units is that of the final tree (the later changes are an assertion, the testbench and documents), with one detailed route at a time beside small Verilator builds and a CI run. The map's shell, ``jdb_eq_derot``, ``jdb_align_search``, ``jdb_farrow_rail`` and ``jdb_chest_smooth_taps`` pass at both corners. The detailed routers of the map's shell and of ``jdb_align_search`` peaked at 15.4 and 19.6 GB, and ``jdb_align_search`` was held for 27 minutes early in its detailed route while the map's router ran, which its 107.5 minutes include. The X check first failed on the map shell's routed netlist, with 66 unknown values on ``o_cp_rd_ref`` and ``o_cp_rd_excluded`` alone. These are the reference and exclusion bits of the pass-1 CP read, which come two cycles after ``i_cp_rd_en`` beside the index bus with no flag of their own, and the check counted them as control only because they are one bit wide. They are now named as data (``GATE_X_DATA_jdb_map``), and the routed netlists of the map's shell, ``jdb_eq_derot``, ``jdb_align_search`` and ``jdb_chest_smooth_taps`` pass ``make gate-x GATE_STAGE=route``. ``jdb_farrow_rail`` has only its sample bus as output, whose valid the resampler's shell carries, so the X check has no control output to check and stops with "no control output", as for ``jdb_fft_delay_2``. The first run of ``jdb_chest_smooth_taps`` was stopped in detailed route to leave the memory to ``jdb_align_search`` and is no attempt. Its second run resumed from the first run's global route, and its 18.3 minutes are those of the second run alone.
+The seven rows after those ran in the queue of the tree with the mend of the estimator's noise assertion, two layouts side by side at ``PNR_CORES=2`` or 3 from 6383cee and f8a1b35, whose logic of these units is that of the final tree (the later changes are an assertion, the testbench and documents), with one detailed route at a time beside small Verilator builds and a CI run. The map's shell, ``jdb_eq_derot``, ``jdb_align_search``, ``jdb_farrow_rail``, ``jdb_chest_smooth_taps`` and ``jdb_chest_smooth_lane`` pass at both corners. The detailed routers of the map's shell and of ``jdb_align_search`` peaked at 15.4 and 19.6 GB, and ``jdb_align_search`` was held for 27 minutes early in its detailed route while the map's router ran, which its 107.5 minutes include. The X check first failed on the map shell's routed netlist, with 66 unknown values on ``o_cp_rd_ref`` and ``o_cp_rd_excluded`` alone. These are the reference and exclusion bits of the pass-1 CP read, which come two cycles after ``i_cp_rd_en`` beside the index bus with no flag of their own, and the check counted them as control only because they are one bit wide. They are now named as data (``GATE_X_DATA_jdb_map``), and the routed netlists of the map's shell, ``jdb_eq_derot``, ``jdb_align_search`` and both smoothing parts pass ``make gate-x GATE_STAGE=route``. ``jdb_farrow_rail`` has only its sample bus as output, whose valid the resampler's shell carries, so the X check has no control output to check and stops with "no control output", as for ``jdb_fft_delay_2``. The first run of ``jdb_chest_smooth_taps`` was stopped in detailed route to leave the memory to ``jdb_align_search`` and is no attempt. Its second run resumed from the first run's global route, and its 18.3 minutes are those of the second run alone.
 
 The first two runs of ``jdb_reorder_logic`` stopped in detailed placement, with the 859 hold buffers of its RAM ports at 45% utilization (the second run kept the first run's floorplan), and the first run of ``jdb_fft_inbuf_logic`` had no clock tree (shell clock pins, above). ``jdb_regs`` (87 minutes) and ``jdb_half_phase`` missed hold at BC with the 20 ps margin, and ``jdb_half_phase`` passed at 40 ps. ``jdb_acq_report`` and ``jdb_derotator`` were stopped by the memory guard at 5.3 GB each, in their first pass of detailed route. In the release queue the memory guard stopped five detailed routes (``jdb_regs`` after 98 minutes, ``jdb_loop``, ``jdb_align_solve``, and both window engines), each time while the whole-design synthesis, the unit netlists or the hierarchical Verilator build of ``make gate-units-dv`` held 10 to 18 GB, so none of them counts as an attempt. The routed netlists were checked from X as they finished (`Gate-level checks`_). Every layout of the plan not in the table has not been run on this tree (the README's layout table).
 
@@ -2214,7 +2225,7 @@ The earlier runs below were made on the RTL of commit 6e25364, before the window
 
 The layouts of the plan that have not routed with the final RTL's logic, in the order they are to run:
 
-#. The layouts whose RTL this tree changed: the shell of ``jdb_align`` and ``jdb_chest_smooth_lane``.
+#. The layout whose RTL this tree changed: the shell of ``jdb_align``.
 #. The twiddle multipliers with ``LOG2_SIZE`` 8, 6 and 4, the shell of ``jdb_fft``, ``jdb_acq_corr``, ``jdb_acq_metric`` and the shell of ``jdb_acq``, ``jdb_track_solve``, the other parts of ``jdb_align``, ``jdb_chest_coef`` and ``jdb_regs``.
 #. The other five RAM wrapper layouts, then ``jdb_reorder`` and ``jdb_fft_inbuf`` with their macros once the growth of the router's memory is understood.
 
@@ -2327,7 +2338,7 @@ Targets not met:
 
 * Timing error at the FFT input over a whole run with two instant 20 ppm clock steps: 0.0245 sample rms in ``clock_step_8k``, 0.0246 in ``clock_step_8k_run`` and 0.0260 in ``clock_step_8k_coupled`` against 0.02 (``make dv-long`` on 918c251) (``make dv-long``). The windows of the few symbols before each correction lands carry it (peaks of 0.37 sample), and from the fifth symbol after each step the runs meet the target.
 * Acquisition. Over 3,300 seeded sweep cases (``make test-frontend`` and ``make sweep-acq`` on 0df03bf), 13 miss: 10 searches take more than 5 symbols (at most 5.97), 2 boundaries are 6 and 7 samples too late against the test's bounds, and 1 angle error is 437 of 2^16. With the transmitter's cyclic suffix, 5 of the 300 sweep cases of ``make test-frontend`` and 74 of the 3,000 of ``make sweep-acq`` miss: 44 searches take more than 5 symbols (at most 6.67), 28 boundaries are 5 to 21 samples late and 9 are early beyond their bound (11 to 19 samples early). Two of them are both slow and late, and no search comes back empty. The boundary errors lie between -94 and +21 samples, the early side mostly the lead (Acquisition page, suffix results).
-* Layout (`Layout`_). Of the 73 layouts of the plan and the six RAM-less ones, 52 have routed and passed with the final RTL's logic: ``jdb_chan_ctrl``, ``jdb_fft_tagq``, ``jdb_out``, ``jdb_derotator``, ``jdb_half_phase``, ``jdb_halfband_rail``, ``jdb_align_trust``, ``jdb_fft_inbuf_logic``, ``jdb_fft_stage0_logic``, ``jdb_fft_stage_1_logic``, ``jdb_fft_stage_2_logic``, ``jdb_fft_stage_3_logic``, ``jdb_fft_stage_4``, ``jdb_fft_stage_5``, ``jdb_fft_stage_6``, ``jdb_fft_stage_7``, ``jdb_fft_stage_8``, ``jdb_fft_stage_9``, ``jdb_fft_stage_10``, ``jdb_fft_stage_11``, ``jdb_fft_stage_12``, ``jdb_fft_twiddle_10``, ``jdb_fft_twiddle_12``, ``jdb_fft_twiddle_13``, ``jdb_acq_report``, ``jdb_acq_run``, ``jdb_acq_run_8k``, ``jdb_cordic_vec``, ``jdb_cmult_track``, ``jdb_reorder_logic``, ``jdb_fft_delay_2``, ``jdb_fft_sched``, ``jdb_window``, ``jdb_map_stream``, ``jdb_map_phase``, ``jdb_map_expand``, ``jdb_acq_refine``, ``jdb_pilot_lock``, ``jdb_cp_track``, ``jdb_halfband``, ``jdb_resampler``, ``jdb_eq``, ``jdb_loop``, ``jdb_chest``, ``jdb_chest_update``, ``jdb_chest_smooth``, ``jdb_channel``, ``jdb_map``, ``jdb_eq_derot``, ``jdb_align_search``, ``jdb_farrow_rail`` and ``jdb_chest_smooth_taps``. Every unit that the mends of design review R57 to R67 and the hold after firm runs changed has routed with its new logic. Earlier changes left ``jdb_acq_metric``, the ``jdb_align`` shell and ``jdb_chest_smooth_lane`` queued. ``jdb_regs`` missed hold by 2.3 ps at BC with the 20 ps margin of its run, and its run at 40 ps and three parts of ``jdb_align`` were stopped by the memory guard while other long jobs shared the machine, which is no attempt. The units with ``fakeram7_2048x39`` macros have no routed result with their macros after two attempts at ``jdb_reorder`` (the detailed router passed 10 GB at a fifth of its first pass both times). Their logic without the RAM wrappers is laid out instead, and of the RAM wrappers alone with their macros only the delay line of FFT stage 2 has routed. The other layouts have not routed with the final logic, and the whole design has not been placed. The router memory experiment has not been run.
+* Layout (`Layout`_). Of the 73 layouts of the plan and the six RAM-less ones, 53 have routed and passed with the final RTL's logic: ``jdb_chan_ctrl``, ``jdb_fft_tagq``, ``jdb_out``, ``jdb_derotator``, ``jdb_half_phase``, ``jdb_halfband_rail``, ``jdb_align_trust``, ``jdb_fft_inbuf_logic``, ``jdb_fft_stage0_logic``, ``jdb_fft_stage_1_logic``, ``jdb_fft_stage_2_logic``, ``jdb_fft_stage_3_logic``, ``jdb_fft_stage_4``, ``jdb_fft_stage_5``, ``jdb_fft_stage_6``, ``jdb_fft_stage_7``, ``jdb_fft_stage_8``, ``jdb_fft_stage_9``, ``jdb_fft_stage_10``, ``jdb_fft_stage_11``, ``jdb_fft_stage_12``, ``jdb_fft_twiddle_10``, ``jdb_fft_twiddle_12``, ``jdb_fft_twiddle_13``, ``jdb_acq_report``, ``jdb_acq_run``, ``jdb_acq_run_8k``, ``jdb_cordic_vec``, ``jdb_cmult_track``, ``jdb_reorder_logic``, ``jdb_fft_delay_2``, ``jdb_fft_sched``, ``jdb_window``, ``jdb_map_stream``, ``jdb_map_phase``, ``jdb_map_expand``, ``jdb_acq_refine``, ``jdb_pilot_lock``, ``jdb_cp_track``, ``jdb_halfband``, ``jdb_resampler``, ``jdb_eq``, ``jdb_loop``, ``jdb_chest``, ``jdb_chest_update``, ``jdb_chest_smooth``, ``jdb_channel``, ``jdb_map``, ``jdb_eq_derot``, ``jdb_align_search``, ``jdb_farrow_rail``, ``jdb_chest_smooth_taps`` and ``jdb_chest_smooth_lane``. Every unit that the mends of design review R57 to R67 and the hold after firm runs changed has routed with its new logic. Earlier changes left ``jdb_acq_metric`` and the ``jdb_align`` shell queued. ``jdb_regs`` missed hold by 2.3 ps at BC with the 20 ps margin of its run, and its run at 40 ps and three parts of ``jdb_align`` were stopped by the memory guard while other long jobs shared the machine, which is no attempt. The units with ``fakeram7_2048x39`` macros have no routed result with their macros after two attempts at ``jdb_reorder`` (the detailed router passed 10 GB at a fifth of its first pass both times). Their logic without the RAM wrappers is laid out instead, and of the RAM wrappers alone with their macros only the delay line of FFT stage 2 has routed. The other layouts have not routed with the final logic, and the whole design has not been placed. The router memory experiment has not been run.
 * ``make synth`` has run for the small build only: on e179579 (725,011 cells, 70,662 flops, 58 macros, +269.5 ps), on cdbba2c (790,145 cells, 77,980 flops, 58 macros, +237.8 ps worst setup slack at WC without wires, 72 minutes of Yosys) and on 3129996, before the reading of the RTL for release (792,450 cells, 77,980 flops, 58 macros, +273.0 ps, 157 minutes of Yosys on a heavily loaded machine). The large build of the last run was stopped in ABC after 2.5 hours at 8.6 GB to leave memory to the layouts, so the large build has not been synthesized on the final RTL, A small-build run of 82b035c, the release reading's RTL with the reset of the map's bank register, gave 791,325 cells, 77,981 flops and the same 58 macros after 203 minutes of Yosys, and its floorplan timing had not finished when this was written. The tree with the fix of R47 (``jdb_fft_sched`` and ``jdb_reorder``) has not been synthesized whole, and the large build has not run on the final RTL.
 * The netlists of the whole small build of e179579 and of 3129996 have passed the X check (``make gate-top-x``), but the whole flat netlist has run no top-level test. Its Verilator build was still verilating after 21 and 22 minutes when it was ended, so the top-level test ran on the small build with every unit as its own netlist instead (``make gate-units-dv``, 82b035c, passes with the RTL's beat digest). ``make gate-top-dv`` would also stop at its C++ compile, because ``dv/tests/timing_probe.cpp`` includes the DPI header that Verilator writes only for a model with DPI, and the flat netlist without the probe has none.
 * A full CI run takes more than the half hour that CI aims at once coverage, proofs and mutants joined: 2,586 s on 8 cores and 5,020 s pinned to two cores shared with the 8-core run and two layouts, for 54a19b4, and 3,282 s on 8 cores for 07ac79c, whose test step grew to 2,289 s with the new cases and a loaded machine (`CI time`_). The two-core run was not repeated on 07ac79c, so its margin inside the 120-minute limit is estimated, not measured.

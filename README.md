@@ -83,7 +83,7 @@ Each figure names the target that measured it. Targets of the specification that
 | Equalized MER, `e2e_4k_cp192` (45 dB SNR, three echoes, tone 25 dB above data in an exclusion band, +10 ppm) | 44.12 dB against 44.21 dB for the ideal receiver | `make dv-test` |
 | Equalized MER, `e2e_4k_cp1024` (35 dB SNR) | 34.11 dB against 34.27 dB | `make dv-test` |
 | Equalized MER, `two_channel_load` (both channels 4K, 192 prefix, +10 ppm) | 44.13 and 44.12 dB against 44.26 and 44.25 dB, no sample refused | `make dv-test` |
-| Layouts routed with no unrouted net, no router violation and no negative slack at WC and BC, 2,441 ps, present constraints | 52 of the 73 layouts of the plan and the six RAM-less ones with the final RTL's logic: `jdb_chan_ctrl`, `jdb_fft_tagq`, `jdb_out`, `jdb_derotator`, `jdb_half_phase`, `jdb_halfband_rail`, `jdb_align_trust`, `jdb_fft_inbuf_logic`, `jdb_fft_stage0_logic`, `jdb_fft_stage_1_logic`, `jdb_fft_stage_2_logic`, `jdb_fft_stage_3_logic`, `jdb_fft_stage_4`, `jdb_fft_stage_5`, `jdb_fft_stage_6`, `jdb_fft_stage_7`, `jdb_fft_stage_8`, `jdb_fft_stage_9`, `jdb_fft_stage_10`, `jdb_fft_stage_11`, `jdb_fft_stage_12`, `jdb_fft_twiddle_10`, `jdb_fft_twiddle_12`, `jdb_fft_twiddle_13`, `jdb_acq_report`, `jdb_acq_run`, `jdb_acq_run_8k`, `jdb_cordic_vec`, `jdb_cmult_track`, `jdb_reorder_logic`, `jdb_fft_delay_2`, `jdb_fft_sched`, `jdb_window`, `jdb_map_stream`, `jdb_map_phase`, `jdb_map_expand`, `jdb_acq_refine`, `jdb_pilot_lock`, `jdb_cp_track`, `jdb_halfband`, `jdb_resampler`, `jdb_eq`, `jdb_loop`, `jdb_chest`, `jdb_chest_update`, `jdb_chest_smooth`, `jdb_channel`, `jdb_map`, `jdb_eq_derot`, `jdb_align_search`, `jdb_farrow_rail` and `jdb_chest_smooth_taps` (verification plan, Layout) | `make pnr` |
+| Layouts routed with no unrouted net, no router violation and no negative slack at WC and BC, 2,441 ps, present constraints | 53 of the 73 layouts of the plan and the six RAM-less ones with the final RTL's logic: `jdb_chan_ctrl`, `jdb_fft_tagq`, `jdb_out`, `jdb_derotator`, `jdb_half_phase`, `jdb_halfband_rail`, `jdb_align_trust`, `jdb_fft_inbuf_logic`, `jdb_fft_stage0_logic`, `jdb_fft_stage_1_logic`, `jdb_fft_stage_2_logic`, `jdb_fft_stage_3_logic`, `jdb_fft_stage_4`, `jdb_fft_stage_5`, `jdb_fft_stage_6`, `jdb_fft_stage_7`, `jdb_fft_stage_8`, `jdb_fft_stage_9`, `jdb_fft_stage_10`, `jdb_fft_stage_11`, `jdb_fft_stage_12`, `jdb_fft_twiddle_10`, `jdb_fft_twiddle_12`, `jdb_fft_twiddle_13`, `jdb_acq_report`, `jdb_acq_run`, `jdb_acq_run_8k`, `jdb_cordic_vec`, `jdb_cmult_track`, `jdb_reorder_logic`, `jdb_fft_delay_2`, `jdb_fft_sched`, `jdb_window`, `jdb_map_stream`, `jdb_map_phase`, `jdb_map_expand`, `jdb_acq_refine`, `jdb_pilot_lock`, `jdb_cp_track`, `jdb_halfband`, `jdb_resampler`, `jdb_eq`, `jdb_loop`, `jdb_chest`, `jdb_chest_update`, `jdb_chest_smooth`, `jdb_channel`, `jdb_map`, `jdb_eq_derot`, `jdb_align_search`, `jdb_farrow_rail`, `jdb_chest_smooth_taps` and `jdb_chest_smooth_lane` (verification plan, Layout) | `make pnr` |
 | Scheduler netlist (synthesized and routed) through its unit test | 9 passed, 0 failed | `make gate-sim` |
 | Unit netlists left with every control output known after reset from X | 12 of 12 synthesized and 9 of 9 routed on the RTL before the window alignment; 16 of 16 routed netlists of 11 layouts on e179579, `o_axis_tlast` checked as control; 12 of 13 routed netlists of the release queue (the first of `jdb_map_stream` failed before its bank register gained a reset, and its second passes) | `make gate-x` |
 | Whole small-build netlist left with every control output known after reset from X (e179579, 725,011 cells, and 3129996, 792,450 cells) | 9 control outputs known over 33 cycles in both | `make gate-top-x` |
@@ -172,7 +172,7 @@ The small build has 55% of the large build's macro bits, not half, because the F
 | `jdb_pilot_lock` | 20,785 | whole | routed on the final RTL with its two register-file macros, pass |
 | `jdb_loop` | 35,307 | whole, with `APPLY_4K` 3, `APPLY_8K` 2, `ALIGN_4K` 4 and `ALIGN_8K` 2, its three submodules (`jdb_loop_align`, `jdb_loop_land`, `jdb_loop_pull`) inside | routed on the final RTL, pass |
 | `jdb_eq_derot` | 20,296 | whole | routed on the final RTL, pass |
-| `jdb_chest` | 145,664 | by parts: `jdb_chest_update` (22,859), `jdb_chest_coef` (13,637), the smoothing as `jdb_chest_smooth_taps` (18,646, one layout for its four instances), `jdb_chest_smooth_lane` (5,928, one layout for both lanes) and its shell (8,756, and 4,554 in its reciprocal), and the shell (about 21,400 with its FIFOs, reciprocal and logarithms); the flat count is of the RTL before the smoothing was split | the smoothing's shell and the shell routed on the final RTL, pass (the shell at its second run, after its restart window moved to registered inputs); `jdb_chest_update` and `jdb_chest_smooth_taps` routed on the final RTL, pass; `jdb_chest_coef` and `jdb_chest_smooth_lane` queued |
+| `jdb_chest` | 145,664 | by parts: `jdb_chest_update` (22,859), `jdb_chest_coef` (13,637), the smoothing as `jdb_chest_smooth_taps` (18,646, one layout for its four instances), `jdb_chest_smooth_lane` (5,928, one layout for both lanes) and its shell (8,756, and 4,554 in its reciprocal), and the shell (about 21,400 with its FIFOs, reciprocal and logarithms); the flat count is of the RTL before the smoothing was split | the smoothing's shell and the shell routed on the final RTL, pass (the shell at its second run, after its restart window moved to registered inputs); `jdb_chest_update`, `jdb_chest_smooth_taps` and `jdb_chest_smooth_lane` routed on the final RTL, pass; `jdb_chest_coef` queued |
 | `jdb_align` | 73,960 | by parts: `jdb_cordic_rot` with `WIDTH` 19 (about 18,100), `jdb_align_solve` with its reciprocal (about 16,200), `jdb_align_term` with `SQUARE` 0 and 1 (13,071 and 14,400), `jdb_align_trust` (4,642), `jdb_align_search` (65,401 in its layout) and the shell (15,430) | `jdb_align_trust` routed, pass; `jdb_align_search` routed on the final RTL, pass; `jdb_align_solve` and both window engines stopped by the memory guard in detailed route; the rest queued |
 | `jdb_eq` | 28,283 | whole | routed on the final RTL, pass |
 | `jdb_out` | 1,700 | whole | routed on this tree, pass |
